@@ -1,0 +1,36 @@
+// =============================================================================
+// pnc_ram_sp.sv : single-port RAM wrapper
+// =============================================================================
+
+module pnc_ram_sp #(
+  parameter int DEPTH = 512,
+  parameter int WIDTH = 8,
+  localparam int ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              i_clk,
+  input  logic              i_en,
+  input  logic              i_we,
+  input  logic [ADDR_W-1:0] i_addr,
+  input  logic [WIDTH-1:0]  i_wdata,
+  output logic [WIDTH-1:0]  o_rdata
+);
+
+  // Behavioural model. Read data appears the cycle after an enabled read and
+  // holds until the next one; a write leaves the read data unchanged. The
+  // contents are unknown after power-up, so every user clears what it reads.
+  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] rdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      if (i_we) begin
+        mem[i_addr] <= i_wdata;
+      end else begin
+        rdata_r <= mem[i_addr];
+      end
+    end
+  end
+
+  assign o_rdata = rdata_r;
+
+endmodule
