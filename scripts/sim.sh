@@ -3,28 +3,37 @@
 # sim.sh : build and run one testbench in Icarus or Verilator
 # =============================================================================
 # usage: sim.sh SIM FILELIST TOP BUILD_DIR [PLUSARG ...]
-# The run passes only if the simulator exits 0 and prints a RESULT line with
-# zero failures.
+# SIM_BUILD_ONLY=1 stops after the build, SIM_REUSE=1 runs an existing build
+# and SIM_LOG names the run log. The run
+# passes only if the simulator exits 0 and its last RESULT line shows zero
+# failures.
 set -u
 sim=$1 filelist=$2 top=$3 build=$4
 shift 4
 mkdir -p "$build"
-log="$build/run.log"
+log="$build/${SIM_LOG:-run.log}"
 
 case "$sim" in
   icarus)
-    iverilog -g2012 -Wall -Wno-timescale -Wno-portbind -Wno-implicit-dimensions \
-      -I rtl -s "$top" -o "$build/sim.vvp" -f "$filelist" >"$build/build.log" 2>&1 \
-      || { cat "$build/build.log"; echo "BUILD FAILED $top ($sim)"; exit 1; }
+    if [ "${SIM_REUSE:-0}" != 1 ] || [ ! -f "$build/sim.vvp" ]; then
+      iverilog -g2012 -Wall -Wno-timescale -Wno-portbind -Wno-implicit-dimensions \
+        -Wno-sensitivity-entire-array -Wno-sensitivity-entire-vector \
+        -I rtl -s "$top" -o "$build/sim.vvp" -f "$filelist" >"$build/build.log" 2>&1 \
+        || { cat "$build/build.log"; echo "BUILD FAILED $top ($sim)"; exit 1; }
+    fi
+    [ "${SIM_BUILD_ONLY:-0}" = 1 ] && { echo "BUILT $top ($sim)"; exit 0; }
     vvp -n "$build/sim.vvp" "$@" >"$log" 2>&1
     rc=$?
     ;;
   verilator)
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -O2 --x-assign unique --x-initial unique -j 4 \
-      -Irtl --top-module "$top" -Mdir "$build/obj" -f "$filelist" \
-      >"$build/build.log" 2>&1 \
-      || { tail -50 "$build/build.log"; echo "BUILD FAILED $top ($sim)"; exit 1; }
+    if [ "${SIM_REUSE:-0}" != 1 ] || [ ! -x "$build/obj/V$top" ]; then
+      verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        -O2 --x-assign unique --x-initial unique -j 4 \
+        -Irtl --top-module "$top" -Mdir "$build/obj" -f "$filelist" \
+        >"$build/build.log" 2>&1 \
+        || { tail -50 "$build/build.log"; echo "BUILD FAILED $top ($sim)"; exit 1; }
+    fi
+    [ "${SIM_BUILD_ONLY:-0}" = 1 ] && { echo "BUILT $top ($sim)"; exit 0; }
     "$build/obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 "$@" >"$log" 2>&1
     rc=$?
     ;;
@@ -34,8 +43,9 @@ esac
 
 result=$(grep -E '^RESULT ' "$log" | tail -1)
 if [ "$rc" -ne 0 ] || [ -z "$result" ] || ! echo "$result" | grep -qE ' 0 failed'; then
-  tail -40 "$log"
-  echo "FAIL $top ($sim) ${result:-no RESULT line} rc=$rc"
+  grep -E 'FAIL|ERROR|Error|error|Assert' "$log" | head -20
+  tail -5 "$log"
+  echo "FAIL $top ($sim) $* ${result:-no RESULT line} rc=$rc"
   exit 1
 fi
-echo "PASS $top ($sim) $result"
+echo "PASS $top ($sim) $* $result"

@@ -1,0 +1,16 @@
+rtl/pnc_pkg.sv
+rtl/pnc_sync.sv
+rtl/pnc_ram_sp.sv
+rtl/pnc_rf_1r1w.sv
+rtl/pnc_aon.sv
+rtl/pnc_rst_clk.sv
+rtl/pnc_regs.sv
+rtl/pnc_idle_mon.sv
+rtl/pnc_predict.sv
+rtl/pnc_datapath.sv
+rtl/pnc_breakeven.sv
+rtl/pnc_flush_if.sv
+rtl/pnc_domain_seq.sv
+rtl/pnc_rush_arb.sv
+rtl/pnc_dep.sv
+rtl/pnc_top.sv

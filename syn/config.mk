@@ -1,0 +1,25 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration for pnc_top on ASAP7
+# =============================================================================
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = pnc_top
+export DESIGN_NICKNAME     = pnc_top
+
+export SYN_ROOT           := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+export REPO_ROOT          := $(abspath $(SYN_ROOT)/..)
+export VERILOG_FILES       = $(addprefix $(REPO_ROOT)/,$(shell cat $(REPO_ROOT)/rtl/pnc.f))
+export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl
+export SDC_FILE            = $(SYN_ROOT)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export VERILOG_DEFINES     = -D SYNTHESIS
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION    = 45
+export PLACE_DENSITY       = 0.55
