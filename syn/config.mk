@@ -14,7 +14,15 @@ export SDC_FILE            = $(SYN_ROOT)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
-export VERILOG_DEFINES     = -D SYNTHESIS
+export VERILOG_DEFINES     = -D SYNTHESIS -D PNC_MACROS
+
+# RAM macros used by the wrappers when PNC_MACROS is defined
+MACROS                     = fakeram_512x8 fakeram7_256x32 fakeregfile_32x46 fakeregfile_128x64
+export ADDITIONAL_LEFS     = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS     = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+export ADDER_MAP_FILE      :=
 
 export CORNER              = WC
 export CORNERS             = WC BC

@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run one-line RTL mutants
+# =============================================================================
+"""Draw one-line faults into dv/mutants/table.tsv, or run the table.
+
+draw: candidate lines are listed per unit, shuffled once with shuf from a
+fixed random source, and each drawn line gets the first operator of the fixed
+list that applies to it. Rows are only ever appended.
+
+run: each row is applied to a copy of rtl/ and its test is run on the copy.
+The mutant is killed when the test fails in simulation (a check, an
+assertion or the cycle watchdog). A build error or a wall-clock time-out is
+not a kill and fails the run.
+"""
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/table.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
+
+# Fixed operator list: (name, pattern, replacement, kind)
+OPERATORS = [
+    ("eq-to-ne", r"==", "!=", "control"),
+    ("ne-to-eq", r"!=", "==", "control"),
+    ("and-to-or", r"&&", "||", "control"),
+    ("or-to-and", r"\|\|", "&&", "control"),
+    ("one-to-zero", r"1'b1", "1'b0", "control"),
+    ("zero-to-one", r"1'b0", "1'b1", "control"),
+    ("drop-not", r"!(?=[a-z_(])", "", "control"),
+    ("ge-to-gt", r">=", ">", "datapath"),
+    ("gt-to-ge", r" > ", " >= ", "datapath"),
+    ("lt-to-le", r" < ", " <= ", "datapath"),
+    ("add-to-sub", r" \+ ", " - ", "datapath"),
+    ("sub-to-add", r" - ", " + ", "datapath"),
+    ("shl-to-shr", r"<<", ">>", "datapath"),
+    ("shr-to-shl", r">>", "<<", "datapath"),
+    ("bitand-to-or", r" & ", " | ", "datapath"),
+    ("bitor-to-and", r" \| ", " & ", "datapath"),
+]
+
+# Unit of each RTL file and the test that runs against it
+UNITS = {
+    "pnc_regs": ("rtl/pnc_regs.sv", "unit/regs"),
+    "pnc_rst_clk": ("rtl/pnc_rst_clk.sv", "unit/rst_clk"),
+    "pnc_aon": ("rtl/pnc_aon.sv", "unit/rst_clk"),
+    "pnc_idle_mon": ("rtl/pnc_idle_mon.sv", "unit/predict"),
+    "pnc_predict": ("rtl/pnc_predict.sv", "unit/predict"),
+    "pnc_datapath": ("rtl/pnc_datapath.sv", "unit/breakeven"),
+    "pnc_breakeven": ("rtl/pnc_breakeven.sv", "unit/breakeven"),
+    "pnc_flush_if": ("rtl/pnc_flush_if.sv", "unit/flush_if"),
+    "pnc_domain_seq": ("rtl/pnc_domain_seq.sv", "unit/domain_seq"),
+    "pnc_rush_arb": ("rtl/pnc_rush_arb.sv", "unit/dep"),
+    "pnc_dep": ("rtl/pnc_dep.sv", "unit/dep"),
+}
+
+SKIP = re.compile(r"^\s*(//|`|module|endmodule|import|parameter|localparam|input|output|"
+                  r"logic|typedef|assert|cover|assume|property|endproperty|\$)")
+
+
+def logic_lines(path):
+    """Lines of synthesizable logic: before the assertion section, not declarations."""
+    out = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if "ifndef SYNTHESIS" in text:
+                break
+            code = text.split("//")[0]
+            if not code.strip() or SKIP.match(code):
+                continue
+            out.append((number, code.rstrip("\n")))
+    return out
+
+
+def mutate(code):
+    for name, pattern, replacement, kind in OPERATORS:
+        if re.search(pattern, code):
+            return name, re.sub(pattern, replacement, code, count=1), kind
+    return None
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        handle.write("# Deliberate test bugs: one-line faults applied to a copy of rtl/ by "
+                     "scripts/mutants.py, never to the product.\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = [r for r in read_table()]
+    taken = {(r["file"], r["line"]) for r in rows}
+    candidates = []
+    for unit in args.units:
+        path, test = UNITS[unit]
+        for number, code in logic_lines(path):
+            if (path, str(number)) in taken:
+                continue
+            found = mutate(code)
+            if found:
+                candidates.append(f"{unit}\t{path}\t{number}\t{found[2]}")
+    shuffled = subprocess.run(
+        ["bash", "-c", f"shuf --random-source=<(yes {args.seed})"],
+        input="\n".join(candidates) + "\n", capture_output=True, text=True, check=True
+    ).stdout.split("\n")
+    per_kind = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+    next_id = len(rows) + 1
+    for entry in shuffled:
+        if not entry or per_kind.get(entry.split("\t")[3], 0) == 0:
+            continue
+        unit, path, number, kind = entry.split("\t")
+        code = open(path).read().split("\n")[int(number) - 1]
+        _, new, kind = mutate(code.split("//")[0])
+        per_kind[kind] -= 1
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": path, "line": number,
+                     "kind": kind, "old": code.strip(), "new": new.strip(),
+                     "test": UNITS[unit][1], "status": "not run"})
+        next_id += 1
+    write_table(rows)
+    print(f"{len(rows)} rows in {TABLE}")
+
+
+def run_test(root, test):
+    kind, name = test.split("/")
+    if kind != "unit":
+        raise SystemExit(f"unsupported test {test}")
+    cmd = ["scripts/sim.sh", "verilator", f"dv/unit/{name}/files.f", f"tb_{name}", "build/sim"]
+    return subprocess.run(cmd, cwd=root, capture_output=True, text=True, timeout=900)
+
+
+def run(args):
+    rows = read_table()
+    selected = [r for r in rows if r["test"] in args.tests or not args.tests]
+    killed = survived = broken = 0
+    for row in selected:
+        root = os.path.abspath(f"build/mutants/{row['id']}")
+        shutil.rmtree(root, ignore_errors=True)
+        os.makedirs(root)
+        shutil.copytree("rtl", f"{root}/rtl")
+        for link in ("dv", "scripts"):
+            os.symlink(os.path.abspath(link), f"{root}/{link}")
+        lines = open(f"{root}/{row['file']}").read().split("\n")
+        index = int(row["line"]) - 1
+        if lines[index].strip() != row["old"]:
+            print(f"{row['id']} line changed, row must be redrawn: {row['file']}:{row['line']}")
+            broken += 1
+            continue
+        lines[index] = lines[index].replace(row["old"], row["new"])
+        open(f"{root}/{row['file']}", "w").write("\n".join(lines))
+        try:
+            result = run_test(root, row["test"])
+        except subprocess.TimeoutExpired:
+            print(f"{row['id']} TIMEOUT (not a kill)")
+            broken += 1
+            continue
+        if "BUILD FAILED" in result.stdout:
+            print(f"{row['id']} BUILD FAILED (not a kill)")
+            broken += 1
+        elif result.returncode != 0:
+            print(f"{row['id']} killed by {row['test']}")
+            killed += 1
+        else:
+            print(f"{row['id']} SURVIVED {row['file']}:{row['line']} {row['new']}")
+            survived += 1
+    print(f"mutants: {killed} passed, {survived + broken} failed")
+    return 1 if survived + broken else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--seed", default="panacade")
+    p_draw.add_argument("units", nargs="+")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("tests", nargs="*")
+    args = parser.parse_args()
+    sys.exit(draw(args) if args.command == "draw" else run(args))
+
+
+if __name__ == "__main__":
+    main()
