@@ -41,9 +41,18 @@ elab:
 # -----------------------------------------------------------------------------
 # Synthesis for area (ASAP7)
 # -----------------------------------------------------------------------------
+ORFS       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+             WORK_HOME=$(CURDIR)/$(BUILD)/orfs NUM_CORES=$(shell nproc)
+ORFS_OUT   = $(BUILD)/orfs/results/asap7/pnc_top/base
+
 synth:
-	mkdir -p $(BUILD)/synth
-	yosys -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
+	$(ORFS) synth
+	$(ORFS) print-WC_NLDM_LIB_FILES print-BC_NLDM_LIB_FILES print-ADDITIONAL_LIBS >$(BUILD)/orfs/libs.txt
+	WC_LIBS="$$(sed -n 's/^WC_NLDM_LIB_FILES: //p' $(BUILD)/orfs/libs.txt) $$(sed -n 's/^ADDITIONAL_LIBS: //p' $(BUILD)/orfs/libs.txt)" \
+	BC_LIBS="$$(sed -n 's/^BC_NLDM_LIB_FILES: //p' $(BUILD)/orfs/libs.txt) $$(sed -n 's/^ADDITIONAL_LIBS: //p' $(BUILD)/orfs/libs.txt)" \
+	RESULTS_DIR=$(ORFS_OUT) SDC_FILE=syn/constraint.sdc \
+	  sta -no_init -exit syn/sta.tcl | tee $(BUILD)/orfs/sta.txt
+	grep -A40 "Chip area" $(BUILD)/orfs/reports/asap7/pnc_top/base/synth_stat.txt | head -5
 
 clean:
 	rm -rf $(BUILD)

@@ -39,7 +39,6 @@ package pnc_pkg;
   localparam int CTX_W = 5;
   localparam int DOM_W = 5;
   localparam int RAIL_W = 3;
-  localparam int PLL_W = 3;
   localparam int KIND_W = 2;
   localparam int MODE_W = 3;
   localparam int TIMEOUT_W = 16;
@@ -162,6 +161,8 @@ package pnc_pkg;
   } evt_code_e;
 
   // Interrupt status bits
+  // Some bits and client indices belong to units not part of this release
+  // verilator lint_off UNUSEDPARAM
   localparam int IRQ_LOG = 0;
   localparam int IRQ_LOG_OVF = 1;
   localparam int IRQ_TIMEOUT = 2;
@@ -170,6 +171,7 @@ package pnc_pkg;
   localparam int IRQ_HOT = 5;
   localparam int IRQ_PKG_WAKE = 6;
   localparam int N_IRQ = 7;
+  // verilator lint_on UNUSEDPARAM
 
   // ===========================================================================
   // Domain table
@@ -352,8 +354,10 @@ package pnc_pkg;
   localparam int DP_R_W = 32;
   localparam int DP_SHIFT_W = 5;
   localparam int N_DP_CLIENT = 2;
+  // verilator lint_off UNUSEDPARAM
   localparam int DP_EST = 0;
   localparam int DP_CAP = 1;
+  // verilator lint_on UNUSEDPARAM
 
   typedef struct packed {
     logic [DP_A_W-1:0]     a;
