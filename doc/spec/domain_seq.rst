@@ -1,0 +1,691 @@
+Domain sequencer (pnc_domain_seq)
+=================================
+
+``pnc_domain_seq`` moves one power domain between running and power gated.
+One instance is placed per domain, 27 in all, selected by the parameter
+``DOM``. The domain's kind, number of switch segments and parent come from
+``dom_kind()``, ``dom_segs()`` and ``dom_parent()`` in ``pnc_pkg``. The entry
+follows the C6 steps of the CPU/CPU-GPU idle-behavior and power-gating study,
+section III: quiesce, clock gate, pre-flush wait, flush, state save,
+isolation, domain reset and switch-off. The exit runs them in reverse.
+
+The sequencer is a single state register with one flop for every handshake
+output to the SoC, a 16-bit wait countdown and one shared timeout counter.
+The domain clock enable and domain reset are registered in ``pnc_rst_clk``
+from ``o_clk_en_nxt`` and ``o_rst_n_nxt``, which the sequencer computes as the
+clock and reset values of its next state. The clock enable and reset at the
+pins are therefore a function of the current state, and they change at the
+same clock edge as the state.
+
+Throughout this section a cycle is named by the value of the state register
+during it. An action "registered in cycle t" is computed in cycle t and is
+seen at the flop output, and at the pin for outputs to the SoC, from cycle
+t + 1. Every input is taken as seen in the cycle, after the two-flop
+synchronizers of ``pnc_rst_clk`` where the input comes from outside the block.
+
+Ports
+-----
+
+The ports are listed in the table below. They are connected by name at
+``g_seq[d].u_seq`` in ``pnc_top``. Timeouts are in units of 16 control cycles,
+and 0 disables a timeout. ``S`` is ``dom_segs(DOM)``. Only segments 0 to
+S - 1 are used, and the outputs of unused segments are constant 0.
+
+================== ===== ====== ==============================================
+Port               Dir   Width  Function
+================== ===== ====== ==============================================
+i_clk              in    1      Control clock
+i_rst_n            in    1      Synchronized control reset, active low
+i_rst_sw_n         in    1      Reset of the segment enable flops, active low
+i_tick             in    1      One-cycle pulse per time-base tick
+i_sw_on            in    1      Firmware keeps the domain on (DOM_ON bit)
+i_retry            in    1      Retry pulse for a held exit (DOM_RETRY bit)
+i_to_quiesce       in    16     Quiesce acknowledge timeout
+i_to_save          in    16     Save acknowledge timeout
+i_to_restore       in    16     Restore acknowledge timeout
+i_to_switch        in    16     Segment acknowledge timeout
+i_to_ready         in    16     Readiness timeout of the clock-on step
+i_uncore_delay     in    16     Entry delay of the LLC and fabric, ticks
+i_dec_valid        in    1      Decision for this domain's context
+i_dec_wait         in    16     Pre-flush wait of the decision, ticks
+i_promote          in    1      Cluster promotion (cores only)
+i_wake             in    1      Wake of the domain or a descendant
+i_entry_ok         in    1      Children allow entry
+i_iso_ok           in    1      Every child is off
+i_parent_pg        in    1      Parent has power good
+i_parent_clk       in    1      Parent clock is enabled
+i_parent_iso_off   in    1      Parent isolation is released
+o_seg_req          out   1      Request for a grant of the next segment
+i_seg_grant        in    1      Grant from the rush arbiter
+i_ready            in    1      Rail and PLL of the domain are ready
+i_idle             in    1      Core in WFI (1 for other kinds)
+i_quiesce_ack      in    1      Quiesce acknowledge (0 for other kinds)
+i_save_ack         in    1      Retention save acknowledge
+i_restore_ack      in    1      Retention restore acknowledge
+i_seg_ack          in    4      Segment acknowledges
+o_flush_go         out   1      Flush wanted, to ``pnc_flush_if`` (L2 only)
+i_flush_busy       in    1      Flush handshake not at rest
+i_flush_done       in    1      Flush completed, one-cycle pulse
+i_flush_error      in    1      Flush watchdog expired, one-cycle pulse
+i_dirty_zero       in    1      L2 dirty count is zero (1 for other kinds)
+o_quiesce_req      out   1      Quiesce request (cores only)
+o_iso              out   1      Isolation, 1 = outputs clamped
+o_save_req         out   1      Retention save request
+o_restore_req      out   1      Retention restore request
+o_seg_en           out   4      Segment enables
+o_clk_en_nxt       out   1      Next value of the domain clock enable flop
+o_rst_n_nxt        out   1      Next value of the domain reset flop
+o_state            out   5      Current state (``seq_state_e``)
+o_off              out   1      Unpowered (OFF or FAULT)
+o_gated            out   1      Clock gated in entry, or later, or off
+o_pwr_good         out   1      Every used segment enabled and acknowledged
+o_clk_on           out   1      Domain clock enable at the pin
+o_awake            out   1      Running or quiescing
+o_prewait          out   1      In the pre-flush wait
+o_faulted          out   1      In FAULT or X_HOLD
+o_promote          out   1      L2 promotes its cores (one-cycle pulse)
+o_evt_valid        out   1      An event is pending
+o_evt_code         out   4      Code of the pending event (``evt_code_e``)
+i_evt_ack          in    1      The log has taken the pending event
+================== ===== ====== ==============================================
+
+``o_iso``, ``o_quiesce_req``, ``o_save_req``, ``o_restore_req``,
+``o_seg_en``, ``o_flush_go``, ``o_evt_valid`` and ``o_evt_code`` come straight
+from flops. ``o_off``, ``o_gated``, ``o_clk_on``, ``o_awake``, ``o_prewait``,
+``o_faulted``, ``o_promote`` and ``o_state`` are decodes of flops.
+``o_pwr_good`` is a function of the segment enable flops and the synchronized
+acknowledges. ``o_seg_req`` depends on flops, the synchronized acknowledges
+and ``i_parent_pg``. None of these depends on ``i_wake`` or ``i_seg_grant``.
+``o_clk_en_nxt`` and ``o_rst_n_nxt`` depend combinationally on every input
+that can change the state, ``i_wake`` included.
+
+Registers
+---------
+
+The sequencer holds the registers in the table below. All are reset by
+``i_rst_n`` except the segment enables.
+
+============== ======= ============== =======================================
+Register       Width   Reset          Contents
+============== ======= ============== =======================================
+state          5       OFF            Current step (``seq_state_e``)
+iso            1       1              Isolation output
+quiesce        1       1 (core), 0    Quiesce request output
+save           1       0              Save request output
+restore        1       0              Restore request output
+go             1       0              Flush request to ``pnc_flush_if``
+seg_en         S       0              Segment enable outputs
+wait           16      0              Pre-flush wait countdown, ticks
+to_cycle       4       0              Timeout prescaler, cycles
+to_count       16      0              Timeout count, units of 16 cycles
+saved          1       0              A save has completed since reset
+wake_pend      1       boot           Wake to serve once power-down ends
+evt_valid      1       0              Event pending
+evt_code       4       0              Pending event code
+============== ======= ============== =======================================
+
+``seg_en`` is reset by ``i_rst_sw_n``, which asserts two cycles after
+``i_rst_n``. While ``i_rst_n`` is low and ``i_rst_sw_n`` is still high the
+enables hold their values, so that isolation, which takes its reset value at
+the first reset edge, always leads the switch-off of a control reset.
+``wake_pend`` resets to ``BOOT_MASK[DOM]``.
+
+States
+------
+
+The state encoding is ``seq_state_e`` in ``pnc_pkg``, also read by firmware in
+DOM_STATE. The table below gives, for every state, the domain clock enable
+and domain reset at the pins and the status decodes. A 1 under reset means the
+domain reset is asserted (``o_dom_rst_n`` low).
+
+========== ===== ===== ===== ===== ===== ======= ===== ==========================
+State      Value Clock Reset off   gated awake   pre-  Step
+                                                 wait
+========== ===== ===== ===== ===== ===== ======= ===== ==========================
+OFF        0     0     1     1     1     0       0     Powered off
+X_SEG      1     0     1     0     0     0       0     Switching segments on
+X_CLK      2     0     1     0     0     0       0     Waiting to enable the
+                                                       clock
+X_RST      3     1     1     0     0     0       0     Clock on, reset held
+X_RESTORE  4     1     0     0     0     0       0     Retention restore
+X_ISO      5     1     0     0     0     0       0     Waiting to release
+                                                       isolation
+X_QUIESCE  6     1     0     0     0     0       0     Quiesce release
+RUN        7     1     0     0     0     1       0     Running
+N_HOLD     8     1     0     0     0     0       0     L2 waiting for its cores
+N_QUIESCE  9     1     0     0     0     1       0     Quiesce
+N_CLKGATE  10    0     0     0     1     0       0     First clock-gated cycle
+N_WAIT     11    0     0     0     1     0       1     Pre-flush wait
+N_FLUSH    12    1     0     0     1     0       0     L2 flush
+N_SAVE     13    1     0     0     1     0       0     Retention save
+N_ISO      14    1     0     0     1     0       0     Isolation
+N_RST      15    1     1     0     1     0       0     Domain reset, commit cycle
+N_SWOFF    16    0     1     0     1     0       0     Switching segments off
+A_UNWIND   17    1     0     0     0     0       0     Entry aborted
+FAULT      18    0     1     1     1     0       0     Timed out after commit
+X_HOLD     19    0     1     0     0     0       0     Exit held until retried
+========== ===== ===== ===== ===== ===== ======= ===== ==========================
+
+``o_clk_on`` is the clock column of the current state, and ``o_clk_en_nxt`` is
+the clock column of the next state. ``o_rst_n_nxt`` is the inverse of the
+reset column of the next state. ``o_faulted`` is high in FAULT and X_HOLD.
+The other outputs follow their registers.
+
+Only some states are reached by each kind, as the table below shows. Every
+other encoding is illegal and is checked by an assertion.
+
+=========== ================================================================
+Kind        States never reached
+=========== ================================================================
+Core        N_HOLD, N_FLUSH
+L2          N_QUIESCE, X_QUIESCE
+LLC, fabric N_HOLD, N_QUIESCE, N_FLUSH, X_QUIESCE
+Device      N_HOLD, N_QUIESCE, N_FLUSH, X_QUIESCE
+=========== ================================================================
+
+Step rules
+----------
+
+The state changes at most once per cycle. In each state the rules below are
+tried in the order given, and the first whose condition holds is applied.
+Actions listed with a rule are registered in the same cycle, so they appear
+together with the new state. A state left without a rule holds. Requests
+that a step raises "when low" follow the four-phase rule: the request rises
+only in a cycle in which it is low and its acknowledge is seen low, so an
+acknowledge left over from an earlier handshake or from before a control
+reset is never taken for a new one. A step that completes on an acknowledge
+drops its request at once and does not wait for the acknowledge to fall.
+That wait happens before the next request of the same handshake.
+
+``next`` is the lowest-numbered used segment whose enable is low, and
+"all on" means every used segment has its enable and its acknowledge high.
+After the wait, the entry goes to N_FLUSH for an L2 and to N_SAVE for every
+other kind. "Timeout" is the expiry defined in the section on timeouts.
+
+Entry
+~~~~~
+
+Entry starts from RUN when the trigger of the domain's kind holds together
+with ``i_wake`` low, ``i_sw_on`` low and ``i_idle`` high. The triggers are
+given in the table below. A decision and a wake in the same cycle leave the
+domain in RUN, and the decision is dropped. A decision in any other state is
+ignored.
+
+========= ===================== ========== ==================================
+Kind      Trigger               Next state ``wait`` loaded with
+========= ===================== ========== ==================================
+Core      ``i_dec_valid``       N_QUIESCE  ``i_dec_wait``
+L2        ``i_dec_valid``       N_HOLD     ``i_dec_wait``
+LLC,      ``i_entry_ok``        N_CLKGATE  ``i_uncore_delay``
+fabric
+Device    ``i_entry_ok``        N_CLKGATE  0
+========= ===================== ========== ==================================
+
+The entry steps are given in the table below.
+
+=========== ========================================= =============================
+State       Condition                                 Action and next state
+=========== ========================================= =============================
+N_HOLD      1. ``i_wake``                             RUN, log ABORT
+            2. ``i_entry_ok``                         N_CLKGATE
+N_QUIESCE   1. ``i_wake``                             A_UNWIND, log ABORT
+            2. quiesce high, ``i_quiesce_ack``        N_CLKGATE
+            3. timeout                                A_UNWIND, log TO_QUIESCE
+            4. quiesce low, ``i_quiesce_ack`` low     raise quiesce
+N_CLKGATE   1. ``i_wake``                             A_UNWIND, log ABORT
+            2. wait is 0 or ``i_promote``             step after the wait
+            3. otherwise                              N_WAIT
+N_WAIT      1. ``i_wake``                             A_UNWIND, log ABORT
+            2. wait is 0                              step after the wait
+            3. ``i_promote``                          wait = 0
+            4. ``i_tick``, wait is not WAIT_INF       wait = wait - 1
+N_FLUSH     1. ``i_wake``                             drop go, A_UNWIND, log ABORT
+            2. go high, ``i_flush_done``,             drop go, N_SAVE
+               ``i_dirty_zero``
+            3. go high, ``i_flush_done``              drop go (flush again)
+            4. go high, ``i_flush_error``             drop go, wait = WAIT_INF,
+                                                      N_WAIT, log TO_FLUSH
+            5. go low, ``i_flush_busy`` low           raise go
+N_SAVE      1. ``i_wake``                             drop save, A_UNWIND,
+                                                      log ABORT
+            2. save high, ``i_save_ack``              drop save, set saved, N_ISO
+            3. timeout                                drop save, wait = WAIT_INF,
+                                                      N_WAIT, log TO_SAVE
+            4. save low, ``i_save_ack`` low,          raise save
+               ``i_dirty_zero``
+N_ISO       1. ``i_wake``                             drop iso, A_UNWIND, log ABORT
+            2. iso high                               N_RST
+            3. ``i_iso_ok``                           raise iso
+N_RST       1. ``i_wake``                             X_RST, log ABORT
+            2. otherwise                              drop every seg_en, N_SWOFF
+N_SWOFF     1. every used ``i_seg_ack`` low,          clear wake_pend, X_SEG,
+               ``i_wake`` or wake_pend                log GATED
+            2. every used ``i_seg_ack`` low           OFF, log GATED
+            3. timeout                                FAULT, log TO_SWITCH, set
+                                                      wake_pend if ``i_wake``
+            4. ``i_wake``                             set wake_pend
+=========== ========================================= =============================
+
+Quiesce is used by cores only, and the flush by L2s only. Every step before
+N_RST keeps the domain powered, out of reset and (before N_ISO) not isolated,
+so those steps can be undone. The flush always runs at least once, even when
+the dirty count already reads zero. ``i_flush_done`` is taken only while go
+is high, and so is ``i_flush_error``. A flush that completes with a nonzero
+count is run again once ``pnc_flush_if`` is at rest. The save request is never
+raised while the dirty count is nonzero, which for an L2 is checked in the
+same cycle as the request.
+
+Isolation is raised in N_ISO once every child is off. N_ISO lasts at least
+two cycles, so isolation reads high at the pins for one full cycle before the
+domain reset is asserted, and for two before the segments switch off. The
+clock runs in N_RST, so the domain sees one clock edge with its reset
+asserted. The clock stops together with the segment enables.
+
+Commit point
+~~~~~~~~~~~~
+
+N_RST lasts exactly one cycle, and that cycle is the commit cycle: at its end
+the sequencer registers every segment enable low unless ``i_wake`` is high.
+Switch-off is not budgeted, and all used segments are switched off together.
+A wake seen in the commit cycle or in any earlier entry cycle aborts the
+entry. A wake seen in N_SWOFF, from the cycle after the commit cycle, is kept
+in wake_pend. Power-down then completes, GATED is logged, and the exit starts
+in the cycle after every acknowledge has been seen low, without a cycle in
+OFF.
+
+Pre-flush wait
+~~~~~~~~~~~~~~
+
+``wait`` counts ticks. It is loaded at the start of entry (see the trigger
+table) and counts only in N_WAIT, where each cycle with ``i_tick`` high
+lowers it by one. The value WAIT_INF (0xFFFF) never counts, so the domain
+stays clock gated until a wake or a promotion. The step after the wait starts
+in the cycle after the first N_WAIT cycle in which ``wait`` reads 0. With a
+wait W between 1 and 0xFFFE, ``wait`` reads 0 in the cycle after the W-th
+tick pulse seen in N_WAIT, so the next step starts two cycles after that
+pulse. A wait of 0 passes through N_CLKGATE for one cycle without entering
+N_WAIT. Ticks seen in N_HOLD, N_QUIESCE or N_CLKGATE are not counted.
+
+``i_promote`` from the cluster's L2 cuts a core's wait to 0 in N_CLKGATE and
+N_WAIT, and has no effect in any other state. A wake in the same cycle as a
+promotion wins. An L2 raises ``o_promote`` for the one cycle it spends in
+N_CLKGATE when its own wait is 0. Because an L2 leaves N_HOLD only when all
+four cores report ``o_gated``, the promotion reaches each core in N_WAIT or
+in a later step. A core in N_WAIT reads a wait of 0 in the cycle after the
+pulse and starts its next step one cycle later.
+
+Abort
+~~~~~
+
+A wake before the commit cycle unwinds the completed steps. The edge that
+enters A_UNWIND drops isolation, the save request and the flush request and
+turns the clock on. A_UNWIND then releases quiesce, as the rules below show.
+
+========= ========================================= =========================
+State     Condition                                 Action and next state
+========= ========================================= =========================
+A_UNWIND  1. quiesce high                           drop quiesce
+          2. quiesce low, ``i_quiesce_ack`` low     RUN
+          3. timeout                                RUN, log TO_QUIESCE
+========= ========================================= =========================
+
+For every kind other than a core, quiesce and its acknowledge are low, so
+A_UNWIND lasts one cycle. A flush aborted by the dropped go ends inside
+``pnc_flush_if``, and the sequencer does not wait for it. The next flush
+waits for ``i_flush_busy`` low. An abort never changes isolation and the
+clock at the same edge, because the entry raises isolation only while the
+clock runs.
+
+A wake in the commit cycle, after the domain reset has been asserted, runs
+the end of the normal exit instead, because the domain's state is gone. The
+domain goes to X_RST with its clock on and its reset held, releases the
+reset, restores (a save has completed, so saved is set), releases isolation
+once the parent's is off, and for a core releases quiesce. ABORT is logged at
+the commit cycle and RUNNING when RUN is reached.
+
+The table below gives the path and the first cycles of every abort. Cycle a
+is the cycle with ``i_wake`` high, and the clock column is the first cycle in
+which the clock enable reads high at the pin.
+
+=========== ============================ ======== ============================
+Abort in    Path                         Clock on Undone at the edge ending a
+=========== ============================ ======== ============================
+N_HOLD      RUN                          running  nothing
+N_QUIESCE   A_UNWIND, RUN                running  nothing (quiesce drops at
+                                                  the end of a + 1)
+N_CLKGATE   A_UNWIND, RUN                a + 1    clock
+N_WAIT      A_UNWIND, RUN                a + 1    clock
+N_FLUSH     A_UNWIND, RUN                running  go
+N_SAVE      A_UNWIND, RUN                running  save request
+N_ISO       A_UNWIND, RUN                running  isolation
+N_RST       X_RST, X_RESTORE, X_ISO,     running  nothing (the exit tail
+            X_QUIESCE, RUN                        follows)
+=========== ============================ ======== ============================
+
+For a core with every acknowledge prompt, an abort from N_WAIT reads RUN in
+a + 5 with quiesce released at the pin in a + 2. Its clock enable reads high
+at the pin in a + 1, which is the wake from clock gate.
+
+Exit
+~~~~
+
+The exit starts from OFF or FAULT when ``i_wake`` or wake_pend is high, and
+clears wake_pend. Its steps are given in the table below.
+
+=========== ========================================= ==========================
+State       Condition                                 Action and next state
+=========== ========================================= ==========================
+OFF, FAULT  1. ``i_wake`` or wake_pend                clear wake_pend, X_SEG
+X_SEG       1. all on, ``i_ready``, ``i_parent_clk``  X_RST
+            2. all on                                 X_CLK
+            3. timeout, no grant                      drop every seg_en whose
+                                                      ack is low, X_HOLD, log
+                                                      TO_SWITCH
+            (every cycle) ``i_seg_grant``             raise seg_en[next]
+X_CLK       1. ``i_ready``, ``i_parent_clk``          X_RST
+            2. timeout                                X_HOLD, log TO_READY
+X_RST       1. saved                                  X_RESTORE
+            2. otherwise                              X_ISO
+X_RESTORE   1. restore high, ``i_restore_ack``,       drop restore, drop iso,
+               ``i_parent_iso_off``                   X_QUIESCE (core) or RUN
+                                                      with RUNNING logged
+            2. restore high, ``i_restore_ack``        drop restore, X_ISO
+            3. timeout                                drop restore, X_HOLD, log
+                                                      TO_RESTORE
+            4. restore low, ``i_restore_ack`` low     raise restore
+X_ISO       1. ``i_parent_iso_off``                   drop iso, X_QUIESCE (core)
+                                                      or RUN with RUNNING logged
+X_QUIESCE   1. quiesce high                           drop quiesce
+            2. quiesce low, ``i_quiesce_ack`` low     RUN, log RUNNING
+            3. timeout                                RUN, log TO_QUIESCE
+X_HOLD      1. ``i_retry``, all on                    X_CLK
+            2. ``i_retry``                            X_SEG
+=========== ========================================= ==========================
+
+``o_seg_req`` is high in X_SEG while ``i_parent_pg`` is high, a used segment
+has its enable low, and the acknowledge of ``next`` is low. A grant in that
+cycle raises ``seg_en[next]`` at its end, so the enable reads high in the
+cycle after the grant and the request moves to the following segment in the
+same cycle. All segments are requested one grant at a time without waiting
+for acknowledges in between, and the step then waits until every used
+acknowledge is high. A grant without a request, or outside X_SEG, is ignored.
+
+The restore runs only when a save has completed since the control reset
+(saved set). The first exit after a reset, the boot of the domains in
+``BOOT_MASK`` included, skips X_RESTORE and releases isolation from X_ISO.
+``i_wake`` has no effect in the exit states and in X_HOLD. A domain whose
+wake has gone away by the time it reaches RUN starts its entry again from
+RUN through its trigger.
+
+Timeouts
+--------
+
+Each step that waits on the SoC has a timeout, and one counter serves them
+all. The limit of each state is given in the table below. Every other state
+has no timeout.
+
+============================== ==============
+State                          Limit
+============================== ==============
+N_QUIESCE, A_UNWIND, X_QUIESCE ``i_to_quiesce``
+N_SAVE                         ``i_to_save``
+N_SWOFF, X_SEG                 ``i_to_switch``
+X_CLK                          ``i_to_ready``
+X_RESTORE                      ``i_to_restore``
+============================== ==============
+
+The counter restarts at the edge at which the state changes. In X_SEG it also
+restarts after every cycle with a grant and after every cycle in which X_SEG
+waits on no acknowledge (no enabled segment unacknowledged, and ``next``
+absent or its acknowledge low). Let k be the number of cycles since the last
+restart, with k = 0 in the first cycle. A timeout with a limit L other than 0
+expires in every cycle with k at least 16 x L. The count saturates at
+0xFFFF units, and the limit is read live, so a change applies at once. When a
+step's completion condition holds in the cycle of the expiry, the completion
+wins, and in X_SEG a grant also wins. The flush has no timeout of its own in
+the sequencer. Its watchdog is in ``pnc_flush_if`` and arrives as
+``i_flush_error``.
+
+The outcome of each timeout is given in the table below.
+
+=============== ================ ==============================================
+Step            Event            Outcome
+=============== ================ ==============================================
+N_QUIESCE       TO_QUIESCE       Quiesce released through A_UNWIND, domain left
+                                 running
+N_FLUSH         TO_FLUSH         Domain left clock gated (N_WAIT, WAIT_INF)
+N_SAVE          TO_SAVE          Domain left clock gated (N_WAIT, WAIT_INF)
+N_SWOFF         TO_SWITCH        FAULT, isolated and in reset, counts as off
+X_SEG           TO_SWITCH        Unacknowledged enables dropped, X_HOLD
+X_CLK           TO_READY         X_HOLD
+X_RESTORE       TO_RESTORE       X_HOLD, clock stopped and reset asserted again
+X_QUIESCE       TO_QUIESCE       RUN
+A_UNWIND        TO_QUIESCE       RUN
+=============== ================ ==============================================
+
+A timeout before the commit point abandons the entry and leaves the domain
+clock gated. Clock gated here is the state N_WAIT with an infinite wait: the
+domain is powered, out of reset and not isolated, with its clock stopped and
+a core still quiesced. It reports ``o_gated`` and ``o_prewait``, so its PLL
+keeps its frequency and a wake restarts the clock through A_UNWIND exactly as
+after a WAIT_INF decision. A promotion starts the entry again from the step
+after the wait. A quiesce timeout is the exception. A core that has not
+acknowledged quiesce can still have traffic in flight, so its clock is never
+stopped. The quiesce request is withdrawn and the core stays in RUN until its
+next idle event.
+
+At or after the commit point only the switch-off acknowledge can time out.
+The domain then stays isolated and in reset with every enable low, in FAULT,
+which counts as off for ``o_off`` and the domain tree. A wake in FAULT, or a
+wake kept in wake_pend, runs the full exit, restore included. A segment whose
+acknowledge is still high is requested again only after it falls, and the
+X_SEG timeout covers that wait.
+
+A segment-on timeout drops the enable of every segment not yet acknowledged,
+which removes its cost from the rush arbiter, and leaves acknowledged
+segments on. The domain holds isolated in X_HOLD. A retry goes to X_SEG,
+which requests each dropped segment again once its acknowledge is low. A
+readiness or restore timeout also holds in X_HOLD, with the clock stopped and
+the reset asserted. A retry then runs the exit again from X_CLK, so a
+restore is retried from a fresh domain reset. X_HOLD and FAULT set
+``o_faulted``. ``i_retry`` is taken only in X_HOLD and is meant as a one-cycle
+pulse per firmware write. A level held high retries again after each
+timeout.
+
+Events
+------
+
+The sequencer logs the events in the table below, at the edge of the
+transition named.
+
+=============== ========================================================
+Event           Logged when
+=============== ========================================================
+GATED           N_SWOFF completes (every acknowledge low)
+RUNNING         RUN is entered from X_RESTORE, X_ISO or X_QUIESCE
+ABORT           A wake aborts the entry (N_HOLD to N_RST)
+TO_QUIESCE      A quiesce timeout in N_QUIESCE, A_UNWIND or X_QUIESCE
+TO_FLUSH        ``i_flush_error`` in N_FLUSH
+TO_SAVE         A save timeout
+TO_SWITCH       A segment timeout in X_SEG or N_SWOFF
+TO_RESTORE      A restore timeout
+TO_READY        A readiness timeout in X_CLK
+=============== ========================================================
+
+One event is held at a time in ``evt_code``, with ``evt_valid`` high until
+``i_evt_ack``. The log takes the event presented in the cycle of the
+acknowledge. A new event is taken when nothing is pending or the pending one
+is acknowledged in the same cycle. Otherwise the events are ranked: a
+timeout ranks above ABORT, which ranks above GATED and RUNNING. The new event
+replaces the pending one when its rank is equal or higher, and is dropped
+when it is lower. An abort in the commit cycle therefore logs ABORT and
+then RUNNING, and RUNNING is dropped if ABORT has not yet been taken.
+
+Status outputs
+--------------
+
+``o_gated`` is high from the first cycle with the clock stopped in entry
+(N_CLKGATE) through N_SWOFF, and in OFF and FAULT. ``o_awake`` is high in RUN
+and N_QUIESCE, so that a core that leaves WFI while its quiesce is pending
+raises its own wake through ``pnc_dep`` and aborts the entry. Between them
+the two cover every cycle of an entry from RUN to OFF, so the idle context of
+a core never sees a gap. ``o_pwr_good`` is the AND over the used segments of
+enable and acknowledge, which falls at the commit edge because every enable
+falls together. ``o_seg_req`` drops in the cycle after the last grant.
+``o_promote`` is high only in N_CLKGATE of an L2 whose wait is 0.
+
+Reset and boot
+--------------
+
+The control reset puts every domain in OFF: isolation high from the first
+reset edge, the domain reset asserted and the clock stopped through the flops
+of ``pnc_rst_clk``, quiesce high for a core, every other request low, and
+the segment enables low two cycles later. The control reset is the cold
+reset of the domain, so nothing is saved (saved clear).
+
+The sequencer boots itself. wake_pend resets to ``BOOT_MASK[DOM]``, so the
+fabric, the LLC, the cluster 0 L2, core 0 and the I/O domain leave OFF in the
+first cycle after reset and run the normal exit without a restore. Each waits
+in X_SEG for its parent's power good, so the tree comes up from the fabric.
+A grant taken while ``i_rst_sw_n`` still holds the enables low is lost
+without harm, because ``next`` is derived from the enables and the segment is
+requested again. The I/O domain stays on after boot only because the reset
+value of DOM_ON keeps ``i_sw_on`` high for it. Every device entry starts as
+soon as its ``i_sw_on`` is low and its children are off.
+
+Latency
+-------
+
+The cycle counts in this section assume every acknowledge at the pins
+answers in the same cycle as its request (zero delay in the domain models),
+``i_ready`` high, an idle rush arbiter with enough budget, and the two cycles
+of the synchronizers in ``pnc_rst_clk``. A delay of D cycles in a domain
+model adds D to every count after the step it answers. Cycle w is the first
+cycle with ``i_wake`` high, two cycles after the first synchronizer edge that
+sees the wake at the pin.
+
+Wake from clock gate
+~~~~~~~~~~~~~~~~~~~~
+
+A wake in N_CLKGATE or N_WAIT moves the state to A_UNWIND at the end of cycle
+w, and ``o_clk_en_nxt`` follows ``i_wake`` combinationally in cycle w. The
+domain clock enable therefore reads high at the pin in w + 1, three clock
+edges after the first synchronizer edge and within four cycles of the wake
+at the pin. This holds for a core whose L2 is also clock gated, because the
+wake reaches both in the same cycle and neither waits for the other.
+
+Power-gated exit
+~~~~~~~~~~~~~~~~
+
+The table below gives each step of the exit of one domain with S segments,
+from OFF, with its parent running.
+
+=================================== ================ ================
+Step                                Cycle (state)    Pin change
+=================================== ================ ================
+Wake seen in OFF                    w                -
+Grant of segment i (i = 0 to S - 1) w + 1 + i        enable in
+                                                     w + 2 + i
+Last acknowledge seen, X_SEG ends   w + S + 3        -
+X_RST, clock on with reset held     w + S + 4        clock in w + S + 4
+X_RESTORE, restore raised           w + S + 5        reset released in
+                                                     w + S + 5, request
+                                                     in w + S + 6
+Restore acknowledge seen            w + S + 8        isolation released
+                                                     in w + S + 9
+X_QUIESCE (core)                    w + S + 9        quiesce released
+                                                     in w + S + 10
+RUN (core)                          w + S + 13       -
+RUN (other kinds)                   w + S + 9        -
+=================================== ================ ================
+
+The exit overhead is given in the table below for the cases that the
+latency target names. Each level of the tree adds S + 2 cycles (6 for four
+segments) between its parent's power good and its own, because a child starts
+switching on in the cycle in which its parent reports power good and
+requests all its segments back to back. The clock, restore and isolation
+steps of the ancestors overlap with the switch-on of the levels below them.
+The column from the pin adds the two synchronizer cycles.
+
+======================================= =========== ============ =============
+Case                                    Power good  RUN from w   RUN from pin
+======================================= =========== ============ =============
+Core, L2 running                        w + 5       w + 15       17
+Core, L2 off                            w + 11      w + 21       23
+Core, L2 and LLC off                    w + 17      w + 27       29
+Core, L2, LLC and fabric off            w + 23      w + 33       35
+L2 or device with four segments         w + 7       w + 13       15
+======================================= =========== ============ =============
+
+Quiesce release reaches the core's pin three cycles before RUN. Every case is
+within the 40-cycle target beyond the domain model delays. With a delay of D
+per segment acknowledge, each level adds D once, because a level waits only
+for its last segment. When many domains wake together, the rush arbiter
+staggers their grants as given in the rush-current section of ``pnc_dep``.
+Each domain then reads RUN 13 cycles (core) or 9 cycles (other kinds) after
+its last grant, plus its delays.
+
+Entry timing
+~~~~~~~~~~~~
+
+The entry is not budgeted. The table below gives its steps for a core with
+a decision of wait 0, from the decision in cycle d.
+
+=================================== ================ ==================
+Step                                Cycle (state)    Pin change
+=================================== ================ ==================
+Decision seen in RUN                d                -
+N_QUIESCE, quiesce raised           d + 1            request in d + 2
+Quiesce acknowledge seen            d + 4            clock stopped in
+                                                     d + 5
+N_CLKGATE                           d + 5            -
+N_SAVE, save raised                 d + 6            clock in d + 6,
+                                                     request in d + 7
+Save acknowledge seen               d + 9            -
+N_ISO, isolation raised             d + 10           isolation in d + 11
+N_RST (commit cycle)                d + 12           reset in d + 12
+N_SWOFF                             d + 13           enables and clock
+                                                     low in d + 13
+Every acknowledge seen low, OFF     d + 16           -
+=================================== ================ ==================
+
+A nonzero wait W adds one cycle in N_WAIT plus the time to W ticks. An L2
+adds N_HOLD (one cycle once its cores are gated) and the flush, which starts
+with go raised in the first cycle of N_FLUSH and ends in the cycle after
+``i_flush_done``.
+
+Neighbour requirements
+----------------------
+
+The sequencer relies on the following behaviour of the units around it.
+
+- ``pnc_flush_if`` raises ``i_flush_done`` or ``i_flush_error`` only for a
+  flush started by go, keeps ``i_flush_busy`` high until its handshake is at
+  rest, and presents in the cycle of ``i_flush_done`` a dirty count that
+  includes every line the L2 cleaned before raising done.
+- ``pnc_dep`` gives the fabric 1 on ``i_parent_pg``, ``i_parent_clk`` and
+  ``i_parent_iso_off``, and includes ``i_sw_on`` in every domain's wake.
+- ``pnc_regs`` presents DOM_RETRY as a one-cycle pulse and resets DOM_ON with
+  the I/O bit set.
+- ``pnc_rst_clk`` resets the domain clock enable flop to 0 and the domain
+  reset flop to asserted, and registers ``o_clk_en_nxt`` and ``o_rst_n_nxt``
+  every cycle.
+
+Assertions
+----------
+
+The module checks the following properties with concurrent assertions. They
+are disabled while ``i_rst_n`` is low.
+
+- Isolation is high whenever a used segment is not both enabled and
+  acknowledged, and in N_RST, N_SWOFF, OFF, FAULT, X_SEG, X_CLK, X_RST,
+  X_RESTORE and X_HOLD.
+- No segment enable falls except at the commit edge or at a segment-on
+  timeout, and at the commit edge isolation is high, the dirty count is zero
+  and a save has completed in the current entry.
+- Each of the quiesce, save, restore, flush and segment requests rises only
+  while its acknowledge (for the flush, ``i_flush_busy``) is low.
+- A segment enable rises only after a grant in X_SEG, and at most one per
+  cycle.
+- The domain clock is on whenever the save, restore or flush request is high.
+- The state is legal for the domain's kind.

@@ -1,0 +1,3 @@
+rtl/pnc_pkg.sv
+rtl/pnc_domain_seq.sv
+dv/unit/domain_seq/tb_domain_seq.sv

@@ -1,0 +1,1277 @@
+// =============================================================================
+// tb_domain_seq.sv : sequencer chain testbench with domain models
+// =============================================================================
+
+module tb_domain_seq;
+  import pnc_pkg::*;
+
+  // ===========================================================================
+  // Chain under test
+  // ===========================================================================
+  // Fabric, LLC, cluster 0 L2 and core 0 form the four-level chain of the
+  // boot mask. The NPU hangs off the fabric as a device.
+  localparam int NI = 5;
+  localparam int FAB = 0;
+  localparam int LLC = 1;
+  localparam int L2 = 2;
+  localparam int CORE = 3;
+  localparam int NPU = 4;
+  localparam int TICK_PERIOD = 20;
+  localparam int WATCHDOG = 200000;
+
+  function automatic int segs_of(input int i);
+    return (i == CORE) ? 2 : 4;
+  endfunction
+
+  function automatic int parent_of(input int i);
+    case (i)
+      LLC:     return FAB;
+      L2:      return LLC;
+      CORE:    return L2;
+      NPU:     return FAB;
+      default: return -1;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Clock, reset, time base
+  // ===========================================================================
+  logic clk;
+  logic rst_n;
+  logic rst_sw_n;
+  logic [1:0] rst_sw_delay;
+  int cyc;
+  logic tick;
+  logic tick_en;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // Switch-enable reset asserts two cycles after the control reset
+  always @(posedge clk) rst_sw_delay <= {rst_sw_delay[0], rst_n};
+  assign rst_sw_n = rst_n | rst_sw_delay[1];
+
+  always @(posedge clk) tick <= tick_en && ((cyc % TICK_PERIOD) == TICK_PERIOD - 1);
+
+  // ===========================================================================
+  // Stimulus knobs
+  // ===========================================================================
+  logic [NI-1:0] own_wake;
+  logic [NI-1:0] sw_on;
+  logic [NI-1:0] retry;
+  logic [NI-1:0] ready;
+  logic [NI-1:0] dec_valid;
+  logic [DUR_W-1:0] dec_wait[NI];
+  logic core_idle;
+  logic arb_hold;
+  logic [TIMEOUT_W-1:0] to_quiesce;
+  logic [TIMEOUT_W-1:0] to_save;
+  logic [TIMEOUT_W-1:0] to_restore;
+  logic [TIMEOUT_W-1:0] to_switch;
+  logic [TIMEOUT_W-1:0] to_ready;
+  logic [DUR_W-1:0] uncore_delay;
+
+  // Domain model faults: 0 answers, 1 never raises, 2 stuck high
+  int save_mode[NI];
+  int restore_mode[NI];
+  int quiesce_mode;
+  logic [N_SEG-1:0] seg_stuck_low[NI];
+  logic [N_SEG-1:0] seg_stuck_high[NI];
+  logic [NI-1:0] evt_auto_ack;
+
+  // L2 flush model
+  logic flush_fail;
+  logic [DIRTY_W-1:0] flush_residual;
+  int flush_len;
+
+  // ===========================================================================
+  // Sequencer outputs
+  // ===========================================================================
+  wire [NI-1:0] seg_req;
+  logic [NI-1:0] seg_grant;
+  wire [N_SEG-1:0] seg_en[NI];
+  wire [NI-1:0] iso;
+  wire [NI-1:0] quiesce_req;
+  wire [NI-1:0] save_req;
+  wire [NI-1:0] restore_req;
+  wire [NI-1:0] flush_go;
+  wire [NI-1:0] clk_en_nxt;
+  wire [NI-1:0] rst_n_nxt;
+  wire [4:0] state[NI];
+  wire [NI-1:0] off;
+  wire [NI-1:0] gated;
+  wire [NI-1:0] pwr_good;
+  wire [NI-1:0] clk_on;
+  wire [NI-1:0] awake;
+  wire [NI-1:0] prewait;
+  wire [NI-1:0] faulted;
+  wire [NI-1:0] promote;
+  wire [NI-1:0] evt_valid;
+  wire [EVT_CODE_W-1:0] evt_code[NI];
+  logic [NI-1:0] evt_ack;
+
+  // ===========================================================================
+  // Domain tree glue, as specified for pnc_dep
+  // ===========================================================================
+  logic [NI-1:0] wake;
+  logic [NI-1:0] entry_ok;
+  logic [NI-1:0] iso_ok;
+  logic [NI-1:0] parent_pg;
+  logic [NI-1:0] parent_clk;
+  logic [NI-1:0] parent_iso_off;
+
+  always @* begin
+    wake[CORE]    = own_wake[CORE] | sw_on[CORE] | (!core_idle & awake[CORE]);
+    wake[L2]      = own_wake[L2] | sw_on[L2] | wake[CORE];
+    wake[LLC]     = own_wake[LLC] | sw_on[LLC] | wake[L2];
+    wake[NPU]     = own_wake[NPU] | sw_on[NPU];
+    wake[FAB]     = own_wake[FAB] | sw_on[FAB] | wake[LLC] | wake[NPU];
+
+    entry_ok      = '1;
+    entry_ok[L2]  = gated[CORE];
+    entry_ok[LLC] = off[L2];
+    entry_ok[FAB] = off[LLC] & off[NPU];
+    iso_ok        = '1;
+    iso_ok[L2]    = off[CORE];
+    iso_ok[LLC]   = off[L2];
+    iso_ok[FAB]   = off[LLC] & off[NPU];
+
+    for (int i = 0; i < NI; i++) begin
+      if (parent_of(i) < 0) begin
+        parent_pg[i]      = 1'b1;
+        parent_clk[i]     = 1'b1;
+        parent_iso_off[i] = 1'b1;
+      end else begin
+        parent_pg[i]      = pwr_good[parent_of(i)];
+        parent_clk[i]     = clk_on[parent_of(i)];
+        parent_iso_off[i] = !iso[parent_of(i)];
+      end
+    end
+  end
+
+  // One grant per cycle, round robin, unlimited budget
+  int arb_last;
+
+  int k;
+
+  always @* begin
+    seg_grant = '0;
+    if (!arb_hold) begin
+      for (int n = 1; n <= NI; n++) begin
+        k = (arb_last + n) % NI;
+        if (seg_req[k] && seg_grant == '0) seg_grant[k] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int i = 0; i < NI; i++) if (seg_grant[i]) arb_last <= i;
+  end
+
+  assign evt_ack = evt_valid & evt_auto_ack;
+
+  // ===========================================================================
+  // Domain models and sequencers
+  // ===========================================================================
+  logic [NI-1:0] clk_pin;
+  logic [NI-1:0] rst_n_pin;
+  logic [N_SEG-1:0] seg_ack_pin[NI];
+  logic [N_SEG-1:0] seg_ack_s[NI];
+  logic [NI-1:0] save_ack_s;
+  logic [NI-1:0] restore_ack_s;
+  logic core_quiesce_ack_s;
+  logic [NI-1:0] save_ack_pin;
+  logic [NI-1:0] restore_ack_pin;
+  logic core_quiesce_ack_pin;
+
+  // Flush model state
+  logic fl_busy;
+  logic fl_done;
+  logic fl_error;
+  int fl_state;
+  int fl_count;
+  logic [DIRTY_W-1:0] dirty;
+
+  function automatic logic answer(input int mode, input logic req);
+    if (mode == 1) return 1'b0;
+    if (mode == 2) return 1'b1;
+    return req;
+  endfunction
+
+  for (genvar g = 0; g < NI; g++) begin : g_dom
+    localparam int D = (g == FAB) ? DOM_FABRIC : (g == LLC) ? DOM_LLC :
+                       (g == L2) ? DOM_L2_0 : (g == CORE) ? DOM_CORE0 : DOM_NPU;
+
+    logic [N_SEG-1:0] ack_meta;
+    logic [1:0] hs_meta;
+    logic [1:0] hs_sync;
+    wire promote_in = (D == DOM_CORE0) ? promote[L2] : 1'b0;
+    wire idle_in = (D == DOM_CORE0) ? core_idle : 1'b1;
+    wire quiesce_ack_in = (D == DOM_CORE0) ? core_quiesce_ack_s : 1'b0;
+    wire flush_busy_in = (D == DOM_L2_0) ? fl_busy : 1'b0;
+    wire flush_done_in = (D == DOM_L2_0) ? fl_done : 1'b0;
+    wire flush_error_in = (D == DOM_L2_0) ? fl_error : 1'b0;
+    wire dirty_zero_in = (D == DOM_L2_0) ? (dirty == '0) : 1'b1;
+
+    // Clock enable and reset flops as in pnc_rst_clk
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        clk_pin[g]   <= 1'b0;
+        rst_n_pin[g] <= 1'b0;
+      end else begin
+        clk_pin[g]   <= clk_en_nxt[g];
+        rst_n_pin[g] <= rst_n_nxt[g];
+      end
+    end
+
+    // Acknowledges answer the pins in the same cycle, then cross two flops
+    assign seg_ack_pin[g] = seg_stuck_high[g] | (seg_en[g] & ~seg_stuck_low[g]);
+    assign save_ack_pin[g] = answer(save_mode[g], save_req[g]);
+    assign restore_ack_pin[g] = answer(restore_mode[g], restore_req[g]);
+
+    always @(posedge clk) begin
+      ack_meta     <= seg_ack_pin[g];
+      seg_ack_s[g] <= ack_meta;
+      hs_meta      <= {save_ack_pin[g], restore_ack_pin[g]};
+      hs_sync      <= hs_meta;
+    end
+
+    assign save_ack_s[g]    = hs_sync[1];
+    assign restore_ack_s[g] = hs_sync[0];
+
+    pnc_domain_seq #(
+        .DOM(D)
+    ) u_seq (
+        .i_clk           (clk),
+        .i_rst_n         (rst_n),
+        .i_rst_sw_n      (rst_sw_n),
+        .i_tick          (tick),
+        .i_sw_on         (sw_on[g]),
+        .i_retry         (retry[g]),
+        .i_to_quiesce    (to_quiesce),
+        .i_to_save       (to_save),
+        .i_to_restore    (to_restore),
+        .i_to_switch     (to_switch),
+        .i_to_ready      (to_ready),
+        .i_uncore_delay  (uncore_delay),
+        .i_dec_valid     (dec_valid[g]),
+        .i_dec_wait      (dec_wait[g]),
+        .i_promote       (promote_in),
+        .i_wake          (wake[g]),
+        .i_entry_ok      (entry_ok[g]),
+        .i_iso_ok        (iso_ok[g]),
+        .i_parent_pg     (parent_pg[g]),
+        .i_parent_clk    (parent_clk[g]),
+        .i_parent_iso_off(parent_iso_off[g]),
+        .o_seg_req       (seg_req[g]),
+        .i_seg_grant     (seg_grant[g]),
+        .i_ready         (ready[g]),
+        .i_idle          (idle_in),
+        .i_quiesce_ack   (quiesce_ack_in),
+        .i_save_ack      (save_ack_s[g]),
+        .i_restore_ack   (restore_ack_s[g]),
+        .i_seg_ack       (seg_ack_s[g]),
+        .o_flush_go      (flush_go[g]),
+        .i_flush_busy    (flush_busy_in),
+        .i_flush_done    (flush_done_in),
+        .i_flush_error   (flush_error_in),
+        .i_dirty_zero    (dirty_zero_in),
+        .o_quiesce_req   (quiesce_req[g]),
+        .o_iso           (iso[g]),
+        .o_save_req      (save_req[g]),
+        .o_restore_req   (restore_req[g]),
+        .o_seg_en        (seg_en[g]),
+        .o_clk_en_nxt    (clk_en_nxt[g]),
+        .o_rst_n_nxt     (rst_n_nxt[g]),
+        .o_state         (state[g]),
+        .o_off           (off[g]),
+        .o_gated         (gated[g]),
+        .o_pwr_good      (pwr_good[g]),
+        .o_clk_on        (clk_on[g]),
+        .o_awake         (awake[g]),
+        .o_prewait       (prewait[g]),
+        .o_faulted       (faulted[g]),
+        .o_promote       (promote[g]),
+        .o_evt_valid     (evt_valid[g]),
+        .o_evt_code      (evt_code[g]),
+        .i_evt_ack       (evt_ack[g])
+    );
+  end
+
+  logic quiesce_meta;
+
+  assign core_quiesce_ack_pin = answer(quiesce_mode, quiesce_req[CORE]);
+
+  always @(posedge clk) begin
+    quiesce_meta       <= core_quiesce_ack_pin;
+    core_quiesce_ack_s <= quiesce_meta;
+  end
+
+  // L2 flush: busy from the cycle after go, done after flush_len cycles,
+  // at rest two cycles after go falls
+  always @(posedge clk) begin
+    fl_done  <= 1'b0;
+    fl_error <= 1'b0;
+    if (!rst_n) begin
+      fl_state <= 0;
+      fl_busy  <= 1'b0;
+    end else begin
+      case (fl_state)
+        0:
+        if (flush_go[L2]) begin
+          fl_state <= 1;
+          fl_busy  <= 1'b1;
+          fl_count <= flush_len;
+        end
+        1:
+        if (!flush_go[L2]) begin
+          fl_state <= 2;
+          fl_count <= 2;
+        end else if (fl_count == 0) begin
+          if (flush_fail) begin
+            fl_error <= 1'b1;
+          end else begin
+            fl_done        <= 1'b1;
+            dirty          <= flush_residual;
+            flush_residual <= '0;
+          end
+          fl_state <= 2;
+          fl_count <= 2;
+        end else begin
+          fl_count <= fl_count - 1;
+        end
+        default:
+        if (!flush_go[L2]) begin
+          if (fl_count == 0) begin
+            fl_state <= 0;
+            fl_busy  <= 1'b0;
+          end else begin
+            fl_count <= fl_count - 1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Result bookkeeping
+  // ===========================================================================
+  int passed;
+  int failed;
+
+  task automatic check(input string name, input longint expected, input longint seen);
+    if (expected == seen) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s: expected %0d, seen %0d (cycle %0d)", name, expected, seen, cyc);
+    end
+  endtask
+
+  task automatic check_true(input string name, input logic cond);
+    check(name, 1, cond ? 1 : 0);
+  endtask
+
+  // Event log per domain, filled when the auto acknowledge takes an event
+  localparam int LOG_DEPTH = 256;
+  logic [EVT_CODE_W-1:0] evt_log[NI][LOG_DEPTH];
+  int evt_count[NI];
+
+  always @(posedge clk) begin
+    for (int i = 0; i < NI; i++) begin
+      if (rst_n && evt_valid[i] && evt_ack[i]) begin
+        if (evt_count[i] < LOG_DEPTH) evt_log[i][evt_count[i]] <= evt_code[i];
+        evt_count[i] <= evt_count[i] + 1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Invariant checkers, from the domain's point of view
+  // ===========================================================================
+  // state_live: the domain has run since it was powered and holds state.
+  // saved_ok:   a save completed since it last ran.
+  // need_rest:  its state was lost after a save and must be restored before
+  //             isolation is released.
+  logic [NI-1:0] state_live;
+  logic [NI-1:0] saved_ok;
+  logic [NI-1:0] need_rest;
+  logic [N_SEG-1:0] seg_en_q[NI];
+  logic [NI-1:0] iso_q;
+  logic [NI-1:0] rst_n_pin_q;
+  int inv_fail;
+
+  function automatic logic powered(input int i);
+    logic [N_SEG-1:0] used;
+    used = N_SEG'((1 << segs_of(i)) - 1);
+    return (seg_en[i] & seg_ack_pin[i] & used) == used;
+  endfunction
+
+  task automatic inv_error(input string what, input int i);
+    inv_fail++;
+    failed++;
+    $display("FAIL invariant %s: domain %0d state %0d (cycle %0d)", what, i, state[i], cyc);
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      state_live = '0;
+      saved_ok   = '0;
+      need_rest  = '0;
+    end else begin
+      for (int i = 0; i < NI; i++) begin
+        // Isolation holds whenever any segment is not powered
+        if (!powered(i) && !iso[i]) inv_error("isolation off while unpowered", i);
+
+        // Clock only on a powered domain
+        if (clk_pin[i] && !powered(i)) inv_error("clock on while unpowered", i);
+
+        // Handshakes only with the clock running and reset released
+        if ((save_req[i] || restore_req[i]) && !(clk_pin[i] && rst_n_pin[i]))
+          inv_error("save or restore without clock or out of reset", i);
+        if (save_req[i] && iso[i]) inv_error("save while isolated", i);
+        if (save_req[i] && i == L2 && dirty != '0) inv_error("save with dirty lines", i);
+
+        // A segment falls only with isolation on and the state saved
+        if ((seg_en_q[i] & ~seg_en[i]) != '0) begin
+          if (!iso_q[i]) inv_error("segment off without isolation", i);
+          if (state_live[i] && !saved_ok[i]) inv_error("segment off with unsaved state", i);
+          if (i == L2 && dirty != '0) inv_error("segment off with dirty lines", i);
+          if (state_live[i]) need_rest[i] = 1'b1;
+          state_live[i] = 1'b0;
+        end
+
+        // Reset asserted on a live, saved domain also loses its state
+        if (rst_n_pin_q[i] && !rst_n_pin[i] && state_live[i]) begin
+          if (!saved_ok[i]) inv_error("domain reset with unsaved state", i);
+          need_rest[i]  = 1'b1;
+          state_live[i] = 1'b0;
+        end
+
+        // A segment rises only under a powered parent
+        if ((seg_en[i] & ~seg_en_q[i]) != '0 && parent_of(i) >= 0)
+          if (!powered(parent_of(i))) inv_error("segment on under unpowered parent", i);
+
+        if (save_req[i] && save_ack_pin[i] && save_mode[i] == 0) saved_ok[i] = 1'b1;
+        if (restore_req[i] && restore_ack_pin[i] && restore_mode[i] == 0) need_rest[i] = 1'b0;
+
+        // Isolation release: restored, out of reset, clocked, parent first
+        if (iso_q[i] && !iso[i]) begin
+          if (need_rest[i]) inv_error("isolation released before restore", i);
+          if (!rst_n_pin[i] || !clk_pin[i])
+            inv_error("isolation released in reset or without clock", i);
+          if (parent_of(i) >= 0 && iso[parent_of(i)])
+            inv_error("isolation released before parent", i);
+          state_live[i] = 1'b1;
+          saved_ok[i]   = 1'b0;
+        end
+        if (!iso[i] && rst_n_pin[i]) state_live[i] = 1'b1;
+      end
+    end
+    for (int i = 0; i < NI; i++) begin
+      seg_en_q[i]    = seg_en[i];
+      iso_q[i]       = iso[i];
+      rst_n_pin_q[i] = rst_n_pin[i];
+    end
+  end
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  // Wait at negedges until domain i shows state st; returns the cycle or -1
+  task automatic wait_state(input int i, input logic [4:0] st, input int limit, output int at);
+    int n;
+    n  = 0;
+    at = -1;
+    while (n < limit) begin
+      @(negedge clk);
+      if (state[i] == st) begin
+        at = cyc;
+        n  = limit;
+      end
+      n++;
+    end
+  endtask
+
+  task automatic expect_state(input string name, input int i, input logic [4:0] st, input int limit,
+                              output int at);
+    wait_state(i, st, limit, at);
+    if (at < 0) begin
+      failed++;
+      $display("FAIL %s: domain %0d never reached state %0d, stuck in %0d (cycle %0d)", name, i,
+               st, state[i], cyc);
+    end else begin
+      passed++;
+    end
+  endtask
+
+  task automatic decide(input int i, input logic [DUR_W-1:0] w, output int at);
+    @(negedge clk);
+    dec_valid[i] = 1'b1;
+    dec_wait[i]  = w;
+    at           = cyc;
+    @(negedge clk);
+    dec_valid[i] = 1'b0;
+  endtask
+
+  task automatic pulse_retry(input int i);
+    @(negedge clk);
+    retry[i] = 1'b1;
+    @(negedge clk);
+    retry[i] = 1'b0;
+  endtask
+
+  task automatic cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Bring the chain to fabric, LLC, L2 and core running, NPU off
+  task automatic go_home();
+    int at;
+    own_wake[CORE] = 1'b1;
+    expect_state("home core", CORE, SEQ_RUN, 5000, at);
+    own_wake[CORE] = 1'b0;
+    cycles(8);
+  endtask
+
+  // Power the core off with a decision of wait 0
+  task automatic core_off();
+    int at;
+    decide(CORE, '0, at);
+    expect_state("core off", CORE, SEQ_OFF, 3000, at);
+  endtask
+
+  // Power L2 off once the core is off
+  task automatic l2_off();
+    int at;
+    decide(L2, '0, at);
+    expect_state("L2 off", L2, SEQ_OFF, 3000, at);
+  endtask
+
+  // The log takes an event one cycle after it is registered
+  task automatic check_event(input string name, input int i, input int code);
+    cycles(2);
+    check(name, code, log_last(i));
+  endtask
+
+  function automatic int log_last(input int i);
+    if (evt_count[i] == 0) return -1;
+    return int'(evt_log[i][evt_count[i]-1]);
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  // Boot: every boot-mask domain comes up from the fabric down, with no
+  // restore because nothing was saved since reset.
+  task automatic test_boot();
+    int at[NI];
+    int restores;
+    restores = 0;
+    for (int i = 0; i < 4; i++) at[i] = -1;
+    for (int n = 0; n < 400; n++) begin
+      @(negedge clk);
+      for (int i = 0; i < NI; i++) begin
+        if (restore_req[i]) restores++;
+        if (i < 4 && at[i] < 0 && state[i] == SEQ_RUN) at[i] = cyc;
+      end
+    end
+    check_true("boot fabric runs", at[FAB] > 0);
+    check_true("boot LLC after fabric", at[LLC] > at[FAB]);
+    check_true("boot L2 after LLC", at[L2] > at[LLC]);
+    check_true("boot core after L2", at[CORE] > at[L2]);
+    check("boot restores", 0, restores);
+    check("boot NPU stays off", SEQ_OFF, state[NPU]);
+    check_event("boot core event", CORE, EVT_RUNNING);
+    check_event("boot fabric event", FAB, EVT_RUNNING);
+  endtask
+
+  // Exit latency, every acknowledge prompt: power good, clock, quiesce
+  // release and RUN against the latency tables.
+  task automatic measure_exit(input string name, input int pg_exp, input int run_exp);
+    int w;
+    int t_pg;
+    int t_clk;
+    int t_qrel;
+    int t_run;
+    int n;
+    t_pg   = -1;
+    t_clk  = -1;
+    t_qrel = -1;
+    t_run  = -1;
+    @(negedge clk);
+    own_wake[CORE] = 1'b1;
+    w              = cyc;
+    n              = 0;
+    while (t_run < 0 && n < 400) begin
+      @(negedge clk);
+      if (t_pg < 0 && pwr_good[CORE]) t_pg = cyc - w;
+      if (t_clk < 0 && clk_pin[CORE]) t_clk = cyc - w;
+      if (t_qrel < 0 && !quiesce_req[CORE]) t_qrel = cyc - w;
+      if (t_run < 0 && state[CORE] == SEQ_RUN) t_run = cyc - w;
+      n++;
+    end
+    own_wake[CORE] = 1'b0;
+    check({name, " power good"}, pg_exp, t_pg);
+    check({name, " clock at pin"}, pg_exp + 1, t_clk);
+    check({name, " quiesce release at pin"}, run_exp - 3, t_qrel);
+    check({name, " RUN"}, run_exp, t_run);
+    $display("INFO %s: power good w+%0d, clock w+%0d, quiesce release w+%0d, RUN w+%0d", name,
+             t_pg, t_clk, t_qrel, t_run);
+  endtask
+
+  task automatic test_exit_latency();
+    int at;
+
+    // Core alone
+    sw_on[L2] = 1'b1;
+    core_off();
+    cycles(5);
+    measure_exit("exit core", 5, 15);
+    check_event("exit core event", CORE, EVT_RUNNING);
+    sw_on[L2] = 1'b0;
+    cycles(5);
+
+    // Core and L2
+    sw_on[LLC] = 1'b1;
+    core_off();
+    l2_off();
+    cycles(5);
+    measure_exit("exit core+L2", 11, 21);
+    sw_on[LLC] = 1'b0;
+    cycles(5);
+
+    // Core, L2 and LLC
+    sw_on[FAB] = 1'b1;
+    core_off();
+    l2_off();
+    expect_state("LLC off", LLC, SEQ_OFF, 3000, at);
+    cycles(5);
+    measure_exit("exit core+L2+LLC", 17, 27);
+    sw_on[FAB] = 1'b0;
+    cycles(5);
+
+    // Full chain
+    core_off();
+    l2_off();
+    expect_state("LLC off", LLC, SEQ_OFF, 3000, at);
+    expect_state("fabric off", FAB, SEQ_OFF, 3000, at);
+    cycles(5);
+    measure_exit("exit four levels", 23, 33);
+    check_event("exit four levels fabric event", FAB, EVT_RUNNING);
+    cycles(10);
+  endtask
+
+  // Entry latency of a core with wait 0, every acknowledge prompt
+  task automatic test_entry_latency();
+    int d;
+    int t_clk_off;
+    int t_save;
+    int t_iso;
+    int t_rst;
+    int t_seg;
+    int t_off;
+    int n;
+    t_clk_off = -1;
+    t_save    = -1;
+    t_iso     = -1;
+    t_rst     = -1;
+    t_seg     = -1;
+    t_off     = -1;
+    decide(CORE, '0, d);
+    n = 0;
+    while (t_off < 0 && n < 200) begin
+      if (t_clk_off < 0 && !clk_pin[CORE]) t_clk_off = cyc - d;
+      if (t_save < 0 && state[CORE] == SEQ_N_SAVE) t_save = cyc - d;
+      if (t_iso < 0 && iso[CORE]) t_iso = cyc - d;
+      if (t_rst < 0 && !rst_n_pin[CORE]) t_rst = cyc - d;
+      if (t_seg < 0 && seg_en[CORE][1:0] == 2'b00) t_seg = cyc - d;
+      if (t_off < 0 && state[CORE] == SEQ_OFF) t_off = cyc - d;
+      @(negedge clk);
+      n++;
+    end
+    check("entry clock stopped d+5", 5, t_clk_off);
+    check("entry save d+6", 6, t_save);
+    check("entry isolation d+11", 11, t_iso);
+    check("entry reset d+12", 12, t_rst);
+    check("entry switch-off d+13", 13, t_seg);
+    check("entry off d+16", 16, t_off);
+    check_event("entry gated event", CORE, EVT_GATED);
+    go_home();
+  endtask
+
+  // The L2 holds its entry until its core is gated, and flushes only then
+  task automatic test_l2_hold();
+    int   at;
+    int   n;
+    int   early_go;
+    logic go_q;
+    sw_on[LLC] = 1'b1;
+    decide(L2, '0, at);
+    expect_state("hold L2 holds", L2, SEQ_N_HOLD, 10, at);
+    cycles(50);
+    check("hold L2 still holding", SEQ_N_HOLD, state[L2]);
+    check("hold no flush", 0, flush_go[L2]);
+    check("hold L2 clock runs", 1, clk_pin[L2]);
+    decide(CORE, 16'd2, at);
+    early_go = 0;
+    go_q     = 1'b0;
+    n        = 0;
+    while (state[L2] != SEQ_OFF && n < 2000) begin
+      @(negedge clk);
+      if (flush_go[L2] && !go_q && !gated[CORE]) early_go++;
+      if (state[L2] == SEQ_N_CLKGATE && !gated[CORE]) early_go++;
+      go_q = flush_go[L2];
+      n++;
+    end
+    check("hold L2 off", SEQ_OFF, state[L2]);
+    check("hold no step before the core is gated", 0, early_go);
+    check("hold core off first", SEQ_OFF, state[CORE]);
+    go_home();
+    sw_on[LLC] = 1'b0;
+  endtask
+
+  // Wake from clock gate with the L2 clock gated as well
+  task automatic test_clock_gate_wake();
+    int at;
+    int w;
+    decide(CORE, WAIT_INF, at);
+    expect_state("cg core in wait", CORE, SEQ_N_WAIT, 200, at);
+    decide(L2, WAIT_INF, at);
+    expect_state("cg L2 in wait", L2, SEQ_N_WAIT, 200, at);
+    check("cg core prewait", 1, prewait[CORE]);
+    check("cg core clock off", 0, clk_pin[CORE]);
+    check("cg L2 clock off", 0, clk_pin[L2]);
+    cycles(30);
+    check("cg infinite wait holds", SEQ_N_WAIT, state[CORE]);
+    @(negedge clk);
+    own_wake[CORE] = 1'b1;
+    w              = cyc;
+    #1;
+    check("cg clock next comb", 1, clk_en_nxt[CORE]);
+    @(negedge clk);
+    check("cg core clock at w+1", 1, clk_pin[CORE]);
+    check("cg L2 clock at w+1", 1, clk_pin[L2]);
+    check("cg unwind state", SEQ_A_UNWIND, state[CORE]);
+    expect_state("cg core back", CORE, SEQ_RUN, 50, at);
+    check("cg core RUN at w+5", 5, at - w);
+    own_wake[CORE] = 1'b0;
+    cycles(3);
+    check("cg L2 back", SEQ_RUN, state[L2]);
+    check_event("cg core event", CORE, EVT_ABORT);
+    check_event("cg L2 event", L2, EVT_ABORT);
+    check("cg no restore", 0, restore_req[CORE]);
+  endtask
+
+  // Pre-flush wait counts ticks in N_WAIT only
+  task automatic test_wait_count();
+    int at;
+    int ticks;
+    int last_tick;
+    int t_save;
+    decide(CORE, 16'd3, at);
+    expect_state("wait enters", CORE, SEQ_N_WAIT, 200, at);
+    ticks     = 0;
+    last_tick = -1;
+    t_save    = -1;
+    while (t_save < 0) begin
+      if (tick && state[CORE] == SEQ_N_WAIT) begin
+        ticks++;
+        last_tick = cyc;
+      end
+      @(negedge clk);
+      if (state[CORE] == SEQ_N_SAVE) t_save = cyc;
+    end
+    check("wait ticks counted", 3, ticks);
+    check("wait ends two cycles after last tick", 2, t_save - last_tick);
+    expect_state("wait off", CORE, SEQ_OFF, 200, at);
+    go_home();
+  endtask
+
+  // Promotion: the L2 with wait 0 cuts its core's long wait
+  task automatic test_promotion();
+    int at;
+    int p;
+    int promotes;
+    decide(CORE, 16'd1000, at);
+    expect_state("promote core waits", CORE, SEQ_N_WAIT, 200, at);
+    decide(L2, '0, at);
+    p        = -1;
+    promotes = 0;
+    for (int n = 0; n < 40 && p < 0; n++) begin
+      @(negedge clk);
+      if (promote[L2]) begin
+        p = cyc;
+        promotes++;
+      end
+    end
+    check_true("promote pulse seen", p > 0);
+    @(negedge clk);
+    if (promote[L2]) promotes++;
+    check("promote one cycle", 1, promotes);
+    check("promote core wait cut", SEQ_N_WAIT, state[CORE]);
+    @(negedge clk);
+    check("promote core saves at p+2", SEQ_N_SAVE, state[CORE]);
+    expect_state("promote core off", CORE, SEQ_OFF, 200, at);
+    expect_state("promote L2 off", L2, SEQ_OFF, 2000, at);
+    sw_on[LLC] = 1'b1;
+    go_home();
+    sw_on[LLC] = 1'b0;
+  endtask
+
+  // A wake in each entry step of the core, the commit cycle included
+  task automatic wake_in_step(input string name, input logic [4:0] st, input logic iso_phase,
+                              input logic expect_restore, input logic expect_gated);
+    int at;
+    int w;
+    int n;
+    int restores;
+    int falls;
+    int first;
+    int ok_order;
+    logic [N_SEG-1:0] en_prev;
+    first = evt_count[CORE];
+    decide(CORE, '0, at);
+    // Find the step at a negedge and raise the wake in that cycle
+    n = 0;
+    while (!(state[CORE] == st && (!iso_phase || iso[CORE])) && n < 400) begin
+      @(negedge clk);
+      n++;
+    end
+    own_wake[CORE] = 1'b1;
+    w              = cyc;
+    restores       = 0;
+    falls          = 0;
+    ok_order       = 1;
+    en_prev        = seg_en[CORE];
+    if (en_prev[1:0] != 2'b11) falls++;
+    n = 0;
+    while (state[CORE] != SEQ_RUN && n < 400) begin
+      @(negedge clk);
+      if ((en_prev & ~seg_en[CORE]) != '0) falls++;
+      en_prev = seg_en[CORE];
+      if (restore_req[CORE]) begin
+        restores++;
+        if (!iso[CORE] || !rst_n_pin[CORE]) ok_order = 0;
+      end
+      n++;
+    end
+    own_wake[CORE] = 1'b0;
+    check({name, " reaches RUN"}, SEQ_RUN, state[CORE]);
+    check({name, " restore ran"}, expect_restore, restores > 0);
+    check({name, " switched off"}, expect_gated, falls > 0);
+    check({name, " restore isolated and out of reset"}, 1, ok_order);
+    cycles(6);
+    if (expect_gated) begin
+      check({name, " events"}, 2, evt_count[CORE] - first);
+      check({name, " first event"}, EVT_GATED, evt_log[CORE][first]);
+      check({name, " last event"}, EVT_RUNNING, log_last(CORE));
+    end else if (expect_restore) begin
+      check({name, " events"}, 2, evt_count[CORE] - first);
+      check({name, " first event"}, EVT_ABORT, evt_log[CORE][first]);
+      check({name, " last event"}, EVT_RUNNING, log_last(CORE));
+    end else begin
+      check({name, " events"}, 1, evt_count[CORE] - first);
+      check({name, " event"}, EVT_ABORT, log_last(CORE));
+    end
+  endtask
+
+  task automatic test_wake_every_step();
+    int at;
+    // Slow quiesce acknowledge so that N_QUIESCE lasts long enough
+    wake_in_step("abort N_QUIESCE", SEQ_N_QUIESCE, 1'b0, 1'b0, 1'b0);
+    wake_in_step("abort N_CLKGATE", SEQ_N_CLKGATE, 1'b0, 1'b0, 1'b0);
+    wake_in_step("abort N_SAVE", SEQ_N_SAVE, 1'b0, 1'b0, 1'b0);
+    wake_in_step("abort N_ISO", SEQ_N_ISO, 1'b0, 1'b0, 1'b0);
+    wake_in_step("abort N_ISO isolated", SEQ_N_ISO, 1'b1, 1'b0, 1'b0);
+    wake_in_step("abort commit cycle", SEQ_N_RST, 1'b0, 1'b1, 1'b0);
+    wake_in_step("wake after commit", SEQ_N_SWOFF, 1'b0, 1'b1, 1'b1);
+
+    // The after-commit wake goes straight from N_SWOFF to X_SEG
+    decide(CORE, '0, at);
+    expect_state("after commit reaches N_SWOFF", CORE, SEQ_N_SWOFF, 200, at);
+    own_wake[CORE] = 1'b1;
+    @(negedge clk);
+    own_wake[CORE] = 1'b0;
+    n_swoff_direct();
+    expect_state("after commit pulse wake runs", CORE, SEQ_RUN, 200, at);
+    cycles(4);
+  endtask
+
+  task automatic n_swoff_direct();
+    int n;
+    int seen_off;
+    seen_off = 0;
+    n        = 0;
+    while (state[CORE] != SEQ_X_SEG && n < 100) begin
+      @(negedge clk);
+      if (state[CORE] == SEQ_OFF) seen_off = 1;
+      n++;
+    end
+    check("wake pulse kept after commit", SEQ_X_SEG, state[CORE]);
+    check("no OFF cycle before exit", 0, seen_off);
+  endtask
+
+  // Abort in the commit cycle: the exit tail at the pins, step by step
+  task automatic test_commit_abort_order();
+    int at;
+    int a;
+    decide(CORE, '0, at);
+    expect_state("commit order reaches N_RST", CORE, SEQ_N_RST, 200, at);
+    own_wake[CORE] = 1'b1;
+    a              = cyc;
+    check("commit reset asserted at pin", 0, rst_n_pin[CORE]);
+    @(negedge clk);
+    check("commit X_RST", SEQ_X_RST, state[CORE]);
+    check("commit enables held", 2'b11, seg_en[CORE][1:0]);
+    check("commit clock runs", 1, clk_pin[CORE]);
+    check("commit reset held", 0, rst_n_pin[CORE]);
+    @(negedge clk);
+    check("commit X_RESTORE", SEQ_X_RESTORE, state[CORE]);
+    check("commit reset released", 1, rst_n_pin[CORE]);
+    check("commit restore not yet", 0, restore_req[CORE]);
+    @(negedge clk);
+    check("commit restore raised a+3", 1, restore_req[CORE]);
+    check("commit still isolated", 1, iso[CORE]);
+    expect_state("commit restore done", CORE, SEQ_X_QUIESCE, 50, at);
+    check("commit iso released a+6", 6, at - a);
+    check("commit iso off", 0, iso[CORE]);
+    expect_state("commit runs", CORE, SEQ_RUN, 50, at);
+    own_wake[CORE] = 1'b0;
+    cycles(4);
+  endtask
+
+  // Quiesce timeout: core left running, clock never stopped
+  task automatic test_quiesce_timeout();
+    int at;
+    int d;
+    to_quiesce   = 16'd1;
+    quiesce_mode = 1;
+    decide(CORE, '0, d);
+    expect_state("quiesce timeout unwinds", CORE, SEQ_A_UNWIND, 100, at);
+    check("quiesce timeout cycle d+18", 18, at - d);
+    expect_state("quiesce timeout runs", CORE, SEQ_RUN, 20, at);
+    check("quiesce timeout RUN at d+20", 20, at - d);
+    check_event("quiesce timeout event", CORE, EVT_TO_QUIESCE);
+    check("quiesce timeout clock", 1, clk_pin[CORE]);
+    quiesce_mode = 0;
+    cycles(4);
+  endtask
+
+  // Save timeout: left clock gated, a wake restarts the clock at once
+  task automatic test_save_timeout();
+    int at;
+    int s;
+    int w;
+    to_save         = 16'd2;
+    save_mode[CORE] = 1;
+    decide(CORE, '0, at);
+    expect_state("save timeout in save", CORE, SEQ_N_SAVE, 100, s);
+    expect_state("save timeout gated", CORE, SEQ_N_WAIT, 100, at);
+    check("save timeout cycle s+33", 33, at - s);
+    check_event("save timeout event", CORE, EVT_TO_SAVE);
+    check("save timeout clock off", 0, clk_pin[CORE]);
+    check("save timeout prewait", 1, prewait[CORE]);
+    check("save timeout gated", 1, gated[CORE]);
+    check("save timeout not isolated", 0, iso[CORE]);
+    check("save timeout request dropped", 0, save_req[CORE]);
+    check("save timeout powered", 1, pwr_good[CORE]);
+    save_mode[CORE] = 0;
+    cycles(100);
+    check("save timeout stays gated", SEQ_N_WAIT, state[CORE]);
+    @(negedge clk);
+    own_wake[CORE] = 1'b1;
+    w              = cyc;
+    @(negedge clk);
+    check("save timeout wake clock w+1", 1, clk_pin[CORE]);
+    expect_state("save timeout wakes", CORE, SEQ_RUN, 50, at);
+    own_wake[CORE] = 1'b0;
+    check_event("save timeout wake event", CORE, EVT_ABORT);
+    cycles(4);
+  endtask
+
+  // Switch-off timeout after commit: FAULT, then a full exit with restore
+  task automatic test_switch_off_timeout();
+    int at;
+    int c;
+    int restores;
+    to_switch = 16'd1;
+    seg_stuck_high[CORE] = 4'b0010;
+    decide(CORE, '0, at);
+    expect_state("swoff timeout commit", CORE, SEQ_N_RST, 100, c);
+    expect_state("swoff timeout fault", CORE, SEQ_FAULT, 100, at);
+    check("swoff timeout cycle c+18", 18, at - c);
+    check_event("swoff timeout event", CORE, EVT_TO_SWITCH);
+    check("swoff timeout off", 1, off[CORE]);
+    check("swoff timeout faulted", 1, faulted[CORE]);
+    check("swoff timeout isolated", 1, iso[CORE]);
+    check("swoff timeout in reset", 0, rst_n_pin[CORE]);
+    check("swoff timeout enables low", 0, seg_en[CORE]);
+    cycles(20);
+    check("swoff fault holds", SEQ_FAULT, state[CORE]);
+    seg_stuck_high[CORE] = '0;
+    own_wake[CORE]       = 1'b1;
+    restores             = 0;
+    at                   = 0;
+    while (state[CORE] != SEQ_RUN && at < 200) begin
+      @(negedge clk);
+      if (restore_req[CORE]) restores++;
+      at++;
+    end
+    own_wake[CORE] = 1'b0;
+    check("swoff fault exit runs", SEQ_RUN, state[CORE]);
+    check_true("swoff fault exit restores", restores > 0);
+    check("swoff fault cleared", 0, faulted[CORE]);
+    cycles(4);
+  endtask
+
+  // Segment-on timeout: enable dropped, held, retried
+  task automatic test_switch_on_timeout();
+    int at;
+    int w;
+    to_switch = 16'd1;
+    sw_on[L2] = 1'b1;
+    core_off();
+    seg_stuck_low[CORE] = 4'b0010;
+    @(negedge clk);
+    own_wake[CORE] = 1'b1;
+    w              = cyc;
+    expect_state("swon timeout holds", CORE, SEQ_X_HOLD, 100, at);
+    check("swon timeout cycle w+20", 20, at - w);
+    check("swon timeout drops segment 1", 2'b01, seg_en[CORE][1:0]);
+    check_event("swon timeout event", CORE, EVT_TO_SWITCH);
+    check("swon timeout isolated", 1, iso[CORE]);
+    check("swon timeout faulted", 1, faulted[CORE]);
+    cycles(40);
+    check("swon hold waits for retry", SEQ_X_HOLD, state[CORE]);
+    seg_stuck_low[CORE] = '0;
+    pulse_retry(CORE);
+    expect_state("swon retry runs", CORE, SEQ_RUN, 100, at);
+    check("swon retry enables", 2'b11, seg_en[CORE][1:0]);
+    own_wake[CORE] = 1'b0;
+    sw_on[L2]      = 1'b0;
+    cycles(4);
+  endtask
+
+  // Restore and readiness timeouts hold in X_HOLD and retry from X_CLK
+  task automatic test_exit_timeouts();
+    int at;
+    to_restore = 16'd1;
+    to_ready   = 16'd1;
+    sw_on[L2]  = 1'b1;
+    core_off();
+    restore_mode[CORE] = 1;
+    own_wake[CORE]     = 1'b1;
+    expect_state("restore timeout holds", CORE, SEQ_X_HOLD, 200, at);
+    check_event("restore timeout event", CORE, EVT_TO_RESTORE);
+    check("restore timeout clock stopped", 0, clk_pin[CORE]);
+    check("restore timeout reset", 0, rst_n_pin[CORE]);
+    check("restore timeout isolated", 1, iso[CORE]);
+    check("restore timeout request dropped", 0, restore_req[CORE]);
+    restore_mode[CORE] = 0;
+    ready[CORE]        = 1'b0;
+    pulse_retry(CORE);
+    expect_state("retry waits for ready", CORE, SEQ_X_CLK, 10, at);
+    expect_state("ready timeout holds", CORE, SEQ_X_HOLD, 100, at);
+    check_event("ready timeout event", CORE, EVT_TO_READY);
+    ready[CORE] = 1'b1;
+    pulse_retry(CORE);
+    expect_state("exit retried runs", CORE, SEQ_RUN, 100, at);
+    own_wake[CORE] = 1'b0;
+    sw_on[L2]      = 1'b0;
+    cycles(4);
+  endtask
+
+  // L2 flush: a count still nonzero at done flushes again, an error leaves
+  // the L2 clock gated
+  task automatic test_flush();
+    int   at;
+    int   n;
+    int   gos;
+    logic go_q;
+    sw_on[LLC] = 1'b1;
+    core_off();
+    dirty          = 17'd500;
+    flush_residual = 17'd3;
+    decide(L2, '0, at);
+    gos  = 0;
+    go_q = 1'b0;
+    n    = 0;
+    while (state[L2] != SEQ_OFF && n < 1000) begin
+      @(negedge clk);
+      if (flush_go[L2] && !go_q) gos++;
+      go_q = flush_go[L2];
+      n++;
+    end
+    check("flush twice for residual", 2, gos);
+    check("flush L2 off", SEQ_OFF, state[L2]);
+    check_event("flush L2 event", L2, EVT_GATED);
+    go_home();
+
+    core_off();
+    dirty      = 17'd20;
+    flush_fail = 1'b1;
+    decide(L2, '0, at);
+    expect_state("flush error gated", L2, SEQ_N_WAIT, 500, at);
+    check_event("flush error event", L2, EVT_TO_FLUSH);
+    check("flush error go dropped", 0, flush_go[L2]);
+    check("flush error clock off", 0, clk_pin[L2]);
+    flush_fail = 1'b0;
+    cycles(50);
+    check("flush error stays gated", SEQ_N_WAIT, state[L2]);
+    go_home();
+    check("flush error L2 back", SEQ_RUN, state[L2]);
+    dirty      = '0;
+    sw_on[LLC] = 1'b0;
+  endtask
+
+  // Event ranking while the log does not acknowledge
+  task automatic test_event_rank();
+    int at;
+    int first;
+    first              = evt_count[CORE];
+    evt_auto_ack[CORE] = 1'b0;
+    decide(CORE, '0, at);
+    expect_state("rank commit", CORE, SEQ_N_RST, 200, at);
+    own_wake[CORE] = 1'b1;
+    expect_state("rank runs", CORE, SEQ_RUN, 200, at);
+    own_wake[CORE] = 1'b0;
+    check("rank ABORT kept over RUNNING", EVT_ABORT, evt_code[CORE]);
+
+    // A timeout replaces a pending abort
+    to_quiesce   = 16'd1;
+    quiesce_mode = 1;
+    decide(CORE, '0, at);
+    expect_state("rank quiesce timeout", CORE, SEQ_RUN, 200, at);
+    check("rank timeout replaces abort", EVT_TO_QUIESCE, evt_code[CORE]);
+    quiesce_mode = 0;
+
+    // A pending timeout survives an abort
+    decide(CORE, '0, at);
+    expect_state("rank save", CORE, SEQ_N_SAVE, 200, at);
+    own_wake[CORE] = 1'b1;
+    expect_state("rank abort runs", CORE, SEQ_RUN, 200, at);
+    own_wake[CORE] = 1'b0;
+    check("rank timeout kept over abort", EVT_TO_QUIESCE, evt_code[CORE]);
+    check("rank still pending", 1, evt_valid[CORE]);
+    evt_auto_ack[CORE] = 1'b1;
+    cycles(2);
+    check("rank one event logged", 1, evt_count[CORE] - first);
+    check("rank acknowledged", 0, evt_valid[CORE]);
+  endtask
+
+  // Device entry on DOM_ON low and exit on DOM_ON high
+  task automatic test_device();
+    int at;
+    sw_on[NPU] = 1'b1;
+    expect_state("npu up", NPU, SEQ_RUN, 200, at);
+    check("npu no restore first time", 0, restore_req[NPU]);
+    sw_on[NPU] = 1'b0;
+    expect_state("npu off", NPU, SEQ_OFF, 200, at);
+    check_event("npu gated event", NPU, EVT_GATED);
+    own_wake[NPU] = 1'b1;
+    expect_state("npu wake", NPU, SEQ_X_RESTORE, 200, at);
+    own_wake[NPU] = 1'b0;
+    expect_state("npu wake runs", NPU, SEQ_RUN, 200, at);
+    expect_state("npu off again", NPU, SEQ_OFF, 200, at);
+  endtask
+
+  // Control reset in mid-entry: isolation leads switch-off by two cycles
+  task automatic test_reset_mid_entry();
+    int at;
+    int r;
+    decide(CORE, '0, at);
+    expect_state("reset in save", CORE, SEQ_N_SAVE, 100, at);
+    @(negedge clk);
+    rst_n = 1'b0;
+    r     = cyc;
+    @(negedge clk);
+    check("reset iso at r+1", 1, iso[CORE]);
+    check("reset enables held at r+1", 2'b11, seg_en[CORE][1:0]);
+    @(negedge clk);
+    check("reset enables held at r+2", 2'b11, seg_en[CORE][1:0]);
+    @(negedge clk);
+    check("reset enables low at r+3", 2'b00, seg_en[CORE][1:0]);
+    check("reset state off", SEQ_OFF, state[CORE]);
+    check("reset quiesce high", 1, quiesce_req[CORE]);
+    cycles(3);
+    rst_n = 1'b1;
+    test_boot();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    passed         = 0;
+    failed         = 0;
+    inv_fail       = 0;
+    cyc            = 0;
+    rst_n          = 1'b0;
+    tick_en        = 1'b1;
+    own_wake       = '0;
+    sw_on          = '0;
+    retry          = '0;
+    ready          = '1;
+    dec_valid      = '0;
+    core_idle      = 1'b1;
+    arb_hold       = 1'b0;
+    to_quiesce     = '0;
+    to_save        = '0;
+    to_restore     = '0;
+    to_switch      = '0;
+    to_ready       = '0;
+    uncore_delay   = 16'd1;
+    quiesce_mode   = 0;
+    evt_auto_ack   = '1;
+    flush_fail     = 1'b0;
+    flush_residual = '0;
+    flush_len      = 6;
+    dirty          = '0;
+    arb_last       = 0;
+    for (int i = 0; i < NI; i++) begin
+      dec_wait[i]       = '0;
+      save_mode[i]      = 0;
+      restore_mode[i]   = 0;
+      seg_stuck_low[i]  = '0;
+      seg_stuck_high[i] = '0;
+      evt_count[i]      = 0;
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_boot();
+    test_entry_latency();
+    test_l2_hold();
+    test_exit_latency();
+    test_clock_gate_wake();
+    test_wait_count();
+    test_promotion();
+    test_wake_every_step();
+    test_commit_abort_order();
+    test_quiesce_timeout();
+    test_save_timeout();
+    test_switch_off_timeout();
+    test_switch_on_timeout();
+    test_exit_timeouts();
+    test_flush();
+    test_event_rank();
+    test_device();
+    test_reset_mid_entry();
+
+    $display("RESULT tb_domain_seq: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cyc > WATCHDOG) begin
+      $display("FAIL watchdog: %0d cycles", cyc);
+      $display("RESULT tb_domain_seq: %0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+endmodule

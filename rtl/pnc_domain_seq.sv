@@ -1,0 +1,701 @@
+// =============================================================================
+// pnc_domain_seq.sv : per-domain power entry, abort and exit sequencer
+// =============================================================================
+
+module pnc_domain_seq
+  import pnc_pkg::*;
+#(
+    parameter int DOM = DOM_CORE0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_rst_sw_n,
+    input logic i_tick,
+
+    // Firmware control
+    input logic                 i_sw_on,
+    input logic                 i_retry,
+    input logic [TIMEOUT_W-1:0] i_to_quiesce,
+    input logic [TIMEOUT_W-1:0] i_to_save,
+    input logic [TIMEOUT_W-1:0] i_to_restore,
+    input logic [TIMEOUT_W-1:0] i_to_switch,
+    input logic [TIMEOUT_W-1:0] i_to_ready,
+    input logic [    DUR_W-1:0] i_uncore_delay,
+
+    // Decision and promotion
+    input logic             i_dec_valid,
+    input logic [DUR_W-1:0] i_dec_wait,
+    input logic             i_promote,
+
+    // Domain tree
+    input  logic i_wake,
+    input  logic i_entry_ok,
+    input  logic i_iso_ok,
+    input  logic i_parent_pg,
+    input  logic i_parent_clk,
+    input  logic i_parent_iso_off,
+    output logic o_seg_req,
+    input  logic i_seg_grant,
+    input  logic i_ready,
+
+    // Synchronized domain inputs
+    input logic             i_idle,
+    input logic             i_quiesce_ack,
+    input logic             i_save_ack,
+    input logic             i_restore_ack,
+    input logic [N_SEG-1:0] i_seg_ack,
+
+    // L2 flush interface
+    output logic o_flush_go,
+    input  logic i_flush_busy,
+    input  logic i_flush_done,
+    input  logic i_flush_error,
+    input  logic i_dirty_zero,
+
+    // Domain outputs
+    output logic             o_quiesce_req,
+    output logic             o_iso,
+    output logic             o_save_req,
+    output logic             o_restore_req,
+    output logic [N_SEG-1:0] o_seg_en,
+    output logic             o_clk_en_nxt,
+    output logic             o_rst_n_nxt,
+
+    // Status
+    output seq_state_e o_state,
+    output logic       o_off,
+    output logic       o_gated,
+    output logic       o_pwr_good,
+    output logic       o_clk_on,
+    output logic       o_awake,
+    output logic       o_prewait,
+    output logic       o_faulted,
+    output logic       o_promote,
+
+    // Event log
+    output logic                  o_evt_valid,
+    output logic [EVT_CODE_W-1:0] o_evt_code,
+    input  logic                  i_evt_ack
+);
+
+  // ===========================================================================
+  // Domain constants
+  // ===========================================================================
+  localparam kind_e KIND = dom_kind(DOM);
+  localparam int SEGS = dom_segs(DOM);
+  localparam bit IS_CORE = KIND == KIND_CORE;
+  localparam bit IS_L2 = KIND == KIND_L2;
+  localparam bit IS_UNCORE = KIND == KIND_UNCORE;
+  localparam bit IS_BOOT = BOOT_MASK[DOM];
+  localparam logic [N_SEG-1:0] SEG_USED = N_SEG'((1 << SEGS) - 1);
+  localparam int TO_CYCLE_W = 4;
+
+  // Steps that follow the pre-flush wait and the isolation release
+  localparam seq_state_e AFTER_WAIT = IS_L2 ? SEQ_N_FLUSH : SEQ_N_SAVE;
+  localparam seq_state_e AFTER_ISO = IS_CORE ? SEQ_X_QUIESCE : SEQ_RUN;
+
+  // ===========================================================================
+  // State decodes
+  // ===========================================================================
+  function automatic logic clk_of(input seq_state_e s);
+    case (s)
+      SEQ_RUN, SEQ_N_HOLD, SEQ_N_QUIESCE, SEQ_N_FLUSH, SEQ_N_SAVE, SEQ_N_ISO, SEQ_N_RST,
+      SEQ_A_UNWIND, SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_ISO, SEQ_X_QUIESCE:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic rst_of(input seq_state_e s);
+    case (s)
+      SEQ_N_RST, SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_X_CLK, SEQ_X_RST, SEQ_X_HOLD:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic gated_of(input seq_state_e s);
+    case (s)
+      SEQ_N_CLKGATE, SEQ_N_WAIT, SEQ_N_FLUSH, SEQ_N_SAVE, SEQ_N_ISO, SEQ_N_RST, SEQ_N_SWOFF,
+      SEQ_OFF, SEQ_FAULT:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Timeouts rank above an abort, which ranks above status events
+  function automatic logic [1:0] evt_rank(input logic [EVT_CODE_W-1:0] code);
+    if (code >= EVT_TO_QUIESCE && code <= EVT_TO_PLL) return 2'd2;
+    if (code == EVT_ABORT) return 2'd1;
+    return 2'd0;
+  endfunction
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  seq_state_e                  state_r;
+  seq_state_e                  state_nxt;
+  logic                        iso_r;
+  logic                        iso_nxt;
+  logic                        quiesce_r;
+  logic                        quiesce_nxt;
+  logic                        save_r;
+  logic                        save_nxt;
+  logic                        restore_r;
+  logic                        restore_nxt;
+  logic                        go_r;
+  logic                        go_nxt;
+  logic       [     N_SEG-1:0] seg_en_r;
+  logic       [     N_SEG-1:0] seg_en_nxt;
+  logic       [     DUR_W-1:0] wait_r;
+  logic       [     DUR_W-1:0] wait_nxt;
+  logic                        saved_r;
+  logic                        saved_nxt;
+  logic                        wake_pend_r;
+  logic                        wake_pend_nxt;
+  logic       [TO_CYCLE_W-1:0] to_cycle_r;
+  logic       [ TIMEOUT_W-1:0] to_count_r;
+  logic                        evt_valid_r;
+  logic       [EVT_CODE_W-1:0] evt_code_r;
+  logic       [EVT_CODE_W-1:0] evt_new;
+
+  // ===========================================================================
+  // Segments
+  // ===========================================================================
+  logic       [     N_SEG-1:0] seg_free;
+  logic       [     N_SEG-1:0] seg_next;
+  logic                        seg_has_next;
+  logic                        seg_next_ack;
+  logic                        seg_all_on;
+  logic                        seg_all_off;
+  logic                        seg_waiting;
+  logic                        seg_take;
+
+  // Lowest used segment whose enable is low, one-hot
+  assign seg_free     = ~seg_en_r & SEG_USED;
+  assign seg_next     = seg_free & (~seg_free + N_SEG'(1));
+  assign seg_has_next = |seg_free;
+  assign seg_next_ack = |(seg_next & i_seg_ack);
+  assign seg_all_on   = (seg_en_r & i_seg_ack & SEG_USED) == SEG_USED;
+  assign seg_all_off  = (i_seg_ack & SEG_USED) == '0;
+
+  // Awaiting an acknowledge to rise, or a stale one to fall
+  assign seg_waiting  = (|(seg_en_r & ~i_seg_ack & SEG_USED)) || (seg_has_next && seg_next_ack);
+
+  assign o_seg_req    = (state_r == SEQ_X_SEG) && i_parent_pg && seg_has_next && !seg_next_ack;
+  assign seg_take     = o_seg_req && i_seg_grant;
+
+  // ===========================================================================
+  // Timeout
+  // ===========================================================================
+  logic [TIMEOUT_W-1:0] to_limit;
+  logic                 to_expired;
+  logic                 to_restart;
+
+  always_comb begin
+    case (state_r)
+      SEQ_N_QUIESCE, SEQ_A_UNWIND, SEQ_X_QUIESCE: to_limit = i_to_quiesce;
+      SEQ_N_SAVE:                                 to_limit = i_to_save;
+      SEQ_N_SWOFF, SEQ_X_SEG:                     to_limit = i_to_switch;
+      SEQ_X_CLK:                                  to_limit = i_to_ready;
+      SEQ_X_RESTORE:                              to_limit = i_to_restore;
+      default:                                    to_limit = '0;
+    endcase
+  end
+
+  assign to_expired = (to_limit != '0) && (to_count_r >= to_limit);
+
+  // X_SEG measures from the last grant or the last cycle it awaited nothing
+  assign to_restart = (state_nxt != state_r)
+                    || ((state_r == SEQ_X_SEG) && (seg_take || !seg_waiting));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      to_cycle_r <= '0;
+      to_count_r <= '0;
+    end else if (to_restart) begin
+      to_cycle_r <= '0;
+      to_count_r <= '0;
+    end else begin
+      to_cycle_r <= to_cycle_r + TO_CYCLE_W'(1);
+      if ((&to_cycle_r) && !(&to_count_r)) begin
+        to_count_r <= to_count_r + TIMEOUT_W'(1);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Step rules
+  // ===========================================================================
+  logic entry_trigger;
+  logic entry_start;
+
+  assign entry_trigger = (IS_CORE || IS_L2) ? i_dec_valid : i_entry_ok;
+  assign entry_start   = entry_trigger && !i_wake && !i_sw_on && i_idle;
+
+  always_comb begin
+    state_nxt     = state_r;
+    iso_nxt       = iso_r;
+    quiesce_nxt   = quiesce_r;
+    save_nxt      = save_r;
+    restore_nxt   = restore_r;
+    go_nxt        = go_r;
+    seg_en_nxt    = seg_en_r;
+    wait_nxt      = wait_r;
+    saved_nxt     = saved_r;
+    wake_pend_nxt = wake_pend_r;
+    evt_new       = EVT_NONE;
+
+    case (state_r)
+      // Running
+      SEQ_RUN: begin
+        if (entry_start) begin
+          if (IS_CORE) begin
+            state_nxt = SEQ_N_QUIESCE;
+            wait_nxt  = i_dec_wait;
+          end else if (IS_L2) begin
+            state_nxt = SEQ_N_HOLD;
+            wait_nxt  = i_dec_wait;
+          end else begin
+            state_nxt = SEQ_N_CLKGATE;
+            wait_nxt  = IS_UNCORE ? i_uncore_delay : '0;
+          end
+        end
+      end
+
+      // L2 holds until its cores are gated
+      SEQ_N_HOLD: begin
+        if (i_wake) begin
+          state_nxt = SEQ_RUN;
+          evt_new   = EVT_ABORT;
+        end else if (i_entry_ok) begin
+          state_nxt = SEQ_N_CLKGATE;
+        end
+      end
+
+      // Quiesce
+      SEQ_N_QUIESCE: begin
+        if (i_wake) begin
+          state_nxt = SEQ_A_UNWIND;
+          evt_new   = EVT_ABORT;
+        end else if (quiesce_r && i_quiesce_ack) begin
+          state_nxt = SEQ_N_CLKGATE;
+        end else if (to_expired) begin
+          state_nxt = SEQ_A_UNWIND;
+          evt_new   = EVT_TO_QUIESCE;
+        end else if (!quiesce_r && !i_quiesce_ack) begin
+          quiesce_nxt = 1'b1;
+        end
+      end
+
+      // Clock gate and pre-flush wait
+      SEQ_N_CLKGATE: begin
+        if (i_wake) begin
+          state_nxt = SEQ_A_UNWIND;
+          evt_new   = EVT_ABORT;
+        end else if (wait_r == '0 || i_promote) begin
+          state_nxt = AFTER_WAIT;
+        end else begin
+          state_nxt = SEQ_N_WAIT;
+        end
+      end
+
+      SEQ_N_WAIT: begin
+        if (i_wake) begin
+          state_nxt = SEQ_A_UNWIND;
+          evt_new   = EVT_ABORT;
+        end else if (wait_r == '0) begin
+          state_nxt = AFTER_WAIT;
+        end else if (i_promote) begin
+          wait_nxt = '0;
+        end else if (i_tick && wait_r != WAIT_INF) begin
+          wait_nxt = wait_r - DUR_W'(1);
+        end
+      end
+
+      // Flush, repeated until the count reads zero at done
+      SEQ_N_FLUSH: begin
+        if (i_wake) begin
+          go_nxt    = 1'b0;
+          state_nxt = SEQ_A_UNWIND;
+          evt_new   = EVT_ABORT;
+        end else if (go_r && i_flush_done && i_dirty_zero) begin
+          go_nxt    = 1'b0;
+          state_nxt = SEQ_N_SAVE;
+        end else if (go_r && i_flush_done) begin
+          go_nxt = 1'b0;
+        end else if (go_r && i_flush_error) begin
+          go_nxt    = 1'b0;
+          wait_nxt  = WAIT_INF;
+          state_nxt = SEQ_N_WAIT;
+          evt_new   = EVT_TO_FLUSH;
+        end else if (!go_r && !i_flush_busy) begin
+          go_nxt = 1'b1;
+        end
+      end
+
+      // Retention save
+      SEQ_N_SAVE: begin
+        if (i_wake) begin
+          save_nxt  = 1'b0;
+          state_nxt = SEQ_A_UNWIND;
+          evt_new   = EVT_ABORT;
+        end else if (save_r && i_save_ack) begin
+          save_nxt  = 1'b0;
+          saved_nxt = 1'b1;
+          state_nxt = SEQ_N_ISO;
+        end else if (to_expired) begin
+          save_nxt  = 1'b0;
+          wait_nxt  = WAIT_INF;
+          state_nxt = SEQ_N_WAIT;
+          evt_new   = EVT_TO_SAVE;
+        end else if (!save_r && !i_save_ack && i_dirty_zero) begin
+          save_nxt = 1'b1;
+        end
+      end
+
+      // Isolation, held one full cycle before the domain reset
+      SEQ_N_ISO: begin
+        if (i_wake) begin
+          iso_nxt   = 1'b0;
+          state_nxt = SEQ_A_UNWIND;
+          evt_new   = EVT_ABORT;
+        end else if (iso_r) begin
+          state_nxt = SEQ_N_RST;
+        end else if (i_iso_ok) begin
+          iso_nxt = 1'b1;
+        end
+      end
+
+      // Commit cycle: the domain reset is already asserted, so an abort
+      // here must restore state through the exit tail.
+      SEQ_N_RST: begin
+        if (i_wake) begin
+          state_nxt = SEQ_X_RST;
+          evt_new   = EVT_ABORT;
+        end else begin
+          seg_en_nxt = '0;
+          state_nxt  = SEQ_N_SWOFF;
+        end
+      end
+
+      // Switch-off, a wake is kept until power-down ends
+      SEQ_N_SWOFF: begin
+        if (seg_all_off) begin
+          if (i_wake || wake_pend_r) begin
+            state_nxt = SEQ_X_SEG;
+          end else begin
+            state_nxt = SEQ_OFF;
+          end
+          wake_pend_nxt = 1'b0;
+          evt_new       = EVT_GATED;
+        end else if (to_expired) begin
+          state_nxt     = SEQ_FAULT;
+          wake_pend_nxt = wake_pend_r || i_wake;
+          evt_new       = EVT_TO_SWITCH;
+        end else if (i_wake) begin
+          wake_pend_nxt = 1'b1;
+        end
+      end
+
+      // Unpowered
+      SEQ_OFF, SEQ_FAULT: begin
+        if (i_wake || wake_pend_r) begin
+          state_nxt     = SEQ_X_SEG;
+          wake_pend_nxt = 1'b0;
+        end
+      end
+
+      // Switch-on through the rush arbiter
+      SEQ_X_SEG: begin
+        if (seg_take) begin
+          seg_en_nxt = seg_en_r | seg_next;
+        end
+        if (seg_all_on && i_ready && i_parent_clk) begin
+          state_nxt = SEQ_X_RST;
+        end else if (seg_all_on) begin
+          state_nxt = SEQ_X_CLK;
+        end else if (to_expired && !seg_take) begin
+          seg_en_nxt = seg_en_r & i_seg_ack;
+          state_nxt  = SEQ_X_HOLD;
+          evt_new    = EVT_TO_SWITCH;
+        end
+      end
+
+      // Clock on with reset held
+      SEQ_X_CLK: begin
+        if (i_ready && i_parent_clk) begin
+          state_nxt = SEQ_X_RST;
+        end else if (to_expired) begin
+          state_nxt = SEQ_X_HOLD;
+          evt_new   = EVT_TO_READY;
+        end
+      end
+
+      SEQ_X_RST: begin
+        if (saved_r) begin
+          state_nxt = SEQ_X_RESTORE;
+        end else begin
+          state_nxt = SEQ_X_ISO;
+        end
+      end
+
+      // Retention restore, isolation released at once when the parent allows
+      SEQ_X_RESTORE: begin
+        if (restore_r && i_restore_ack) begin
+          restore_nxt = 1'b0;
+          if (i_parent_iso_off) begin
+            iso_nxt   = 1'b0;
+            state_nxt = AFTER_ISO;
+            evt_new   = IS_CORE ? EVT_NONE : EVT_RUNNING;
+          end else begin
+            state_nxt = SEQ_X_ISO;
+          end
+        end else if (to_expired) begin
+          restore_nxt = 1'b0;
+          state_nxt   = SEQ_X_HOLD;
+          evt_new     = EVT_TO_RESTORE;
+        end else if (!restore_r && !i_restore_ack) begin
+          restore_nxt = 1'b1;
+        end
+      end
+
+      SEQ_X_ISO: begin
+        if (i_parent_iso_off) begin
+          iso_nxt   = 1'b0;
+          state_nxt = AFTER_ISO;
+          evt_new   = IS_CORE ? EVT_NONE : EVT_RUNNING;
+        end
+      end
+
+      // Quiesce release, shared by the exit and the unwind
+      SEQ_X_QUIESCE, SEQ_A_UNWIND: begin
+        if (quiesce_r) begin
+          quiesce_nxt = 1'b0;
+        end else if (!i_quiesce_ack) begin
+          state_nxt = SEQ_RUN;
+          evt_new   = (state_r == SEQ_X_QUIESCE) ? EVT_RUNNING : EVT_NONE;
+        end else if (to_expired) begin
+          state_nxt = SEQ_RUN;
+          evt_new   = EVT_TO_QUIESCE;
+        end
+      end
+
+      SEQ_X_HOLD: begin
+        if (i_retry && seg_all_on) begin
+          state_nxt = SEQ_X_CLK;
+        end else if (i_retry) begin
+          state_nxt = SEQ_X_SEG;
+        end
+      end
+
+      default: begin
+        state_nxt = SEQ_OFF;
+      end
+    endcase
+
+    // Every abort before the domain reset undoes the entry outputs together
+    if (state_nxt == SEQ_A_UNWIND && state_r != SEQ_A_UNWIND) begin
+      iso_nxt  = 1'b0;
+      save_nxt = 1'b0;
+      go_nxt   = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // State and output flops
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= SEQ_OFF;
+      iso_r       <= 1'b1;
+      quiesce_r   <= IS_CORE;
+      save_r      <= 1'b0;
+      restore_r   <= 1'b0;
+      go_r        <= 1'b0;
+      wait_r      <= '0;
+      saved_r     <= 1'b0;
+      wake_pend_r <= IS_BOOT;
+    end else begin
+      state_r     <= state_nxt;
+      iso_r       <= iso_nxt;
+      quiesce_r   <= IS_CORE && quiesce_nxt;
+      save_r      <= save_nxt;
+      restore_r   <= restore_nxt;
+      go_r        <= IS_L2 && go_nxt;
+      wait_r      <= wait_nxt;
+      saved_r     <= saved_nxt;
+      wake_pend_r <= wake_pend_nxt;
+    end
+  end
+
+  // Enables hold through the first reset cycles so that isolation leads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_sw_n) begin
+      seg_en_r <= '0;
+    end else if (i_rst_n) begin
+      seg_en_r <= seg_en_nxt & SEG_USED;
+    end
+  end
+
+  // ===========================================================================
+  // Event register
+  // ===========================================================================
+  logic evt_take;
+
+  assign evt_take = (evt_new != EVT_NONE) && (!evt_valid_r || i_evt_ack || (evt_rank(
+      evt_new
+  ) >= evt_rank(
+      evt_code_r
+  )));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_valid_r <= 1'b0;
+      evt_code_r  <= EVT_NONE;
+    end else if (evt_take) begin
+      evt_valid_r <= 1'b1;
+      evt_code_r  <= evt_new;
+    end else if (i_evt_ack) begin
+      evt_valid_r <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign o_quiesce_req = quiesce_r;
+  assign o_iso         = iso_r;
+  assign o_save_req    = save_r;
+  assign o_restore_req = restore_r;
+  assign o_seg_en      = seg_en_r;
+  assign o_flush_go    = go_r;
+
+  assign o_clk_en_nxt  = clk_of(state_nxt);
+  assign o_rst_n_nxt   = !rst_of(state_nxt);
+
+  assign o_state       = state_r;
+  assign o_off         = (state_r == SEQ_OFF) || (state_r == SEQ_FAULT);
+  assign o_gated       = gated_of(state_r);
+  assign o_pwr_good    = seg_all_on;
+  assign o_clk_on      = clk_of(state_r);
+  assign o_awake       = (state_r == SEQ_RUN) || (state_r == SEQ_N_QUIESCE);
+  assign o_prewait     = state_r == SEQ_N_WAIT;
+  assign o_faulted     = (state_r == SEQ_FAULT) || (state_r == SEQ_X_HOLD);
+  assign o_promote     = IS_L2 && (state_r == SEQ_N_CLKGATE) && (wait_r == '0);
+
+  assign o_evt_valid   = evt_valid_r;
+  assign o_evt_code    = evt_code_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  // Save completed in the current entry
+  logic sva_saved_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_saved_r <= 1'b0;
+    end else if (state_r == SEQ_RUN) begin
+      sva_saved_r <= 1'b0;
+    end else if (state_r == SEQ_N_SAVE && save_r && i_save_ack) begin
+      sva_saved_r <= 1'b1;
+    end
+  end
+
+  function automatic logic legal_of(input seq_state_e s);
+    case (s)
+      SEQ_OFF, SEQ_X_SEG, SEQ_X_CLK, SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_ISO, SEQ_RUN,
+      SEQ_N_CLKGATE, SEQ_N_WAIT, SEQ_N_SAVE, SEQ_N_ISO, SEQ_N_RST, SEQ_N_SWOFF,
+      SEQ_A_UNWIND, SEQ_FAULT, SEQ_X_HOLD:
+      return 1'b1;
+      SEQ_N_QUIESCE, SEQ_X_QUIESCE: return IS_CORE;
+      SEQ_N_HOLD, SEQ_N_FLUSH: return IS_L2;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  a_state_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) legal_of(state_r));
+
+  a_iso_unpowered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !seg_all_on |-> iso_r);
+
+  a_iso_exit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {SEQ_N_RST, SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_X_CLK,
+                     SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_HOLD}) |-> iso_r);
+
+  a_seg_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|($past(
+      seg_en_r
+  ) & ~seg_en_r)) |-> ($past(
+      state_r
+  ) == SEQ_X_SEG) || ($past(
+      state_r
+  ) == SEQ_N_RST && $past(
+      iso_r
+  ) && $past(
+      i_dirty_zero
+  ) && $past(
+      sva_saved_r
+  )));
+
+  a_seg_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(seg_en_r & ~$past(
+      seg_en_r
+  ))) |-> $past(
+      seg_take
+  ) && $onehot(
+      seg_en_r & ~$past(seg_en_r)
+  ) && ((seg_en_r & ~$past(
+      seg_en_r
+  ) & $past(
+      i_seg_ack
+  )) == '0));
+
+  a_quiesce_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      quiesce_r
+  ) |-> !$past(
+      i_quiesce_ack
+  ));
+
+  a_save_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      save_r
+  ) |-> !$past(
+      i_save_ack
+  ) && $past(
+      i_dirty_zero
+  ));
+
+  a_restore_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      restore_r
+  ) |-> !$past(
+      i_restore_ack
+  ));
+
+  a_go_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(go_r) |-> !$past(i_flush_busy));
+
+  a_clock_for_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (save_r || restore_r || go_r) |-> clk_of(
+      state_r
+  ));
+
+  a_clock_iso_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !($changed(
+      iso_r
+  ) && (clk_of(
+      state_r
+  ) != $past(
+      clk_of(state_r)
+  ))));
+`endif
+`endif
+
+endmodule
