@@ -22,8 +22,10 @@ all: lint test elab
 lint:
 	verilator --lint-only -Wall -Irtl --top-module $(TOP) -f $(RTL_F)
 	slang -Irtl --top $(TOP) -f $(RTL_F)
-	verible-verilog-format --verify $(RTL_SRC) \
-	  || { echo "verible-verilog-format: files above need formatting"; exit 1; }
+	@for f in $(RTL_SRC); do \
+	  verible-verilog-format --verify $$f >/dev/null 2>&1 \
+	    || { echo "verible-verilog-format: $$f needs formatting"; exit 1; }; \
+	done
 
 # -----------------------------------------------------------------------------
 # Tests: unit testbenches and top-level tests, each in both simulators

@@ -1,0 +1,369 @@
+Break-even and shared datapath (pnc_breakeven, pnc_datapath)
+=============================================================
+
+Every multiply in the block runs through one pipelined fixed-point
+multiply-add, ``pnc_datapath``, which is placed inside ``pnc_breakeven``. The
+break-even unit uses it to turn each idle request from the predictor into a
+break-even time and a fallback wait, and lends every slot it does not need to
+the estimation and capping clients. One operation starts per cycle. A
+decision is a short chain of dependent operations, and the chains of different
+contexts are interleaved so that the multiplier issues every cycle while work
+is waiting.
+
+The break-even time is the idle duration beyond which power gating saves more
+energy than it costs. It follows the C6 overhead model of the CPU/CPU-GPU
+idle-behavior and power-gating study, section III: a fixed entry and exit
+energy, a flush energy and time that grow with the number of dirty lines, and
+the restore time.
+
+Ports
+-----
+
+The unit has the following ports. All are synchronous to ``i_clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 12 58
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_be_shadow``
+     - in
+     - 2 x ``be_coef_t``
+     - Shadow coefficient sets written by firmware (index 0 core, 1 L2)
+   * - ``i_be_commit``
+     - in
+     - 1
+     - Firmware commit request for the shadow sets
+   * - ``o_be_committed``
+     - out
+     - 1
+     - One-cycle pulse after the active sets were loaded
+   * - ``i_fallback_factor``
+     - in
+     - 8
+     - Fallback factor, Q4.4
+   * - ``i_l2_dirty``
+     - in
+     - 4 x 17
+     - Decoded dirty-line count of each L2 (from ``pnc_flush_if``)
+   * - ``i_req``, ``i_req_ctx``
+     - in
+     - 1, 5
+     - Break-even request for a context (0-15 cores, 16-19 clusters)
+   * - ``o_res_valid``
+     - out
+     - 1
+     - One-cycle result strobe
+   * - ``o_res_ctx``
+     - out
+     - 5
+     - Context of the result
+   * - ``o_res_tbe``
+     - out
+     - 16
+     - Break-even time in ticks, saturated
+   * - ``o_res_fallback``
+     - out
+     - 16
+     - Fallback wait in ticks, ``WAIT_INF`` for infinite
+   * - ``i_dp_req``, ``i_dp_op``
+     - in
+     - 2, 2 x ``dp_op_t``
+     - Datapath requests of the clients (0 estimation, 1 capping)
+   * - ``o_dp_gnt``
+     - out
+     - 2
+     - Grant, at most one bit set, in the cycle the operation is taken
+   * - ``o_dp_res_valid``
+     - out
+     - 2
+     - Result strobe of each client
+   * - ``o_dp_res``
+     - out
+     - 32
+     - Result, shared by both clients
+
+Coefficients
+------------
+
+There are two coefficient sets, one for core contexts and one for cluster
+contexts. The fields below are unsigned. A core decision uses only
+``e_fixed``, ``recip`` and ``t_restore`` of the core set, because its dirty
+count is zero, so the other three fields of the core set have no effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 16 58
+
+   * - Field
+     - Width
+     - Format
+     - Meaning
+   * - ``e_fixed``
+     - 24
+     - integer
+     - Fixed entry and exit energy, in energy units
+   * - ``e_line``
+     - 16
+     - Q8.8
+     - Flush energy per dirty line, in energy units
+   * - ``recip``
+     - 16
+     - Q0.16
+     - Ticks per energy unit, the reciprocal of clock-gated minus gated power
+   * - ``c_line``
+     - 8
+     - Q4.4
+     - Flush cycles per dirty line
+   * - ``k_tick``
+     - 16
+     - Q0.24
+     - Ticks per flush cycle (value ``k_tick / 2^24``, so at most 2^-8)
+   * - ``t_restore``
+     - 16
+     - integer
+     - Restore time in ticks
+
+The fallback factor ``i_fallback_factor`` is Q4.4 and is not part of a
+coefficient set.
+
+Arithmetic
+----------
+
+Result definition
+~~~~~~~~~~~~~~~~~
+
+For a request of context ``x``, let ``d`` be 0 when ``x`` is a core context and
+the dirty count ``i_l2_dirty[x - 16]`` when ``x`` is a cluster context, sampled
+as given in section Scheduling. Let every coefficient come from the active set
+of the context's kind. Every ``>>`` below is a floor division of a
+non-negative integer by a power of two, every product and sum is exact, and
+``sat16(v)`` is ``v`` when ``v`` is below 65536 and 65535 otherwise.
+
+::
+
+   E_ovh    = e_fixed + ((d * e_line) >> 8)
+   T_be     = sat16( ((E_ovh * recip) >> 16)
+                   + ((d * c_line * k_tick) >> 28)
+                   + t_restore )
+   fallback = 65535                          if factor == 0
+              sat16( (T_be * factor) >> 4 )  otherwise
+
+``o_res_tbe`` is ``T_be`` and ``o_res_fallback`` is ``fallback``. They and
+``o_res_ctx`` are defined only while ``o_res_valid`` is high. The value
+65535 is ``WAIT_INF`` in both outputs, so a saturated fallback also means an
+infinite wait. The three terms of ``T_be`` are floored separately and added
+before the saturation. No other rounding or saturation takes place, because
+no intermediate value can overflow its field (table below).
+
+Passes
+~~~~~~
+
+The result is computed as a chain of datapath operations, each of the form
+``((a * b) >> shift) + c``. A cluster decision takes the five passes below in
+this order, and a core decision takes only the pass ``T`` (with
+``E = e_fixed``, ``G = t_restore``) and the pass ``FB``. Each pass depends on
+the one before it, so a decision is a chain of five or two passes. The table
+gives the operands and the largest value of each result. ``R`` is the result
+of the previous pass of the same chain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 12 8 16 20 20
+
+   * - Pass
+     - a
+     - b
+     - shift
+     - c
+     - Result
+     - Bound
+   * - F
+     - ``d``
+     - ``c_line``
+     - 0
+     - 0
+     - ``d * c_line``
+     - below 2^25
+   * - G
+     - ``R`` (F)
+     - ``k_tick``
+     - 28
+     - ``t_restore``
+     - ``G``
+     - below 2^17
+   * - E
+     - ``d``
+     - ``e_line``
+     - 8
+     - ``e_fixed``
+     - ``E_ovh``
+     - below 2^26
+   * - T
+     - ``R`` (E)
+     - ``recip``
+     - 16
+     - ``G``
+     - ``T``, then ``T_be = sat16(T)``
+     - below 2^27
+   * - FB
+     - ``T_be``
+     - factor
+     - 4
+     - 0
+     - ``sat16`` gives ``fallback`` (65535 for a zero factor)
+     - below 2^20
+
+Because ``(F * k_tick) >> 28`` equals ``(d * c_line * k_tick) >> 28`` exactly,
+the chain gives the result definition above bit for bit. The pass E reads the
+same sample of ``d`` as the pass F, which is kept in a per-cluster register.
+The datapath saturates at 32 bits, which none of these passes reaches.
+
+Datapath
+--------
+
+``pnc_datapath`` computes, for unsigned ``a`` (26 bits), ``b`` (16 bits),
+``shift`` (5 bits) and ``c`` (32 bits),
+
+::
+
+   result = min( ((a * b) >> shift) + c, 2^32 - 1 )
+
+with the product and sum exact. It has five register stages after the
+arbitration, so a result is out five cycles after its issue cycle. The stages
+are as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Stage
+     - Work
+   * - Issue
+     - Operands of the selected operation are registered
+   * - Multiply 1
+     - ``a * b[7:0]`` and ``a * b[15:8]`` are formed and registered
+   * - Multiply 2
+     - The two partial products are summed into the 42-bit product
+   * - Add
+     - The product is shifted right and ``c`` is added
+   * - Saturate
+     - The sum is compared against 2^32 - 1 and clamped
+
+An operation issued in cycle ``i`` has its result in cycle ``i + 5``. One
+operation can issue in every cycle, and results leave in issue order.
+
+Scheduling
+----------
+
+Requests
+~~~~~~~~
+
+The unit keeps a pending bit and an in-flight bit per context. A request
+(``i_req`` high in cycle ``r``) sets the pending bit of ``i_req_ctx``, which is
+seen from cycle ``r + 1``. There is no backpressure. A request for a context
+whose pending bit is already set merges with it and yields no further result.
+This includes a request in the cycle in which that context's chain starts. A
+request for a context that is in flight but not pending sets the pending bit,
+and a new chain for it starts after the current one has delivered its result.
+Each chain delivers exactly one result, so a context gets at most one result
+per request.
+
+A chain starts when its first pass issues. Starting clears the pending bit and
+sets the in-flight bit, and the result cycle clears the in-flight bit. A
+context is eligible to start when it is pending and not in flight.
+
+Issue order
+~~~~~~~~~~~
+
+In every cycle at most one operation issues, chosen in this order of
+priority.
+
+#. The next pass of a chain whose previous pass has its result in this cycle.
+   At most one result leaves per cycle, so this never conflicts, and a chain
+   never waits between passes.
+#. The first pass of an eligible context, unless a commit is waiting
+   (section Coefficient commit). Cluster contexts are served ahead of core
+   contexts because their chains are longer, so that cores fill the gaps
+   between the passes of cluster chains. Within each group, contexts are
+   served round robin: the search starts at the context after the one that
+   last started in that group and wraps (cores 0-15, clusters 16-19). After
+   reset each search starts at the lowest context.
+#. An operation of a client that requests, round robin between the two
+   clients in the same way, starting with client 0 after reset.
+
+A core chain that starts in cycle ``s`` issues ``FB`` in ``s + 5`` and
+delivers its result in cycle ``s + 10``. A cluster chain that starts in cycle
+``s`` issues ``G``, ``E``, ``T`` and ``FB`` in ``s + 5``, ``s + 10``,
+``s + 15`` and ``s + 20`` and delivers its result in cycle ``s + 25``. With an
+idle unit, a request in cycle ``r`` starts in ``r + 1``, so the shortest
+latency is 11 cycles for a core and 26 cycles for a cluster.
+
+Operand sampling
+~~~~~~~~~~~~~~~~
+
+The dirty count ``d`` of a cluster chain is ``i_l2_dirty`` in its start cycle
+``s``. The factor is ``i_fallback_factor`` in the issue cycle of ``FB``, which
+is five cycles before the result. Coefficients are read from the active set,
+which cannot change while any chain is in flight.
+
+Latency under load
+~~~~~~~~~~~~~~~~~~
+
+The decision budget assumes a burst in which the 16 core contexts and the 4
+cluster contexts each request once, one request per cycle over 20 consecutive
+cycles, into an idle unit with no commit. The 20 chains need 52 issue slots.
+For any order of the 20 requests, the last result must be delivered no later
+than 60 cycles after the cycle of the first request. The slot count sets a
+floor of 57 cycles, most orders take 58, and the slowest order known takes 59
+(contexts 7, 1, 13, 16, 10, 9, 12, 6, 14, 4, 11, 15, 3, 5, 18, 2, 19, 17, 8,
+0). A commit that arrives during a burst blocks starts for up to 26 cycles,
+and client operations are not granted while break-even work can issue.
+
+Coefficient commit
+------------------
+
+Firmware writes both shadow sets and then sets ``i_be_commit``. While
+``i_be_commit`` is high and ``o_be_committed`` is low, the commit is waiting.
+A waiting commit blocks every new chain from starting, whereas chains already
+in flight run to their results. In the first cycle in which a commit is
+waiting and no chain is in flight, both active sets are loaded from
+``i_be_shadow`` of that cycle, and ``o_be_committed`` is high in the next
+cycle for one cycle. Chains start again from that next cycle and use the new
+sets. The register file clears the commit bit on the pulse, so
+``i_be_commit`` must be low in the cycle after the pulse unless firmware set
+it again.
+
+Pending requests do not delay a commit. The active sets are loaded at most 25
+cycles after the commit is first seen, because no chain is longer, so a
+commit cannot starve under steady traffic. Every pass of every chain reads one coefficient set, and a
+result equals the definition above evaluated with either the sets before the
+commit or the sets after it, never a mix.
+
+In the first cycle after reset, both active sets are loaded from
+``i_be_shadow`` as a commit would load them, but ``o_be_committed`` does not
+pulse. The reset values of the shadow registers are therefore in force until
+the first commit.
+
+Client ports
+------------
+
+A client holds ``i_dp_req`` high with a stable ``i_dp_op`` until it sees its
+``o_dp_gnt`` bit. The grant is combinational in the cycle the operation is
+taken. A grant is given only in a cycle in which no break-even pass issues
+(issue order above). The result of an operation granted in cycle ``g`` is in
+``o_dp_res`` in cycle ``g + 5``, with the client's ``o_dp_res_valid`` bit high
+for that cycle only. Results return in grant order.
+
+Reset
+-----
+
+The control reset clears every pending and in-flight bit, empties the
+pipeline and returns the round-robin searches to their first entries. No
+request or client operation is taken while reset is asserted, and operations
+in flight are discarded without results. A request in the first cycle after
+reset is accepted, and its chain starts in the second cycle with the sets
+loaded in the first.
