@@ -1,0 +1,729 @@
+========================================
+Panacade-PMU Interface Specification
+========================================
+
+.. sectnum::
+
+Panacade-PMU is seen by the SoC through the ports of ``pnc_top`` and by
+firmware through a 4 KB register window on an APB4 slave. Every output to the
+SoC comes from a flop, every asynchronous input passes a two-flop synchronizer,
+and every request to the SoC is a four-phase handshake. The behaviour of each
+unit behind the registers is given in its own section of the functional
+specification.
+
+Conventions
+===========
+
+Domains, rails and PLLs are numbered as below. A port or register field
+indexed by domain uses the domain id as the index.
+
+========  ===============  ======  ================  ==========
+Id        Domain           Kind    Rail              PLL
+========  ===============  ======  ================  ==========
+0-15      core 0-15        core    CL0-CL3 (id / 4)  0-3 (id / 4)
+16-19     cluster L2 0-3   L2      CL0-CL3           0-3
+20        LLC              uncore  SOC               4 (uncore)
+21        fabric           uncore  SOC               4 (uncore)
+22        GPU common       device  GFX               5 (GPU)
+23-24     GPU slice 0-1    device  GFX               5 (GPU)
+25        NPU              device  SOC               6 (NPU)
+26        I/O              device  SOC               none
+========  ===============  ======  ================  ==========
+
+Rails are numbered CL0-CL3 = 0-3, GFX = 4 and SOC = 5. Kinds are numbered
+core = 0, L2 = 1, uncore = 2 and device = 3. Cores, GPU common and I/O have two
+switch segments (0 and 1), every other domain has four.
+
+In the port tables the clock column gives the clock a signal is synchronous to,
+or "async" for a level that is synchronized inside the block. The reset column
+gives the value an output takes while its clock domain is in reset.
+
+Ports
+=====
+
+Clocks and resets
+-----------------
+
+The block runs on two clocks. The control clock is gated by the SoC clock
+controller during package sleep and the reference clock is always on.
+
+=============  =====  ===  =====  =====  ====================================
+Port           Width  Dir  Clock  Reset  Description
+=============  =====  ===  =====  =====  ====================================
+i_clk          1      in   -      -      Control clock, 480 MHz
+i_rst_n        1      in   async  -      Control reset, active low
+i_ref_clk      1      in   -      -      Reference clock, 24 MHz, always on
+i_ref_rst_n    1      in   async  -      Always-on reset, active low
+=============  =====  ===  =====  =====  ====================================
+
+Each reset may assert asynchronously at the pin and must be held low for at
+least two cycles of its own clock. Both are synchronized inside the block, so
+the logic leaves reset a few cycles after the pin rises. The control reset is
+the cold reset of every domain the block controls and must be asserted together
+with those domains' own resets. After it, the block clears its RAMs and powers
+up the boot domains (fabric, LLC, cluster 0 L2, core 0 and I/O) through the
+normal exit sequence. The always-on reset alone restarts the time base and
+fires every armed wake timer.
+
+APB4 slave
+----------
+
+The register file is an APB4 slave with PCLK = ``i_clk`` and PRESETn = the
+synchronized control reset.
+
+============  =====  ===  =====  =====  =====================================
+Port          Width  Dir  Clock  Reset  Description
+============  =====  ===  =====  =====  =====================================
+i_psel        1      in   i_clk  -      PSEL
+i_penable     1      in   i_clk  -      PENABLE
+i_pwrite      1      in   i_clk  -      PWRITE
+i_paddr       12     in   i_clk  -      PADDR, byte address
+i_pwdata      32     in   i_clk  -      PWDATA
+i_pstrb       4      in   i_clk  -      PSTRB, byte lane enables on writes
+i_pprot       3      in   i_clk  -      PPROT
+o_prdata      32     out  i_clk  0      PRDATA
+o_pready      1      out  i_clk  0      PREADY
+o_pslverr     1      out  i_clk  0      PSLVERR
+============  =====  ===  =====  =====  =====================================
+
+The slave follows the AMBA APB4 protocol with these properties:
+
+* ``o_pready`` is low from reset until the post-reset RAM clearing has ended.
+  A transfer started in that time is held in its access phase and is carried
+  out once clearing ends. No transfer is accepted while the control logic is
+  in reset.
+* Writes, register reads and error responses complete with no wait state.
+  Reads of the event log data register and of the leakage table window take
+  one wait state.
+* ``i_paddr[1:0]`` is ignored. Byte lanes whose ``i_pstrb`` bit is low are
+  not written, and a write with ``i_pstrb`` = 0 completes without effect.
+* ``i_pprot[0]`` must be 1 (privileged). An unprivileged access completes
+  with ``o_pslverr`` high, has no effect and reads 0. ``i_pprot[1]`` and
+  ``i_pprot[2]`` are ignored.
+* ``o_pslverr`` is also returned for an address outside the register map and
+  for a write to a read-only register. Such a transfer has no effect and reads
+  0. Writes to reserved bits of a mapped register are ignored without error.
+* ``o_prdata`` is 0 for writes and error responses.
+* While the package sleeps and the control clock is stopped, ``i_psel`` is
+  seen by the always-on part as a wake and raises the control clock request.
+  The transfer completes once the clock runs again.
+
+The cycle-level timing is given in the register file section of the
+functional specification.
+
+Interrupt
+---------
+
+The interrupt output is a level for the management core.
+
+======  =====  ===  =====  =====  ===========================================
+Port    Width  Dir  Clock  Reset  Description
+======  =====  ===  =====  =====  ===========================================
+o_irq   1      out  i_clk  0      High while any enabled IRQ_STATUS bit is set
+======  =====  ===  =====  =====  ===========================================
+
+Cores
+-----
+
+Each of the 16 cores has an idle level and a quiesce handshake.
+
+===================  =====  ===  =====  =====  ==============================
+Port                 Width  Dir  Clock  Reset  Description
+===================  =====  ===  =====  =====  ==============================
+i_core_idle          16     in   async  -      Core is in WFI
+o_core_quiesce_req   16     out  i_clk  1      Quiesce request
+i_core_quiesce_ack   16     in   async  -      Quiesce acknowledge
+===================  =====  ===  =====  =====  ==============================
+
+``i_core_idle[i]`` is high while core i waits for an interrupt. A core leaves
+WFI only when its interrupt line ``i_core_irq[i]`` is high while its clock is
+enabled, its domain reset released and its isolation off, and it then drops
+idle. The quiesce handshake is four-phase: the request rises, the core drains
+its outstanding traffic and raises the acknowledge, the request falls and the
+acknowledge falls. A new request is raised only after the acknowledge has been
+seen low. A core domain that is off is held quiesced, so the request is high
+in reset and is released as the last step of the exit sequence.
+
+Activity
+--------
+
+Activity events feed the power estimate and the current throttle.
+
+===============  ======  ===  =====  =====  ===================================
+Port             Width   Dir  Clock  Reset  Description
+===============  ======  ===  =====  =====  ===================================
+i_dom_activity   27 x 4  in   i_clk  -      One-cycle pulse per event, by class
+===============  ======  ===  =====  =====  ===================================
+
+Each cycle in which ``i_dom_activity[d][c]`` is high counts one event of class
+c in domain d.
+
+L2 caches
+---------
+
+Each of the four cluster L2 caches reports its dirty-line count and takes
+flush requests.
+
+=================  ======  ===  =====  =====  ================================
+Port               Width   Dir  Clock  Reset  Description
+=================  ======  ===  =====  =====  ================================
+i_l2_dirty_gray    4 x 17  in   async  -      Dirty-line count, Gray coded
+o_l2_flush_req     4       out  i_clk  0      Flush request
+o_l2_flush_abort   4       out  i_clk  0      Flush abort
+i_l2_flush_done    4       in   async  -      Flush done
+=================  ======  ===  =====  =====  ================================
+
+The dirty count is an unsigned count of 64-byte lines in Gray code. It changes
+by at most one count per ``i_clk`` cycle, so each bit is synchronized on its
+own. The flush handshake is four-phase: the request rises, the L2 writes back
+every dirty line and raises done, the request falls and done falls. To abort,
+the PMU raises ``o_l2_flush_abort`` while the request is still high. The L2
+then stops at a line boundary and raises done, the PMU drops request and abort
+together, and the L2 drops done.
+
+Power domains
+-------------
+
+Each of the 27 domains has a clock enable, isolation, reset, a retention save
+and restore handshake and up to four power switch segments.
+
+===================  ======  ===  =====  =====  ==============================
+Port                 Width   Dir  Clock  Reset  Description
+===================  ======  ===  =====  =====  ==============================
+o_dom_clk_en         27      out  i_clk  0      1 = domain clock runs
+o_dom_iso            27      out  i_clk  1      1 = domain outputs clamped
+o_dom_rst_n          27      out  i_clk  0      0 = domain held in reset
+o_dom_save_req       27      out  i_clk  0      Retention save request
+i_dom_save_ack       27      in   async  -      Retention save acknowledge
+o_dom_restore_req    27      out  i_clk  0      Retention restore request
+i_dom_restore_ack    27      in   async  -      Retention restore acknowledge
+o_dom_seg_en         27 x 4  out  i_clk  0      Switch segment enable
+i_dom_seg_ack        27 x 4  in   async  -      Switch segment acknowledge
+===================  ======  ===  =====  =====  ==============================
+
+The save and restore handshakes are four-phase and start only after the
+acknowledge has been seen low. A segment acknowledge follows its enable: it is
+high when the segment is powered and low when it is off. A domain has power
+good when every one of its segments is acknowledged on. Domains with two
+segments keep enables 2 and 3 low and ignore acknowledges 2 and 3. During a
+control reset, clock enable, isolation and domain reset take their reset values
+at once and the segment enables fall two cycles later, so isolation is applied
+before any switch opens.
+
+Voltage rails
+-------------
+
+Each of the six rails has a regulator with a VID request.
+
+============  =====  ===  =====  =====  =======================================
+Port          Width  Dir  Clock  Reset  Description
+============  =====  ===  =====  =====  =======================================
+o_rail_vid    6 x 8  out  i_clk  0      Requested voltage identifier
+o_rail_req    6      out  i_clk  0      VID change request
+i_rail_ack    6      in   async  -      Rail settled at the requested VID
+============  =====  ===  =====  =====  =======================================
+
+The handshake is four-phase. ``o_rail_vid`` is set and is stable while
+``o_rail_req`` is high. The regulator raises ``i_rail_ack`` once the rail has
+settled, the request falls and the acknowledge falls. A new request is raised
+only after the acknowledge has been seen low.
+
+PLLs
+----
+
+Each of the seven PLLs takes a frequency word.
+
+==============  ======  ===  =====  =====  ====================================
+Port            Width   Dir  Clock  Reset  Description
+==============  ======  ===  =====  =====  ====================================
+o_pll_freq      7 x 12  out  i_clk  0      Frequency word
+o_pll_update    7       out  i_clk  0      Frequency update request
+o_pll_en        7       out  i_clk  0      1 = PLL enabled
+i_pll_lock      7       in   async  -      PLL locked
+==============  ======  ===  =====  =====  ====================================
+
+``o_pll_freq`` is stable while ``o_pll_update`` is high. After the update
+rises, the PLL drops ``i_pll_lock`` to acknowledge it and raises it again when
+it has locked to the new word, and the update then falls. A disabled PLL keeps
+lock low, and after enable rises the PMU waits for lock before using the
+clock.
+
+Thermal sensors
+---------------
+
+The 16 digital sensors deliver readings synchronous to the control clock.
+
+===============  =======  ===  =====  =====  ==================================
+Port             Width    Dir  Clock  Reset  Description
+===============  =======  ===  =====  =====  ==================================
+i_sensor_temp    16 x 10  in   i_clk  -      Temperature reading
+i_sensor_valid   16       in   i_clk  -      Reading valid in this cycle
+===============  =======  ===  =====  =====  ==================================
+
+A reading is used only in a cycle in which its valid is high. Thresholds in
+the thermal registers are in the same unsigned units as the readings.
+
+Wake sources
+------------
+
+Wake sources are asynchronous levels. Each wakes the domain given below and,
+through the domain tree, every ancestor of it that is not running.
+
+============  =====  ===  =====  =====  =======================================
+Port          Width  Dir  Clock  Reset  Description
+============  =====  ===  =====  =====  =======================================
+i_core_irq    16     in   async  -      Interrupt line of core i, wakes core i
+i_dev_wake    5      in   async  -      Device wake k, wakes domain 22 + k
+i_ext_wake    1      in   async  -      External wake, wakes core 0
+============  =====  ===  =====  =====  =======================================
+
+Device wake k also sets bit 22 + k of DOM_ON, so the device stays on after the
+wake falls until firmware clears the bit.
+
+Limits
+------
+
+The thermal trip and the current throttle go to the SoC.
+
+===================  =====  ===  =====  =====  ===============================
+Port                 Width  Dir  Clock  Reset  Description
+===================  =====  ===  =====  =====  ===============================
+o_thermal_trip       1      out  i_clk  0      Critical temperature seen
+o_cluster_throttle   4      out  i_clk  0      Throttle cluster c
+===================  =====  ===  =====  =====  ===============================
+
+``o_thermal_trip`` is sticky and falls only at a control reset.
+``o_cluster_throttle[c]`` is a level that is high while cluster c must
+throttle.
+
+Control-clock request
+---------------------
+
+The always-on part asks the SoC clock controller for the control clock.
+
+=============  =====  ===  =========  =====  ===================================
+Port           Width  Dir  Clock      Reset  Description
+=============  =====  ===  =========  =====  ===================================
+o_clk_req      1      out  i_ref_clk  1      Control clock requested
+i_clk_ready    1      in   async      -      Control clock running
+=============  =====  ===  =========  =====  ===================================
+
+The handshake is four-phase. The clock controller raises ``i_clk_ready`` once
+``i_clk`` runs after ``o_clk_req`` rises, and drops it after it has stopped
+the clock in answer to ``o_clk_req`` falling. The request resets to 1 with the
+always-on reset.
+
+Register map
+============
+
+The register window is 4 KB. Registers are 32 bits wide at word-aligned
+offsets and are grouped by the unit that uses them, with gaps between groups.
+An offset that is not listed is unmapped. Bits not listed in a register are
+reserved: they read 0 and ignore writes.
+
+Access types
+------------
+
+Every field has one of the access types below.
+
+======  =====================================================================
+Access  Meaning
+======  =====================================================================
+RW      Read and write
+RO      Read only. A write returns PSLVERR and changes nothing
+W1C     Read returns the bits. Writing 1 clears a bit, writing 0 has no effect
+W1S     Read returns the bits. Writing 1 sets a bit, writing 0 has no effect
+W1P     Reads 0. Writing 1 gives a one-cycle pulse, writing 0 has no effect
+RP      Read only. A read returns the oldest log entry and removes it
+======  =====================================================================
+
+Bits that hardware also changes (wake timer arm bits and domain on requests)
+are written through a W1S and a W1C register, so firmware never needs a
+read-modify-write on them.
+
+A write updates its register at the end of the cycle in which the slave
+accepts the transfer, and the new value drives the unit in the following
+cycle. A read returns the value held in the accept cycle.
+
+Block registers
+---------------
+
+These registers identify the block and hold the interrupt controller and the
+event log.
+
+======  ============  ===========  =====  ======  ==========  ======================================
+Offset  Register      Field        Bits   Access  Reset       Description
+======  ============  ===========  =====  ======  ==========  ======================================
+0x000   ID            BLOCK        31:16  RO      0x504E      Block identifier
+\                     MAJOR        15:8   RO      0x01        Major version
+\                     MINOR        7:0    RO      0x00        Minor version
+0x004   IRQ_STATUS    STATUS       6:0    W1C     0x00        Pending interrupts, see below
+0x008   IRQ_ENABLE    ENABLE       6:0    RW      0x00        Interrupt enables
+0x010   LOG_DATA      VALID        31     RP      0           1 = an entry was returned
+\                     CODE         27:24  RP      0           Event code
+\                     SOURCE       22:18  RP      0           Domain id, 27 = package
+\                     TIME         17:0   RP      0           NOW[17:0] when the event was logged
+0x014   LOG_STATUS    DROPS        15:8   RO      0x00        Events dropped, saturates at 255
+\                     COUNT        5:0    RO      0           Entries in the log, 0 to 32
+0x018   LOG_CTRL      CLEAR        0      W1P     0           Empty the log and zero DROPS
+======  ============  ===========  =====  ======  ==========  ======================================
+
+The interrupt status bits are set by the events below. ``o_irq`` is high while
+``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+
+===  ========  ===============================================================
+Bit  Name      Set when
+===  ========  ===============================================================
+0    LOG       An event is written into an empty log
+1    LOG_OVF   An event is dropped because the log is full
+2    TIMEOUT   An event with a timeout code (4 to 11) is logged or dropped
+3    TRIP      The critical thermal trip is reached
+4    AON_RST   The control domain sees an always-on reset alone
+5    HOT       A rail temperature crosses the hot threshold
+6    PKG_WAKE  The package wakes from package sleep
+===  ========  ===============================================================
+
+The event log holds 32 entries. Each domain and the package sequence hold at
+most one pending event, and the log takes one event per cycle from them in
+round-robin order. The event codes are these:
+
+====  ============  ==================================================
+Code  Name          Event
+====  ============  ==================================================
+1     GATED         Domain reached off (power gated)
+2     RUNNING       Domain reached running after an exit
+3     ABORT         Entry aborted by a wake
+4     TO_QUIESCE    Quiesce acknowledge timeout
+5     TO_FLUSH      Flush made no progress within its timeout
+6     TO_SAVE       Save acknowledge timeout
+7     TO_SWITCH     Switch segment acknowledge timeout
+8     TO_RESTORE    Restore acknowledge timeout
+9     TO_READY      Rail and PLL readiness timeout
+10    TO_RAIL       Regulator acknowledge timeout
+11    TO_PLL        PLL lock timeout
+12    THERM_TRIP    Critical thermal trip
+13    AON_RESET     Always-on reset alone
+14    PKG_SLEEP     Package entered sleep
+15    PKG_WAKE      Package woke
+====  ============  ==================================================
+
+Time base and wake timers
+-------------------------
+
+The time base counts ticks of 1 us. Each core has a wake timer with a 32-bit
+deadline in ticks. A timer fires when it is armed and NOW minus its deadline,
+taken as a signed 32-bit number, is not negative, and its arm bit clears when
+it fires. Firmware must arm a timer less than 2^31 ticks ahead.
+
+============  ==============  ========  =====  ======  ==========  ==================================
+Offset        Register        Field     Bits   Access  Reset       Description
+============  ==============  ========  =====  ======  ==========  ==================================
+0x040         NOW             NOW       31:0   RO      0           Time base, ticks
+0x044         NOW_STATUS      VALID     0      RO      0           1 = NOW is valid
+0x048         TIMER_ARM       ARM       15:0   W1S     0x0000      Arm timer i
+0x04C         TIMER_DISARM    ARM       15:0   W1C     0x0000      Disarm timer i (reads as TIMER_ARM)
+0x080 + 4i    TIMER_DL[i]     DEADLINE  31:0   RW      0           Deadline of timer i, i = 0 to 15
+============  ==============  ========  =====  ======  ==========  ==================================
+
+NOW_STATUS.VALID is 0 after an always-on reset until the restarted time base
+has crossed into the control domain. A deadline may be changed while its timer
+is armed, and the new deadline applies from the next cycle.
+
+Idle policy
+-----------
+
+These registers set the idle monitor and the predictor. MODE selects the
+policy per cluster (it applies to the cluster context and its four cores):
+0 never, 1 always, 2 fixed delay, 3 storm demotion, 4 moving average, 5 table.
+Values 6 and 7 are reserved.
+
+======  ==============  ============  =====  ======  ==========  ================================================
+Offset  Register        Field         Bits   Access  Reset       Description
+======  ==============  ============  =====  ======  ==========  ================================================
+0x100   POLICY_MODE     MODE3         14:12  RW      2           Policy of cluster 3
+\                       MODE2         10:8   RW      2           Policy of cluster 2
+\                       MODE1         6:4    RW      2           Policy of cluster 1
+\                       MODE0         2:0    RW      2           Policy of cluster 0
+0x104   POLICY_CTRL     FALLBACK      15:8   RW      0x20        Fallback factor, Q4.4, 0 = infinite
+\                       CONF_THRESH   5:4    RW      2           Table confidence threshold
+\                       MA_LEN        1:0    RW      0           Moving average length 8 << MA_LEN, 3 reserved
+0x108   POLICY_DELAY    UNCORE_DELAY  31:16  RW      0x0080      LLC and fabric entry delay, ticks
+\                       FIXED_DELAY   15:0   RW      0x0040      Fixed-delay mode wait, ticks
+0x10C   STORM           THRESH        23:16  RW      0x10        Entries per interval for demotion
+\                       INTERVAL      15:0   RW      0x0400      Storm interval, ticks
+0x110   BIN_EDGE01      EDGE1         31:16  RW      0x0020      Duration bin edge 1, ticks
+\                       EDGE0         15:0   RW      0x0010      Duration bin edge 0, ticks
+0x114   BIN_EDGE23      EDGE3         31:16  RW      0x0080      Duration bin edge 3, ticks
+\                       EDGE2         15:0   RW      0x0040      Duration bin edge 2, ticks
+0x118   BIN_EDGE45      EDGE5         31:16  RW      0x0200      Duration bin edge 5, ticks
+\                       EDGE4         15:0   RW      0x0100      Duration bin edge 4, ticks
+0x11C   BIN_EDGE6       EDGE6         15:0   RW      0x0400      Duration bin edge 6, ticks
+======  ==============  ============  =====  ======  ==========  ================================================
+
+Bin edges must be written in increasing order.
+
+Break-even coefficients
+-----------------------
+
+Two shadow coefficient sets are held, set 0 for core contexts and set 1 for
+cluster L2 contexts, at a stride of 0x10. They take effect only through
+BE_COMMIT, and their use is given in the section "Break-even and shared
+datapath" of the functional specification. The formats are unsigned fixed point: E_LINE is
+Q8.8, RECIP is Q0.16, C_LINE is Q4.4 and K_TICK holds bits 2^-9 to 2^-24 of a
+Q0.24 number (its value is K_TICK x 2^-24). E_FIXED is in integer energy units
+and T_RESTORE in ticks.
+
+===========  ============  =========  =====  ======  =================  ==========================================
+Offset       Register      Field      Bits   Access  Reset (k=0, k=1)   Description
+===========  ============  =========  =====  ======  =================  ==========================================
+0x140+0x10k  BE_E_FIXED    E_FIXED    23:0   RW      0x000800 0x004000  Fixed overhead energy
+0x144+0x10k  BE_ENERGY     RECIP      31:16  RW      0x0200 0x0100      Reciprocal of gated power saving, Q0.16
+\                          E_LINE     15:0   RW      0x0100 0x0100      Energy per dirty line, Q8.8
+0x148+0x10k  BE_FLUSH      C_LINE     23:16  RW      0x10 0x40          Flush cycles per line, Q4.4
+\                          K_TICK     15:0   RW      0x8889 0x8889      Ticks per cycle, x 2^-24
+0x14C+0x10k  BE_RESTORE    T_RESTORE  15:0   RW      0x0004 0x0010      Restore time, ticks
+0x160        BE_COMMIT     COMMIT     0      W1S     0                  Copy shadow sets to the active sets
+===========  ============  =========  =====  ======  =================  ==========================================
+
+COMMIT stays 1 until the break-even unit has copied both shadow sets, which it
+does in a cycle with no break-even request in flight, and then clears. Firmware
+must not write the shadow sets while COMMIT reads 1.
+
+Domains
+-------
+
+These registers request and release device domains, retry failed exits,
+report sequencer state and set handshake timeouts and the rush-current budget.
+Bit d of DOM_ON, DOM_OFF, DOM_RETRY and DOM_FAULT belongs to domain d.
+
+======  ============  ============  =====  ======  ============  ==============================================
+Offset  Register      Field         Bits   Access  Reset         Description
+======  ============  ============  =====  ======  ============  ==============================================
+0x180   DOM_ON        ON            26:0   W1S     0x4000000     Keep domain d on (software on request)
+0x184   DOM_OFF       ON            26:0   W1C     0x4000000     Release domain d (reads as DOM_ON)
+0x188   DOM_RETRY     RETRY         26:0   W1P     0             Retry a timed-out exit step of domain d
+0x18C   DOM_FAULT     FAULT         26:0   RO      0             Domain d is faulted
+0x1A0   DOM_STATE0    STATE3..0     see    RO      0             State of domains 0 to 3
+0x1A4   DOM_STATE1    STATE7..4     below  RO      0             State of domains 4 to 7
+0x1A8   DOM_STATE2    STATE11..8           RO      0             State of domains 8 to 11
+0x1AC   DOM_STATE3    STATE15..12          RO      0             State of domains 12 to 15
+0x1B0   DOM_STATE4    STATE19..16          RO      0             State of domains 16 to 19
+0x1B4   DOM_STATE5    STATE23..20          RO      0             State of domains 20 to 23
+0x1B8   DOM_STATE6    STATE26..24          RO      0             State of domains 24 to 26
+0x1C0   TIMEOUT0      FLUSH         31:16  RW      0x0400        Flush progress timeout
+\                     QUIESCE       15:0   RW      0x0100        Quiesce acknowledge timeout
+0x1C4   TIMEOUT1      RESTORE       31:16  RW      0x0100        Restore acknowledge timeout
+\                     SAVE          15:0   RW      0x0100        Save acknowledge timeout
+0x1C8   TIMEOUT2      READY         31:16  RW      0x1000        Rail and PLL readiness timeout
+\                     SWITCH        15:0   RW      0x0100        Switch segment acknowledge timeout
+0x1CC   TIMEOUT3      PLL           31:16  RW      0x0800        PLL lock timeout
+\                     RAIL          15:0   RW      0x1000        Regulator acknowledge timeout
+0x1D0   RUSH_BUDGET   BUDGET        7:0    RW      0x10          Rush-current budget, cost units
+0x1D4   SEG_COST      DEVICE        31:24  RW      0x08          Segment cost of a device domain
+\                     UNCORE        23:16  RW      0x08          Segment cost of an uncore domain
+\                     L2            15:8   RW      0x08          Segment cost of an L2 domain
+\                     CORE          7:0    RW      0x04          Segment cost of a core domain
+======  ============  ============  =====  ======  ============  ==============================================
+
+The reset value of DOM_ON has only the I/O domain bit set. Timeouts count in
+units of 16 control cycles, and a value of 0 disables the timeout.
+
+DOM_STATEn holds the state of domain 4n + j in bits [8j+4:8j], for j = 0 to 3.
+The state encoding is given in the table below. The reset value 0 is OFF,
+which every domain holds in reset before the boot sequence starts.
+
+=====  ===========  ======================================================
+Value  State        Step
+=====  ===========  ======================================================
+0      OFF          Powered off
+1      X_SEG        Exit: switching segments on
+2      X_CLK        Exit: clock on, reset held
+3      X_RST        Exit: reset release
+4      X_RESTORE    Exit: retention restore
+5      X_ISO        Exit: isolation release
+6      X_QUIESCE    Exit: quiesce release
+7      RUN          Running
+8      N_HOLD       Entry: L2 waiting for its cores
+9      N_QUIESCE    Entry: quiesce
+10     N_CLKGATE    Entry: clock gate
+11     N_WAIT       Entry: pre-flush wait
+12     N_FLUSH      Entry: L2 flush
+13     N_SAVE       Entry: retention save
+14     N_ISO        Entry: isolation
+15     N_RST        Entry: domain reset
+16     N_SWOFF      Entry: switch segments off
+17     A_UNWIND     Entry aborted, unwinding
+18     FAULT        Timed out at or after the commit point, counts as off
+19     X_HOLD       Exit step timed out, held until retried
+=====  ===========  ======================================================
+
+L2 status
+---------
+
+The synchronized dirty-line count of each L2 can be read.
+
+==========  ===========  =====  =====  ======  =====  ==============================
+Offset      Register     Field  Bits   Access  Reset  Description
+==========  ===========  =====  =====  ======  =====  ==============================
+0x200 + 4c  L2_DIRTY[c]  DIRTY  16:0   RO      0      Dirty lines in L2 c, c = 0 to 3
+==========  ===========  =====  =====  ======  =====  ==============================
+
+Voltage and frequency scaling
+-----------------------------
+
+These registers set the P-state selection and the rail voltages. P-state 0 is
+the lowest frequency. Entry e of the table of PLL p gives the frequency word
+and the minimum VID of that P-state, and entries must increase in both with e.
+PSTATE_REQ and IDLE_PSTATE hold PLL p in the nibble at bit 4p, and RAIL_VID
+holds rail r in the byte at bit 8(r mod 4).
+
+======================  =============  ==========  =====  ======  ======  ==========================================
+Offset                  Register       Field       Bits   Access  Reset   Description
+======================  =============  ==========  =====  ======  ======  ==========================================
+0x400                   PSTATE_REQ     PSTATE6     26:24  RW      4       Requested P-state of PLL 6
+\                                      ...                                PLLs 5 to 1 in the nibbles between
+\                                      PSTATE0     2:0    RW      4       Requested P-state of PLL 0
+0x404                   IDLE_PSTATE    EN6         27     RW      0       Enable the idle P-state of PLL 6
+\                                      PSTATE6     26:24  RW      0       Idle P-state of PLL 6
+\                                      ...                                PLLs 5 to 1 in the nibbles between
+\                                      EN0         3      RW      0       Enable the idle P-state of PLL 0
+\                                      PSTATE0     2:0    RW      0       Idle P-state of PLL 0
+0x408                   RAIL_FLOOR0    FLOOR3      31:24  RW      0x30    VID floor of rail 3
+\                                      FLOOR2      23:16  RW      0x30    VID floor of rail 2
+\                                      FLOOR1      15:8   RW      0x30    VID floor of rail 1
+\                                      FLOOR0      7:0    RW      0x30    VID floor of rail 0
+0x40C                   RAIL_FLOOR1    FLOOR5      15:8   RW      0x30    VID floor of rail 5
+\                                      FLOOR4      7:0    RW      0x30    VID floor of rail 4
+0x410                   RAIL_SLEEP0    SLEEP3      31:24  RW      0x20    Package sleep VID of rail 3
+\                                      SLEEP2      23:16  RW      0x20    Package sleep VID of rail 2
+\                                      SLEEP1      15:8   RW      0x20    Package sleep VID of rail 1
+\                                      SLEEP0      7:0    RW      0x20    Package sleep VID of rail 0
+0x414                   RAIL_SLEEP1    SLEEP5      15:8   RW      0x20    Package sleep VID of rail 5
+\                                      SLEEP4      7:0    RW      0x20    Package sleep VID of rail 4
+0x418                   DVFS_CTRL      LLC_FOLLOW  8      RW      1       LLC clock follows the fastest cluster
+\                                      IO_VID      7:0    RW      0x40    VID needed by the I/O domain
+0x420                   RAIL_VID0      VID3..0     31:0   RO      0       Current VID of rails 0 to 3, by byte
+0x424                   RAIL_VID1      VID5..4     15:0   RO      0       Current VID of rails 4 and 5, by byte
+0x430 + 4j              PLL_FREQ[j]    FREQ2j+1    27:16  RO      0       Frequency word of PLL 2j + 1, j = 0 to 2
+\                                      FREQ2j      11:0   RO      0       Frequency word of PLL 2j, j = 0 to 3
+0x440 + 4j              PLL_CEIL[j]    CEIL2j+1    27:16  RO      0       Frequency ceiling of PLL 2j + 1, j = 0 to 2
+\                                      CEIL2j      11:0   RO      0       Frequency ceiling of PLL 2j, j = 0 to 3
+0x500 + 0x20p + 4e      PSTATE[p][e]   VID         23:16  RW      note    Minimum VID of P-state e of PLL p
+\                                      FREQ        11:0   RW      note    Frequency word of P-state e of PLL p
+======================  =============  ==========  =====  ======  ======  ==========================================
+
+The P-state table spans 0x500 to 0x5DC for PLLs 0 to 6, and 0x5E0 to 0x5FC is
+unmapped. The reset table is the same for every PLL: entry e holds FREQ =
+0x080 x (e + 1) and VID = 0x30 + 8e, so it runs from word 0x080 at VID 0x30 to
+word 0x400 at VID 0x68 (the word of entry e reads 0x00300080 + e x 0x00080080).
+PLL_FREQ3 and PLL_CEIL3 hold PLL 6 in bits 11:0 only.
+
+Power estimation
+----------------
+
+These registers set the activity weights and the estimation window, and
+report package power and energy.
+
+=================  =============  ========  =====  ======  =======  ===============================================
+Offset             Register       Field     Bits   Access  Reset    Description
+=================  =============  ========  =====  ======  =======  ===============================================
+0x600              EST_CTRL       WINDOW    3:0    RW      6        Window of 16 us x 2^WINDOW, 9 to 15 reserved
+0x604              PKG_POWER      POWER     31:0   RO      0        Package power of the last window
+0x608              PKG_ENERGY_LO  ENERGY    31:0   RO      0        Package running energy, bits 31:0
+0x60C              PKG_ENERGY_HI  ENERGY    31:0   RO      0        Package running energy, bits 63:32
+0x620 + 8k + 4h    ACT_WEIGHT     W[2h+1]   27:16  RW      0x010    Weight of class 2h + 1 in kind k
+\                  [k][h]         W[2h]     11:0   RW      0x010    Weight of class 2h in kind k
+=================  =============  ========  =====  ======  =======  ===============================================
+
+The two energy halves are separate reads. Firmware reads HI, LO and HI again
+and repeats if the two HI values differ.
+
+Capping, thermal and current
+----------------------------
+
+These registers set the power capping loop, the thermal limits and the
+current throttle.
+
+======  =============  =========  =====  ======  ==========  =================================================
+Offset  Register       Field      Bits   Access  Reset       Description
+======  =============  =========  =====  ======  ==========  =================================================
+0x700   CAP_CTRL       PLL_MASK   14:8   RW      0x0F        PLLs under the power cap
+\                      EN         0      RW      0           Enable the power capping loop
+0x704   CAP_LIMIT      LIMIT      15:0   RW      0xFFFF      Package power limit
+0x708   CAP_PI         KI         27:16  RW      0x010       Integral gain
+\                      KP         11:0   RW      0x040       Proportional gain
+0x70C   CAP_STEP       MIN_STEP   27:16  RW      0x010       Smallest ceiling change applied, frequency word
+\                      BAND       7:0    RW      0x04        Error band without integration
+0x720   THERM_LEVEL    CRIT       25:16  RW      0x1A4       Critical trip threshold
+\                      HOT        9:0    RW      0x168       Hot threshold
+0x724   THERM_CTRL     INTERVAL   31:16  RW      0x0400      Thermal step interval, ticks
+\                      HYST       9:0    RW      0x014       Hysteresis below hot
+0x728   SENSOR_MAP0    RAIL7..0   30:0   RW      0x22111000  Rail of sensor s in bits 4s+2:4s
+0x72C   SENSOR_MAP1    RAIL15..8  30:0   RW      0x55443332  Rail of sensor s in bits 4s-30:4s-32
+0x730   THERM_STATUS   TRIP       0      RO      0           Critical trip seen
+0x734   RAIL_TEMP0     TEMP1      25:16  RO      0           Temperature of rail 1
+\                      TEMP0      9:0    RO      0           Temperature of rail 0
+0x738   RAIL_TEMP1     TEMP3      25:16  RO      0           Temperature of rail 3
+\                      TEMP2      9:0    RO      0           Temperature of rail 2
+0x73C   RAIL_TEMP2     TEMP5      25:16  RO      0           Temperature of rail 5
+\                      TEMP4      9:0    RO      0           Temperature of rail 4
+0x740   CUR_WEIGHT     W3..0      29:0   RW      0x08040201  Weight of activity class c in bits 8c+5:8c
+0x744   CUR_LIMIT0     LIMIT1     27:16  RW      0xFFF       Current limit of cluster 1
+\                      LIMIT0     11:0   RW      0xFFF       Current limit of cluster 0
+0x748   CUR_LIMIT1     LIMIT3     27:16  RW      0xFFF       Current limit of cluster 3
+\                      LIMIT2     11:0   RW      0xFFF       Current limit of cluster 2
+0x74C   CUR_HYST       HYST       11:0   RW      0x010       Current throttle release hysteresis
+======  =============  =========  =====  ======  ==========  =================================================
+
+SENSOR_MAP resets to sensors 0-2 on rail 0, 3-5 on rail 1, 6-8 on rail 2,
+9-11 on rail 3, 12-13 on rail 4 and 14-15 on rail 5. Rail values 6 and 7 are
+reserved. CUR_WEIGHT resets to 1, 2, 4 and 8 for classes 0 to 3.
+
+Leakage table
+-------------
+
+The leakage table of the power estimate is a RAM of 256 entries of 16 bits,
+one entry per word, indexed by kind k, VID bucket v and temperature bucket t.
+
+=========================  ===========  =====  =====  ======  =====  ====================================
+Offset                     Register     Field  Bits   Access  Reset  Description
+=========================  ===========  =====  =====  ======  =====  ====================================
+0xC00 + 4(64k + 8v + t)    LEAK[k,v,t]  LEAK   15:0   RW      0      Leakage power of one powered domain
+=========================  ===========  =====  =====  ======  =====  ====================================
+
+The table is cleared to 0 after every control reset, before ``o_pready`` first
+rises. A read of the window takes one wait state.
+
+Registers of units not described here
+-------------------------------------
+
+The DVFS, power estimation, capping and thermal registers above are registers
+of units whose behaviour is specified in their own sections of the functional
+specification. Their status registers read 0 while those units are not present
+in a build.
+
+Concurrent updates
+------------------
+
+A write and a hardware update of the same bit in the same cycle have the
+outcomes below. Any bit not listed is changed only by writes.
+
+=====================  ==================================  ====================================
+Bit                    Meeting                             Outcome
+=====================  ==================================  ====================================
+TIMER_ARM bit i        Timer i fires, no write             Cleared
+TIMER_ARM bit i        Timer i fires, TIMER_ARM writes 1   Cleared for one cycle, then set
+TIMER_ARM bit i        Timer i fires, TIMER_DISARM 1       Cleared
+BE_COMMIT.COMMIT       Commit done, no write               Cleared
+BE_COMMIT.COMMIT       Commit done, BE_COMMIT writes 1     Set (a second commit follows)
+DOM_ON bit 22 + k      Device wake k, DOM_OFF writes 1     Set
+IRQ_STATUS bit n       Set event, IRQ_STATUS writes 1      Set
+LOG_DATA               Event pushed, log read              Both take place, COUNT is unchanged
+LOG_DATA               Event pushed while COUNT = 32       Dropped even if a read removes an entry
+LOG_CTRL.CLEAR         Event pushed, CLEAR written         The log holds only the new event
+=====================  ==================================  ====================================
+
+A timer is armed anew only after its arm bit has been seen low, so a write of
+1 to TIMER_ARM in the cycle in which the same timer fires clears the bit for
+one cycle and sets it again in the next. The timer then fires on its current
+deadline.

@@ -1,0 +1,197 @@
+Register file (pnc_regs)
+========================
+
+``pnc_regs`` is the APB4 slave of the block. It holds every register of the
+map in the interface specification, drives the configuration of all units
+straight from those registers, and contains the event log and the interrupt
+controller. It also holds the leakage table RAM, because the estimation unit
+that reads the table is not part of this release. The event log storage is
+split into ``pnc_regs_log``.
+
+Ports
+-----
+
+The unit has the following ports. All are synchronous to ``i_clk``.
+
+=============== ===== ================ ================================================
+Port            Dir   Width            Meaning
+=============== ===== ================ ================================================
+i_rst_n         in    1                Synchronized control reset, active low
+i_psel ...      in    APB4             PSEL, PENABLE, PWRITE, PADDR, PWDATA, PSTRB, PPROT
+o_prdata ...    out   APB4             PRDATA, PREADY, PSLVERR
+i_init_done     in    1                RAM clearing of the other units has ended
+o_cfg           out   ``cfg_t``        Configuration registers
+i_sts           in    ``sts_t``        Status of the units, read through the map
+i_hw            in    ``hw_upd_t``     Hardware updates of register bits
+i_now           in    32               Time base, ticks
+i_evt_valid     in    28               Source s holds an event
+i_evt_code      in    28 x 4           Event code of source s
+o_evt_ack       out   28               Event of source s taken, one-cycle pulse
+i_irq_set       in    7                Sets IRQ_STATUS bit n in every cycle it is high
+o_irq           out   1                Interrupt to the management core
+=============== ===== ================ ================================================
+
+Event sources 0 to 26 are the domain sequencers and source 27 is the package
+sequence.
+
+Transfer timing
+---------------
+
+A transfer is accepted in the first cycle in which PSEL is high, the slave is
+ready and no earlier transfer is still waiting for its response. In normal
+operation this is the setup phase. The slave is ready once its own RAM clearing
+has ended and ``i_init_done`` is high. Everything the transfer does is decided
+in the accept cycle (t) from the address, PWRITE, PWDATA, PSTRB and PPROT of
+that cycle, so the master must hold them through the access phase as APB4
+requires. No transfer is accepted in a cycle in which ``i_init_done`` is low,
+whenever that is, while a transfer accepted earlier completes. The table below gives the cycle of each effect.
+
+========================================================= ============
+Effect                                                    Cycle
+========================================================= ============
+Register written, PSLVERR decided, log entry removed      end of t
+New register value on ``o_cfg``                           t + 1
+DOM_RETRY pulse on ``o_cfg.retry``                        t + 1 only
+PREADY high for a register access or an error response    t + 1
+PREADY high for a read of LOG_DATA or of the leakage RAM  t + 2
+========================================================= ============
+
+PREADY, PSLVERR and PRDATA are flops and PREADY is high for exactly one cycle
+per transfer. A register read returns the value the register held in cycle t,
+before any update at the end of that cycle. PRDATA is 0 with PSLVERR and on
+writes. A new setup phase in the cycle after a transfer completes is accepted
+at once, so n back-to-back register transfers take 2n cycles and each RAM read
+adds one.
+
+An error response is decided in the accept cycle and has no wait state, also
+in the two RAM windows. A transfer with an error changes no register, removes
+no log entry and writes no RAM.
+
+Reset
+-----
+
+A control reset alone resets every register to the reset value in the
+interface specification, empties the event log, clears DROPS, IRQ_STATUS and
+IRQ_ENABLE, and drops ``o_irq``, PREADY, PSLVERR and PRDATA to 0. Status
+registers follow their units.
+
+Cycle 0 is the first cycle with ``i_rst_n`` high. In cycles 0 to 255 the unit
+writes 0 into the 256 leakage table entries and accepts no transfer. A
+transfer is accepted from cycle 256 on, in the first cycle in which
+``i_init_done`` is also high. A register read whose setup phase is in cycle 0
+therefore completes in cycle 257 with 256 wait states when ``i_init_done`` is
+already high.
+
+A transfer in progress when the reset is sampled ends in one of two ways. If
+its PREADY is already high in that cycle, the transfer completes and the reset
+then discards its write. Otherwise its response is lost, the master keeps the
+access phase with PREADY low, and the slave accepts the transfer again once it
+is ready after the reset, so it is carried out on the reset state (a LOG_DATA
+read then returns 0).
+
+Event log
+---------
+
+The log is a FIFO of 32 entries kept in a one-read, one-write register file
+(``pnc_rf_1r1w``). Each entry holds the event code, the source and bits 17:0
+of ``i_now`` in the cycle the log takes the event, and reads back through
+LOG_DATA in the layout of the interface specification.
+
+Arbitration
+~~~~~~~~~~~
+
+Every source holds one event at most and keeps ``i_evt_valid`` high until the
+event is acknowledged. In each cycle in which any source is valid the log takes
+exactly one event and pulses ``o_evt_ack`` of that source in the same cycle.
+The source taken is the first valid source after the one taken last, in
+increasing source order and wrapping from 27 to 0. After reset the search
+starts at source 0. A source can present its next event in the cycle after its
+acknowledge, and with all 28 sources valid each one is taken once every 28
+cycles.
+
+Full log and reads
+~~~~~~~~~~~~~~~~~~
+
+An event taken while the log holds 32 entries at the start of the cycle is
+dropped. It is still acknowledged, DROPS counts it up to 255 and IRQ_LOG_OVF is
+set. A read that removes an entry in the same cycle does not make room for it.
+Otherwise the event is stored behind the newest entry, also when a read
+removes the oldest entry in the same cycle, in which case COUNT is unchanged.
+
+A LOG_DATA read removes the oldest entry at the end of its accept cycle and
+returns it one wait state later with VALID set. A read of an empty log removes
+nothing and returns 0, even if an event is stored in its accept cycle.
+
+A write of 1 to LOG_CTRL.CLEAR empties the log and clears DROPS at the end of
+its accept cycle. An event taken in the same cycle is stored after the clear
+and is the only entry left.
+
+Interrupt causes
+~~~~~~~~~~~~~~~~
+
+The log sets three interrupt status bits at the end of the cycle in which it
+takes an event:
+
+* IRQ_LOG when the event is stored in an empty log (COUNT = 0 at the start of
+  the cycle, or a clear in the same cycle);
+* IRQ_LOG_OVF when the event is dropped;
+* IRQ_TIMEOUT when the event code is 4 to 11 (a timeout), stored or dropped.
+
+Firmware that clears IRQ_LOG first and then reads LOG_DATA until VALID is 0
+sees every event, because an event taken after the last read finds the log
+empty and sets IRQ_LOG again.
+
+Interrupts
+----------
+
+IRQ_STATUS bit n is set at the end of every cycle in which one of its causes is
+present, which includes ``i_irq_set[n]``. A W1C write clears the written bits
+at the end of its accept cycle, and a cause present in the same cycle keeps
+its bit set. ``o_irq`` is a flop loaded with the OR of IRQ_STATUS and
+IRQ_ENABLE, so a cause in cycle t raises ``o_irq`` in cycle t + 2, and a write
+to IRQ_STATUS or IRQ_ENABLE accepted in cycle t changes ``o_irq`` in cycle
+t + 2.
+
+Hardware updates
+----------------
+
+The hardware updates below act at the end of the cycle in which their input is
+high. Their outcome against a write of the same bit in the same cycle is given
+in the interface specification.
+
+===================== ========================================================
+Input                 Update
+===================== ========================================================
+timer_fired[i]        Clears TIMER_ARM bit i (a TIMER_ARM write of bit i in the
+                      same cycle sets it again one cycle later)
+be_committed          Clears BE_COMMIT.COMMIT
+dev_wake[k]           Sets DOM_ON bit 22 + k, in every cycle the input is high
+===================== ========================================================
+
+Leakage table RAM
+-----------------
+
+The table is held in two single-port RAMs of 256 x 8 bits (``pnc_ram_sp``),
+one for each byte lane of the 16-bit entry, so a write enables only the lanes
+whose PSTRB bit is set and needs no read-modify-write. The entry index is the
+word offset from 0xC00. A read is issued in the accept cycle and its data is
+registered in the following cycle, which is the wait state. The APB and the
+post-reset clearing are the only users of the RAM port in this release, and
+they never meet because no transfer is accepted while clearing runs.
+
+Assertions
+----------
+
+The unit checks the properties below when simulated with assertions on.
+
+* PREADY is a one-cycle pulse and is high only in an access phase.
+* PREADY is low while RAM clearing runs and when ``i_init_done`` was low in
+  the two previous cycles.
+* PSLVERR is high only with PREADY, and a RAM read has exactly one wait state.
+* ``o_irq`` equals the OR of IRQ_STATUS and IRQ_ENABLE of the previous cycle,
+  and the DOM_RETRY pulse lasts one cycle.
+* The log count never exceeds 32 and equals the distance between the write and
+  read pointers, so the log can neither overflow nor underflow.
+* The acknowledge is one-hot, goes only to a valid source and is given in
+  every cycle with a valid source.
+* No read and write of the log storage meet on one entry.

@@ -1,0 +1,189 @@
+// =============================================================================
+// pnc_regs_log.sv : event log FIFO with round-robin source arbiter
+// =============================================================================
+
+module pnc_regs_log
+  import pnc_pkg::*;
+#(
+    parameter  int N_SRC   = N_DOM + 1,
+    parameter  int DEPTH   = 32,
+    parameter  int TIME_W  = 18,
+    localparam int SRC_W   = $clog2(N_SRC),
+    localparam int PTR_W   = $clog2(DEPTH),
+    localparam int COUNT_W = PTR_W + 1,
+    localparam int ENTRY_W = EVT_CODE_W + SRC_W + TIME_W,
+    localparam int DROPS_W = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Event sources
+    input  logic [ N_SRC-1:0]                 i_evt_valid,
+    input  logic [ N_SRC-1:0][EVT_CODE_W-1:0] i_evt_code,
+    output logic [ N_SRC-1:0]                 o_evt_ack,
+    input  logic [TIME_W-1:0]                 i_time,
+
+    // Register side
+    input  logic               i_pop,
+    input  logic               i_clear,
+    output logic               o_entry_valid,
+    output logic [ENTRY_W-1:0] o_entry,
+    output logic [COUNT_W-1:0] o_count,
+    output logic [DROPS_W-1:0] o_drops,
+
+    // Interrupt causes, one-cycle pulses
+    output logic o_first,
+    output logic o_dropped,
+    output logic o_timeout
+);
+
+  // ===========================================================================
+  // Round-robin pick
+  // ===========================================================================
+  logic [     N_SRC-1:0] mask_r;
+  logic [     N_SRC-1:0] req_high;
+  logic [     N_SRC-1:0] pick_high;
+  logic [     N_SRC-1:0] pick_all;
+  logic [     N_SRC-1:0] grant;
+  logic                  push;
+  logic [     SRC_W-1:0] src;
+  logic [EVT_CODE_W-1:0] code;
+
+  // Lowest requester above the last one taken, else the lowest of all
+  assign req_high  = i_evt_valid & mask_r;
+  assign pick_high = req_high & (~req_high + N_SRC'(1));
+  assign pick_all  = i_evt_valid & (~i_evt_valid + N_SRC'(1));
+  assign grant     = (req_high != '0) ? pick_high : pick_all;
+  assign push      = i_evt_valid != '0;
+
+  always_comb begin
+    src  = '0;
+    code = '0;
+    for (int s = 0; s < N_SRC; s++) begin
+      if (grant[s]) begin
+        src  = src | SRC_W'(s);
+        code = code | i_evt_code[s];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_r <= '1;
+    end else if (push) begin
+      mask_r <= ~(grant | (grant - N_SRC'(1)));
+    end
+  end
+
+  // A dropped event is acknowledged too, so its source moves on
+  assign o_evt_ack = grant;
+
+  // ===========================================================================
+  // FIFO pointers
+  // ===========================================================================
+  logic [  PTR_W-1:0] rd_ptr_r;
+  logic [  PTR_W-1:0] wr_ptr_r;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+  logic [DROPS_W-1:0] drops_r;
+  logic               entry_valid_r;
+  logic               full;
+  logic               push_ok;
+  logic               pop_ok;
+
+  // A clear frees the log before this cycle's push is taken
+  assign full    = (count_r == COUNT_W'(DEPTH)) && !i_clear;
+  assign push_ok = push && !full;
+  assign pop_ok  = i_pop && (count_r != '0) && !i_clear;
+
+  always_comb begin
+    if (i_clear) begin
+      count_nxt = COUNT_W'(push_ok);
+    end else begin
+      count_nxt = count_r + COUNT_W'(push_ok) - COUNT_W'(pop_ok);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_ptr_r      <= '0;
+      wr_ptr_r      <= '0;
+      count_r       <= '0;
+      drops_r       <= '0;
+      entry_valid_r <= 1'b0;
+    end else begin
+      count_r       <= count_nxt;
+      entry_valid_r <= pop_ok;
+
+      if (push_ok) begin
+        wr_ptr_r <= wr_ptr_r + PTR_W'(1);
+      end
+
+      if (i_clear) begin
+        rd_ptr_r <= wr_ptr_r;
+      end else if (pop_ok) begin
+        rd_ptr_r <= rd_ptr_r + PTR_W'(1);
+      end
+
+      if (i_clear) begin
+        drops_r <= '0;
+      end else if (push && full && (drops_r != '1)) begin
+        drops_r <= drops_r + DROPS_W'(1);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+  pnc_rf_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_store (
+      .i_clk  (i_clk),
+      .i_re   (pop_ok),
+      .i_raddr(rd_ptr_r),
+      .o_rdata(o_entry),
+      .i_we   (push_ok),
+      .i_waddr(wr_ptr_r),
+      .i_wdata({code, src, i_time})
+  );
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign o_entry_valid = entry_valid_r;
+  assign o_count       = count_r;
+  assign o_drops       = drops_r;
+  assign o_first       = push_ok && ((count_r == '0) || i_clear);
+  assign o_dropped     = push && full;
+  assign o_timeout     = push && (code >= EVT_TO_QUIESCE) && (code <= EVT_TO_PLL);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+
+  a_count_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_r[PTR_W-1:0] == PTR_W'(wr_ptr_r - rd_ptr_r));
+
+  a_ack_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_evt_ack));
+
+  a_ack_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_evt_ack & ~i_evt_valid) == '0);
+
+  a_ack_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> o_evt_ack != '0);
+
+  a_rw_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push_ok && pop_ok |-> wr_ptr_r != rd_ptr_r);
+`endif
+`endif
+
+endmodule
