@@ -1,0 +1,541 @@
+// =============================================================================
+// pnc_model_dec_pkg.sv : reference model of the idle decision path
+// =============================================================================
+
+package pnc_model_dec_pkg;
+  import pnc_pkg::*;
+
+  localparam int SAT16 = 65535;
+  localparam int TABLE_DEPTH = 512;
+  localparam int RING_MAX = 32;
+  localparam int DP_LATENCY = 5;
+
+  // ===========================================================================
+  // Break-even arithmetic
+  // ===========================================================================
+  function automatic logic [DUR_W-1:0] mdl_sat16(input longint unsigned value);
+    return (value > 64'(SAT16)) ? DUR_W'(SAT16) : DUR_W'(value);
+  endfunction
+
+  // Shared datapath: min(((a * b) >> shift) + c, 2^32 - 1)
+  function automatic logic [DP_R_W-1:0] mdl_dp(
+      input logic [DP_A_W-1:0] a, input logic [DP_B_W-1:0] b, input logic [DP_SHIFT_W-1:0] shift,
+      input logic [DP_C_W-1:0] c);
+    longint unsigned sum;
+    sum = ((longint'(a) * longint'(b)) >> shift) + longint'(c);
+    return (sum > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : sum[31:0];
+  endfunction
+
+  // Dirty count seen by a context: zero for a core, the live count for a cluster
+  function automatic logic [DIRTY_W-1:0] mdl_ctx_dirty(
+      input int ctx, input logic [N_CLUSTER-1:0][DIRTY_W-1:0] dirty);
+    return (ctx >= N_CORE) ? dirty[ctx-N_CORE] : '0;
+  endfunction
+
+  function automatic int mdl_ctx_kind(input int ctx);
+    return (ctx >= N_CORE) ? 1 : 0;
+  endfunction
+
+  function automatic longint unsigned mdl_be_energy_term(input be_coef_t coef,
+                                                         input logic [DIRTY_W-1:0] dirty);
+    longint unsigned e_ovh;
+    e_ovh = longint'(coef.e_fixed) + ((longint'(dirty) * longint'(coef.e_line)) >> 8);
+    return (e_ovh * longint'(coef.recip)) >> 16;
+  endfunction
+
+  function automatic longint unsigned mdl_be_flush_term(input be_coef_t coef,
+                                                        input logic [DIRTY_W-1:0] dirty);
+    return (longint'(dirty) * longint'(coef.c_line) * longint'(coef.k_tick)) >> 28;
+  endfunction
+
+  // Unsaturated break-even sum, for reports and corner selection
+  function automatic longint unsigned mdl_be_raw(input be_coef_t coef,
+                                                 input logic [DIRTY_W-1:0] dirty);
+    return mdl_be_energy_term(coef, dirty) + mdl_be_flush_term(coef, dirty) +
+        longint'(coef.t_restore);
+  endfunction
+
+  function automatic logic [DUR_W-1:0] mdl_be_tbe(input be_coef_t coef,
+                                                  input logic [DIRTY_W-1:0] dirty);
+    return mdl_sat16(mdl_be_raw(coef, dirty));
+  endfunction
+
+  function automatic logic [DUR_W-1:0] mdl_be_fallback(input logic [DUR_W-1:0] tbe,
+                                                       input logic [FACTOR_W-1:0] factor);
+    if (factor == '0) return WAIT_INF;
+    return mdl_sat16((longint'(tbe) * longint'(factor)) >> 4);
+  endfunction
+
+  // ===========================================================================
+  // Break-even unit, cycle by cycle
+  // ===========================================================================
+  // Passes of a chain, in issue order
+  localparam int PASS_F = 0;
+  localparam int PASS_G = 1;
+  localparam int PASS_E = 2;
+  localparam int PASS_T = 3;
+  localparam int PASS_FB = 4;
+
+  // Pipeline slot kinds
+  localparam int SLOT_NONE = 0;
+  localparam int SLOT_CHAIN = 1;
+  localparam int SLOT_CLIENT = 2;
+
+  // Unit state
+  logic bs_pending[N_CTX];
+  logic bs_inflight[N_CTX];
+  logic [DIRTY_W-1:0] bs_dirty[N_CTX];
+  logic [DP_R_W-1:0] bs_g[N_CTX];
+  logic [DUR_W-1:0] bs_tbe[N_CTX];
+  int bs_gen[N_CTX];
+  be_coef_t bs_active[N_BE_KIND];
+  int bs_rr_core;
+  int bs_rr_cluster;
+  int bs_rr_client;
+  logic bs_committed;
+  logic bs_first;
+  int bs_commits;
+
+  // Pipeline, index 0 issued this cycle, index DP_LATENCY-1 issued five ago
+  int bs_slot_kind[DP_LATENCY];
+  int bs_slot_ctx[DP_LATENCY];
+  int bs_slot_pass[DP_LATENCY];
+  logic [DP_R_W-1:0] bs_slot_res[DP_LATENCY];
+
+  // Outputs of the last bs_step call
+  logic bs_res_valid;
+  int bs_res_ctx;
+  logic [DUR_W-1:0] bs_res_tbe;
+  logic [DUR_W-1:0] bs_res_fallback;
+  int bs_res_gen;
+  logic [N_DP_CLIENT-1:0] bs_dp_gnt;
+  logic [N_DP_CLIENT-1:0] bs_dp_res_valid;
+  logic [DP_R_W-1:0] bs_dp_res;
+  logic bs_committed_out;
+
+  function automatic void bs_reset();
+    for (int x = 0; x < N_CTX; x++) begin
+      bs_pending[x]  = 1'b0;
+      bs_inflight[x] = 1'b0;
+      bs_dirty[x]    = '0;
+      bs_g[x]        = '0;
+      bs_tbe[x]      = '0;
+      bs_gen[x]      = 0;
+    end
+    for (int k = 0; k < N_BE_KIND; k++) bs_active[k] = '0;
+    for (int i = 0; i < DP_LATENCY; i++) begin
+      bs_slot_kind[i] = SLOT_NONE;
+      bs_slot_ctx[i]  = 0;
+      bs_slot_pass[i] = 0;
+      bs_slot_res[i]  = '0;
+    end
+    bs_rr_core      = 0;
+    bs_rr_cluster   = N_CORE;
+    bs_rr_client    = 0;
+    bs_committed    = 1'b0;
+    bs_first        = 1'b1;
+    bs_commits      = 0;
+    bs_res_valid    = 1'b0;
+    bs_dp_gnt       = '0;
+    bs_dp_res_valid = '0;
+  endfunction
+
+  function automatic logic bs_busy();
+    for (int x = 0; x < N_CTX; x++) if (bs_inflight[x]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [DP_R_W-1:0] core_restore(input be_coef_t coef);
+    return DP_R_W'(coef.t_restore);
+  endfunction
+
+  // Operands of the first pass of a chain: F for a cluster, T for a core
+  function automatic logic [DP_R_W-1:0] bs_first_pass(input int ctx);
+    be_coef_t coef;
+    coef = bs_active[mdl_ctx_kind(ctx)];
+    if (ctx >= N_CORE) return mdl_dp(DP_A_W'(bs_dirty[ctx]), DP_B_W'(coef.c_line), 5'd0, '0);
+    return mdl_dp(DP_A_W'(coef.e_fixed), coef.recip, 5'd16, DP_C_W'(coef.t_restore));
+  endfunction
+
+  function automatic logic [DP_R_W-1:0] bs_next_pass(input int ctx, input int pass,
+                                                     input logic [DP_R_W-1:0] prev,
+                                                     input logic [FACTOR_W-1:0] factor);
+    be_coef_t coef;
+    coef = bs_active[mdl_ctx_kind(ctx)];
+    case (pass)
+      PASS_G: return mdl_dp(DP_A_W'(prev), coef.k_tick, 5'd28, DP_C_W'(coef.t_restore));
+      PASS_E: return mdl_dp(DP_A_W'(bs_dirty[ctx]), coef.e_line, 5'd8, DP_C_W'(coef.e_fixed));
+      PASS_T: return mdl_dp(DP_A_W'(prev), coef.recip, 5'd16, bs_g[ctx]);
+      // The FB slot carries the final fallback, so the factor-0 case rides with it
+      default: begin
+        if (factor == '0) return DP_R_W'(WAIT_INF);
+        return DP_R_W'(mdl_sat16(
+            longint'(mdl_dp(DP_A_W'(bs_tbe[ctx]), DP_B_W'(factor), 5'd4, '0))
+        ));
+      end
+    endcase
+  endfunction
+
+  // One cycle of the unit. Inputs are the port values in the cycle; outputs
+  // land in the bs_res_*, bs_dp_* and bs_committed_out variables.
+  function automatic void bs_step(
+      input logic req, input int req_ctx, input logic commit, input be_coef_t shadow_core,
+      input be_coef_t shadow_l2, input logic [N_CLUSTER-1:0][DIRTY_W-1:0] dirty,
+      input logic [FACTOR_W-1:0] factor, input logic [N_DP_CLIENT-1:0] dp_req, input dp_op_t dp_op0,
+      input dp_op_t dp_op1);
+    int                  done_kind;
+    int                  done_ctx;
+    int                  done_pass;
+    logic   [DP_R_W-1:0] done_res;
+    int                  issue_kind;
+    int                  issue_ctx;
+    int                  issue_pass;
+    logic   [DP_R_W-1:0] issue_res;
+    logic                waiting;
+    logic                load;
+    logic                req_merges;
+    dp_op_t              op;
+
+    // Outputs from the registered state of this cycle
+    done_kind        = bs_slot_kind[DP_LATENCY-1];
+    done_ctx         = bs_slot_ctx[DP_LATENCY-1];
+    done_pass        = bs_slot_pass[DP_LATENCY-1];
+    done_res         = bs_slot_res[DP_LATENCY-1];
+    bs_committed_out = bs_committed;
+    bs_res_valid     = 1'b0;
+    bs_res_ctx       = 0;
+    bs_res_tbe       = '0;
+    bs_res_fallback  = '0;
+    bs_res_gen       = 0;
+    bs_dp_gnt        = '0;
+    bs_dp_res_valid  = '0;
+    bs_dp_res        = '0;
+    if (done_kind == SLOT_CLIENT) begin
+      bs_dp_res_valid[done_ctx] = 1'b1;
+      bs_dp_res                 = done_res;
+    end
+
+    waiting = commit && !bs_committed;
+    load = waiting && !bs_busy();
+    req_merges = req && bs_pending[req_ctx];
+
+    // Issue, by priority
+    issue_kind = SLOT_NONE;
+    issue_ctx = 0;
+    issue_pass = 0;
+    issue_res = '0;
+    if (done_kind == SLOT_CHAIN) begin
+      if (done_pass == PASS_FB) begin
+        bs_res_valid    = 1'b1;
+        bs_res_ctx      = done_ctx;
+        bs_res_tbe      = bs_tbe[done_ctx];
+        bs_res_fallback = DUR_W'(done_res);
+        bs_res_gen      = bs_gen[done_ctx];
+      end else begin
+        issue_kind = SLOT_CHAIN;
+        issue_ctx  = done_ctx;
+        issue_pass = (done_ctx < N_CORE) ? PASS_FB : done_pass + 1;
+        if (done_pass == PASS_G) bs_g[done_ctx] = done_res;
+        if (done_pass == PASS_T) bs_tbe[done_ctx] = mdl_sat16(longint'(done_res));
+      end
+    end
+    if (issue_kind == SLOT_CHAIN) issue_res = bs_next_pass(issue_ctx, issue_pass, done_res, factor);
+    if (issue_kind == SLOT_NONE && !waiting) begin
+      for (int i = 0; i < N_CLUSTER && issue_kind == SLOT_NONE; i++) begin
+        int x;
+        x = N_CORE + (bs_rr_cluster - N_CORE + i) % N_CLUSTER;
+        if (bs_pending[x] && !bs_inflight[x]) begin
+          issue_kind = SLOT_CHAIN;
+          issue_ctx = x;
+          bs_rr_cluster = N_CORE + (x - N_CORE + 1) % N_CLUSTER;
+        end
+      end
+      for (int i = 0; i < N_CORE && issue_kind == SLOT_NONE; i++) begin
+        int x;
+        x = (bs_rr_core + i) % N_CORE;
+        if (bs_pending[x] && !bs_inflight[x]) begin
+          issue_kind = SLOT_CHAIN;
+          issue_ctx  = x;
+          bs_rr_core = (x + 1) % N_CORE;
+        end
+      end
+      if (issue_kind == SLOT_CHAIN) begin
+        bs_pending[issue_ctx]  = 1'b0;
+        bs_inflight[issue_ctx] = 1'b1;
+        bs_dirty[issue_ctx]    = mdl_ctx_dirty(issue_ctx, dirty);
+        bs_gen[issue_ctx]      = bs_commits;
+        issue_pass             = (issue_ctx >= N_CORE) ? PASS_F : PASS_T;
+        issue_res              = bs_first_pass(issue_ctx);
+        if (issue_ctx < N_CORE) bs_g[issue_ctx] = core_restore(bs_active[0]);
+      end
+    end
+    if (issue_kind == SLOT_NONE) begin
+      for (int i = 0; i < N_DP_CLIENT && issue_kind == SLOT_NONE; i++) begin
+        int k;
+        k = (bs_rr_client + i) % N_DP_CLIENT;
+        if (dp_req[k]) begin
+          issue_kind = SLOT_CLIENT;
+          issue_ctx = k;
+          op = (k == 0) ? dp_op0 : dp_op1;
+          issue_res = mdl_dp(op.a, op.b, op.shift, op.c);
+          bs_dp_gnt[k] = 1'b1;
+          bs_rr_client = (k + 1) % N_DP_CLIENT;
+        end
+      end
+    end
+
+    // A core chain's T pass result is its break-even time
+    if (issue_kind == SLOT_CHAIN && issue_pass == PASS_T && issue_ctx < N_CORE)
+      bs_tbe[issue_ctx] = mdl_sat16(longint'(issue_res));
+
+    // State updates at the end of the cycle
+    if (bs_res_valid) bs_inflight[bs_res_ctx] = 1'b0;
+    if (req && !req_merges) bs_pending[req_ctx] = 1'b1;
+    for (int i = DP_LATENCY - 1; i > 0; i--) begin
+      bs_slot_kind[i] = bs_slot_kind[i-1];
+      bs_slot_ctx[i]  = bs_slot_ctx[i-1];
+      bs_slot_pass[i] = bs_slot_pass[i-1];
+      bs_slot_res[i]  = bs_slot_res[i-1];
+    end
+    bs_slot_kind[0] = issue_kind;
+    bs_slot_ctx[0]  = issue_ctx;
+    bs_slot_pass[0] = issue_pass;
+    bs_slot_res[0]  = issue_res;
+    // The first cycle after reset loads the shadow sets without a pulse
+    bs_committed    = load;
+    if (bs_first && !load) begin
+      bs_active[0] = shadow_core;
+      bs_active[1] = shadow_l2;
+    end
+    bs_first = 1'b0;
+    if (load) begin
+      bs_active[0] = shadow_core;
+      bs_active[1] = shadow_l2;
+      bs_commits   = bs_commits + 1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Idle monitor: bins, history, duration rings and storm counters
+  // ===========================================================================
+  logic [DUR_W-1:0] im_ring[N_CTX][RING_MAX];
+  logic [20:0] im_sum[N_CTX];
+  int im_ptr[N_CTX];
+  logic im_full[N_CTX];
+  logic [HIST_W-1:0] im_hist[N_CTX];
+  logic [7:0] im_count[N_CTX];
+  logic im_demoted[N_CTX];
+  int im_len;
+  int im_interval_ticks;
+
+  function automatic int im_ring_len(input logic [1:0] ma_len);
+    case (ma_len)
+      2'd0: return 8;
+      2'd1: return 16;
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic int im_log2(input int n);
+    return (n == 8) ? 3 : (n == 16) ? 4 : 5;
+  endfunction
+
+  function automatic void im_restart();
+    for (int x = 0; x < N_CTX; x++) begin
+      im_sum[x]  = '0;
+      im_ptr[x]  = 0;
+      im_full[x] = 1'b0;
+    end
+  endfunction
+
+  function automatic void im_reset(input logic [1:0] ma_len);
+    im_restart();
+    for (int x = 0; x < N_CTX; x++) begin
+      im_hist[x]    = '0;
+      im_count[x]   = '0;
+      im_demoted[x] = 1'b0;
+    end
+    im_len = im_ring_len(ma_len);
+    im_interval_ticks = 0;
+  endfunction
+
+  // A new N restarts every ring; a code that keeps N does not
+  function automatic void im_set_len(input logic [1:0] ma_len);
+    if (im_ring_len(ma_len) != im_len) begin
+      im_len = im_ring_len(ma_len);
+      im_restart();
+    end
+  endfunction
+
+  function automatic logic [DUR_W-1:0] im_duration(input logic [TICK_W-1:0] t_entry,
+                                                   input logic [TICK_W-1:0] t_exit);
+    logic [TICK_W-1:0] diff;
+    diff = t_exit - t_entry;
+    return mdl_sat16(longint'(diff));
+  endfunction
+
+  function automatic logic [BIN_W-1:0] im_bin(input logic [DUR_W-1:0] dur,
+                                              input logic [N_BIN-2:0][DUR_W-1:0] edges);
+    for (int b = 0; b < N_BIN - 1; b++) if (dur < edges[b]) return BIN_W'(b);
+    return BIN_W'(N_BIN - 1);
+  endfunction
+
+  // Exit with a kept duration: returns the bin and updates history and ring
+  function automatic logic [BIN_W-1:0] im_exit(input int ctx, input logic [DUR_W-1:0] dur,
+                                               input logic [N_BIN-2:0][DUR_W-1:0] edges);
+    logic [BIN_W-1:0] bin;
+    bin = im_bin(dur, edges);
+    im_hist[ctx] = {im_hist[ctx][HIST_W-BIN_W-1:0], bin};
+    if (im_full[ctx]) im_sum[ctx] = im_sum[ctx] - 21'(im_ring[ctx][im_ptr[ctx]]) + 21'(dur);
+    else im_sum[ctx] = im_sum[ctx] + 21'(dur);
+    im_ring[ctx][im_ptr[ctx]] = dur;
+    im_ptr[ctx] = (im_ptr[ctx] + 1) % im_len;
+    if (im_ptr[ctx] == 0) im_full[ctx] = 1'b1;
+    return bin;
+  endfunction
+
+  function automatic logic [DUR_W-1:0] im_ma(input int ctx);
+    return DUR_W'(im_sum[ctx] >> im_log2(im_len));
+  endfunction
+
+  // Entry: counts toward the storm interval
+  function automatic void im_entry(input int ctx);
+    if (im_count[ctx] != 8'hFF) im_count[ctx] = im_count[ctx] + 8'd1;
+  endfunction
+
+  function automatic void im_interval_end(input logic [7:0] thresh);
+    for (int x = 0; x < N_CTX; x++) begin
+      im_demoted[x] = (im_count[x] >= thresh);
+      im_count[x]   = '0;
+    end
+  endfunction
+
+  // One tick of the storm interval counter; returns 1 when the interval ends
+  function automatic logic im_tick(input logic [DUR_W-1:0] interval, input logic [7:0] thresh);
+    im_interval_ticks = im_interval_ticks + 1;
+    if (im_interval_ticks >= int'(interval)) begin
+      im_interval_ticks = 0;
+      im_interval_end(thresh);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Predictor: pattern table, prediction and decision
+  // ===========================================================================
+  localparam int ENTRY_W = BIN_W + CONF_W;
+
+  logic [ENTRY_W-1:0] pt_table[N_CLUSTER][TABLE_DEPTH];
+
+  function automatic int mdl_ctx_cluster(input int ctx);
+    return (ctx >= N_CORE) ? ctx - N_CORE : ctx / CORES_PER_CLUSTER;
+  endfunction
+
+  function automatic void pt_clear();
+    for (int k = 0; k < N_CLUSTER; k++) for (int h = 0; h < TABLE_DEPTH; h++) pt_table[k][h] = '0;
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] pt_read(input int ctx, input logic [HIST_W-1:0] hist);
+    return pt_table[mdl_ctx_cluster(ctx)][hist];
+  endfunction
+
+  // New entry from the record read at entry and the actual bin
+  function automatic logic [ENTRY_W-1:0] pt_trained(input logic [ENTRY_W-1:0] record,
+                                                    input logic [BIN_W-1:0] actual);
+    logic [ BIN_W-1:0] pb;
+    logic [CONF_W-1:0] pc;
+    pb = record[ENTRY_W-1:CONF_W];
+    pc = record[CONF_W-1:0];
+    if (actual == pb) return {pb, (pc == 2'd3) ? 2'd3 : pc + 2'd1};
+    if (pc != 2'd0) return {pb, pc - 2'd1};
+    return {actual, 2'd0};
+  endfunction
+
+  function automatic void pt_train(input int ctx, input logic [HIST_W-1:0] hist,
+                                   input logic [ENTRY_W-1:0] record,
+                                   input logic [BIN_W-1:0] actual);
+    pt_table[mdl_ctx_cluster(ctx)][hist] = pt_trained(record, actual);
+  endfunction
+
+  function automatic logic mdl_uses_be(input logic [MODE_W-1:0] mode);
+    return mode == MODE_MAVG || mode == MODE_TABLE;
+  endfunction
+
+  // Wait of the modes that decide without break-even
+  function automatic logic [DUR_W-1:0] mdl_mode_wait(
+      input logic [MODE_W-1:0] mode, input logic [DUR_W-1:0] fixed_delay, input logic demoted);
+    case (mode)
+      MODE_ALWAYS: return '0;
+      MODE_FIXED: return fixed_delay;
+      MODE_STORM: return demoted ? WAIT_INF : '0;
+      default: return WAIT_INF;
+    endcase
+  endfunction
+
+  // Remaining time of a timer, signed 32-bit, clamped to 0 and 65535
+  function automatic logic [DUR_W-1:0] mdl_remaining(input logic [TICK_W-1:0] deadline,
+                                                     input logic [TICK_W-1:0] now);
+    logic signed [TICK_W-1:0] diff;
+    diff = $signed(deadline - now);
+    if (diff <= 0) return '0;
+    if (diff > SAT16) return WAIT_INF;
+    return DUR_W'(diff);
+  endfunction
+
+  // Prediction of an entry in modes 4 and 5: bit 16 is presence, [15:0] the value
+  function automatic logic [DUR_W:0] mdl_predict(
+      input logic [MODE_W-1:0] mode, input int ctx, input logic [DUR_W-1:0] ma,
+      input logic ma_valid, input logic [ENTRY_W-1:0] record, input logic [CONF_W-1:0] conf_thresh,
+      input logic [N_BIN-2:0][DUR_W-1:0] edges, input logic [N_CORE-1:0] arm,
+      input logic [N_CORE-1:0][TICK_W-1:0] deadline, input logic [TICK_W-1:0] now);
+    logic             present;
+    logic [DUR_W-1:0] value;
+    logic [BIN_W-1:0] pb;
+    int               armed;
+    int               first;
+    logic [DUR_W-1:0] least;
+
+    // Base prediction
+    present = ma_valid;
+    value   = ma;
+    pb      = record[ENTRY_W-1:CONF_W];
+    if (mode == MODE_TABLE && record[CONF_W-1:0] >= conf_thresh) begin
+      present = 1'b1;
+      value   = (pb == '0) ? '0 : edges[pb-1];
+    end
+    if (!present) value = '0;
+
+    // Timer override
+    if (ctx < N_CORE) begin
+      if (arm[ctx]) return {1'b1, mdl_remaining(deadline[ctx], now)};
+      return {present, value};
+    end
+    first = (ctx - N_CORE) * CORES_PER_CLUSTER;
+    armed = 0;
+    least = WAIT_INF;
+    for (int i = first; i < first + CORES_PER_CLUSTER; i++) begin
+      if (arm[i]) begin
+        armed = armed + 1;
+        if (mdl_remaining(deadline[i], now) < least) least = mdl_remaining(deadline[i], now);
+      end
+    end
+    if (armed == CORES_PER_CLUSTER) return {1'b1, least};
+    if (armed == 0 || !present) return {present, value};
+    return {1'b1, (least < value) ? least : value};
+  endfunction
+
+  // An event is live while its context is idle and still carries the event's tag
+  function automatic logic mdl_live(input logic ctx_idle, input logic ctx_tag,
+                                    input logic event_tag);
+    return ctx_idle && (ctx_tag == event_tag);
+  endfunction
+
+  function automatic logic [DUR_W-1:0] mdl_decide(input logic [DUR_W:0] prediction,
+                                                  input logic [DUR_W-1:0] tbe,
+                                                  input logic [DUR_W-1:0] fallback);
+    if (prediction[DUR_W] && prediction[DUR_W-1:0] >= tbe) return '0;
+    return fallback;
+  endfunction
+
+endpackage

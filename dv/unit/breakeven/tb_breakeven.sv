@@ -1,0 +1,825 @@
+// =============================================================================
+// tb_breakeven.sv : break-even unit and shared datapath testbench
+// =============================================================================
+
+`timescale 1ns / 100ps
+
+module tb_breakeven;
+  import pnc_pkg::*;
+  import pnc_model_dec_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int MAX_REPORTS = 40;
+  localparam int BURST_BOUND = 60;
+  localparam int CORE_LATENCY = 11;
+  localparam int CLUSTER_LATENCY = 26;
+  localparam int COMMIT_BOUND = 26;
+
+  // ===========================================================================
+  // Clock, reset and device under test
+  // ===========================================================================
+  logic                                    clk;
+  logic                                    rst_n;
+  be_coef_t [  N_BE_KIND-1:0]              shadow;
+  logic                                    commit;
+  logic                                    committed;
+  logic     [   FACTOR_W-1:0]              factor;
+  logic     [  N_CLUSTER-1:0][DIRTY_W-1:0] dirty;
+  logic                                    req;
+  logic     [      CTX_W-1:0]              req_ctx;
+  logic                                    res_valid;
+  logic     [      CTX_W-1:0]              res_ctx;
+  logic     [      DUR_W-1:0]              res_tbe;
+  logic     [      DUR_W-1:0]              res_fallback;
+  logic     [N_DP_CLIENT-1:0]              dp_req;
+  dp_op_t   [N_DP_CLIENT-1:0]              dp_op;
+  logic     [N_DP_CLIENT-1:0]              dp_gnt;
+  logic     [N_DP_CLIENT-1:0]              dp_res_valid;
+  logic     [     DP_R_W-1:0]              dp_res;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  pnc_breakeven u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_be_shadow      (shadow),
+      .i_be_commit      (commit),
+      .o_be_committed   (committed),
+      .i_fallback_factor(factor),
+      .i_l2_dirty       (dirty),
+      .i_req            (req),
+      .i_req_ctx        (req_ctx),
+      .o_res_valid      (res_valid),
+      .o_res_ctx        (res_ctx),
+      .o_res_tbe        (res_tbe),
+      .o_res_fallback   (res_fallback),
+      .i_dp_req         (dp_req),
+      .i_dp_op          (dp_op),
+      .o_dp_gnt         (dp_gnt),
+      .o_dp_res_valid   (dp_res_valid),
+      .o_dp_res         (dp_res)
+  );
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+  int                cyc;
+  int                n_pass;
+  int                n_fail;
+  int                n_reports;
+  string             test_name;
+  logic  [     31:0] rng_state;
+
+  // Mirror comparison is suspended while the reset is asserted
+  logic              mirror_on;
+
+  // Observations of the current test
+  int                res_count;
+  int                res_cycle             [      N_CTX];
+  int                res_seen              [      N_CTX];
+  logic  [DUR_W-1:0] res_tbe_of            [      N_CTX];
+  logic  [DUR_W-1:0] res_fb_of             [      N_CTX];
+  int                res_gen_of            [      N_CTX];
+  int                req_cycle             [      N_CTX];
+  int                commit_first_cycle;
+  int                commit_pulse_cycle;
+  int                last_res_cycle;
+  logic              gnt_seen              [N_DP_CLIENT];
+  int                client_ops;
+
+  // Random client traffic
+  logic              clients_on;
+
+  // Coverage of the mirror
+  int                cov_merge;
+  int                cov_rerequest;
+  int                cov_commit_blocked;
+  int                cov_client_under_load;
+  int                cov_factor_zero;
+  int                cov_tbe_sat;
+  int                cov_fb_sat;
+
+  // Request order of a burst
+  int                order                 [      N_CTX];
+
+  function automatic logic [31:0] rand32();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int rand_below(input int n);
+    return int'(rand32() % 32'(n));
+  endfunction
+
+  task automatic pass_check();
+    n_pass = n_pass + 1;
+  endtask
+
+  task automatic fail_check(input string what);
+    n_fail = n_fail + 1;
+    if (n_reports < MAX_REPORTS) $display("FAIL [%s] cycle %0d: %s", test_name, cyc, what);
+    n_reports = n_reports + 1;
+  endtask
+
+  task automatic check_eq(input string what, input longint unsigned expected,
+                          input longint unsigned seen);
+    if (expected == seen) pass_check();
+    else fail_check($sformatf("%s: expected %0d, seen %0d", what, expected, seen));
+  endtask
+
+  function automatic string coef_str(input be_coef_t c);
+    return $sformatf(
+        "e_fixed=%0h e_line=%0h recip=%0h c_line=%0h k_tick=%0h t_restore=%0h",
+        c.e_fixed,
+        c.e_line,
+        c.recip,
+        c.c_line,
+        c.k_tick,
+        c.t_restore
+    );
+  endfunction
+
+  // ===========================================================================
+  // Cycle mirror: the model sees the inputs of every cycle and must produce
+  // the same outputs as the unit in that cycle.
+  // ===========================================================================
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG_CYCLES) begin
+      n_fail = n_fail + 1;
+      $display("FAIL watchdog expired in test %s", test_name);
+      $display("RESULT breakeven: %0d passed, %0d failed", n_pass, n_fail);
+      $finish;
+    end
+    if (!rst_n) begin
+      bs_reset();
+      if (mirror_on && (res_valid || dp_res_valid != '0 || committed))
+        fail_check("output strobe during reset");
+    end else begin
+      if (req && bs_pending[req_ctx]) cov_merge = cov_merge + 1;
+      if (req && !bs_pending[req_ctx] && bs_inflight[req_ctx]) cov_rerequest = cov_rerequest + 1;
+      if (commit && !committed && bs_busy()) cov_commit_blocked = cov_commit_blocked + 1;
+      bs_step(req, int'(req_ctx), commit, shadow[0], shadow[1], dirty, factor, dp_req, dp_op[0],
+              dp_op[1]);
+      mirror_compare();
+      observe();
+      if (bs_dp_gnt != '0 && bs_busy()) cov_client_under_load = cov_client_under_load + 1;
+      if (bs_res_valid && factor == '0) cov_factor_zero = cov_factor_zero + 1;
+      if (bs_res_valid && bs_res_tbe == WAIT_INF) cov_tbe_sat = cov_tbe_sat + 1;
+      if (bs_res_valid && bs_res_tbe != WAIT_INF && bs_res_fallback == WAIT_INF)
+        cov_fb_sat = cov_fb_sat + 1;
+    end
+  end
+
+  task automatic mirror_compare();
+    if (bs_res_valid || res_valid) begin
+      if (bs_res_valid !== res_valid || bs_res_ctx != int'(res_ctx) || bs_res_tbe !== res_tbe
+          || bs_res_fallback !== res_fallback)
+        fail_check($sformatf(
+                   {
+                     "result: expected valid=%0b ctx=%0d tbe=%0d fallback=%0d, ",
+                     "seen valid=%0b ctx=%0d tbe=%0d fallback=%0d (dirty sample %0d, ",
+                     "factor %0h, set %0d: %s)"
+                   },
+                   bs_res_valid,
+                   bs_res_ctx,
+                   bs_res_tbe,
+                   bs_res_fallback,
+                   res_valid,
+                   res_ctx,
+                   res_tbe,
+                   res_fallback,
+                   bs_dirty[bs_res_ctx],
+                   factor,
+                   bs_res_gen,
+                   coef_str(
+                       bs_active[mdl_ctx_kind(bs_res_ctx)]
+                   )
+                   ));
+      else pass_check();
+    end
+    if (bs_committed_out || committed) begin
+      if (bs_committed_out !== committed)
+        fail_check($sformatf("commit pulse: expected %0b, seen %0b", bs_committed_out, committed));
+      else pass_check();
+    end
+    if (bs_dp_gnt != '0 || dp_gnt != '0) begin
+      if (bs_dp_gnt !== dp_gnt)
+        fail_check($sformatf(
+                   "client grant: expected %b, seen %b (requests %b)", bs_dp_gnt, dp_gnt, dp_req));
+      else pass_check();
+    end
+    if (bs_dp_res_valid != '0 || dp_res_valid != '0) begin
+      if (bs_dp_res_valid !== dp_res_valid || bs_dp_res !== dp_res)
+        fail_check($sformatf(
+                   "client result: expected valid=%b res=%0h, seen valid=%b res=%0h",
+                   bs_dp_res_valid,
+                   bs_dp_res,
+                   dp_res_valid,
+                   dp_res
+                   ));
+      else pass_check();
+    end
+    if (dp_gnt == 2'b11) fail_check("two client grants in one cycle");
+  endtask
+
+  task automatic observe();
+    if (req) req_cycle[req_ctx] = cyc;
+    if (res_valid) begin
+      res_count = res_count + 1;
+      res_seen[res_ctx] = res_seen[res_ctx] + 1;
+      res_cycle[res_ctx] = cyc;
+      res_tbe_of[res_ctx] = res_tbe;
+      res_fb_of[res_ctx] = res_fallback;
+      res_gen_of[res_ctx] = bs_res_gen;
+      last_res_cycle = cyc;
+    end
+    if (commit && !committed && commit_first_cycle < 0) commit_first_cycle = cyc;
+    if (committed && commit_pulse_cycle < 0) commit_pulse_cycle = cyc;
+    for (int k = 0; k < N_DP_CLIENT; k++) begin
+      gnt_seen[k] = dp_gnt[k];
+      if (dp_gnt[k]) client_ops = client_ops + 1;
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus helpers; every input changes at the falling edge
+  // ===========================================================================
+  task automatic tick();
+    @(negedge clk);
+    req = 1'b0;
+    if (committed) commit = 1'b0;
+    for (int k = 0; k < N_DP_CLIENT; k++) begin
+      if (gnt_seen[k] || !dp_req[k]) begin
+        dp_req[k] = clients_on && (rand_below(3) != 0);
+        dp_op[k]  = random_op();
+      end
+    end
+  endtask
+
+  task automatic ticks(input int n);
+    repeat (n) tick();
+  endtask
+
+  function automatic dp_op_t random_op();
+    dp_op_t op;
+    op.a = (rand_below(4) == 0) ? '1 : DP_A_W'(rand32());
+    op.b = (rand_below(4) == 0) ? '1 : DP_B_W'(rand32());
+    op.shift = DP_SHIFT_W'(rand32());
+    op.c = (rand_below(4) == 0) ? '1 : rand32();
+    return op;
+  endfunction
+
+  task automatic clear_observations();
+    for (int x = 0; x < N_CTX; x++) begin
+      res_seen[x]  = 0;
+      res_cycle[x] = -1;
+      req_cycle[x] = -1;
+    end
+    res_count = 0;
+    commit_first_cycle = -1;
+    commit_pulse_cycle = -1;
+    last_res_cycle = -1;
+    client_ops = 0;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    ticks(4);
+    clear_observations();
+    rst_n = 1'b1;
+    tick();
+  endtask
+
+  // Loads both sets through the shadow and waits for the commit pulse
+  task automatic commit_sets(input be_coef_t core_set, input be_coef_t l2_set);
+    int limit;
+    shadow[0] = core_set;
+    shadow[1] = l2_set;
+    commit = 1'b1;
+    limit = 0;
+    do begin
+      tick();
+      limit = limit + 1;
+    end while (commit && limit < 100);
+    if (commit) fail_check("commit never completed");
+    tick();
+  endtask
+
+  task automatic request(input int ctx);
+    req = 1'b1;
+    req_ctx = CTX_W'(ctx);
+  endtask
+
+  // Waits until the unit has no work left
+  task automatic drain();
+    ticks(60);
+  endtask
+
+  // One request into an idle unit: checks the value against the closed form
+  // and the latency against the specification's figure.
+  task automatic single(input int ctx, input be_coef_t core_set, input be_coef_t l2_set,
+                        input string label);
+    be_coef_t               coef;
+    logic     [DIRTY_W-1:0] d;
+    logic     [  DUR_W-1:0] tbe;
+    logic     [  DUR_W-1:0] fb;
+    clear_observations();
+    request(ctx);
+    coef = (ctx >= N_CORE) ? l2_set : core_set;
+    d = mdl_ctx_dirty(ctx, dirty);
+    tbe = mdl_be_tbe(coef, d);
+    fb = mdl_be_fallback(tbe, factor);
+    ticks(ctx >= N_CORE ? CLUSTER_LATENCY + 2 : CORE_LATENCY + 2);
+    if (res_seen[ctx] != 1) begin
+      fail_check($sformatf("%s ctx %0d: %0d results, expected 1", label, ctx, res_seen[ctx]));
+      return;
+    end
+    check_eq($sformatf("%s ctx %0d d=%0d factor=%0h %s: T_be", label, ctx, d, factor, coef_str(coef)
+             ), tbe, res_tbe_of[ctx]);
+    check_eq($sformatf(
+             "%s ctx %0d d=%0d factor=%0h %s: fallback", label, ctx, d, factor, coef_str(coef)), fb,
+             res_fb_of[ctx]);
+    check_eq($sformatf("%s ctx %0d latency", label, ctx),
+             ctx >= N_CORE ? CLUSTER_LATENCY : CORE_LATENCY, res_cycle[ctx] - req_cycle[ctx]);
+  endtask
+
+  // ===========================================================================
+  // Coefficient sets
+  // ===========================================================================
+  function automatic be_coef_t typical_core();
+    be_coef_t c;
+    c.e_fixed = 24'h000800;
+    c.e_line = 16'h0100;
+    c.recip = 16'h0200;
+    c.c_line = 8'h10;
+    c.k_tick = 16'h8889;
+    c.t_restore = 16'h0004;
+    return c;
+  endfunction
+
+  function automatic be_coef_t typical_l2();
+    be_coef_t c;
+    c.e_fixed = 24'h004000;
+    c.e_line = 16'h0180;
+    c.recip = 16'h0100;
+    c.c_line = 8'h40;
+    c.k_tick = 16'h8889;
+    c.t_restore = 16'h0010;
+    return c;
+  endfunction
+
+  function automatic be_coef_t random_set();
+    be_coef_t c;
+    c.e_fixed = (rand_below(5) == 0) ? '1 : E_FIXED_W'(rand32() >> rand_below(24));
+    c.e_line = (rand_below(5) == 0) ? '1 : E_LINE_W'(rand32() >> rand_below(16));
+    c.recip = (rand_below(5) == 0) ? '1 : RECIP_W'(rand32() >> rand_below(16));
+    c.c_line = (rand_below(5) == 0) ? '1 : C_LINE_W'(rand32() >> rand_below(8));
+    c.k_tick = (rand_below(5) == 0) ? '1 : K_TICK_W'(rand32() >> rand_below(16));
+    c.t_restore = (rand_below(5) == 0) ? '1 : DUR_W'(rand32() >> rand_below(16));
+    return c;
+  endfunction
+
+  function automatic logic [DIRTY_W-1:0] random_dirty();
+    case (rand_below(
+        6
+    ))
+      0: return '0;
+      1: return 17'd1;
+      2: return 17'd65536;
+      3: return '1;
+      default: return DIRTY_W'(rand32() >> rand_below(17));
+    endcase
+  endfunction
+
+  // Field f (0 to 5) of a set forced to zero or its maximum
+  function automatic be_coef_t with_field(input be_coef_t c, input int f, input logic max);
+    case (f)
+      0: c.e_fixed = max ? '1 : '0;
+      1: c.e_line = max ? '1 : '0;
+      2: c.recip = max ? '1 : '0;
+      3: c.c_line = max ? '1 : '0;
+      4: c.k_tick = max ? '1 : '0;
+      default: c.t_restore = max ? '1 : '0;
+    endcase
+    return c;
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  // The first cycle after reset loads the shadow sets without a commit pulse
+  task automatic test_reset_sets();
+    test_name = "reset_sets";
+    shadow[0] = typical_core();
+    shadow[1] = typical_l2();
+    do_reset();
+    check_eq("commit pulses after reset", 0, commit_pulse_cycle + 1);
+    shadow = '0;
+    dirty  = {N_CLUSTER{17'd1000}};
+    factor = 8'h20;
+    single(3, typical_core(), typical_l2(), "shadow sets loaded by reset");
+    single(17, typical_core(), typical_l2(), "shadow sets loaded by reset");
+    factor = 8'h00;
+    single(5, typical_core(), typical_l2(), "shadow sets loaded by reset, factor 0");
+    commit_sets('0, '0);
+    factor = 8'h20;
+    single(3, '0, '0, "zero sets");
+    single(17, '0, '0, "zero sets");
+    factor = 8'h00;
+    single(5, '0, '0, "zero sets, factor 0");
+    drain();
+  endtask
+
+  task automatic test_corners();
+    logic [DIRTY_W-1:0] corner_dirty[5];
+    corner_dirty[0] = 17'd0;
+    corner_dirty[1] = 17'd1;
+    corner_dirty[2] = 17'd65536;
+    corner_dirty[3] = 17'd131071;
+    corner_dirty[4] = 17'd40000;
+    test_name = "field_corners";
+    factor = 8'h20;
+    for (int f = 0; f < 6; f++) begin
+      for (int m = 0; m < 2; m++) begin
+        be_coef_t core_set;
+        be_coef_t l2_set;
+        core_set = with_field(typical_core(), f, logic'(m));
+        l2_set   = with_field(typical_l2(), f, logic'(m));
+        commit_sets(core_set, l2_set);
+        for (int di = 0; di < 5; di++) begin
+          dirty = {N_CLUSTER{corner_dirty[di]}};
+          dirty[1] = corner_dirty[(di+1)%5];
+          single(16 + rand_below(N_CLUSTER), core_set, l2_set, $sformatf(
+                 "field %0d %s", f, m ? "max" : "zero"));
+        end
+        single(rand_below(N_CORE), core_set, l2_set, $sformatf("field %0d %s", f, m ? "max" : "zero"
+               ));
+      end
+    end
+  endtask
+
+  task automatic test_saturation();
+    be_coef_t c;
+    test_name = "saturation";
+    factor = 8'h10;
+
+    // Energy term alone, above and below the limit
+    c = '0;
+    c.e_fixed = '1;
+    c.recip = '1;
+    commit_sets(c, c);
+    single(2, c, c, "energy term alone saturates");
+    dirty = {N_CLUSTER{'1}};
+    c = '0;
+    c.e_line = '1;
+    c.recip = '1;
+    commit_sets(c, c);
+    single(18, c, c, "dirty energy term alone saturates");
+
+    // Flush term at its largest value, which stays below the limit
+    c = '0;
+    c.c_line = '1;
+    c.k_tick = '1;
+    commit_sets(c, c);
+    single(19, c, c, "largest flush term");
+
+    // Restore term at the limit and one past it
+    c = '0;
+    c.t_restore = '1;
+    commit_sets(c, c);
+    single(7, c, c, "restore at 65535");
+    c.e_fixed = 24'd1;
+    c.recip   = '1;
+    commit_sets(c, c);
+    single(8, c, c, "restore 65535 plus energy below one tick");
+    c.e_fixed = 24'd2;
+    commit_sets(c, c);
+    single(8, c, c, "restore 65535 plus one tick");
+
+    // Sums at 65534, 65535 and 65536 from the three terms together
+    for (int target = 65534; target <= 65536; target++) begin
+      c = '0;
+      c.e_fixed = 24'd1000 << 16 >> 16;
+      c.recip = 16'h8000;
+      c.c_line = 8'h10;
+      c.k_tick = 16'h1000;
+      dirty = {N_CLUSTER{17'd65536}};
+      c.t_restore = DUR_W'(target - int'(mdl_be_raw(c, 17'd65536)));
+      commit_sets(c, c);
+      check_eq($sformatf("sum construction for %0d", target), longint'(target), mdl_be_raw(
+               c, 17'd65536));
+      single(16, c, c, $sformatf("three terms summing to %0d", target));
+    end
+
+    // Fallback product at and past the limit
+    c = '0;
+    c.t_restore = 16'd4112;
+    commit_sets(c, c);
+    factor = 8'hFF;
+    single(1, c, c, "fallback 4112 x 15.9375 saturates");
+    c.t_restore = 16'd4096;
+    commit_sets(c, c);
+    factor = 8'hFF;
+    single(1, c, c, "fallback 4096 x 15.9375 below limit");
+    c.t_restore = 16'd32768;
+    commit_sets(c, c);
+    factor = 8'h20;
+    single(1, c, c, "fallback 32768 x 2 saturates");
+    c.t_restore = 16'd32767;
+    commit_sets(c, c);
+    single(1, c, c, "fallback 32767 x 2 below limit");
+    factor = 8'h20;
+  endtask
+
+  task automatic test_factor();
+    logic [FACTOR_W-1:0] factors[6];
+    factors[0] = 8'h00;
+    factors[1] = 8'h01;
+    factors[2] = 8'h08;
+    factors[3] = 8'h10;
+    factors[4] = 8'h35;
+    factors[5] = 8'hFF;
+    test_name  = "factor";
+    commit_sets(typical_core(), typical_l2());
+    dirty = {N_CLUSTER{17'd20000}};
+    for (int i = 0; i < 6; i++) begin
+      factor = factors[i];
+      single(rand_below(N_CORE), typical_core(), typical_l2(), $sformatf("factor %0h", factors[i]));
+      single(16 + rand_below(N_CLUSTER), typical_core(), typical_l2(), $sformatf(
+             "factor %0h", factors[i]));
+    end
+    factor = 8'h20;
+  endtask
+
+  // Core and cluster contexts read different sets, and cores ignore the dirty count
+  task automatic test_kind();
+    be_coef_t core_set;
+    be_coef_t l2_set;
+    test_name = "core_vs_l2";
+    core_set = typical_core();
+    l2_set = typical_l2();
+    l2_set.t_restore = 16'd500;
+    commit_sets(core_set, l2_set);
+    dirty[0] = 17'd100;
+    dirty[1] = 17'd30000;
+    dirty[2] = 17'd65536;
+    dirty[3] = 17'd131071;
+    for (int x = 0; x < N_CTX; x++) single(x, core_set, l2_set, "kind selection");
+    check(mdl_be_tbe(core_set, 0) != mdl_be_tbe(l2_set, 0), "core and L2 sets differ");
+  endtask
+
+  task automatic check(input logic ok, input string what);
+    if (ok) pass_check();
+    else fail_check(what);
+  endtask
+
+  // Burst of the 20 contexts in 20 cycles: latency bound and values
+  task automatic burst(input string label);
+    int first;
+    clear_observations();
+    for (int i = 0; i < N_CTX; i++) begin
+      request(order[i]);
+      tick();
+      if (i == 0) first = req_cycle[order[0]];
+    end
+    ticks(70);
+    check_eq($sformatf("%s: results", label), N_CTX, res_count);
+    for (int x = 0; x < N_CTX; x++) begin
+      be_coef_t coef;
+      coef = bs_active[mdl_ctx_kind(x)];
+      check_eq($sformatf("%s ctx %0d: one result", label, x), 1, res_seen[x]);
+      check_eq($sformatf("%s ctx %0d: T_be", label, x), mdl_be_tbe(coef, mdl_ctx_dirty(x, dirty)),
+               res_tbe_of[x]);
+    end
+    check(last_res_cycle - first <= BURST_BOUND, $sformatf(
+          "%s: last result %0d cycles after first request, bound %0d",
+          label,
+          last_res_cycle - first,
+          BURST_BOUND
+          ));
+    $display("MEASURE breakeven burst %s: last result %0d cycles after first request", label,
+             last_res_cycle - first);
+  endtask
+
+  task automatic test_burst();
+    test_name = "burst";
+    commit_sets(typical_core(), typical_l2());
+    dirty = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
+    for (int i = 0; i < N_CTX; i++) order[i] = i;
+    burst("ascending");
+    for (int i = 0; i < N_CTX; i++) order[i] = N_CTX - 1 - i;
+    burst("descending");
+    for (int i = 0; i < N_CTX; i++) order[i] = (i < N_CLUSTER) ? N_CORE + i : i - N_CLUSTER;
+    burst("clusters first");
+    order = '{7, 1, 13, 16, 10, 9, 12, 6, 14, 4, 11, 15, 3, 5, 18, 2, 19, 17, 8, 0};
+    burst("slowest known order");
+    for (int r = 0; r < 8; r++) begin
+      for (int i = 0; i < N_CTX; i++) order[i] = i;
+      for (int i = N_CTX - 1; i > 0; i--) begin
+        int j;
+        int t;
+        j = rand_below(i + 1);
+        t = order[i];
+        order[i] = order[j];
+        order[j] = t;
+      end
+      burst($sformatf("shuffle %0d", r));
+    end
+  endtask
+
+  // Commits that meet bursts: every result must match exactly one set
+  task automatic test_commit_burst();
+    be_coef_t old_core;
+    be_coef_t old_l2;
+    be_coef_t new_core;
+    be_coef_t new_l2;
+    test_name = "commit_in_burst";
+    dirty = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
+    old_core = typical_core();
+    old_l2 = typical_l2();
+    new_core = old_core;
+    new_l2 = old_l2;
+    new_core.e_fixed = 24'h001234;
+    new_core.recip = 16'h0321;
+    new_core.t_restore = 16'd9;
+    new_l2.e_fixed = 24'h006000;
+    new_l2.e_line = 16'h0230;
+    new_l2.recip = 16'h0170;
+    new_l2.c_line = 8'h28;
+    new_l2.k_tick = 16'h6000;
+    new_l2.t_restore = 16'd33;
+    for (int offset = -2; offset < 34; offset += 3) begin
+      int first;
+      be_coef_t a_core;
+      be_coef_t a_l2;
+      be_coef_t b_core;
+      be_coef_t b_l2;
+      a_core = (offset % 2 == 0) ? old_core : new_core;
+      a_l2   = (offset % 2 == 0) ? old_l2 : new_l2;
+      b_core = (offset % 2 == 0) ? new_core : old_core;
+      b_l2   = (offset % 2 == 0) ? new_l2 : old_l2;
+      commit_sets(a_core, a_l2);
+      clear_observations();
+      shadow[0] = b_core;
+      shadow[1] = b_l2;
+      for (int i = 0; i < N_CTX + 14; i++) begin
+        if (i == offset + 2) commit = 1'b1;
+        if (i < N_CTX) request((i * 7) % N_CTX);
+        else if (i % 3 == 0) request(rand_below(N_CTX));
+        tick();
+        if (i == 0) first = cyc - 1;
+      end
+      ticks(80);
+      for (int x = 0; x < N_CTX; x++) begin
+        logic [DUR_W-1:0] tbe_a;
+        logic [DUR_W-1:0] tbe_b;
+        tbe_a = mdl_be_tbe(x >= N_CORE ? a_l2 : a_core, mdl_ctx_dirty(x, dirty));
+        tbe_b = mdl_be_tbe(x >= N_CORE ? b_l2 : b_core, mdl_ctx_dirty(x, dirty));
+        check(tbe_a != tbe_b, $sformatf("offset %0d ctx %0d: sets distinguishable", offset, x));
+        check(res_seen[x] >= 1, $sformatf("offset %0d ctx %0d: result delivered", offset, x));
+        check((res_tbe_of[x] == tbe_a) != (res_tbe_of[x] == tbe_b), $sformatf(
+              "offset %0d ctx %0d: T_be %0d matches exactly one of %0d (before) and %0d (after)",
+              offset,
+              x,
+              res_tbe_of[x],
+              tbe_a,
+              tbe_b
+              ));
+      end
+      check(commit_pulse_cycle >= 0, $sformatf("offset %0d: commit pulse seen", offset));
+      check(commit_pulse_cycle - commit_first_cycle <= COMMIT_BOUND, $sformatf(
+            "offset %0d: commit seen at %0d, pulse at %0d, bound %0d",
+            offset,
+            commit_first_cycle,
+            commit_pulse_cycle,
+            COMMIT_BOUND
+            ));
+    end
+  endtask
+
+  // Random coefficient sets, dirty counts, factors, requests, commits and clients
+  task automatic test_random(input int cycles);
+    test_name  = "random";
+    clients_on = 1'b1;
+    for (int i = 0; i < cycles; i++) begin
+      if (rand_below(4) == 0) dirty[rand_below(N_CLUSTER)] = random_dirty();
+      if (rand_below(64) == 0) factor = (rand_below(4) == 0) ? 8'h00 : FACTOR_W'(rand32());
+      if (!commit && rand_below(150) == 0) begin
+        shadow[0] = random_set();
+        shadow[1] = random_set();
+        commit = 1'b1;
+      end
+      if (rand_below(3) == 0) request(rand_below(N_CTX));
+      tick();
+    end
+    clients_on = 1'b0;
+    drain();
+  endtask
+
+  // Client operations alone, then under break-even load
+  task automatic test_clients();
+    test_name = "clients";
+    clear_observations();
+    clients_on = 1'b1;
+    ticks(200);
+    clients_on = 1'b0;
+    ticks(10);
+    check(client_ops > 100, $sformatf("client operations granted on an idle unit: %0d", client_ops
+          ));
+  endtask
+
+  // Reset in the middle of traffic: nothing in flight comes out afterwards,
+  // and a request in the first cycle after reset uses the shadow sets of that cycle
+  task automatic test_reset_traffic();
+    be_coef_t other;
+    test_name = "reset_in_traffic";
+    other = typical_core();
+    other.t_restore = 16'd123;
+    for (int k = 0; k < 2; k++) begin
+      commit_sets(typical_core(), typical_l2());
+      clients_on = 1'b1;
+      for (int i = 0; i < N_CTX; i++) begin
+        request(i);
+        tick();
+      end
+      ticks(7);
+      rst_n = 1'b0;
+      tick();
+      mirror_on = 1'b1;
+      ticks(3);
+      clients_on = 1'b0;
+      shadow[0] = other;
+      rst_n = 1'b1;
+      clear_observations();
+      request(4);
+      tick();
+      shadow[0] = typical_core();
+      commit = logic'(k);
+      ticks(40);
+      check_eq($sformatf("results after reset in traffic, commit %0d", k), 1, res_count);
+      check_eq($sformatf("request in the first cycle after reset, commit in the second %0d: T_be", k
+               ), mdl_be_tbe((k == 1) ? typical_core() : other, '0), res_tbe_of[4]);
+      check_eq($sformatf("commit pulse after reset, commit %0d", k), k, commit_pulse_cycle >= 0);
+    end
+    commit_sets(typical_core(), typical_l2());
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    cyc = 0;
+    n_pass = 0;
+    n_fail = 0;
+    n_reports = 0;
+    rng_state = 32'h1F2E_3D4C;
+    mirror_on = 1'b0;
+    clients_on = 1'b0;
+    rst_n = 1'b0;
+    shadow = '0;
+    commit = 1'b0;
+    factor = 8'h20;
+    dirty = '0;
+    req = 1'b0;
+    req_ctx = '0;
+    dp_req = '0;
+    dp_op = '0;
+    for (int k = 0; k < N_DP_CLIENT; k++) gnt_seen[k] = 1'b0;
+    cov_merge = 0;
+    cov_rerequest = 0;
+    cov_commit_blocked = 0;
+    cov_client_under_load = 0;
+    cov_factor_zero = 0;
+    cov_tbe_sat = 0;
+    cov_fb_sat = 0;
+    clear_observations();
+    $display("ASSUME in-flight bits clear after the result cycle: a context re-requested while in");
+    $display("ASSUME flight, and a waiting commit, can start or load at the earliest in the cycle");
+    $display("ASSUME after the result cycle.");
+
+    test_reset_sets();
+    test_corners();
+    test_saturation();
+    test_factor();
+    test_kind();
+    test_burst();
+    test_commit_burst();
+    test_clients();
+    test_random(6000);
+    test_reset_traffic();
+    test_random(3000);
+
+    $display("COVER merged requests %0d, requests while in flight %0d, commit cycles blocked %0d",
+             cov_merge, cov_rerequest, cov_commit_blocked);
+    $display("COVER client grants while chains in flight %0d, factor 0 results %0d",
+             cov_client_under_load, cov_factor_zero);
+    $display("COVER saturated T_be %0d, saturated fallback only %0d", cov_tbe_sat, cov_fb_sat);
+    $display("RESULT breakeven: %0d passed, %0d failed", n_pass, n_fail);
+    $finish;
+  end
+
+endmodule
