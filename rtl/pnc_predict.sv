@@ -1,0 +1,403 @@
+// =============================================================================
+// pnc_predict.sv : policy modes, timer override and decision registers
+// =============================================================================
+
+module pnc_predict
+  import pnc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Policy
+    input logic [N_CLUSTER-1:0][MODE_W-1:0] i_mode,
+    input logic [   CONF_W-1:0]             i_conf_thresh,
+    input logic [    DUR_W-1:0]             i_fixed_delay,
+    input logic [    N_BIN-2:0][ DUR_W-1:0] i_bin_edge,
+
+    // Wake timers and time base
+    input logic [N_CORE-1:0][TICK_W-1:0] i_timer_deadline,
+    input logic [N_CORE-1:0]             i_timer_arm,
+    input logic [TICK_W-1:0]             i_now,
+
+    // Idle monitor
+    input logic [ N_CTX-1:0] i_ctx_idle,
+    input logic [ N_CTX-1:0] i_ctx_tag,
+    input logic              i_evt_valid,
+    input logic [ CTX_W-1:0] i_evt_ctx,
+    input logic              i_evt_entry,
+    input logic              i_evt_tag,
+    /* verilator lint_off UNUSEDSIGNAL */  // durations reach the predictor only as bins
+    input logic [ DUR_W-1:0] i_evt_dur,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [ BIN_W-1:0] i_evt_bin,
+    input logic [HIST_W-1:0] i_evt_hist,
+    input logic [ DUR_W-1:0] i_evt_ma,
+    input logic              i_evt_ma_valid,
+    input logic              i_evt_demoted,
+
+    // Break-even
+    output logic             o_be_req,
+    output logic [CTX_W-1:0] o_be_ctx,
+    input  logic             i_be_valid,
+    input  logic [CTX_W-1:0] i_be_ctx,
+    input  logic [DUR_W-1:0] i_be_tbe,
+    input  logic [DUR_W-1:0] i_be_fallback,
+
+    // Decisions
+    output logic             o_dec_valid,
+    output logic [CTX_W-1:0] o_dec_ctx,
+    output logic [DUR_W-1:0] o_dec_wait,
+
+    output logic o_init_done
+);
+
+  // ===========================================================================
+  // Types and helpers
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    DEC_EMPTY = 2'd0,
+    DEC_WAIT  = 2'd1,
+    DEC_READY = 2'd2
+  } dec_state_e;
+
+  function automatic logic [1:0] cluster_of(input logic [CTX_W-1:0] ctx);
+    return ctx[CTX_W-1] ? ctx[1:0] : ctx[3:2];
+  endfunction
+
+  // Round-robin pick: first request at or after the pointer, wrapping
+  function automatic logic [CTX_W-1:0] rr_pick(input logic [N_CTX-1:0] req,
+                                               input logic [CTX_W-1:0] ptr);
+    logic [N_CTX-1:0] upper;
+    logic [CTX_W-1:0] first_any;
+    logic [CTX_W-1:0] first_upper;
+    for (int i = 0; i < N_CTX; i++) begin
+      upper[i] = req[i] && (CTX_W'(i) >= ptr);
+    end
+    first_any   = '0;
+    first_upper = '0;
+    for (int i = N_CTX - 1; i >= 0; i--) begin
+      if (req[i]) first_any = CTX_W'(i);
+      if (upper[i]) first_upper = CTX_W'(i);
+    end
+    return (|upper) ? first_upper : first_any;
+  endfunction
+
+  function automatic logic [CTX_W-1:0] rr_next(input logic [CTX_W-1:0] pick);
+    return (pick == CTX_W'(N_CTX - 1)) ? '0 : pick + 1'b1;
+  endfunction
+
+  // Remaining timer ticks, clipped to 0 and 65535
+  function automatic logic [DUR_W-1:0] remaining(input logic [TICK_W-1:0] deadline,
+                                                 input logic [TICK_W-1:0] now);
+    logic [TICK_W-1:0] diff;
+    diff = deadline - now;
+    if (diff[TICK_W-1]) return '0;
+    if (|diff[TICK_W-2:DUR_W]) return WAIT_INF;
+    return diff[DUR_W-1:0];
+  endfunction
+
+  function automatic logic [DUR_W-1:0] min16(input logic [DUR_W-1:0] a, input logic [DUR_W-1:0] b);
+    return (b < a) ? b : a;
+  endfunction
+
+  // ===========================================================================
+  // Pattern tables
+  // ===========================================================================
+  logic [ BIN_W-1:0] table_bin;
+  logic [CONF_W-1:0] table_conf;
+
+  pnc_pattern_table u_table (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_evt_valid(i_evt_valid),
+      .i_evt_ctx  (i_evt_ctx),
+      .i_evt_entry(i_evt_entry),
+      .i_evt_bin  (i_evt_bin),
+      .i_evt_hist (i_evt_hist),
+      .o_bin      (table_bin),
+      .o_conf     (table_conf),
+      .o_init_done(o_init_done)
+  );
+
+  // ===========================================================================
+  // Stage E: entry capture and timer remaining times
+  // ===========================================================================
+  logic                         evt_entry;
+  logic [                  1:0] evt_cluster;
+  logic [CORES_PER_CLUSTER-1:0] timer_mask;
+
+  assign evt_entry   = i_evt_valid && i_evt_entry;
+  assign evt_cluster = cluster_of(i_evt_ctx);
+
+  // A core watches its own timer, a cluster all four of its cores
+  always_comb begin
+    for (int j = 0; j < CORES_PER_CLUSTER; j++) begin
+      timer_mask[j] = i_evt_ctx[CTX_W-1] || (i_evt_ctx[1:0] == 2'(j));
+    end
+  end
+
+  logic                                    f_valid_r;
+  logic [            CTX_W-1:0]            f_ctx_r;
+  logic                                    f_tag_r;
+  logic [            DUR_W-1:0]            f_ma_r;
+  logic                                    f_ma_valid_r;
+  logic                                    f_demoted_r;
+  logic [CORES_PER_CLUSTER-1:0][DUR_W-1:0] f_rem_r;
+  logic [CORES_PER_CLUSTER-1:0]            f_armed_r;
+  logic [CORES_PER_CLUSTER-1:0]            f_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f_valid_r    <= 1'b0;
+      f_ctx_r      <= '0;
+      f_tag_r      <= 1'b0;
+      f_ma_r       <= '0;
+      f_ma_valid_r <= 1'b0;
+      f_demoted_r  <= 1'b0;
+      f_rem_r      <= '0;
+      f_armed_r    <= '0;
+      f_mask_r     <= '0;
+    end else begin
+      f_valid_r <= evt_entry;
+      if (evt_entry) begin
+        f_ctx_r      <= i_evt_ctx;
+        f_tag_r      <= i_evt_tag;
+        f_ma_r       <= i_evt_ma;
+        f_ma_valid_r <= i_evt_ma_valid;
+        f_demoted_r  <= i_evt_demoted;
+        f_mask_r     <= timer_mask;
+        for (int j = 0; j < CORES_PER_CLUSTER; j++) begin
+          f_rem_r[j]   <= remaining(i_timer_deadline[evt_cluster*CORES_PER_CLUSTER+j], i_now);
+          f_armed_r[j] <= i_timer_arm[evt_cluster*CORES_PER_CLUSTER+j] && timer_mask[j];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage F: mode, base prediction and earliest timer
+  // ===========================================================================
+  mode_e             f_mode;
+  logic              f_use_be;
+  logic              f_use_table;
+  logic  [DUR_W-1:0] f_lower_edge;
+  logic  [DUR_W-1:0] f_direct;
+  logic  [DUR_W-1:0] f_timer_min;
+  logic  [DUR_W-1:0] f_rem_armed  [CORES_PER_CLUSTER];
+
+  assign f_mode       = mode_e'(i_mode[cluster_of(f_ctx_r)]);
+  assign f_use_be     = f_mode == MODE_MAVG || f_mode == MODE_TABLE;
+  assign f_use_table  = f_mode == MODE_TABLE && table_conf >= i_conf_thresh;
+  assign f_lower_edge = (table_bin == '0) ? '0 : i_bin_edge[table_bin-1'b1];
+
+  always_comb begin
+    unique case (f_mode)
+      MODE_ALWAYS: f_direct = '0;
+      MODE_FIXED:  f_direct = i_fixed_delay;
+      MODE_STORM:  f_direct = f_demoted_r ? WAIT_INF : '0;
+      default:     f_direct = WAIT_INF;
+    endcase
+  end
+
+  // Unarmed timers take the neutral value of the minimum
+  always_comb begin
+    for (int j = 0; j < CORES_PER_CLUSTER; j++) begin
+      f_rem_armed[j] = f_armed_r[j] ? f_rem_r[j] : WAIT_INF;
+    end
+    f_timer_min =
+        min16(min16(f_rem_armed[0], f_rem_armed[1]), min16(f_rem_armed[2], f_rem_armed[3]));
+  end
+
+  logic             g_valid_r;
+  logic [CTX_W-1:0] g_ctx_r;
+  logic             g_tag_r;
+  logic             g_use_be_r;
+  logic [DUR_W-1:0] g_value_r;
+  logic             g_value_ok_r;
+  logic [DUR_W-1:0] g_timer_min_r;
+  logic             g_timer_any_r;
+  logic             g_timer_all_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      g_valid_r     <= 1'b0;
+      g_ctx_r       <= '0;
+      g_tag_r       <= 1'b0;
+      g_use_be_r    <= 1'b0;
+      g_value_r     <= '0;
+      g_value_ok_r  <= 1'b0;
+      g_timer_min_r <= '0;
+      g_timer_any_r <= 1'b0;
+      g_timer_all_r <= 1'b0;
+    end else begin
+      g_valid_r <= f_valid_r;
+      if (f_valid_r) begin
+        g_ctx_r       <= f_ctx_r;
+        g_tag_r       <= f_tag_r;
+        g_use_be_r    <= f_use_be;
+        g_value_ok_r  <= f_use_table || f_ma_valid_r;
+        g_timer_min_r <= f_timer_min;
+        g_timer_any_r <= |f_armed_r;
+        g_timer_all_r <= f_armed_r == f_mask_r;
+        if (!f_use_be) begin
+          g_value_r <= f_direct;
+        end else if (f_use_table) begin
+          g_value_r <= f_lower_edge;
+        end else begin
+          g_value_r <= f_ma_r;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage G: timer override and liveness
+  // ===========================================================================
+  logic             g_live;
+  logic             g_write;
+  logic [DUR_W-1:0] g_pred;
+  logic             g_pred_ok;
+
+  assign g_live  = i_ctx_idle[g_ctx_r] && (i_ctx_tag[g_ctx_r] == g_tag_r);
+  assign g_write = g_valid_r && g_live;
+
+  always_comb begin
+    if (g_timer_all_r) begin
+      g_pred    = g_timer_min_r;
+      g_pred_ok = 1'b1;
+    end else if (g_timer_any_r) begin
+      g_pred    = min16(g_value_r, g_timer_min_r);
+      g_pred_ok = g_value_ok_r;
+    end else begin
+      g_pred    = g_value_r;
+      g_pred_ok = g_value_ok_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_be_req <= 1'b0;
+      o_be_ctx <= '0;
+    end else begin
+      o_be_req <= g_write && g_use_be_r;
+      o_be_ctx <= g_ctx_r;
+    end
+  end
+
+  // ===========================================================================
+  // Decision registers
+  // ===========================================================================
+  dec_state_e             dec_state_r   [N_CTX];
+  logic       [DUR_W-1:0] dec_value_r   [N_CTX];
+  logic       [N_CTX-1:0] dec_pred_ok_r;
+  logic       [N_CTX-1:0] dec_tag_r;
+  logic       [N_CTX-1:0] dec_live;
+  logic       [N_CTX-1:0] dec_eligible;
+  logic       [DUR_W-1:0] result_wait;
+  logic       [CTX_W-1:0] issue_ptr_r;
+  logic       [CTX_W-1:0] issue_pick;
+  logic                   issue_any;
+
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      dec_live[c]     = i_ctx_idle[c] && (i_ctx_tag[c] == dec_tag_r[c]);
+      dec_eligible[c] = dec_state_r[c] == DEC_READY && dec_live[c];
+    end
+  end
+
+  assign result_wait = (dec_pred_ok_r[i_be_ctx] && dec_value_r[i_be_ctx] >= i_be_tbe)
+                     ? '0 : i_be_fallback;
+  assign issue_any = |dec_eligible;
+  assign issue_pick = rr_pick(dec_eligible, issue_ptr_r);
+
+  // A new entry overrides everything else that happens to its register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_pred_ok_r <= '0;
+      dec_tag_r     <= '0;
+      for (int c = 0; c < N_CTX; c++) begin
+        dec_state_r[c] <= DEC_EMPTY;
+        dec_value_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < N_CTX; c++) begin
+        if (g_write && g_ctx_r == CTX_W'(c)) begin
+          if (g_use_be_r) begin
+            dec_state_r[c] <= DEC_WAIT;
+            dec_value_r[c] <= g_pred;
+          end else begin
+            dec_state_r[c] <= DEC_READY;
+            dec_value_r[c] <= g_value_r;
+          end
+          dec_pred_ok_r[c] <= g_pred_ok;
+          dec_tag_r[c]     <= g_tag_r;
+        end else if (dec_state_r[c] != DEC_EMPTY && !dec_live[c]) begin
+          dec_state_r[c] <= DEC_EMPTY;
+        end else if (dec_state_r[c] == DEC_WAIT && i_be_valid && i_be_ctx == CTX_W'(c)) begin
+          dec_state_r[c] <= DEC_READY;
+          dec_value_r[c] <= result_wait;
+        end else if (issue_any && issue_pick == CTX_W'(c)) begin
+          dec_state_r[c] <= DEC_EMPTY;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decision issue
+  // ===========================================================================
+  logic out_valid_r;
+  logic out_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_ptr_r <= '0;
+      out_valid_r <= 1'b0;
+      out_tag_r   <= 1'b0;
+      o_dec_ctx   <= '0;
+      o_dec_wait  <= '0;
+    end else begin
+      out_valid_r <= issue_any;
+      if (issue_any) begin
+        issue_ptr_r <= rr_next(issue_pick);
+        out_tag_r   <= dec_tag_r[issue_pick];
+        o_dec_ctx   <= issue_pick;
+        o_dec_wait  <= dec_value_r[issue_pick];
+      end
+    end
+  end
+
+  // A wake in the cycle after the pick still cancels the decision
+  assign o_dec_valid = out_valid_r && i_ctx_idle[o_dec_ctx] && (i_ctx_tag[o_dec_ctx] == out_tag_r);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  a_dec_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_dec_valid |-> i_ctx_idle[o_dec_ctx] && i_ctx_tag[o_dec_ctx] == out_tag_r);
+
+  a_dec_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_valid_r |-> o_dec_ctx < CTX_W'(N_CTX));
+
+  a_be_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_be_req |-> o_be_ctx < CTX_W'(N_CTX));
+
+  // A request always leaves its register waiting for the result
+  a_be_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_be_req |-> dec_state_r[o_be_ctx] == DEC_WAIT);
+
+  a_evt_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_evt_valid |-> i_evt_ctx < CTX_W'(N_CTX));
+
+  a_be_result_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_be_valid |-> i_be_ctx < CTX_W'(N_CTX));
+`endif
+`endif
+
+endmodule
