@@ -31,7 +31,7 @@ if [ -n "$top_tests" ]; then
     if grep -q "^BUILT " "$out/top-$sim.build"; then
       touch "$out/top-$sim/.built"
     else
-      cat "$out/top-$sim.build"
+      tail -30 "$out/top-$sim.build"
     fi
     for t in $top_tests; do
       echo "top/$t $sim dv/top/files.f tb_top $out/top-$sim +TEST=$t" >>"$list"

@@ -15,7 +15,7 @@ set_clock_groups -asynchronous -group {clk} -group {ref_clk}
 # Port budgets: 20 % of the period outside the block for both edges of
 # every synchronous port. Asynchronous inputs land on synchronizers, so
 # their budget only keeps them constrained.
-set ctrl_inputs [remove_from_collection [all_inputs] [get_ports {i_clk i_ref_clk}]]
+set ctrl_inputs [all_inputs -no_clocks]
 set_input_delay  -max 417 -clock clk $ctrl_inputs
 set_input_delay  -min 0   -clock clk $ctrl_inputs
 set_output_delay -max 417 -clock clk [all_outputs]
