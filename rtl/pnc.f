@@ -1,11 +1,15 @@
 rtl/pnc_pkg.sv
 rtl/pnc_sync.sv
+rtl/pnc_rst_sync.sv
 rtl/pnc_ram_sp.sv
 rtl/pnc_rf_1r1w.sv
 rtl/pnc_aon.sv
+rtl/pnc_timers.sv
 rtl/pnc_rst_clk.sv
+rtl/pnc_regs_log.sv
 rtl/pnc_regs.sv
 rtl/pnc_idle_mon.sv
+rtl/pnc_pattern_table.sv
 rtl/pnc_predict.sv
 rtl/pnc_datapath.sv
 rtl/pnc_breakeven.sv

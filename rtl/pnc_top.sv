@@ -30,7 +30,11 @@ module pnc_top
   input  logic [N_CORE-1:0]                         i_core_quiesce_ack,
 
   // Activity events, one-cycle pulses per domain and class
+  // verilator lint_off UNUSEDSIGNAL
+  // Activity and sensor inputs feed the estimation and capping units, which
+  // are not part of this release.
   input  logic [N_DOM-1:0][N_CLASS-1:0]             i_dom_activity,
+  // verilator lint_on UNUSEDSIGNAL
 
   // Cluster L2 caches
   input  logic [N_CLUSTER-1:0][DIRTY_W-1:0]         i_l2_dirty_gray,
@@ -61,8 +65,10 @@ module pnc_top
   input  logic [N_PLL-1:0]                          i_pll_lock,
 
   // Thermal sensors
+  // verilator lint_off UNUSEDSIGNAL
   input  logic [N_SENSOR-1:0][TEMP_W-1:0]           i_sensor_temp,
   input  logic [N_SENSOR-1:0]                       i_sensor_valid,
+  // verilator lint_on UNUSEDSIGNAL
 
   // Wake sources
   input  logic [N_CORE-1:0]                         i_core_irq,
@@ -89,7 +95,20 @@ module pnc_top
   logic                                  aon_reset;
   logic [N_CORE-1:0]                     timer_fire;
 
+  // The DVFS, estimation, capping and thermal fields of cfg, the rail and
+  // PLL acknowledges, the datapath client results and the pre-flush status
+  // are read by units that are not part of this release.
+  // verilator lint_off UNUSEDSIGNAL
   cfg_t                                  cfg;
+  logic [N_RAIL-1:0]                     rail_ack_s;
+  logic [N_PLL-1:0]                      pll_lock_s;
+  logic [N_DP_CLIENT-1:0]                dp_gnt;
+  logic [N_DP_CLIENT-1:0]                dp_res_valid;
+  logic [DP_R_W-1:0]                     dp_res;
+  logic [N_DOM-1:0]                      dom_prewait;
+  logic                                  pkg_sleep_ack;
+  logic                                  pkg_wake;
+  // verilator lint_on UNUSEDSIGNAL
   sts_t                                  sts;
   hw_upd_t                               hw_upd;
 
@@ -102,8 +121,6 @@ module pnc_top
   logic [N_DOM-1:0]                      dom_save_ack_s;
   logic [N_DOM-1:0]                      dom_restore_ack_s;
   logic [N_DOM-1:0][N_SEG-1:0]           dom_seg_ack_s;
-  logic [N_RAIL-1:0]                     rail_ack_s;
-  logic [N_PLL-1:0]                      pll_lock_s;
   logic [N_DEV-1:0]                      dev_wake_s;
   logic                                  ext_wake_s;
 
@@ -135,9 +152,6 @@ module pnc_top
   // Shared datapath clients reserved for estimation and capping
   logic [N_DP_CLIENT-1:0]                dp_req;
   dp_op_t [N_DP_CLIENT-1:0]              dp_op;
-  logic [N_DP_CLIENT-1:0]                dp_gnt;
-  logic [N_DP_CLIENT-1:0]                dp_res_valid;
-  logic [DP_R_W-1:0]                     dp_res;
 
   // Flush interfaces
   logic [N_CLUSTER-1:0][DIRTY_W-1:0]     l2_dirty;
@@ -162,20 +176,25 @@ module pnc_top
   logic [N_DOM-1:0]                      dom_pwr_good;
   logic [N_DOM-1:0]                      dom_clk_on;
   logic [N_DOM-1:0]                      dom_awake;
-  logic [N_DOM-1:0]                      dom_prewait;
   logic [N_DOM-1:0]                      dom_faulted;
   logic [N_DOM-1:0]                      dom_promote;
   logic [N_CORE-1:0]                     core_promote;
   logic [N_DOM-1:0]                      dom_clk_en_nxt;
   logic [N_DOM-1:0]                      dom_rst_n_nxt;
   seq_state_e [N_DOM-1:0]                dom_state;
+  // Only the core sequencers drive a quiesce request
+  // verilator lint_off UNUSEDSIGNAL
   logic [N_DOM-1:0]                      dom_quiesce_req;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Event log sources: one per domain and one for the package
   localparam int N_EVT_SRC = N_DOM + 1;
   logic [N_EVT_SRC-1:0]                  evt_valid;
   logic [N_EVT_SRC-1:0][EVT_CODE_W-1:0]  evt_code;
+  // The package event source is reserved for package sleep
+  // verilator lint_off UNUSEDSIGNAL
   logic [N_EVT_SRC-1:0]                  evt_ack;
+  // verilator lint_on UNUSEDSIGNAL
   logic [N_IRQ-1:0]                      irq_set;
 
   // Post-reset RAM clearing
@@ -231,8 +250,8 @@ module pnc_top
     .i_pkg_sleep_req      (1'b0),
     .i_pkg_deadline       ('0),
     .i_pkg_deadline_valid (1'b0),
-    .o_pkg_sleep_ack      (),
-    .o_pkg_wake           (),
+    .o_pkg_sleep_ack      (pkg_sleep_ack),
+    .o_pkg_wake           (pkg_wake),
     .i_psel               (i_psel),
     .o_clk_req            (o_clk_req),
     .i_clk_ready          (i_clk_ready)
@@ -306,6 +325,7 @@ module pnc_top
     .i_mode           (cfg.mode),
     .i_conf_thresh    (cfg.conf_thresh),
     .i_fixed_delay    (cfg.fixed_delay),
+    .i_bin_edge       (cfg.bin_edge),
     .i_timer_deadline (cfg.timer_deadline),
     .i_timer_arm      (cfg.timer_arm),
     .i_now            (now),
@@ -394,9 +414,43 @@ module pnc_top
 
     logic             dec_hit;
     logic [N_SEG-1:0] seg_en;
+    // Only an L2 sequencer starts a flush
+    // verilator lint_off UNUSEDSIGNAL
     logic             flush_go_d;
+    // verilator lint_on UNUSEDSIGNAL
+
+    logic             promote;
+    logic             idle;
+    logic             quiesce_ack;
+    logic             flush_busy_d;
+    logic             flush_done_d;
+    logic             flush_error_d;
+    logic             dirty_zero;
 
     assign dec_hit = dec_valid && dom_has_ctx(d) && (dec_ctx == CTX_W'(dom_ctx(d)));
+
+    // Core-only and L2-only inputs
+    if (d < N_CORE) begin : g_core_in
+      assign promote     = core_promote[d];
+      assign idle        = core_idle_s[d];
+      assign quiesce_ack = core_quiesce_ack_s[d];
+    end else begin : g_other_in
+      assign promote     = 1'b0;
+      assign idle        = 1'b1;
+      assign quiesce_ack = 1'b0;
+    end
+
+    if (IS_L2) begin : g_l2_in
+      assign flush_busy_d  = flush_busy[CLUSTER];
+      assign flush_done_d  = flush_done[CLUSTER];
+      assign flush_error_d = flush_error[CLUSTER];
+      assign dirty_zero    = l2_dirty[CLUSTER] == '0;
+    end else begin : g_other_flush
+      assign flush_busy_d  = 1'b0;
+      assign flush_done_d  = 1'b0;
+      assign flush_error_d = 1'b0;
+      assign dirty_zero    = 1'b1;
+    end
 
     pnc_domain_seq #(
       .DOM (d)
@@ -415,7 +469,7 @@ module pnc_top
       .i_uncore_delay (cfg.uncore_delay),
       .i_dec_valid    (dec_hit),
       .i_dec_wait     (dec_wait),
-      .i_promote      (d < N_CORE ? core_promote[d % N_CORE] : 1'b0),
+      .i_promote      (promote),
       .i_wake         (dom_wake[d]),
       .i_entry_ok     (dom_entry_ok[d]),
       .i_iso_ok       (dom_iso_ok[d]),
@@ -425,16 +479,16 @@ module pnc_top
       .o_seg_req      (dom_seg_req[d]),
       .i_seg_grant    (dom_seg_grant[d]),
       .i_ready        (dom_ready[d]),
-      .i_idle         (d < N_CORE ? core_idle_s[d % N_CORE] : 1'b1),
-      .i_quiesce_ack  (d < N_CORE ? core_quiesce_ack_s[d % N_CORE] : 1'b0),
+      .i_idle         (idle),
+      .i_quiesce_ack  (quiesce_ack),
       .i_save_ack     (dom_save_ack_s[d]),
       .i_restore_ack  (dom_restore_ack_s[d]),
       .i_seg_ack      (dom_seg_ack_s[d]),
       .o_flush_go     (flush_go_d),
-      .i_flush_busy   (IS_L2 ? flush_busy[CLUSTER] : 1'b0),
-      .i_flush_done   (IS_L2 ? flush_done[CLUSTER] : 1'b0),
-      .i_flush_error  (IS_L2 ? flush_error[CLUSTER] : 1'b0),
-      .i_dirty_zero   (IS_L2 ? (l2_dirty[CLUSTER] == '0) : 1'b1),
+      .i_flush_busy   (flush_busy_d),
+      .i_flush_done   (flush_done_d),
+      .i_flush_error  (flush_error_d),
+      .i_dirty_zero   (dirty_zero),
       .o_quiesce_req  (dom_quiesce_req[d]),
       .o_iso          (o_dom_iso[d]),
       .o_save_req     (o_dom_save_req[d]),

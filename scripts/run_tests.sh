@@ -22,7 +22,11 @@ for sim in icarus verilator; do
   done
 done
 
-# Top-level tests share one build per simulator
+# Top-level tests share one build per simulator, which must hold the shipped
+# file list
+for f in $(cat rtl/pnc.f); do
+  grep -qx "$f" dv/top/files.f || { echo "dv/top/files.f lacks $f"; exit 1; }
+done
 top_tests=$(grep -v '^\s*#' dv/top/tests.list 2>/dev/null | grep -v '^\s*$')
 if [ -n "$top_tests" ]; then
   for sim in icarus verilator; do

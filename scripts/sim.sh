@@ -2,7 +2,7 @@
 # =============================================================================
 # sim.sh : build and run one testbench in Icarus or Verilator
 # =============================================================================
-# usage: sim.sh SIM FILELIST TOP BUILD_DIR [PLUSARG ...]
+# usage: sim.sh SIM "FILELIST ..." TOP BUILD_DIR [PLUSARG ...]
 # SIM_BUILD_ONLY=1 stops after the build, SIM_REUSE=1 runs an existing build
 # and SIM_LOG names the run log. The run
 # passes only if the simulator exits 0 and its last RESULT line shows zero
@@ -11,6 +11,8 @@ set -u
 sim=$1 filelist=$2 top=$3 build=$4
 shift 4
 mkdir -p "$build"
+fargs=()
+for f in $filelist; do fargs+=(-f "$f"); done
 log="$build/${SIM_LOG:-run.log}"
 
 case "$sim" in
@@ -18,7 +20,7 @@ case "$sim" in
     if [ "${SIM_REUSE:-0}" != 1 ] || [ ! -f "$build/sim.vvp" ]; then
       iverilog -g2012 -Wall -Wno-timescale -Wno-portbind -Wno-implicit-dimensions \
         -Wno-sensitivity-entire-array -Wno-sensitivity-entire-vector \
-        -I rtl -s "$top" -o "$build/sim.vvp" -f "$filelist" >"$build/build.log" 2>&1 \
+        -I rtl -s "$top" -o "$build/sim.vvp" "${fargs[@]}" >"$build/build.log" 2>&1 \
         || { cat "$build/build.log"; echo "BUILD FAILED $top ($sim)"; exit 1; }
     fi
     [ "${SIM_BUILD_ONLY:-0}" = 1 ] && { echo "BUILT $top ($sim)"; exit 0; }
@@ -29,7 +31,7 @@ case "$sim" in
     if [ "${SIM_REUSE:-0}" != 1 ] || [ ! -x "$build/obj/V$top" ]; then
       verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         -O2 --x-assign unique --x-initial unique -j 4 \
-        -Irtl --top-module "$top" -Mdir "$build/obj" -f "$filelist" \
+        -Irtl --top-module "$top" -Mdir "$build/obj" "${fargs[@]}" \
         >"$build/build.log" 2>&1 \
         || { tail -50 "$build/build.log"; echo "BUILD FAILED $top ($sim)"; exit 1; }
     fi

@@ -1,0 +1,134 @@
+// =============================================================================
+// pnc_l2_bfm.sv : cluster L2 model with dirty count and flush
+// =============================================================================
+
+module pnc_l2_bfm
+  import pnc_pkg::*;
+#(
+    parameter int ID = 0
+) (
+    input logic i_clk,
+    input logic i_cold_rst_n,
+
+    // Domain controls
+    input logic i_clk_en,
+    input logic i_rst_n,
+    input logic i_iso,
+    input logic i_pwr_good,
+
+    // L2 port group
+    output logic [DIRTY_W-1:0] o_dirty_gray,
+    input  logic               i_flush_req,
+    input  logic               i_flush_abort,
+    output logic               o_flush_done,
+
+    // Testbench controls: D lines every M cycles, flush L lines every N cycles
+    input logic               i_dirty_en,
+    input logic [       15:0] i_dirty_lines,
+    input logic [       15:0] i_dirty_cycles,
+    input logic [DIRTY_W-1:0] i_dirty_max,
+    input logic [       15:0] i_flush_lines,
+    input logic [       15:0] i_flush_cycles,
+
+    // Status
+    output logic [DIRTY_W-1:0] o_dirty,
+    output logic [       31:0] o_flushed,
+    output logic               o_aborted
+);
+
+  // ===========================================================================
+  // Conditions
+  // ===========================================================================
+  logic               running;
+  logic               flushing;
+  logic [DIRTY_W-1:0] count_r;
+  logic [DIRTY_W-1:0] count_nxt;
+  logic [       16:0] dacc_r;
+  logic [       16:0] facc_r;
+  logic               dstep;
+  logic               fstep;
+  logic               done_r;
+  logic [       31:0] flushed_r;
+
+  assign running = i_clk_en && i_rst_n && !i_iso && i_pwr_good;
+  assign flushing = i_flush_req && !done_r && i_clk_en && i_rst_n && i_pwr_good;
+
+  // ===========================================================================
+  // Rate accumulators
+  // ===========================================================================
+  // Both rates add their line count each cycle and step one line when the
+  // sum passes the cycle count, so the count moves by at most one per cycle.
+  assign dstep = running && i_dirty_en && !i_flush_req && (i_dirty_cycles != 0)
+               && (dacc_r + i_dirty_lines >= {1'b0, i_dirty_cycles})
+               && (count_r < i_dirty_max);
+  assign fstep = flushing && (i_flush_cycles != 0) && (count_r != 0)
+               && (facc_r + i_flush_lines >= {1'b0, i_flush_cycles});
+
+  always_comb begin
+    count_nxt = count_r;
+    if (fstep) count_nxt = count_r - 1'b1;
+    else if (dstep) count_nxt = count_r + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_cold_rst_n || !i_pwr_good) begin
+      dacc_r <= '0;
+      facc_r <= '0;
+    end else begin
+      if (running && i_dirty_en && !i_flush_req && i_dirty_cycles != 0) begin
+        if (dstep) dacc_r <= dacc_r + i_dirty_lines - i_dirty_cycles;
+        else if (dacc_r + i_dirty_lines < {1'b0, i_dirty_cycles}) dacc_r <= dacc_r + i_dirty_lines;
+      end
+      if (flushing && i_flush_cycles != 0) begin
+        if (fstep) facc_r <= facc_r + i_flush_lines - i_flush_cycles;
+        else if (count_r != 0) facc_r <= facc_r + i_flush_lines;
+        else facc_r <= '0;
+      end else if (!i_flush_req) begin
+        facc_r <= '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Dirty count
+  // ===========================================================================
+  // An unpowered L2 holds no lines; the checkers flag a switch-off that
+  // drops any.
+  always_ff @(posedge i_clk) begin
+    if (!i_cold_rst_n || !i_pwr_good) begin
+      count_r      <= '0;
+      o_dirty_gray <= '0;
+    end else begin
+      count_r      <= count_nxt;
+      o_dirty_gray <= count_nxt ^ (count_nxt >> 1);
+    end
+  end
+
+  // ===========================================================================
+  // Flush handshake
+  // ===========================================================================
+  // An abort stops at the next line boundary: a line in progress completes,
+  // and done rises the cycle after it.
+  always_ff @(posedge i_clk) begin
+    if (!i_cold_rst_n) begin
+      done_r    <= 1'b0;
+      flushed_r <= '0;
+      o_aborted <= 1'b0;
+    end else begin
+      if (fstep) flushed_r <= flushed_r + 1;
+      if (!i_flush_req) begin
+        done_r <= 1'b0;
+      end else if (!done_r && i_clk_en && i_pwr_good) begin
+        if (count_r == 0 || (i_flush_abort && (facc_r == 0 || fstep))) begin
+          done_r    <= 1'b1;
+          o_aborted <= i_flush_abort && count_nxt != 0;
+        end
+      end
+    end
+  end
+
+  assign o_flush_done = done_r;
+  assign o_dirty      = count_r;
+  assign o_flushed    = flushed_r;
+
+endmodule

@@ -1,0 +1,109 @@
+// =============================================================================
+// pnc_pll_bfm.sv : PLL model with update handshake and lock time
+// =============================================================================
+
+module pnc_pll_bfm
+  import pnc_pkg::*;
+#(
+    parameter int ID = 0
+) (
+    input logic i_clk,
+    input logic i_por_n,
+
+    // PLL port group
+    input  logic              i_en,
+    input  logic              i_update,
+    input  logic [FREQ_W-1:0] i_freq,
+    output logic              o_lock,
+
+    // Testbench controls
+    input logic [15:0] i_lock_cycles,
+    input logic        i_stuck,
+
+    // Status
+    output logic [FREQ_W-1:0] o_freq_out,
+    output logic [      15:0] o_relocks
+);
+
+  // ===========================================================================
+  // Lock sequencing
+  // ===========================================================================
+  // Enabling starts a lock. An update seen while locked drops lock two
+  // cycles later as its acknowledge, takes the new word and relocks after
+  // the lock time; an update raised while locking is served at the next
+  // lock. A disabled PLL is never locked.
+  typedef enum logic [1:0] {
+    P_OFF     = 2'd0,
+    P_LOCKING = 2'd1,
+    P_LOCKED  = 2'd2,
+    P_DROP    = 2'd3
+  } pll_state_e;
+
+  pll_state_e              state_r;
+  logic       [      15:0] cnt_r;
+  logic                    served_r;
+  logic                    relock_r;
+  logic       [FREQ_W-1:0] freq_r;
+  logic       [      15:0] relocks_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_por_n) begin
+      state_r   <= P_OFF;
+      cnt_r     <= '0;
+      served_r  <= 1'b0;
+      relock_r  <= 1'b0;
+      freq_r    <= '0;
+      relocks_r <= '0;
+      o_lock    <= 1'b0;
+    end else begin
+      if (!i_update) served_r <= 1'b0;
+      if (!i_en) begin
+        state_r <= P_OFF;
+        o_lock   <= 1'b0;
+        cnt_r    <= '0;
+        relock_r <= 1'b0;
+      end else begin
+        case (state_r)
+          P_OFF: begin
+            freq_r  <= i_freq;
+            cnt_r   <= '0;
+            state_r <= P_LOCKING;
+          end
+          P_LOCKING: begin
+            if (!i_stuck && cnt_r + 1 >= i_lock_cycles) begin
+              o_lock <= 1'b1;
+              served_r <= relock_r && i_update;
+              relock_r <= 1'b0;
+              cnt_r <= '0;
+              state_r <= P_LOCKED;
+            end else if (!i_stuck) begin
+              cnt_r <= cnt_r + 1'b1;
+            end
+          end
+          P_LOCKED: begin
+            if (i_update && !served_r) begin
+              cnt_r   <= '0;
+              state_r <= P_DROP;
+            end
+          end
+          default: begin
+            if (cnt_r >= 16'd1) begin
+              o_lock    <= 1'b0;
+              freq_r    <= i_freq;
+              cnt_r     <= '0;
+              relocks_r <= relocks_r + 1'b1;
+              relock_r  <= 1'b1;
+              state_r   <= P_LOCKING;
+            end else begin
+              cnt_r <= cnt_r + 1'b1;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  assign o_freq_out = freq_r;
+  assign o_relocks  = relocks_r;
+
+endmodule

@@ -1,0 +1,435 @@
+// =============================================================================
+// pnc_model_seq_pkg.sv : sequence reference model of the domain steps
+// =============================================================================
+
+// Every function is pure and marked no_inline_task, so Verilator emits it
+// once instead of at each of its many call sites in the testbench.
+package pnc_model_seq_pkg;
+  import pnc_pkg::*;
+
+  // ===========================================================================
+  // Port steps
+  // ===========================================================================
+  // One code per edge seen at a domain's ports. Codes below ST_ACK_BASE are
+  // driven by the PMU; the others are model acknowledges and are not part of
+  // the step order.
+  localparam int ST_END = 0;
+  localparam int ST_QREQ_1 = 1;
+  localparam int ST_QREQ_0 = 2;
+  localparam int ST_CLK_0 = 3;
+  localparam int ST_CLK_1 = 4;
+  localparam int ST_FLUSH_1 = 5;
+  localparam int ST_ABORT_1 = 6;
+  localparam int ST_FLUSH_0 = 7;
+  localparam int ST_SAVE_1 = 8;
+  localparam int ST_SAVE_0 = 9;
+  localparam int ST_ISO_1 = 10;
+  localparam int ST_ISO_0 = 11;
+  localparam int ST_RST_0 = 12;
+  localparam int ST_RST_1 = 13;
+  localparam int ST_SEG_OFF = 14;
+  localparam int ST_SEG_ON = 15;
+  localparam int ST_RESTORE_1 = 16;
+  localparam int ST_RESTORE_0 = 17;
+  localparam int ST_ACK_BASE = 32;
+  localparam int ST_QACK_1 = 32;
+  localparam int ST_QACK_0 = 33;
+  localparam int ST_FDONE_1 = 34;
+  localparam int ST_SAVE_ACK_1 = 35;
+  localparam int ST_RESTORE_ACK_1 = 36;
+  localparam int ST_OFF = 37;
+  localparam int ST_PG = 38;
+
+  function automatic string step_name(input int s);
+    /* verilator no_inline_task */
+    case (s)
+      ST_END:           return "end";
+      ST_QREQ_1:        return "quiesce_req+";
+      ST_QREQ_0:        return "quiesce_req-";
+      ST_CLK_0:         return "clk_en-";
+      ST_CLK_1:         return "clk_en+";
+      ST_FLUSH_1:       return "flush_req+";
+      ST_ABORT_1:       return "flush_abort+";
+      ST_FLUSH_0:       return "flush_req-";
+      ST_SAVE_1:        return "save_req+";
+      ST_SAVE_0:        return "save_req-";
+      ST_ISO_1:         return "iso+";
+      ST_ISO_0:         return "iso-";
+      ST_RST_0:         return "rst_n-";
+      ST_RST_1:         return "rst_n+";
+      ST_SEG_OFF:       return "seg_off";
+      ST_SEG_ON:        return "seg_on";
+      ST_RESTORE_1:     return "restore_req+";
+      ST_RESTORE_0:     return "restore_req-";
+      ST_QACK_1:        return "quiesce_ack+";
+      ST_QACK_0:        return "quiesce_ack-";
+      ST_FDONE_1:       return "flush_done+";
+      ST_SAVE_ACK_1:    return "save_ack+";
+      ST_RESTORE_ACK_1: return "restore_ack+";
+      ST_OFF:           return "power_off";
+      ST_PG:            return "power_good";
+      default:          return "?";
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Rush-current staging
+  // ===========================================================================
+  // Segments that fit the budget at once: floor(B / c), 1 when c > B, and
+  // unlimited (returned as 1 << 30) when c = 0.
+  function automatic int rush_n(input int budget, input int cost);
+    /* verilator no_inline_task */
+    if (cost == 0) return 1 << 30;
+    if (cost > budget) return 1;
+    return budget / cost;
+  endfunction
+
+  // Cycle offset of grant i from an idle arbiter: i + floor(i/n) * max(0, L-n)
+  function automatic int rush_grant_offset(input int i, input int n, input int loop_l);
+    /* verilator no_inline_task */
+    int gap;
+    gap = (loop_l > n) ? loop_l - n : 0;
+    return i + (i / n) * gap;
+  endfunction
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+  // Every scenario starts from a stable state and lists the PMU step edges
+  // that the domain's ports show, in order. Edges that fall in one cycle are
+  // listed in the order the harness records them. The fall of the restore
+  // request is left out because it may meet the isolation release in one
+  // cycle or precede it, depending on the parent.
+  localparam int SC_GATE = 0;  // RUN to clock gated (infinite wait)
+  localparam int SC_UNGATE = 1;  // clock gated back to RUN
+  localparam int SC_ENTRY = 2;  // RUN to OFF
+  localparam int SC_EXIT = 3;  // OFF to RUN
+  localparam int SC_ENTRY_EXIT = 4;  // RUN to OFF and back to RUN
+  localparam int SC_ABORT = 5;  // RUN, entry aborted in state abort_at
+  localparam int SC_TO_SAVE = 6;  // RUN, save timeout, left clock gated
+  localparam int SC_FAULT = 7;  // RUN, switch-off timeout, FAULT
+
+  localparam int MAX_STEPS = 40;
+
+  // Entry edges registered on the way into or inside each state
+  function automatic int entry_do(input kind_e kind, input int state, input int idx);
+    /* verilator no_inline_task */
+    int l [4];
+    int n;
+    n = 0;
+    case (state)
+      SEQ_N_QUIESCE:
+      if (kind == KIND_CORE) begin
+        l[n] = ST_QREQ_1;
+        n++;
+      end
+      SEQ_N_CLKGATE: begin
+        l[n] = ST_CLK_0;
+        n++;
+      end
+      SEQ_N_FLUSH:
+      if (kind == KIND_L2) begin
+        l[n] = ST_CLK_1;
+        n++;
+        l[n] = ST_FLUSH_1;
+        n++;
+      end
+      SEQ_N_SAVE: begin
+        if (kind == KIND_L2) l[n] = ST_FLUSH_0;
+        else l[n] = ST_CLK_1;
+        n++;
+        l[n] = ST_SAVE_1;
+        n++;
+      end
+      SEQ_N_ISO: begin
+        l[n] = ST_SAVE_0;
+        n++;
+        l[n] = ST_ISO_1;
+        n++;
+      end
+      SEQ_N_RST: begin
+        l[n] = ST_RST_0;
+        n++;
+      end
+      SEQ_N_SWOFF: begin
+        l[n] = ST_CLK_0;
+        n++;
+        l[n] = ST_SEG_OFF;
+        n++;
+      end
+      default: ;
+    endcase
+    return (idx < n) ? l[idx] : ST_END;
+  endfunction
+
+  // Entry states in order for a kind
+  function automatic int entry_state(input kind_e kind, input int idx);
+    /* verilator no_inline_task */
+    int l [9];
+    int n;
+    n = 0;
+    if (kind == KIND_L2) begin
+      l[n] = SEQ_N_HOLD;
+      n++;
+    end
+    if (kind == KIND_CORE) begin
+      l[n] = SEQ_N_QUIESCE;
+      n++;
+    end
+    l[n] = SEQ_N_CLKGATE;
+    n++;
+    l[n] = SEQ_N_WAIT;
+    n++;
+    if (kind == KIND_L2) begin
+      l[n] = SEQ_N_FLUSH;
+      n++;
+    end
+    l[n] = SEQ_N_SAVE;
+    n++;
+    l[n] = SEQ_N_ISO;
+    n++;
+    l[n] = SEQ_N_RST;
+    n++;
+    l[n] = SEQ_N_SWOFF;
+    n++;
+    return (idx < n) ? l[idx] : -1;
+  endfunction
+
+  // Builds the whole list of a scenario and returns entry idx
+  function automatic int exp_step(input kind_e kind, input int scen, input int abort_at,
+                                  input logic saved, input int idx);
+    /* verilator no_inline_task */
+    int l  [MAX_STEPS];
+    int n;
+    int st;
+    int e;
+    n = 0;
+    for (int i = 0; i < MAX_STEPS; i++) l[i] = ST_END;
+
+    case (scen)
+      SC_GATE: begin
+        if (kind == KIND_CORE) begin
+          l[n] = ST_QREQ_1;
+          n++;
+        end
+        l[n] = ST_CLK_0;
+        n++;
+      end
+
+      SC_UNGATE: begin
+        l[n] = ST_CLK_1;
+        n++;
+        if (kind == KIND_CORE) begin
+          l[n] = ST_QREQ_0;
+          n++;
+        end
+      end
+
+      SC_ENTRY, SC_ENTRY_EXIT, SC_ABORT, SC_TO_SAVE, SC_FAULT: begin
+        for (int i = 0; entry_state(kind, i) >= 0; i++) begin
+          st = entry_state(kind, i);
+          for (int j = 0; entry_do(kind, st, j) != ST_END; j++) begin
+            l[n] = entry_do(kind, st, j);
+            n++;
+          end
+          if (scen == SC_ABORT && st == abort_at) break;
+          if (scen == SC_TO_SAVE && st == SEQ_N_SAVE) break;
+        end
+        if (scen == SC_TO_SAVE) begin
+          l[n] = ST_CLK_0;
+          n++;
+          l[n] = ST_SAVE_0;
+          n++;
+        end
+      end
+
+      default: ;
+    endcase
+
+    // Unwind of an aborted entry
+    if (scen == SC_ABORT) begin
+      case (abort_at)
+        SEQ_N_CLKGATE, SEQ_N_WAIT: begin
+          l[n] = ST_CLK_1;
+          n++;
+        end
+        SEQ_N_FLUSH: begin
+          l[n] = ST_ABORT_1;
+          n++;
+          l[n] = ST_FLUSH_0;
+          n++;
+        end
+        SEQ_N_SAVE: begin
+          l[n] = ST_SAVE_0;
+          n++;
+        end
+        SEQ_N_ISO: begin
+          l[n] = ST_ISO_0;
+          n++;
+        end
+        default: ;
+      endcase
+    end
+
+    // Exit, or the exit tail after a reset already asserted
+    e = -1;
+    if (scen == SC_EXIT || scen == SC_ENTRY_EXIT || (scen == SC_ABORT && abort_at == SEQ_N_SWOFF))
+      e = 0;
+    if (scen == SC_ABORT && abort_at == SEQ_N_RST) e = 1;
+    if (e >= 0) begin
+      if (e == 0) begin
+        l[n] = ST_SEG_ON;
+        n++;
+        l[n] = ST_CLK_1;
+        n++;
+      end
+      l[n] = ST_RST_1;
+      n++;
+      if (saved || scen != SC_EXIT) begin
+        l[n] = ST_RESTORE_1;
+        n++;
+      end
+      l[n] = ST_ISO_0;
+      n++;
+    end
+
+    // Quiesce release closes every return to RUN of a core
+    if (kind == KIND_CORE && (scen == SC_EXIT || scen == SC_ENTRY_EXIT || scen == SC_ABORT)) begin
+      l[n] = ST_QREQ_0;
+      n++;
+    end
+
+    return (idx < MAX_STEPS) ? l[idx] : ST_END;
+  endfunction
+
+  function automatic int exp_count(input kind_e kind, input int scen, input int abort_at,
+                                   input logic saved);
+    /* verilator no_inline_task */
+    int n;
+    n = 0;
+    while (n < MAX_STEPS && exp_step(kind, scen, abort_at, saved, n) != ST_END) n++;
+    return n;
+  endfunction
+
+  // Steps that take part in the order comparison
+  function automatic logic is_order_step(input int s);
+    /* verilator no_inline_task */
+    return s != ST_END && s < ST_ACK_BASE && s != ST_RESTORE_0;
+  endfunction
+
+  // ===========================================================================
+  // Outcomes
+  // ===========================================================================
+  // Final state of a scenario: RUN, OFF or the clock-gated wait
+  function automatic int exp_final_state(input int scen, input int abort_at);
+    /* verilator no_inline_task */
+    case (scen)
+      SC_GATE, SC_TO_SAVE: return SEQ_N_WAIT;
+      SC_ENTRY:            return SEQ_OFF;
+      SC_FAULT:            return SEQ_FAULT;
+      default:             return SEQ_RUN;
+    endcase
+  endfunction
+
+  // Event log codes in order, ST_END style terminator EVT_NONE
+  function automatic int exp_event(input int scen, input int abort_at, input int idx);
+    /* verilator no_inline_task */
+    int l [3];
+    int n;
+    n = 0;
+    for (int i = 0; i < 3; i++) l[i] = EVT_NONE;
+    case (scen)
+      SC_ENTRY: begin
+        l[n] = EVT_GATED;
+        n++;
+      end
+      SC_TO_SAVE: begin
+        l[n] = EVT_TO_SAVE;
+        n++;
+      end
+      SC_FAULT: begin
+        l[n] = EVT_TO_SWITCH;
+        n++;
+      end
+      SC_EXIT: begin
+        l[n] = EVT_RUNNING;
+        n++;
+      end
+      SC_ENTRY_EXIT: begin
+        l[n] = EVT_GATED;
+        n++;
+        l[n] = EVT_RUNNING;
+        n++;
+      end
+      SC_ABORT: begin
+        if (abort_at == SEQ_N_SWOFF) begin
+          l[n] = EVT_GATED;
+          n++;
+          l[n] = EVT_RUNNING;
+          n++;
+        end else begin
+          l[n] = EVT_ABORT;
+          n++;
+          if (abort_at == SEQ_N_RST) begin
+            l[n] = EVT_RUNNING;
+            n++;
+          end
+        end
+      end
+      default: ;
+    endcase
+    return (idx < 3) ? l[idx] : EVT_NONE;
+  endfunction
+
+  // ===========================================================================
+  // Break-even and decision
+  // ===========================================================================
+  // Bit-exact break-even of one context from the active coefficients
+  function automatic logic [15:0] sat16(input longint unsigned v);
+    /* verilator no_inline_task */
+    return (v > 65535) ? 16'hFFFF : v[15:0];
+  endfunction
+
+  function automatic logic [15:0] be_tbe(input be_coef_t coef, input int unsigned dirty);
+    /* verilator no_inline_task */
+    longint unsigned e_ovh;
+    longint unsigned t;
+    e_ovh = longint'(coef.e_fixed) + ((longint'(dirty) * coef.e_line) >> 8);
+    t = ((e_ovh * coef.recip) >> 16) + ((longint'(dirty) * coef.c_line * coef.k_tick) >> 28)
+      + coef.t_restore;
+    return sat16(t);
+  endfunction
+
+  function automatic logic [15:0] be_fallback(input logic [15:0] tbe, input logic [7:0] factor);
+    /* verilator no_inline_task */
+    if (factor == 0) return WAIT_INF;
+    return sat16((longint'(tbe) * factor) >> 4);
+  endfunction
+
+  // Wait of a decision. pred_valid/pred: prediction after timer override.
+  function automatic logic [15:0] dec_wait(input mode_e mode, input logic [15:0] fixed_delay,
+                                           input logic demoted, input logic pred_valid,
+                                           input logic [15:0] pred, input logic [15:0] tbe,
+                                           input logic [15:0] fallback);
+    /* verilator no_inline_task */
+    case (mode)
+      MODE_ALWAYS:           return 16'd0;
+      MODE_FIXED:            return fixed_delay;
+      MODE_STORM:            return demoted ? WAIT_INF : 16'd0;
+      MODE_MAVG, MODE_TABLE: return (pred_valid && pred >= tbe) ? 16'd0 : fallback;
+      default:               return WAIT_INF;
+    endcase
+  endfunction
+
+  // Remaining time of an armed timer, clamped to 0..65535
+  function automatic logic [15:0] timer_remaining(input logic [31:0] deadline,
+                                                  input logic [31:0] now);
+    /* verilator no_inline_task */
+    logic signed [31:0] r;
+    r = signed'(deadline - now);
+    if (r <= 0) return 16'd0;
+    if (r > 65535) return 16'hFFFF;
+    return r[15:0];
+  endfunction
+
+endpackage

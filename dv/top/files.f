@@ -1,0 +1,31 @@
++incdir+dv/top
+rtl/pnc_pkg.sv
+rtl/pnc_sync.sv
+rtl/pnc_rst_sync.sv
+rtl/pnc_ram_sp.sv
+rtl/pnc_rf_1r1w.sv
+rtl/pnc_aon.sv
+rtl/pnc_timers.sv
+rtl/pnc_rst_clk.sv
+rtl/pnc_regs_log.sv
+rtl/pnc_regs.sv
+rtl/pnc_idle_mon.sv
+rtl/pnc_pattern_table.sv
+rtl/pnc_predict.sv
+rtl/pnc_datapath.sv
+rtl/pnc_breakeven.sv
+rtl/pnc_flush_if.sv
+rtl/pnc_domain_seq.sv
+rtl/pnc_rush_arb.sv
+rtl/pnc_dep.sv
+rtl/pnc_top.sv
+dv/model/pnc_model_seq_pkg.sv
+dv/bfm/pnc_core_bfm.sv
+dv/bfm/pnc_l2_bfm.sv
+dv/bfm/pnc_domain_bfm.sv
+dv/bfm/pnc_rail_bfm.sv
+dv/bfm/pnc_pll_bfm.sv
+dv/bfm/pnc_sensor_bfm.sv
+dv/bfm/pnc_apb_bfm.sv
+dv/top/pnc_checkers.sv
+dv/top/tb_top.sv

@@ -1,0 +1,462 @@
+// =============================================================================
+// pnc_checkers.sv : top-level invariant and handshake checkers
+// =============================================================================
+
+module pnc_checkers
+  import pnc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_por_n,
+    input logic i_chk_en,
+    input logic i_aon_chk_en,
+
+    // Domain port group
+    input logic [N_DOM-1:0]            i_dom_clk_en,
+    input logic [N_DOM-1:0]            i_dom_iso,
+    input logic [N_DOM-1:0]            i_dom_rst_n,
+    input logic [N_DOM-1:0]            i_dom_save_req,
+    input logic [N_DOM-1:0]            i_dom_save_ack,
+    input logic [N_DOM-1:0]            i_dom_restore_req,
+    input logic [N_DOM-1:0]            i_dom_restore_ack,
+    input logic [N_DOM-1:0][N_SEG-1:0] i_dom_seg_en,
+    input logic [N_DOM-1:0][N_SEG-1:0] i_dom_seg_ack,
+
+    // Cores and L2s
+    input logic [   N_CORE-1:0]              i_core_quiesce_req,
+    input logic [   N_CORE-1:0]              i_core_quiesce_ack,
+    input logic [N_CLUSTER-1:0]              i_l2_flush_req,
+    input logic [N_CLUSTER-1:0]              i_l2_flush_abort,
+    input logic [N_CLUSTER-1:0]              i_l2_flush_done,
+    input logic [N_CLUSTER-1:0][DIRTY_W-1:0] i_l2_dirty,
+
+    // Rails, PLLs and clock request
+    input logic [N_RAIL-1:0][ VID_W-1:0] i_rail_vid,
+    input logic [N_RAIL-1:0]             i_rail_req,
+    input logic [N_RAIL-1:0]             i_rail_ack,
+    input logic [ N_PLL-1:0][FREQ_W-1:0] i_pll_freq,
+    input logic [ N_PLL-1:0]             i_pll_update,
+    input logic [ N_PLL-1:0]             i_pll_lock,
+    input logic                          i_clk_req,
+    input logic                          i_clk_ready,
+
+    // Other outputs, checked for unknown values
+    input logic [APB_DATA_W-1:0] i_prdata,
+    input logic                  i_pready,
+    input logic                  i_pslverr,
+    input logic                  i_irq,
+    input logic [     N_PLL-1:0] i_pll_en,
+    input logic                  i_thermal_trip,
+    input logic [ N_CLUSTER-1:0] i_cluster_throttle,
+
+    // Wake sources and bounds
+    input logic [N_CORE-1:0] i_core_irq,
+    input logic [ N_DEV-1:0] i_dev_wake,
+    input logic              i_ext_wake,
+    input int                i_wake_bound   [N_DOM],
+    input logic [ N_DOM-1:0] i_wake_chk_mask,
+
+    // Domain model status
+    input logic [N_DOM-1:0][15:0] i_err_lost,
+    input logic [N_DOM-1:0][15:0] i_err_exposed
+);
+
+  // ===========================================================================
+  // Check kinds
+  // ===========================================================================
+  localparam int C_ISO_PWR = 0;
+  localparam int C_RST_PWR = 1;
+  localparam int C_DIRTY_OFF = 2;
+  localparam int C_STATE_LOST = 3;
+  localparam int C_EXPOSED = 4;
+  localparam int C_PARENT_PWR = 5;
+  localparam int C_PARENT_CLK = 6;
+  localparam int C_PARENT_ISO = 7;
+  localparam int C_WAKE_BOUND = 8;
+  localparam int C_REQ_RISE = 9;
+  localparam int C_REQ_FALL = 10;
+  localparam int C_ACK_SIDE = 11;
+  localparam int C_SEG_RISE = 12;
+  localparam int C_FLUSH_ABORT = 13;
+  localparam int C_RAIL_VID = 14;
+  localparam int C_PLL_SEQ = 15;
+  localparam int C_CLK_REQ = 16;
+  localparam int C_X_OUT = 17;
+  localparam int N_CHECK = 18;
+
+  int n_err;
+  int n_kind    [N_CHECK];
+  int n_eval;
+  int max_print;
+  int n_printed;
+
+  function automatic string kind_name(input int k);
+    case (k)
+      C_ISO_PWR:     return "iso_before_switch_off";
+      C_RST_PWR:     return "reset_before_switch_off";
+      C_DIRTY_OFF:   return "no_power_loss_with_dirty_lines";
+      C_STATE_LOST:  return "no_power_loss_with_unsaved_state";
+      C_EXPOSED:     return "iso_held_until_restore";
+      C_PARENT_PWR:  return "parent_powered_while_child_on";
+      C_PARENT_CLK:  return "child_clock_not_before_parent";
+      C_PARENT_ISO:  return "child_iso_release_not_before_parent";
+      C_WAKE_BOUND:  return "wake_reaches_running_in_bound";
+      C_REQ_RISE:    return "request_rises_with_ack_low";
+      C_REQ_FALL:    return "request_falls_with_ack_high";
+      C_ACK_SIDE:    return "ack_follows_request";
+      C_SEG_RISE:    return "segment_enable_rises_with_ack_low";
+      C_FLUSH_ABORT: return "flush_abort_rules";
+      C_RAIL_VID:    return "rail_vid_stable_in_request";
+      C_PLL_SEQ:     return "pll_update_sequence";
+      C_CLK_REQ:     return "clock_request_handshake";
+      C_X_OUT:       return "outputs_known";
+      default:       return "unknown";
+    endcase
+  endfunction
+
+  initial begin
+    n_err     = 0;
+    n_eval    = 0;
+    max_print = 40;
+    n_printed = 0;
+    for (int k = 0; k < N_CHECK; k++) n_kind[k] = 0;
+  end
+
+  function automatic void fail(input int kind, input string msg);
+    n_err++;
+    n_kind[kind]++;
+    if (n_printed < max_print) begin
+      $display("%0t CHECK FAIL %s: %s", $time, kind_name(kind), msg);
+      n_printed++;
+    end
+  endfunction
+
+  task automatic report();
+    $display("CHECKERS: %0d cycles checked, %0d violations", n_eval, n_err);
+    for (int k = 0; k < N_CHECK; k++) begin
+      if (n_kind[k] != 0) $display("CHECKERS:   %s %0d", kind_name(k), n_kind[k]);
+    end
+  endtask
+
+  // ===========================================================================
+  // Previous-cycle samples
+  // ===========================================================================
+  logic [    N_DOM-1:0]             clk_en_q;
+  logic [    N_DOM-1:0][ N_SEG-1:0] seg_en_q;
+  logic [    N_DOM-1:0][ N_SEG-1:0] seg_ack_q;
+  logic [    N_DOM-1:0]             save_req_q;
+  logic [    N_DOM-1:0]             save_ack_q;
+  logic [    N_DOM-1:0]             restore_req_q;
+  logic [    N_DOM-1:0]             restore_ack_q;
+  logic [   N_CORE-1:0]             qreq_q;
+  logic [   N_CORE-1:0]             qack_q;
+  logic [N_CLUSTER-1:0]             freq_q;
+  logic [N_CLUSTER-1:0]             fabort_q;
+  logic [N_CLUSTER-1:0]             fdone_q;
+  logic [   N_RAIL-1:0][ VID_W-1:0] vid_q;
+  logic [   N_RAIL-1:0]             rreq_q;
+  logic [   N_RAIL-1:0]             rack_q;
+  logic [    N_PLL-1:0][FREQ_W-1:0] pfreq_q;
+  logic [    N_PLL-1:0]             pupd_q;
+  logic [    N_PLL-1:0]             plock_q;
+  logic [    N_PLL-1:0][       1:0] pll_phase;
+  logic                             creq_q;
+  logic                             cready_q;
+  logic [    N_DOM-1:0][      15:0] lost_q;
+  logic [    N_DOM-1:0][      15:0] exposed_q;
+  int                               wake_wait     [N_DOM];
+  logic [    N_DOM-1:0]             wake_flagged;
+  logic                             primed;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic logic [N_SEG-1:0] used_mask(input int d);
+    return N_SEG'((1 << dom_segs(d)) - 1);
+  endfunction
+
+  function automatic logic dom_pg(input int d);
+    logic [N_SEG-1:0] m;
+    m = used_mask(d);
+    return ((i_dom_seg_en[d] & m) == m) && ((i_dom_seg_ack[d] & m) == m);
+  endfunction
+
+  function automatic logic dom_any_on(input int d);
+    logic [N_SEG-1:0] m;
+    m = used_mask(d);
+    return ((i_dom_seg_en[d] | i_dom_seg_ack[d]) & m) != '0;
+  endfunction
+
+  function automatic logic dom_running(input int d);
+    logic r;
+    r = i_dom_clk_en[d] && i_dom_rst_n[d] && !i_dom_iso[d] && dom_pg(d);
+    if (d < N_CORE) r = r && !i_core_quiesce_req[d];
+    return r;
+  endfunction
+
+  function automatic logic dom_wake_src(input int d);
+    if (d < N_CORE) return i_core_irq[d] || (d == DOM_CORE0 && i_ext_wake);
+    if (d >= DEV_BASE && d < DEV_BASE + N_DEV) return i_dev_wake[d-DEV_BASE];
+    return 1'b0;
+  endfunction
+
+  // Request/acknowledge pair: returns the violation kind or -1. With
+  // may_withdraw set, a request may fall before its acknowledge, as the
+  // sequencer does on an abort or a timeout of quiesce, save and restore.
+  function automatic int hs_rule(input logic req_q, input logic req, input logic ack_q,
+                                 input logic ack, input logic chk, input logic may_withdraw);
+    if (!req_q && req && ack) return C_REQ_RISE;
+    if (chk && !may_withdraw && req_q && !req && !ack) return C_REQ_FALL;
+    if (chk && !ack_q && ack && !req) return C_ACK_SIDE;
+    if (chk && ack_q && !ack && req) return C_ACK_SIDE;
+    return -1;
+  endfunction
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+  // Every rule below depends only on the inputs of this and the previous
+  // cycle, so a cycle whose inputs equal the previous cycle's cannot break
+  // one that held before; such cycles skip the rules to keep Icarus fast.
+  // The wake bound counts every cycle while a wake source is high.
+  logic [2047:0] snap;
+  logic [2047:0] snap_q;
+  logic          wake_any;
+
+  always_comb begin
+    snap = 2048'({
+      i_chk_en,
+      i_aon_chk_en,
+      i_dom_clk_en,
+      i_dom_iso,
+      i_dom_rst_n,
+      i_dom_save_req,
+      i_dom_save_ack,
+      i_dom_restore_req,
+      i_dom_restore_ack,
+      i_dom_seg_en,
+      i_dom_seg_ack,
+      i_core_quiesce_req,
+      i_core_quiesce_ack,
+      i_l2_flush_req,
+      i_l2_flush_abort,
+      i_l2_flush_done,
+      i_l2_dirty,
+      i_rail_vid,
+      i_rail_req,
+      i_rail_ack,
+      i_pll_freq,
+      i_pll_update,
+      i_pll_lock,
+      i_clk_req,
+      i_clk_ready,
+      i_prdata,
+      i_pready,
+      i_pslverr,
+      i_irq,
+      i_pll_en,
+      i_thermal_trip,
+      i_cluster_throttle,
+      i_err_lost,
+      i_err_exposed
+    });
+    wake_any = (i_core_irq != '0) || (i_dev_wake != '0) || i_ext_wake;
+  end
+
+  always @(posedge i_clk) begin
+    int   k;
+    int   p;
+    logic full;
+    full = (snap !== snap_q);
+    snap_q <= snap;
+    if (!i_por_n) begin
+      primed <= 1'b0;
+    end else if (!primed) begin
+      primed <= i_chk_en;
+      for (int d = 0; d < N_DOM; d++) begin
+        wake_wait[d]    = 0;
+        wake_flagged[d] = 1'b0;
+      end
+      for (int l = 0; l < N_PLL; l++) pll_phase[l] = 2'd0;
+    end else if (!full) begin
+      n_eval++;
+      if (wake_any) begin
+        for (int d = 0; d < N_DOM; d++) begin
+          if (i_chk_en && !i_wake_chk_mask[d] && dom_wake_src(d) && !dom_running(d)) begin
+            wake_wait[d] = wake_wait[d] + 1;
+            if (wake_wait[d] > i_wake_bound[d] && !wake_flagged[d]) begin
+              wake_flagged[d] = 1'b1;
+              fail(C_WAKE_BOUND, $sformatf(
+                   "dom %0d not running %0d cycles after its wake", d, wake_wait[d]));
+            end
+          end else begin
+            wake_wait[d]    = 0;
+            wake_flagged[d] = 1'b0;
+          end
+        end
+      end else begin
+        for (int d = 0; d < N_DOM; d++) wake_wait[d] = 0;
+      end
+    end else begin
+      n_eval++;
+
+      // Unknown outputs; a reduction XOR is X when any bit is X or Z, and is
+      // used because $isunknown of a concatenation misreports in Icarus.
+      if ((^{i_dom_clk_en, i_dom_iso, i_dom_rst_n, i_dom_save_req, i_dom_restore_req,
+             i_dom_seg_en, i_core_quiesce_req, i_l2_flush_req, i_l2_flush_abort, i_rail_vid,
+             i_rail_req, i_pll_freq, i_pll_update, i_pll_en, i_clk_req, i_pready, i_irq,
+             i_thermal_trip, i_cluster_throttle}) === 1'bx
+          || (i_pready && (^{i_prdata, i_pslverr}) === 1'bx)) begin
+        fail(C_X_OUT, "an output to the SoC is X or Z");
+      end
+
+      for (int d = 0; d < N_DOM; d++) begin
+        logic [N_SEG-1:0] m;
+        m = used_mask(d);
+
+        // Isolation and reset before switch-off, until power good
+        if (!dom_pg(d) && !i_dom_iso[d])
+          fail(C_ISO_PWR, $sformatf(
+               "dom %0d isolation low while not powered (en %b ack %b)",
+               d,
+               i_dom_seg_en[d] & m,
+               i_dom_seg_ack[d] & m
+               ));
+        if (!dom_pg(d) && i_dom_rst_n[d])
+          fail(C_RST_PWR, $sformatf(
+               "dom %0d out of reset while not powered (en %b ack %b)",
+               d,
+               i_dom_seg_en[d] & m,
+               i_dom_seg_ack[d] & m
+               ));
+
+        // Segment enable rises only once its acknowledge has fallen
+        if ((m & ~seg_en_q[d] & i_dom_seg_en[d] & i_dom_seg_ack[d]) != '0)
+          fail(C_SEG_RISE, $sformatf(
+               "dom %0d segment enable rose with ack high (en %b ack %b)",
+               d,
+               i_dom_seg_en[d],
+               i_dom_seg_ack[d]
+               ));
+
+        // Domain model: unsaved state lost or exposed before restore
+        if (i_err_lost[d] != lost_q[d])
+          fail(C_STATE_LOST, $sformatf("dom %0d lost unsaved state", d));
+        if (i_err_exposed[d] != exposed_q[d])
+          fail(C_EXPOSED, $sformatf("dom %0d left isolation before its restore", d));
+
+        // Tree rules
+        p = dom_parent(d);
+        if (i_chk_en && p != DOM_NONE) begin
+          if (dom_any_on(d) && !dom_pg(p))
+            fail(C_PARENT_PWR, $sformatf(
+                 "dom %0d has a segment on while parent %0d is not powered", d, p));
+          if (!clk_en_q[d] && i_dom_clk_en[d] && !i_dom_rst_n[d] && !i_dom_clk_en[p])
+            fail(C_PARENT_CLK, $sformatf("dom %0d exit clock on while parent %0d clock off", d, p));
+          if (!i_dom_iso[d] && i_dom_iso[p])
+            fail(C_PARENT_ISO, $sformatf(
+                 "dom %0d isolation released while parent %0d isolated", d, p));
+        end
+
+        // Save and restore handshakes
+        k = hs_rule(save_req_q[d], i_dom_save_req[d], save_ack_q[d], i_dom_save_ack[d], i_chk_en,
+                    1'b1);
+        if (k >= 0) fail(k, $sformatf("dom %0d save handshake", d));
+        k = hs_rule(
+          restore_req_q[d],
+          i_dom_restore_req[d],
+          restore_ack_q[d],
+          i_dom_restore_ack[d],
+          i_chk_en,
+          1'b1
+        );
+        if (k >= 0) fail(k, $sformatf("dom %0d restore handshake", d));
+
+        // Wake bound
+        if (i_chk_en && !i_wake_chk_mask[d] && dom_wake_src(d) && !dom_running(d)) begin
+          wake_wait[d] = wake_wait[d] + 1;
+          if (wake_wait[d] > i_wake_bound[d] && !wake_flagged[d]) begin
+            wake_flagged[d] = 1'b1;
+            fail(C_WAKE_BOUND, $sformatf(
+                 "dom %0d not running %0d cycles after its wake", d, wake_wait[d]));
+          end
+        end else begin
+          wake_wait[d]    = 0;
+          wake_flagged[d] = 1'b0;
+        end
+      end
+
+      // L2 switch-off with dirty lines
+      for (int l = 0; l < N_CLUSTER; l++) begin
+        if (i_chk_en && ((seg_en_q[DOM_L2_0+l] & ~i_dom_seg_en[DOM_L2_0+l]) != '0)
+            && i_l2_dirty[l] != 0)
+          fail(C_DIRTY_OFF, $sformatf("L2 %0d switched off with %0d dirty lines", l, i_l2_dirty[l]
+               ));
+
+        // Flush handshake and abort
+        k = hs_rule(freq_q[l], i_l2_flush_req[l], fdone_q[l], i_l2_flush_done[l], i_chk_en, 1'b0);
+        if (k >= 0) fail(k, $sformatf("L2 %0d flush handshake", l));
+        if (i_l2_flush_abort[l] && !i_l2_flush_req[l])
+          fail(C_FLUSH_ABORT, $sformatf("L2 %0d abort high without request", l));
+        if (i_chk_en && fabort_q[l] && !i_l2_flush_abort[l] && i_l2_flush_req[l])
+          fail(C_FLUSH_ABORT, $sformatf("L2 %0d abort dropped before request", l));
+      end
+
+      // Quiesce handshakes
+      for (int c = 0; c < N_CORE; c++) begin
+        k = hs_rule(qreq_q[c], i_core_quiesce_req[c], qack_q[c], i_core_quiesce_ack[c], i_chk_en,
+                    1'b1);
+        if (k >= 0) fail(k, $sformatf("core %0d quiesce handshake", c));
+      end
+
+      // Regulators
+      for (int r = 0; r < N_RAIL; r++) begin
+        k = hs_rule(rreq_q[r], i_rail_req[r], rack_q[r], i_rail_ack[r], i_chk_en, 1'b0);
+        if (k >= 0) fail(k, $sformatf("rail %0d handshake", r));
+        if (rreq_q[r] && i_rail_req[r] && vid_q[r] != i_rail_vid[r])
+          fail(C_RAIL_VID, $sformatf("rail %0d VID changed during its request", r));
+      end
+
+      // PLL updates: lock falls, lock rises, then update drops
+      for (int l = 0; l < N_PLL; l++) begin
+        if (pupd_q[l] && i_pll_update[l] && pfreq_q[l] != i_pll_freq[l])
+          fail(C_PLL_SEQ, $sformatf("PLL %0d word changed during its update", l));
+        if (!pupd_q[l] && i_pll_update[l]) pll_phase[l] = 2'd1;
+        else if (pll_phase[l] == 2'd1 && plock_q[l] && !i_pll_lock[l]) pll_phase[l] = 2'd2;
+        else if (pll_phase[l] == 2'd2 && !plock_q[l] && i_pll_lock[l]) pll_phase[l] = 2'd3;
+        if (pupd_q[l] && !i_pll_update[l]) begin
+          if (i_chk_en && pll_phase[l] != 2'd3)
+            fail(C_PLL_SEQ, $sformatf("PLL %0d update dropped before relock", l));
+          pll_phase[l] = 2'd0;
+        end
+      end
+
+      // Control clock request
+      k = hs_rule(creq_q, i_clk_req, cready_q, i_clk_ready, i_aon_chk_en, 1'b0);
+      if (k >= 0 && (i_aon_chk_en || k != C_REQ_RISE)) fail(C_CLK_REQ, "clock request handshake");
+    end
+
+    clk_en_q      <= i_dom_clk_en;
+    seg_en_q      <= i_dom_seg_en;
+    seg_ack_q     <= i_dom_seg_ack;
+    save_req_q    <= i_dom_save_req;
+    save_ack_q    <= i_dom_save_ack;
+    restore_req_q <= i_dom_restore_req;
+    restore_ack_q <= i_dom_restore_ack;
+    qreq_q        <= i_core_quiesce_req;
+    qack_q        <= i_core_quiesce_ack;
+    freq_q        <= i_l2_flush_req;
+    fabort_q      <= i_l2_flush_abort;
+    fdone_q       <= i_l2_flush_done;
+    vid_q         <= i_rail_vid;
+    rreq_q        <= i_rail_req;
+    rack_q        <= i_rail_ack;
+    pfreq_q       <= i_pll_freq;
+    pupd_q        <= i_pll_update;
+    plock_q       <= i_pll_lock;
+    creq_q        <= i_clk_req;
+    cready_q      <= i_clk_ready;
+    lost_q        <= i_err_lost;
+    exposed_q     <= i_err_exposed;
+  end
+
+endmodule

@@ -1,0 +1,769 @@
+// =============================================================================
+// tb_top.sv : top-level testbench harness and test dispatch
+// =============================================================================
+
+module tb_top;
+  import pnc_pkg::*;
+  import pnc_model_seq_pkg::*;
+
+  // ===========================================================================
+  // Clocks
+  // ===========================================================================
+  // The control clock is 480 MHz (2084 ps). The reference clock period is
+  // 1.37 control periods instead of 20, so a tick lasts about 33 control
+  // cycles instead of 480; the time base allows down to 4 control cycles
+  // per 24 reference cycles. The ratio is not rational with a small
+  // denominator, so the two clocks stay asynchronous and their phase drifts.
+  localparam int CLK_HALF = 1042;
+  localparam int REF_HALF_DEFAULT = 1429;
+
+  // The SoC clock controller gates i_clk during package sleep; clk_free is
+  // the same clock ungated, which the APB master runs on.
+  int   ref_half;
+  logic clk_free;
+  logic clk_gate;
+  logic i_clk;
+  logic i_ref_clk;
+  logic clk_run;
+  logic clk_stop_en;
+
+  initial begin
+    clk_free = 1'b0;
+    clk_gate = 1'b1;
+    i_clk    = 1'b0;
+    forever begin
+      #(CLK_HALF);
+      clk_free = ~clk_free;
+      if (!clk_free) clk_gate = (clk_run !== 1'b0);
+      i_clk = clk_free & clk_gate;
+    end
+  end
+
+  initial begin
+    i_ref_clk = 1'b0;
+    if (!$value$plusargs("REF_HALF=%d", ref_half)) ref_half = REF_HALF_DEFAULT;
+    #(ref_half / 3);
+    forever #(ref_half) i_ref_clk = ~i_ref_clk;
+  end
+
+  // ===========================================================================
+  // Ports of the design
+  // ===========================================================================
+  logic                               i_rst_n;
+  logic                               i_ref_rst_n;
+  logic                               por_n;
+  logic                               i_psel;
+  logic                               i_penable;
+  logic                               i_pwrite;
+  logic [APB_ADDR_W-1:0]              i_paddr;
+  logic [APB_DATA_W-1:0]              i_pwdata;
+  logic [           3:0]              i_pstrb;
+  logic [           2:0]              i_pprot;
+  logic [APB_DATA_W-1:0]              o_prdata;
+  logic                               o_pready;
+  logic                               o_pslverr;
+  logic                               o_irq;
+  logic [    N_CORE-1:0]              i_core_idle;
+  logic [    N_CORE-1:0]              o_core_quiesce_req;
+  logic [    N_CORE-1:0]              i_core_quiesce_ack;
+  logic [     N_DOM-1:0][N_CLASS-1:0] i_dom_activity;
+  logic [ N_CLUSTER-1:0][DIRTY_W-1:0] i_l2_dirty_gray;
+  logic [ N_CLUSTER-1:0]              o_l2_flush_req;
+  logic [ N_CLUSTER-1:0]              o_l2_flush_abort;
+  logic [ N_CLUSTER-1:0]              i_l2_flush_done;
+  logic [     N_DOM-1:0]              o_dom_clk_en;
+  logic [     N_DOM-1:0]              o_dom_iso;
+  logic [     N_DOM-1:0]              o_dom_rst_n;
+  logic [     N_DOM-1:0]              o_dom_save_req;
+  logic [     N_DOM-1:0]              i_dom_save_ack;
+  logic [     N_DOM-1:0]              o_dom_restore_req;
+  logic [     N_DOM-1:0]              i_dom_restore_ack;
+  logic [     N_DOM-1:0][  N_SEG-1:0] o_dom_seg_en;
+  logic [     N_DOM-1:0][  N_SEG-1:0] i_dom_seg_ack;
+  logic [    N_RAIL-1:0][  VID_W-1:0] o_rail_vid;
+  logic [    N_RAIL-1:0]              o_rail_req;
+  logic [    N_RAIL-1:0]              i_rail_ack;
+  logic [     N_PLL-1:0][ FREQ_W-1:0] o_pll_freq;
+  logic [     N_PLL-1:0]              o_pll_update;
+  logic [     N_PLL-1:0]              o_pll_en;
+  logic [     N_PLL-1:0]              i_pll_lock;
+  logic [  N_SENSOR-1:0][ TEMP_W-1:0] i_sensor_temp;
+  logic [  N_SENSOR-1:0]              i_sensor_valid;
+  logic [    N_CORE-1:0]              i_core_irq;
+  logic [     N_DEV-1:0]              i_dev_wake;
+  logic                               i_ext_wake;
+  logic                               o_thermal_trip;
+  logic [ N_CLUSTER-1:0]              o_cluster_throttle;
+  logic                               o_clk_req;
+  logic                               i_clk_ready;
+
+  pnc_top u_dut (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ref_clk         (i_ref_clk),
+      .i_ref_rst_n       (i_ref_rst_n),
+      .i_psel            (i_psel),
+      .i_penable         (i_penable),
+      .i_pwrite          (i_pwrite),
+      .i_paddr           (i_paddr),
+      .i_pwdata          (i_pwdata),
+      .i_pstrb           (i_pstrb),
+      .i_pprot           (i_pprot),
+      .o_prdata          (o_prdata),
+      .o_pready          (o_pready),
+      .o_pslverr         (o_pslverr),
+      .o_irq             (o_irq),
+      .i_core_idle       (i_core_idle),
+      .o_core_quiesce_req(o_core_quiesce_req),
+      .i_core_quiesce_ack(i_core_quiesce_ack),
+      .i_dom_activity    (i_dom_activity),
+      .i_l2_dirty_gray   (i_l2_dirty_gray),
+      .o_l2_flush_req    (o_l2_flush_req),
+      .o_l2_flush_abort  (o_l2_flush_abort),
+      .i_l2_flush_done   (i_l2_flush_done),
+      .o_dom_clk_en      (o_dom_clk_en),
+      .o_dom_iso         (o_dom_iso),
+      .o_dom_rst_n       (o_dom_rst_n),
+      .o_dom_save_req    (o_dom_save_req),
+      .i_dom_save_ack    (i_dom_save_ack),
+      .o_dom_restore_req (o_dom_restore_req),
+      .i_dom_restore_ack (i_dom_restore_ack),
+      .o_dom_seg_en      (o_dom_seg_en),
+      .i_dom_seg_ack     (i_dom_seg_ack),
+      .o_rail_vid        (o_rail_vid),
+      .o_rail_req        (o_rail_req),
+      .i_rail_ack        (i_rail_ack),
+      .o_pll_freq        (o_pll_freq),
+      .o_pll_update      (o_pll_update),
+      .o_pll_en          (o_pll_en),
+      .i_pll_lock        (i_pll_lock),
+      .i_sensor_temp     (i_sensor_temp),
+      .i_sensor_valid    (i_sensor_valid),
+      .i_core_irq        (i_core_irq),
+      .i_dev_wake        (i_dev_wake),
+      .i_ext_wake        (i_ext_wake),
+      .o_thermal_trip    (o_thermal_trip),
+      .o_cluster_throttle(o_cluster_throttle),
+      .o_clk_req         (o_clk_req),
+      .i_clk_ready       (i_clk_ready)
+  );
+
+  // ===========================================================================
+  // Model settings
+  // ===========================================================================
+  // Each array below sets one knob of one model; tests change them at run
+  // time and harness_defaults() restores them.
+  logic [   N_CORE-1:0]              core_wfi;
+  logic [         15:0]              core_qdelay       [   N_CORE];
+  logic [         15:0]              core_wake_delay   [   N_CORE];
+  logic [          7:0]              core_act_rate     [   N_CORE];
+  logic [N_CLUSTER-1:0]              l2_dirty_en;
+  logic [         15:0]              l2_dirty_lines    [N_CLUSTER];
+  logic [         15:0]              l2_dirty_cycles   [N_CLUSTER];
+  logic [  DIRTY_W-1:0]              l2_dirty_max      [N_CLUSTER];
+  logic [         15:0]              l2_flush_lines    [N_CLUSTER];
+  logic [         15:0]              l2_flush_cycles   [N_CLUSTER];
+  logic [    N_SEG-1:0][       15:0] dom_on_delay      [    N_DOM];
+  logic [    N_SEG-1:0][       15:0] dom_off_delay     [    N_DOM];
+  logic [    N_SEG-1:0]              dom_stuck_on      [    N_DOM];
+  logic [    N_SEG-1:0]              dom_stuck_off     [    N_DOM];
+  logic [         15:0]              dom_save_delay    [    N_DOM];
+  logic [         15:0]              dom_restore_delay [    N_DOM];
+  logic [         15:0]              dom_release_delay [    N_DOM];
+  logic [    N_DOM-1:0]              dom_save_stuck;
+  logic [    N_DOM-1:0]              dom_restore_stuck;
+  logic [    VID_W-1:0]              rail_boot_vid     [   N_RAIL];
+  logic [         15:0]              rail_slew         [   N_RAIL];
+  logic [         15:0]              rail_settle       [   N_RAIL];
+  logic [   N_RAIL-1:0]              rail_stuck;
+  logic [         15:0]              pll_lock_cycles   [    N_PLL];
+  logic [    N_PLL-1:0]              pll_stuck;
+  logic [         15:0]              sensor_period     [ N_SENSOR];
+  logic [   TEMP_W-1:0]              sensor_target     [ N_SENSOR];
+  logic [   TEMP_W-1:0]              sensor_step       [ N_SENSOR];
+  logic [    N_DOM-1:0][N_CLASS-1:0] uncore_activity;
+  int                                wake_bound        [    N_DOM];
+  logic [    N_DOM-1:0]              wake_chk_mask;
+  int                                ccu_start_delay;
+  int                                ccu_stop_delay;
+
+  // ===========================================================================
+  // Core models
+  // ===========================================================================
+  logic [   N_CORE-1:0]              core_awake;
+  logic [   N_CORE-1:0]              core_executing;
+  logic [   N_CORE-1:0][       31:0] core_wakes;
+  logic [   N_CORE-1:0][N_CLASS-1:0] core_activity;
+  logic [    N_DOM-1:0]              dom_pg;
+  logic [    N_DOM-1:0]              dom_off;
+  logic [    N_DOM-1:0]              dom_saved;
+  logic [    N_DOM-1:0]              dom_unsaved;
+  logic [    N_DOM-1:0]              dom_need_restore;
+  logic [    N_DOM-1:0]              dom_state_lost;
+  logic [    N_DOM-1:0][       15:0] dom_err_lost;
+  logic [    N_DOM-1:0][       15:0] dom_err_exposed;
+  logic [    N_DOM-1:0][       15:0] dom_saves;
+  logic [    N_DOM-1:0][       15:0] dom_restores;
+
+  for (genvar c = 0; c < N_CORE; c++) begin : g_core
+    pnc_core_bfm #(
+        .ID(c)
+    ) u_core (
+        .i_clk          (i_clk),
+        .i_cold_rst_n   (i_rst_n),
+        .i_clk_en       (o_dom_clk_en[c]),
+        .i_rst_n        (o_dom_rst_n[c]),
+        .i_iso          (o_dom_iso[c]),
+        .i_pwr_good     (dom_pg[c]),
+        .i_irq          (i_core_irq[c]),
+        .i_quiesce_req  (o_core_quiesce_req[c]),
+        .o_quiesce_ack  (i_core_quiesce_ack[c]),
+        .o_idle         (i_core_idle[c]),
+        .o_activity     (core_activity[c]),
+        .i_wfi          (core_wfi[c]),
+        .i_quiesce_delay(core_qdelay[c]),
+        .i_wake_delay   (core_wake_delay[c]),
+        .i_act_rate     (core_act_rate[c]),
+        .o_awake        (core_awake[c]),
+        .o_executing    (core_executing[c]),
+        .o_wakes        (core_wakes[c])
+    );
+  end
+
+  always_comb begin
+    i_dom_activity = uncore_activity;
+    for (int c = 0; c < N_CORE; c++) i_dom_activity[c] = core_activity[c];
+  end
+
+  // ===========================================================================
+  // L2 models
+  // ===========================================================================
+  logic [N_CLUSTER-1:0][DIRTY_W-1:0] l2_dirty;
+  logic [N_CLUSTER-1:0][       31:0] l2_flushed;
+  logic [N_CLUSTER-1:0]              l2_aborted;
+
+  for (genvar l = 0; l < N_CLUSTER; l++) begin : g_l2
+    pnc_l2_bfm #(
+        .ID(l)
+    ) u_l2 (
+        .i_clk         (i_clk),
+        .i_cold_rst_n  (i_rst_n),
+        .i_clk_en      (o_dom_clk_en[DOM_L2_0+l]),
+        .i_rst_n       (o_dom_rst_n[DOM_L2_0+l]),
+        .i_iso         (o_dom_iso[DOM_L2_0+l]),
+        .i_pwr_good    (dom_pg[DOM_L2_0+l]),
+        .o_dirty_gray  (i_l2_dirty_gray[l]),
+        .i_flush_req   (o_l2_flush_req[l]),
+        .i_flush_abort (o_l2_flush_abort[l]),
+        .o_flush_done  (i_l2_flush_done[l]),
+        .i_dirty_en    (l2_dirty_en[l]),
+        .i_dirty_lines (l2_dirty_lines[l]),
+        .i_dirty_cycles(l2_dirty_cycles[l]),
+        .i_dirty_max   (l2_dirty_max[l]),
+        .i_flush_lines (l2_flush_lines[l]),
+        .i_flush_cycles(l2_flush_cycles[l]),
+        .o_dirty       (l2_dirty[l]),
+        .o_flushed     (l2_flushed[l]),
+        .o_aborted     (l2_aborted[l])
+    );
+  end
+
+  // ===========================================================================
+  // Domain models
+  // ===========================================================================
+  logic chk_en;
+  logic aon_chk_en;
+
+  for (genvar d = 0; d < N_DOM; d++) begin : g_dom
+    pnc_domain_bfm #(
+        .ID(d)
+    ) u_dom (
+        .i_clk          (i_clk),
+        .i_por_n        (por_n),
+        .i_cold_rst_n   (i_rst_n),
+        .i_chk_en       (chk_en),
+        .i_seg_en       (o_dom_seg_en[d]),
+        .o_seg_ack      (i_dom_seg_ack[d]),
+        .i_clk_en       (o_dom_clk_en[d]),
+        .i_iso          (o_dom_iso[d]),
+        .i_rst_n        (o_dom_rst_n[d]),
+        .i_save_req     (o_dom_save_req[d]),
+        .o_save_ack     (i_dom_save_ack[d]),
+        .i_restore_req  (o_dom_restore_req[d]),
+        .o_restore_ack  (i_dom_restore_ack[d]),
+        .i_seg_on_delay (dom_on_delay[d]),
+        .i_seg_off_delay(dom_off_delay[d]),
+        .i_seg_stuck_on (dom_stuck_on[d]),
+        .i_seg_stuck_off(dom_stuck_off[d]),
+        .i_save_delay   (dom_save_delay[d]),
+        .i_restore_delay(dom_restore_delay[d]),
+        .i_release_delay(dom_release_delay[d]),
+        .i_save_stuck   (dom_save_stuck[d]),
+        .i_restore_stuck(dom_restore_stuck[d]),
+        .o_pwr_good     (dom_pg[d]),
+        .o_pwr_off      (dom_off[d]),
+        .o_saved        (dom_saved[d]),
+        .o_unsaved      (dom_unsaved[d]),
+        .o_need_restore (dom_need_restore[d]),
+        .o_state_lost   (dom_state_lost[d]),
+        .o_err_lost     (dom_err_lost[d]),
+        .o_err_exposed  (dom_err_exposed[d]),
+        .o_saves        (dom_saves[d]),
+        .o_restores     (dom_restores[d])
+    );
+  end
+
+  // ===========================================================================
+  // Regulators, PLLs and sensors
+  // ===========================================================================
+  logic [N_RAIL-1:0][ VID_W-1:0] rail_vout;
+  logic [N_RAIL-1:0][      15:0] rail_moves;
+  logic [ N_PLL-1:0][FREQ_W-1:0] pll_freq_out;
+  logic [ N_PLL-1:0][      15:0] pll_relocks;
+
+  for (genvar r = 0; r < N_RAIL; r++) begin : g_rail
+    pnc_rail_bfm #(
+        .ID(r)
+    ) u_rail (
+        .i_clk          (i_clk),
+        .i_por_n        (por_n),
+        .i_vid          (o_rail_vid[r]),
+        .i_req          (o_rail_req[r]),
+        .o_ack          (i_rail_ack[r]),
+        .i_boot_vid     (rail_boot_vid[r]),
+        .i_slew_cycles  (rail_slew[r]),
+        .i_settle_cycles(rail_settle[r]),
+        .i_stuck        (rail_stuck[r]),
+        .o_vout         (rail_vout[r]),
+        .o_moves        (rail_moves[r])
+    );
+  end
+
+  for (genvar p = 0; p < N_PLL; p++) begin : g_pll
+    pnc_pll_bfm #(
+        .ID(p)
+    ) u_pll (
+        .i_clk        (i_clk),
+        .i_por_n      (por_n),
+        .i_en         (o_pll_en[p]),
+        .i_update     (o_pll_update[p]),
+        .i_freq       (o_pll_freq[p]),
+        .o_lock       (i_pll_lock[p]),
+        .i_lock_cycles(pll_lock_cycles[p]),
+        .i_stuck      (pll_stuck[p]),
+        .o_freq_out   (pll_freq_out[p]),
+        .o_relocks    (pll_relocks[p])
+    );
+  end
+
+  for (genvar s = 0; s < N_SENSOR; s++) begin : g_sensor
+    pnc_sensor_bfm #(
+        .ID(s)
+    ) u_sensor (
+        .i_clk   (i_clk),
+        .i_por_n (por_n),
+        .o_temp  (i_sensor_temp[s]),
+        .o_valid (i_sensor_valid[s]),
+        .i_period(sensor_period[s]),
+        .i_target(sensor_target[s]),
+        .i_step  (sensor_step[s])
+    );
+  end
+
+  // ===========================================================================
+  // APB master
+  // ===========================================================================
+  pnc_apb_bfm u_apb (
+      .i_clk    (clk_free),
+      .o_psel   (i_psel),
+      .o_penable(i_penable),
+      .o_pwrite (i_pwrite),
+      .o_paddr  (i_paddr),
+      .o_pwdata (i_pwdata),
+      .o_pstrb  (i_pstrb),
+      .o_pprot  (i_pprot),
+      .i_prdata (o_prdata),
+      .i_pready (o_pready),
+      .i_pslverr(o_pslverr)
+  );
+
+  // ===========================================================================
+  // APB trace
+  // ===========================================================================
+  // +APB_TRACE=n prints the APB pins in every cycle with PSEL high, n lines.
+  int apb_trace_left;
+
+  initial if (!$value$plusargs("APB_TRACE=%d", apb_trace_left)) apb_trace_left = 0;
+
+  always @(posedge i_clk) begin
+    if (apb_trace_left > 0 && (i_psel || o_pready)) begin
+      apb_trace_left <= apb_trace_left - 1;
+      $display("%0t APB rst %b sel %b en %b wr %b addr %03x prot %b ready %b err %b rdata %08x",
+               $time, i_rst_n, i_psel, i_penable, i_pwrite, i_paddr, i_pprot, o_pready, o_pslverr,
+               o_prdata);
+    end
+  end
+
+  // ===========================================================================
+  // SoC clock controller
+  // ===========================================================================
+  // Ready follows the request after a few reference cycles. When ready has
+  // fallen the control clock stops (unless +CLK_STOP=0), and it starts again
+  // before ready rises.
+  int ccu_cnt;
+
+  always @(posedge i_ref_clk) begin
+    if (!por_n) begin
+      clk_run     <= 1'b1;
+      i_clk_ready <= 1'b0;
+      ccu_cnt     <= 0;
+    end else if (o_clk_req === 1'b1 && !i_clk_ready) begin
+      clk_run <= 1'b1;
+      if (ccu_cnt >= ccu_start_delay) begin
+        i_clk_ready <= 1'b1;
+        ccu_cnt     <= 0;
+      end else begin
+        ccu_cnt <= ccu_cnt + 1;
+      end
+    end else if (o_clk_req === 1'b0 && i_clk_ready) begin
+      if (ccu_cnt >= ccu_stop_delay) begin
+        i_clk_ready <= 1'b0;
+        clk_run     <= !clk_stop_en;
+        ccu_cnt     <= 0;
+      end else begin
+        ccu_cnt <= ccu_cnt + 1;
+      end
+    end else begin
+      ccu_cnt <= 0;
+    end
+  end
+
+  // ===========================================================================
+  // Checker enables
+  // ===========================================================================
+  // Invariants that the control reset suspends are checked again once the
+  // reset pin has been high for 8 cycles and no switch is still opening.
+  function automatic logic [N_SEG-1:0] seg_mask(input int d);
+    return N_SEG'((1 << dom_segs(d)) - 1);
+  endfunction
+
+  int   settle_cnt;
+  int   aon_settle_cnt;
+  logic off_pending;
+
+  always @* begin
+    off_pending = 1'b0;
+    for (int d = 0; d < N_DOM; d++) begin
+      if ((seg_mask(d) & ~o_dom_seg_en[d] & i_dom_seg_ack[d]) != '0) off_pending = 1'b1;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!por_n || !i_rst_n) begin
+      chk_en     <= 1'b0;
+      settle_cnt <= 0;
+    end else if (!chk_en) begin
+      if (settle_cnt < 8) settle_cnt <= settle_cnt + 1;
+      else if (!off_pending) chk_en <= 1'b1;
+    end
+  end
+
+  always @(posedge i_ref_clk) begin
+    if (!por_n || !i_ref_rst_n) begin
+      aon_chk_en     <= 1'b0;
+      aon_settle_cnt <= 0;
+    end else if (!aon_chk_en) begin
+      if (aon_settle_cnt < 8) aon_settle_cnt <= aon_settle_cnt + 1;
+      else aon_chk_en <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Invariant checkers
+  // ===========================================================================
+  pnc_checkers u_chk (
+      .i_clk             (i_clk),
+      .i_por_n           (por_n),
+      .i_chk_en          (chk_en),
+      .i_aon_chk_en      (aon_chk_en),
+      .i_dom_clk_en      (o_dom_clk_en),
+      .i_dom_iso         (o_dom_iso),
+      .i_dom_rst_n       (o_dom_rst_n),
+      .i_dom_save_req    (o_dom_save_req),
+      .i_dom_save_ack    (i_dom_save_ack),
+      .i_dom_restore_req (o_dom_restore_req),
+      .i_dom_restore_ack (i_dom_restore_ack),
+      .i_dom_seg_en      (o_dom_seg_en),
+      .i_dom_seg_ack     (i_dom_seg_ack),
+      .i_core_quiesce_req(o_core_quiesce_req),
+      .i_core_quiesce_ack(i_core_quiesce_ack),
+      .i_l2_flush_req    (o_l2_flush_req),
+      .i_l2_flush_abort  (o_l2_flush_abort),
+      .i_l2_flush_done   (i_l2_flush_done),
+      .i_l2_dirty        (l2_dirty),
+      .i_rail_vid        (o_rail_vid),
+      .i_rail_req        (o_rail_req),
+      .i_rail_ack        (i_rail_ack),
+      .i_pll_freq        (o_pll_freq),
+      .i_pll_update      (o_pll_update),
+      .i_pll_lock        (i_pll_lock),
+      .i_clk_req         (o_clk_req),
+      .i_clk_ready       (i_clk_ready),
+      .i_prdata          (o_prdata),
+      .i_pready          (o_pready),
+      .i_pslverr         (o_pslverr),
+      .i_irq             (o_irq),
+      .i_pll_en          (o_pll_en),
+      .i_thermal_trip    (o_thermal_trip),
+      .i_cluster_throttle(o_cluster_throttle),
+      .i_core_irq        (i_core_irq),
+      .i_dev_wake        (i_dev_wake),
+      .i_ext_wake        (i_ext_wake),
+      .i_wake_bound      (wake_bound),
+      .i_wake_chk_mask   (wake_chk_mask),
+      .i_err_lost        (dom_err_lost),
+      .i_err_exposed     (dom_err_exposed)
+  );
+
+  // ===========================================================================
+  // Reference time base
+  // ===========================================================================
+  // The harness keeps its own copy of the tick count from the reference clock:
+  // after the always-on reset pin rises, ticks land at reference edges
+  // 2 + 24k (k >= 1). It is used to count ticks inside a window of cycles.
+  int ref_edges;
+  int model_ticks;
+
+  always @(posedge i_ref_clk) begin
+    if (!por_n) begin
+      ref_edges   <= 0;
+      model_ticks <= 0;
+    end else if (!i_ref_rst_n) begin
+      ref_edges <= 0;
+    end else begin
+      ref_edges <= ref_edges + 1;
+      if (ref_edges + 1 > 2 && ((ref_edges + 1 - 2) % 24) == 0) model_ticks <= model_ticks + 1;
+    end
+  end
+
+  // ===========================================================================
+  // Cycle counter and step recorder
+  // ===========================================================================
+  // Every change of a domain's step-carrying outputs and acknowledges is
+  // logged with its cycle, for comparison against the sequence model.
+  localparam int REC_N = 256;
+
+  int                   cyc;
+  int                   rec_step          [N_DOM] [REC_N];
+  int                   rec_cyc           [N_DOM] [REC_N];
+  int                   rec_tick          [N_DOM] [REC_N];
+  int                   rec_n             [N_DOM];
+  logic [    N_DOM-1:0] rec_clk_q;
+  logic [    N_DOM-1:0] rec_iso_q;
+  logic [    N_DOM-1:0] rec_rst_q;
+  logic [    N_DOM-1:0] rec_save_q;
+  logic [    N_DOM-1:0] rec_save_ack_q;
+  logic [    N_DOM-1:0] rec_restore_q;
+  logic [    N_DOM-1:0] rec_restore_ack_q;
+  logic [    N_DOM-1:0] rec_all_en_q;
+  logic [    N_DOM-1:0] rec_any_en_q;
+  logic [    N_DOM-1:0] rec_pg_q;
+  logic [    N_DOM-1:0] rec_off_q;
+  logic [   N_CORE-1:0] rec_qreq_q;
+  logic [   N_CORE-1:0] rec_qack_q;
+  logic [N_CLUSTER-1:0] rec_freq_q;
+  logic [N_CLUSTER-1:0] rec_fabort_q;
+  logic [N_CLUSTER-1:0] rec_fdone_q;
+
+  initial cyc = 0;
+  always @(posedge i_clk) cyc <= cyc + 1;
+
+  task automatic rec_push(input int d, input int step);
+    if (rec_n[d] < REC_N) begin
+      rec_step[d][rec_n[d]] = step;
+      rec_cyc[d][rec_n[d]]  = cyc;
+      rec_tick[d][rec_n[d]] = model_ticks;
+      rec_n[d]              = rec_n[d] + 1;
+    end
+  endtask
+
+  task automatic rec_clear_all();
+    for (int d = 0; d < N_DOM; d++) rec_n[d] = 0;
+  endtask
+
+  logic [1023:0] rec_snap;
+  logic [1023:0] rec_snap_q;
+
+  always @(posedge i_clk) begin
+    logic all_en;
+    logic any_en;
+    logic pg;
+    logic off;
+    #1;
+    rec_snap = 1024'({
+      o_dom_clk_en,
+      o_dom_iso,
+      o_dom_rst_n,
+      o_dom_save_req,
+      i_dom_save_ack,
+      o_dom_restore_req,
+      i_dom_restore_ack,
+      o_dom_seg_en,
+      dom_pg,
+      dom_off,
+      o_core_quiesce_req,
+      i_core_quiesce_ack,
+      o_l2_flush_req,
+      o_l2_flush_abort,
+      i_l2_flush_done
+    });
+    // Nothing to record unless a step-carrying pin changed
+    if (rec_snap !== rec_snap_q)
+      for (int d = 0; d < N_DOM; d++) begin
+        all_en = (o_dom_seg_en[d] & seg_mask(d)) == seg_mask(d);
+        any_en = (o_dom_seg_en[d] & seg_mask(d)) != '0;
+        pg     = dom_pg[d];
+        off    = dom_off[d] && !any_en;
+        if (d < N_CORE) begin
+          if (!rec_qreq_q[d] && o_core_quiesce_req[d]) rec_push(d, ST_QREQ_1);
+          if (!rec_qack_q[d] && i_core_quiesce_ack[d]) rec_push(d, ST_QACK_1);
+          if (rec_qreq_q[d] && !o_core_quiesce_req[d]) rec_push(d, ST_QREQ_0);
+          if (rec_qack_q[d] && !i_core_quiesce_ack[d]) rec_push(d, ST_QACK_0);
+        end
+        if (d >= DOM_L2_0 && d < DOM_LLC) begin
+          if (!rec_freq_q[d-DOM_L2_0] && o_l2_flush_req[d-DOM_L2_0]) rec_push(d, ST_FLUSH_1);
+          if (!rec_fabort_q[d-DOM_L2_0] && o_l2_flush_abort[d-DOM_L2_0]) rec_push(d, ST_ABORT_1);
+          if (!rec_fdone_q[d-DOM_L2_0] && i_l2_flush_done[d-DOM_L2_0]) rec_push(d, ST_FDONE_1);
+          if (rec_freq_q[d-DOM_L2_0] && !o_l2_flush_req[d-DOM_L2_0]) rec_push(d, ST_FLUSH_0);
+        end
+        if (rec_clk_q[d] && !o_dom_clk_en[d]) rec_push(d, ST_CLK_0);
+        if (!rec_clk_q[d] && o_dom_clk_en[d]) rec_push(d, ST_CLK_1);
+        if (!rec_save_q[d] && o_dom_save_req[d]) rec_push(d, ST_SAVE_1);
+        if (!rec_save_ack_q[d] && i_dom_save_ack[d]) rec_push(d, ST_SAVE_ACK_1);
+        if (rec_save_q[d] && !o_dom_save_req[d]) rec_push(d, ST_SAVE_0);
+        if (!rec_iso_q[d] && o_dom_iso[d]) rec_push(d, ST_ISO_1);
+        if (rec_rst_q[d] && !o_dom_rst_n[d]) rec_push(d, ST_RST_0);
+        if (rec_all_en_q[d] && !all_en) rec_push(d, ST_SEG_OFF);
+        if (!rec_off_q[d] && off) rec_push(d, ST_OFF);
+        if (!rec_any_en_q[d] && any_en) rec_push(d, ST_SEG_ON);
+        if (!rec_pg_q[d] && pg) rec_push(d, ST_PG);
+        if (!rec_rst_q[d] && o_dom_rst_n[d]) rec_push(d, ST_RST_1);
+        if (!rec_restore_q[d] && o_dom_restore_req[d]) rec_push(d, ST_RESTORE_1);
+        if (!rec_restore_ack_q[d] && i_dom_restore_ack[d]) rec_push(d, ST_RESTORE_ACK_1);
+        if (rec_restore_q[d] && !o_dom_restore_req[d]) rec_push(d, ST_RESTORE_0);
+        if (rec_iso_q[d] && !o_dom_iso[d]) rec_push(d, ST_ISO_0);
+        rec_all_en_q[d] = all_en;
+        rec_any_en_q[d] = any_en;
+        rec_pg_q[d]     = pg;
+        rec_off_q[d]    = off;
+      end
+    rec_snap_q        = rec_snap;
+    rec_clk_q         = o_dom_clk_en;
+    rec_iso_q         = o_dom_iso;
+    rec_rst_q         = o_dom_rst_n;
+    rec_save_q        = o_dom_save_req;
+    rec_save_ack_q    = i_dom_save_ack;
+    rec_restore_q     = o_dom_restore_req;
+    rec_restore_ack_q = i_dom_restore_ack;
+    rec_qreq_q        = o_core_quiesce_req;
+    rec_qack_q        = i_core_quiesce_ack;
+    rec_freq_q        = o_l2_flush_req;
+    rec_fabort_q      = o_l2_flush_abort;
+    rec_fdone_q       = i_l2_flush_done;
+  end
+
+  // ===========================================================================
+  // Test bookkeeping
+  // ===========================================================================
+  string test_name;
+  int    n_pass;
+  int    n_fail;
+  int    wd_limit;
+  int    wd_count;
+  logic  finished;
+  int    clk_stop_arg;
+  int    assert_from_zero;
+  int    apb_idle_arg;
+
+  // Watchdog on the reference clock, which never stops
+  always @(posedge i_ref_clk) begin
+    if (!finished) begin
+      wd_count <= wd_count + 1;
+      if (wd_count > wd_limit) begin
+        $display("%0t FAIL watchdog: test %s still running after %0d reference cycles (cycle %0d)",
+                 $time, test_name, wd_limit, cyc);
+        n_fail = n_fail + 1;
+        finish_test();
+      end
+    end
+  end
+
+  `include "tb_util.svh"
+  `include "tests_core.svh"
+  `include "tests_apb.svh"
+  `include "tests_reset.svh"
+  `include "tests_cluster.svh"
+  `include "tests_latency.svh"
+
+  // ===========================================================================
+  // Test dispatch
+  // ===========================================================================
+  task automatic run_test(input string name);
+    if (name == "apb_regs") t_apb_regs();
+    else if (name == "por_assert") t_por_assert();
+    else if (name == "reset_ctl_flush") t_reset_ctl_flush();
+    else if (name == "reset_ctl_handshake") t_reset_ctl_handshake();
+    else if (name == "reset_aon") t_reset_aon();
+    else if (name == "pkg_sleep_reset") t_pkg_sleep_reset();
+    else if (name == "pkg_sleep_apb") t_pkg_sleep_apb();
+    else if (name == "core_e2e") t_core_e2e();
+    else if (name == "cluster_gate") t_cluster_gate();
+    else if (name == "cluster_abort_core") t_cluster_abort_core();
+    else if (name == "cluster_abort_l2") t_cluster_abort_l2(1'b0);
+    else if (name == "cluster_abort_l2_late") t_cluster_abort_l2(1'b1);
+    else if (name == "cluster_stuck") t_cluster_stuck();
+    else if (name == "cluster_slow_quiesce") t_cluster_slow_quiesce();
+    else if (name == "cluster_rush16") t_cluster_rush16();
+    else if (name == "cluster_stale_decision") t_cluster_stale_decision();
+    else if (name == "lat_clkgate") t_lat_clkgate();
+    else if (name == "lat_exit") t_lat_exit();
+    else if (name == "lat_decision") t_lat_decision();
+    else begin
+      $display("FAIL unknown test %s", name);
+      n_fail = n_fail + 1;
+    end
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    finished = 1'b0;
+    n_pass   = 0;
+    n_fail   = 0;
+    wd_count = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "apb_regs";
+    if (test_name == "por_assert") assert_from_zero = 1;
+    if (!$value$plusargs("WATCHDOG=%d", wd_limit)) wd_limit = 40000;
+    if (!$value$plusargs("CLK_STOP=%d", clk_stop_arg)) clk_stop_arg = 1;
+    clk_stop_en = (clk_stop_arg != 0);
+    harness_defaults();
+    rec_clear_all();
+    if ($value$plusargs("APB_IDLE=%d", apb_idle_arg)) u_apb.idle_between = (apb_idle_arg != 0);
+    if (test_name != "por_assert" && !$value$plusargs("ASSERT_FROM_ZERO=%d", assert_from_zero))
+      assert_from_zero = 0;
+    // Design assertions are enabled once both power-on reset pins have
+    // been released, unless +ASSERT_FROM_ZERO=1 keeps them on from time 0.
+`ifdef VERILATOR
+    if (assert_from_zero == 0) $assertoff;
+`endif
+    power_on();
+`ifdef VERILATOR
+    $asserton;
+`endif
+    run_test(test_name);
+    dump_regs();
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,176 @@
+// =============================================================================
+// pnc_dep.sv : domain tree rules and rush-current arbiter
+// =============================================================================
+
+module pnc_dep
+  import pnc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Rush budget and segment costs by kind
+    input logic [COST_W-1:0]             i_rush_budget,
+    input logic [N_KIND-1:0][COST_W-1:0] i_seg_cost,
+
+    // Wake sources
+    input logic [ N_DOM-1:0] i_sw_on,
+    input logic [N_CORE-1:0] i_core_idle,
+    input logic [N_CORE-1:0] i_core_irq,
+    input logic [N_CORE-1:0] i_timer_fire,
+    input logic [ N_DEV-1:0] i_dev_wake,
+    input logic              i_ext_wake,
+
+    // Sequencer status; bits of domains that play no part in a rule are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [N_DOM-1:0] i_off,
+    input logic [N_DOM-1:0] i_gated,
+    input logic [N_DOM-1:0] i_pwr_good,
+    input logic [N_DOM-1:0] i_clk_on,
+    input logic [N_DOM-1:0] i_iso,
+    input logic [N_DOM-1:0] i_awake,
+    input logic [N_DOM-1:0] i_promote,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Switch segments
+    input logic [N_DOM-1:0]            i_seg_req,
+    input logic [N_DOM-1:0][N_SEG-1:0] i_seg_en,
+    input logic [N_DOM-1:0][N_SEG-1:0] i_seg_ack,
+
+    // Tree outputs to the sequencers
+    output logic [ N_DOM-1:0] o_wake,
+    output logic [ N_DOM-1:0] o_entry_ok,
+    output logic [ N_DOM-1:0] o_iso_ok,
+    output logic [ N_DOM-1:0] o_parent_pg,
+    output logic [ N_DOM-1:0] o_parent_clk,
+    output logic [ N_DOM-1:0] o_parent_iso_off,
+    output logic [N_CORE-1:0] o_core_promote,
+    output logic [ N_DOM-1:0] o_seg_grant
+);
+
+  // ===========================================================================
+  // Tree views of the domain table
+  // ===========================================================================
+  function automatic logic [N_DOM-1:0] children_of(input int p);
+    logic [N_DOM-1:0] mask;
+    mask = '0;
+    for (int d = 0; d < N_DOM; d++) mask[d] = dom_parent(d) == p;
+    return mask;
+  endfunction
+
+  // ===========================================================================
+  // Own wake
+  // ===========================================================================
+  logic [N_DOM-1:0] own_wake;
+
+  for (genvar d = 0; d < N_DOM; d++) begin : g_own_wake
+    if (d < N_CORE) begin : g_core
+      logic external;
+      assign external = (d == DOM_CORE0) ? i_ext_wake : 1'b0;
+      assign own_wake[d] = i_core_irq[d] | i_timer_fire[d] | i_sw_on[d]
+                         | (~i_core_idle[d] & i_awake[d]) | external;
+    end else if (dom_kind(d) == KIND_DEVICE) begin : g_device
+      assign own_wake[d] = i_dev_wake[d-DEV_BASE] | i_sw_on[d];
+    end else begin : g_shared
+      assign own_wake[d] = i_sw_on[d];
+    end
+  end
+
+  // ===========================================================================
+  // Wake up the tree
+  // ===========================================================================
+  // One net per level keeps the OR tree free of self-referencing vectors.
+  logic [N_CLUSTER-1:0] l2_wake;
+  logic                 gpu_wake;
+  logic                 llc_wake;
+  logic                 fabric_wake;
+
+  for (genvar c = 0; c < N_CLUSTER; c++) begin : g_l2_wake
+    assign l2_wake[c] = own_wake[DOM_L2_0+c] | (|own_wake[c*CORES_PER_CLUSTER+:CORES_PER_CLUSTER]);
+  end
+
+  assign gpu_wake = own_wake[DOM_GPU] | own_wake[DOM_GPU_S0] | own_wake[DOM_GPU_S1];
+  assign llc_wake = own_wake[DOM_LLC] | (|l2_wake);
+  assign fabric_wake = own_wake[DOM_FABRIC] | llc_wake | gpu_wake
+                     | own_wake[DOM_NPU] | own_wake[DOM_IO];
+
+  always_comb begin
+    o_wake                      = own_wake;
+    o_wake[DOM_L2_0+:N_CLUSTER] = l2_wake;
+    o_wake[DOM_LLC]             = llc_wake;
+    o_wake[DOM_FABRIC]          = fabric_wake;
+    o_wake[DOM_GPU]             = gpu_wake;
+  end
+
+  // ===========================================================================
+  // Entry and isolation permission
+  // ===========================================================================
+  for (genvar d = 0; d < N_DOM; d++) begin : g_permit
+    localparam logic [N_DOM-1:0] CHILDREN = children_of(d);
+
+    assign o_iso_ok[d] = &(i_off | ~CHILDREN);
+
+    // An L2 waits for its cores to gate, not to power off
+    if (dom_kind(d) == KIND_L2) begin : g_l2
+      assign o_entry_ok[d] = &(i_gated | ~CHILDREN);
+    end else begin : g_other
+      assign o_entry_ok[d] = o_iso_ok[d];
+    end
+  end
+
+  // ===========================================================================
+  // Parent status
+  // ===========================================================================
+  for (genvar d = 0; d < N_DOM; d++) begin : g_parent
+    localparam int PARENT = dom_parent(d);
+
+    if (PARENT == DOM_NONE) begin : g_root
+      assign o_parent_pg[d]      = 1'b1;
+      assign o_parent_clk[d]     = 1'b1;
+      assign o_parent_iso_off[d] = 1'b1;
+    end else begin : g_child
+      assign o_parent_pg[d]      = i_pwr_good[PARENT];
+      assign o_parent_clk[d]     = i_clk_on[PARENT];
+      assign o_parent_iso_off[d] = ~i_iso[PARENT];
+    end
+  end
+
+  // ===========================================================================
+  // Cluster promotion
+  // ===========================================================================
+  for (genvar i = 0; i < N_CORE; i++) begin : g_promote
+    assign o_core_promote[i] = i_promote[dom_parent(i)];
+  end
+
+  // ===========================================================================
+  // Rush-current arbiter
+  // ===========================================================================
+  pnc_rush_arb u_rush_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_budget (i_rush_budget),
+      .i_cost   (i_seg_cost),
+      .i_req    (i_seg_req),
+      .i_seg_en (i_seg_en),
+      .i_seg_ack(i_seg_ack),
+      .o_grant  (o_seg_grant)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  for (genvar d = 0; d < N_DOM; d++) begin : g_assert_tree
+    localparam int PARENT = dom_parent(d);
+
+    if (PARENT != DOM_NONE) begin : g_child
+      a_parent_powered :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_seg_en[d] != '0) |-> !i_off[PARENT])
+      else $error("dep: domain %0d has a segment on while parent %0d is off", d, PARENT);
+    end
+  end
+`endif
+`endif
+
+endmodule
