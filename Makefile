@@ -12,7 +12,7 @@ TOP_TESTS  := $(shell grep -v '^\s*\#' dv/top/tests.list 2>/dev/null)
 SIMS       := icarus verilator
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab synth unit top mutants clean
+.PHONY: all lint test elab synth unit top mutants quality clean
 
 all: lint test elab
 
@@ -50,11 +50,20 @@ ORFS_OUT   = $(BUILD)/orfs/results/asap7/pnc_top/base
 synth:
 	$(ORFS) synth
 	$(ORFS) print-WC_NLDM_LIB_FILES print-BC_NLDM_LIB_FILES print-ADDITIONAL_LIBS >$(BUILD)/orfs/libs.txt
-	WC_LIBS="$$(sed -n 's/^WC_NLDM_LIB_FILES: //p' $(BUILD)/orfs/libs.txt) $$(sed -n 's/^ADDITIONAL_LIBS: //p' $(BUILD)/orfs/libs.txt)" \
-	BC_LIBS="$$(sed -n 's/^BC_NLDM_LIB_FILES: //p' $(BUILD)/orfs/libs.txt) $$(sed -n 's/^ADDITIONAL_LIBS: //p' $(BUILD)/orfs/libs.txt)" \
-	RESULTS_DIR=$(ORFS_OUT) SDC_FILE=syn/constraint.sdc \
-	  sta -no_init -exit syn/sta.tcl | tee $(BUILD)/orfs/sta.txt
+	for corner in WC BC; do \
+	  STA_CORNER=$$corner \
+	  STA_LIBS="$$(sed -n "s/^$${corner}_NLDM_LIB_FILES: //p" $(BUILD)/orfs/libs.txt) $$(sed -n 's/^ADDITIONAL_LIBS: //p' $(BUILD)/orfs/libs.txt)" \
+	  RESULTS_DIR=$(ORFS_OUT) SDC_FILE=syn/constraint.sdc \
+	    sta -no_init -exit syn/sta.tcl >$(BUILD)/orfs/sta_$$corner.txt || exit 1; \
+	  grep -E "^corner|^worst slack|^tns" $(BUILD)/orfs/sta_$$corner.txt; \
+	done
 	grep -A40 "Chip area" $(BUILD)/orfs/reports/asap7/pnc_top/base/synth_stat.txt | head -5
+
+# -----------------------------------------------------------------------------
+# Decision quality: idle-trace replay in Verilator against the energy oracle
+# -----------------------------------------------------------------------------
+quality:
+	dv/quality/run_quality.sh $(BUILD)/qual
 
 clean:
 	rm -rf $(BUILD)
