@@ -20,4 +20,5 @@ given in the interface specification (``interface.rst``).
 .. include:: spec/flush_if.rst
 .. include:: spec/domain_seq.rst
 .. include:: spec/dep.rst
+.. include:: spec/dvfs.rst
 .. include:: spec/cap.rst

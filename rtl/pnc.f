@@ -17,4 +17,6 @@ rtl/pnc_flush_if.sv
 rtl/pnc_domain_seq.sv
 rtl/pnc_rush_arb.sv
 rtl/pnc_dep.sv
+rtl/pnc_dvfs_rail.sv
+rtl/pnc_dvfs.sv
 rtl/pnc_top.sv

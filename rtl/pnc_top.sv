@@ -95,13 +95,11 @@ module pnc_top
   logic                                  aon_reset;
   logic [N_CORE-1:0]                     timer_fire;
 
-  // The DVFS, estimation, capping and thermal fields of cfg, the rail and
-  // PLL acknowledges, the datapath client results and the pre-flush status
-  // are read by units that are not part of this release.
+  // The estimation, capping and thermal fields of cfg, the datapath client
+  // results and the pre-flush status are read by units that are not part of
+  // this release.
   // verilator lint_off UNUSEDSIGNAL
   cfg_t                                  cfg;
-  logic [N_RAIL-1:0]                     rail_ack_s;
-  logic [N_PLL-1:0]                      pll_lock_s;
   logic [N_DP_CLIENT-1:0]                dp_gnt;
   logic [N_DP_CLIENT-1:0]                dp_res_valid;
   logic [DP_R_W-1:0]                     dp_res;
@@ -121,6 +119,8 @@ module pnc_top
   logic [N_DOM-1:0]                      dom_save_ack_s;
   logic [N_DOM-1:0]                      dom_restore_ack_s;
   logic [N_DOM-1:0][N_SEG-1:0]           dom_seg_ack_s;
+  logic [N_RAIL-1:0]                     rail_ack_s;
+  logic [N_PLL-1:0]                      pll_lock_s;
   logic [N_DEV-1:0]                      dev_wake_s;
   logic                                  ext_wake_s;
 
@@ -161,6 +161,14 @@ module pnc_top
   logic [N_CLUSTER-1:0]                  flush_error;
   logic [N_CLUSTER-1:0]                  flush_pause;
 
+  // Voltage and frequency scaling
+  // Only the cluster PLLs pause a flush watchdog
+  // verilator lint_off UNUSEDSIGNAL
+  logic [N_PLL-1:0]                      pll_relock;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [N_RAIL-1:0][VID_W-1:0]          rail_vid_now;
+  logic [N_PLL-1:0][FREQ_W-1:0]          pll_freq_now;
+
   // Sequencers and tree
   logic [N_DOM-1:0]                      dom_wake;
   logic [N_DOM-1:0]                      dom_entry_ok;
@@ -191,10 +199,7 @@ module pnc_top
   localparam int N_EVT_SRC = N_DOM + 1;
   logic [N_EVT_SRC-1:0]                  evt_valid;
   logic [N_EVT_SRC-1:0][EVT_CODE_W-1:0]  evt_code;
-  // The package event source is reserved for package sleep
-  // verilator lint_off UNUSEDSIGNAL
   logic [N_EVT_SRC-1:0]                  evt_ack;
-  // verilator lint_on UNUSEDSIGNAL
   logic [N_IRQ-1:0]                      irq_set;
 
   // Post-reset RAM clearing
@@ -381,8 +386,8 @@ module pnc_top
   // ===========================================================================
   // L2 flush interfaces
   // ===========================================================================
-  // PLL relock pauses the flush watchdog; no relock happens until DVFS is built
-  assign flush_pause = '0;
+  // The flush watchdog pauses while the cluster PLL relocks
+  assign flush_pause = pll_relock[PLL_CL0+:N_CLUSTER];
 
   for (genvar c = 0; c < N_CLUSTER; c++) begin : g_flush
     pnc_flush_if u_flush_if (
@@ -405,9 +410,6 @@ module pnc_top
   // ===========================================================================
   // Domain sequencers
   // ===========================================================================
-  // Rail and PLL readiness comes from DVFS, which is not built yet
-  assign dom_ready = '1;
-
   for (genvar d = 0; d < N_DOM; d++) begin : g_seq
     localparam int CLUSTER = dom_cluster(d);
     localparam bit IS_L2 = dom_kind(d) == KIND_L2;
@@ -554,13 +556,47 @@ module pnc_top
   );
 
   // ===========================================================================
+  // Voltage and frequency scaling
+  // ===========================================================================
+  pnc_dvfs u_dvfs (
+    .i_clk            (i_clk),
+    .i_rst_n          (rst_n),
+    .i_pstate         (cfg.pstate),
+    .i_pstate_req     (cfg.pstate_req),
+    .i_idle_pstate    (cfg.idle_pstate),
+    .i_idle_pstate_en (cfg.idle_pstate_en),
+    .i_rail_floor     (cfg.rail_floor),
+    .i_rail_sleep     (cfg.rail_sleep),
+    .i_io_vid         (cfg.io_vid),
+    .i_llc_follow     (cfg.llc_follow),
+    .i_to_rail        (cfg.to_rail),
+    .i_to_pll         (cfg.to_pll),
+    .i_dom_state      (dom_state),
+    // Capping and thermal limits are not built, so no ceiling applies
+    .i_ceiling        ('1),
+    // The package sleep sequence is not built
+    .i_pkg_sleep      (1'b0),
+    .o_rail_vid       (o_rail_vid),
+    .o_rail_req       (o_rail_req),
+    .i_rail_ack       (rail_ack_s),
+    .o_pll_freq       (o_pll_freq),
+    .o_pll_update     (o_pll_update),
+    .o_pll_en         (o_pll_en),
+    .i_pll_lock       (pll_lock_s),
+    .o_dom_ready      (dom_ready),
+    .o_pll_relock     (pll_relock),
+    .o_rail_vid_now   (rail_vid_now),
+    .o_pll_freq_now   (pll_freq_now),
+    .o_evt_valid      (evt_valid[N_DOM]),
+    .o_evt_code       (evt_code[N_DOM]),
+    .i_evt_ack        (evt_ack[N_DOM])
+  );
+
+  // ===========================================================================
   // Status, hardware updates and interrupt sources
   // ===========================================================================
   assign hw_upd.timer_fired = timer_fire;
   assign hw_upd.dev_wake    = dev_wake_s;
-
-  assign evt_valid[N_DOM] = 1'b0;
-  assign evt_code[N_DOM]  = EVT_NONE;
 
   always_comb begin
     irq_set              = '0;
@@ -574,16 +610,13 @@ module pnc_top
     sts.l2_dirty    = l2_dirty;
     sts.now         = now;
     sts.now_valid   = now_valid;
+    sts.rail_vid    = rail_vid_now;
+    sts.pll_freq    = pll_freq_now;
   end
 
   // ===========================================================================
   // Outputs of units not built yet, held at their off values
   // ===========================================================================
-  assign o_rail_vid         = '0;
-  assign o_rail_req         = '0;
-  assign o_pll_freq         = '0;
-  assign o_pll_update       = '0;
-  assign o_pll_en           = '0;
   assign o_thermal_trip     = 1'b0;
   assign o_cluster_throttle = '0;
 

@@ -18,6 +18,8 @@ rtl/pnc_flush_if.sv
 rtl/pnc_domain_seq.sv
 rtl/pnc_rush_arb.sv
 rtl/pnc_dep.sv
+rtl/pnc_dvfs_rail.sv
+rtl/pnc_dvfs.sv
 rtl/pnc_top.sv
 dv/model/pnc_model_seq_pkg.sv
 dv/bfm/pnc_core_bfm.sv

@@ -1,0 +1,463 @@
+Voltage and frequency scaling (pnc_dvfs)
+========================================
+
+``pnc_dvfs`` sets the frequency word of each of the seven PLLs and the VID of
+each of the six rails, and tells the domain sequencers when a domain's clock
+may run. A three-stage pipeline turns the P-state requests, the domain states
+and the frequency ceilings into a word and a VID need per PLL and a target VID
+per rail. One engine per rail (``pnc_dvfs_rail``) then moves its regulator and
+its PLLs towards those targets, one handshake at a time. An engine raises the
+rail before it raises any frequency on it, and lowers the rail only after the
+frequencies above the new VID have been lowered, so no rail is ever below the
+VID that the current frequency of a clocked domain needs. The LLC and fabric
+clock can follow the fastest cluster, as the shared-cache clock does in
+"Energy Efficiency Aspects of the AMD Zen 2 Architecture", section V.
+
+The rails, their PLLs and their domains are given in the table below. The
+I/O domain runs on a fixed clock and needs only its rail at IO_VID.
+
+========= ============== ==========================================
+Rail      PLLs           Domains
+========= ============== ==========================================
+CL0-CL3   cluster c      Cores 4c to 4c+3, L2 c
+GFX       GPU (5)        GPU common, GPU slices 0 and 1
+SOC       uncore (4),    LLC and fabric (uncore), NPU (NPU PLL),
+          NPU (6)        I/O (no PLL)
+========= ============== ==========================================
+
+Throughout this section a cycle is named by the value of the registers
+during it, and every input is taken as seen in the cycle. The regulator
+acknowledges and the PLL locks arrive through the synchronizers of
+``pnc_rst_clk``. The frequency words of all PLLs are on one scale, so that
+the words of two PLLs can be compared.
+
+Ports
+-----
+
+The ports are listed in the table below. They are connected by name at
+``u_dvfs`` in ``pnc_top``. Timeouts are in units of 16 control cycles, and 0
+disables a timeout.
+
+================== ===== ===================== ==========================================
+Port               Dir   Width                 Function
+================== ===== ===================== ==========================================
+i_clk              in    1                     Control clock
+i_rst_n            in    1                     Synchronized control reset, active low
+i_pstate           in    7 x 8 x ``pstate_t``  P-state tables (word, minimum VID)
+i_pstate_req       in    7 x 3                 Requested P-state per PLL
+i_idle_pstate      in    7 x 3                 Idle P-state per PLL
+i_idle_pstate_en   in    7                     Idle P-state enable per PLL
+i_rail_floor       in    6 x 8                 VID of a rail whose domains are all off
+i_rail_sleep       in    6 x 8                 VID of each rail in package sleep
+i_io_vid           in    8                     VID needed by the I/O domain
+i_llc_follow       in    1                     Uncore PLL follows the fastest cluster
+i_to_rail          in    16                    Regulator handshake timeout
+i_to_pll           in    16                    PLL handshake timeout
+i_dom_state        in    27 x 5                Sequencer state (``seq_state_e``)
+i_ceiling          in    7 x 12                Frequency ceiling per PLL
+i_pkg_sleep        in    1                     Package sleep request
+o_rail_vid         out   6 x 8                 Requested VID, to the regulator
+o_rail_req         out   6                     VID change request
+i_rail_ack         in    6                     Regulator acknowledge (synchronized)
+o_pll_freq         out   7 x 12                Frequency word, to the PLL
+o_pll_update       out   7                     Frequency update request
+o_pll_en           out   7                     PLL enable
+i_pll_lock         in    7                     PLL lock (synchronized)
+o_dom_ready        out   27                    Rail and PLL of the domain are ready
+o_pll_relock       out   7                     PLL update in progress
+o_rail_vid_now     out   6 x 8                 Settled VID of each rail (RAIL_VID)
+o_pll_freq_now     out   7 x 12                Word of each enabled PLL (PLL_FREQ)
+o_evt_valid        out   1                     Package event pending
+o_evt_code         out   4                     Pending event code (``evt_code_e``)
+i_evt_ack          in    1                     The log has taken the pending event
+================== ===== ===================== ==========================================
+
+``o_rail_vid``, ``o_rail_req``, ``o_pll_freq``, ``o_pll_update``,
+``o_pll_en``, ``o_dom_ready``, ``o_pll_relock``, ``o_rail_vid_now``,
+``o_evt_valid`` and ``o_evt_code`` come straight from flops, and
+``o_pll_freq_now`` is the word gated by the enable. No output depends
+combinationally on an input.
+
+Domain classes
+--------------
+
+Three classes of sequencer state are used, as the table below gives. A
+domain that is clock gated or in its pre-flush wait is neither off nor past
+the wait, so its PLL keeps its frequency and its rail keeps its VID, and a
+wake from clock gate never waits for a relock or a regulator.
+
+============================== ======= ========= =======
+State                          Not off Past the  Clocked
+                                       wait
+============================== ======= ========= =======
+OFF, FAULT                     0       1         0
+X_SEG, X_CLK, X_HOLD           1       0         0
+N_FLUSH, N_SAVE, N_ISO, N_RST, 1       1         1
+N_SWOFF
+Every other state              1       0         1
+============================== ======= ========= =======
+
+A PLL is on when any of its domains is not off, and votes idle when each of
+its domains is past the wait. Clocked marks the states in which the domain's
+clock can run without a further readiness check. It is used only by the rail
+invariant.
+
+Selection pipeline
+------------------
+
+Stage 1: P-state vote and ceiling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the end of cycle t, stage 1 registers for each PLL p a word ``word1`` and
+its on bit, and the not-off bit of the I/O domain, all from the inputs of
+cycle t. The vote of p is ``i_idle_pstate[p]`` when ``i_idle_pstate_en[p]``
+is set and p votes idle, and ``i_pstate_req[p]`` otherwise. The vote word is
+the word of that entry of p's table. The requested word is the vote word,
+except for the uncore PLL while ``i_llc_follow`` is set, whose requested word
+is the larger of its vote word and the follow word. ``word1`` is the smaller
+of the requested word and ``i_ceiling[p]``.
+
+The follow word is a register of its own. At the end of cycle t it takes the
+largest ``word1`` of the cluster PLLs whose stage-1 on bit is set, as the
+stage-1 registers read during cycle t, and 0 when none is set. The uncore's
+stage 1 in cycle t therefore uses cluster words computed from the inputs of
+cycle t - 2. The register keeps the four-way maximum out of the stage-1 path.
+
+The LLC clock thus follows the fastest cluster that has a domain not off,
+with the uncore's own vote as the lower bound and two cycles of lag. A
+cluster in its idle vote contributes its idle word.
+
+Stage 2: VID need
+~~~~~~~~~~~~~~~~~
+
+At the end of cycle t + 1, stage 2 copies ``word1`` and the on bits and
+registers the need ``need2`` of each PLL from its table as read in that
+cycle. The need of a word w is the VID of the lowest-numbered entry whose
+word is at least w. When no entry qualifies, the need is the VID of entry 7.
+This happens only when a follow word exceeds every uncore entry. A table
+whose words do not increase with the entry number is used as written, so the
+first qualifying entry from entry 0 gives the need.
+
+Stage 3: rail target
+~~~~~~~~~~~~~~~~~~~~
+
+At the end of cycle t + 2, stage 3 registers the target of each rail r from
+the stage-2 registers and the inputs of that cycle, by the first rule below
+that applies.
+
+1. With ``i_pkg_sleep`` high, the target is ``i_rail_sleep[r]``.
+2. When any PLL of the rail has its stage-2 on bit set, or for SOC the
+   stage-2 I/O bit is set, the target is the largest need among those PLLs,
+   together with ``i_io_vid`` when the I/O bit is set.
+3. Otherwise every domain on the rail is off, and the target is
+   ``i_rail_floor[r]``.
+
+The engines start in the fourth cycle after reset (cycle 3 when the first
+cycle with ``i_rst_n`` high is cycle 0), once every stage holds data computed
+after reset. An engine reads the stage-3 target and the stage-2 word and need
+of its PLLs, so in cycle u it sees the domain states of cycle u - 3 through
+the target and those of cycle u - 2 through the words and needs.
+
+Rail engine
+-----------
+
+Registers
+~~~~~~~~~
+
+Each engine holds the registers in the table below. The PLL registers are
+kept once per PLL of the rail. Every register is cleared by the control
+reset.
+
+=========== ======= ====================================================
+Register    Width   Contents
+=========== ======= ====================================================
+state       3       Current step
+vid         8       Settled VID, a lower bound of the rail voltage
+req_vid     8       Requested VID (``o_rail_vid``)
+req         1       Regulator request (``o_rail_req``)
+sync        1       The regulator is known to hold vid
+known       1       A regulator handshake has completed since reset
+current     1       PLL served by the current step
+turn        1       PLL served first by the next step (SOC only)
+en          1       PLL enable (``o_pll_en``)
+upd         1       PLL update request (``o_pll_update``)
+lost        1       The last update timed out, so the PLL word is unknown
+freq        12      PLL word (``o_pll_freq``)
+need        8       Recorded need of the PLL's word
+=========== ======= ====================================================
+
+The safe VID of a rail is the smaller of vid and req_vid while the engine is
+in RAIL_REQ, and vid otherwise. It is the lowest voltage the rail can have in
+the cycle. In the rules below, the word and need of a PLL are its stage-2
+word and need, and its recorded need is the register need.
+
+Two rules apply in every cycle, independently of the step.
+
+- A disabled PLL's freq follows its word, so the word has been stable for at
+  least one cycle when the enable rises.
+- From the fourth cycle after reset, a PLL that after this cycle's step is
+  enabled, not updating and not lost, and whose freq equals its word, records
+  the word's need. A completed update therefore records the new word's need at
+  once, and a table write reaches the recorded need two cycles later.
+
+Steps
+~~~~~
+
+In IDLE, from the fourth cycle after reset, the first rule of the table below
+that holds is applied. Its terms are these:
+
+- up: the target is above vid, or sync is clear and the target equals vid.
+- down: the target is below vid.
+- down_safe: every PLL of the rail that is enabled and on in this cycle (from
+  ``i_dom_state`` directly) has a recorded need at or below the target, and
+  for SOC, IO_VID is at or below the target when the I/O domain is not off in
+  this cycle.
+- eligible: outside package sleep, the PLL can be enabled (en low, lock low,
+  known set, freq equal to its word, need at or below vid) or updated (en
+  high, lock high, lost set or freq different from its word, need at or below
+  vid).
+
+============================== ==================================================
+Condition                      Action and next state
+============================== ==================================================
+1. ``i_pkg_sleep``, any en     Clear every en of the rail
+2. up                          Rail request
+3. a PLL eligible              PLL step on the first eligible PLL from turn,
+                               current = that PLL, turn = the PLL after it
+4. down and down_safe          Rail request
+============================== ==================================================
+
+A rail request goes to RAIL_REL without raising req when the acknowledge is
+high. Otherwise it raises req with req_vid = target and goes to RAIL_REQ. A
+PLL step on an enabled PLL raises upd with freq = word and need = the larger
+of the recorded need and the word's need, and goes to PLL_ACK. On a disabled
+PLL it raises en with need = the word's need and goes to EN_LOCK.
+
+The remaining steps are given in the table below, in which lock is the lock
+of PLL current.
+
+=========== ========================== =====================================
+State       Condition                  Action and next state
+=========== ========================== =====================================
+RAIL_REQ    1. ``i_rail_ack``          drop req, vid = req_vid, set sync
+                                       and known, RAIL_REL
+            2. timeout                 drop req, vid = safe VID, clear
+                                       sync, log TO_RAIL, RAIL_REL
+RAIL_REL    1. ``i_rail_ack`` low      IDLE
+            2. timeout                 log TO_RAIL, IDLE
+PLL_ACK     1. lock low                PLL_LOCK
+            2. timeout                 drop upd, set lost, log TO_PLL, IDLE
+PLL_LOCK    1. lock high               drop upd, clear lost, IDLE
+            2. timeout                 drop upd, set lost, log TO_PLL, IDLE
+EN_LOCK     1. lock high               IDLE
+            2. timeout                 log TO_PLL, IDLE
+=========== ========================== =====================================
+
+A rail request is therefore raised only with the acknowledge low, and a PLL
+update only with the lock high. The enable rises only with the lock low, so a
+lock left high from before a reset or a package sleep is never taken for the
+new one.
+
+Ordering
+~~~~~~~~
+
+The ordering rules follow from the step order. A rail is raised (rule 2)
+before any PLL step, and a PLL is enabled or moved only to a word whose need
+is at or below vid, so a frequency rises only after the rail supports it.
+The rail is lowered (rule 4) only when no PLL step is eligible and every
+enabled PLL that is on needs no more than the new VID, so a frequency falls
+before the rail does. A PLL whose rail is at its floor because all of its
+domains are off may be left above what the floor supports, because none of
+its domains can be clocked. When one of them wakes, the PLL is on again, the
+target includes its need, and the rail is raised before the domain is ready.
+
+PLL enable
+~~~~~~~~~~
+
+A PLL is enabled outside package sleep as soon as its rail has completed a
+handshake since reset and supports the PLL's word. It stays enabled until
+package sleep, also while all of its domains are off, so a wake whose word
+has not changed does not wait for a lock. A PLL whose domains have all been
+off since reset, with its rail at a floor below its need, stays disabled
+until one of them wakes.
+
+Timeouts
+~~~~~~~~
+
+Each engine has one timeout counter. It holds at zero in IDLE and restarts
+at every state change. Let k be the number of cycles since the state was
+entered, with k = 0 in its first cycle. With a limit L other than 0 (the
+regulator limit in RAIL_REQ and RAIL_REL, the PLL limit in the other states),
+the timeout expires in the first cycle with k at least 16 x L. The count
+saturates at 0xFFFF units, and the limit is read live. A completion in the
+cycle of the expiry wins.
+
+Every timeout ends its step, so no engine waits on a broken regulator or PLL
+without end. A regulator that never acknowledges a raise is asked again at
+once (sync is clear), with a TO_RAIL timeout at every attempt, and no PLL of
+the rail moves meanwhile. A regulator that holds its acknowledge high makes
+the engine pass through RAIL_REL, with a TO_RAIL timeout every 16 x L + 2
+cycles, for as long as it wants to move the rail. While the rail is to be
+raised, no PLL of the rail moves, and while it is to be lowered, the PLL
+steps still run. A PLL whose update timed out is not ready and is lost. It is
+updated again to its word as soon as its lock is high, and its recorded need
+stays at the larger of the old and new needs until an update completes. A
+PLL whose enable timed out stays enabled and becomes ready when it locks.
+Domains that wait for a broken rail or PLL time out in their own X_CLK step
+(TO_READY).
+
+Readiness
+---------
+
+The readiness of a PLL is registered every cycle. A PLL is ready when it is
+enabled, locked, not updating and not lost, its rail has known set, and the
+rail's safe VID is at or above the PLL's recorded need. The readiness of the
+I/O domain is registered as known set for SOC and the safe VID of SOC at or
+above ``i_io_vid``. ``o_dom_ready[d]`` is the readiness of the domain's PLL,
+or of the I/O domain, and is seen one cycle after the engine state it was
+computed from.
+
+A domain is therefore not ready while its PLL relocks, and a sequencer in
+X_CLK waits. A domain that is already running when its PLL relocks keeps its
+clock enable, and the PLL gives no clock until it has locked again. The
+flush watchdog of an L2 pauses while ``o_pll_relock`` of its cluster PLL is
+high, so a P-state change in the middle of a flush only slows the flush. The
+pause is bounded by the PLL timeout.
+
+Readiness one cycle late is safe, because every engine step keeps the rail
+at or above the recorded need of every enabled PLL that is on, and a domain
+in X_SEG or X_CLK is on.
+
+Rail invariant
+--------------
+
+In every cycle, for every clocked domain whose PLL is enabled, the safe VID
+of its rail is at or above the recorded need of the PLL, at or above the need
+(from the table of the cycle) of the word the PLL ran at before its current
+update, and during an update at or above the need of the new word. For a
+clocked I/O domain, the safe VID of SOC is at or above ``i_io_vid``. This
+holds as long as firmware follows the rule in the section on firmware.
+
+DVFS and the sequencers cannot deadlock. Every engine step waits only on a
+regulator or a PLL, and its timeout ends it when that fails. The sequencers
+wait on DVFS only in X_CLK, for readiness, and readiness depends only on
+engine state. No engine step waits for a sequencer to move, so a P-state
+request in any phase of an entry or an exit is served, and an entry that
+meets a relock only waits for it.
+
+Package sleep
+-------------
+
+While ``i_pkg_sleep`` is high, every engine first clears the enables of its
+PLLs (rule 1, once any running step has ended), then moves its rail to
+``i_rail_sleep`` through the normal rules. No PLL is enabled or updated, and
+no PLL domain is ready, while the request is high. The SOC rail does not
+fall below IO_VID while the I/O domain is not off. When the request falls,
+the targets return to the domain needs, the rails are raised, and each PLL
+is enabled once its rail supports its word. The package sleep sequence is
+expected to raise the request only when every domain is off, and to see the
+sleep VIDs through RAIL_VID.
+
+Reset and boot
+--------------
+
+The control reset clears every register. The regulator and PLL outputs are
+low, and no domain is ready. In cycle 3 after reset each engine requests its
+rail's target (sync is clear), after waiting in RAIL_REL if the acknowledge
+is still high. That target is the floor, because it was computed from the
+domain states of cycle 0, when every sequencer is in OFF.
+The boot domains (fabric, LLC, L2 0, core 0, I/O) leave OFF in cycle 1, so the
+targets of CL0 and SOC rise to their needs from cycle 4, and those rails are
+raised after their first handshake. Each PLL is then enabled as soon as its
+rail supports its word, and the boot domains become ready in X_CLK once
+their PLL has locked, the I/O domain once SOC reaches IO_VID. The other
+clusters, the GPU and the NPU keep their rails at the floor, and their PLLs
+stay disabled while the floor is below their need (the NPU PLL is enabled
+when SOC, raised for the uncore, supports its word).
+
+A control reset in the middle of a handshake drops the request. The next
+regulator request waits for the acknowledge to fall, and the next PLL enable
+waits for the lock to fall after the enable was cleared by the reset. A late
+acknowledge from before the reset is therefore never taken for a new one.
+
+Events
+------
+
+The unit is the package event source of the event log (index N_DOM). It
+holds one event with ``o_evt_valid`` until ``i_evt_ack``. A timeout is taken
+when nothing is pending or the pending event is acknowledged in the same
+cycle, as TO_RAIL when any engine's regulator timeout expires in that cycle
+and as TO_PLL otherwise. Timeouts that meet a pending event are dropped, and
+so are the others of the same cycle.
+
+Firmware rules
+--------------
+
+The table, IO_VID, the floors and the ceilings are read live and may be
+written at any time, with one limit. A write that raises the need of the
+word a PLL with a clocked domain is running at (raising the VID of the entry
+the word maps to, or lowering the word of an earlier entry so that a later
+entry with a higher VID becomes the first that qualifies), or raising IO_VID
+while the I/O domain is clocked, leaves the domain below its new need until
+the engine has raised the rail. That takes the pipeline and one regulator
+handshake. Because readiness reads the recorded need, the same holds for a
+domain that becomes ready within three cycles of the write. Firmware makes
+such a write only while the domains of the PLL are off and not being woken,
+or first moves the PLL to another entry. In a table whose VIDs increase with
+the entry number, lowering a VID or raising a word never raises a need.
+
+Neighbour requirements
+----------------------
+
+The unit relies on the following behaviour beyond its ports.
+
+- A regulator latches the VID at the rising edge of its request, raises the
+  acknowledge only for a request that is still high, and, when a request
+  falls before it has settled, acknowledges nothing for it and takes the VID
+  of the next request. Its voltage moves monotonically from the old VID to
+  the new one.
+- A PLL keeps its lock low while disabled, drops it within the PLL timeout of
+  an update, and raises it again once it runs at the new word. While the
+  lock is low it gives no clock above the larger of the old and new words.
+- ``pnc_rst_clk`` synchronizes the acknowledges and locks, and
+  ``pnc_flush_if`` pauses its watchdog on ``o_pll_relock`` of its cluster.
+
+Latency
+-------
+
+The counts in the table below assume a change of the inputs in cycle t and
+an idle engine. A count after a handshake is given from the cycle in which
+the DUT first sees the acknowledge or lock change.
+
+============================================ =========================================
+Case                                         Request at the flop
+============================================ =========================================
+Raise (target above vid)                     ``o_rail_req`` high in t + 4
+PLL step when the rail already supports it   ``o_pll_update`` or ``o_pll_en`` in t + 3
+PLL step after a raise                       two cycles after the acknowledge is
+                                             first seen low (RAIL_REL, IDLE)
+Lowering after the last PLL step             two cycles after the lock is seen high
+============================================ =========================================
+
+A rail handshake occupies its engine from the request until the acknowledge
+has been seen low, and a PLL update from the update until the lock is seen
+high again. The readiness of the domains on a PLL is low from the cycle after
+its update rises until the cycle after it falls.
+
+Assertions
+----------
+
+The modules check the following properties with concurrent assertions. They
+are disabled while ``i_rst_n`` is low and in the first cycle after it.
+
+- The rail VID is stable while its request is high. The request rises only
+  with the acknowledge low and falls only after the acknowledge or a timeout.
+- The PLL word is stable while its update is high. The update rises only
+  when the PLL is enabled and locked, and falls only after the lock has
+  fallen and risen again, or at a timeout. The enable rises only with the
+  lock low, and falls only in package sleep and never during an update.
+- A PLL is enabled or updated only when the need of its new word is at or
+  below vid. The rail is lowered only when down_safe holds and no update is
+  in progress, and no rail request overlaps a PLL update.
+- The rail invariant holds for every domain.
+- A pending event is held unchanged until it is taken.
