@@ -201,6 +201,10 @@ module pnc_top
   logic [N_EVT_SRC-1:0][EVT_CODE_W-1:0]  evt_code;
   logic [N_EVT_SRC-1:0]                  evt_ack;
   logic [N_IRQ-1:0]                      irq_set;
+  logic                                  dvfs_evt_valid;
+  logic [EVT_CODE_W-1:0]                 dvfs_evt_code;
+  logic                                  dvfs_evt_ack;
+  logic                                  aon_evt_r;
 
   // Post-reset RAM clearing
   logic                                  idle_init_done;
@@ -587,10 +591,29 @@ module pnc_top
     .o_pll_relock     (pll_relock),
     .o_rail_vid_now   (rail_vid_now),
     .o_pll_freq_now   (pll_freq_now),
-    .o_evt_valid      (evt_valid[N_DOM]),
-    .o_evt_code       (evt_code[N_DOM]),
-    .i_evt_ack        (evt_ack[N_DOM])
+    .o_evt_valid      (dvfs_evt_valid),
+    .o_evt_code       (dvfs_evt_code),
+    .i_evt_ack        (dvfs_evt_ack)
   );
+
+  // ===========================================================================
+  // Package event source
+  // ===========================================================================
+  // The always-on reset shares the package source with the DVFS timeouts and
+  // yields to them, so neither is lost.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      aon_evt_r <= 1'b0;
+    end else if (aon_reset) begin
+      aon_evt_r <= 1'b1;
+    end else if (evt_ack[N_DOM] && !dvfs_evt_valid) begin
+      aon_evt_r <= 1'b0;
+    end
+  end
+
+  assign evt_valid[N_DOM] = dvfs_evt_valid || aon_evt_r;
+  assign evt_code[N_DOM]  = dvfs_evt_valid ? dvfs_evt_code : EVT_AON_RESET;
+  assign dvfs_evt_ack     = evt_ack[N_DOM] && dvfs_evt_valid;
 
   // ===========================================================================
   // Status, hardware updates and interrupt sources

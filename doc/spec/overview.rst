@@ -23,9 +23,9 @@ pnc_power_est  Activity-based power and energy estimation
 pnc_cap        Power capping, thermal limits and current throttle
 ============== ==============================================================
 
-``pnc_dvfs``, ``pnc_power_est`` and ``pnc_cap`` are not part of this release.
-Their outputs are held at their off values, every domain's rail and PLL
-readiness is tied true, and their registers are implemented as plain storage.
+``pnc_power_est`` and ``pnc_cap`` are not part of this release. Their
+outputs are held at their off values, every PLL ceiling is held at the largest
+frequency word, and their registers are implemented as plain storage.
 
 Domains
 -------
