@@ -31,8 +31,10 @@ i_irq_set       in    7                Sets IRQ_STATUS bit n in every cycle it i
 o_irq           out   1                Interrupt to the management core
 =============== ===== ================ ================================================
 
-Event sources 0 to 26 are the domain sequencers and source 27 is the package
-sequence.
+Event sources 0 to 26 are the domain sequencers. Source 27 is the package
+source, which carries the rail and PLL timeouts of ``pnc_dvfs`` and the
+AON_RESET event. An AON_RESET event waits while a DVFS event is pending and is
+logged after it, so both are kept.
 
 Transfer timing
 ---------------
