@@ -47,20 +47,26 @@ OPERATORS = [
 # Unit of each RTL file and the test that runs against it
 UNITS = {
     "pnc_regs": ("rtl/pnc_regs.sv", "unit/regs"),
+    "pnc_regs_log": ("rtl/pnc_regs_log.sv", "unit/regs"),
     "pnc_rst_clk": ("rtl/pnc_rst_clk.sv", "unit/rst_clk"),
     "pnc_aon": ("rtl/pnc_aon.sv", "unit/rst_clk"),
-    "pnc_idle_mon": ("rtl/pnc_idle_mon.sv", "unit/predict"),
+    "pnc_timers": ("rtl/pnc_timers.sv", "unit/rst_clk"),
+    "pnc_idle_mon": ("rtl/pnc_idle_mon.sv", "unit/idle_mon"),
     "pnc_predict": ("rtl/pnc_predict.sv", "unit/predict"),
+    "pnc_pattern_table": ("rtl/pnc_pattern_table.sv", "unit/predict"),
     "pnc_datapath": ("rtl/pnc_datapath.sv", "unit/breakeven"),
     "pnc_breakeven": ("rtl/pnc_breakeven.sv", "unit/breakeven"),
     "pnc_flush_if": ("rtl/pnc_flush_if.sv", "unit/flush_if"),
     "pnc_domain_seq": ("rtl/pnc_domain_seq.sv", "unit/domain_seq"),
     "pnc_rush_arb": ("rtl/pnc_rush_arb.sv", "unit/dep"),
     "pnc_dep": ("rtl/pnc_dep.sv", "unit/dep"),
+    "pnc_dvfs": ("rtl/pnc_dvfs.sv", "unit/dvfs"),
+    "pnc_dvfs_rail": ("rtl/pnc_dvfs_rail.sv", "unit/dvfs"),
 }
 
 SKIP = re.compile(r"^\s*(//|`|module|endmodule|import|parameter|localparam|input|output|"
-                  r"logic|typedef|assert|cover|assume|property|endproperty|\$)")
+                  r"logic|typedef|assert|cover|assume|property|endproperty|for|end|begin|"
+                  r"case|default|\$)")
 
 
 def logic_lines(path):
