@@ -1,0 +1,363 @@
+=====================================
+Panacade-PMU Decision Quality
+=====================================
+
+.. sectnum::
+
+Decision quality is measured by replaying generated idle traces into
+``pnc_top`` and charging the energy that the cores and cluster L2s spend, as
+seen at the block's domain outputs, against an energy model. The same model
+gives an oracle that knows every idle duration in advance. The target is an
+energy within 10% of the oracle's on each of the four trace families, and no
+more than fixed-delay mode on any family.
+
+Energy model
+============
+
+Power states
+------------
+
+Each core and each cluster L2 is in one of three states in every control
+cycle, decided from its outputs at the pins. A domain is off when every used
+switch segment enable (``o_dom_seg_en``) is low. Otherwise it runs when its
+clock enable (``o_dom_clk_en``) is high and is clock gated when it is low.
+Energy is counted in energy units (eu) and time in ticks of 1 us, so power
+is in eu per tick. The powers of each state are given below.
+
+============  ============  ============  ============
+Domain        Running       Clock gated   Off
+============  ============  ============  ============
+Core          1024          288           32
+Cluster L2    648           288           32
+============  ============  ============  ============
+
+Overheads
+---------
+
+Each switch-off of a domain costs a fixed energy ``E_fixed`` for the save,
+the switch charge and the restore that it entails. Every line that an L2
+writes back during a flush costs ``E_line``. The flush runs with the clock on
+at 4 control cycles per line, which is 120 lines per tick at the nominal
+480 cycles per tick, and its time is charged at running power through the
+state residency. The values are listed below.
+
+============  ==============  ===================================
+Quantity      Value           Applies to
+============  ==============  ===================================
+E_fixed       5120 eu         every switch-off of a core
+E_fixed       32768 eu        every switch-off of an L2
+E_line        2 eu            every line flushed by an L2
+Flush rate    120 lines/tick  L2 flush, clock on
+============  ==============  ===================================
+
+The restore runs after the wake, when the domain would be clocked in any
+case, so it adds no energy of its own beyond its share of ``E_fixed``.
+
+Idle event cost
+---------------
+
+An idle event of duration ``T`` ticks of a domain with ``d`` dirty lines
+(``d`` = 0 for a core) costs the following under the two pure choices.
+
+=====================  ============================================================
+Choice                 Energy of the event
+=====================  ============================================================
+Clock gating only      ``P_cg x T``
+Gating at once         ``E_fixed + d x E_line + P_run x t_f + P_off x (T - t_f)``
+=====================  ============================================================
+
+Here ``t_f = d / 120`` is the flush time in ticks. An event shorter than its
+flush is charged as if it lasted ``t_f``. The two costs are equal at the
+break-even time
+
+``T_be = (E_fixed + d x E_line + (P_run - P_off) x t_f) / (P_cg - P_off)``,
+
+which is 20 ticks for a core and ``128 + 0.027865 x d`` ticks for an L2
+(about 685 ticks at 20,000 dirty lines). The model follows the C6 overhead
+terms of the CPU/CPU-GPU idle-behavior and power-gating study, section III.
+
+Oracle
+------
+
+The oracle takes the core idle events from the trace, and the cluster idle
+events as the spans in which all four cores of a cluster are idle, with
+``d`` the trace's dirty count at the start of the span. For each event it
+picks the cheaper of the two choices above. Outside its idle events a domain
+runs. The oracle treats the contexts independently. Because a core's
+break-even (20 ticks) is below that of a clean L2 (128 ticks), every cluster
+event that the oracle gates lies inside core events that it also gates, so
+the tree rule that an L2 switches off only after its cores is met.
+
+Accounting of a run
+-------------------
+
+The testbench counts, for each core and L2 in every control cycle of the
+measurement window, the state read at the pins, and counts the switch-offs
+(the edge at which the last segment enable falls) and the lines the L2 model
+flushes. The energy of a run is the sum over the 20 domains of
+
+``(n_run x P_run + n_cg x P_cg + n_off x P_off) / C + n_sw x E_fixed + n_line x E_line``,
+
+where ``n_run``, ``n_cg`` and ``n_off`` are cycle counts and ``C`` is the
+run's control cycles per tick. Decision latency, handshakes and aborted
+entries are therefore charged as they happen, whereas the oracle gates at the
+first idle tick with no latency.
+
+Break-even coefficients
+-----------------------
+
+The block is programmed with coefficients for which its break-even equals the
+model's. The block adds the flush time to ``E_ovh x R``, so the excess of
+running over clock-gated power during the flush, (648 - 288) x 4 / 480 = 3 eu
+per line, is folded into the programmed ``E_LINE``, and ``T_RESTORE`` is 0.
+Both coefficient sets carry the same flush fields. The values are given in
+the table below.
+
+===========  ==========  ==========  ===============================================
+Field        Core        L2          Derivation
+===========  ==========  ==========  ===============================================
+E_FIXED      0x001400    0x008000    ``E_fixed``
+RECIP        0x0100      0x0100      ``1 / (P_cg - P_off)`` = 1/256 in Q0.16
+E_LINE       0x0500      0x0500      ``E_line`` + 3 = 5.0 in Q8.8
+C_LINE       0x40        0x40        4.0 cycles per line in Q4.4
+K_TICK       0x8889      0x8889      1/480 tick per cycle, x 2^24
+T_RESTORE    0           0           restore adds no energy
+===========  ==========  ==========  ===============================================
+
+The testbench checks before each run that the block's break-even formula,
+evaluated bit for bit on these words, lies between the model's ``T_be`` and
+two ticks below it (the block floors its three terms separately) for every
+dirty count from 0 to 65535 in steps of 257, and that the core break-even is
+exactly 20 ticks.
+
+Replay harness
+==============
+
+Stimulus
+--------
+
+The testbench ``dv/quality/tb_quality.sv`` instantiates ``pnc_top`` with the
+core, domain, regulator, PLL and APB models of ``dv/bfm`` and its own L2
+driver. It reads a trace of ``dv/tests/cases`` (format given at the top of
+``scripts/gen_traces.py``) and applies each line at its tick, six control
+cycles after the tick has reached the block. Trace tick 1000 is mapped to
+the second tick after configuration.
+
+The cores are driven as follows.
+
+* An entry requests WFI from the core model. If the event has an armed wake
+  timer, ``TIMER_DL`` and ``TIMER_ARM`` are written first, as the core's
+  software would before WFI.
+* An exit raises the core's interrupt line, which stays high until the core
+  executes again. An armed event that ends by interrupt before its deadline
+  disarms its timer through ``TIMER_DISARM``. An event that ends by its timer
+  also raises the interrupt at the deadline, as the timer interrupt would.
+* An entry that arrives while the previous wake is still owed is deferred
+  until the core executes. The count of deferred entries is reported and was
+  0 in every run.
+
+The L2 driver ``pnc_qual_l2`` presents the trace's dirty count of its
+cluster in Gray code and moves it by one line per control cycle toward that
+count: up only while a core of the cluster executes, down whenever the L2
+runs. A flush lowers the count at the model's flush rate and raises done when
+the count is zero, or at once on an abort. An unpowered L2 holds no lines, so
+after a switch-off the count starts again from zero and climbs back toward
+the trace's count while the cores write. The lines actually flushed in a run
+were 0.85 to 1.03 times the trace's counts at the starts of the gated events
+in a sample of bimodal and uniform runs. The oracle uses the trace's counts.
+
+Other models
+------------
+
+The domain models acknowledge segments after 4 cycles on and 3 cycles off,
+and save and restore after 5 cycles. Each flags a domain that loses unsaved
+state or releases isolation before its restore, and a run fails on either.
+The core models acknowledge quiesce after 4 clocked cycles and leave WFI in
+the cycle after their interrupt is seen. Regulators (2 cycles per VID step,
+4 to settle) and PLLs (40 cycles to lock) answer their four-phase handshakes.
+``pnc_dvfs`` keeps its reset settings, so the idle P-state is disabled. The
+regulators moved 22 to 226 times per run, as a rail fell to its floor with
+all its domains off and rose again, and no PLL relocked. The LLC, the fabric
+and the I/O domain are held on through ``DOM_ON``, so the package never
+sleeps and the control clock never stops. Every core and L2 is powered
+through ``DOM_ON`` at the start and then released, so all of them run when
+the replay begins.
+
+Time compression and prefix
+---------------------------
+
+The runs use 120 control cycles per tick instead of 480, so the reference
+clock runs four times faster than nominal (a half period of 5211 ps against
+1042 ps for the control clock, 120.023 cycles per tick). The flush is scaled
+with it to one line per control cycle, which keeps 120 lines per tick, and is
+the fastest rate at which a Gray count may move. Control-cycle latencies
+(about 35 cycles from an idle pin to a clock-gated core, and the handshakes)
+last four times more ticks than at nominal rates. On 5000-tick prefixes of
+the bimodal and bursty traces, runs at 480 and at 120 cycles per tick
+differed by at most 0.02% and 0.14% in total energy (measured before
+``pnc_dvfs`` was part of the build).
+
+The design simulates at about 30,000 to 60,000 control cycles per second in
+Verilator on the build machines, so each run replays a fixed prefix of its
+trace: the first 40,000 ticks (out of 240,000 for bimodal, 80,000 for
+bursty, 300,000 for uniform and 150,000 for timer). An event still idle at
+the end of the prefix is ended there by an interrupt, in the replay and in
+the oracle alike. The measurement window runs from trace tick 1000 to 4 ticks
+past the end of the prefix.
+
+Policy settings
+---------------
+
+The two measured modes are programmed as in the table below. The confidence
+threshold and the fallback factor of 1.0, which waits one break-even time
+before gating when no prediction reaches it, were fixed before any
+measurement. The first bin edge is the core break-even time and the third is
+the break-even of a clean L2.
+
+=================  ==============================  ==============================
+Register           Table mode                      Fixed-delay mode
+=================  ==============================  ==============================
+POLICY_MODE        5 on every cluster              2 on every cluster
+POLICY_CTRL        factor 0x10, threshold 2,       same
+                   N = 8
+POLICY_DELAY       fixed delay 20 ticks            fixed delay 20 ticks (the core
+                                                   break-even time)
+BIN_EDGE           20, 40, 128, 256, 512, 1024,    same
+                   2048
+BE coefficients    see Break-even coefficients     same
+=================  ==============================  ==============================
+
+Results
+=======
+
+The figures below were obtained with ``make quality`` on the 40,000-tick
+prefixes at 120 cycles per tick, with the policy settings above. Every run
+passed its checks (section Checks). Energies are in eu, and the ratios are
+to the oracle.
+
+========  ===========  ===========  ===========  =======  =======  ===========  ===========
+Family    Table        Fixed delay  Oracle       Table    Fixed    Within 10%   Table not
+                                                 ratio    ratio                 above fixed
+========  ===========  ===========  ===========  =======  =======  ===========  ===========
+bimodal   176,095,220  174,876,358  172,021,415  1.0237   1.0166   met          missed
+bursty    153,304,341  149,365,333  148,873,971  1.0298   1.0033   met          missed
+uniform   203,885,305  202,576,291  198,704,168  1.0261   1.0195   met          missed
+timer     261,208,133  271,384,545  261,040,002  1.0006   1.0396   met          met
+========  ===========  ===========  ===========  =======  =======  ===========  ===========
+
+Table mode is within 10% of the oracle on every family. It uses more energy
+than fixed-delay mode on the bimodal (by 0.70%), bursty (2.64%) and uniform
+(0.65%) families, so the second target is missed on three of the four.
+
+Idle energy
+-----------
+
+Most of the energy is spent while the cores run, which every policy pays
+alike. The table below gives the idle energy, the total less the busy time at
+running power, in which the policies differ more sharply.
+
+========  ===========  ===========  ===========  =======  =======
+Family    Table        Fixed delay  Oracle       Table    Fixed
+                                                 ratio    ratio
+========  ===========  ===========  ===========  =======  =======
+bimodal   37,589,044   36,370,182   33,515,239   1.122    1.085
+bursty    32,260,973   28,321,965   27,830,603   1.159    1.018
+uniform   37,703,073   36,394,059   32,521,936   1.159    1.119
+timer     33,843,173   44,019,585   33,675,042   1.005    1.307
+========  ===========  ===========  ===========  =======  =======
+
+Breakdown
+---------
+
+The split between cores and L2s shows where table mode loses, as listed
+below (energy in millions of eu, table / fixed delay / oracle).
+
+========  ==========================  ==========================
+Family    Cores                       L2s
+========  ==========================  ==========================
+bimodal   113.72 / 114.35 / 113.21    62.38 / 60.53 / 58.81
+bursty    123.36 / 123.07 / 122.63    29.94 / 26.30 / 26.25
+uniform   130.88 / 131.46 / 130.35    73.01 / 71.12 / 68.35
+timer     189.78 / 192.37 / 189.60    71.43 / 79.01 / 71.44
+========  ==========================  ==========================
+
+Table mode spends less than fixed-delay mode on the cores of every family
+except bursty, and is within 0.6% of the oracle on them. The loss is in the
+L2s. A cluster event that the predictor does not place at or above the L2's
+break-even waits the fallback time, the L2's break-even times the fallback
+factor, before it flushes. At the dirty counts of the three families where
+the target is missed (10,000 to 45,000 lines) that is 400 to 1,400 ticks of
+clock gating on every long event that is not predicted, against 20 ticks in
+fixed-delay mode. Every wait measured at the pins was one that the mode
+allows (section Checks), so the L2 decisions follow the specification and
+the loss comes from the policy, not from a fault in the block. In the bursty
+family the quiet phases follow storms whose cluster events are short, so the
+history before a quiet phase predicts a short event, and fixed delay is close
+to the oracle there.
+
+The table-mode L2s of the timer family come out slightly below the oracle,
+because the L2 model's count climbs back after a switch-off more slowly than
+the trace's count (section Stimulus), so those runs flush fewer lines than
+the oracle charges.
+
+A single fallback factor sets both the core wait (20 ticks times the factor)
+and the L2 wait. Runs with other factors on the same prefixes, outside
+``make quality``, gave the table-mode totals below.
+
+========  ===========  ===========  ===========  ===========
+Family    Factor 0.25  Factor 0.5   Factor 1.0   Fixed delay
+========  ===========  ===========  ===========  ===========
+bimodal   174,663,779  175,170,913  176,095,220  174,876,358
+bursty    153,661,079  151,423,721  153,304,341  149,365,333
+uniform   201,929,824  203,046,985  203,885,305  202,576,291
+timer     266,204,106  264,745,489  261,208,133  271,384,545
+========  ===========  ===========  ===========  ===========
+
+No factor keeps table mode at or below fixed delay on the bursty family. A
+small factor gates the cores on storm idles of a few ticks, and a large one
+leaves the L2 clock gated for hundreds of ticks into each quiet phase. The
+measured settings stay at the factor of 1.0 that was fixed in advance.
+
+Checks
+------
+
+Each run fails if any of these checks fails:
+
+* the trace opens, names its family and starts at tick 1000;
+* the break-even of the programmed coefficients equals the model's
+  (section Break-even coefficients), and the fixed delay equals the core
+  break-even;
+* the boot domains run, NOW matches the testbench's tick count, the
+  coefficient commit completes and every core and L2 powers up;
+* every APB transfer completes without PSLVERR;
+* every core wakes once per trace event and executes at the end of the
+  window;
+* no domain loses unsaved state or exposes state before its restore;
+* every domain is metered for the whole window, whose length matches the
+  window in ticks;
+* every pre-flush wait that ends in the window, measured at the pins from
+  the clock stop to the save request of a core or the flush request of an
+  L2, is one the mode allows: the fixed delay, or in table mode 0 or the
+  fallback of the block's break-even at the L2's count during the event
+  (from 1 tick below to 16 cycles above), or, for a core, a wait cut within
+  16 cycles of its L2 stopping its clock;
+* the run finishes within its window plus 2000 ticks.
+
+The design's own concurrent assertions are enabled after power-on.
+
+Running
+=======
+
+``make quality`` builds ``tb_quality`` once in Verilator into ``build/qual``,
+runs the eight replays in parallel, prints every ``MEASURE quality <family>
+<mode> <energy>`` line (with ``oracle`` as the mode for the oracle) and the
+tables above, and fails if a run cannot build, run or report, or if any of
+its checks fails. A missed target is printed as MISSED and does not fail the
+target. The whole target took between 3.5 and 7.5 minutes on an 8-core
+build machine shared with other jobs.
+
+A single run is started with the plusargs ``+TRACE``, ``+FAMILY``, ``+MODE``
+(table or fixed), ``+CUT`` (prefix in ticks, 0 for the whole trace),
+``+CLK_PER_TICK`` and ``+FALLBACK`` (Q4.4 in decimal), and ``+EVENT_LOG=1``
+prints the clock stop, wait end and switch-off of every idle event. The
+harness runs in Verilator only.

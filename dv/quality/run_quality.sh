@@ -1,0 +1,90 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_quality.sh : decision-quality runs and their summary table
+# =============================================================================
+# usage: run_quality.sh BUILD_DIR
+# Builds tb_quality once in Verilator, replays every trace family in table
+# and fixed-delay mode in parallel, prints the MEASURE lines and a summary
+# table. Fails when a run cannot build, run or report; a missed target is
+# printed in the table and does not fail the run.
+set -u
+out=${1:-build/qual}
+cases=dv/tests/cases
+clk_per_tick=120
+families="bimodal bursty uniform timer"
+modes="table fixed"
+
+# Prefix of each trace in ticks, 0 for the whole trace
+declare -A cut=([bimodal]=40000 [bursty]=40000 [uniform]=40000 [timer]=40000)
+
+mkdir -p "$out"
+SIM_BUILD_ONLY=1 scripts/sim.sh verilator dv/quality/files.f tb_quality "$out" || exit 1
+
+list="$out/runs.txt"
+: >"$list"
+for f in $families; do
+  for m in $modes; do
+    echo "$f $m ${cut[$f]}" >>"$list"
+  done
+done
+
+# sim.sh is read into memory once, so that an edit to it during the runs,
+# which last minutes, cannot change the script under a running shell.
+sim_script=$(cat scripts/sim.sh)
+export sim_script
+
+run_one() {
+  family=$1 mode=$2 prefix=$3 out=$4 cases=$5 clk=$6
+  SIM_REUSE=1 SIM_LOG="$family-$mode.log" bash -c "$sim_script" scripts/sim.sh verilator \
+    dv/quality/files.f tb_quality "$out" +TRACE="$cases/trace_$family.txt" \
+    +FAMILY="$family" +MODE="$mode" +CUT="$prefix" +CLK_PER_TICK="$clk"
+}
+export -f run_one
+
+rc=0
+xargs -P "$(nproc)" -L 1 bash -c 'run_one "$0" "$1" "$2" '"$out $cases $clk_per_tick" <"$list" \
+  >"$out/status.txt" 2>&1 || rc=1
+cat "$out/status.txt"
+
+# MEASURE lines of every run, then the table
+for f in $families; do
+  for m in $modes; do
+    log="$out/$f-$m.log"
+    grep -E '^(NOTE|MEASURE) ' "$log" 2>/dev/null || { echo "no log for $f $m"; rc=1; }
+  done
+done > "$out/measures.txt"
+cat "$out/measures.txt"
+
+awk -v families="$families" '
+  $1 == "MEASURE" && $2 == "quality" { energy[$3, $4] = $5 }
+  $1 == "MEASURE" && $2 == "quality_idle" { idle[$3, $4] = $5 }
+  END {
+    n = split(families, fam, " ")
+    printf "\nDecision quality, energy in eu (target: within 10%% of the oracle, no worse than fixed delay)\n"
+    printf "%-8s %14s %14s %14s %8s %8s %-8s %-8s\n", "family", "table", "fixed", "oracle",
+           "table/or", "fixed/or", "10%", "vs fixed"
+    bad = 0
+    for (i = 1; i <= n; i++) {
+      f = fam[i]
+      if (!((f, "table") in energy) || !((f, "fixed") in energy) || !((f, "oracle") in energy)) {
+        printf "%-8s not measured\n", f
+        bad = 1
+        continue
+      }
+      t = energy[f, "table"]; x = energy[f, "fixed"]; o = energy[f, "oracle"]
+      printf "%-8s %14d %14d %14d %8.4f %8.4f %-8s %-8s\n", f, t, x, o, t / o, x / o,
+             (t <= 1.10 * o) ? "met" : "MISSED", (t <= x) ? "met" : "MISSED"
+    }
+    printf "\nIdle energy (total less busy time at running power), eu\n"
+    printf "%-8s %14s %14s %14s %8s %8s\n", "family", "table", "fixed", "oracle", "table/or",
+           "fixed/or"
+    for (i = 1; i <= n; i++) {
+      f = fam[i]
+      if (!((f, "table") in idle) || !((f, "fixed") in idle) || !((f, "oracle") in idle)) continue
+      t = idle[f, "table"]; x = idle[f, "fixed"]; o = idle[f, "oracle"]
+      printf "%-8s %14d %14d %14d %8.4f %8.4f\n", f, t, x, o, t / o, x / o
+    }
+    exit bad
+  }' "$out/measures.txt" || rc=1
+
+exit $rc
