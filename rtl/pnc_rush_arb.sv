@@ -60,7 +60,6 @@ module pnc_rush_arb
   logic        [     N_DOM-1:0]             grant;
   logic        [KIND_IDX_W-1:0]             release_ptr_r;
   logic        [KIND_IDX_W-1:0]             release_ptr_nxt;
-  logic        [    N_KIND-1:0]             last_kind_r;
   logic        [    N_KIND-1:0]             grant_kind;
   logic        [    N_KIND-1:0]             can_release;
   logic        [    N_KIND-1:0]             release_kind;
@@ -88,7 +87,6 @@ module pnc_rush_arb
     localparam logic [N_DOM-1:0] DOMAINS = kind_domains(k);
 
     logic [ CNT_W-1:0] charged_r;
-    logic [ CNT_W-1:0] seen_r;
     logic [COST_W-1:0] cost_r;
     logic [ CNT_W-1:0] flight_count;
     logic [  SEGS-1:0] kind_flight;
@@ -104,20 +102,16 @@ module pnc_rush_arb
       for (int b = 0; b < SEGS; b++) flight_count = flight_count + CNT_W'(kind_flight[b]);
     end
 
-    // A grant of the last cycle is charged but not yet seen in flight
-    assign can_release[k]  = {1'b0, charged_r} > {1'b0, seen_r} + (CNT_W + 1)'(last_kind_r[k]);
+    // The last grant's enable is already high, so it counts in flight and
+    // a segment is released in the cycle its acknowledge is first seen.
+    assign can_release[k]  = charged_r > flight_count;
     assign charged_zero[k] = charged_r == '0;
     assign grant_kind[k]   = |(grant & DOMAINS);
     assign kind_cost[k]    = cost_r;
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        charged_r <= '0;
-        seen_r    <= '0;
-      end else begin
-        charged_r <= charged_r - CNT_W'(release_kind[k]) + CNT_W'(grant_kind[k]);
-        seen_r    <= flight_count;
-      end
+      if (!i_rst_n) charged_r <= '0;
+      else charged_r <= charged_r - CNT_W'(release_kind[k]) + CNT_W'(grant_kind[k]);
     end
 
     // A segment is released at the cost it was charged at, so a new cost is
@@ -213,9 +207,8 @@ module pnc_rush_arb
   // ===========================================================================
   logic [COST_W-1:0] release_cost;
   logic [COST_W-1:0] grant_cost;
-  logic [COST_W-1:0] base;
   logic [COST_W:0] charged_sum;
-  logic signed [HEAD_W-1:0] headroom_base;
+  logic signed [HEAD_W-1:0] headroom_free;
 
   always_comb begin
     release_cost = '0;
@@ -229,25 +222,23 @@ module pnc_rush_arb
   // The charged cost is the sum of charged counts times kind costs, so a
   // release never takes it below zero, and a grant either fits the headroom
   // or is made from idle, so it never passes COST_W bits.
-  assign base          = inflight_r - release_cost;
-  assign charged_sum   = {1'b0, base} + {1'b0, grant_cost};
-  assign inflight_nxt  = charged_sum[COST_W-1:0];
+  assign charged_sum = {1'b0, inflight_r} - {1'b0, release_cost} + {1'b0, grant_cost};
+  assign inflight_nxt = charged_sum[COST_W-1:0];
 
-  // Headroom before the grant is formed beside the pick, so only one add
-  // follows it.
-  assign headroom_base = $signed({1'b0, i_budget}) - $signed({1'b0, base});
-  assign headroom_nxt  = headroom_base - $signed({1'b0, grant_cost});
+  // The release comes late from the in-flight count and the grant from the
+  // pick, so both meet the budget less the charged cost in one three-input
+  // add. The sum always fits HEAD_W bits, so wrapped carries are harmless.
+  assign headroom_free = $signed({1'b0, i_budget}) - $signed({1'b0, inflight_r});
+  assign headroom_nxt = headroom_free + $signed({1'b0, release_cost}) - $signed({1'b0, grant_cost});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inflight_r    <= '0;
       headroom_r    <= '0;
-      last_kind_r   <= '0;
       release_ptr_r <= KIND_IDX_W'(N_KIND - 1);
     end else begin
       inflight_r    <= inflight_nxt;
       headroom_r    <= headroom_nxt;
-      last_kind_r   <= grant_kind;
       release_ptr_r <= release_ptr_nxt;
     end
   end

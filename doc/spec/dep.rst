@@ -163,7 +163,7 @@ Accounting
 The arbiter charges a segment's cost when it grants the segment and releases
 a charged cost when it sees a segment of that kind leave flight. It keeps per
 kind the number of charged segments and compares it with the number in
-flight, taken one cycle late. Because every segment of one kind has the same
+flight in the current cycle. Because every segment of one kind has the same
 cost, no per-segment state is kept. Each kind's cost is held in a register so
 that a segment is released at the cost it was charged at. The registers are
 listed in the table below. All are reset by ``i_rst_n``.
@@ -172,10 +172,6 @@ listed in the table below. All are reset by ``i_rst_n``.
 Register        Width          Reset            Contents
 =============== ============== ================ =====================================
 charged[k]      6, 5, 4, 5     0                Charged segments of kind k
-seen[k]         6, 5, 4, 5     0                Segments of kind k in flight in the
-                                                previous cycle
-last_kind[k]    1              0                The previous cycle's grant went to
-                                                kind k
 cost[k]         8              i_seg_cost[k]    Cost of a kind-k segment
 inflight        8              0                Charged cost
 headroom        9, signed      0                Budget minus charged cost, for the
@@ -194,8 +190,9 @@ current cycle and every register at its current value:
    The grant goes to the first eligible domain in the order
    ``grant_ptr + 1``, ``grant_ptr + 2`` and so on, modulo 27, so domain 0 is
    first after reset. No grant is made when no domain is eligible.
-4. Kind ``k`` can release when ``charged[k] > seen[k] + last_kind[k]``. One
-   kind releases per cycle, the first that can in the order
+4. Kind ``k`` can release when ``charged[k]`` is greater than the number of
+   used kind-k segments in flight in the current cycle. One kind releases per
+   cycle, the first that can in the order
    ``release_ptr + 1``, ``release_ptr + 2`` and so on, modulo 4.
 5. The base is ``inflight`` minus ``cost`` of the released kind, or
    ``inflight`` when no kind releases.
@@ -209,30 +206,29 @@ inflight        base plus ``cost`` of the granted kind (plus 0 without a
                 grant)
 headroom        ``i_rush_budget`` minus the next ``inflight``
 charged[k]      ``charged[k]``, minus 1 if k releases, plus 1 if k is granted
-seen[k]         number of used kind-k segments in flight this cycle
-last_kind[k]    1 if this cycle's grant goes to kind k
 cost[k]         ``i_seg_cost[k]`` when ``charged[k]`` is 0 and kind k is not
                 granted, otherwise unchanged
 grant_ptr       granted domain, unchanged without a grant
 release_ptr     released kind, unchanged without a release
 =============== =========================================================
 
-A grant made in cycle t is counted in ``charged`` from cycle t+1. Its enable
-reads high in t+1 and reaches ``seen`` in t+2, and ``last_kind`` covers it in
-t+1, so it is never released before it has left flight. ``inflight`` always
-equals the sum over kinds of ``charged[k]`` times ``cost[k]``, so it is never
-below the cost actually in flight, and a grant is made only when the charged
-cost plus the new segment is within the budget. In the cycle after a grant,
-the cost in flight (taken at ``cost[k]``) is therefore within the budget read
-in the cycle before the grant, or the granted segment is the only one in
-flight. ``inflight`` never exceeds 255, because a grant either fits the budget
-or is made from idle, and it is 0 whenever the arbiter is idle.
+A grant made in cycle t is counted in ``charged`` from cycle t+1, the cycle in
+which its enable first reads high and it is first counted in flight, so it is
+never released before it has left flight. ``inflight`` always equals the sum
+over kinds of ``charged[k]`` times ``cost[k]``, so it is never below the cost
+actually in flight, and a grant is made only when the charged cost plus the
+new segment is within the budget. In the cycle after a grant, the cost in
+flight (taken at ``cost[k]``) is therefore within the budget read in the cycle
+before the grant, or the granted segment is the only one in flight.
+``inflight`` never exceeds 255, because a grant either fits the budget or is
+made from idle, and it is 0 whenever the arbiter is idle.
 
 The release of a segment follows its leaving flight. A segment that leaves
-flight in cycle a (acknowledge first reads high, or enable first reads low)
-drops out of ``seen`` in a+1 and is released in a+1 when its kind wins the
-release order. Its cost can fund a grant in a+2. When several segments leave
-flight together they are released one per cycle, and the kinds take turns.
+flight in cycle a (acknowledge first reads high, or enable first reads low) is
+released in a when its kind wins the release order. Its cost can fund a grant
+in a+1, because the fit is taken from the registered ``headroom``. When
+several segments leave flight together they are released one per cycle, and
+the kinds take turns.
 
 A budget below the cost of one segment cannot hang the die, because the idle
 rule grants one segment whenever nothing is charged. Segments are then
@@ -256,7 +252,7 @@ When many domains of one kind request together, the arbiter's loop latency
 sets the pace. Let every requester start in cycle t0 from an idle arbiter,
 with G segments in all of cost c, no other requester, and every synchronized
 acknowledge rising D cycles after its enable first reads high. A grant in
-cycle t can then fund a new grant in cycle t + L, with L = D + 3. At most
+cycle t can then fund a new grant in cycle t + L, with L = D + 2. At most
 n = floor(B / c) segments fit the budget B, with n = 1 when c > B and no
 limit when c = 0. Grant i (counting from 0) is then made in cycle
 
@@ -266,15 +262,15 @@ and the last grant in cycle t0 + (G - 1) + floor((G - 1) / n) * max(0, L - n).
 At the top level D is the acknowledge delay of the switch model plus the two
 cycles of the synchronizer. When all 16 cores wake at once with their L2s
 running, G is 32. Examples with a switch model that acknowledges 4 cycles
-after its enable (D = 6, L = 9) are given in the table below.
+after its enable (D = 6, L = 8) are given in the table below.
 
 ============================ ========== ==========================
 Budget                       n          Last grant
 ============================ ========== ==========================
-B >= 9c                      9 or more  t0 + 31
-B = 4c                       4          t0 + 66
-B = 2c                       2          t0 + 136
-B < c                        1          t0 + 279
+B >= 8c                      8 or more  t0 + 31
+B = 4c                       4          t0 + 59
+B = 2c                       2          t0 + 121
+B < c                        1          t0 + 248
 ============================ ========== ==========================
 
 The expression is exact under these conditions, and with acknowledge delays
@@ -283,10 +279,21 @@ segment's acknowledge is seen, D cycles after that segment's enable. The
 steps of the exit after power good are those of ``pnc_domain_seq``.
 
 The same expression with G = ``dom_segs(d)`` gives the switch-on of one
-domain alone. In a chain from the fabric down to a core, each level starts to
-request in the cycle in which its parent reports power good, so the chain
-costs the sum of its levels' switch-on times and ``pnc_dep`` adds no cycle
-between them.
+domain alone, from its first grant to its last. Its power good follows D + 1
+cycles after its last grant. At the reset values (budget 16, 8 units for an
+L2, LLC, fabric or device segment, 4 for a core segment) n is 2 for every
+kind but the cores, so a four-segment domain is granted in t0, t0 + 1,
+t0 + D + 2 and t0 + D + 3 and reports power good in t0 + 2D + 4. A budget of
+at least 4c lets all four go back to back, with power good in t0 + D + 4.
+
+In a chain from the fabric down to a core, each level starts to request in the
+cycle in which its parent reports power good. When the parent's acknowledges
+arrive in grant order, every segment of the parent but the last has been
+released by then, so the child's first grant is made in that cycle whenever
+the budget holds the parent's last segment and one of the child's (at the
+reset values 16 >= 8 + 8), and one cycle later from idle otherwise. The chain
+therefore costs the sum of its levels' switch-on times, and ``pnc_dep`` adds
+no cycle between them.
 
 Combinational paths
 -------------------

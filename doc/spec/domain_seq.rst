@@ -558,11 +558,11 @@ Latency
 
 The cycle counts in this section assume every acknowledge at the pins
 answers in the same cycle as its request (zero delay in the domain models),
-``i_ready`` high, an idle rush arbiter with enough budget, and the two cycles
-of the synchronizers in ``pnc_rst_clk``. A delay of D cycles in a domain
-model adds D to every count after the step it answers. Cycle w is the first
-cycle with ``i_wake`` high, two cycles after the first synchronizer edge that
-sees the wake at the pin.
+``i_ready`` high, an idle rush arbiter, and the two cycles of the
+synchronizers in ``pnc_rst_clk``. The rush budget is stated where it matters.
+A delay of D cycles in a domain model adds D to every count after the step
+it answers. Cycle w is the first cycle with ``i_wake`` high, two cycles after
+the first synchronizer edge that sees the wake at the pin.
 
 Wake from clock gate
 ~~~~~~~~~~~~~~~~~~~~
@@ -578,7 +578,8 @@ Power-gated exit
 ~~~~~~~~~~~~~~~~
 
 The table below gives each step of the exit of one domain with S segments,
-from OFF, with its parent running.
+from OFF, with its parent running and a rush budget that admits all S
+segments at once.
 
 =================================== ================ ================
 Step                                Cycle (state)    Pin change
@@ -599,29 +600,53 @@ RUN (core)                          w + S + 13       -
 RUN (other kinds)                   w + S + 9        -
 =================================== ================ ================
 
-The exit overhead is given in the table below for the cases that the
-latency target names. Each level of the tree adds S + 2 cycles (6 for four
-segments) between its parent's power good and its own, because a child starts
-switching on in the cycle in which its parent reports power good and
-requests all its segments back to back. The clock, restore and isolation
-steps of the ancestors overlap with the switch-on of the levels below them.
-The column from the pin adds the two synchronizer cycles.
+At the reset values of RUSH_BUDGET (16 units) and SEG_COST (8 units for an
+L2, LLC, fabric or device segment, 4 for a core segment), only two segments
+of an L2, the LLC, the fabric or a device are in flight at once. A domain of
+these kinds with four segments is granted segments 0 and 1 in w + 1 and
+w + 2, and segments 2 and 3 in w + 5 and w + 6, in the cycle after the
+acknowledge of segment 0 is seen. Every later step of the table moves two
+cycles later, and a segment acknowledge delay of D moves them by a further
+D. Core segments fit four at a time, so a core follows the table as given.
 
-======================================= =========== ============ =============
-Case                                    Power good  RUN from w   RUN from pin
-======================================= =========== ============ =============
-Core, L2 running                        w + 5       w + 15       17
-Core, L2 off                            w + 11      w + 21       23
-Core, L2 and LLC off                    w + 17      w + 27       29
-Core, L2, LLC and fabric off            w + 23      w + 33       35
-L2 or device with four segments         w + 7       w + 13       15
-======================================= =========== ============ =============
+A child starts switching on in the cycle in which its parent reports power
+good and requests all its segments back to back, and the clock, restore and
+isolation steps of the ancestors overlap with the switch-on of the levels
+below them. Each level therefore adds its own switch-on time between its
+parent's power good and its own: S + 2 cycles (6 for four segments) when the
+budget admits all its segments at once, and 8 cycles for an L2, the LLC or
+the fabric at the reset values. The exit overhead is given in the table
+below for the cases that the latency target names, for a budget of at least
+32 units (four segments of every kind at the reset costs) and for the reset
+values. The columns from the pin add the two synchronizer cycles.
 
-Quiesce release reaches the core's pin three cycles before RUN. Every case is
-within the 40-cycle target beyond the domain model delays. With a delay of D
-per segment acknowledge, each level adds D once, because a level waits only
-for its last segment. When many domains wake together, the rush arbiter
-staggers their grants as given in the rush-current section of ``pnc_dep``.
+=================================== ========= ========== ========= ========= =========
+Case                                Budget    Power good RUN       Quiesce   RUN
+                                                         from w    release   from pin
+                                                                   from pin
+=================================== ========= ========== ========= ========= =========
+Core, L2 running                    both      w + 5      w + 15    14        17
+Core, L2 off                        >= 32     w + 11     w + 21    20        23
+Core, L2 and LLC off                >= 32     w + 17     w + 27    26        29
+Core, L2, LLC and fabric off        >= 32     w + 23     w + 33    32        35
+Core, L2 off                        reset     w + 13     w + 23    22        25
+Core, L2 and LLC off                reset     w + 21     w + 31    30        33
+Core, L2, LLC and fabric off        reset     w + 29     w + 39    38        41
+L2 or device with four segments     >= 32     w + 7      w + 13    -         15
+L2 or device with four segments     reset     w + 9      w + 15    -         17
+=================================== ========= ========== ========= ========= =========
+
+The exit of a core is complete when quiesce release reaches its pin, with the
+core clocked, out of reset and not isolated. Every case is within the 40-cycle
+target there beyond the domain model delays, the four-level chain at the reset
+values included. RUN follows three cycles later, once the core's quiesce
+acknowledge is seen low. With a delay of D per segment acknowledge, a level
+adds D once when all its segments are in flight together, because it waits
+only for its last segment, and 2D for an L2, the LLC or the fabric at the
+reset values, because each pair waits for an acknowledge. The second pair is
+granted L = D + 2 cycles after the first, where D includes the two
+synchronizer cycles, as given in the rush-current section of ``pnc_dep``. When
+many domains wake together, the arbiter staggers their grants as given there.
 Each domain then reads RUN 13 cycles (core) or 9 cycles (other kinds) after
 its last grant, plus its delays.
 

@@ -518,7 +518,7 @@ task automatic rush_run(input int budget, input string what);
 
   reg_wr(R_RUSH_BUDGET, budget);
   n      = rush_n(budget, 4);
-  offset = rush_grant_offset(31, n, (int'(dom_on_delay[0][0]) + 2) + 3);
+  offset = rush_grant_offset(31, n, (int'(dom_on_delay[0][0]) + 2) + 2);
   bound  = 2 + 1 + offset + 10 + int'(dom_on_delay[0][0]) + int'(dom_restore_delay[0]);
   note($sformatf(
        "%s: budget %0d, n = %0d, last grant offset %0d, bound %0d cycles",

@@ -93,6 +93,10 @@ task automatic set_model_delay(input int dly);
     dom_release_delay[d] = 16'(dly);
   end
   for (int c = 0; c < N_CORE; c++) core_qdelay[c] = 16'(dly - 1);
+  // Regulator slew and PLL lock are model delays too, so they scale with
+  // the same factor and drop out of the overhead.
+  for (int r = 0; r < N_RAIL; r++) rail_slew[r] = 16'(dly);
+  for (int p = 0; p < N_PLL; p++) pll_lock_cycles[p] = 16'(20 * dly);
 endtask
 
 task automatic exit_time(input logic [N_DOM-1:0] chain, input string name, output int total);
@@ -136,6 +140,11 @@ task automatic t_lat_exit();
   set_modes(MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS);
   reg_wr(R_POLICY_DELAY, 32'h0002_0040);
   cluster_up(1, "lat_exit");
+  // Rails stay at the top VID while their domains are off, so an exit never
+  // waits on regulator slew and the overhead is the sequencing path alone.
+  note("rail floors set to 0xFF: exits do not wait on regulator slew");
+  reg_wr(R_RAIL_FLOOR0, 32'hFFFF_FFFF);
+  reg_wr(R_RAIL_FLOOR0 + 4, 32'h0000_FFFF);
   chain = N_DOM'(1) << 5;
 
   // Depth 0: core 5 alone; 1: L2 1 too; 2: the LLC too; 3: the fabric too
@@ -180,9 +189,10 @@ task automatic t_lat_exit();
       else exit_time(chain, name, t2);
     end
 
-    // The specification's zero-delay RUN from the pin, less the three cycles
-    // from the quiesce release at the pin to RUN
-    spec_run = 17 + 6 * depth - 3;
+    // The specification's zero-delay RUN from the pin at the reset rush
+    // budget, less the three cycles from the quiesce release at the pin to
+    // RUN. Each L2, LLC or fabric level switches on in two pairs there.
+    spec_run = 17 + 8 * depth - 3;
     measure($sformatf("lat_exit_%s_d1_cycles", name), t1);
     measure($sformatf("lat_exit_%s_d2_cycles", name), t2);
     measure($sformatf("lat_exit_%s_bfm_cycles_at_d1", name), t2 - t1);

@@ -500,8 +500,7 @@ module tb_dep;
   // ===========================================================================
   int                m_charged     [N_KIND];
   int                m_cost        [N_KIND];
-  int                m_seen        [N_KIND];
-  int                m_last_kind;
+  int                m_flight      [N_KIND];
   int                m_inflight;
   int                m_headroom;
   int                m_last_grant;
@@ -514,10 +513,8 @@ module tb_dep;
   task automatic model_reset();
     for (int k = 0; k < N_KIND; k++) begin
       m_charged[k] = 0;
-      m_seen[k]    = 0;
       m_cost[k]    = int'(cost[k]);
     end
-    m_last_kind   = NONE;
     m_inflight    = 0;
     m_headroom    = 0;
     m_last_grant  = NONE;
@@ -543,10 +540,19 @@ module tb_dep;
     int k;
     int base;
 
+    // Segments in flight this cycle, the last cycle's grant included
+    for (k = 0; k < N_KIND; k++) m_flight[k] = 0;
+    for (int d = 0; d < N_DOM; d++) begin
+      for (int s = 0; s < tb_segs(d); s++) begin
+        if (en_bits[slot(d, s)] && !ack_bits[slot(d, s)])
+          m_flight[tb_kind(d)] = m_flight[tb_kind(d)] + 1;
+      end
+    end
+
     release_kind = NONE;
     for (int step = 1; step <= N_KIND && release_kind == NONE; step++) begin
       k = (m_release_ptr + step) % N_KIND;
-      if (m_charged[k] > m_seen[k] + ((m_last_kind == k) ? 1 : 0)) release_kind = k;
+      if (m_charged[k] > m_flight[k]) release_kind = k;
     end
 
     base = m_inflight;
@@ -569,15 +575,6 @@ module tb_dep;
     if (pick != NONE) begin
       m_charged[tb_kind(pick)] = m_charged[tb_kind(pick)] + 1;
       m_last_grant = pick;
-    end
-    m_last_kind = (pick == NONE) ? NONE : tb_kind(pick);
-
-    for (k = 0; k < N_KIND; k++) m_seen[k] = 0;
-    for (int d = 0; d < N_DOM; d++) begin
-      for (int s = 0; s < tb_segs(d); s++) begin
-        if (en_bits[slot(d, s)] && !ack_bits[slot(d, s)])
-          m_seen[tb_kind(d)] = m_seen[tb_kind(d)] + 1;
-      end
     end
   endtask
 
@@ -840,7 +837,7 @@ module tb_dep;
     t0 = cycle;
     repeat (2000) @(negedge clk);
 
-    loop = ack_delay + 3;
+    loop = ack_delay + 2;
     if (core_cost == 0) n = 1000;
     else if (core_cost > budget_units) n = 1;
     else n = budget_units / core_cost;
