@@ -437,28 +437,29 @@ policy per cluster (it applies to the cluster context and its four cores):
 0 never, 1 always, 2 fixed delay, 3 storm demotion, 4 moving average, 5 table.
 Values 6 and 7 are reserved.
 
-======  ==============  ============  =====  ======  ==========  ================================================
-Offset  Register        Field         Bits   Access  Reset       Description
-======  ==============  ============  =====  ======  ==========  ================================================
-0x100   POLICY_MODE     MODE3         14:12  RW      2           Policy of cluster 3
-\                       MODE2         10:8   RW      2           Policy of cluster 2
-\                       MODE1         6:4    RW      2           Policy of cluster 1
-\                       MODE0         2:0    RW      2           Policy of cluster 0
-0x104   POLICY_CTRL     FALLBACK      15:8   RW      0x20        Fallback factor, Q4.4, 0 = infinite
-\                       CONF_THRESH   5:4    RW      2           Table confidence threshold
-\                       MA_LEN        1:0    RW      0           Moving average length 8 << MA_LEN, 3 reserved
-0x108   POLICY_DELAY    UNCORE_DELAY  31:16  RW      0x0080      LLC and fabric entry delay, ticks
-\                       FIXED_DELAY   15:0   RW      0x0040      Fixed-delay mode wait, ticks
-0x10C   STORM           THRESH        23:16  RW      0x10        Entries per interval for demotion
-\                       INTERVAL      15:0   RW      0x0400      Storm interval, ticks
-0x110   BIN_EDGE01      EDGE1         31:16  RW      0x0020      Duration bin edge 1, ticks
-\                       EDGE0         15:0   RW      0x0010      Duration bin edge 0, ticks
-0x114   BIN_EDGE23      EDGE3         31:16  RW      0x0080      Duration bin edge 3, ticks
-\                       EDGE2         15:0   RW      0x0040      Duration bin edge 2, ticks
-0x118   BIN_EDGE45      EDGE5         31:16  RW      0x0200      Duration bin edge 5, ticks
-\                       EDGE4         15:0   RW      0x0100      Duration bin edge 4, ticks
-0x11C   BIN_EDGE6       EDGE6         15:0   RW      0x0400      Duration bin edge 6, ticks
-======  ==============  ============  =====  ======  ==========  ================================================
+======  ==============  =============  =====  ======  ==========  ================================================
+Offset  Register        Field          Bits   Access  Reset       Description
+======  ==============  =============  =====  ======  ==========  ================================================
+0x100   POLICY_MODE     MODE3          14:12  RW      2           Policy of cluster 3
+\                       MODE2          10:8   RW      2           Policy of cluster 2
+\                       MODE1          6:4    RW      2           Policy of cluster 1
+\                       MODE0          2:0    RW      2           Policy of cluster 0
+0x104   POLICY_CTRL     FALLBACK_L2    23:16  RW      0x20        L2 fallback factor, Q4.4, 0 = infinite
+\                       FALLBACK_CORE  15:8   RW      0x20        Core fallback factor, Q4.4, 0 = infinite
+\                       CONF_THRESH    5:4    RW      2           Table confidence threshold
+\                       MA_LEN         1:0    RW      0           Moving average length 8 << MA_LEN, 3 reserved
+0x108   POLICY_DELAY    UNCORE_DELAY   31:16  RW      0x0080      LLC and fabric entry delay, ticks
+\                       FIXED_DELAY    15:0   RW      0x0040      Fixed-delay mode wait, ticks
+0x10C   STORM           THRESH         23:16  RW      0x10        Entries per interval for demotion
+\                       INTERVAL       15:0   RW      0x0400      Storm interval, ticks
+0x110   BIN_EDGE01      EDGE1          31:16  RW      0x0020      Duration bin edge 1, ticks
+\                       EDGE0          15:0   RW      0x0010      Duration bin edge 0, ticks
+0x114   BIN_EDGE23      EDGE3          31:16  RW      0x0080      Duration bin edge 3, ticks
+\                       EDGE2          15:0   RW      0x0040      Duration bin edge 2, ticks
+0x118   BIN_EDGE45      EDGE5          31:16  RW      0x0200      Duration bin edge 5, ticks
+\                       EDGE4          15:0   RW      0x0100      Duration bin edge 4, ticks
+0x11C   BIN_EDGE6       EDGE6          15:0   RW      0x0400      Duration bin edge 6, ticks
+======  ==============  =============  =====  ======  ==========  ================================================
 
 Bin edges must be written in increasing order.
 

@@ -9,11 +9,11 @@ module pnc_breakeven
     input logic i_rst_n,
 
     // Coefficients
-    input  be_coef_t [N_BE_KIND-1:0]              i_be_shadow,
-    input  logic                                  i_be_commit,
-    output logic                                  o_be_committed,
-    input  logic     [ FACTOR_W-1:0]              i_fallback_factor,
-    input  logic     [N_CLUSTER-1:0][DIRTY_W-1:0] i_l2_dirty,
+    input  be_coef_t [N_BE_KIND-1:0]               i_be_shadow,
+    input  logic                                   i_be_commit,
+    output logic                                   o_be_committed,
+    input  logic     [N_BE_KIND-1:0][FACTOR_W-1:0] i_fallback_factor,
+    input  logic     [N_CLUSTER-1:0][ DIRTY_W-1:0] i_l2_dirty,
 
     // Requests and results
     input  logic             i_req,
@@ -136,11 +136,15 @@ module pnc_breakeven
   logic  [CLUSTER_W-1:0] res_cluster;
   logic  [    DUR_W-1:0] res_sat;
   step_e                 next_step;
+  logic                  res_kind;
+  logic  [ FACTOR_W-1:0] res_factor;
 
   assign chain_res   = dp_valid && !dp_tag.client;
   assign chain_cont  = chain_res && (dp_tag.step != STEP_FB);
   assign res_cluster = dp_tag.id[CLUSTER_W-1:0];
   assign res_sat     = (dp_res[DP_R_W-1:DUR_W] != '0) ? WAIT_INF : dp_res[DUR_W-1:0];
+  assign res_kind    = (dp_tag.id >= CTX_W'(N_CORE));
+  assign res_factor  = i_fallback_factor[res_kind];
 
   always_comb begin
     unique case (dp_tag.step)
@@ -254,9 +258,9 @@ module pnc_breakeven
         end
         default: begin
           iss_op.a     = DP_A_W'(res_sat);
-          iss_op.b     = DP_B_W'(i_fallback_factor);
+          iss_op.b     = DP_B_W'(res_factor);
           iss_op.shift = SHIFT_FB;
-          iss_op.c     = (i_fallback_factor == '0) ? C_INFINITE : '0;
+          iss_op.c     = (res_factor == '0) ? C_INFINITE : '0;
           iss_tag.tbe  = res_sat;
         end
       endcase

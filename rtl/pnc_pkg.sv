@@ -252,7 +252,7 @@ package pnc_pkg;
     logic [1:0]                         ma_len;
     logic [N_BIN-2:0][DUR_W-1:0]        bin_edge;
     logic [CONF_W-1:0]                  conf_thresh;
-    logic [FACTOR_W-1:0]                fallback_factor;
+    logic [N_BE_KIND-1:0][FACTOR_W-1:0] fallback_factor;
     logic [DUR_W-1:0]                   fixed_delay;
     logic [DUR_W-1:0]                   storm_interval;
     logic [7:0]                         storm_thresh;

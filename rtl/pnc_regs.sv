@@ -171,7 +171,7 @@ module pnc_regs
     c.ma_len = 2'd0;
     c.bin_edge = {16'h0400, 16'h0200, 16'h0100, 16'h0080, 16'h0040, 16'h0020, 16'h0010};
     c.conf_thresh = 2'd2;
-    c.fallback_factor = 8'h20;
+    c.fallback_factor = {N_BE_KIND{8'h20}};
     c.fixed_delay = 16'h0040;
     c.storm_interval = 16'h0400;
     c.storm_thresh = 8'h10;
@@ -463,7 +463,7 @@ module pnc_regs
         // Idle policy
         A_POLICY_MODE: rd_word = mode_word;
         A_POLICY_CTRL:
-        rd_word = {16'h0000, cfg_r.fallback_factor, 2'b00, cfg_r.conf_thresh, 2'b00, cfg_r.ma_len};
+        rd_word = {8'h00, cfg_r.fallback_factor, 2'b00, cfg_r.conf_thresh, 2'b00, cfg_r.ma_len};
         A_POLICY_DELAY: rd_word = {cfg_r.uncore_delay, cfg_r.fixed_delay};
         A_STORM: rd_word = {8'h00, cfg_r.storm_thresh, cfg_r.storm_interval};
         A_BIN_EDGE01: rd_word = cfg_r.bin_edge[1:0];
@@ -653,7 +653,7 @@ module pnc_regs
         A_POLICY_CTRL: begin
           cfg_nxt.ma_len          = merged[1:0];
           cfg_nxt.conf_thresh     = merged[5:4];
-          cfg_nxt.fallback_factor = merged[15:8];
+          cfg_nxt.fallback_factor = merged[23:8];
         end
         A_POLICY_DELAY: begin
           cfg_nxt.fixed_delay  = merged[15:0];

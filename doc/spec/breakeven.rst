@@ -43,8 +43,8 @@ The unit has the following ports. All are synchronous to ``i_clk``.
      - One-cycle pulse after the active sets were loaded
    * - ``i_fallback_factor``
      - in
-     - 8
-     - Fallback factor, Q4.4
+     - 2 x 8
+     - Fallback factors, Q4.4 (index 0 core, 1 L2)
    * - ``i_l2_dirty``
      - in
      - 4 x 17
@@ -127,8 +127,9 @@ count is zero, so the other three fields of the core set have no effect.
      - integer
      - Restore time in ticks
 
-The fallback factor ``i_fallback_factor`` is Q4.4 and is not part of a
-coefficient set.
+There is one fallback factor per context kind, element 0 of
+``i_fallback_factor`` for core contexts and element 1 for cluster contexts.
+The factors are Q4.4 and are not part of a coefficient set.
 
 Arithmetic
 ----------
@@ -139,9 +140,10 @@ Result definition
 For a request of context ``x``, let ``d`` be 0 when ``x`` is a core context and
 the dirty count ``i_l2_dirty[x - 16]`` when ``x`` is a cluster context, sampled
 as given in section Scheduling. Let every coefficient come from the active set
-of the context's kind. Every ``>>`` below is a floor division of a
-non-negative integer by a power of two, every product and sum is exact, and
-``sat16(v)`` is ``v`` when ``v`` is below 65536 and 65535 otherwise.
+of the context's kind, and let ``factor`` be the fallback factor of that kind.
+Every ``>>`` below is a floor division of a non-negative integer by a power of
+two, every product and sum is exact, and ``sat16(v)`` is ``v`` when ``v`` is
+below 65536 and 65535 otherwise.
 
 ::
 
@@ -306,9 +308,10 @@ Operand sampling
 ~~~~~~~~~~~~~~~~
 
 The dirty count ``d`` of a cluster chain is ``i_l2_dirty`` in its start cycle
-``s``. The factor is ``i_fallback_factor`` in the issue cycle of ``FB``, which
-is five cycles before the result. Coefficients are read from the active set,
-which cannot change while any chain is in flight.
+``s``. The factor is the element of ``i_fallback_factor`` for the chain's kind
+in the issue cycle of ``FB``, which is five cycles before the result.
+Coefficients are read from the active set, which cannot change while any
+chain is in flight.
 
 Latency under load
 ~~~~~~~~~~~~~~~~~~

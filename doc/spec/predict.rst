@@ -203,7 +203,8 @@ Decision
 When the break-even result for the context arrives with ``T_be`` and the
 fallback wait ``F``, the wait is 0 if a prediction exists and is at least
 ``T_be`` (unsigned 16-bit compare), and ``F`` otherwise. ``F`` is
-``WAIT_INF`` when the fallback factor is 0 or the product saturates.
+``WAIT_INF`` when the fallback factor of the context's kind is 0 or the
+product saturates.
 
 Pattern table
 -------------

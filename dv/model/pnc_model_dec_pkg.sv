@@ -157,20 +157,22 @@ package pnc_model_dec_pkg;
     return mdl_dp(DP_A_W'(coef.e_fixed), coef.recip, 5'd16, DP_C_W'(coef.t_restore));
   endfunction
 
-  function automatic logic [DP_R_W-1:0] bs_next_pass(input int ctx, input int pass,
-                                                     input logic [DP_R_W-1:0] prev,
-                                                     input logic [FACTOR_W-1:0] factor);
+  function automatic logic [DP_R_W-1:0] bs_next_pass(
+      input int ctx, input int pass, input logic [DP_R_W-1:0] prev,
+      input logic [N_BE_KIND-1:0][FACTOR_W-1:0] factor);
     be_coef_t coef;
+    logic [FACTOR_W-1:0] kind_factor;
     coef = bs_active[mdl_ctx_kind(ctx)];
+    kind_factor = factor[mdl_ctx_kind(ctx)];
     case (pass)
       PASS_G: return mdl_dp(DP_A_W'(prev), coef.k_tick, 5'd28, DP_C_W'(coef.t_restore));
       PASS_E: return mdl_dp(DP_A_W'(bs_dirty[ctx]), coef.e_line, 5'd8, DP_C_W'(coef.e_fixed));
       PASS_T: return mdl_dp(DP_A_W'(prev), coef.recip, 5'd16, bs_g[ctx]);
       // The FB slot carries the final fallback, so the factor-0 case rides with it
       default: begin
-        if (factor == '0) return DP_R_W'(WAIT_INF);
+        if (kind_factor == '0) return DP_R_W'(WAIT_INF);
         return DP_R_W'(mdl_sat16(
-            longint'(mdl_dp(DP_A_W'(bs_tbe[ctx]), DP_B_W'(factor), 5'd4, '0))
+            longint'(mdl_dp(DP_A_W'(bs_tbe[ctx]), DP_B_W'(kind_factor), 5'd4, '0))
         ));
       end
     endcase
@@ -181,8 +183,8 @@ package pnc_model_dec_pkg;
   function automatic void bs_step(
       input logic req, input int req_ctx, input logic commit, input be_coef_t shadow_core,
       input be_coef_t shadow_l2, input logic [N_CLUSTER-1:0][DIRTY_W-1:0] dirty,
-      input logic [FACTOR_W-1:0] factor, input logic [N_DP_CLIENT-1:0] dp_req, input dp_op_t dp_op0,
-      input dp_op_t dp_op1);
+      input logic [N_BE_KIND-1:0][FACTOR_W-1:0] factor, input logic [N_DP_CLIENT-1:0] dp_req,
+      input dp_op_t dp_op0, input dp_op_t dp_op1);
     int                  done_kind;
     int                  done_ctx;
     int                  done_pass;

@@ -11,7 +11,8 @@ module tb_quality;
   // ===========================================================================
   // +TRACE=file +FAMILY=name +MODE=table|fixed +CUT=ticks (0 = whole trace)
   // +CLK_PER_TICK=n control cycles per tick (480 at nominal rates)
-  // +FALLBACK=n fallback factor of the table mode, Q4.4 in decimal (16 = 1.0)
+  // +FALLBACK=n +FALLBACK_L2=n core and L2 fallback factors of the table
+  // mode, Q4.4 in decimal (16 = 1.0)
   // +EVENT_LOG=1 prints one line per idle event
   localparam int CLK_HALF = 1042;
   localparam int TRACE_START = 1000;
@@ -20,6 +21,7 @@ module tb_quality;
 
   // Policy settings of the measured modes
   localparam int FALLBACK_Q44 = 'h10;
+  localparam int FALLBACK_L2_Q44 = 'h02;
   localparam int CONF_THRESH = 2;
   localparam int MA_LEN = 0;
   localparam int FIXED_DELAY = CORE_E_FIXED / (CORE_P_CG - CORE_P_OFF);
@@ -53,6 +55,7 @@ module tb_quality;
   real   clk_per_tick;
   int    mode_code;
   int    fallback;
+  int    fallback_l2;
 
   initial begin
     if (!$value$plusargs("TRACE=%s", trace_path)) trace_path = "dv/tests/cases/trace_bimodal.txt";
@@ -61,6 +64,7 @@ module tb_quality;
     if (!$value$plusargs("CUT=%d", cut_ticks)) cut_ticks = 0;
     if (!$value$plusargs("CLK_PER_TICK=%d", clk_per_tick_arg)) clk_per_tick_arg = CLK_PER_TICK;
     if (!$value$plusargs("FALLBACK=%d", fallback)) fallback = FALLBACK_Q44;
+    if (!$value$plusargs("FALLBACK_L2=%d", fallback_l2)) fallback_l2 = FALLBACK_L2_Q44;
 
     // The reference period is one unit off a multiple of the control
     // period, so the clocks stay asynchronous and drift in phase.
@@ -533,6 +537,7 @@ module tb_quality;
 
   task automatic check_wait(input int d);
     be_coef_t        coef;
+    int              factor;
     int              seen;
     int              k;
     longint unsigned low;
@@ -540,12 +545,13 @@ module tb_quality;
     logic            ok;
     k    = (d < N_CORE) ? d / CORES_PER_CLUSTER : d - N_CORE;
     coef = prog_coef((d < N_CORE) ? CLASS_CORE : CLASS_L2);
+    factor = (d < N_CORE) ? fallback : fallback_l2;
     seen = obs_end_at[d] - obs_cg_at[d];
     if (mode_code == int'(MODE_FIXED)) begin
       ok = wait_near(seen, longint'(FIXED_DELAY));
     end else begin
-      low  = block_fallback(block_tbe(coef, obs_dirty_min[d]), fallback);
-      high = block_fallback(block_tbe(coef, obs_dirty_max[d]), fallback);
+      low  = block_fallback(block_tbe(coef, obs_dirty_min[d]), factor);
+      high = block_fallback(block_tbe(coef, obs_dirty_max[d]), factor);
       ok   = wait_near(seen, 0) || wait_near(seen, low) || wait_near(seen, high);
       for (longint unsigned w = low + 1; w < high; w++) ok = ok || wait_near(seen, w);
     end
@@ -884,11 +890,14 @@ module tb_quality;
   // The block's break-even from the programmed words must equal the model's
   // break-even up to the flooring of its three terms.
   task automatic check_coefficients();
-    be_coef_t core_coef;
-    be_coef_t l2_coef;
-    real      model;
-    longint   block;
-    logic     ok;
+    be_coef_t        core_coef;
+    be_coef_t        l2_coef;
+    real             model;
+    longint          block;
+    logic            ok;
+    longint unsigned core_wait;
+    longint unsigned l2_wait;
+    longint unsigned l2_wait_next;
     core_coef = prog_coef(CLASS_CORE);
     l2_coef   = prog_coef(CLASS_L2);
     check(block_tbe(core_coef, 0) == longint'(model_tbe(CLASS_CORE, 0)), $sformatf(
@@ -911,6 +920,18 @@ module tb_quality;
     end
     check(ok, "L2 break-even of the block is the model's, floored, for dirty counts 0 to 65535");
     check(FIXED_DELAY == int'(block_tbe(core_coef, 0)), "fixed delay is the core break-even");
+
+    // Default L2 factor: largest one whose clean-L2 wait is within the core's
+    core_wait    = block_fallback(block_tbe(core_coef, 0), FALLBACK_Q44);
+    l2_wait      = block_fallback(block_tbe(l2_coef, 0), FALLBACK_L2_Q44);
+    l2_wait_next = block_fallback(block_tbe(l2_coef, 0), FALLBACK_L2_Q44 + 1);
+    check(l2_wait <= core_wait && l2_wait_next > core_wait, $sformatf(
+          "L2 factor %0h: clean-L2 wait %0d ticks, next factor %0d ticks, core wait %0d ticks",
+          FALLBACK_L2_Q44,
+          l2_wait,
+          l2_wait_next,
+          core_wait
+          ));
   endtask
 
   // ===========================================================================
@@ -977,7 +998,8 @@ module tb_quality;
     data = '0;
     for (int k = 0; k < N_CLUSTER; k++) data[4*k+:3] = 3'(mode_code);
     reg_wr(R_POLICY_MODE, data);
-    reg_wr(R_POLICY_CTRL, {16'h0, 8'(fallback), 2'b00, 2'(CONF_THRESH), 2'b00, 2'(MA_LEN)});
+    reg_wr(R_POLICY_CTRL, {
+           8'h0, 8'(fallback_l2), 8'(fallback), 2'b00, 2'(CONF_THRESH), 2'b00, 2'(MA_LEN)});
     reg_wr(R_POLICY_DELAY, {16'(UNCORE_DELAY), 16'(FIXED_DELAY)});
     for (int e = 0; e < 7; e += 2) begin
       data = {(e + 1 < 7) ? 16'(BIN_EDGE[e+1]) : 16'h0, 16'(BIN_EDGE[e])};

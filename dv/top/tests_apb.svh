@@ -46,7 +46,7 @@ task automatic apb_check_reset_values();
   name[n] = "POLICY_MODE reset value";
   n++;
   addr[n] = R_POLICY_CTRL;
-  val[n]  = 32'h0000_2020;
+  val[n]  = 32'h0020_2020;
   name[n] = "POLICY_CTRL reset value";
   n++;
   addr[n] = R_POLICY_DELAY;

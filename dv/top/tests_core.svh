@@ -104,7 +104,7 @@ task automatic set_modes(input mode_e m0, input mode_e m1, input mode_e m2, inpu
 endtask
 
 task automatic set_fallback(input logic [7:0] factor);
-  reg_wr(R_POLICY_CTRL, {16'h0, factor, 8'h20});
+  reg_wr(R_POLICY_CTRL, {8'h0, factor, factor, 8'h20});
 endtask
 
 // Shadow sets written field by field, then committed

@@ -18,24 +18,24 @@ module tb_breakeven;
   // ===========================================================================
   // Clock, reset and device under test
   // ===========================================================================
-  logic                                    clk;
-  logic                                    rst_n;
-  be_coef_t [  N_BE_KIND-1:0]              shadow;
-  logic                                    commit;
-  logic                                    committed;
-  logic     [   FACTOR_W-1:0]              factor;
-  logic     [  N_CLUSTER-1:0][DIRTY_W-1:0] dirty;
-  logic                                    req;
-  logic     [      CTX_W-1:0]              req_ctx;
-  logic                                    res_valid;
-  logic     [      CTX_W-1:0]              res_ctx;
-  logic     [      DUR_W-1:0]              res_tbe;
-  logic     [      DUR_W-1:0]              res_fallback;
-  logic     [N_DP_CLIENT-1:0]              dp_req;
-  dp_op_t   [N_DP_CLIENT-1:0]              dp_op;
-  logic     [N_DP_CLIENT-1:0]              dp_gnt;
-  logic     [N_DP_CLIENT-1:0]              dp_res_valid;
-  logic     [     DP_R_W-1:0]              dp_res;
+  logic                                     clk;
+  logic                                     rst_n;
+  be_coef_t [  N_BE_KIND-1:0]               shadow;
+  logic                                     commit;
+  logic                                     committed;
+  logic     [  N_BE_KIND-1:0][FACTOR_W-1:0] factor;
+  logic     [  N_CLUSTER-1:0][ DIRTY_W-1:0] dirty;
+  logic                                     req;
+  logic     [      CTX_W-1:0]               req_ctx;
+  logic                                     res_valid;
+  logic     [      CTX_W-1:0]               res_ctx;
+  logic     [      DUR_W-1:0]               res_tbe;
+  logic     [      DUR_W-1:0]               res_fallback;
+  logic     [N_DP_CLIENT-1:0]               dp_req;
+  dp_op_t   [N_DP_CLIENT-1:0]               dp_op;
+  logic     [N_DP_CLIENT-1:0]               dp_gnt;
+  logic     [N_DP_CLIENT-1:0]               dp_res_valid;
+  logic     [     DP_R_W-1:0]               dp_res;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -167,7 +167,8 @@ module tb_breakeven;
       mirror_compare();
       observe();
       if (bs_dp_gnt != '0 && bs_busy()) cov_client_under_load = cov_client_under_load + 1;
-      if (bs_res_valid && factor == '0) cov_factor_zero = cov_factor_zero + 1;
+      if (bs_res_valid && factor[mdl_ctx_kind(bs_res_ctx)] == '0)
+        cov_factor_zero = cov_factor_zero + 1;
       if (bs_res_valid && bs_res_tbe == WAIT_INF) cov_tbe_sat = cov_tbe_sat + 1;
       if (bs_res_valid && bs_res_tbe != WAIT_INF && bs_res_fallback == WAIT_INF)
         cov_fb_sat = cov_fb_sat + 1;
@@ -332,7 +333,7 @@ module tb_breakeven;
     coef = (ctx >= N_CORE) ? l2_set : core_set;
     d = mdl_ctx_dirty(ctx, dirty);
     tbe = mdl_be_tbe(coef, d);
-    fb = mdl_be_fallback(tbe, factor);
+    fb = mdl_be_fallback(tbe, factor[mdl_ctx_kind(ctx)]);
     ticks(ctx >= N_CORE ? CLUSTER_LATENCY + 2 : CORE_LATENCY + 2);
     if (res_seen[ctx] != 1) begin
       fail_check($sformatf("%s ctx %0d: %0d results, expected 1", label, ctx, res_seen[ctx]));
@@ -420,16 +421,16 @@ module tb_breakeven;
     check_eq("commit pulses after reset", 0, commit_pulse_cycle + 1);
     shadow = '0;
     dirty  = {N_CLUSTER{17'd1000}};
-    factor = 8'h20;
+    factor = {N_BE_KIND{8'h20}};
     single(3, typical_core(), typical_l2(), "shadow sets loaded by reset");
     single(17, typical_core(), typical_l2(), "shadow sets loaded by reset");
-    factor = 8'h00;
+    factor = {N_BE_KIND{8'h00}};
     single(5, typical_core(), typical_l2(), "shadow sets loaded by reset, factor 0");
     commit_sets('0, '0);
-    factor = 8'h20;
+    factor = {N_BE_KIND{8'h20}};
     single(3, '0, '0, "zero sets");
     single(17, '0, '0, "zero sets");
-    factor = 8'h00;
+    factor = {N_BE_KIND{8'h00}};
     single(5, '0, '0, "zero sets, factor 0");
     drain();
   endtask
@@ -442,7 +443,7 @@ module tb_breakeven;
     corner_dirty[3] = 17'd131071;
     corner_dirty[4] = 17'd40000;
     test_name = "field_corners";
-    factor = 8'h20;
+    factor = {N_BE_KIND{8'h20}};
     for (int f = 0; f < 6; f++) begin
       for (int m = 0; m < 2; m++) begin
         be_coef_t core_set;
@@ -465,7 +466,7 @@ module tb_breakeven;
   task automatic test_saturation();
     be_coef_t c;
     test_name = "saturation";
-    factor = 8'h10;
+    factor = {N_BE_KIND{8'h10}};
 
     // Energy term alone, above and below the limit
     c = '0;
@@ -519,20 +520,20 @@ module tb_breakeven;
     c = '0;
     c.t_restore = 16'd4112;
     commit_sets(c, c);
-    factor = 8'hFF;
+    factor = {N_BE_KIND{8'hFF}};
     single(1, c, c, "fallback 4112 x 15.9375 saturates");
     c.t_restore = 16'd4096;
     commit_sets(c, c);
-    factor = 8'hFF;
+    factor = {N_BE_KIND{8'hFF}};
     single(1, c, c, "fallback 4096 x 15.9375 below limit");
     c.t_restore = 16'd32768;
     commit_sets(c, c);
-    factor = 8'h20;
+    factor = {N_BE_KIND{8'h20}};
     single(1, c, c, "fallback 32768 x 2 saturates");
     c.t_restore = 16'd32767;
     commit_sets(c, c);
     single(1, c, c, "fallback 32767 x 2 below limit");
-    factor = 8'h20;
+    factor = {N_BE_KIND{8'h20}};
   endtask
 
   task automatic test_factor();
@@ -547,12 +548,22 @@ module tb_breakeven;
     commit_sets(typical_core(), typical_l2());
     dirty = {N_CLUSTER{17'd20000}};
     for (int i = 0; i < 6; i++) begin
-      factor = factors[i];
+      factor = {N_BE_KIND{factors[i]}};
       single(rand_below(N_CORE), typical_core(), typical_l2(), $sformatf("factor %0h", factors[i]));
       single(16 + rand_below(N_CLUSTER), typical_core(), typical_l2(), $sformatf(
              "factor %0h", factors[i]));
     end
-    factor = 8'h20;
+
+    // Each kind reads its own factor
+    for (int i = 0; i < 6; i++) begin
+      factor[0] = factors[i];
+      factor[1] = factors[5-i];
+      single(rand_below(N_CORE), typical_core(), typical_l2(), $sformatf(
+             "core factor %0h, L2 factor %0h", factors[i], factors[5-i]));
+      single(16 + rand_below(N_CLUSTER), typical_core(), typical_l2(), $sformatf(
+             "core factor %0h, L2 factor %0h", factors[i], factors[5-i]));
+    end
+    factor = {N_BE_KIND{8'h20}};
   endtask
 
   // Core and cluster contexts read different sets, and cores ignore the dirty count
@@ -707,7 +718,8 @@ module tb_breakeven;
     clients_on = 1'b1;
     for (int i = 0; i < cycles; i++) begin
       if (rand_below(4) == 0) dirty[rand_below(N_CLUSTER)] = random_dirty();
-      if (rand_below(64) == 0) factor = (rand_below(4) == 0) ? 8'h00 : FACTOR_W'(rand32());
+      if (rand_below(64) == 0)
+        factor[rand_below(N_BE_KIND)] = (rand_below(4) == 0) ? 8'h00 : FACTOR_W'(rand32());
       if (!commit && rand_below(150) == 0) begin
         shadow[0] = random_set();
         shadow[1] = random_set();
@@ -782,7 +794,7 @@ module tb_breakeven;
     rst_n = 1'b0;
     shadow = '0;
     commit = 1'b0;
-    factor = 8'h20;
+    factor = {N_BE_KIND{8'h20}};
     dirty = '0;
     req = 1'b0;
     req_ctx = '0;

@@ -29,51 +29,51 @@ module tb_predict;
   // ===========================================================================
   // Clock, reset and device under test
   // ===========================================================================
-  logic                                  clk;
-  logic                                  rst_n;
-  logic     [N_CLUSTER-1:0][ MODE_W-1:0] mode;
-  logic     [   CONF_W-1:0]              conf_thresh;
-  logic     [    DUR_W-1:0]              fixed_delay;
-  logic     [    N_BIN-2:0][  DUR_W-1:0] bin_edge;
-  logic     [   N_CORE-1:0][ TICK_W-1:0] timer_deadline;
-  logic     [   N_CORE-1:0]              timer_arm;
-  logic     [   TICK_W-1:0]              now;
-  logic     [    N_CTX-1:0]              ctx_idle;
-  logic     [    N_CTX-1:0]              ctx_tag;
-  logic                                  evt_valid;
-  logic     [    CTX_W-1:0]              evt_ctx;
-  logic                                  evt_entry;
-  logic                                  evt_tag;
-  logic     [    DUR_W-1:0]              evt_dur;
-  logic     [    BIN_W-1:0]              evt_bin;
-  logic     [   HIST_W-1:0]              evt_hist;
-  logic     [    DUR_W-1:0]              evt_ma;
-  logic                                  evt_ma_valid;
-  logic                                  evt_demoted;
-  logic                                  be_req;
-  logic     [    CTX_W-1:0]              be_ctx;
-  logic                                  be_valid;
-  logic     [    CTX_W-1:0]              be_res_ctx;
-  logic     [    DUR_W-1:0]              be_tbe;
-  logic     [    DUR_W-1:0]              be_fallback;
-  logic                                  dec_valid;
-  logic     [    CTX_W-1:0]              dec_ctx;
-  logic     [    DUR_W-1:0]              dec_wait;
-  logic                                  init_done;
+  logic                                   clk;
+  logic                                   rst_n;
+  logic     [N_CLUSTER-1:0][  MODE_W-1:0] mode;
+  logic     [   CONF_W-1:0]               conf_thresh;
+  logic     [    DUR_W-1:0]               fixed_delay;
+  logic     [    N_BIN-2:0][   DUR_W-1:0] bin_edge;
+  logic     [   N_CORE-1:0][  TICK_W-1:0] timer_deadline;
+  logic     [   N_CORE-1:0]               timer_arm;
+  logic     [   TICK_W-1:0]               now;
+  logic     [    N_CTX-1:0]               ctx_idle;
+  logic     [    N_CTX-1:0]               ctx_tag;
+  logic                                   evt_valid;
+  logic     [    CTX_W-1:0]               evt_ctx;
+  logic                                   evt_entry;
+  logic                                   evt_tag;
+  logic     [    DUR_W-1:0]               evt_dur;
+  logic     [    BIN_W-1:0]               evt_bin;
+  logic     [   HIST_W-1:0]               evt_hist;
+  logic     [    DUR_W-1:0]               evt_ma;
+  logic                                   evt_ma_valid;
+  logic                                   evt_demoted;
+  logic                                   be_req;
+  logic     [    CTX_W-1:0]               be_ctx;
+  logic                                   be_valid;
+  logic     [    CTX_W-1:0]               be_res_ctx;
+  logic     [    DUR_W-1:0]               be_tbe;
+  logic     [    DUR_W-1:0]               be_fallback;
+  logic                                   dec_valid;
+  logic     [    CTX_W-1:0]               dec_ctx;
+  logic     [    DUR_W-1:0]               dec_wait;
+  logic                                   init_done;
 
   // Behavioural responder and the real break-even unit, one of them selected
-  logic                                  use_real_be;
-  logic                                  resp_valid;
-  logic     [    CTX_W-1:0]              resp_ctx;
-  logic     [    DUR_W-1:0]              resp_tbe_out;
-  logic     [    DUR_W-1:0]              resp_fb_out;
-  logic                                  real_valid;
-  logic     [    CTX_W-1:0]              real_ctx;
-  logic     [    DUR_W-1:0]              real_tbe;
-  logic     [    DUR_W-1:0]              real_fb;
-  be_coef_t [N_BE_KIND-1:0]              real_shadow;
-  logic     [N_CLUSTER-1:0][DIRTY_W-1:0] real_dirty;
-  logic     [ FACTOR_W-1:0]              real_factor;
+  logic                                   use_real_be;
+  logic                                   resp_valid;
+  logic     [    CTX_W-1:0]               resp_ctx;
+  logic     [    DUR_W-1:0]               resp_tbe_out;
+  logic     [    DUR_W-1:0]               resp_fb_out;
+  logic                                   real_valid;
+  logic     [    CTX_W-1:0]               real_ctx;
+  logic     [    DUR_W-1:0]               real_tbe;
+  logic     [    DUR_W-1:0]               real_fb;
+  be_coef_t [N_BE_KIND-1:0]               real_shadow;
+  logic     [N_CLUSTER-1:0][ DIRTY_W-1:0] real_dirty;
+  logic     [N_BE_KIND-1:0][FACTOR_W-1:0] real_factor;
 
   assign be_valid    = use_real_be ? real_valid : resp_valid;
   assign be_res_ctx  = use_real_be ? real_ctx : resp_ctx;
@@ -320,10 +320,11 @@ module tb_predict;
     end
 
     // Issue three cycles after service
+    // Payload is noise while valid is low, so the unit must qualify it
     evt_valid    <= sp_valid[1];
-    evt_ctx      <= sp_valid[1] ? sp_ctx[1] : '0;
-    evt_entry    <= sp_valid[1] && sp_entry[1];
-    evt_tag      <= sp_valid[1] && sp_tag[1];
+    evt_ctx      <= sp_valid[1] ? sp_ctx[1] : CTX_W'($urandom_range(N_CTX - 1));
+    evt_entry    <= sp_valid[1] ? sp_entry[1] : 1'($urandom);
+    evt_tag      <= sp_valid[1] ? sp_tag[1] : 1'($urandom);
     evt_dur      <= sp_dur[1];
     evt_bin      <= sp_bin[1];
     evt_hist     <= sp_hist[1];
@@ -746,7 +747,7 @@ module tb_predict;
       tbe = mdl_be_tbe(real_shadow[real_ctx>=N_CORE], mdl_ctx_dirty(int'(real_ctx), real_dirty));
       check_eq($sformatf("break-even unit T_be of context %0d", real_ctx), tbe, real_tbe);
       check_eq($sformatf("break-even unit fallback of context %0d", real_ctx), mdl_be_fallback(
-               tbe, real_factor), real_fb);
+               tbe, real_factor[real_ctx>=N_CORE]), real_fb);
     end
     if (be_req) begin
       req_count[be_ctx] = req_count[be_ctx] + 1;
@@ -1689,7 +1690,7 @@ module tb_predict;
     real_shadow[0] = real_core_set();
     real_shadow[1] = real_l2_set();
     real_dirty = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
-    real_factor = 8'h20;
+    real_factor = {N_BE_KIND{8'h20}};
     for (int i = 0; i < 8; i++) cov_dec_mode[i] = 0;
     cov_lost_select = 0;
     cov_emptied_wait = 0;

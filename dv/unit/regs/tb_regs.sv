@@ -198,7 +198,7 @@ module tb_regs;
       case (a)
         12'h048, 12'h04C: w = {16'h0000, cfg.timer_arm};
         12'h100: w = {17'h0, c_mode[3], 1'b0, c_mode[2], 1'b0, c_mode[1], 1'b0, c_mode[0]};
-        12'h104: w = {16'h0, cfg.fallback_factor, 2'b0, cfg.conf_thresh, 2'b0, cfg.ma_len};
+        12'h104: w = {8'h0, cfg.fallback_factor, 2'b0, cfg.conf_thresh, 2'b0, cfg.ma_len};
         12'h108: w = {cfg.uncore_delay, cfg.fixed_delay};
         12'h10C: w = {8'h0, cfg.storm_thresh, cfg.storm_interval};
         12'h110: w = {c_bin_edge[1], c_bin_edge[0]};
@@ -324,7 +324,7 @@ module tb_regs;
     for (int i = 0; i < 16; i++) add_reg(12'h080 + 12'(4 * i), 32'h0, 32'hFFFF_FFFF, ACC_RW);
     // Idle policy
     add_reg(12'h100, 32'h0000_2222, 32'h0000_7777, ACC_RW);
-    add_reg(12'h104, 32'h0000_2020, 32'h0000_FF33, ACC_RW);
+    add_reg(12'h104, 32'h0020_2020, 32'h00FF_FF33, ACC_RW);
     add_reg(12'h108, 32'h0080_0040, 32'hFFFF_FFFF, ACC_RW);
     add_reg(12'h10C, 32'h0010_0400, 32'h00FF_FFFF, ACC_RW);
     add_reg(12'h110, 32'h0020_0010, 32'hFFFF_FFFF, ACC_RW);
