@@ -12,7 +12,7 @@ TOP_TESTS  := $(shell grep -v '^\s*\#' dv/top/tests.list 2>/dev/null)
 SIMS       := icarus verilator
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab synth unit top mutants quality clean
+.PHONY: all lint test elab synth place pnr mutants quality clean
 
 all: lint test elab
 
@@ -58,6 +58,23 @@ synth:
 	  grep -E "^corner|^worst slack|^tns" $(BUILD)/orfs/sta_$$corner.txt; \
 	done
 	grep -A40 "Chip area" $(BUILD)/orfs/reports/asap7/pnc_top/base/synth_stat.txt | head -5
+
+# Placement with the flow's repair steps, then timing at the slow corner with
+# placement parasitics and ideal clocks
+place: synth
+	$(ORFS) place
+	STA_LIBS="$$(sed -n 's/^WC_NLDM_LIB_FILES: //p' $(BUILD)/orfs/libs.txt) $$(sed -n 's/^ADDITIONAL_LIBS: //p' $(BUILD)/orfs/libs.txt)" \
+	RESULTS_DIR=$(ORFS_OUT) openroad -exit syn/place_sta.tcl | tee $(BUILD)/orfs/place_sta.txt | grep -E "^worst|^tns"
+
+# The whole stock flow to a routed block
+pnr:
+	$(ORFS) finish
+
+# -----------------------------------------------------------------------------
+# Mutants: one-line faults of dv/mutants/table.tsv against their tests
+# -----------------------------------------------------------------------------
+mutants:
+	python3 scripts/mutants.py run
 
 # -----------------------------------------------------------------------------
 # Decision quality: idle-trace replay in Verilator against the energy oracle

@@ -118,46 +118,46 @@ package pnc_pkg;
 
   // Sequencer state, also read back through DOM_STATE
   typedef enum logic [4:0] {
-    SEQ_OFF         = 5'd0,
-    SEQ_X_SEG       = 5'd1,
-    SEQ_X_CLK       = 5'd2,
-    SEQ_X_RST       = 5'd3,
-    SEQ_X_RESTORE   = 5'd4,
-    SEQ_X_ISO       = 5'd5,
-    SEQ_X_QUIESCE   = 5'd6,
-    SEQ_RUN         = 5'd7,
-    SEQ_N_HOLD      = 5'd8,
-    SEQ_N_QUIESCE   = 5'd9,
-    SEQ_N_CLKGATE   = 5'd10,
-    SEQ_N_WAIT      = 5'd11,
-    SEQ_N_FLUSH     = 5'd12,
-    SEQ_N_SAVE      = 5'd13,
-    SEQ_N_ISO       = 5'd14,
-    SEQ_N_RST       = 5'd15,
-    SEQ_N_SWOFF     = 5'd16,
-    SEQ_A_UNWIND    = 5'd17,
-    SEQ_FAULT       = 5'd18,
-    SEQ_X_HOLD      = 5'd19
+    SEQ_OFF       = 5'd0,
+    SEQ_X_SEG     = 5'd1,
+    SEQ_X_CLK     = 5'd2,
+    SEQ_X_RST     = 5'd3,
+    SEQ_X_RESTORE = 5'd4,
+    SEQ_X_ISO     = 5'd5,
+    SEQ_X_QUIESCE = 5'd6,
+    SEQ_RUN       = 5'd7,
+    SEQ_N_HOLD    = 5'd8,
+    SEQ_N_QUIESCE = 5'd9,
+    SEQ_N_CLKGATE = 5'd10,
+    SEQ_N_WAIT    = 5'd11,
+    SEQ_N_FLUSH   = 5'd12,
+    SEQ_N_SAVE    = 5'd13,
+    SEQ_N_ISO     = 5'd14,
+    SEQ_N_RST     = 5'd15,
+    SEQ_N_SWOFF   = 5'd16,
+    SEQ_A_UNWIND  = 5'd17,
+    SEQ_FAULT     = 5'd18,
+    SEQ_X_HOLD    = 5'd19
   } seq_state_e;
 
   // Event log codes
   typedef enum logic [EVT_CODE_W-1:0] {
-    EVT_NONE        = 4'd0,
-    EVT_GATED       = 4'd1,
-    EVT_RUNNING     = 4'd2,
-    EVT_ABORT       = 4'd3,
-    EVT_TO_QUIESCE  = 4'd4,
-    EVT_TO_FLUSH    = 4'd5,
-    EVT_TO_SAVE     = 4'd6,
-    EVT_TO_SWITCH   = 4'd7,
-    EVT_TO_RESTORE  = 4'd8,
-    EVT_TO_READY    = 4'd9,
-    EVT_TO_RAIL     = 4'd10,
-    EVT_TO_PLL      = 4'd11,
-    EVT_THERM_TRIP  = 4'd12,
-    EVT_AON_RESET   = 4'd13,
-    EVT_PKG_SLEEP   = 4'd14,
-    EVT_PKG_WAKE    = 4'd15
+    EVT_NONE       = 4'd0,
+    EVT_GATED      = 4'd1,
+    EVT_RUNNING    = 4'd2,
+    EVT_ABORT      = 4'd3,
+    EVT_TO_QUIESCE = 4'd4,
+    EVT_TO_FLUSH   = 4'd5,
+    EVT_TO_SAVE    = 4'd6,
+    EVT_TO_SWITCH  = 4'd7,
+    EVT_TO_RESTORE = 4'd8,
+    EVT_TO_READY   = 4'd9,
+    EVT_TO_RAIL    = 4'd10,
+    EVT_TO_PLL     = 4'd11,
+    EVT_THERM_TRIP = 4'd12,
+    EVT_AON_RESET  = 4'd13,
+    EVT_PKG_SLEEP  = 4'd14,
+    EVT_PKG_WAKE   = 4'd15
   } evt_code_e;
 
   // Interrupt status bits
@@ -259,90 +259,90 @@ package pnc_pkg;
     logic [DUR_W-1:0]                   uncore_delay;
 
     // Break-even shadow coefficients and commit
-    be_coef_t [N_BE_KIND-1:0]            be_shadow;
-    logic                               be_commit;
+    be_coef_t [N_BE_KIND-1:0] be_shadow;
+    logic                     be_commit;
 
     // Wake timers
-    logic [N_CORE-1:0][TICK_W-1:0]      timer_deadline;
-    logic [N_CORE-1:0]                  timer_arm;
+    logic [N_CORE-1:0][TICK_W-1:0] timer_deadline;
+    logic [N_CORE-1:0]             timer_arm;
 
     // Domain control
-    logic [N_DOM-1:0]                   sw_on;
-    logic [N_DOM-1:0]                   retry;
+    logic [N_DOM-1:0] sw_on;
+    logic [N_DOM-1:0] retry;
 
     // Handshake timeouts in units of 16 control cycles, zero disables
-    logic [TIMEOUT_W-1:0]               to_quiesce;
-    logic [TIMEOUT_W-1:0]               to_flush;
-    logic [TIMEOUT_W-1:0]               to_save;
-    logic [TIMEOUT_W-1:0]               to_restore;
-    logic [TIMEOUT_W-1:0]               to_switch;
-    logic [TIMEOUT_W-1:0]               to_ready;
-    logic [TIMEOUT_W-1:0]               to_rail;
-    logic [TIMEOUT_W-1:0]               to_pll;
+    logic [TIMEOUT_W-1:0] to_quiesce;
+    logic [TIMEOUT_W-1:0] to_flush;
+    logic [TIMEOUT_W-1:0] to_save;
+    logic [TIMEOUT_W-1:0] to_restore;
+    logic [TIMEOUT_W-1:0] to_switch;
+    logic [TIMEOUT_W-1:0] to_ready;
+    logic [TIMEOUT_W-1:0] to_rail;
+    logic [TIMEOUT_W-1:0] to_pll;
 
     // Rush current
-    logic [COST_W-1:0]                  rush_budget;
-    logic [N_KIND-1:0][COST_W-1:0]      seg_cost;
+    logic [COST_W-1:0]             rush_budget;
+    logic [N_KIND-1:0][COST_W-1:0] seg_cost;
 
     // DVFS
-    pstate_t [N_PLL-1:0][N_PSTATE-1:0]   pstate;
-    logic [N_PLL-1:0][PSTATE_W-1:0]     pstate_req;
-    logic [N_PLL-1:0][PSTATE_W-1:0]     idle_pstate;
-    logic [N_PLL-1:0]                   idle_pstate_en;
-    logic [N_RAIL-1:0][VID_W-1:0]       rail_floor;
-    logic [N_RAIL-1:0][VID_W-1:0]       rail_sleep;
-    logic [VID_W-1:0]                   io_vid;
-    logic                               llc_follow;
+    pstate_t [N_PLL-1:0][N_PSTATE-1:0] pstate;
+    logic [N_PLL-1:0][PSTATE_W-1:0]    pstate_req;
+    logic [N_PLL-1:0][PSTATE_W-1:0]    idle_pstate;
+    logic [N_PLL-1:0]                  idle_pstate_en;
+    logic [N_RAIL-1:0][VID_W-1:0]      rail_floor;
+    logic [N_RAIL-1:0][VID_W-1:0]      rail_sleep;
+    logic [VID_W-1:0]                  io_vid;
+    logic                              llc_follow;
 
     // Power estimation
     logic [N_KIND-1:0][N_CLASS-1:0][WEIGHT_W-1:0] act_weight;
-    logic [3:0]                         window_log2;
+    logic [3:0]                                   window_log2;
 
     // Power capping
-    logic                               cap_en;
-    logic [N_PLL-1:0]                   cap_pll_mask;
-    logic [15:0]                        power_limit;
-    logic [11:0]                        pi_kp;
-    logic [11:0]                        pi_ki;
-    logic [7:0]                         pi_band;
-    logic [FREQ_W-1:0]                  cap_min_step;
+    logic              cap_en;
+    logic [N_PLL-1:0]  cap_pll_mask;
+    logic [15:0]       power_limit;
+    logic [11:0]       pi_kp;
+    logic [11:0]       pi_ki;
+    logic [7:0]        pi_band;
+    logic [FREQ_W-1:0] cap_min_step;
 
     // Thermal
-    logic [TEMP_W-1:0]                  therm_hot;
-    logic [TEMP_W-1:0]                  therm_hyst;
-    logic [TEMP_W-1:0]                  therm_crit;
-    logic [N_SENSOR-1:0][RAIL_W-1:0]    sensor_map;
-    logic [DUR_W-1:0]                   therm_interval;
+    logic [TEMP_W-1:0]               therm_hot;
+    logic [TEMP_W-1:0]               therm_hyst;
+    logic [TEMP_W-1:0]               therm_crit;
+    logic [N_SENSOR-1:0][RAIL_W-1:0] sensor_map;
+    logic [DUR_W-1:0]                therm_interval;
 
     // Current throttle
-    logic [N_CLASS-1:0][5:0]            cur_weight;
-    logic [N_CLUSTER-1:0][11:0]         cur_limit;
-    logic [11:0]                        cur_hyst;
+    logic [N_CLASS-1:0][5:0]    cur_weight;
+    logic [N_CLUSTER-1:0][11:0] cur_limit;
+    logic [11:0]                cur_hyst;
   } cfg_t;
 
   // ===========================================================================
   // Status to the register file
   // ===========================================================================
   typedef struct packed {
-    logic [N_DOM-1:0][4:0]              dom_state;
-    logic [N_DOM-1:0]                   dom_faulted;
-    logic [N_CLUSTER-1:0][DIRTY_W-1:0]  l2_dirty;
-    logic [TICK_W-1:0]                  now;
-    logic                               now_valid;
-    logic [N_RAIL-1:0][VID_W-1:0]       rail_vid;
-    logic [N_PLL-1:0][FREQ_W-1:0]       pll_freq;
-    logic [N_PLL-1:0][FREQ_W-1:0]       pll_ceiling;
-    logic [N_RAIL-1:0][TEMP_W-1:0]      rail_temp;
-    logic [31:0]                        pkg_power;
-    logic [63:0]                        pkg_energy;
-    logic                               therm_trip;
+    logic [N_DOM-1:0][4:0]             dom_state;
+    logic [N_DOM-1:0]                  dom_faulted;
+    logic [N_CLUSTER-1:0][DIRTY_W-1:0] l2_dirty;
+    logic [TICK_W-1:0]                 now;
+    logic                              now_valid;
+    logic [N_RAIL-1:0][VID_W-1:0]      rail_vid;
+    logic [N_PLL-1:0][FREQ_W-1:0]      pll_freq;
+    logic [N_PLL-1:0][FREQ_W-1:0]      pll_ceiling;
+    logic [N_RAIL-1:0][TEMP_W-1:0]     rail_temp;
+    logic [31:0]                       pkg_power;
+    logic [63:0]                       pkg_energy;
+    logic                              therm_trip;
   } sts_t;
 
   // Hardware updates of register bits
   typedef struct packed {
-    logic [N_CORE-1:0]                  timer_fired;
-    logic                               be_committed;
-    logic [N_DEV-1:0]                   dev_wake;
+    logic [N_CORE-1:0] timer_fired;
+    logic              be_committed;
+    logic [N_DEV-1:0]  dev_wake;
   } hw_upd_t;
 
   // ===========================================================================

@@ -3,13 +3,13 @@
 // =============================================================================
 
 module pnc_sync #(
-  parameter int           WIDTH     = 1,
-  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int               WIDTH       = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic [WIDTH-1:0] i_async,
-  output logic [WIDTH-1:0] o_sync
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [WIDTH-1:0] i_async,
+    output logic [WIDTH-1:0] o_sync
 );
 
   // Each bit is synchronized on its own; a multi-bit value must be Gray coded

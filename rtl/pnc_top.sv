@@ -5,202 +5,202 @@
 module pnc_top
   import pnc_pkg::*;
 (
-  // Clocks and resets
-  input  logic                                      i_clk,
-  input  logic                                      i_rst_n,
-  input  logic                                      i_ref_clk,
-  input  logic                                      i_ref_rst_n,
+    // Clocks and resets
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_ref_clk,
+    input logic i_ref_rst_n,
 
-  // APB4 slave
-  input  logic                                      i_psel,
-  input  logic                                      i_penable,
-  input  logic                                      i_pwrite,
-  input  logic [APB_ADDR_W-1:0]                     i_paddr,
-  input  logic [APB_DATA_W-1:0]                     i_pwdata,
-  input  logic [3:0]                                i_pstrb,
-  input  logic [2:0]                                i_pprot,
-  output logic [APB_DATA_W-1:0]                     o_prdata,
-  output logic                                      o_pready,
-  output logic                                      o_pslverr,
-  output logic                                      o_irq,
+    // APB4 slave
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
+    input  logic [           2:0] i_pprot,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
+    output logic                  o_irq,
 
-  // Cores
-  input  logic [N_CORE-1:0]                         i_core_idle,
-  output logic [N_CORE-1:0]                         o_core_quiesce_req,
-  input  logic [N_CORE-1:0]                         i_core_quiesce_ack,
+    // Cores
+    input  logic [N_CORE-1:0] i_core_idle,
+    output logic [N_CORE-1:0] o_core_quiesce_req,
+    input  logic [N_CORE-1:0] i_core_quiesce_ack,
 
-  // Activity events, one-cycle pulses per domain and class
-  // verilator lint_off UNUSEDSIGNAL
-  // Activity and sensor inputs feed the estimation and capping units, which
-  // are not part of this release.
-  input  logic [N_DOM-1:0][N_CLASS-1:0]             i_dom_activity,
-  // verilator lint_on UNUSEDSIGNAL
+    // Activity events, one-cycle pulses per domain and class
+    // verilator lint_off UNUSEDSIGNAL
+    // Activity and sensor inputs feed the estimation and capping units, which
+    // are not part of this release.
+    input logic [N_DOM-1:0][N_CLASS-1:0] i_dom_activity,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // Cluster L2 caches
-  input  logic [N_CLUSTER-1:0][DIRTY_W-1:0]         i_l2_dirty_gray,
-  output logic [N_CLUSTER-1:0]                      o_l2_flush_req,
-  output logic [N_CLUSTER-1:0]                      o_l2_flush_abort,
-  input  logic [N_CLUSTER-1:0]                      i_l2_flush_done,
+    // Cluster L2 caches
+    input  logic [N_CLUSTER-1:0][DIRTY_W-1:0] i_l2_dirty_gray,
+    output logic [N_CLUSTER-1:0]              o_l2_flush_req,
+    output logic [N_CLUSTER-1:0]              o_l2_flush_abort,
+    input  logic [N_CLUSTER-1:0]              i_l2_flush_done,
 
-  // Power domains
-  output logic [N_DOM-1:0]                          o_dom_clk_en,
-  output logic [N_DOM-1:0]                          o_dom_iso,
-  output logic [N_DOM-1:0]                          o_dom_rst_n,
-  output logic [N_DOM-1:0]                          o_dom_save_req,
-  input  logic [N_DOM-1:0]                          i_dom_save_ack,
-  output logic [N_DOM-1:0]                          o_dom_restore_req,
-  input  logic [N_DOM-1:0]                          i_dom_restore_ack,
-  output logic [N_DOM-1:0][N_SEG-1:0]               o_dom_seg_en,
-  input  logic [N_DOM-1:0][N_SEG-1:0]               i_dom_seg_ack,
+    // Power domains
+    output logic [N_DOM-1:0]            o_dom_clk_en,
+    output logic [N_DOM-1:0]            o_dom_iso,
+    output logic [N_DOM-1:0]            o_dom_rst_n,
+    output logic [N_DOM-1:0]            o_dom_save_req,
+    input  logic [N_DOM-1:0]            i_dom_save_ack,
+    output logic [N_DOM-1:0]            o_dom_restore_req,
+    input  logic [N_DOM-1:0]            i_dom_restore_ack,
+    output logic [N_DOM-1:0][N_SEG-1:0] o_dom_seg_en,
+    input  logic [N_DOM-1:0][N_SEG-1:0] i_dom_seg_ack,
 
-  // Voltage regulators
-  output logic [N_RAIL-1:0][VID_W-1:0]              o_rail_vid,
-  output logic [N_RAIL-1:0]                         o_rail_req,
-  input  logic [N_RAIL-1:0]                         i_rail_ack,
+    // Voltage regulators
+    output logic [N_RAIL-1:0][VID_W-1:0] o_rail_vid,
+    output logic [N_RAIL-1:0]            o_rail_req,
+    input  logic [N_RAIL-1:0]            i_rail_ack,
 
-  // PLLs
-  output logic [N_PLL-1:0][FREQ_W-1:0]              o_pll_freq,
-  output logic [N_PLL-1:0]                          o_pll_update,
-  output logic [N_PLL-1:0]                          o_pll_en,
-  input  logic [N_PLL-1:0]                          i_pll_lock,
+    // PLLs
+    output logic [N_PLL-1:0][FREQ_W-1:0] o_pll_freq,
+    output logic [N_PLL-1:0]             o_pll_update,
+    output logic [N_PLL-1:0]             o_pll_en,
+    input  logic [N_PLL-1:0]             i_pll_lock,
 
-  // Thermal sensors
-  // verilator lint_off UNUSEDSIGNAL
-  input  logic [N_SENSOR-1:0][TEMP_W-1:0]           i_sensor_temp,
-  input  logic [N_SENSOR-1:0]                       i_sensor_valid,
-  // verilator lint_on UNUSEDSIGNAL
+    // Thermal sensors
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [N_SENSOR-1:0][TEMP_W-1:0] i_sensor_temp,
+    input logic [N_SENSOR-1:0]             i_sensor_valid,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // Wake sources
-  input  logic [N_CORE-1:0]                         i_core_irq,
-  input  logic [N_DEV-1:0]                          i_dev_wake,
-  input  logic                                      i_ext_wake,
+    // Wake sources
+    input logic [N_CORE-1:0] i_core_irq,
+    input logic [ N_DEV-1:0] i_dev_wake,
+    input logic              i_ext_wake,
 
-  // Limits
-  output logic                                      o_thermal_trip,
-  output logic [N_CLUSTER-1:0]                      o_cluster_throttle,
+    // Limits
+    output logic                 o_thermal_trip,
+    output logic [N_CLUSTER-1:0] o_cluster_throttle,
 
-  // Control clock request to the clock controller
-  output logic                                      o_clk_req,
-  input  logic                                      i_clk_ready
+    // Control clock request to the clock controller
+    output logic o_clk_req,
+    input  logic i_clk_ready
 );
 
   // ===========================================================================
   // Shared nets
   // ===========================================================================
-  logic                                  rst_n;
-  logic                                  rst_sw_n;
-  logic [TICK_W-1:0]                     now;
-  logic                                  now_valid;
-  logic                                  tick;
-  logic                                  aon_reset;
-  logic [N_CORE-1:0]                     timer_fire;
+  logic                                      rst_n;
+  logic                                      rst_sw_n;
+  logic       [     TICK_W-1:0]              now;
+  logic                                      now_valid;
+  logic                                      tick;
+  logic                                      aon_reset;
+  logic       [     N_CORE-1:0]              timer_fire;
 
   // The estimation, capping and thermal fields of cfg, the datapath client
   // results and the pre-flush status are read by units that are not part of
   // this release.
   // verilator lint_off UNUSEDSIGNAL
-  cfg_t                                  cfg;
-  logic [N_DP_CLIENT-1:0]                dp_gnt;
-  logic [N_DP_CLIENT-1:0]                dp_res_valid;
-  logic [DP_R_W-1:0]                     dp_res;
-  logic [N_DOM-1:0]                      dom_prewait;
-  logic                                  pkg_sleep_ack;
-  logic                                  pkg_wake;
+  cfg_t                                      cfg;
+  logic       [N_DP_CLIENT-1:0]              dp_gnt;
+  logic       [N_DP_CLIENT-1:0]              dp_res_valid;
+  logic       [     DP_R_W-1:0]              dp_res;
+  logic       [      N_DOM-1:0]              dom_prewait;
+  logic                                      pkg_sleep_ack;
+  logic                                      pkg_wake;
   // verilator lint_on UNUSEDSIGNAL
-  sts_t                                  sts;
-  hw_upd_t                               hw_upd;
+  sts_t                                      sts;
+  hw_upd_t                                   hw_upd;
 
   // Synchronized inputs
-  logic [N_CORE-1:0]                     core_idle_s;
-  logic [N_CORE-1:0]                     core_quiesce_ack_s;
-  logic [N_CORE-1:0]                     core_irq_s;
-  logic [N_CLUSTER-1:0][DIRTY_W-1:0]     l2_dirty_gray_s;
-  logic [N_CLUSTER-1:0]                  l2_flush_done_s;
-  logic [N_DOM-1:0]                      dom_save_ack_s;
-  logic [N_DOM-1:0]                      dom_restore_ack_s;
-  logic [N_DOM-1:0][N_SEG-1:0]           dom_seg_ack_s;
-  logic [N_RAIL-1:0]                     rail_ack_s;
-  logic [N_PLL-1:0]                      pll_lock_s;
-  logic [N_DEV-1:0]                      dev_wake_s;
-  logic                                  ext_wake_s;
+  logic       [     N_CORE-1:0]              core_idle_s;
+  logic       [     N_CORE-1:0]              core_quiesce_ack_s;
+  logic       [     N_CORE-1:0]              core_irq_s;
+  logic       [  N_CLUSTER-1:0][DIRTY_W-1:0] l2_dirty_gray_s;
+  logic       [  N_CLUSTER-1:0]              l2_flush_done_s;
+  logic       [      N_DOM-1:0]              dom_save_ack_s;
+  logic       [      N_DOM-1:0]              dom_restore_ack_s;
+  logic       [      N_DOM-1:0][  N_SEG-1:0] dom_seg_ack_s;
+  logic       [     N_RAIL-1:0]              rail_ack_s;
+  logic       [      N_PLL-1:0]              pll_lock_s;
+  logic       [      N_DEV-1:0]              dev_wake_s;
+  logic                                      ext_wake_s;
 
   // Idle monitor to predictor
-  logic [N_CTX-1:0]                      ctx_idle;
-  logic [N_CTX-1:0]                      ctx_tag;
-  logic                                  ievt_valid;
-  logic [CTX_W-1:0]                      ievt_ctx;
-  logic                                  ievt_entry;
-  logic                                  ievt_tag;
-  logic [DUR_W-1:0]                      ievt_dur;
-  logic [BIN_W-1:0]                      ievt_bin;
-  logic [HIST_W-1:0]                     ievt_hist;
-  logic [DUR_W-1:0]                      ievt_ma;
-  logic                                  ievt_ma_valid;
-  logic                                  ievt_demoted;
+  logic       [      N_CTX-1:0]              ctx_idle;
+  logic       [      N_CTX-1:0]              ctx_tag;
+  logic                                      ievt_valid;
+  logic       [      CTX_W-1:0]              ievt_ctx;
+  logic                                      ievt_entry;
+  logic                                      ievt_tag;
+  logic       [      DUR_W-1:0]              ievt_dur;
+  logic       [      BIN_W-1:0]              ievt_bin;
+  logic       [     HIST_W-1:0]              ievt_hist;
+  logic       [      DUR_W-1:0]              ievt_ma;
+  logic                                      ievt_ma_valid;
+  logic                                      ievt_demoted;
 
   // Predictor and break-even
-  logic                                  be_req;
-  logic [CTX_W-1:0]                      be_req_ctx;
-  logic                                  be_res_valid;
-  logic [CTX_W-1:0]                      be_res_ctx;
-  logic [DUR_W-1:0]                      be_res_tbe;
-  logic [DUR_W-1:0]                      be_res_fallback;
-  logic                                  dec_valid;
-  logic [CTX_W-1:0]                      dec_ctx;
-  logic [DUR_W-1:0]                      dec_wait;
+  logic                                      be_req;
+  logic       [      CTX_W-1:0]              be_req_ctx;
+  logic                                      be_res_valid;
+  logic       [      CTX_W-1:0]              be_res_ctx;
+  logic       [      DUR_W-1:0]              be_res_tbe;
+  logic       [      DUR_W-1:0]              be_res_fallback;
+  logic                                      dec_valid;
+  logic       [      CTX_W-1:0]              dec_ctx;
+  logic       [      DUR_W-1:0]              dec_wait;
 
   // Shared datapath clients reserved for estimation and capping
-  logic [N_DP_CLIENT-1:0]                dp_req;
-  dp_op_t [N_DP_CLIENT-1:0]              dp_op;
+  logic       [N_DP_CLIENT-1:0]              dp_req;
+  dp_op_t     [N_DP_CLIENT-1:0]              dp_op;
 
   // Flush interfaces
-  logic [N_CLUSTER-1:0][DIRTY_W-1:0]     l2_dirty;
-  logic [N_CLUSTER-1:0]                  flush_go;
-  logic [N_CLUSTER-1:0]                  flush_busy;
-  logic [N_CLUSTER-1:0]                  flush_done;
-  logic [N_CLUSTER-1:0]                  flush_error;
-  logic [N_CLUSTER-1:0]                  flush_pause;
+  logic       [  N_CLUSTER-1:0][DIRTY_W-1:0] l2_dirty;
+  logic       [  N_CLUSTER-1:0]              flush_go;
+  logic       [  N_CLUSTER-1:0]              flush_busy;
+  logic       [  N_CLUSTER-1:0]              flush_done;
+  logic       [  N_CLUSTER-1:0]              flush_error;
+  logic       [  N_CLUSTER-1:0]              flush_pause;
 
   // Voltage and frequency scaling
   // Only the cluster PLLs pause a flush watchdog
   // verilator lint_off UNUSEDSIGNAL
-  logic [N_PLL-1:0]                      pll_relock;
+  logic       [      N_PLL-1:0]              pll_relock;
   // verilator lint_on UNUSEDSIGNAL
-  logic [N_RAIL-1:0][VID_W-1:0]          rail_vid_now;
-  logic [N_PLL-1:0][FREQ_W-1:0]          pll_freq_now;
+  logic       [     N_RAIL-1:0][  VID_W-1:0] rail_vid_now;
+  logic       [      N_PLL-1:0][ FREQ_W-1:0] pll_freq_now;
 
   // Sequencers and tree
-  logic [N_DOM-1:0]                      dom_wake;
-  logic [N_DOM-1:0]                      dom_entry_ok;
-  logic [N_DOM-1:0]                      dom_iso_ok;
-  logic [N_DOM-1:0]                      dom_parent_pg;
-  logic [N_DOM-1:0]                      dom_parent_clk;
-  logic [N_DOM-1:0]                      dom_parent_iso_off;
-  logic [N_DOM-1:0]                      dom_seg_req;
-  logic [N_DOM-1:0]                      dom_seg_grant;
-  logic [N_DOM-1:0]                      dom_ready;
-  logic [N_DOM-1:0]                      dom_off;
-  logic [N_DOM-1:0]                      dom_gated;
-  logic [N_DOM-1:0]                      dom_pwr_good;
-  logic [N_DOM-1:0]                      dom_clk_on;
-  logic [N_DOM-1:0]                      dom_awake;
-  logic [N_DOM-1:0]                      dom_faulted;
-  logic [N_DOM-1:0]                      dom_promote;
-  logic [N_CORE-1:0]                     core_promote;
-  logic [N_DOM-1:0]                      dom_clk_en_nxt;
-  logic [N_DOM-1:0]                      dom_rst_n_nxt;
-  seq_state_e [N_DOM-1:0]                dom_state;
+  logic       [      N_DOM-1:0]              dom_wake;
+  logic       [      N_DOM-1:0]              dom_entry_ok;
+  logic       [      N_DOM-1:0]              dom_iso_ok;
+  logic       [      N_DOM-1:0]              dom_parent_pg;
+  logic       [      N_DOM-1:0]              dom_parent_clk;
+  logic       [      N_DOM-1:0]              dom_parent_iso_off;
+  logic       [      N_DOM-1:0]              dom_seg_req;
+  logic       [      N_DOM-1:0]              dom_seg_grant;
+  logic       [      N_DOM-1:0]              dom_ready;
+  logic       [      N_DOM-1:0]              dom_off;
+  logic       [      N_DOM-1:0]              dom_gated;
+  logic       [      N_DOM-1:0]              dom_pwr_good;
+  logic       [      N_DOM-1:0]              dom_clk_on;
+  logic       [      N_DOM-1:0]              dom_awake;
+  logic       [      N_DOM-1:0]              dom_faulted;
+  logic       [      N_DOM-1:0]              dom_promote;
+  logic       [     N_CORE-1:0]              core_promote;
+  logic       [      N_DOM-1:0]              dom_clk_en_nxt;
+  logic       [      N_DOM-1:0]              dom_rst_n_nxt;
+  seq_state_e [      N_DOM-1:0]              dom_state;
   // Only the core sequencers drive a quiesce request
   // verilator lint_off UNUSEDSIGNAL
-  logic [N_DOM-1:0]                      dom_quiesce_req;
+  logic       [      N_DOM-1:0]              dom_quiesce_req;
   // verilator lint_on UNUSEDSIGNAL
 
   // Event log sources: one per domain and one for the package
   localparam int N_EVT_SRC = N_DOM + 1;
-  logic [N_EVT_SRC-1:0]                  evt_valid;
-  logic [N_EVT_SRC-1:0][EVT_CODE_W-1:0]  evt_code;
-  logic [N_EVT_SRC-1:0]                  evt_ack;
-  logic [N_IRQ-1:0]                      irq_set;
+  logic [ N_EVT_SRC-1:0]                 evt_valid;
+  logic [ N_EVT_SRC-1:0][EVT_CODE_W-1:0] evt_code;
+  logic [ N_EVT_SRC-1:0]                 evt_ack;
+  logic [     N_IRQ-1:0]                 irq_set;
   logic                                  dvfs_evt_valid;
   logic [EVT_CODE_W-1:0]                 dvfs_evt_code;
   logic                                  dvfs_evt_ack;
@@ -215,55 +215,55 @@ module pnc_top
   // Resets, time base, timers and synchronizers
   // ===========================================================================
   pnc_rst_clk u_rst_clk (
-    .i_clk                (i_clk),
-    .i_rst_n              (i_rst_n),
-    .i_ref_clk            (i_ref_clk),
-    .i_ref_rst_n          (i_ref_rst_n),
-    .o_rst_n              (rst_n),
-    .o_rst_sw_n           (rst_sw_n),
-    .o_now                (now),
-    .o_now_valid          (now_valid),
-    .o_tick               (tick),
-    .o_aon_reset          (aon_reset),
-    .i_timer_deadline     (cfg.timer_deadline),
-    .i_timer_arm          (cfg.timer_arm),
-    .o_timer_fire         (timer_fire),
-    .i_core_idle          (i_core_idle),
-    .i_core_quiesce_ack   (i_core_quiesce_ack),
-    .i_core_irq           (i_core_irq),
-    .i_l2_dirty_gray      (i_l2_dirty_gray),
-    .i_l2_flush_done      (i_l2_flush_done),
-    .i_dom_save_ack       (i_dom_save_ack),
-    .i_dom_restore_ack    (i_dom_restore_ack),
-    .i_dom_seg_ack        (i_dom_seg_ack),
-    .i_rail_ack           (i_rail_ack),
-    .i_pll_lock           (i_pll_lock),
-    .i_dev_wake           (i_dev_wake),
-    .i_ext_wake           (i_ext_wake),
-    .o_core_idle_s        (core_idle_s),
-    .o_core_quiesce_ack_s (core_quiesce_ack_s),
-    .o_core_irq_s         (core_irq_s),
-    .o_l2_dirty_gray_s    (l2_dirty_gray_s),
-    .o_l2_flush_done_s    (l2_flush_done_s),
-    .o_dom_save_ack_s     (dom_save_ack_s),
-    .o_dom_restore_ack_s  (dom_restore_ack_s),
-    .o_dom_seg_ack_s      (dom_seg_ack_s),
-    .o_rail_ack_s         (rail_ack_s),
-    .o_pll_lock_s         (pll_lock_s),
-    .o_dev_wake_s         (dev_wake_s),
-    .o_ext_wake_s         (ext_wake_s),
-    .i_dom_clk_en_nxt     (dom_clk_en_nxt),
-    .i_dom_rst_n_nxt      (dom_rst_n_nxt),
-    .o_dom_clk_en         (o_dom_clk_en),
-    .o_dom_rst_n          (o_dom_rst_n),
-    .i_pkg_sleep_req      (1'b0),
-    .i_pkg_deadline       ('0),
-    .i_pkg_deadline_valid (1'b0),
-    .o_pkg_sleep_ack      (pkg_sleep_ack),
-    .o_pkg_wake           (pkg_wake),
-    .i_psel               (i_psel),
-    .o_clk_req            (o_clk_req),
-    .i_clk_ready          (i_clk_ready)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_ref_clk           (i_ref_clk),
+      .i_ref_rst_n         (i_ref_rst_n),
+      .o_rst_n             (rst_n),
+      .o_rst_sw_n          (rst_sw_n),
+      .o_now               (now),
+      .o_now_valid         (now_valid),
+      .o_tick              (tick),
+      .o_aon_reset         (aon_reset),
+      .i_timer_deadline    (cfg.timer_deadline),
+      .i_timer_arm         (cfg.timer_arm),
+      .o_timer_fire        (timer_fire),
+      .i_core_idle         (i_core_idle),
+      .i_core_quiesce_ack  (i_core_quiesce_ack),
+      .i_core_irq          (i_core_irq),
+      .i_l2_dirty_gray     (i_l2_dirty_gray),
+      .i_l2_flush_done     (i_l2_flush_done),
+      .i_dom_save_ack      (i_dom_save_ack),
+      .i_dom_restore_ack   (i_dom_restore_ack),
+      .i_dom_seg_ack       (i_dom_seg_ack),
+      .i_rail_ack          (i_rail_ack),
+      .i_pll_lock          (i_pll_lock),
+      .i_dev_wake          (i_dev_wake),
+      .i_ext_wake          (i_ext_wake),
+      .o_core_idle_s       (core_idle_s),
+      .o_core_quiesce_ack_s(core_quiesce_ack_s),
+      .o_core_irq_s        (core_irq_s),
+      .o_l2_dirty_gray_s   (l2_dirty_gray_s),
+      .o_l2_flush_done_s   (l2_flush_done_s),
+      .o_dom_save_ack_s    (dom_save_ack_s),
+      .o_dom_restore_ack_s (dom_restore_ack_s),
+      .o_dom_seg_ack_s     (dom_seg_ack_s),
+      .o_rail_ack_s        (rail_ack_s),
+      .o_pll_lock_s        (pll_lock_s),
+      .o_dev_wake_s        (dev_wake_s),
+      .o_ext_wake_s        (ext_wake_s),
+      .i_dom_clk_en_nxt    (dom_clk_en_nxt),
+      .i_dom_rst_n_nxt     (dom_rst_n_nxt),
+      .o_dom_clk_en        (o_dom_clk_en),
+      .o_dom_rst_n         (o_dom_rst_n),
+      .i_pkg_sleep_req     (1'b0),
+      .i_pkg_deadline      ('0),
+      .i_pkg_deadline_valid(1'b0),
+      .o_pkg_sleep_ack     (pkg_sleep_ack),
+      .o_pkg_wake          (pkg_wake),
+      .i_psel              (i_psel),
+      .o_clk_req           (o_clk_req),
+      .i_clk_ready         (i_clk_ready)
   );
 
   // ===========================================================================
@@ -272,94 +272,94 @@ module pnc_top
   assign init_done = idle_init_done & predict_init_done;
 
   pnc_regs u_regs (
-    .i_clk       (i_clk),
-    .i_rst_n     (rst_n),
-    .i_psel      (i_psel),
-    .i_penable   (i_penable),
-    .i_pwrite    (i_pwrite),
-    .i_paddr     (i_paddr),
-    .i_pwdata    (i_pwdata),
-    .i_pstrb     (i_pstrb),
-    .i_pprot     (i_pprot),
-    .o_prdata    (o_prdata),
-    .o_pready    (o_pready),
-    .o_pslverr   (o_pslverr),
-    .i_init_done (init_done),
-    .o_cfg       (cfg),
-    .i_sts       (sts),
-    .i_hw        (hw_upd),
-    .i_now       (now),
-    .i_evt_valid (evt_valid),
-    .i_evt_code  (evt_code),
-    .o_evt_ack   (evt_ack),
-    .i_irq_set   (irq_set),
-    .o_irq       (o_irq)
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n),
+      .i_psel     (i_psel),
+      .i_penable  (i_penable),
+      .i_pwrite   (i_pwrite),
+      .i_paddr    (i_paddr),
+      .i_pwdata   (i_pwdata),
+      .i_pstrb    (i_pstrb),
+      .i_pprot    (i_pprot),
+      .o_prdata   (o_prdata),
+      .o_pready   (o_pready),
+      .o_pslverr  (o_pslverr),
+      .i_init_done(init_done),
+      .o_cfg      (cfg),
+      .i_sts      (sts),
+      .i_hw       (hw_upd),
+      .i_now      (now),
+      .i_evt_valid(evt_valid),
+      .i_evt_code (evt_code),
+      .o_evt_ack  (evt_ack),
+      .i_irq_set  (irq_set),
+      .o_irq      (o_irq)
   );
 
   // ===========================================================================
   // Idle decision path
   // ===========================================================================
   pnc_idle_mon u_idle_mon (
-    .i_clk            (i_clk),
-    .i_rst_n          (rst_n),
-    .i_ma_len         (cfg.ma_len),
-    .i_bin_edge       (cfg.bin_edge),
-    .i_storm_interval (cfg.storm_interval),
-    .i_storm_thresh   (cfg.storm_thresh),
-    .i_now            (now),
-    .i_now_valid      (now_valid),
-    .i_tick           (tick),
-    .i_aon_reset      (aon_reset),
-    .i_core_idle      (core_idle_s),
-    .i_core_wake      (dom_wake[N_CORE-1:0]),
-    .i_core_awake     (dom_awake[N_CORE-1:0]),
-    .o_ctx_idle       (ctx_idle),
-    .o_ctx_tag        (ctx_tag),
-    .o_evt_valid      (ievt_valid),
-    .o_evt_ctx        (ievt_ctx),
-    .o_evt_entry      (ievt_entry),
-    .o_evt_tag        (ievt_tag),
-    .o_evt_dur        (ievt_dur),
-    .o_evt_bin        (ievt_bin),
-    .o_evt_hist       (ievt_hist),
-    .o_evt_ma         (ievt_ma),
-    .o_evt_ma_valid   (ievt_ma_valid),
-    .o_evt_demoted    (ievt_demoted),
-    .o_init_done      (idle_init_done)
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_ma_len        (cfg.ma_len),
+      .i_bin_edge      (cfg.bin_edge),
+      .i_storm_interval(cfg.storm_interval),
+      .i_storm_thresh  (cfg.storm_thresh),
+      .i_now           (now),
+      .i_now_valid     (now_valid),
+      .i_tick          (tick),
+      .i_aon_reset     (aon_reset),
+      .i_core_idle     (core_idle_s),
+      .i_core_wake     (dom_wake[N_CORE-1:0]),
+      .i_core_awake    (dom_awake[N_CORE-1:0]),
+      .o_ctx_idle      (ctx_idle),
+      .o_ctx_tag       (ctx_tag),
+      .o_evt_valid     (ievt_valid),
+      .o_evt_ctx       (ievt_ctx),
+      .o_evt_entry     (ievt_entry),
+      .o_evt_tag       (ievt_tag),
+      .o_evt_dur       (ievt_dur),
+      .o_evt_bin       (ievt_bin),
+      .o_evt_hist      (ievt_hist),
+      .o_evt_ma        (ievt_ma),
+      .o_evt_ma_valid  (ievt_ma_valid),
+      .o_evt_demoted   (ievt_demoted),
+      .o_init_done     (idle_init_done)
   );
 
   pnc_predict u_predict (
-    .i_clk            (i_clk),
-    .i_rst_n          (rst_n),
-    .i_mode           (cfg.mode),
-    .i_conf_thresh    (cfg.conf_thresh),
-    .i_fixed_delay    (cfg.fixed_delay),
-    .i_bin_edge       (cfg.bin_edge),
-    .i_timer_deadline (cfg.timer_deadline),
-    .i_timer_arm      (cfg.timer_arm),
-    .i_now            (now),
-    .i_ctx_idle       (ctx_idle),
-    .i_ctx_tag        (ctx_tag),
-    .i_evt_valid      (ievt_valid),
-    .i_evt_ctx        (ievt_ctx),
-    .i_evt_entry      (ievt_entry),
-    .i_evt_tag        (ievt_tag),
-    .i_evt_dur        (ievt_dur),
-    .i_evt_bin        (ievt_bin),
-    .i_evt_hist       (ievt_hist),
-    .i_evt_ma         (ievt_ma),
-    .i_evt_ma_valid   (ievt_ma_valid),
-    .i_evt_demoted    (ievt_demoted),
-    .o_be_req         (be_req),
-    .o_be_ctx         (be_req_ctx),
-    .i_be_valid       (be_res_valid),
-    .i_be_ctx         (be_res_ctx),
-    .i_be_tbe         (be_res_tbe),
-    .i_be_fallback    (be_res_fallback),
-    .o_dec_valid      (dec_valid),
-    .o_dec_ctx        (dec_ctx),
-    .o_dec_wait       (dec_wait),
-    .o_init_done      (predict_init_done)
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_mode          (cfg.mode),
+      .i_conf_thresh   (cfg.conf_thresh),
+      .i_fixed_delay   (cfg.fixed_delay),
+      .i_bin_edge      (cfg.bin_edge),
+      .i_timer_deadline(cfg.timer_deadline),
+      .i_timer_arm     (cfg.timer_arm),
+      .i_now           (now),
+      .i_ctx_idle      (ctx_idle),
+      .i_ctx_tag       (ctx_tag),
+      .i_evt_valid     (ievt_valid),
+      .i_evt_ctx       (ievt_ctx),
+      .i_evt_entry     (ievt_entry),
+      .i_evt_tag       (ievt_tag),
+      .i_evt_dur       (ievt_dur),
+      .i_evt_bin       (ievt_bin),
+      .i_evt_hist      (ievt_hist),
+      .i_evt_ma        (ievt_ma),
+      .i_evt_ma_valid  (ievt_ma_valid),
+      .i_evt_demoted   (ievt_demoted),
+      .o_be_req        (be_req),
+      .o_be_ctx        (be_req_ctx),
+      .i_be_valid      (be_res_valid),
+      .i_be_ctx        (be_res_ctx),
+      .i_be_tbe        (be_res_tbe),
+      .i_be_fallback   (be_res_fallback),
+      .o_dec_valid     (dec_valid),
+      .o_dec_ctx       (dec_ctx),
+      .o_dec_wait      (dec_wait),
+      .o_init_done     (predict_init_done)
   );
 
   // Estimation and capping are not built yet, so their datapath ports idle
@@ -367,24 +367,24 @@ module pnc_top
   assign dp_op  = '0;
 
   pnc_breakeven u_breakeven (
-    .i_clk             (i_clk),
-    .i_rst_n           (rst_n),
-    .i_be_shadow       (cfg.be_shadow),
-    .i_be_commit       (cfg.be_commit),
-    .o_be_committed    (hw_upd.be_committed),
-    .i_fallback_factor (cfg.fallback_factor),
-    .i_l2_dirty        (l2_dirty),
-    .i_req             (be_req),
-    .i_req_ctx         (be_req_ctx),
-    .o_res_valid       (be_res_valid),
-    .o_res_ctx         (be_res_ctx),
-    .o_res_tbe         (be_res_tbe),
-    .o_res_fallback    (be_res_fallback),
-    .i_dp_req          (dp_req),
-    .i_dp_op           (dp_op),
-    .o_dp_gnt          (dp_gnt),
-    .o_dp_res_valid    (dp_res_valid),
-    .o_dp_res          (dp_res)
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_be_shadow      (cfg.be_shadow),
+      .i_be_commit      (cfg.be_commit),
+      .o_be_committed   (hw_upd.be_committed),
+      .i_fallback_factor(cfg.fallback_factor),
+      .i_l2_dirty       (l2_dirty),
+      .i_req            (be_req),
+      .i_req_ctx        (be_req_ctx),
+      .o_res_valid      (be_res_valid),
+      .o_res_ctx        (be_res_ctx),
+      .o_res_tbe        (be_res_tbe),
+      .o_res_fallback   (be_res_fallback),
+      .i_dp_req         (dp_req),
+      .i_dp_op          (dp_op),
+      .o_dp_gnt         (dp_gnt),
+      .o_dp_res_valid   (dp_res_valid),
+      .o_dp_res         (dp_res)
   );
 
   // ===========================================================================
@@ -395,19 +395,19 @@ module pnc_top
 
   for (genvar c = 0; c < N_CLUSTER; c++) begin : g_flush
     pnc_flush_if u_flush_if (
-      .i_clk             (i_clk),
-      .i_rst_n           (rst_n),
-      .i_to_flush        (cfg.to_flush),
-      .i_dirty_gray_s    (l2_dirty_gray_s[c]),
-      .o_dirty           (l2_dirty[c]),
-      .i_go              (flush_go[c]),
-      .i_pause           (flush_pause[c]),
-      .o_busy            (flush_busy[c]),
-      .o_done            (flush_done[c]),
-      .o_error           (flush_error[c]),
-      .o_l2_flush_req    (o_l2_flush_req[c]),
-      .o_l2_flush_abort  (o_l2_flush_abort[c]),
-      .i_l2_flush_done_s (l2_flush_done_s[c])
+        .i_clk            (i_clk),
+        .i_rst_n          (rst_n),
+        .i_to_flush       (cfg.to_flush),
+        .i_dirty_gray_s   (l2_dirty_gray_s[c]),
+        .o_dirty          (l2_dirty[c]),
+        .i_go             (flush_go[c]),
+        .i_pause          (flush_pause[c]),
+        .o_busy           (flush_busy[c]),
+        .o_done           (flush_done[c]),
+        .o_error          (flush_error[c]),
+        .o_l2_flush_req   (o_l2_flush_req[c]),
+        .o_l2_flush_abort (o_l2_flush_abort[c]),
+        .i_l2_flush_done_s(l2_flush_done_s[c])
     );
   end
 
@@ -459,61 +459,61 @@ module pnc_top
     end
 
     pnc_domain_seq #(
-      .DOM (d)
+        .DOM(d)
     ) u_seq (
-      .i_clk          (i_clk),
-      .i_rst_n        (rst_n),
-      .i_rst_sw_n     (rst_sw_n),
-      .i_tick         (tick),
-      .i_sw_on        (cfg.sw_on[d]),
-      .i_retry        (cfg.retry[d]),
-      .i_to_quiesce   (cfg.to_quiesce),
-      .i_to_save      (cfg.to_save),
-      .i_to_restore   (cfg.to_restore),
-      .i_to_switch    (cfg.to_switch),
-      .i_to_ready     (cfg.to_ready),
-      .i_uncore_delay (cfg.uncore_delay),
-      .i_dec_valid    (dec_hit),
-      .i_dec_wait     (dec_wait),
-      .i_promote      (promote),
-      .i_wake         (dom_wake[d]),
-      .i_entry_ok     (dom_entry_ok[d]),
-      .i_iso_ok       (dom_iso_ok[d]),
-      .i_parent_pg    (dom_parent_pg[d]),
-      .i_parent_clk   (dom_parent_clk[d]),
-      .i_parent_iso_off (dom_parent_iso_off[d]),
-      .o_seg_req      (dom_seg_req[d]),
-      .i_seg_grant    (dom_seg_grant[d]),
-      .i_ready        (dom_ready[d]),
-      .i_idle         (idle),
-      .i_quiesce_ack  (quiesce_ack),
-      .i_save_ack     (dom_save_ack_s[d]),
-      .i_restore_ack  (dom_restore_ack_s[d]),
-      .i_seg_ack      (dom_seg_ack_s[d]),
-      .o_flush_go     (flush_go_d),
-      .i_flush_busy   (flush_busy_d),
-      .i_flush_done   (flush_done_d),
-      .i_flush_error  (flush_error_d),
-      .i_dirty_zero   (dirty_zero),
-      .o_quiesce_req  (dom_quiesce_req[d]),
-      .o_iso          (o_dom_iso[d]),
-      .o_save_req     (o_dom_save_req[d]),
-      .o_restore_req  (o_dom_restore_req[d]),
-      .o_seg_en       (seg_en),
-      .o_clk_en_nxt   (dom_clk_en_nxt[d]),
-      .o_rst_n_nxt    (dom_rst_n_nxt[d]),
-      .o_state        (dom_state[d]),
-      .o_off          (dom_off[d]),
-      .o_gated        (dom_gated[d]),
-      .o_pwr_good     (dom_pwr_good[d]),
-      .o_clk_on       (dom_clk_on[d]),
-      .o_awake        (dom_awake[d]),
-      .o_prewait      (dom_prewait[d]),
-      .o_faulted      (dom_faulted[d]),
-      .o_promote      (dom_promote[d]),
-      .o_evt_valid    (evt_valid[d]),
-      .o_evt_code     (evt_code[d]),
-      .i_evt_ack      (evt_ack[d])
+        .i_clk           (i_clk),
+        .i_rst_n         (rst_n),
+        .i_rst_sw_n      (rst_sw_n),
+        .i_tick          (tick),
+        .i_sw_on         (cfg.sw_on[d]),
+        .i_retry         (cfg.retry[d]),
+        .i_to_quiesce    (cfg.to_quiesce),
+        .i_to_save       (cfg.to_save),
+        .i_to_restore    (cfg.to_restore),
+        .i_to_switch     (cfg.to_switch),
+        .i_to_ready      (cfg.to_ready),
+        .i_uncore_delay  (cfg.uncore_delay),
+        .i_dec_valid     (dec_hit),
+        .i_dec_wait      (dec_wait),
+        .i_promote       (promote),
+        .i_wake          (dom_wake[d]),
+        .i_entry_ok      (dom_entry_ok[d]),
+        .i_iso_ok        (dom_iso_ok[d]),
+        .i_parent_pg     (dom_parent_pg[d]),
+        .i_parent_clk    (dom_parent_clk[d]),
+        .i_parent_iso_off(dom_parent_iso_off[d]),
+        .o_seg_req       (dom_seg_req[d]),
+        .i_seg_grant     (dom_seg_grant[d]),
+        .i_ready         (dom_ready[d]),
+        .i_idle          (idle),
+        .i_quiesce_ack   (quiesce_ack),
+        .i_save_ack      (dom_save_ack_s[d]),
+        .i_restore_ack   (dom_restore_ack_s[d]),
+        .i_seg_ack       (dom_seg_ack_s[d]),
+        .o_flush_go      (flush_go_d),
+        .i_flush_busy    (flush_busy_d),
+        .i_flush_done    (flush_done_d),
+        .i_flush_error   (flush_error_d),
+        .i_dirty_zero    (dirty_zero),
+        .o_quiesce_req   (dom_quiesce_req[d]),
+        .o_iso           (o_dom_iso[d]),
+        .o_save_req      (o_dom_save_req[d]),
+        .o_restore_req   (o_dom_restore_req[d]),
+        .o_seg_en        (seg_en),
+        .o_clk_en_nxt    (dom_clk_en_nxt[d]),
+        .o_rst_n_nxt     (dom_rst_n_nxt[d]),
+        .o_state         (dom_state[d]),
+        .o_off           (dom_off[d]),
+        .o_gated         (dom_gated[d]),
+        .o_pwr_good      (dom_pwr_good[d]),
+        .o_clk_on        (dom_clk_on[d]),
+        .o_awake         (dom_awake[d]),
+        .o_prewait       (dom_prewait[d]),
+        .o_faulted       (dom_faulted[d]),
+        .o_promote       (dom_promote[d]),
+        .o_evt_valid     (evt_valid[d]),
+        .o_evt_code      (evt_code[d]),
+        .i_evt_ack       (evt_ack[d])
     );
 
     assign o_dom_seg_en[d] = seg_en;
@@ -529,71 +529,71 @@ module pnc_top
   // Domain tree and rush current
   // ===========================================================================
   pnc_dep u_dep (
-    .i_clk         (i_clk),
-    .i_rst_n       (rst_n),
-    .i_rush_budget (cfg.rush_budget),
-    .i_seg_cost    (cfg.seg_cost),
-    .i_sw_on       (cfg.sw_on),
-    .i_core_idle   (core_idle_s),
-    .i_core_irq    (core_irq_s),
-    .i_timer_fire  (timer_fire),
-    .i_dev_wake    (dev_wake_s),
-    .i_ext_wake    (ext_wake_s),
-    .i_off         (dom_off),
-    .i_gated       (dom_gated),
-    .i_pwr_good    (dom_pwr_good),
-    .i_clk_on      (dom_clk_on),
-    .i_iso         (o_dom_iso),
-    .i_awake       (dom_awake),
-    .i_promote     (dom_promote),
-    .i_seg_req     (dom_seg_req),
-    .i_seg_en      (o_dom_seg_en),
-    .i_seg_ack     (dom_seg_ack_s),
-    .o_wake        (dom_wake),
-    .o_entry_ok    (dom_entry_ok),
-    .o_iso_ok      (dom_iso_ok),
-    .o_parent_pg   (dom_parent_pg),
-    .o_parent_clk  (dom_parent_clk),
-    .o_parent_iso_off (dom_parent_iso_off),
-    .o_core_promote(core_promote),
-    .o_seg_grant   (dom_seg_grant)
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_rush_budget   (cfg.rush_budget),
+      .i_seg_cost      (cfg.seg_cost),
+      .i_sw_on         (cfg.sw_on),
+      .i_core_idle     (core_idle_s),
+      .i_core_irq      (core_irq_s),
+      .i_timer_fire    (timer_fire),
+      .i_dev_wake      (dev_wake_s),
+      .i_ext_wake      (ext_wake_s),
+      .i_off           (dom_off),
+      .i_gated         (dom_gated),
+      .i_pwr_good      (dom_pwr_good),
+      .i_clk_on        (dom_clk_on),
+      .i_iso           (o_dom_iso),
+      .i_awake         (dom_awake),
+      .i_promote       (dom_promote),
+      .i_seg_req       (dom_seg_req),
+      .i_seg_en        (o_dom_seg_en),
+      .i_seg_ack       (dom_seg_ack_s),
+      .o_wake          (dom_wake),
+      .o_entry_ok      (dom_entry_ok),
+      .o_iso_ok        (dom_iso_ok),
+      .o_parent_pg     (dom_parent_pg),
+      .o_parent_clk    (dom_parent_clk),
+      .o_parent_iso_off(dom_parent_iso_off),
+      .o_core_promote  (core_promote),
+      .o_seg_grant     (dom_seg_grant)
   );
 
   // ===========================================================================
   // Voltage and frequency scaling
   // ===========================================================================
   pnc_dvfs u_dvfs (
-    .i_clk            (i_clk),
-    .i_rst_n          (rst_n),
-    .i_pstate         (cfg.pstate),
-    .i_pstate_req     (cfg.pstate_req),
-    .i_idle_pstate    (cfg.idle_pstate),
-    .i_idle_pstate_en (cfg.idle_pstate_en),
-    .i_rail_floor     (cfg.rail_floor),
-    .i_rail_sleep     (cfg.rail_sleep),
-    .i_io_vid         (cfg.io_vid),
-    .i_llc_follow     (cfg.llc_follow),
-    .i_to_rail        (cfg.to_rail),
-    .i_to_pll         (cfg.to_pll),
-    .i_dom_state      (dom_state),
-    // Capping and thermal limits are not built, so no ceiling applies
-    .i_ceiling        ('1),
-    // The package sleep sequence is not built
-    .i_pkg_sleep      (1'b0),
-    .o_rail_vid       (o_rail_vid),
-    .o_rail_req       (o_rail_req),
-    .i_rail_ack       (rail_ack_s),
-    .o_pll_freq       (o_pll_freq),
-    .o_pll_update     (o_pll_update),
-    .o_pll_en         (o_pll_en),
-    .i_pll_lock       (pll_lock_s),
-    .o_dom_ready      (dom_ready),
-    .o_pll_relock     (pll_relock),
-    .o_rail_vid_now   (rail_vid_now),
-    .o_pll_freq_now   (pll_freq_now),
-    .o_evt_valid      (dvfs_evt_valid),
-    .o_evt_code       (dvfs_evt_code),
-    .i_evt_ack        (dvfs_evt_ack)
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_pstate        (cfg.pstate),
+      .i_pstate_req    (cfg.pstate_req),
+      .i_idle_pstate   (cfg.idle_pstate),
+      .i_idle_pstate_en(cfg.idle_pstate_en),
+      .i_rail_floor    (cfg.rail_floor),
+      .i_rail_sleep    (cfg.rail_sleep),
+      .i_io_vid        (cfg.io_vid),
+      .i_llc_follow    (cfg.llc_follow),
+      .i_to_rail       (cfg.to_rail),
+      .i_to_pll        (cfg.to_pll),
+      .i_dom_state     (dom_state),
+      // Capping and thermal limits are not built, so no ceiling applies
+      .i_ceiling       ('1),
+      // The package sleep sequence is not built
+      .i_pkg_sleep     (1'b0),
+      .o_rail_vid      (o_rail_vid),
+      .o_rail_req      (o_rail_req),
+      .i_rail_ack      (rail_ack_s),
+      .o_pll_freq      (o_pll_freq),
+      .o_pll_update    (o_pll_update),
+      .o_pll_en        (o_pll_en),
+      .i_pll_lock      (pll_lock_s),
+      .o_dom_ready     (dom_ready),
+      .o_pll_relock    (pll_relock),
+      .o_rail_vid_now  (rail_vid_now),
+      .o_pll_freq_now  (pll_freq_now),
+      .o_evt_valid     (dvfs_evt_valid),
+      .o_evt_code      (dvfs_evt_code),
+      .i_evt_ack       (dvfs_evt_ack)
   );
 
   // ===========================================================================
@@ -611,9 +611,9 @@ module pnc_top
     end
   end
 
-  assign evt_valid[N_DOM] = dvfs_evt_valid || aon_evt_r;
-  assign evt_code[N_DOM]  = dvfs_evt_valid ? dvfs_evt_code : EVT_AON_RESET;
-  assign dvfs_evt_ack     = evt_ack[N_DOM] && dvfs_evt_valid;
+  assign evt_valid[N_DOM]   = dvfs_evt_valid || aon_evt_r;
+  assign evt_code[N_DOM]    = dvfs_evt_valid ? dvfs_evt_code : EVT_AON_RESET;
+  assign dvfs_evt_ack       = evt_ack[N_DOM] && dvfs_evt_valid;
 
   // ===========================================================================
   // Status, hardware updates and interrupt sources

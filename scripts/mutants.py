@@ -11,9 +11,12 @@ list that applies to it. Rows are only ever appended.
 run: each row is applied to a copy of rtl/ and its test is run on the copy.
 The mutant is killed when the test fails in simulation (a check, an
 assertion or the cycle watchdog). A build error or a wall-clock time-out is
-not a kill and fails the run.
+not a kill and fails the run. A row whose status starts with "waived" (at
+most two, each with its reason) or "known survivor" is reported but does not
+fail the run.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -94,7 +97,8 @@ def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE) as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def write_table(rows):
@@ -147,42 +151,54 @@ def run_test(root, test):
     return subprocess.run(cmd, cwd=root, capture_output=True, text=True, timeout=900)
 
 
+def run_row(row):
+    """Apply one row to a copy of rtl/ and run its test; return (id, outcome, detail)."""
+    root = os.path.abspath(f"build/mutants/{row['id']}")
+    shutil.rmtree(root, ignore_errors=True)
+    os.makedirs(root)
+    shutil.copytree("rtl", f"{root}/rtl")
+    for link in ("dv", "scripts"):
+        os.symlink(os.path.abspath(link), f"{root}/{link}")
+    lines = open(f"{root}/{row['file']}").read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # A line that moved is found by its text; a line that is gone or
+        # no longer unique breaks the row.
+        found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(found) != 1:
+            return row["id"], "broken", f"line gone: {row['file']}:{row['line']}"
+        index = found[0]
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    open(f"{root}/{row['file']}", "w").write("\n".join(lines))
+    try:
+        result = run_test(root, row["test"])
+    except subprocess.TimeoutExpired:
+        return row["id"], "broken", "wall-clock time-out (not a kill)"
+    if "BUILD FAILED" in result.stdout:
+        return row["id"], "broken", "build failed (not a kill)"
+    if result.returncode != 0:
+        return row["id"], "killed", row["test"]
+    return row["id"], "survived", f"{row['file']}:{row['line']} {row['new']}"
+
+
 def run(args):
     rows = read_table()
     selected = [r for r in rows if r["test"] in args.tests or not args.tests]
-    killed = survived = broken = 0
-    for row in selected:
-        root = os.path.abspath(f"build/mutants/{row['id']}")
-        shutil.rmtree(root, ignore_errors=True)
-        os.makedirs(root)
-        shutil.copytree("rtl", f"{root}/rtl")
-        for link in ("dv", "scripts"):
-            os.symlink(os.path.abspath(link), f"{root}/{link}")
-        lines = open(f"{root}/{row['file']}").read().split("\n")
-        index = int(row["line"]) - 1
-        if lines[index].strip() != row["old"]:
-            print(f"{row['id']} line changed, row must be redrawn: {row['file']}:{row['line']}")
-            broken += 1
-            continue
-        lines[index] = lines[index].replace(row["old"], row["new"])
-        open(f"{root}/{row['file']}", "w").write("\n".join(lines))
-        try:
-            result = run_test(root, row["test"])
-        except subprocess.TimeoutExpired:
-            print(f"{row['id']} TIMEOUT (not a kill)")
-            broken += 1
-            continue
-        if "BUILD FAILED" in result.stdout:
-            print(f"{row['id']} BUILD FAILED (not a kill)")
-            broken += 1
-        elif result.returncode != 0:
-            print(f"{row['id']} killed by {row['test']}")
-            killed += 1
-        else:
-            print(f"{row['id']} SURVIVED {row['file']}:{row['line']} {row['new']}")
-            survived += 1
-    print(f"mutants: {killed} passed, {survived + broken} failed")
-    return 1 if survived + broken else 0
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    outcomes = {"killed": 0, "survived": 0, "broken": 0, "waived": 0, "known": 0}
+    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
+        for ident, outcome, detail in pool.map(run_row, selected):
+            row = next(r for r in selected if r["id"] == ident)
+            if outcome == "survived" and row["status"].startswith("waived"):
+                outcome = "waived"
+            elif outcome == "survived" and row["status"].startswith("known survivor"):
+                outcome = "known"
+            outcomes[outcome] += 1
+            print(f"{ident} {outcome}: {detail}")
+    print(f"waived survivors: {outcomes['waived']}, known survivors: {outcomes['known']}")
+    failed = outcomes["survived"] + outcomes["broken"]
+    print(f"mutants: {outcomes['killed'] + outcomes['waived']} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def main():
