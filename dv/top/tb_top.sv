@@ -704,6 +704,7 @@ module tb_top;
   `include "tests_reset.svh"
   `include "tests_cluster.svh"
   `include "tests_latency.svh"
+  `include "tests_modes.svh"
 
   // ===========================================================================
   // Test dispatch
@@ -728,6 +729,9 @@ module tb_top;
     else if (name == "lat_clkgate") t_lat_clkgate();
     else if (name == "lat_exit") t_lat_exit();
     else if (name == "lat_decision") t_lat_decision();
+    else if (name == "modes_all") t_modes_all();
+    else if (name == "policy_change") t_policy_change();
+    else if (name == "commit_burst") t_commit_burst();
     else begin
       $display("FAIL unknown test %s", name);
       n_fail = n_fail + 1;

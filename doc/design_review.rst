@@ -1,0 +1,150 @@
+=====================
+Design Review Results
+=====================
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second review of the plan added the
+cases S1 to S5. The plan was fixed as listed below, and the last column names
+the test or run that covers each finding. A test id is a testbench under
+``dv/unit`` or a top-level test selected with ``+TEST`` in ``dv/top``.
+
+.. sectnum::
+
+Findings
+========
+
+The table below gives every finding with its failing case, its severity, the
+fix and its covering test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - Cores 8-11 and L2 2 clock gated. The PLL voted its idle P-state and
+       the rail fell to its floor, so a wake from clock gate waited for a
+       relock, and a flushing L2 ran at the floor voltage.
+     - high
+     - A domain that is not off counts for its rail, and clock-gated and
+       pre-flush domains count as running. A PLL takes its idle P-state only
+       when each of its domains is off or past its pre-flush wait.
+     - ``dvfs`` (idle vote and rail target with clock-gated, pre-flush and
+       flushing domains, a wake from clock gate without relock). A top-level
+       6-cycle wake with the idle P-state enabled is not yet a test.
+   * - DR2
+     - Budget of one segment and a segment acknowledge that never rises.
+       The cost stayed in flight and no later power-up was granted.
+     - high
+     - A segment timeout drops the enable, waits for the acknowledge to fall
+       and releases the cost.
+     - ``dep`` (stuck acknowledge), top ``cluster_stuck``
+   * - DR3
+     - A switch-off acknowledge stuck after commit. The timed-out entry
+       released isolation and reset on an unpowered domain, and the next
+       wake skipped restore.
+     - high
+     - After commit a timeout keeps isolation and reset, and the domain is
+       faulted and counts as off, so its next wake runs the full exit.
+     - ``domain_seq``, top ``cluster_stuck``
+   * - DR4
+     - Deadlines either side of the time-base wrap, and an always-on reset
+       that moved armed deadlines far away.
+     - high
+     - Deadline arithmetic relative to now with a signed fire test, arming
+       below 2^31 ticks, and every armed timer fires on an always-on reset.
+     - ``rst_clk`` (wrap at a 10-bit time base), top ``reset_aon``
+   * - DR5
+     - A control reset alone while an L2 flushes and while a regulator
+       handshake is open.
+     - high
+     - The control reset is the cold reset of every controlled domain.
+       Isolation leads switch-off, and every handshake starts its next
+       request only after its acknowledge reads low.
+     - top ``reset_ctl_flush``, ``reset_ctl_handshake``, ``apb_regs``
+   * - DR6
+     - Four cores idle together with a slow quiesce. The L2 flushed while the
+       cores were still draining.
+     - high
+     - An L2 holds at its first entry step until all four cores are clock
+       gated or off, and promotion is applied then.
+     - top ``cluster_slow_quiesce``
+   * - DR7
+     - A core wakes inside its cluster's decision latency, and the late
+       decision moved a running L2 into entry.
+     - high
+     - Each context has an event tag, and a result for an ended event is
+       discarded.
+     - ``predict``, top ``cluster_stale_decision``
+   * - DR8
+     - A coefficient write between two passes of one decision.
+     - medium
+     - Shadow coefficient sets with a commit that applies only when no
+       break-even chain is in flight.
+     - ``breakeven`` (commits inside bursts)
+   * - DR9
+     - A core whose L2 is off paid two full exits in series.
+     - high
+     - A child's switch-on starts at its parent's power good, and its clock
+       and isolation release wait for the parent's.
+     - top ``lat_exit``
+   * - DR10
+     - The capping loop reacted to the power dips of its own relocks.
+     - high
+     - The loop holds for windows with a relock or rail move and stops
+       integrating inside a band narrower than 3 %.
+     - Not built. The rule is in the specification, section Power
+       estimation and capping.
+   * - DR11
+     - A first-order current filter took 17 to 21 cycles to react to a step.
+     - high
+     - An 8-cycle sliding sum compared against 8 times the limit.
+     - Not built. The rule is in the specification, section Power
+       estimation and capping.
+   * - S1
+     - An abort after the domain reset released reset and isolation before
+       any restore, so the domain restarted with its state lost.
+     - high
+     - An abort in the commit cycle runs the tail of the normal exit (clock
+       on with reset held, reset release, restore, isolation release,
+       quiesce release). Earlier aborts unwind.
+     - ``domain_seq`` (abort in the commit cycle), top
+       ``cluster_abort_core``, ``cluster_abort_l2_late``
+   * - S2
+     - A control reset during package sleep found no clock, so the boot mask
+       never powered up.
+     - high
+     - The always-on part captures the control reset, raises the clock
+       request and holds the control reset until the clock has run.
+     - ``rst_clk`` (control reset during sleep)
+   * - S3
+     - A cluster that gates and wakes every window relocks its PLL in every
+       window, so a loop that holds on any relock never moves the ceiling.
+     - high
+     - The loop holds only for the window after its own ceiling change that
+       caused a relock or rail move.
+     - Not built. The rule is in the specification, section Power
+       estimation and capping.
+   * - S4
+     - An APB access during package sleep found no clock and hung the
+       management core.
+     - high
+     - APB select is a wake of the always-on part and refuses the sleep
+       handoff. PREADY is held low from the sleep request until the clock
+       runs again.
+     - ``rst_clk`` (refusal on APB select). The PREADY hold is not wired,
+       because package sleep is not built; top ``pkg_sleep_apb`` fails.
+   * - S5
+     - A core exit with the L2, the LLC and the fabric also off added the
+       ancestors' serial segment times to the exit overhead.
+     - high
+     - A domain requests all of its segments at once, staged by the rush
+       budget, and waits for all acknowledges together. A segment's cost is
+       released in the cycle its acknowledge is seen, so each level costs 8
+       cycles at the reset rush budget and 6 with a budget of four segments.
+     - top ``lat_exit`` (rails held at the top VID)

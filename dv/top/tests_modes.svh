@@ -1,0 +1,398 @@
+// =============================================================================
+// tests_modes.svh : idle policy modes, mode changes, coefficient commit
+// =============================================================================
+
+// =============================================================================
+// Helpers
+// =============================================================================
+// Full wake of a core through its interrupt line
+task automatic md_wake(input int c, input string what);
+  int r0;
+  int spent;
+  raise_irq(c, r0);
+  wait_running_mask(N_DOM'(1) << c, 3000, spent);
+  check(spent < 3000, $sformatf("%s: interrupt brings core %0d back to running", what, c));
+  wait_cycles(10);
+  i_core_irq[c] = 1'b0;
+  wait_cycles(10);
+endtask
+
+// One idle event of core c, its pre-flush wait checked against the model
+// wait as t_core_e2e observes it, then a wake. An infinite wait holds the
+// core clock gated for hold_ticks before the wake.
+task automatic md_idle_check(input int c, input logic [15:0] wexp, input int hold_ticks,
+                             input string what);
+  int idle_at;
+  int spent;
+  int c_gate;
+  int c_save;
+  int ticks;
+  int st;
+  rec_clear_all();
+  core_enter_wfi(N_CORE'(1) << c, idle_at);
+  if (wexp == WAIT_INF) begin
+    wait_core_gated(c, 400, spent);
+    check(core_is_gated(c), $sformatf("%s: core %0d clock gated", what, c));
+    wait_cycles(hold_ticks * tick_cycles());
+    check(core_is_gated(c) && dom_pg[c] && rec_find(c, 0, ST_CLK_1, 0) < 0, $sformatf(
+          "%s: infinite wait keeps core %0d clock gated and powered for %0d ticks",
+          what,
+          c,
+          hold_ticks
+          ));
+    read_dom_state(c, st);
+    check_eq($sformatf("%s: DOM_STATE of core %0d reads N_WAIT", what, c), SEQ_N_WAIT, st);
+  end else begin
+    wait_off(c, (int'(wexp) + 4) * tick_cycles() + 2000, spent);
+    check(dom_is_off(c), $sformatf("%s: core %0d reaches off after its wait", what, c));
+    wait_cycles(4);
+    c_gate = rec_find(c, 0, ST_CLK_0, 0);
+    c_save = rec_find(c, 0, ST_CLK_1, 0);
+    ticks  = rec_ticks_between(c, ST_CLK_0, 0, ST_CLK_1, 0);
+    if (wexp == 0) begin
+      check(c_gate >= 0 && c_save - c_gate >= 1 && c_save - c_gate <= 2, $sformatf(
+            "%s: wait 0 passes the clock-gated step in one cycle (expected 1 to 2, seen %0d)",
+            what,
+            c_save - c_gate
+            ));
+    end else begin
+      check(ticks >= int'(wexp) - 1 && ticks <= int'(wexp) + 1, $sformatf(
+            "%s: clock-gated time is the model wait of %0d ticks (seen %0d)", what, wexp, ticks));
+    end
+  end
+  md_wake(c, what);
+endtask
+
+// Short idle event: clock gate, then an interrupt at once
+task automatic md_short_event(input int c, input string what);
+  int idle_at;
+  int spent;
+  int r0;
+  int at;
+  core_enter_wfi(N_CORE'(1) << c, idle_at);
+  wait_core_gated(c, 400, spent);
+  check(core_is_gated(c), $sformatf("%s: core %0d clock gated", what, c));
+  raise_irq(c, r0);
+  wait_clk_en(c, 50, at);
+  wait_running_mask(N_DOM'(1) << c, 200, spent);
+  check(spent < 200, $sformatf("%s: core %0d running again", what, c));
+  wait_cycles(2);
+  i_core_irq[c] = 1'b0;
+  wait_cycles(4);
+endtask
+
+// Pattern table entry after training, section Training at exit
+function automatic logic [4:0] md_trained(input logic [4:0] record, input logic [2:0] actual);
+  if (actual == record[4:2])
+    return {record[4:2], (record[1:0] == 2'd3) ? 2'd3 : record[1:0] + 2'd1};
+  if (record[1:0] != 2'd0) return {record[4:2], record[1:0] - 2'd1};
+  return {actual, 2'd0};
+endfunction
+
+// =============================================================================
+// Test: modes_all
+// =============================================================================
+// Core 0 in cluster 0 goes through all six modes. Cores 1 to 3 stay off, so
+// the cluster context never idles and only core 0 touches table 0.
+task automatic t_modes_all();
+  be_coef_t        c0;
+  be_coef_t        c1;
+  logic     [15:0] tbe;
+  logic     [15:0] fb;
+  logic     [15:0] wexp;
+  logic     [15:0] edges   [  7];
+  logic     [ 4:0] table0  [512];
+  logic     [ 8:0] hist;
+  logic     [ 4:0] record;
+  logic            present;
+  logic     [15:0] pred;
+  int              k0;
+  int              spent;
+
+  wait_boot("modes_all");
+  c0 = coef(32'h100, 32'h100, 32'h100, 32'h10, 32'h8889, 3);
+  c1 = coef(32'h4000, 32'h100, 32'h100, 32'h40, 32'h8889, 16);
+  be_commit(c0, c1);
+  tbe = be_tbe(c0, 0);
+  check_eq("model break-even of the core set", 4, tbe);
+
+  // Bin 2 holds 4 to 63 ticks, so every training event below lands in it
+  edges[0] = 16'd2;
+  edges[1] = 16'd4;
+  edges[2] = 16'h40;
+  edges[3] = 16'h80;
+  edges[4] = 16'h100;
+  edges[5] = 16'h200;
+  edges[6] = 16'h400;
+  reg_wr(R_BIN_EDGE01, {edges[1], edges[0]});
+
+  // Table: fallback factor 0 (infinite), ring of 32 never full here
+  reg_wr(R_POLICY_CTRL, 32'h0020_0022);
+  fb = be_fallback(tbe, 8'h00);
+  set_modes(MODE_TABLE, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  for (int i = 0; i < 512; i++) table0[i] = '0;
+  hist = '0;
+  for (int ev = 0; ev < 7; ev++) begin
+    record  = table0[hist];
+    present = (record[1:0] >= 2'd2);
+    pred    = (record[4:2] == 3'd0) ? 16'd0 : edges[record[4:2]-1];
+    wexp    = dec_wait(MODE_TABLE, 16'h40, 1'b0, present, pred, tbe, fb);
+    note($sformatf(
+         "table event %0d: hist %03o entry {%0d,%0d} model wait %0d",
+         ev,
+         hist,
+         record[4:2],
+         record[1:0],
+         wexp
+         ));
+    if (ev == 6)
+      check(present && wexp == 0, "model: entry trained to the threshold predicts wait 0");
+    md_idle_check(0, wexp, 6, $sformatf("table event %0d", ev));
+    table0[hist] = md_trained(record, 3'd2);
+    hist         = {hist[5:0], 3'd2};
+  end
+
+  // Same history in moving-average mode: no average yet, so the fallback
+  set_modes(MODE_MAVG, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  wexp = dec_wait(MODE_MAVG, 16'h40, 1'b0, 1'b0, 16'h0, tbe, fb);
+  md_idle_check(0, wexp, 4, "moving average without a full ring");
+
+  // Moving average with a finite fallback
+  reg_wr(R_POLICY_CTRL, 32'h0020_2022);
+  fb   = be_fallback(tbe, 8'h20);
+  wexp = dec_wait(MODE_MAVG, 16'h40, 1'b0, 1'b0, 16'h0, tbe, fb);
+  check_eq("model: fallback wait of 2 x T_be", 8, wexp);
+  md_idle_check(0, wexp, 4, "moving average fallback");
+
+  // Never, always, fixed delay
+  set_modes(MODE_NEVER, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  md_idle_check(0, dec_wait(MODE_NEVER, 16'h40, 1'b0, 1'b0, 16'h0, tbe, fb), 6, "mode never");
+  set_modes(MODE_ALWAYS, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  md_idle_check(0, dec_wait(MODE_ALWAYS, 16'h40, 1'b0, 1'b0, 16'h0, tbe, fb), 0, "mode always");
+  reg_wr(R_POLICY_DELAY, 32'h0080_0006);
+  set_modes(MODE_FIXED, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  md_idle_check(0, dec_wait(MODE_FIXED, 16'h6, 1'b0, 1'b0, 16'h0, tbe, fb), 0, "mode fixed");
+
+  // Storm: an interval of 1 ends on every tick, which aligns the interval
+  // counter; then 48-tick intervals with a threshold of 4 entries.
+  set_modes(MODE_NEVER, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  reg_wr(R_STORM, 32'h0004_0001);
+  wait_cycles(3 * tick_cycles());
+  k0 = model_ticks;
+  while (model_ticks == k0) @(posedge i_clk);
+  reg_wr(R_STORM, 32'h0004_0030);
+  k0 = model_ticks;
+  for (int i = 0; i < 8; i++) md_short_event(0, $sformatf("storm burst event %0d", i));
+  measure("modes_all_storm_burst_ticks", model_ticks - k0);
+  check_le("storm burst fits well inside one interval", 24, model_ticks - k0);
+  set_modes(MODE_STORM, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  md_idle_check(0, dec_wait(MODE_STORM, 16'h6, 1'b0, 1'b0, 16'h0, tbe, fb), 0,
+                "storm, burst interval, not demoted");
+  check_le("storm check event inside the burst interval", 40, model_ticks - k0);
+  while (model_ticks < k0 + 48 + 4) @(posedge i_clk);
+  md_idle_check(0, dec_wait(MODE_STORM, 16'h6, 1'b1, 1'b0, 16'h0, tbe, fb), 6,
+                "storm, next interval, demoted");
+  check_le("storm demoted event inside the next interval", 48 + 40, model_ticks - k0);
+  check_eq("no state lost on core 0", 0, dom_err_lost[0]);
+endtask
+
+// =============================================================================
+// Test: policy_change
+// =============================================================================
+// A mode write during a running pre-flush wait leaves that wait alone; the
+// next idle event takes the new mode.
+task automatic t_policy_change();
+  int          idle_at;
+  int          spent;
+  int          st;
+  int          ticks;
+  logic        left_gate;
+  logic [15:0] wexp;
+
+  wait_boot("policy_change");
+
+  // Fixed delay of 20 ticks, switched to always 5 ticks into the wait
+  reg_wr(R_POLICY_DELAY, 32'h0080_0014);
+  set_modes(MODE_FIXED, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  wexp = dec_wait(MODE_FIXED, 16'd20, 1'b0, 1'b0, 16'h0, 16'h0, 16'h0);
+  rec_clear_all();
+  core_enter_wfi(16'h0001, idle_at);
+  wait_core_gated(0, 400, spent);
+  check(core_is_gated(0), "fixed to always: core 0 clock gated");
+  wait_cycles(5 * tick_cycles());
+  read_dom_state(0, st);
+  check_eq("fixed to always: core 0 in its pre-flush wait (N_WAIT)", SEQ_N_WAIT, st);
+  set_modes(MODE_ALWAYS, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  wait_cycles(2 * tick_cycles());
+  check(core_is_gated(0) && rec_find(0, 0, ST_CLK_1, 0) < 0,
+        "fixed to always: running wait not cut short by the mode write");
+  wait_off(0, (int'(wexp) + 4) * tick_cycles() + 2000, spent);
+  check(dom_is_off(0), "fixed to always: core 0 reaches off after its wait");
+  ticks = rec_ticks_between(0, ST_CLK_0, 0, ST_CLK_1, 0);
+  measure("policy_change_fixed_wait_ticks", ticks);
+  check(ticks >= int'(wexp) - 1 && ticks <= int'(wexp) + 1, $sformatf(
+        "fixed to always: clock-gated time is the old decision's %0d ticks (seen %0d)", wexp, ticks
+        ));
+  md_wake(0, "fixed to always");
+  md_idle_check(0, dec_wait(MODE_ALWAYS, 16'd20, 1'b0, 1'b0, 16'h0, 16'h0, 16'h0), 0,
+                "next event under always");
+
+  // Never, switched to fixed delay of 6 ticks during the infinite wait
+  set_modes(MODE_NEVER, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  reg_wr(R_POLICY_DELAY, 32'h0080_0006);
+  rec_clear_all();
+  core_enter_wfi(16'h0001, idle_at);
+  wait_core_gated(0, 400, spent);
+  check(core_is_gated(0), "never to fixed: core 0 clock gated");
+  wait_cycles(2 * tick_cycles());
+  set_modes(MODE_FIXED, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  left_gate = 1'b0;
+  for (int i = 0; i < 12 * tick_cycles(); i++) begin
+    @(posedge i_clk);
+    #1;
+    if (!core_is_gated(0) || !dom_pg[0]) left_gate = 1'b1;
+  end
+  check(!left_gate, "never to fixed: core 0 stays clock gated and powered for 12 ticks");
+  read_dom_state(0, st);
+  check_eq("never to fixed: DOM_STATE of core 0 reads N_WAIT", SEQ_N_WAIT, st);
+  md_wake(0, "never to fixed");
+  md_idle_check(0, dec_wait(MODE_FIXED, 16'd6, 1'b0, 1'b0, 16'h0, 16'h0, 16'h0), 0,
+                "next event under fixed delay");
+  check_eq("no state lost on core 0", 0, dom_err_lost[0]);
+endtask
+
+// =============================================================================
+// Test: commit_burst
+// =============================================================================
+// All 16 cores idle in one cycle in moving-average mode with no average, so
+// every decision is the fallback wait of its context's T_be. A commit of a
+// new coefficient set is written a few cycles after the idle pins rise.
+// Every core and L2 wait must equal the model wait of the old or the new set.
+task automatic t_commit_burst();
+  be_coef_t        core_set[2];
+  be_coef_t        l2_set  [2];
+  logic     [15:0] w_core  [2];
+  logic     [15:0] w_l2    [2];
+  int              delay   [3];
+  int              cur;
+  int              idle_at;
+  int              spent;
+  int              ticks;
+  int              n_old;
+  int              n_new;
+  logic     [31:0] data;
+  logic            done;
+  logic     [15:0] w_old;
+  logic     [15:0] w_new;
+  be_coef_t        nc;
+  be_coef_t        nl;
+
+  wait_boot("commit_burst");
+  core_set[0] = coef(32'h100, 32'h100, 32'h100, 32'h10, 32'h8889, 3);
+  core_set[1] = coef(32'h100, 32'h100, 32'h100, 32'h10, 32'h8889, 11);
+  l2_set[0]   = coef(32'h1000, 32'h100, 32'h100, 32'h40, 32'h8889, 8);
+  l2_set[1]   = coef(32'h1000, 32'h100, 32'h200, 32'h40, 32'h8889, 8);
+  delay[0]    = 2;
+  delay[1]    = 10;
+  delay[2]    = 20;
+  be_commit(core_set[0], l2_set[0]);
+  cur = 0;
+  reg_wr(R_POLICY_CTRL, 32'h0010_1022);
+  set_modes(MODE_MAVG, MODE_MAVG, MODE_MAVG, MODE_MAVG);
+  reg_wr(R_DOM_ON, 32'h000F_0000);
+  wake_cores(16'hFFFE, "commit_burst");
+
+  // Release the software hold so the L2s can follow their clusters down
+  reg_wr(R_DOM_OFF, 32'h000F_0000);
+
+  for (int round = 0; round < 3; round++) begin
+    for (int s = 0; s < 2; s++) begin
+      w_core[s] = be_fallback(be_tbe(core_set[s], 0), 8'h10);
+      w_l2[s]   = be_fallback(be_tbe(l2_set[s], 0), 8'h10);
+    end
+    note($sformatf(
+         "round %0d: core waits old %0d new %0d, L2 waits old %0d new %0d",
+         round,
+         w_core[cur],
+         w_core[1-cur],
+         w_l2[cur],
+         w_l2[1-cur]
+         ));
+    for (int l = 0; l < N_CLUSTER; l++)
+    check_eq($sformatf("round %0d: L2 %0d dirty count 0", round, l), 0, l2_dirty[l]);
+
+    // New shadow sets, then idle pins and commit in one window
+    nc = core_set[1-cur];
+    nl = l2_set[1-cur];
+    reg_wr(R_BE_E_FIXED, {8'h0, nc.e_fixed});
+    reg_wr(R_BE_ENERGY, {nc.recip, nc.e_line});
+    reg_wr(R_BE_FLUSH, {8'h0, nc.c_line, nc.k_tick});
+    reg_wr(R_BE_RESTORE, {16'h0, nc.t_restore});
+    reg_wr(R_BE_E_FIXED + 16, {8'h0, nl.e_fixed});
+    reg_wr(R_BE_ENERGY + 16, {nl.recip, nl.e_line});
+    reg_wr(R_BE_FLUSH + 16, {8'h0, nl.c_line, nl.k_tick});
+    reg_wr(R_BE_RESTORE + 16, {16'h0, nl.t_restore});
+    rec_clear_all();
+    fork
+      core_enter_wfi(16'hFFFF, idle_at);
+      begin
+        wait_cycles(delay[round]);
+        reg_wr(R_BE_COMMIT, 32'h1);
+      end
+    join
+    spent = 0;
+    do begin
+      reg_rd(R_BE_COMMIT, data);
+      spent++;
+    end while (data[0] && spent < 50);
+    check(!data[0], $sformatf("round %0d: BE_COMMIT clears", round));
+
+    // Every core and L2 back on its clock after its wait
+    spent = 0;
+    do begin
+      wait_cycles(16);
+      spent += 16;
+      done = 1'b1;
+      for (int d = 0; d < DOM_LLC; d++) if (rec_find(d, 0, ST_CLK_1, 0) < 0) done = 1'b0;
+    end while (!done && spent < 80 * tick_cycles());
+    check(done, $sformatf("round %0d: every core and L2 ends its pre-flush wait", round));
+
+    n_old = 0;
+    n_new = 0;
+    for (int d = 0; d < DOM_LLC; d++) begin
+      w_old = (d < N_CORE) ? w_core[cur] : w_l2[cur];
+      w_new = (d < N_CORE) ? w_core[1-cur] : w_l2[1-cur];
+      ticks = rec_ticks_between(d, ST_CLK_0, 0, ST_CLK_1, 0);
+      if (ticks >= int'(w_old) - 1 && ticks <= int'(w_old) + 1) n_old++;
+      else if (ticks >= int'(w_new) - 1 && ticks <= int'(w_new) + 1) n_new++;
+      else
+        check(1'b0, $sformatf(
+              "round %0d: dom %0d wait %0d ticks matches neither set (old %0d, new %0d)",
+              round,
+              d,
+              ticks,
+              w_old,
+              w_new
+              ));
+    end
+    measure($sformatf("commit_burst_round%0d_old", round), n_old);
+    measure($sformatf("commit_burst_round%0d_new", round), n_new);
+    check(n_old + n_new == DOM_LLC, $sformatf(
+          "round %0d: all 20 waits match exactly one coefficient set", round));
+
+    // Everything off, then back up for the next round
+    spent = 0;
+    do begin
+      wait_cycles(16);
+      spent += 16;
+      done = 1'b1;
+      for (int d = 0; d < DOM_LLC; d++) if (!dom_is_off(d)) done = 1'b0;
+    end while (!done && spent < 6000);
+    check(done, $sformatf("round %0d: all cores and L2s off", round));
+    wake_cores(16'hFFFF, $sformatf("commit_burst round %0d", round));
+    cur = 1 - cur;
+  end
+
+  for (int d = 0; d < N_CORE; d++)
+    check_eq($sformatf("no state lost on core %0d", d), 0, dom_err_lost[d]);
+endtask
