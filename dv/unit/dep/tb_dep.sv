@@ -12,6 +12,13 @@ module tb_dep;
   localparam int WATCHDOG = 200000;
   localparam int MAX_REPORT = 20;
 
+  // Icarus runs a tenth of the random traffic to keep its run short
+`ifdef VERILATOR
+  localparam int TRAFFIC_DIV = 1;
+`else
+  localparam int TRAFFIC_DIV = 10;
+`endif
+
   logic clk;
   logic rst_n;
   int   cycle;
@@ -942,7 +949,7 @@ module tb_dep;
     // Let the arbiter take the new costs before the first request
     repeat (3) @(posedge clk);
     wake_rate = rate;
-    repeat (cycles) @(posedge clk);
+    repeat (cycles / TRAFFIC_DIV) @(posedge clk);
   endtask
 
   // ===========================================================================
@@ -988,7 +995,7 @@ module tb_dep;
 
     // Tree rules
     tree_directed();
-    tree_random(4000);
+    tree_random(4000 / TRAFFIC_DIV);
     tree_coverage();
     $display("tree rules done: %0d passed, %0d failed", passed, failed);
 
