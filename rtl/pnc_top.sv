@@ -643,4 +643,18 @@ module pnc_top
   assign o_thermal_trip     = 1'b0;
   assign o_cluster_throttle = '0;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  // A decision names an existing context
+  assert property (@(posedge i_clk) disable iff (!rst_n) dec_valid |-> dec_ctx < CTX_W'(N_CTX));
+
+  // The always-on reset event stays pending until the log takes it
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+                   aon_evt_r && !(evt_ack[N_DOM] && !dvfs_evt_valid) |=> aon_evt_r);
+`endif
+`endif
+
 endmodule
