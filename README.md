@@ -64,7 +64,7 @@ energy model and results).
 ## Building and testing
 
 The test command is `make lint test elab mutants`, which `.ci/run` also calls. It
-needs Verilator 5, Icarus Verilog 12 or later, Yosys with `read_slang`, slang,
+needs Verilator 5.052, Icarus Verilog 13, Yosys with `read_slang`, slang,
 Verible and Python 3 with NumPy.
 
 | Target | What it runs |
