@@ -540,4 +540,27 @@ package pnc_model_dec_pkg;
     return fallback;
   endfunction
 
+  // Example coefficient sets shared by the unit testbenches
+  function automatic be_coef_t mdl_example_core_set();
+    be_coef_t c;
+    c.e_fixed   = 24'h000800;
+    c.e_line    = 16'h0100;
+    c.recip     = 16'h0200;
+    c.c_line    = 8'h10;
+    c.k_tick    = 16'h8889;
+    c.t_restore = 16'h0004;
+    return c;
+  endfunction
+
+  function automatic be_coef_t mdl_example_l2_set();
+    be_coef_t c;
+    c.e_fixed   = 24'h004000;
+    c.e_line    = 16'h0180;
+    c.recip     = 16'h0100;
+    c.c_line    = 8'h40;
+    c.k_tick    = 16'h8889;
+    c.t_restore = 16'h0010;
+    return c;
+  endfunction
+
 endpackage

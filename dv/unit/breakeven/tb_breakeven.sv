@@ -348,31 +348,6 @@ module tb_breakeven;
              ctx >= N_CORE ? CLUSTER_LATENCY : CORE_LATENCY, res_cycle[ctx] - req_cycle[ctx]);
   endtask
 
-  // ===========================================================================
-  // Coefficient sets
-  // ===========================================================================
-  function automatic be_coef_t typical_core();
-    be_coef_t c;
-    c.e_fixed = 24'h000800;
-    c.e_line = 16'h0100;
-    c.recip = 16'h0200;
-    c.c_line = 8'h10;
-    c.k_tick = 16'h8889;
-    c.t_restore = 16'h0004;
-    return c;
-  endfunction
-
-  function automatic be_coef_t typical_l2();
-    be_coef_t c;
-    c.e_fixed = 24'h004000;
-    c.e_line = 16'h0180;
-    c.recip = 16'h0100;
-    c.c_line = 8'h40;
-    c.k_tick = 16'h8889;
-    c.t_restore = 16'h0010;
-    return c;
-  endfunction
-
   function automatic be_coef_t random_set();
     be_coef_t c;
     c.e_fixed = (rand_below(5) == 0) ? '1 : E_FIXED_W'(rand32() >> rand_below(24));
@@ -415,17 +390,18 @@ module tb_breakeven;
   // The first cycle after reset loads the shadow sets without a commit pulse
   task automatic test_reset_sets();
     test_name = "reset_sets";
-    shadow[0] = typical_core();
-    shadow[1] = typical_l2();
+    shadow[0] = mdl_example_core_set();
+    shadow[1] = mdl_example_l2_set();
     do_reset();
     check_eq("commit pulses after reset", 0, commit_pulse_cycle + 1);
     shadow = '0;
     dirty  = {N_CLUSTER{17'd1000}};
     factor = {N_BE_KIND{8'h20}};
-    single(3, typical_core(), typical_l2(), "shadow sets loaded by reset");
-    single(17, typical_core(), typical_l2(), "shadow sets loaded by reset");
+    single(3, mdl_example_core_set(), mdl_example_l2_set(), "shadow sets loaded by reset");
+    single(17, mdl_example_core_set(), mdl_example_l2_set(), "shadow sets loaded by reset");
     factor = {N_BE_KIND{8'h00}};
-    single(5, typical_core(), typical_l2(), "shadow sets loaded by reset, factor 0");
+    single(5, mdl_example_core_set(), mdl_example_l2_set(),
+           "shadow sets loaded by reset, factor 0");
     commit_sets('0, '0);
     factor = {N_BE_KIND{8'h20}};
     single(3, '0, '0, "zero sets");
@@ -448,8 +424,8 @@ module tb_breakeven;
       for (int m = 0; m < 2; m++) begin
         be_coef_t core_set;
         be_coef_t l2_set;
-        core_set = with_field(typical_core(), f, logic'(m));
-        l2_set   = with_field(typical_l2(), f, logic'(m));
+        core_set = with_field(mdl_example_core_set(), f, logic'(m));
+        l2_set   = with_field(mdl_example_l2_set(), f, logic'(m));
         commit_sets(core_set, l2_set);
         for (int di = 0; di < 5; di++) begin
           dirty = {N_CLUSTER{corner_dirty[di]}};
@@ -545,12 +521,13 @@ module tb_breakeven;
     factors[4] = 8'h35;
     factors[5] = 8'hFF;
     test_name  = "factor";
-    commit_sets(typical_core(), typical_l2());
+    commit_sets(mdl_example_core_set(), mdl_example_l2_set());
     dirty = {N_CLUSTER{17'd20000}};
     for (int i = 0; i < 6; i++) begin
       factor = {N_BE_KIND{factors[i]}};
-      single(rand_below(N_CORE), typical_core(), typical_l2(), $sformatf("factor %0h", factors[i]));
-      single(16 + rand_below(N_CLUSTER), typical_core(), typical_l2(), $sformatf(
+      single(rand_below(N_CORE), mdl_example_core_set(), mdl_example_l2_set(), $sformatf(
+             "factor %0h", factors[i]));
+      single(16 + rand_below(N_CLUSTER), mdl_example_core_set(), mdl_example_l2_set(), $sformatf(
              "factor %0h", factors[i]));
     end
 
@@ -558,9 +535,9 @@ module tb_breakeven;
     for (int i = 0; i < 6; i++) begin
       factor[0] = factors[i];
       factor[1] = factors[5-i];
-      single(rand_below(N_CORE), typical_core(), typical_l2(), $sformatf(
+      single(rand_below(N_CORE), mdl_example_core_set(), mdl_example_l2_set(), $sformatf(
              "core factor %0h, L2 factor %0h", factors[i], factors[5-i]));
-      single(16 + rand_below(N_CLUSTER), typical_core(), typical_l2(), $sformatf(
+      single(16 + rand_below(N_CLUSTER), mdl_example_core_set(), mdl_example_l2_set(), $sformatf(
              "core factor %0h, L2 factor %0h", factors[i], factors[5-i]));
     end
     factor = {N_BE_KIND{8'h20}};
@@ -571,8 +548,8 @@ module tb_breakeven;
     be_coef_t core_set;
     be_coef_t l2_set;
     test_name = "core_vs_l2";
-    core_set = typical_core();
-    l2_set = typical_l2();
+    core_set = mdl_example_core_set();
+    l2_set = mdl_example_l2_set();
     l2_set.t_restore = 16'd500;
     commit_sets(core_set, l2_set);
     dirty[0] = 17'd100;
@@ -618,7 +595,7 @@ module tb_breakeven;
 
   task automatic test_burst();
     test_name = "burst";
-    commit_sets(typical_core(), typical_l2());
+    commit_sets(mdl_example_core_set(), mdl_example_l2_set());
     dirty = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
     for (int i = 0; i < N_CTX; i++) order[i] = i;
     burst("ascending");
@@ -650,8 +627,8 @@ module tb_breakeven;
     be_coef_t new_l2;
     test_name = "commit_in_burst";
     dirty = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
-    old_core = typical_core();
-    old_l2 = typical_l2();
+    old_core = mdl_example_core_set();
+    old_l2 = mdl_example_l2_set();
     new_core = old_core;
     new_l2 = old_l2;
     new_core.e_fixed = 24'h001234;
@@ -749,10 +726,10 @@ module tb_breakeven;
   task automatic test_reset_traffic();
     be_coef_t other;
     test_name = "reset_in_traffic";
-    other = typical_core();
+    other = mdl_example_core_set();
     other.t_restore = 16'd123;
     for (int k = 0; k < 2; k++) begin
-      commit_sets(typical_core(), typical_l2());
+      commit_sets(mdl_example_core_set(), mdl_example_l2_set());
       clients_on = 1'b1;
       for (int i = 0; i < N_CTX; i++) begin
         request(i);
@@ -769,15 +746,15 @@ module tb_breakeven;
       clear_observations();
       request(4);
       tick();
-      shadow[0] = typical_core();
+      shadow[0] = mdl_example_core_set();
       commit = logic'(k);
       ticks(40);
       check_eq($sformatf("results after reset in traffic, commit %0d", k), 1, res_count);
       check_eq($sformatf("request in the first cycle after reset, commit in the second %0d: T_be", k
-               ), mdl_be_tbe((k == 1) ? typical_core() : other, '0), res_tbe_of[4]);
+               ), mdl_be_tbe((k == 1) ? mdl_example_core_set() : other, '0), res_tbe_of[4]);
       check_eq($sformatf("commit pulse after reset, commit %0d", k), k, commit_pulse_cycle >= 0);
     end
-    commit_sets(typical_core(), typical_l2());
+    commit_sets(mdl_example_core_set(), mdl_example_l2_set());
   endtask
 
   // ===========================================================================

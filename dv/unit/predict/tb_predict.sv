@@ -430,29 +430,6 @@ module tb_predict;
     for (int i = 0; i < QUEUE_DEPTH; i++) if (q_valid[i] && q_due[i] == NEVER) q_due[i] = cyc;
   endtask
 
-  // Sets of the real unit, loaded from its shadow input after every reset
-  function automatic be_coef_t real_core_set();
-    be_coef_t c;
-    c.e_fixed = 24'h000800;
-    c.e_line = 16'h0100;
-    c.recip = 16'h0200;
-    c.c_line = 8'h10;
-    c.k_tick = 16'h8889;
-    c.t_restore = 16'h0004;
-    return c;
-  endfunction
-
-  function automatic be_coef_t real_l2_set();
-    be_coef_t c;
-    c.e_fixed = 24'h004000;
-    c.e_line = 16'h0180;
-    c.recip = 16'h0100;
-    c.c_line = 8'h40;
-    c.k_tick = 16'h8889;
-    c.t_restore = 16'h0010;
-    return c;
-  endfunction
-
   // Break-even values of every context from coefficient sets, dirty counts and factor
   task automatic set_be(input be_coef_t core_set, input be_coef_t l2_set,
                         input logic [N_CLUSTER-1:0][DIRTY_W-1:0] dirty,
@@ -1687,8 +1664,8 @@ module tb_predict;
     resp_tbe_out = '0;
     resp_fb_out = '0;
     use_real_be = 1'b0;
-    real_shadow[0] = real_core_set();
-    real_shadow[1] = real_l2_set();
+    real_shadow[0] = mdl_example_core_set();
+    real_shadow[1] = mdl_example_l2_set();
     real_dirty = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
     real_factor = {N_BE_KIND{8'h20}};
     for (int i = 0; i < 8; i++) cov_dec_mode[i] = 0;
