@@ -357,11 +357,11 @@ Offset  Register      Field        Bits   Access  Reset       Description
 0x000   ID            BLOCK        31:16  RO      0x504E      Block identifier
 \                     MAJOR        15:8   RO      0x01        Major version
 \                     MINOR        7:0    RO      0x00        Minor version
-0x004   IRQ_STATUS    STATUS       6:0    W1C     0x00        Pending interrupts, see below
-0x008   IRQ_ENABLE    ENABLE       6:0    RW      0x00        Interrupt enables
+0x004   IRQ_STATUS    STATUS       9:0    W1C     0x000       Pending interrupts, see below
+0x008   IRQ_ENABLE    ENABLE       9:0    RW      0x000       Interrupt enables
 0x010   LOG_DATA      VALID        31     RP      0           1 = an entry was returned
-\                     CODE         27:24  RP      0           Event code
-\                     SOURCE       22:18  RP      0           Domain id, 27 = package
+\                     CODE         28:24  RP      0           Event code
+\                     SOURCE       22:18  RP      0           Domain id, 27 = package, 28 = limits
 \                     TIME         17:0   RP      0           NOW[17:0] when the event was logged
 0x014   LOG_STATUS    DROPS        15:8   RO      0x00        Events dropped, saturates at 255
 \                     COUNT        5:0    RO      0           Entries in the log, 0 to 32
@@ -381,6 +381,9 @@ Bit  Name      Set when
 4    AON_RST   The control domain sees an always-on reset alone
 5    HOT       A rail temperature crosses the hot threshold
 6    PKG_WAKE  The package wakes from package sleep
+7    PKG_SLEEP The package enters package sleep (seen after the wake)
+8    CAP_SAT   The power cap reaches its lowest ceiling with power above the limit
+9    STALE     A thermal sensor becomes stale
 ===  ========  ===============================================================
 
 The event log holds 32 entries. Each domain and the package sequence hold at
@@ -405,6 +408,10 @@ Code  Name          Event
 13    AON_RESET     Always-on reset alone
 14    PKG_SLEEP     Package entered sleep
 15    PKG_WAKE      Package woke
+16    THERM_LIMIT   A rail's thermal ceiling changed
+17    CAP_SAT       Power cap saturated at its lowest ceiling
+18    SENSOR_STALE  A thermal sensor became stale
+19    PKG_REFUSED   Package sleep abandoned before the clock stopped
 ====  ============  ==================================================
 
 Time base and wake timers
@@ -524,6 +531,10 @@ Offset  Register      Field         Bits   Access  Reset         Description
 \                     UNCORE        23:16  RW      0x08          Segment cost of an uncore domain
 \                     L2            15:8   RW      0x08          Segment cost of an L2 domain
 \                     CORE          7:0    RW      0x04          Segment cost of a core domain
+0x1E0   PKG_CTRL      EN            0      RW      0             Permit package sleep
+0x1E4   PKG_STATUS    ENTRIES       31:16  RO      0             Package sleep entries, wraps
+\                     STATE         3:0    RO      0             Package sequence state
+0x1E8   PKG_RESIDENCY TICKS         31:0   RO      0             Time spent in package sleep, ticks, wraps
 ======  ============  ============  =====  ======  ============  ==============================================
 
 The reset value of DOM_ON has only the I/O domain bit set. Timeouts count in
@@ -628,16 +639,24 @@ report package power and energy.
 =================  =============  ========  =====  ======  =======  ===============================================
 Offset             Register       Field     Bits   Access  Reset    Description
 =================  =============  ========  =====  ======  =======  ===============================================
-0x600              EST_CTRL       WINDOW    3:0    RW      6        Window of 16 us x 2^WINDOW, 9 to 15 reserved
+0x600              EST_CTRL       CLEAR     8      W1P     0        Clear every running energy counter
+\                                 WINDOW    3:0    RW      6        Window of 16 us x 2^WINDOW, 9 to 15 reserved
 0x604              PKG_POWER      POWER     31:0   RO      0        Package power of the last window
 0x608              PKG_ENERGY_LO  ENERGY    31:0   RO      0        Package running energy, bits 31:0
 0x60C              PKG_ENERGY_HI  ENERGY    31:0   RO      0        Package running energy, bits 63:32
+0x610              ENERGY_SEL     VALID     31     RO      0        The snapshot of the selected domain is ready
+\                                 DOM       4:0    RW      0        Domain whose running energy is captured
+0x614              DOM_ENERGY_LO  ENERGY    31:0   RO      0        Snapshot of the selected domain, bits 31:0
+0x618              DOM_ENERGY_HI  ENERGY    31:0   RO      0        Snapshot of the selected domain, bits 63:32
 0x620 + 8k + 4h    ACT_WEIGHT     W[2h+1]   27:16  RW      0x010    Weight of class 2h + 1 in kind k
 \                  [k][h]         W[2h]     11:0   RW      0x010    Weight of class 2h in kind k
 =================  =============  ========  =====  ======  =======  ===============================================
 
-The two energy halves are separate reads. Firmware reads HI, LO and HI again
-and repeats if the two HI values differ.
+A read of PKG_ENERGY_LO captures bits 63:32 of the same value, and the next
+read of PKG_ENERGY_HI returns the captured half, so reading LO then HI gives
+one coherent 64-bit value. A write of ENERGY_SEL clears VALID, captures the
+running energy of the selected domain into DOM_ENERGY_LO and DOM_ENERGY_HI
+within 8 cycles, and then sets VALID. Domain values 27 to 31 capture 0.
 
 Capping, thermal and current
 ----------------------------
@@ -674,6 +693,13 @@ Offset  Register       Field      Bits   Access  Reset       Description
 0x748   CUR_LIMIT1     LIMIT3     27:16  RW      0xFFF       Current limit of cluster 3
 \                      LIMIT2     11:0   RW      0xFFF       Current limit of cluster 2
 0x74C   CUR_HYST       HYST       11:0   RW      0x010       Current throttle release hysteresis
+0x750   CAP_STATUS     HOLD       17     RO      0           The loop holds in the current window
+\                      SAT        16     RO      0           The cap is at its lowest ceiling, power above limit
+\                      FRAC       15:0   RO      0xFFFF      Ceiling fraction of the top frequency word, Q0.16
+0x754   THERM_PSTATE   PS5..0     22:0   RO      0x777777    Thermal ceiling P-state of rail r in bits 4r+2:4r
+0x758   SENSOR_CTRL    STALE      15:0   RW      0x0100      Ticks without a valid reading before a sensor is stale
+0x75C   SENSOR_STATUS  STALE      15:0   RO      0           Sensor s is stale
+0x760   CUR_STATUS     THROTTLE   3:0    RO      0           Throttle output of cluster c
 ======  =============  =========  =====  ======  ==========  =================================================
 
 SENSOR_MAP resets to sensors 0-2 on rail 0, 3-5 on rail 1, 6-8 on rail 2,

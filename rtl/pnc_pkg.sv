@@ -45,9 +45,13 @@ package pnc_pkg;
   localparam int COST_W = 8;
   localparam int WEIGHT_W = 12;
   localparam int LEAK_W = 16;
+  localparam int ENERGY_W = 64;
+  localparam int POWER_W = 32;
+  localparam int FRAC_W = 16;
+  localparam int PKG_STATE_W = 4;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
-  localparam int EVT_CODE_W = 4;
+  localparam int EVT_CODE_W = 5;
 
   // Break-even coefficient fields
   localparam int E_FIXED_W = 24;
@@ -142,22 +146,26 @@ package pnc_pkg;
 
   // Event log codes
   typedef enum logic [EVT_CODE_W-1:0] {
-    EVT_NONE       = 4'd0,
-    EVT_GATED      = 4'd1,
-    EVT_RUNNING    = 4'd2,
-    EVT_ABORT      = 4'd3,
-    EVT_TO_QUIESCE = 4'd4,
-    EVT_TO_FLUSH   = 4'd5,
-    EVT_TO_SAVE    = 4'd6,
-    EVT_TO_SWITCH  = 4'd7,
-    EVT_TO_RESTORE = 4'd8,
-    EVT_TO_READY   = 4'd9,
-    EVT_TO_RAIL    = 4'd10,
-    EVT_TO_PLL     = 4'd11,
-    EVT_THERM_TRIP = 4'd12,
-    EVT_AON_RESET  = 4'd13,
-    EVT_PKG_SLEEP  = 4'd14,
-    EVT_PKG_WAKE   = 4'd15
+    EVT_NONE         = 5'd0,
+    EVT_GATED        = 5'd1,
+    EVT_RUNNING      = 5'd2,
+    EVT_ABORT        = 5'd3,
+    EVT_TO_QUIESCE   = 5'd4,
+    EVT_TO_FLUSH     = 5'd5,
+    EVT_TO_SAVE      = 5'd6,
+    EVT_TO_SWITCH    = 5'd7,
+    EVT_TO_RESTORE   = 5'd8,
+    EVT_TO_READY     = 5'd9,
+    EVT_TO_RAIL      = 5'd10,
+    EVT_TO_PLL       = 5'd11,
+    EVT_THERM_TRIP   = 5'd12,
+    EVT_AON_RESET    = 5'd13,
+    EVT_PKG_SLEEP    = 5'd14,
+    EVT_PKG_WAKE     = 5'd15,
+    EVT_THERM_LIMIT  = 5'd16,
+    EVT_CAP_SAT      = 5'd17,
+    EVT_SENSOR_STALE = 5'd18,
+    EVT_PKG_REFUSED  = 5'd19
   } evt_code_e;
 
   // Interrupt status bits
@@ -170,7 +178,15 @@ package pnc_pkg;
   localparam int IRQ_AON_RST = 4;
   localparam int IRQ_HOT = 5;
   localparam int IRQ_PKG_WAKE = 6;
-  localparam int N_IRQ = 7;
+  localparam int IRQ_PKG_SLEEP = 7;
+  localparam int IRQ_CAP_SAT = 8;
+  localparam int IRQ_STALE = 9;
+  localparam int N_IRQ = 10;
+
+  // Event log sources beyond the domains
+  localparam int EVT_SRC_PKG = N_DOM;
+  localparam int EVT_SRC_LIMIT = N_DOM + 1;
+  localparam int N_LOG_SRC = N_DOM + 2;
   // verilator lint_on UNUSEDPARAM
 
   // ===========================================================================
@@ -269,6 +285,7 @@ package pnc_pkg;
     // Domain control
     logic [N_DOM-1:0] sw_on;
     logic [N_DOM-1:0] retry;
+    logic             pkg_sleep_en;
 
     // Handshake timeouts in units of 16 control cycles, zero disables
     logic [TIMEOUT_W-1:0] to_quiesce;
@@ -297,6 +314,9 @@ package pnc_pkg;
     // Power estimation
     logic [N_KIND-1:0][N_CLASS-1:0][WEIGHT_W-1:0] act_weight;
     logic [3:0]                                   window_log2;
+    logic                                         energy_clear;
+    logic [DOM_W-1:0]                             energy_sel;
+    logic                                         energy_sel_wr;
 
     // Power capping
     logic              cap_en;
@@ -313,6 +333,7 @@ package pnc_pkg;
     logic [TEMP_W-1:0]               therm_crit;
     logic [N_SENSOR-1:0][RAIL_W-1:0] sensor_map;
     logic [DUR_W-1:0]                therm_interval;
+    logic [DUR_W-1:0]                sensor_stale_ticks;
 
     // Current throttle
     logic [N_CLASS-1:0][5:0]    cur_weight;
@@ -333,9 +354,19 @@ package pnc_pkg;
     logic [N_PLL-1:0][FREQ_W-1:0]      pll_freq;
     logic [N_PLL-1:0][FREQ_W-1:0]      pll_ceiling;
     logic [N_RAIL-1:0][TEMP_W-1:0]     rail_temp;
-    logic [31:0]                       pkg_power;
-    logic [63:0]                       pkg_energy;
+    logic [N_RAIL-1:0][PSTATE_W-1:0]   therm_pstate;
+    logic [N_SENSOR-1:0]               sensor_stale;
+    logic [POWER_W-1:0]                pkg_power;
+    logic [ENERGY_W-1:0]               pkg_energy;
+    logic [ENERGY_W-1:0]               energy_snap;
+    logic                              energy_snap_valid;
+    logic [FRAC_W-1:0]                 cap_frac;
+    logic                              cap_sat;
+    logic                              cap_hold;
+    logic [N_CLUSTER-1:0]              throttle;
     logic                              therm_trip;
+    logic [PKG_STATE_W-1:0]            pkg_state;
+    logic [TICK_W-1:0]                 pkg_residency;
   } sts_t;
 
   // Hardware updates of register bits
@@ -354,6 +385,7 @@ package pnc_pkg;
   localparam int DP_R_W = 32;
   localparam int DP_SHIFT_W = 5;
   localparam int N_DP_CLIENT = 2;
+  // The client indices belong to units not part of this build yet
   // verilator lint_off UNUSEDPARAM
   localparam int DP_EST = 0;
   localparam int DP_CAP = 1;

@@ -27,7 +27,11 @@ module pnc_regs
 
     // Units
     output cfg_t                 o_cfg,
+    // Status of the estimation, capping and package sleep units is not read
+    // back until their registers are decoded
+    // verilator lint_off UNUSEDSIGNAL
     input  sts_t                 i_sts,
+    // verilator lint_on UNUSEDSIGNAL
     input  hw_upd_t              i_hw,
     /* verilator lint_off UNUSEDSIGNAL */  // log entries keep the low time bits only
     input  logic    [TICK_W-1:0] i_now,
