@@ -5,7 +5,7 @@
 module pnc_regs
   import pnc_pkg::*;
 #(
-    localparam int N_EVT_SRC = N_DOM + 1
+    localparam int N_EVT_SRC = N_LOG_SRC
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -31,8 +31,8 @@ module pnc_top
 
     // Activity events, one-cycle pulses per domain and class
     // verilator lint_off UNUSEDSIGNAL
-    // Activity and sensor inputs feed the estimation and capping units, which
-    // are not part of this release.
+    // Only the core activity feeds the current throttle until the estimation
+    // unit is part of the build.
     input logic [N_DOM-1:0][N_CLASS-1:0] i_dom_activity,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -195,8 +195,8 @@ module pnc_top
   logic       [      N_DOM-1:0]              dom_quiesce_req;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Event log sources: one per domain and one for the package
-  localparam int N_EVT_SRC = N_DOM + 1;
+  // Event log sources: one per domain, the package and the limits
+  localparam int N_EVT_SRC = N_LOG_SRC;
   logic [ N_EVT_SRC-1:0]                 evt_valid;
   logic [ N_EVT_SRC-1:0][EVT_CODE_W-1:0] evt_code;
   logic [ N_EVT_SRC-1:0]                 evt_ack;
@@ -205,6 +205,25 @@ module pnc_top
   logic [EVT_CODE_W-1:0]                 dvfs_evt_code;
   logic                                  dvfs_evt_ack;
   logic                                  aon_evt_r;
+
+  // Capping, thermal limits and current throttle
+  logic [     N_PLL-1:0][    FREQ_W-1:0] ceiling;
+  logic [    N_RAIL-1:0][  PSTATE_W-1:0] therm_pstate;
+  logic [    FRAC_W-1:0]                 cap_frac;
+  logic                                  cap_sat;
+  logic                                  cap_hold;
+  logic                                  irq_trip;
+  logic                                  irq_hot;
+  logic                                  irq_cap_sat;
+  logic                                  irq_stale;
+
+  // Package power and rail temperatures come from the estimation unit and the
+  // sensor front end, which are not part of this build yet.
+  logic [   POWER_W-1:0]                 pkg_power;
+  logic                                  pkg_power_valid;
+  logic [    N_RAIL-1:0][    TEMP_W-1:0] rail_temp;
+  logic [    N_RAIL-1:0]                 rail_temp_valid;
+  logic [  N_SENSOR-1:0]                 sensor_stale;
 
   // Post-reset RAM clearing
   logic                                  idle_init_done;
@@ -362,9 +381,9 @@ module pnc_top
       .o_init_done     (predict_init_done)
   );
 
-  // Estimation and capping are not built yet, so their datapath ports idle
-  assign dp_req = '0;
-  assign dp_op  = '0;
+  // The estimation client of the datapath idles until that unit is built
+  assign dp_req[DP_EST] = 1'b0;
+  assign dp_op[DP_EST]  = '0;
 
   pnc_breakeven u_breakeven (
       .i_clk            (i_clk),
@@ -576,8 +595,7 @@ module pnc_top
       .i_to_rail       (cfg.to_rail),
       .i_to_pll        (cfg.to_pll),
       .i_dom_state     (dom_state),
-      // Capping and thermal limits are not built, so no ceiling applies
-      .i_ceiling       ('1),
+      .i_ceiling       (ceiling),
       // The package sleep sequence is not built
       .i_pkg_sleep     (1'b0),
       .o_rail_vid      (o_rail_vid),
@@ -611,9 +629,66 @@ module pnc_top
     end
   end
 
-  assign evt_valid[N_DOM]   = dvfs_evt_valid || aon_evt_r;
-  assign evt_code[N_DOM]    = dvfs_evt_valid ? dvfs_evt_code : EVT_AON_RESET;
-  assign dvfs_evt_ack       = evt_ack[N_DOM] && dvfs_evt_valid;
+  assign evt_valid[N_DOM] = dvfs_evt_valid || aon_evt_r;
+  assign evt_code[N_DOM]  = dvfs_evt_valid ? dvfs_evt_code : EVT_AON_RESET;
+  assign dvfs_evt_ack     = evt_ack[N_DOM] && dvfs_evt_valid;
+
+  // ===========================================================================
+  // Power cap, thermal limits and current throttle
+  // ===========================================================================
+  assign pkg_power        = '0;
+  assign pkg_power_valid  = 1'b0;
+  assign rail_temp        = '0;
+  assign rail_temp_valid  = '0;
+  assign sensor_stale     = '0;
+
+  pnc_cap u_cap (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_tick            (tick),
+      .i_cap_en          (cfg.cap_en),
+      .i_cap_pll_mask    (cfg.cap_pll_mask),
+      .i_power_limit     (cfg.power_limit),
+      .i_pi_kp           (cfg.pi_kp),
+      .i_pi_ki           (cfg.pi_ki),
+      .i_pi_band         (cfg.pi_band),
+      .i_cap_min_step    (cfg.cap_min_step),
+      .i_therm_hot       (cfg.therm_hot),
+      .i_therm_hyst      (cfg.therm_hyst),
+      .i_therm_crit      (cfg.therm_crit),
+      .i_therm_interval  (cfg.therm_interval),
+      .i_cur_weight      (cfg.cur_weight),
+      .i_cur_limit       (cfg.cur_limit),
+      .i_cur_hyst        (cfg.cur_hyst),
+      .i_pstate          (cfg.pstate),
+      .i_pkg_power       (pkg_power),
+      .i_pkg_power_valid (pkg_power_valid),
+      .i_rail_temp       (rail_temp),
+      .i_rail_temp_valid (rail_temp_valid),
+      .i_sensor_stale    (sensor_stale),
+      .i_core_activity   (i_dom_activity[DOM_CORE0+:N_CORE]),
+      .i_pll_relock      (pll_relock),
+      .i_rail_vid        (rail_vid_now),
+      .o_ceiling         (ceiling),
+      .o_therm_pstate    (therm_pstate),
+      .o_cap_frac        (cap_frac),
+      .o_cap_sat         (cap_sat),
+      .o_cap_hold        (cap_hold),
+      .o_thermal_trip    (o_thermal_trip),
+      .o_cluster_throttle(o_cluster_throttle),
+      .o_dp_req          (dp_req[DP_CAP]),
+      .o_dp_op           (dp_op[DP_CAP]),
+      .i_dp_gnt          (dp_gnt[DP_CAP]),
+      .i_dp_res_valid    (dp_res_valid[DP_CAP]),
+      .i_dp_res          (dp_res),
+      .o_evt_valid       (evt_valid[EVT_SRC_LIMIT]),
+      .o_evt_code        (evt_code[EVT_SRC_LIMIT]),
+      .i_evt_ack         (evt_ack[EVT_SRC_LIMIT]),
+      .o_irq_trip        (irq_trip),
+      .o_irq_hot         (irq_hot),
+      .o_irq_cap_sat     (irq_cap_sat),
+      .o_irq_stale       (irq_stale)
+  );
 
   // ===========================================================================
   // Status, hardware updates and interrupt sources
@@ -624,24 +699,29 @@ module pnc_top
   always_comb begin
     irq_set              = '0;
     irq_set[IRQ_AON_RST] = aon_reset;
+    irq_set[IRQ_TRIP]    = irq_trip;
+    irq_set[IRQ_HOT]     = irq_hot;
+    irq_set[IRQ_CAP_SAT] = irq_cap_sat;
+    irq_set[IRQ_STALE]   = irq_stale;
   end
 
   always_comb begin
-    sts             = '0;
-    sts.dom_state   = dom_state;
-    sts.dom_faulted = dom_faulted;
-    sts.l2_dirty    = l2_dirty;
-    sts.now         = now;
-    sts.now_valid   = now_valid;
-    sts.rail_vid    = rail_vid_now;
-    sts.pll_freq    = pll_freq_now;
+    sts              = '0;
+    sts.dom_state    = dom_state;
+    sts.dom_faulted  = dom_faulted;
+    sts.l2_dirty     = l2_dirty;
+    sts.now          = now;
+    sts.now_valid    = now_valid;
+    sts.rail_vid     = rail_vid_now;
+    sts.pll_freq     = pll_freq_now;
+    sts.pll_ceiling  = ceiling;
+    sts.therm_pstate = therm_pstate;
+    sts.cap_frac     = cap_frac;
+    sts.cap_sat      = cap_sat;
+    sts.cap_hold     = cap_hold;
+    sts.throttle     = o_cluster_throttle;
+    sts.therm_trip   = o_thermal_trip;
   end
-
-  // ===========================================================================
-  // Outputs of units not built yet, held at their off values
-  // ===========================================================================
-  assign o_thermal_trip     = 1'b0;
-  assign o_cluster_throttle = '0;
 
   // ===========================================================================
   // Assertions

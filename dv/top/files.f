@@ -20,6 +20,10 @@ rtl/pnc_rush_arb.sv
 rtl/pnc_dep.sv
 rtl/pnc_dvfs_rail.sv
 rtl/pnc_dvfs.sv
+rtl/pnc_cap_pi.sv
+rtl/pnc_cap_therm.sv
+rtl/pnc_cap_throttle.sv
+rtl/pnc_cap.sv
 rtl/pnc_top.sv
 dv/model/pnc_model_seq_pkg.sv
 dv/bfm/pnc_core_bfm.sv

@@ -1,0 +1,129 @@
+// =============================================================================
+// pnc_cap_therm.sv : Thermal ceiling P-states and critical trip
+// =============================================================================
+
+module pnc_cap_therm
+  import pnc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_tick,
+
+    input logic [TEMP_W-1:0] i_therm_hot,
+    input logic [TEMP_W-1:0] i_therm_hyst,
+    input logic [TEMP_W-1:0] i_therm_crit,
+    input logic [ DUR_W-1:0] i_therm_interval,
+
+    input logic [N_RAIL-1:0][TEMP_W-1:0] i_rail_temp,
+    input logic [N_RAIL-1:0]             i_rail_temp_valid,
+
+    output logic [N_RAIL-1:0][PSTATE_W-1:0] o_pstate,
+    output logic                            o_trip,
+    output logic                            o_trip_cause,
+    output logic                            o_hot_cause,
+    output logic                            o_limit_cause
+);
+
+  localparam logic [PSTATE_W-1:0] PSTATE_TOP = PSTATE_W'(N_PSTATE - 1);
+
+  // ===========================================================================
+  // Rail conditions
+  // ===========================================================================
+  logic [N_RAIL-1:0] hot;
+  logic [N_RAIL-1:0] cool;
+  logic [N_RAIL-1:0] crit;
+
+  always_comb begin
+    for (int r = 0; r < N_RAIL; r++) begin
+      hot[r] = i_rail_temp_valid[r] && (i_rail_temp[r] >= i_therm_hot);
+      cool[r] = i_rail_temp_valid[r] &&
+          (({1'b0, i_rail_temp[r]} + {1'b0, i_therm_hyst}) < {1'b0, i_therm_hot});
+      crit[r] = i_rail_temp_valid[r] && (i_rail_temp[r] >= i_therm_crit);
+    end
+  end
+
+  // ===========================================================================
+  // Interval counter
+  // ===========================================================================
+  logic [DUR_W-1:0] count_r;
+  logic [DUR_W-1:0] last;
+  logic             interval_end;
+
+  assign last         = (i_therm_interval == '0) ? '0 : i_therm_interval - DUR_W'(1);
+  assign interval_end = i_tick && (count_r >= last);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (i_tick) begin
+      count_r <= interval_end ? '0 : count_r + DUR_W'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Ceiling P-states and trip
+  // ===========================================================================
+  logic [N_RAIL-1:0][PSTATE_W-1:0] pstate_r;
+  logic [N_RAIL-1:0][PSTATE_W-1:0] pstate_step;
+  logic                            trip_r;
+  logic                            trip_now;
+  logic [N_RAIL-1:0]               hot_r;
+
+  assign trip_now = |crit;
+
+  always_comb begin
+    for (int r = 0; r < N_RAIL; r++) begin
+      pstate_step[r] = pstate_r[r];
+      if (hot[r] && pstate_r[r] != '0) begin
+        pstate_step[r] = pstate_r[r] - PSTATE_W'(1);
+      end else if (cool[r] && pstate_r[r] != PSTATE_TOP) begin
+        pstate_step[r] = pstate_r[r] + PSTATE_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pstate_r <= {N_RAIL{PSTATE_TOP}};
+      trip_r   <= 1'b0;
+      hot_r    <= '0;
+    end else begin
+      if (trip_r || trip_now) begin
+        pstate_r <= '0;
+      end else if (interval_end) begin
+        pstate_r <= pstate_step;
+      end
+      trip_r <= trip_r || trip_now;
+      hot_r  <= hot;
+    end
+  end
+
+  assign o_pstate      = pstate_r;
+  assign o_trip        = trip_r;
+  assign o_trip_cause  = trip_now && !trip_r;
+  assign o_hot_cause   = |(hot & ~hot_r);
+  assign o_limit_cause = interval_end && !trip_r && !trip_now && (pstate_step != pstate_r);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  // The trip is sticky and holds every rail at P-state 0
+  a_trip_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trip_r |=> trip_r && pstate_r == '0)
+  else $error("thermal trip released or a ceiling left P-state 0");
+
+  // A rail moves at most one P-state per interval
+  for (genvar r = 0; r < N_RAIL; r++) begin : g_sva
+    a_one_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !trip_now && !trip_r && !interval_end |=> $stable(
+        pstate_r[r]
+    ))
+    else $error("rail %0d thermal P-state moved between intervals", r);
+  end
+`endif
+`endif
+
+endmodule
