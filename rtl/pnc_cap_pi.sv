@@ -296,27 +296,31 @@ module pnc_cap_pi
           diff_neg_r <= diff_neg;
           if (result) begin
             inband_r <= DP_R_W'(err_mag_r) <= i_dp_res;
-            state_r  <= stop ? ST_IDLE : ST_INT;
+            if (stop) state_r <= ST_IDLE;
+            else state_r <= ST_INT;
           end
         end
 
         ST_INT: begin
           if (result) begin
             int_mag_r <= i_dp_res[INT_W-1:0];
-            state_r   <= stop ? ST_IDLE : ST_PROP;
+            if (stop) state_r <= ST_IDLE;
+            else state_r <= ST_PROP;
           end
         end
 
         ST_PROP: begin
           if (result) begin
             prop_mag_r <= i_dp_res[PROP_W-1:0];
-            state_r    <= stop ? ST_IDLE : ST_DELTA;
+            if (stop) state_r <= ST_IDLE;
+            else state_r <= ST_DELTA;
           end
         end
 
         ST_DELTA: begin
           delta_r <= prop_term + int_term;
-          state_r <= stop ? ST_IDLE : ST_FRAC;
+          if (stop) state_r <= ST_IDLE;
+          else state_r <= ST_FRAC;
         end
 
         ST_FRAC: begin

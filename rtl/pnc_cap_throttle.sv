@@ -50,18 +50,17 @@ module pnc_cap_throttle
   logic [N_CLUSTER-1:0][CYCLE_SUM_W-1:0]                   cycle_sum;
   logic [N_CLUSTER-1:0][CYCLE_SUM_W-1:0]                   cycle_sum_r;
 
-  always_comb begin
-    for (int k = 0; k < N_CORE; k++) begin
-      for (int j = 0; j < N_CLASS; j++) begin
-        gated[k][j] = activity_r[k][j] ? i_cur_weight[j] : '0;
-      end
-      core_sum[k] = (CORE_SUM_W'(gated[k][0]) + CORE_SUM_W'(gated[k][1]))
-                  + (CORE_SUM_W'(gated[k][2]) + CORE_SUM_W'(gated[k][3]));
+  for (genvar k = 0; k < N_CORE; k++) begin : g_core
+    for (genvar j = 0; j < N_CLASS; j++) begin : g_class
+      assign gated[k][j] = activity_r[k][j] ? i_cur_weight[j] : '0;
     end
-    for (int c = 0; c < N_CLUSTER; c++) begin
-      cycle_sum[c] = (CYCLE_SUM_W'(core_sum[4*c]) + CYCLE_SUM_W'(core_sum[4*c+1]))
-                   + (CYCLE_SUM_W'(core_sum[4*c+2]) + CYCLE_SUM_W'(core_sum[4*c+3]));
-    end
+    assign core_sum[k] = (CORE_SUM_W'(gated[k][0]) + CORE_SUM_W'(gated[k][1]))
+                       + (CORE_SUM_W'(gated[k][2]) + CORE_SUM_W'(gated[k][3]));
+  end
+
+  for (genvar c = 0; c < N_CLUSTER; c++) begin : g_cluster
+    assign cycle_sum[c] = (CYCLE_SUM_W'(core_sum[4*c]) + CYCLE_SUM_W'(core_sum[4*c+1]))
+                        + (CYCLE_SUM_W'(core_sum[4*c+2]) + CYCLE_SUM_W'(core_sum[4*c+3]));
   end
 
   always_ff @(posedge i_clk) begin
@@ -78,12 +77,12 @@ module pnc_cap_throttle
   logic [N_CLUSTER-1:0][      WIN-1:0][CYCLE_SUM_W-1:0] line_r;
   logic [N_CLUSTER-1:0][WIN_SUM_W-1:0]                  win_sum_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_r    <= '0;
-      win_sum_r <= '0;
-    end else begin
-      for (int c = 0; c < N_CLUSTER; c++) begin
+  for (genvar c = 0; c < N_CLUSTER; c++) begin : g_window
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        line_r[c]    <= '0;
+        win_sum_r[c] <= '0;
+      end else begin
         line_r[c]    <= {line_r[c][WIN-2:0], cycle_sum_r[c]};
         win_sum_r[c] <= win_sum_r[c] + WIN_SUM_W'(cycle_sum_r[c]) - WIN_SUM_W'(line_r[c][WIN-1]);
       end
