@@ -52,7 +52,6 @@ module pnc_cap_pi
   localparam int DIFF_MAG_W = ERR_W;
   localparam int GAIN_FRAC = 4;
   localparam int BAND_SHIFT = 14;
-  localparam int INT_W = POWER_SAT_W + GAIN_W - GAIN_FRAC;
   localparam int PROP_W = DIFF_MAG_W + GAIN_W - GAIN_FRAC;
   localparam int DELTA_W = PROP_W + 2;
   localparam int SUM_W = DELTA_W + 1;
@@ -97,8 +96,8 @@ module pnc_cap_pi
   logic        [ DIFF_MAG_W-1:0]             diff_mag_r;
   logic                                      diff_neg_r;
   logic                                      inband_r;
-  logic        [      INT_W-1:0]             int_mag_r;
-  logic        [     PROP_W-1:0]             prop_mag_r;
+  logic signed [    DELTA_W-1:0]             int_term_r;
+  logic signed [    DELTA_W-1:0]             prop_term_r;
   logic signed [    DELTA_W-1:0]             delta_r;
 
   // Loop state
@@ -144,14 +143,15 @@ module pnc_cap_pi
   // ===========================================================================
   // New fraction
   // ===========================================================================
-  logic signed [DELTA_W-1:0] prop_term;
-  logic signed [DELTA_W-1:0] int_term;
+  logic signed [DELTA_W-1:0] res_pos;
+  logic signed [DELTA_W-1:0] res_neg;
   logic signed [  SUM_W-1:0] frac_sum;
   logic        [ FRAC_W-1:0] frac_new;
 
-  assign prop_term = diff_neg_r ? -DELTA_W'(prop_mag_r) : DELTA_W'(prop_mag_r);
-  assign int_term  = inband_r ? '0 : (err_r < 0) ? -DELTA_W'(int_mag_r) : DELTA_W'(int_mag_r);
-  assign frac_sum  = SUM_W'($signed({1'b0, frac_r})) + SUM_W'(delta_r);
+  // Each term is signed as it is captured, so that one add forms the change
+  assign res_pos  = DELTA_W'(i_dp_res[PROP_W-1:0]);
+  assign res_neg  = -res_pos;
+  assign frac_sum = SUM_W'($signed({1'b0, frac_r})) + SUM_W'(delta_r);
 
   // Anti-windup: the fraction never falls while every capped PLL is at its floor
   always_comb begin
@@ -251,8 +251,8 @@ module pnc_cap_pi
       diff_mag_r  <= '0;
       diff_neg_r  <= 1'b0;
       inband_r    <= 1'b0;
-      int_mag_r   <= '0;
-      prop_mag_r  <= '0;
+      int_term_r  <= '0;
+      prop_term_r <= '0;
       delta_r     <= '0;
       frac_r      <= FRAC_FULL;
       err_prev_r  <= '0;
@@ -303,7 +303,11 @@ module pnc_cap_pi
 
         ST_INT: begin
           if (result) begin
-            int_mag_r <= i_dp_res[INT_W-1:0];
+            if (inband_r) begin
+              int_term_r <= '0;
+            end else begin
+              int_term_r <= (err_r < 0) ? res_neg : res_pos;
+            end
             if (stop) state_r <= ST_IDLE;
             else state_r <= ST_PROP;
           end
@@ -311,14 +315,14 @@ module pnc_cap_pi
 
         ST_PROP: begin
           if (result) begin
-            prop_mag_r <= i_dp_res[PROP_W-1:0];
+            prop_term_r <= diff_neg_r ? res_neg : res_pos;
             if (stop) state_r <= ST_IDLE;
             else state_r <= ST_DELTA;
           end
         end
 
         ST_DELTA: begin
-          delta_r <= prop_term + int_term;
+          delta_r <= prop_term_r + int_term_r;
           if (stop) state_r <= ST_IDLE;
           else state_r <= ST_FRAC;
         end
