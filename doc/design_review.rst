@@ -96,16 +96,19 @@ fix and its covering test.
    * - DR10
      - The capping loop reacted to the power dips of its own relocks.
      - high
-     - The loop holds for windows with a relock or rail move and stops
-       integrating inside a band narrower than 3 %.
-     - Not built. The rule is in the specification, section Power
-       estimation and capping.
+     - The loop holds for the window after its own ceiling change when that
+       change made a capped PLL relock or its rail move, and stops
+       integrating inside a band of at most 1.56 % of the limit.
+     - Hold and band rules built in ``pnc_cap_pi``. The unit testbench
+       ``cap`` and the top-level capping step test with nonzero lock and
+       slew are not yet part of the suite.
    * - DR11
      - A first-order current filter took 17 to 21 cycles to react to a step.
      - high
-     - An 8-cycle sliding sum compared against 8 times the limit.
-     - Not built. The rule is in the specification, section Power
-       estimation and capping.
+     - An 8-cycle sliding sum compared against 8 times the limit. The
+       throttle output is high within 11 cycles of a sustained step.
+     - Built in ``pnc_cap_throttle``. The top-level throttle latency test
+       is not yet part of the suite.
    * - S1
      - An abort after the domain reset released reset and isolation before
        any restore, so the domain restarted with its state lost.
@@ -127,9 +130,11 @@ fix and its covering test.
        window, so a loop that holds on any relock never moves the ceiling.
      - high
      - The loop holds only for the window after its own ceiling change that
-       caused a relock or rail move.
-     - Not built. The rule is in the specification, section Power
-       estimation and capping.
+       caused a relock or rail move. Only a relock or rail move of a PLL
+       whose cap ceiling that change moved counts.
+     - Built in ``pnc_cap_pi``. The top-level test of a cluster that gates
+       and wakes every window while the limit steps is not yet part of the
+       suite.
    * - S4
      - An APB access during package sleep found no clock and hung the
        management core.

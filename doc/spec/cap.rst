@@ -279,7 +279,7 @@ the current count ends the interval at the next tick.
 At the end of the cycle in which an interval ends, each rail steps by the
 first rule that applies.
 
-#. After a trip, ``tps[r]`` stays 0.
+#. After a trip, or with a trip in the same cycle, ``tps[r]`` is 0.
 #. hot: ``tps[r]`` goes down by one, unless it is 0.
 #. cool: ``tps[r]`` goes up by one, unless it is 7.
 #. Otherwise ``tps[r]`` keeps its value.
@@ -378,7 +378,7 @@ Cause                                          Interrupt    Event
 ============================================== ============ ================
 The trip flop is set                           TRIP         THERM_TRIP (12)
 A rail's hot condition holds after it did not  HOT          none
-At an interval end, some ``tps`` changes       none         THERM_LIMIT (16)
+Rule 2 or 3 changes some ``tps``              none         THERM_LIMIT (16)
 sat is set by a step after it was clear        CAP_SAT      CAP_SAT (17)
 A bit of ``i_sensor_stale`` rises              STALE        SENSOR_STALE (18)
 ============================================== ============ ================
