@@ -11,6 +11,12 @@ module tb_cap;
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int MAX_REPORTS = 40;
   localparam int SEED_DEFAULT = 20262;
+`ifdef __ICARUS__
+  // Icarus runs a shorter selection to stay near a minute
+  localparam logic SHORT = 1'b1;
+`else
+  localparam logic SHORT = 1'b0;
+`endif
 
   // ===========================================================================
   // Clock, reset and device under test
@@ -545,19 +551,20 @@ module tb_cap;
         m_icnt = 0;
       end else m_icnt = m_icnt + 1;
     end
+    // A trip of this cycle takes rule 1, so it raises no limit change
+    trip_set = 1'b0;
+    for (int r = 0; r < N_RAIL; r++)
+      if (rail_temp_valid[r] && rail_temp[r] >= therm_crit) trip_set = 1'b1;
     limit_change = 1'b0;
     for (int r = 0; r < N_RAIL; r++) begin
       tps_new[r] = m_tps[r];
       if (interval_end)
-        tps_new[r] = mdl_therm_step(m_tps[r], m_trip, rail_temp_valid[r], int'(rail_temp[r]),
-                                    int'(therm_hot), int'(therm_hyst));
-      if (tps_new[r] != m_tps[r]) limit_change = 1'b1;
+        tps_new[r] = mdl_therm_step(m_tps[r], m_trip || trip_set, rail_temp_valid[r],
+                                    int'(rail_temp[r]), int'(therm_hot), int'(therm_hyst));
+      if (tps_new[r] != m_tps[r] && !(m_trip || trip_set)) limit_change = 1'b1;
       hot_now[r] = rail_temp_valid[r] && rail_temp[r] >= therm_hot;
     end
     if (limit_change) cov_therm_change = cov_therm_change + 1;
-    trip_set = 1'b0;
-    for (int r = 0; r < N_RAIL; r++)
-      if (rail_temp_valid[r] && rail_temp[r] >= therm_crit) trip_set = 1'b1;
     if (trip_set) for (int r = 0; r < N_RAIL; r++) tps_new[r] = 0;
     trip_set = trip_set && !m_trip;
     if (trip_set) m_trip = 1'b1;
@@ -676,8 +683,9 @@ module tb_cap;
       end
     end
     evt_ack = evt_valid && (chance(ack_rate) != 0);
-    for (int p = 0; p < N_PLL; p++) if (chance(relock_rate) != 0) pll_relock[p] = !pll_relock[p];
-    for (int r = 0; r < N_RAIL; r++) begin
+    if (relock_rate > 0)
+      for (int p = 0; p < N_PLL; p++) if (chance(relock_rate) != 0) pll_relock[p] = !pll_relock[p];
+    if (vid_rate > 0 || temp_rate > 0) for (int r = 0; r < N_RAIL; r++) begin
       if (chance(vid_rate) != 0) rail_vid[r] = VID_W'($urandom);
       if (chance(temp_rate) != 0) begin
         rail_temp[r] = TEMP_W'($urandom_range(int'(therm_hot) + 30, (therm_hot > 40) ?
@@ -685,10 +693,13 @@ module tb_cap;
         rail_temp_valid[r] = chance(900) != 0;
       end
     end
-    for (int s = 0; s < N_SENSOR; s++) if (chance(stale_rate) != 0) sensor_stale[s] = !sensor_stale[s];
+    if (stale_rate > 0)
+      for (int s = 0; s < N_SENSOR; s++) if (chance(stale_rate) != 0) sensor_stale[s] = !sensor_stale[s];
+    activity_flat = '0;
     for (int k = 0; k < N_CORE; k++)
-      for (int j = 0; j < N_CLASS; j++)
-        activity_flat[k*N_CLASS+j] = rst_n && (chance(act_level[k/CORES_PER_CLUSTER]) != 0);
+      if (act_level[k/CORES_PER_CLUSTER] > 0)
+        for (int j = 0; j < N_CLASS; j++)
+          activity_flat[k*N_CLASS+j] = rst_n && (chance(act_level[k/CORES_PER_CLUSTER]) != 0);
     if (forced) drive_forced();
     core_activity = activity_flat;
   end
@@ -785,13 +796,13 @@ module tb_cap;
     cap_pll_mask = 7'h0F;
     power_mode = 3;
     strobe_period = 100;
-    step(100 * 40);
+    step(100 * 15);
     check_eq("sat after a long overload", 1, cap_sat);
     for (int p = 0; p < N_CLUSTER; p++)
       check_eq($sformatf("ceiling of capped PLL %0d at its lowest word", p), pstate[p][0].freq,
                ceiling[p]);
     power_mode = 2;
-    step(100 * 40);
+    step(100 * 15);
     check_eq("sat after the overload ends", 0, cap_sat);
     check_eq("fraction back at the top", FRAC_MAX, cap_frac);
     power_mode = 0;
@@ -875,7 +886,7 @@ module tb_cap;
     check_eq("rail 2 back at P-state 7", 7, therm_pstate[2]);
     check_eq("rail 4 held without a valid temperature", 0, therm_pstate[4]);
     temp_rate = 30;
-    step(3000);
+    step(SHORT ? 1000 : 3000);
     temp_rate = 0;
     for (int r = 0; r < N_RAIL; r++) rail_temp[r] = 10'd300;
     step(50);
@@ -928,7 +939,7 @@ module tb_cap;
       release_activity();
     end
     // Random levels on every cluster
-    for (int i = 0; i < 40; i++) begin
+    for (int i = 0; i < (SHORT ? 15 : 40); i++) begin
       for (int c = 0; c < N_CLUSTER; c++) begin
         act_level[c] = $urandom_range(400, 0);
         cur_limit[c] = 12'($urandom_range(120, 0));
@@ -1059,12 +1070,12 @@ module tb_cap;
     step(2);
     do_reset();
 
-    test_pi_random(400);
+    test_pi_random(SHORT ? 60 : 400);
     test_windup();
     test_hold();
     test_throttle();
     test_thermal();
-    test_mixed(40000);
+    test_mixed(SHORT ? 8000 : 40000);
 
     $display("COVER steps %0d, held %0d, in band %0d, floor stops %0d, clamps %0d", cov_steps,
              cov_held, cov_inband, cov_floor_stop, cov_clamp);

@@ -1,0 +1,853 @@
+// =============================================================================
+// tb_power_est.sv : power estimation unit testbench
+// =============================================================================
+
+`timescale 1ns / 100ps
+
+module tb_power_est;
+  import pnc_pkg::*;
+  import pnc_model_est_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int MAX_REPORTS = 40;
+  localparam int SEED_DEFAULT = 20261;
+`ifdef __ICARUS__
+  // Icarus runs a shorter selection to stay near a minute
+  localparam logic SHORT = 1'b1;
+`else
+  localparam logic SHORT = 1'b0;
+`endif
+
+  // ===========================================================================
+  // Clock, reset and device under test
+  // ===========================================================================
+  logic                                                    clk;
+  logic                                                    rst_n;
+  logic                                                    tick;
+  logic       [          3:0]                              window_log2;
+  logic       [   N_KIND-1:0][N_CLASS-1:0][  WEIGHT_W-1:0] act_weight;
+  logic                                                    energy_clear;
+  logic       [    DOM_W-1:0]                              energy_sel;
+  logic                                                    energy_sel_wr;
+  logic       [    N_DOM-1:0][N_CLASS-1:0]                 activity;
+  seq_state_e [    N_DOM-1:0]                              dom_state;
+  logic       [   N_RAIL-1:0][  VID_W-1:0]                 rail_vid;
+  logic       [   N_RAIL-1:0][ TEMP_W-1:0]                 rail_temp;
+  logic       [   N_RAIL-1:0]                              rail_temp_valid;
+  logic                                                    leak_rd_en;
+  logic       [          7:0]                              leak_rd_addr;
+  logic       [   LEAK_W-1:0]                              leak_rd_data;
+  logic                                                    pkg_power_valid;
+  logic       [  POWER_W-1:0]                              pkg_power;
+  logic       [ ENERGY_W-1:0]                              pkg_energy;
+  logic       [ ENERGY_W-1:0]                              energy_snap;
+  logic                                                    energy_snap_valid;
+
+  // Shared datapath
+  be_coef_t   [N_BE_KIND-1:0]                              be_shadow;
+  logic                                                    be_req;
+  logic       [    CTX_W-1:0]                              be_req_ctx;
+  logic       [N_DP_CLIENT-1:0]                            dp_req;
+  dp_op_t     [N_DP_CLIENT-1:0]                            dp_op;
+  logic                                                    est_req;
+  dp_op_t                                                  est_op;
+  logic                                                    other_req;
+  dp_op_t                                                  other_op;
+  logic       [N_DP_CLIENT-1:0]                            dp_gnt;
+  logic       [N_DP_CLIENT-1:0]                            dp_res_valid;
+  logic       [   DP_R_W-1:0]                              dp_res;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  pnc_power_est u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_tick             (tick),
+      .i_window_log2      (window_log2),
+      .i_act_weight       (act_weight),
+      .i_energy_clear     (energy_clear),
+      .i_energy_sel       (energy_sel),
+      .i_energy_sel_wr    (energy_sel_wr),
+      .i_dom_activity     (activity),
+      .i_dom_state        (dom_state),
+      .i_rail_vid         (rail_vid),
+      .i_rail_temp        (rail_temp),
+      .i_rail_temp_valid  (rail_temp_valid),
+      .o_leak_rd_en       (leak_rd_en),
+      .o_leak_rd_addr     (leak_rd_addr),
+      .i_leak_rd_data     (leak_rd_data),
+      .o_dp_req           (est_req),
+      .o_dp_op            (est_op),
+      .i_dp_gnt           (dp_gnt[DP_EST]),
+      .i_dp_res_valid     (dp_res_valid[DP_EST]),
+      .i_dp_res           (dp_res),
+      .o_pkg_power        (pkg_power),
+      .o_pkg_power_valid  (pkg_power_valid),
+      .o_pkg_energy       (pkg_energy),
+      .o_energy_snap      (energy_snap),
+      .o_energy_snap_valid(energy_snap_valid)
+  );
+
+  // The break-even client keeps the datapath busy on demand
+  assign dp_req[DP_EST] = est_req;
+  assign dp_op[DP_EST]  = est_op;
+  assign dp_req[DP_CAP] = other_req;
+  assign dp_op[DP_CAP]  = other_op;
+
+  pnc_breakeven u_breakeven (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_be_shadow      (be_shadow),
+      .i_be_commit      (1'b0),
+      .o_be_committed   (),
+      .i_fallback_factor({N_BE_KIND{8'h20}}),
+      .i_l2_dirty       ({N_CLUSTER{17'd5000}}),
+      .i_req            (be_req),
+      .i_req_ctx        (be_req_ctx),
+      .o_res_valid      (),
+      .o_res_ctx        (),
+      .o_res_tbe        (),
+      .o_res_fallback   (),
+      .i_dp_req         (dp_req),
+      .i_dp_op          (dp_op),
+      .o_dp_gnt         (dp_gnt),
+      .o_dp_res_valid   (dp_res_valid),
+      .o_dp_res         (dp_res)
+  );
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+  int    cyc;
+  int    n_pass;
+  int    n_fail;
+  int    n_reports;
+  string test_name;
+
+  task automatic pass_check();
+    n_pass = n_pass + 1;
+  endtask
+
+  task automatic fail_check(input string what);
+    n_fail = n_fail + 1;
+    if (n_reports < MAX_REPORTS) $display("FAIL [%s] cycle %0d: %s", test_name, cyc, what);
+    n_reports = n_reports + 1;
+  endtask
+
+  task automatic check_eq(input string what, input longint unsigned expected,
+                          input longint unsigned seen);
+    if (expected == seen) pass_check();
+    else fail_check($sformatf("%s: expected %0d, seen %0d", what, expected, seen));
+  endtask
+
+  function automatic int chance(input int per_mille);
+    return int'($urandom_range(999, 0) < per_mille);
+  endfunction
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG_CYCLES) begin
+      n_fail = n_fail + 1;
+      $display("FAIL watchdog expired in test %s", test_name);
+      $display("RESULT power_est: %0d passed, %0d failed", n_pass, n_fail);
+      $finish;
+    end
+  end
+
+  // ===========================================================================
+  // Leakage RAM behind the read port
+  // ===========================================================================
+  // Data is driven only in the cycle after a read; other cycles carry noise so
+  // that a read of stale data shows.
+  logic [LEAK_W-1:0] leak_mem[LEAK_DEPTH];
+
+  always @(posedge clk) begin
+    if (leak_rd_en) leak_rd_data <= leak_mem[leak_rd_addr];
+    else leak_rd_data <= LEAK_W'($urandom);
+  end
+
+  // ===========================================================================
+  // Time base
+  // ===========================================================================
+  int tick_period;
+  int tick_phase;
+
+  always @(posedge clk) begin
+    if (tick_phase + 1 >= tick_period) tick_phase <= 0;
+    else tick_phase <= tick_phase + 1;
+  end
+
+  assign tick = rst_n && (tick_phase == tick_period - 1);
+
+  // ===========================================================================
+  // Break-even load and the second client
+  // ===========================================================================
+  int be_load;
+  int other_client;
+  int be_ctx_next;
+
+  always @(negedge clk) begin
+    be_req = 1'b0;
+    if (be_load >= 1000 || chance(be_load) != 0) begin
+      be_req = 1'b1;
+      be_req_ctx = CTX_W'(be_ctx_next);
+      be_ctx_next = (be_ctx_next + 1) % N_CTX;
+    end
+    if (dp_gnt[DP_CAP] || !other_req) begin
+      other_req = chance(other_client) != 0;
+      other_op  = {DP_A_W'($urandom), DP_B_W'($urandom), DP_SHIFT_W'($urandom), $urandom};
+    end
+  end
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+  // The model sees the inputs and outputs of every cycle at its rising edge.
+  // Drained totals are kept as prefix sums over sweeps, so the counts of a
+  // window are the difference of two prefixes.
+  localparam int PREFIX_RING = 2048;
+  localparam int ACC_RING = 4;
+  localparam int WIN_RING = 16;
+  localparam int SNAP_MAX = 16;
+  localparam longint unsigned NOT_SEEN = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  int              mc;
+  int              m_sweeps_done;
+  longint unsigned m_prefix         [PREFIX_RING*N_DOM*N_SLOT];
+  longint unsigned m_acc            [   ACC_RING*N_DOM*N_SLOT];
+  logic            [VID_W-1:0] m_sweep_vid[PREFIX_RING*N_RAIL];
+  logic            [TEMP_W-1:0] m_sweep_temp[PREFIX_RING*N_RAIL];
+  logic            m_sweep_tvalid   [PREFIX_RING*N_RAIL];
+
+  // Windows: n counts ticks, the drain side closes and flips
+  int              m_tick_win;
+  int              m_tick_count;
+  int              m_code              [WIN_RING];
+  int              m_boundary          [WIN_RING];
+  int              m_start_sweep       [WIN_RING];
+  int              m_flip_sweep        [WIN_RING];
+  int              m_drain_win;
+  int              m_report_win;
+  int              m_last_valid_cycle;
+  int              m_last_boundary;
+
+  // Running energy
+  longint unsigned m_dom_run          [N_DOM];
+  longint unsigned m_pkg_run;
+  longint unsigned m_energy           [N_DOM];
+  logic            m_clear_pending;
+  logic            m_clear_exact;
+  int              m_windows_checked;
+  int              m_deferred;
+
+  // Snapshots under check
+  int              snap_req_cycle;
+  int              snap_dom;
+  logic            snap_open;
+  longint unsigned snap_before;
+  int              snap_window;
+  int              snaps_checked;
+
+  function automatic int pidx(input int sweep, input int dom, input int slot);
+    return ((sweep % PREFIX_RING) * N_DOM + dom) * N_SLOT + slot;
+  endfunction
+
+  function automatic int aidx(input int sweep, input int dom, input int slot);
+    return ((sweep % ACC_RING) * N_DOM + dom) * N_SLOT + slot;
+  endfunction
+
+  task automatic model_reset();
+    mc = 0;
+    m_sweeps_done = 0;
+    for (int i = 0; i < ACC_RING * N_DOM * N_SLOT; i++) m_acc[i] = 0;
+    for (int d = 0; d < N_DOM; d++) begin
+      for (int s = 0; s < N_SLOT; s++) m_prefix[pidx(0, d, s)] = 0;
+      m_dom_run[d] = 0;
+    end
+    m_tick_win = 0;
+    m_tick_count = 0;
+    m_code[0] = mdl_window_code(window_log2);
+    m_start_sweep[0] = 0;
+    m_boundary[0] = -1;
+    m_drain_win = 0;
+    m_report_win = 0;
+    m_last_valid_cycle = -1;
+    m_last_boundary = -1000;
+    m_pkg_run = 0;
+    m_clear_pending = 1'b0;
+    snap_open = 1'b0;
+  endtask
+
+  // Events of cycle mc into the sweep that drains them
+  task automatic model_count();
+    logic [N_DOM*N_CLASS-1:0] act_seen;
+    act_seen = activity;
+    for (int d = 0; d < N_DOM; d++) begin
+      for (int c = 0; c < N_CLASS; c++) begin
+        if (act_seen[d*N_CLASS+c]) begin
+          m_acc[aidx(mdl_drain_sweep(mc, mdl_row_pair(d, c)), d, c)] += 1;
+        end
+      end
+      if (tick && mdl_leaking(dom_state[d])) begin
+        m_acc[aidx(mdl_drain_sweep(mc, mdl_row_pair(d, SLOT_LEAK)), d, SLOT_LEAK)] += 1;
+      end
+    end
+  endtask
+
+  // Ticks and boundaries; the code of the next window is taken at the boundary
+  task automatic model_ticks();
+    if (!tick) return;
+    m_tick_count = m_tick_count + 1;
+    if (m_tick_count == mdl_window_ticks(m_code[m_tick_win%WIN_RING])) begin
+      m_boundary[m_tick_win%WIN_RING] = mc;
+      m_last_boundary = mc;
+      m_tick_win = m_tick_win + 1;
+      m_code[m_tick_win%WIN_RING] = mdl_window_code(window_log2);
+      m_boundary[m_tick_win%WIN_RING] = -1;
+      m_tick_count = 0;
+      if (m_tick_win - m_report_win >= WIN_RING - 2) fail_check("windows pile up unreported");
+    end
+  endtask
+
+  // A sweep starts: the flip of the closing window happens when its closing
+  // sweep is over and the last window's power has been given.
+  task automatic model_sweep_start();
+    int sweep;
+    int b;
+    int close;
+    sweep = mc / SWEEP_CYCLES;
+    for (int r = 0; r < N_RAIL; r++) begin
+      m_sweep_vid[(sweep%PREFIX_RING)*N_RAIL+r] = rail_vid[r];
+      m_sweep_temp[(sweep%PREFIX_RING)*N_RAIL+r] = rail_temp[r];
+      m_sweep_tvalid[(sweep%PREFIX_RING)*N_RAIL+r] = rail_temp_valid[r];
+    end
+    b = m_boundary[m_drain_win%WIN_RING];
+    if (m_drain_win >= m_tick_win || b < 0) return;
+    close = mdl_sweep_after(b);
+    if (close < m_start_sweep[m_drain_win%WIN_RING]) close = m_start_sweep[m_drain_win%WIN_RING];
+    if (sweep <= close) return;
+    if (m_report_win < m_drain_win) begin
+      // Processing of the window before is still running
+      if (sweep == close + 1) m_deferred = m_deferred + 1;
+      return;
+    end
+    m_flip_sweep[m_drain_win%WIN_RING] = sweep;
+    m_drain_win = m_drain_win + 1;
+    m_start_sweep[m_drain_win%WIN_RING] = sweep;
+  endtask
+
+  task automatic model_sweep_end();
+    int sweep;
+    sweep = mc / SWEEP_CYCLES;
+    for (int d = 0; d < N_DOM; d++) begin
+      for (int s = 0; s < N_SLOT; s++) begin
+        m_prefix[pidx(sweep+1, d, s)] = m_prefix[pidx(sweep, d, s)] + m_acc[aidx(sweep, d, s)];
+        m_acc[aidx(sweep, d, s)] = 0;
+      end
+    end
+    m_sweeps_done = sweep + 1;
+  endtask
+
+  // Window energies of window n from its sweeps and its flip-cycle buckets
+  task automatic model_window_energy(input int n, output longint unsigned pkg);
+    int first;
+    int last;
+    int f;
+    int rail;
+    int kind;
+    logic [N_SLOT-1:0][63:0] count;
+    logic [7:0] addr;
+    first = m_start_sweep[n%WIN_RING];
+    last = m_flip_sweep[n%WIN_RING];
+    f = last % PREFIX_RING;
+    pkg = 0;
+    for (int d = 0; d < N_DOM; d++) begin
+      kind = int'(dom_kind(d));
+      rail = dom_rail(d);
+      for (int s = 0; s < N_SLOT; s++)
+        count[s] = m_prefix[pidx(last, d, s)] - m_prefix[pidx(first, d, s)];
+      addr = mdl_leak_addr(kind, m_sweep_vid[f*N_RAIL+rail], m_sweep_temp[f*N_RAIL+rail],
+                           m_sweep_tvalid[f*N_RAIL+rail]);
+      m_energy[d] = mdl_dom_energy(count, act_weight[kind], leak_mem[addr]);
+      pkg = pkg + m_energy[d];
+    end
+  endtask
+
+  // A power strobe: the oldest flipped window is reported
+  task automatic model_report();
+    longint unsigned pkg;
+    longint unsigned suffix;
+    int n;
+    int first_kept;
+    n = m_report_win;
+    if (n >= m_drain_win) begin
+      fail_check($sformatf("power strobe for window %0d before its flip", n));
+      return;
+    end
+    model_window_energy(n, pkg);
+    check_eq($sformatf("window %0d (code %0d, sweeps %0d..%0d) package power", n,
+                       m_code[n%WIN_RING], m_start_sweep[n%WIN_RING],
+                       m_flip_sweep[n%WIN_RING] - 1), mdl_pkg_power(pkg, m_code[n%WIN_RING]),
+             pkg_power);
+
+    // A clear during processing drops the domains updated before it
+    first_kept = 0;
+    if (m_clear_pending && !m_clear_exact) begin
+      first_kept = -1;
+      for (int d0 = N_DOM; d0 >= 0; d0--) begin
+        suffix = 0;
+        for (int d = d0; d < N_DOM; d++) suffix = suffix + m_energy[d];
+        if (suffix == pkg_energy && first_kept < 0) first_kept = d0;
+      end
+      if (first_kept < 0) begin
+        fail_check($sformatf("window %0d after a clear: package energy %0d is no suffix sum", n,
+                             pkg_energy));
+        first_kept = 0;
+      end
+    end
+    for (int d = first_kept; d < N_DOM; d++) begin
+      m_dom_run[d] = m_dom_run[d] + m_energy[d];
+      m_pkg_run = m_pkg_run + m_energy[d];
+    end
+    m_clear_pending = 1'b0;
+    check_eq($sformatf("window %0d package energy", n), m_pkg_run, pkg_energy);
+    m_report_win = n + 1;
+    m_last_valid_cycle = mc;
+    m_windows_checked = m_windows_checked + 1;
+  endtask
+
+  // Snapshot: the value before or after the update of the window in processing
+  task automatic model_snapshot();
+    if (energy_sel_wr) begin
+      snap_open = 1'b1;
+      snap_req_cycle = mc;
+      snap_dom = int'(energy_sel);
+      snap_before = (snap_dom < N_DOM) ? m_dom_run[snap_dom] : 0;
+      snap_window = m_report_win;
+      return;
+    end
+    if (!snap_open) return;
+    if (mc == snap_req_cycle + 1 && energy_snap_valid)
+      fail_check("snapshot valid in the cycle after its request");
+    else if (energy_snap_valid && mc - snap_req_cycle > SNAP_BOUND)
+      fail_check($sformatf("snapshot ready %0d cycles after its request", mc - snap_req_cycle));
+    if (mc > snap_req_cycle + 1 && energy_snap_valid) begin
+      snap_open = 1'b0;
+      if (m_clear_pending) return;
+      if (snap_dom >= N_DOM) begin
+        check_eq($sformatf("snapshot of domain number %0d", snap_dom), 0, energy_snap);
+      end else if (snap_window == m_report_win) begin
+        // No report since the request: before, or after the update in flight
+        if (energy_snap != snap_before) begin
+          snap_verify_later(snap_dom, energy_snap, snap_before);
+        end else pass_check();
+      end else begin
+        if (energy_snap == snap_before || energy_snap == m_dom_run[snap_dom]) pass_check();
+        else
+          fail_check($sformatf(
+                     "snapshot of domain %0d: expected %0d or %0d, seen %0d",
+                     snap_dom,
+                     snap_before,
+                     m_dom_run[snap_dom],
+                     energy_snap
+                     ));
+      end
+      snaps_checked = snaps_checked + 1;
+    end else if (mc >= snap_req_cycle + SNAP_BOUND) begin
+      fail_check($sformatf("snapshot of domain %0d not ready in time", snap_dom));
+      snap_open = 1'b0;
+    end
+  endtask
+
+  // A snapshot that may hold the update of the window now in processing is
+  // checked when that window is reported.
+  int              late_dom;
+  longint unsigned late_seen;
+  longint unsigned late_before;
+  logic            late_open;
+  int              late_window;
+
+  task automatic snap_verify_later(input int dom, input longint unsigned seen,
+                                   input longint unsigned prior);
+    late_open   = 1'b1;
+    late_dom    = dom;
+    late_seen   = seen;
+    late_before = prior;
+    late_window = m_report_win;
+  endtask
+
+  task automatic model_late_check();
+    if (!late_open || m_report_win <= late_window) return;
+    late_open = 1'b0;
+    if (late_seen == m_dom_run[late_dom]) pass_check();
+    else
+      fail_check($sformatf(
+                 "snapshot of domain %0d: expected %0d or %0d, seen %0d",
+                 late_dom,
+                 late_before,
+                 m_dom_run[late_dom],
+                 late_seen
+                 ));
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+      late_open = 1'b0;
+    end else begin
+      if (mc == 0) begin
+        m_code[0] = mdl_window_code(window_log2);
+        check_eq("package energy in cycle 0", 0, pkg_energy);
+        check_eq("package power in cycle 0", 0, pkg_power);
+        check_eq("snapshot valid in cycle 0", 0, energy_snap_valid);
+      end
+      if (mc % SWEEP_CYCLES == 0) model_sweep_start();
+      model_count();
+      model_ticks();
+      if (pkg_power_valid) begin
+        model_report();
+        model_late_check();
+      end
+      model_snapshot();
+      if (energy_clear) begin
+        for (int d = 0; d < N_DOM; d++) m_dom_run[d] = 0;
+        m_pkg_run = 0;
+        // Exact when no window can be in processing
+        m_clear_exact = (m_report_win == m_drain_win);
+        m_clear_pending = !m_clear_exact;
+        late_open = 1'b0;
+      end
+      if (mc % SWEEP_CYCLES == SWEEP_CYCLES - 1) model_sweep_end();
+      mc = mc + 1;
+    end
+  end
+
+  // Package energy outside processing and after a clear
+  logic clear_seen;
+  always @(posedge clk) begin
+    if (rst_n && clear_seen && !m_clear_pending)
+      check_eq("package energy in the cycle after a clear", m_pkg_run, pkg_energy);
+    clear_seen <= rst_n && energy_clear;
+  end
+
+  // ===========================================================================
+  // Activity, domain state, rail VID and temperature
+  // ===========================================================================
+  int   act_rate;
+  int   act_boundary_rate;
+  int   state_rate;
+  int   vid_rate;
+  int   temp_rate;
+  logic boundary_near;
+  logic [N_DOM*N_CLASS-1:0] activity_flat;
+  int                       rate;
+  logic [             31:0] bytes;
+
+  // Pulses are dense in a boundary tick cycle and in the closing sweep after it
+  always @(negedge clk) begin
+    boundary_near = (tick_phase == tick_period - 1 &&
+                     m_tick_count == mdl_window_ticks(m_code[m_tick_win%WIN_RING]) - 1)
+        || (mc - m_last_boundary <= SWEEP_CYCLES + 2);
+    // One random word per domain, a byte per class, against the rate in 1/256
+    rate = ((boundary_near ? act_boundary_rate : act_rate) * 256 + 999) / 1000;
+    activity_flat = '0;
+    if (rate > 0) begin
+      for (int d = 0; d < N_DOM; d++) begin
+        bytes = $urandom;
+        for (int c = 0; c < N_CLASS; c++) activity_flat[d*N_CLASS+c] = int'(bytes[8*c+:8]) < rate;
+      end
+    end
+    activity = activity_flat;
+    if (state_rate > 0)
+      for (int d = 0; d < N_DOM; d++) if (chance(state_rate) != 0) dom_state[d] = random_state();
+    if (vid_rate > 0 || temp_rate > 0) begin
+      for (int r = 0; r < N_RAIL; r++) begin
+        if (chance(vid_rate) != 0) rail_vid[r] = VID_W'($urandom);
+        if (chance(temp_rate) != 0) begin
+          rail_temp[r] = TEMP_W'($urandom);
+          rail_temp_valid[r] = chance(800) != 0;
+        end
+      end
+    end
+  end
+
+  function automatic seq_state_e random_state();
+    case ($urandom_range(5, 0))
+      0: return SEQ_OFF;
+      1, 2: return SEQ_RUN;
+      3: return seq_state_e'($urandom_range(31, 0));
+      default: return seq_state_e'($urandom_range(19, 0));
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Client protocol: a request holds its operation until granted
+  // ===========================================================================
+  logic   req_waiting;
+  dp_op_t op_waiting;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_waiting <= 1'b0;
+    end else begin
+      if (req_waiting && (!est_req || est_op != op_waiting))
+        fail_check("estimation request dropped or changed before its grant");
+      req_waiting <= est_req && !dp_gnt[DP_EST];
+      op_waiting  <= est_op;
+      if (leak_rd_en === 1'bx || est_req === 1'bx || pkg_power_valid === 1'bx)
+        fail_check("unknown control output");
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+  task automatic step(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic random_weights();
+    logic [N_KIND*N_CLASS*WEIGHT_W-1:0] flat;
+    for (int i = 0; i < N_KIND * N_CLASS; i++)
+      flat[i*WEIGHT_W+:WEIGHT_W] = (chance(100) != 0) ? '1 :
+          WEIGHT_W'($urandom >> $urandom_range(31, 20));
+    act_weight = flat;
+  endtask
+
+  task automatic random_leak();
+    for (int i = 0; i < LEAK_DEPTH; i++)
+      leak_mem[i] = (chance(50) != 0) ? '1 : LEAK_W'($urandom >> $urandom_range(31, 16));
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+  endtask
+
+  // Waits for n reports; weights, table and clear change only between the
+  // report of a window and the boundary of the next, when nothing processes.
+  task automatic run_windows(input int n, input int change_rate, input int clear_rate);
+    int target;
+    int guard;
+    target = m_report_win + n;
+    guard  = 0;
+    while (m_report_win < target && guard < 400000) begin
+      @(negedge clk);
+      guard = guard + 1;
+      energy_clear = 1'b0;
+      if (m_last_valid_cycle == mc - 1 && m_report_win == m_drain_win
+          && m_tick_win == m_report_win) begin
+        if (chance(change_rate) != 0) begin
+          random_weights();
+          random_leak();
+        end
+        if (chance(clear_rate) != 0) energy_clear = 1'b1;
+      end
+    end
+    energy_clear = 1'b0;
+    if (m_report_win < target) fail_check($sformatf("only %0d of %0d windows reported",
+                                                    n - (target - m_report_win), n));
+  endtask
+
+  // Snapshots at random times
+  int snap_rate;
+  always @(negedge clk) begin
+    energy_sel_wr = 1'b0;
+    if (rst_n && chance(snap_rate) != 0) begin
+      energy_sel_wr = 1'b1;
+      energy_sel = (chance(100) != 0) ? DOM_W'($urandom_range(31, N_DOM)) :
+          DOM_W'($urandom_range(N_DOM - 1, 0));
+    end
+  end
+
+  // Tick period that keeps a window near the given number of cycles
+  function automatic int period_for(input int code, input int cycles);
+    int p;
+    p = cycles / mdl_window_ticks(code);
+    return (p < 2) ? 2 : p;
+  endfunction
+
+  task automatic set_traffic(input int act, input int boundary, input int state, input int rail);
+    act_rate = act;
+    act_boundary_rate = boundary;
+    state_rate = state;
+    vid_rate = rail;
+    temp_rate = rail;
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  task automatic test_windows();
+    test_name = "windows";
+    $display("TEST %s from cycle %0d", test_name, cyc);
+    set_traffic(300, 1000, 2, 5);
+    be_load = 0;
+    other_client = 0;
+    for (int k = 0; k <= (SHORT ? 5 : WINDOW_CODE_MAX); k++) begin
+      window_log2 = 4'(k);
+      tick_period = period_for(k, SHORT ? 450 : 900);
+      run_windows(1, 0, 0);
+      random_weights();
+      random_leak();
+      run_windows(SHORT ? 1 : ((k < 6) ? 3 : 2), 300, 0);
+    end
+    if (SHORT) return;
+    window_log2 = 4'($urandom_range(15, 9));
+    tick_period = 2;
+    run_windows(2, 0, 0);
+  endtask
+
+  task automatic test_every_cycle();
+    test_name = "every_cycle";
+    $display("TEST %s from cycle %0d", test_name, cyc);
+    set_traffic(1000, 1000, 0, 0);
+    for (int d = 0; d < N_DOM; d++) dom_state[d] = SEQ_RUN;
+    act_weight = '1;
+    for (int i = 0; i < LEAK_DEPTH; i++) leak_mem[i] = '1;
+    window_log2 = 4'd1;
+    tick_period = SHORT ? 20 : 40;
+    run_windows(SHORT ? 2 : 4, 0, 0);
+    if (SHORT) return;
+    window_log2 = 4'd5;
+    tick_period = 1;
+    run_windows(4, 0, 0);
+  endtask
+
+  task automatic test_random(input int windows);
+    test_name = "random";
+    $display("TEST %s from cycle %0d", test_name, cyc);
+    set_traffic(200, 900, 20, 20);
+    other_client = 300;
+    be_load = 100;
+    snap_rate = 20;
+    for (int i = 0; i < windows; i++) begin
+      window_log2 = 4'($urandom_range(2, 0));
+      tick_period = $urandom_range(60, 30);
+      set_traffic($urandom_range(1000, 0), 1000, $urandom_range(50, 0), 20);
+      run_windows(1, 500, 100);
+    end
+    snap_rate = 0;
+  endtask
+
+  // A saturated break-even client starves estimation across boundaries
+  task automatic test_full_datapath();
+    test_name = "full_datapath";
+    $display("TEST %s from cycle %0d", test_name, cyc);
+    set_traffic(400, 1000, 10, 10);
+    window_log2 = 4'd0;
+    tick_period = 40;
+    other_client = 0;
+    snap_rate = 10;
+    for (int i = 0; i < (SHORT ? 1 : 4); i++) begin
+      wait_boundary();
+      step(10);
+      be_load = 1000;
+      step($urandom_range(900, 700));
+      be_load = 0;
+      run_windows(2, 0, 0);
+    end
+    snap_rate = 0;
+    check_eq("deferred flips seen", 1, m_deferred > 0);
+  endtask
+
+  task automatic wait_boundary();
+    int seen;
+    seen = m_tick_win;
+    while (m_tick_win == seen) @(negedge clk);
+  endtask
+
+  task automatic test_clear();
+    test_name = "clear";
+    $display("TEST %s from cycle %0d", test_name, cyc);
+    set_traffic(300, 1000, 5, 5);
+    window_log2 = 4'd0;
+    tick_period = 40;
+    be_load = 0;
+    run_windows(2, 0, 1000);
+    run_windows(1, 0, 0);
+    // Clear at random points, also during processing
+    for (int i = 0; i < (SHORT ? 3 : 12); i++) begin
+      step($urandom_range(700, 1));
+      energy_clear = 1'b1;
+      step(1);
+      energy_clear = 1'b0;
+      run_windows(1, 0, 0);
+    end
+  endtask
+
+  // Reset in mid-traffic, with activity and a snapshot in the first cycle after
+  task automatic test_reset();
+    test_name = "reset";
+    $display("TEST %s from cycle %0d", test_name, cyc);
+    set_traffic(500, 1000, 10, 10);
+    window_log2 = 4'd0;
+    tick_period = 35;
+    be_load = 200;
+    for (int i = 0; i < (SHORT ? 1 : 3); i++) begin
+      run_windows(1, 0, 0);
+      step($urandom_range(600, 1));
+      rst_n = 1'b0;
+      step($urandom_range(3, 1));
+      rst_n = 1'b1;
+      snap_rate = 1000;
+      step(1);
+      snap_rate = 0;
+      run_windows(2, 0, 0);
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = SEED_DEFAULT;
+    void'($urandom(seed));
+    n_pass = 0;
+    n_fail = 0;
+    n_reports = 0;
+    cyc = 0;
+    test_name = "init";
+    $display("TEST %s from cycle %0d", test_name, cyc);
+    m_windows_checked = 0;
+    m_deferred = 0;
+    snaps_checked = 0;
+    rst_n = 1'b0;
+    tick_period = 40;
+    window_log2 = 4'd0;
+    energy_clear = 1'b0;
+    energy_sel = '0;
+    energy_sel_wr = 1'b0;
+    snap_rate = 0;
+    be_load = 0;
+    other_client = 0;
+    be_ctx_next = 0;
+    be_req = 1'b0;
+    be_req_ctx = '0;
+    be_shadow = '0;
+    other_req = 1'b0;
+    other_op = '0;
+    set_traffic(0, 0, 0, 0);
+    activity = '0;
+    for (int d = 0; d < N_DOM; d++) dom_state[d] = SEQ_RUN;
+    rail_vid = '0;
+    rail_temp = '0;
+    rail_temp_valid = '0;
+    random_weights();
+    random_leak();
+    step(2);
+    do_reset();
+
+    test_windows();
+    test_every_cycle();
+    test_full_datapath();
+    test_clear();
+    test_reset();
+    test_random(SHORT ? 3 : 30);
+
+    $display("COVER windows checked %0d, deferred flips %0d, snapshots checked %0d",
+             m_windows_checked, m_deferred, snaps_checked);
+    $display("RESULT power_est: %0d passed, %0d failed", n_pass, n_fail);
+    $finish;
+  end
+
+endmodule
