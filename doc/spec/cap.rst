@@ -76,8 +76,9 @@ o_irq_stale           out   1                     Interrupt set pulse, IRQ bit S
 ===================== ===== ===================== =============================================
 
 Every output comes straight from a flop, apart from ``o_dp_req`` and
-``o_dp_op``, which are decoded from the step register of the loop. No output
-depends combinationally on an input.
+``o_dp_op``, which are decoded from the step registers of the loop. The
+``b`` operand of a SCALE operation is the top word of the P-state table,
+read live, and no other output depends combinationally on an input.
 
 Rails and PLLs
 ~~~~~~~~~~~~~~
@@ -409,3 +410,20 @@ and their delay lines 0, and no step, pending event, hold or watch. No
 datapath request is raised while ``i_rst_n`` is low, and an operation in
 flight at a reset is discarded by the datapath, which is reset with the same
 reset. The unit has no state in another clock domain.
+
+Assertions
+----------
+
+The modules check the following properties with concurrent assertions. They
+are disabled while ``i_rst_n`` is low.
+
+- A datapath request holds its operation until the grant, a grant answers a
+  request, and a result answers a granted operation.
+- A disabled loop leaves every cap ceiling at 0xFFF and frac at 0xFFFF, sat
+  implies floor, and a held step leaves watch clear.
+- The trip is sticky, holds every ``tps`` at 0, and after it every ceiling
+  is at or below the word of entry 0. A rail's ``tps`` moves only at an
+  interval end or a trip.
+- Each sliding sum equals the sum of its delay line, and a sum above the
+  set level raises the throttle in the next cycle.
+- A pending limits event is held unchanged until it is taken.
