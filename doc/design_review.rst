@@ -99,16 +99,16 @@ fix and its covering test.
      - The loop holds for the window after its own ceiling change when that
        change made a capped PLL relock or its rail move, and stops
        integrating inside a band of at most 1.56 % of the limit.
-     - Hold and band rules built in ``pnc_cap_pi``. The unit testbench
-       ``cap`` and the top-level capping step test with nonzero lock and
-       slew are not yet part of the suite.
+     - ``cap`` (hold after a relock of a PLL the step changed, band and
+       anti-windup against the reference model). The top-level capping step
+       test with nonzero lock and slew waits for the estimation unit.
    * - DR11
      - A first-order current filter took 17 to 21 cycles to react to a step.
      - high
      - An 8-cycle sliding sum compared against 8 times the limit. The
        throttle output is high within 11 cycles of a sustained step.
-     - Built in ``pnc_cap_throttle``. The top-level throttle latency test
-       is not yet part of the suite.
+     - ``cap`` (sustained step just above the limit and release). A
+       top-level throttle latency test is not yet part of the suite.
    * - S1
      - An abort after the domain reset released reset and isolation before
        any restore, so the domain restarted with its state lost.
@@ -132,9 +132,9 @@ fix and its covering test.
      - The loop holds only for the window after its own ceiling change that
        caused a relock or rail move. Only a relock or rail move of a PLL
        whose cap ceiling that change moved counts.
-     - Built in ``pnc_cap_pi``. The top-level test of a cluster that gates
-       and wakes every window while the limit steps is not yet part of the
-       suite.
+     - ``cap`` (no hold after a relock of a PLL the step left alone). The
+       top-level test of a cluster that gates and wakes every window while
+       the limit steps waits for the estimation unit.
    * - S4
      - An APB access during package sleep found no clock and hung the
        management core.
