@@ -171,21 +171,38 @@ module pnc_cap_pi
   // ===========================================================================
   logic [FREQ_W-1:0] scaled;
   logic [FREQ_W-1:0] top_word;
-  logic [FREQ_W-1:0] low_word;
-  logic [FREQ_W-1:0] cur_word;
+  logic [FREQ_W-1:0] top_r;
+  logic [FREQ_W-1:0] low_r;
+  logic [FREQ_W-1:0] cur_r;
   logic              at_low;
-  logic [FREQ_W-1:0] cand;
   logic [FREQ_W-1:0] distance;
-  logic              apply;
+  logic [FREQ_W-1:0] cand;
+  logic              write;
 
-  assign scaled   = i_dp_res[FREQ_W-1:0];
+  // The words of the PLL are registered while its request waits, which keeps
+  // the PLL select out of the path from the returning result.
+  assign scaled = i_dp_res[FREQ_W-1:0];
   assign top_word = i_top_word[pll_r];
-  assign low_word = i_low_word[pll_r];
-  assign cur_word = cap_word_r[pll_r];
-  assign at_low   = scaled <= low_word;
-  assign cand     = at_low ? low_word : scaled;
-  assign distance = (cand >= cur_word) ? cand - cur_word : cur_word - cand;
-  assign apply    = (distance >= i_cap_min_step) || (cand == top_word) || (cand == low_word);
+  assign at_low = scaled <= low_r;
+  assign distance = (scaled >= cur_r) ? scaled - cur_r : cur_r - scaled;
+  assign cand = at_low ? low_r : scaled;
+
+  // The lowest word is always applied, another word when it moves by the
+  // minimum step or reaches the top word
+  assign write = at_low ? (low_r != cur_r)
+               : ((distance >= i_cap_min_step) || (scaled == top_r)) && (scaled != cur_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      top_r <= '0;
+      low_r <= '0;
+      cur_r <= '0;
+    end else if (state_r == ST_SCALE && !granted_r) begin
+      top_r <= top_word;
+      low_r <= i_low_word[pll_r];
+      cur_r <= cap_word_r[pll_r];
+    end
+  end
 
   // Next capped PLL above the current one
   logic [PLL_IDX_W-1:0] pll_next;
@@ -356,7 +373,7 @@ module pnc_cap_pi
             if (stop) begin
               state_r <= ST_IDLE;
             end else begin
-              if (apply && cand != cur_word) begin
+              if (write) begin
                 cap_word_r[pll_r] <= cand;
                 watch_r[pll_r]    <= 1'b1;
               end

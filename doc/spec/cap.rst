@@ -122,9 +122,10 @@ While ``i_cap_en`` is high, a step starts in every cycle ``v`` in which
 ``i_pkg_power_valid`` is high and no step is running. A strobe that arrives
 while a step is running is ignored. A step samples ``i_pkg_power``,
 ``i_power_limit``, ``i_pi_kp``, ``i_pi_ki``, ``i_pi_band``,
-``i_cap_pll_mask`` and the register hold in cycle ``v``. The P-state words
-and ``i_cap_min_step`` are read in the cycles in which the step uses them,
-and firmware changes them only between steps if it needs a defined result.
+``i_cap_pll_mask`` and the register hold in cycle ``v``. The top and
+lowest words of a capped PLL are taken in the grant cycle of its SCALE
+operation, and ``i_cap_min_step`` in the cycle of its result. Firmware
+changes them only between steps if it needs a defined result.
 
 When hold is set in cycle ``v``, the step is a held step. It issues no
 datapath operation and changes no register other than hold and watch, which
