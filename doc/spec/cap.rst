@@ -76,8 +76,9 @@ o_irq_stale           out   1                     Interrupt set pulse, IRQ bit S
 ===================== ===== ===================== =============================================
 
 Every output comes straight from a flop, apart from ``o_dp_req`` and
-``o_dp_op``, which are decoded from the step register of the loop. No output
-depends combinationally on an input.
+``o_dp_op``, which are decoded from the step registers of the loop. The
+``b`` operand of a SCALE operation is the top word of the P-state table,
+read live, and no other output depends combinationally on an input.
 
 Rails and PLLs
 ~~~~~~~~~~~~~~
@@ -121,9 +122,10 @@ While ``i_cap_en`` is high, a step starts in every cycle ``v`` in which
 ``i_pkg_power_valid`` is high and no step is running. A strobe that arrives
 while a step is running is ignored. A step samples ``i_pkg_power``,
 ``i_power_limit``, ``i_pi_kp``, ``i_pi_ki``, ``i_pi_band``,
-``i_cap_pll_mask`` and the register hold in cycle ``v``. The P-state words
-and ``i_cap_min_step`` are read in the cycles in which the step uses them,
-and firmware changes them only between steps if it needs a defined result.
+``i_cap_pll_mask`` and the register hold in cycle ``v``. The top and
+lowest words of a capped PLL are taken in the grant cycle of its SCALE
+operation, and ``i_cap_min_step`` in the cycle of its result. Firmware
+changes them only between steps if it needs a defined result.
 
 When hold is set in cycle ``v``, the step is a held step. It issues no
 datapath operation and changes no register other than hold and watch, which
@@ -409,3 +411,20 @@ and their delay lines 0, and no step, pending event, hold or watch. No
 datapath request is raised while ``i_rst_n`` is low, and an operation in
 flight at a reset is discarded by the datapath, which is reset with the same
 reset. The unit has no state in another clock domain.
+
+Assertions
+----------
+
+The modules check the following properties with concurrent assertions. They
+are disabled while ``i_rst_n`` is low.
+
+- A datapath request holds its operation until the grant, a grant answers a
+  request, and a result answers a granted operation.
+- A disabled loop leaves every cap ceiling at 0xFFF and frac at 0xFFFF, sat
+  implies floor, and a held step leaves watch clear.
+- The trip is sticky, holds every ``tps`` at 0, and after it every ceiling
+  is at or below the word of entry 0. A rail's ``tps`` moves only at an
+  interval end or a trip.
+- Each sliding sum equals the sum of its delay line, and a sum above the
+  set level raises the throttle in the next cycle.
+- A pending limits event is held unchanged until it is taken.
