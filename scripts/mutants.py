@@ -65,6 +65,14 @@ UNITS = {
     "pnc_dep": ("rtl/pnc_dep.sv", "unit/dep"),
     "pnc_dvfs": ("rtl/pnc_dvfs.sv", "unit/dvfs"),
     "pnc_dvfs_rail": ("rtl/pnc_dvfs_rail.sv", "unit/dvfs"),
+    "pnc_sensor": ("rtl/pnc_sensor.sv", "unit/sensor"),
+    "pnc_power_est": ("rtl/pnc_power_est.sv", "unit/power_est"),
+    "pnc_est_count": ("rtl/pnc_est_count.sv", "unit/power_est"),
+    "pnc_est_energy": ("rtl/pnc_est_energy.sv", "unit/power_est"),
+    "pnc_cap": ("rtl/pnc_cap.sv", "unit/cap"),
+    "pnc_cap_pi": ("rtl/pnc_cap_pi.sv", "unit/cap"),
+    "pnc_cap_therm": ("rtl/pnc_cap_therm.sv", "unit/cap"),
+    "pnc_cap_throttle": ("rtl/pnc_cap_throttle.sv", "unit/cap"),
 }
 
 SKIP = re.compile(r"^\s*(//|`|module|endmodule|import|parameter|localparam|input|output|"

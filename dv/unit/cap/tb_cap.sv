@@ -272,6 +272,8 @@ module tb_cap;
   longint                 m_op_a       [MAX_OPS];
   longint                 m_op_b       [MAX_OPS];
   int                     m_op_shift   [MAX_OPS];
+  int                     m_top        [MAX_OPS];
+  int                     m_low        [MAX_OPS];
 
   // Coverage of the model
   int                     cov_steps;
@@ -360,6 +362,12 @@ module tb_cap;
       if (!m_step_on || m_ops_granted >= m_n_ops) begin
         fail_check("datapath grant beyond the operations of the step");
       end else begin
+        // The table words of a SCALE operation are taken at its grant
+        if (m_ops_granted >= OP_SCALE) begin
+          m_top[m_ops_granted] = int'(pstate[m_capped[m_ops_granted-OP_SCALE]][PSTATE_TOP].freq);
+          m_low[m_ops_granted] = int'(pstate[m_capped[m_ops_granted-OP_SCALE]][0].freq);
+          m_op_b[m_ops_granted] = longint'(m_top[m_ops_granted]);
+        end
         if (cap_op.a !== DP_A_W'(m_op_a[m_ops_granted]) || cap_op.b !== DP_B_W'(
             m_op_b[m_ops_granted]) || cap_op.shift !== DP_SHIFT_W'(m_op_shift[m_ops_granted])
             || cap_op.c !== '0)
@@ -475,12 +483,9 @@ module tb_cap;
         if (k == OP_PROP) m_frac_at = mc + 2;
         if (k >= OP_SCALE && k < m_n_ops) begin
           p = m_capped[k-OP_SCALE];
-          word = mdl_cap_word(mdl_scale(m_pi.frac_new, int'(pstate[p][PSTATE_TOP].freq)),
-                              int'(pstate[p][PSTATE_TOP].freq), int'(pstate[p][0].freq),
+          word = mdl_cap_word(mdl_scale(m_pi.frac_new, m_top[k]), m_top[k], m_low[k],
                               m_cap_word[p], int'(cap_min_step));
-          if (mdl_scale(m_pi.frac_new, int'(pstate[p][PSTATE_TOP].freq)) > int'(
-              pstate[p][0].freq))
-            m_floor_new = 1'b0;
+          if (mdl_scale(m_pi.frac_new, m_top[k]) > m_low[k]) m_floor_new = 1'b0;
           if (word != m_cap_word[p]) watch_new[p] = 1'b1;
           else cov_kept_word = cov_kept_word + 1;
           m_cap_word[p] = word;
@@ -992,7 +997,12 @@ module tb_cap;
     other_client = 300;
     for (int c = 0; c < N_CLUSTER; c++) act_level[c] = $urandom_range(300, 0);
     for (int i = 0; i < cycles / 500; i++) begin
-      step(500);
+      // Table words and the minimum step may also change during a step, but
+      // not under a waiting request, whose operation must hold until its grant
+      step($urandom_range(499, 1));
+      if (chance(300) != 0 && !cap_req) random_tables();
+      if (chance(300) != 0) cap_min_step = 12'($urandom_range(300, 0));
+      step(1);
       if (i % 5 == 4) begin
         wait_idle_step();
         random_loop_settings();
