@@ -4,7 +4,15 @@
 
 `timescale 1ns / 100ps
 
+// The live-table variant also changes the P-state words under a waiting
+// SCALE request.
+`ifdef CAP_LIVE_TABLES
+module tb_cap_live;
+  localparam logic LIVE_TABLES = 1'b1;
+`else
 module tb_cap;
+  localparam logic LIVE_TABLES = 1'b0;
+`endif
   import pnc_pkg::*;
   import pnc_model_cap_pkg::*;
 
@@ -188,7 +196,8 @@ module tb_cap;
     cyc <= cyc + 1;
     if (cyc > WATCHDOG_CYCLES) begin
       n_fail = n_fail + 1;
-      $display("FAIL watchdog expired in test %s", test_name);
+      $display("FAIL watchdog expired in test %s (step %0b abort %0b ops %0d/%0d/%0d request %0b)",
+               test_name, m_step_on, m_step_abort, m_ops_done, m_ops_granted, m_n_ops, cap_req);
       $display("RESULT cap: %0d passed, %0d failed", n_pass, n_fail);
       $finish;
     end
@@ -260,6 +269,8 @@ module tb_cap;
   // Step in progress
   logic                   m_step_on;
   logic                   m_step_abort;
+  logic                   m_req_waiting;
+  dp_op_t                 m_op_waiting;
   pi_step_t               m_pi;
   logic      [N_PLL-1:0]  m_mask;
   int                     m_n_ops;
@@ -312,6 +323,7 @@ module tb_cap;
     m_irq_stale = 1'b0;
     m_step_on = 1'b0;
     m_step_abort = 1'b0;
+    m_req_waiting = 1'b0;
     for (int p = 0; p < N_PLL; p++) begin
       m_cap_word[p] = int'(NO_CEILING);
       m_ceiling[p]  = int'(NO_CEILING);
@@ -357,6 +369,12 @@ module tb_cap;
 
     // Operations of the step, checked at their grant
     if (cap_req === 1'bx) fail_check("unknown datapath request");
+    if (m_step_abort && cap_req && !m_req_waiting)
+      fail_check("datapath request raised after the loop was disabled");
+    if (m_req_waiting && (!cap_req || cap_op != m_op_waiting))
+      fail_check("capping request dropped or changed before its grant");
+    m_req_waiting = cap_req && !dp_gnt[DP_CAP];
+    m_op_waiting  = cap_op;
     if (cap_req && !m_step_on) fail_check("datapath request outside a step");
     if (dp_gnt[DP_CAP]) begin
       if (!m_step_on || m_ops_granted >= m_n_ops) begin
@@ -979,6 +997,35 @@ module tb_cap;
     end
   endtask
 
+  // Disable in the middle of steps, with and without break-even load
+  task automatic test_disable();
+    test_name = "disable";
+    quiet();
+    wait_idle_step();
+    cap_en = 1'b1;
+    cap_pll_mask = '1;
+    power_limit = 16'd3000;
+    pi_kp = 12'h040;
+    pi_ki = 12'h020;
+    pi_band = 8'h04;
+    cap_min_step = 12'd4;
+    for (int i = 0; i < 16; i++) begin
+      be_load = (i % 2 == 1) ? 600 : 0;
+      strobe(32'd3000 + 32'($urandom_range(3000, 0)));
+      step($urandom_range(60, 1));
+      cap_en = 1'b0;
+      step($urandom_range(3, 1));
+      be_load = 0;
+      while (m_step_on) step(1);
+      step(5);
+      cap_en = 1'b1;
+      step(10);
+      strobe(32'd2000);
+      step(80);
+    end
+    quiet();
+  endtask
+
   // Everything at once, with stale sensors, event backpressure and resets
   task automatic test_mixed(input int cycles);
     test_name = "mixed";
@@ -1000,7 +1047,7 @@ module tb_cap;
       // Table words and the minimum step may also change during a step, but
       // not under a waiting request, whose operation must hold until its grant
       step($urandom_range(499, 1));
-      if (chance(300) != 0 && !cap_req) random_tables();
+      if (chance(300) != 0 && (LIVE_TABLES || !cap_req)) random_tables();
       if (chance(300) != 0) cap_min_step = 12'($urandom_range(300, 0));
       step(1);
       if (i % 5 == 4) begin
@@ -1085,6 +1132,7 @@ module tb_cap;
     test_hold();
     test_throttle();
     test_thermal();
+    test_disable();
     test_mixed(SHORT ? 8000 : 40000);
 
     $display("COVER steps %0d, held %0d, in band %0d, floor stops %0d, clamps %0d", cov_steps,

@@ -785,7 +785,7 @@ module tb_power_est;
     window_log2 = 4'd0;
     tick_period = 35;
     be_load = 200;
-    for (int i = 0; i < (SHORT ? 1 : 3); i++) begin
+    for (int i = 0; i < (SHORT ? 1 : 10); i++) begin
       run_windows(1, 0, 0);
       step($urandom_range(600, 1));
       rst_n = 1'b0;
