@@ -21,4 +21,5 @@ given in the interface specification (``interface.rst``).
 .. include:: spec/domain_seq.rst
 .. include:: spec/dep.rst
 .. include:: spec/dvfs.rst
+.. include:: spec/est.rst
 .. include:: spec/cap.rst

@@ -1,22 +1,11 @@
-Power estimation and capping (not in this release)
-==================================================
+Power capping (not in this release)
+===================================
 
-``pnc_power_est`` and ``pnc_cap`` are not part of this release. Their
-registers are implemented as plain storage, their status registers read 0,
-``o_thermal_trip`` and ``o_cluster_throttle`` are held low, and every PLL
-ceiling is held at the largest frequency word. The rules below are fixed
+``pnc_cap`` is not part of this release. Its registers are implemented as
+plain storage, its status registers read 0, ``o_thermal_trip`` and
+``o_cluster_throttle`` are held low, and every PLL ceiling is held at the
+largest frequency word. The rules below are fixed
 ahead of their design, because other units already depend on them.
-
-Estimation
-----------
-
-Activity pulses are counted per domain and class and drained round robin
-into window counts held in a RAM with two banks that alternate by window, so
-no event is lost or counted twice at a window boundary. The window is 16 us
-times ``2^WINDOW_LOG2``, up to 4 ms. During the next window every count is
-multiplied by the weight of its kind and class in the shared datapath, and
-the leakage of each powered domain is added from the leakage table, indexed
-by kind, VID bucket and temperature bucket.
 
 Capping loop
 ------------
