@@ -207,8 +207,8 @@ of a window is
         + m[d] * L[k][v][t]
 
 where ``v`` is ``VID[7:5]`` of rail r and ``t`` is ``TEMP[9:7]`` of rail r,
-or 7 when the rail temperature is not valid, both sampled in the boundary
-tick cycle that ends the window (section Windows). The four class terms are
+or 7 when the rail temperature is not valid, both sampled in the flip cycle
+that ends the window (section Windows). The four class terms are
 floored separately. No term or sum saturates: a class term is below 2^30,
 the leakage term below 2^29 and ``E[d]`` below 2^33.
 
@@ -343,22 +343,24 @@ visit in the closing sweep. Every event is counted in exactly one window. At
 then holds exactly its N ticks of leakage.
 
 Bank 0 holds window 0 and the banks alternate from there. The rail VID and
-temperature buckets ``v`` and ``t`` of window n are sampled in its boundary
-tick cycle B.
+temperature buckets ``v`` and ``t`` of window n are sampled in its flip
+cycle ``S(j + 1)``, where processing starts.
 
 Flip deferral
 ~~~~~~~~~~~~~
 
 The bank of window n + 1 still holds window n − 1 until that window has
-been processed. If the processing of window n − 1 has not finished by the
+been processed. Processing of window n − 1 has finished once its
+``o_pkg_power_valid`` pulse has been given. If that pulse has not come in a
 cycle before ``S(j + 1)``, the flip waits: sweep j + 1 and as many further
 sweeps as needed also drain into the bank of window n, and the flip happens
 at the start of the first sweep that begins after the processing has
 finished. Window n then holds the events of the extra sweeps, so nothing is
 lost, and its power is still divided by its nominal N. With the datapath free
-of break-even work, processing takes at most 220 cycles (section
+of break-even work, processing takes at most 200 cycles (section
 Processing), so deferral cannot happen while ticks are at least 33 cycles
-apart. A boundary tick that comes while an earlier window is still closing
+apart and break-even takes fewer than 100 datapath slots during the
+processing. A boundary tick that comes while an earlier window is still closing
 makes the window after the flip a closing window at once.
 
 Processing
@@ -366,8 +368,10 @@ Processing
 
 Processing of window n starts in the cycle of the flip that ends it. The
 domains are processed in order 0 to 26. Each domain takes two register file
-reads in odd cycles (row pair 2d, then 2d + 1, in the bank of window n), one
-read of the leakage table and five datapath operations in the order below.
+reads in odd cycles (row pair 2d + 1, then 2d, in the bank of window n), one
+read of the leakage table together with the second row read, and five
+datapath operations in the order below. A row is read once the operations of
+the row before it have been granted, at the latest in the read cycle.
 
 .. list-table::
    :header-rows: 1
@@ -380,42 +384,42 @@ read of the leakage table and five datapath operations in the order below.
      - c
      - Result
    * - 0
-     - ``n[d][0]``
-     - ``W[k][0]``
-     - 4
-     - 0
-     - class 0 term
-   * - 1
-     - ``n[d][1]``
-     - ``W[k][1]``
-     - 4
-     - 0
-     - class 1 term
-   * - 2
-     - ``m[d]``
-     - ``L[k][v][t]``
-     - 0
-     - 0
-     - leakage term
-   * - 3
      - ``n[d][2]``
      - ``W[k][2]``
      - 4
      - 0
      - class 2 term
-   * - 4
+   * - 1
      - ``n[d][3]``
      - ``W[k][3]``
      - 4
      - 0
      - class 3 term
+   * - 2
+     - ``n[d][0]``
+     - ``W[k][0]``
+     - 4
+     - 0
+     - class 0 term
+   * - 3
+     - ``n[d][1]``
+     - ``W[k][1]``
+     - 4
+     - 0
+     - class 1 term
+   * - 4
+     - ``m[d]``
+     - ``L[k][v][t]``
+     - 0
+     - 0
+     - leakage term
 
 The leakage read uses address ``64k + 8v + t`` on ``o_leak_rd_addr``. The
 results return in grant order and are summed into ``E[d]``. The operations
 of every domain issue even when their counts are 0, so each domain takes
 exactly five datapath slots. With no break-even work, the processing of a
-window ends at most 220 cycles after the flip, and each slot taken by
-break-even can delay it by one more cycle.
+window ends at most 200 cycles after the flip, and each slot taken by
+break-even can delay it by up to two more cycles.
 
 Running energy
 --------------
@@ -435,10 +439,10 @@ therefore always equals the sum of the domain counters modulo 2^64, and
 Package power
 ~~~~~~~~~~~~~
 
-The window energies of the 27 domains are also summed into ``P``. In the
-cycle after the package counter has taken domain 26 of the window,
-``o_pkg_power`` takes the power of the window and ``o_pkg_power_valid`` is
-high for one cycle. ``o_pkg_power`` holds its value until the next window.
+The window energies of the 27 domains are also summed into ``P``.
+``o_pkg_power`` takes the power of the window, and ``o_pkg_power_valid`` is
+high for one cycle, in the first cycle in which ``o_pkg_energy`` includes
+domain 26 of the window. ``o_pkg_power`` holds its value until the next window.
 
 Snapshot
 ~~~~~~~~
