@@ -30,11 +30,7 @@ module pnc_top
     input  logic [N_CORE-1:0] i_core_quiesce_ack,
 
     // Activity events, one-cycle pulses per domain and class
-    // verilator lint_off UNUSEDSIGNAL
-    // Activity and sensor inputs feed the estimation and capping units, which
-    // are not part of this release.
     input logic [N_DOM-1:0][N_CLASS-1:0] i_dom_activity,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Cluster L2 caches
     input  logic [N_CLUSTER-1:0][DIRTY_W-1:0] i_l2_dirty_gray,
@@ -65,10 +61,8 @@ module pnc_top
     input  logic [N_PLL-1:0]             i_pll_lock,
 
     // Thermal sensors
-    // verilator lint_off UNUSEDSIGNAL
     input logic [N_SENSOR-1:0][TEMP_W-1:0] i_sensor_temp,
     input logic [N_SENSOR-1:0]             i_sensor_valid,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Wake sources
     input logic [N_CORE-1:0] i_core_irq,
@@ -149,9 +143,26 @@ module pnc_top
   logic       [      CTX_W-1:0]              dec_ctx;
   logic       [      DUR_W-1:0]              dec_wait;
 
-  // Shared datapath clients reserved for estimation and capping
+  // Shared datapath clients
   logic       [N_DP_CLIENT-1:0]              dp_req;
   dp_op_t     [N_DP_CLIENT-1:0]              dp_op;
+
+  // Sensor front end and power estimation
+  logic       [     N_RAIL-1:0][ TEMP_W-1:0] rail_temp;
+  logic       [     N_RAIL-1:0]              rail_temp_valid;
+  logic       [   N_SENSOR-1:0]              sensor_stale;
+  logic       [    POWER_W-1:0]              pkg_power;
+  logic       [   ENERGY_W-1:0]              pkg_energy;
+  logic       [   ENERGY_W-1:0]              energy_snap;
+  logic                                      energy_snap_valid;
+  logic       [     LEAK_W-1:0]              leak_rd_data;
+  // The package power strobe is read by the capping loop, and the leakage
+  // read port by the register file, neither of which takes them yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                      pkg_power_valid;
+  logic                                      leak_rd_en;
+  logic       [            7:0]              leak_rd_addr;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Flush interfaces
   logic       [  N_CLUSTER-1:0][DIRTY_W-1:0] l2_dirty;
@@ -362,9 +373,9 @@ module pnc_top
       .o_init_done     (predict_init_done)
   );
 
-  // Estimation and capping are not built yet, so their datapath ports idle
-  assign dp_req = '0;
-  assign dp_op  = '0;
+  // The capping client is not built yet, so its datapath port idles
+  assign dp_req[DP_CAP] = 1'b0;
+  assign dp_op[DP_CAP]  = '0;
 
   pnc_breakeven u_breakeven (
       .i_clk            (i_clk),
@@ -597,6 +608,55 @@ module pnc_top
   );
 
   // ===========================================================================
+  // Sensor front end and power estimation
+  // ===========================================================================
+  pnc_sensor u_sensor (
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_tick           (tick),
+      .i_sensor_temp    (i_sensor_temp),
+      .i_sensor_valid   (i_sensor_valid),
+      .i_sensor_map     (cfg.sensor_map),
+      .i_stale_ticks    (cfg.sensor_stale_ticks),
+      .o_rail_temp      (rail_temp),
+      .o_rail_temp_valid(rail_temp_valid),
+      .o_sensor_stale   (sensor_stale)
+  );
+
+  // The leakage table read port of the register file is not there yet, so
+  // every entry reads 0.
+  assign leak_rd_data = '0;
+
+  pnc_power_est u_power_est (
+      .i_clk              (i_clk),
+      .i_rst_n            (rst_n),
+      .i_tick             (tick),
+      .i_window_log2      (cfg.window_log2),
+      .i_act_weight       (cfg.act_weight),
+      .i_energy_clear     (cfg.energy_clear),
+      .i_energy_sel       (cfg.energy_sel),
+      .i_energy_sel_wr    (cfg.energy_sel_wr),
+      .i_dom_activity     (i_dom_activity),
+      .i_dom_state        (dom_state),
+      .i_rail_vid         (rail_vid_now),
+      .i_rail_temp        (rail_temp),
+      .i_rail_temp_valid  (rail_temp_valid),
+      .o_leak_rd_en       (leak_rd_en),
+      .o_leak_rd_addr     (leak_rd_addr),
+      .i_leak_rd_data     (leak_rd_data),
+      .o_dp_req           (dp_req[DP_EST]),
+      .o_dp_op            (dp_op[DP_EST]),
+      .i_dp_gnt           (dp_gnt[DP_EST]),
+      .i_dp_res_valid     (dp_res_valid[DP_EST]),
+      .i_dp_res           (dp_res),
+      .o_pkg_power        (pkg_power),
+      .o_pkg_power_valid  (pkg_power_valid),
+      .o_pkg_energy       (pkg_energy),
+      .o_energy_snap      (energy_snap),
+      .o_energy_snap_valid(energy_snap_valid)
+  );
+
+  // ===========================================================================
   // Package event source
   // ===========================================================================
   // The always-on reset shares the package source with the DVFS timeouts and
@@ -627,14 +687,20 @@ module pnc_top
   end
 
   always_comb begin
-    sts             = '0;
-    sts.dom_state   = dom_state;
-    sts.dom_faulted = dom_faulted;
-    sts.l2_dirty    = l2_dirty;
-    sts.now         = now;
-    sts.now_valid   = now_valid;
-    sts.rail_vid    = rail_vid_now;
-    sts.pll_freq    = pll_freq_now;
+    sts                   = '0;
+    sts.dom_state         = dom_state;
+    sts.dom_faulted       = dom_faulted;
+    sts.l2_dirty          = l2_dirty;
+    sts.now               = now;
+    sts.now_valid         = now_valid;
+    sts.rail_vid          = rail_vid_now;
+    sts.pll_freq          = pll_freq_now;
+    sts.rail_temp         = rail_temp;
+    sts.sensor_stale      = sensor_stale;
+    sts.pkg_power         = pkg_power;
+    sts.pkg_energy        = pkg_energy;
+    sts.energy_snap       = energy_snap;
+    sts.energy_snap_valid = energy_snap_valid;
   end
 
   // ===========================================================================

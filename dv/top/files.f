@@ -20,6 +20,10 @@ rtl/pnc_rush_arb.sv
 rtl/pnc_dep.sv
 rtl/pnc_dvfs_rail.sv
 rtl/pnc_dvfs.sv
+rtl/pnc_sensor.sv
+rtl/pnc_est_count.sv
+rtl/pnc_est_energy.sv
+rtl/pnc_power_est.sv
 rtl/pnc_top.sv
 dv/model/pnc_model_seq_pkg.sv
 dv/bfm/pnc_core_bfm.sv
