@@ -156,7 +156,9 @@ i_dom_activity   27 x 4  in   i_clk  -      One-cycle pulse per event, by class
 ===============  ======  ===  =====  =====  ===================================
 
 Each cycle in which ``i_dom_activity[d][c]`` is high counts one event of class
-c in domain d.
+c in domain d. Every event is counted, at any rate up to one per cycle on
+every input, from the first cycle after a control reset. The energy of an
+event is the ACT_WEIGHT of its domain's kind and class.
 
 L2 caches
 ---------
@@ -260,8 +262,13 @@ i_sensor_temp    16 x 10  in   i_clk  -      Temperature reading
 i_sensor_valid   16       in   i_clk  -      Reading valid in this cycle
 ===============  =======  ===  =====  =====  ==================================
 
-A reading is used only in a cycle in which its valid is high. Thresholds in
-the thermal registers are in the same unsigned units as the readings.
+A reading is used only in a cycle in which its valid is high, and it is held
+until the next one. A sensor with no valid reading for SENSOR_CTRL.STALE
+ticks is stale (SENSOR_STATUS) until its next valid reading. Each rail's
+temperature (RAIL_TEMP) is the highest held reading of the sensors mapped to
+it that have reported since the control reset and are not stale, refreshed
+every 16 cycles. Thresholds in the thermal registers are in the same
+unsigned units as the readings.
 
 Wake sources
 ------------

@@ -123,31 +123,31 @@ module pnc_est_energy
   // ===========================================================================
   // Each domain reads its second row (classes 2 and 3) first, so that the last
   // operation of either row is granted in an odd cycle, when the next read
-  // can go out.
+  // can go out. The read goes out before that grant is known, which keeps the
+  // grant off the RAM and leakage read paths. A row that finds the last
+  // operation still waiting is dropped and read again at the next slot.
   logic [ DOM_W-1:0] rd_dom_r;
   logic              rd_half_r;
   logic              reads_done_r;
   logic              cap_r;
-  logic              cap_half_r;
-  logic [ DOM_W-1:0] cap_dom_r;
+  logic              cap_take;
   logic [ ROW_W-1:0] buf_r;
   logic              buf_half_r;
   logic [ DOM_W-1:0] buf_dom_r;
   logic [LEAK_W-1:0] leak_r;
   logic [  OP_W-1:0] op_idx_r;
   logic [  OP_W-1:0] ops_left_r;
-  logic              buf_free;
   logic              rd_go;
   logic [RAIL_W-1:0] rd_rail;
 
-  assign buf_free       = !cap_r && ((ops_left_r == '0) || ((ops_left_r == OP_W'(1)) && i_dp_gnt));
-  assign rd_go          = active_r && !reads_done_r && i_rd_slot && buf_free;
-  assign rd_rail        = rail_of(rd_dom_r);
+  assign rd_go = active_r && !reads_done_r && i_rd_slot && !cap_r && (ops_left_r <= OP_W'(1));
+  assign cap_take = cap_r && (ops_left_r == '0);
+  assign rd_rail = rail_of(rd_dom_r);
 
-  assign o_rd_en        = rd_go;
-  assign o_rd_bank      = bank_r;
-  assign o_rd_pair      = PAIR_W'({rd_dom_r, rd_half_r});
-  assign o_leak_rd_en   = rd_go && !rd_half_r;
+  assign o_rd_en = rd_go;
+  assign o_rd_bank = bank_r;
+  assign o_rd_pair = PAIR_W'({rd_dom_r, rd_half_r});
+  assign o_leak_rd_en = rd_go && !rd_half_r;
   assign o_leak_rd_addr = {kind_of(rd_dom_r), vid_bucket_r[rd_rail], temp_bucket_r[rd_rail]};
 
   always_ff @(posedge i_clk) begin
@@ -156,18 +156,14 @@ module pnc_est_energy
       rd_half_r    <= 1'b1;
       reads_done_r <= 1'b0;
       cap_r        <= 1'b0;
-      cap_half_r   <= 1'b0;
-      cap_dom_r    <= '0;
     end else begin
       cap_r <= rd_go;
       if (i_flip) begin
         rd_dom_r     <= '0;
         rd_half_r    <= 1'b1;
         reads_done_r <= 1'b0;
-      end else if (rd_go) begin
-        cap_half_r <= rd_half_r;
-        cap_dom_r  <= rd_dom_r;
-        rd_half_r  <= !rd_half_r;
+      end else if (cap_take) begin
+        rd_half_r <= !rd_half_r;
         if (!rd_half_r) begin
           rd_dom_r     <= rd_dom_r + DOM_W'(1);
           reads_done_r <= rd_dom_r == DOM_W'(N_DOM - 1);
@@ -195,13 +191,13 @@ module pnc_est_energy
       leak_r     <= '0;
       op_idx_r   <= '0;
       ops_left_r <= '0;
-    end else if (cap_r) begin
+    end else if (cap_take) begin
       buf_r      <= i_rd_data;
-      buf_half_r <= cap_half_r;
-      buf_dom_r  <= cap_dom_r;
+      buf_half_r <= rd_half_r;
+      buf_dom_r  <= rd_dom_r;
       op_idx_r   <= '0;
-      ops_left_r <= cap_half_r ? OP_W'(2) : OP_W'(3);
-      if (!cap_half_r) begin
+      ops_left_r <= rd_half_r ? OP_W'(2) : OP_W'(3);
+      if (!rd_half_r) begin
         leak_r <= i_leak_rd_data;
       end
     end else if (o_dp_req && i_dp_gnt) begin
@@ -510,7 +506,7 @@ module pnc_est_energy
   else $error("more results than domains in a window");
 
   a_read_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_r |-> ops_left_r == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_take |-> !o_dp_req)
   else $error("row captured over operations still waiting");
 
   a_update_spacing :

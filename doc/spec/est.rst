@@ -357,9 +357,9 @@ sweeps as needed also drain into the bank of window n, and the flip happens
 at the start of the first sweep that begins after the processing has
 finished. Window n then holds the events of the extra sweeps, so nothing is
 lost, and its power is still divided by its nominal N. With the datapath free
-of break-even work, processing takes at most 200 cycles (section
+of break-even work, processing takes at most 230 cycles (section
 Processing), so deferral cannot happen while ticks are at least 33 cycles
-apart and break-even takes fewer than 100 datapath slots during the
+apart and break-even takes fewer than 90 datapath slots during the
 processing. A boundary tick that comes while an earlier window is still closing
 makes the window after the flip a closing window at once.
 
@@ -370,8 +370,11 @@ Processing of window n starts in the cycle of the flip that ends it. The
 domains are processed in order 0 to 26. Each domain takes two register file
 reads in odd cycles (row pair 2d + 1, then 2d, in the bank of window n), one
 read of the leakage table together with the second row read, and five
-datapath operations in the order below. A row is read once the operations of
-the row before it have been granted, at the latest in the read cycle.
+datapath operations in the order below. A row is read in an odd cycle in
+which at most one operation of the row before it is still waiting. If that
+operation has not been granted by the end of the read cycle, the row is
+dropped and read again in the next odd cycle, together with its leakage
+entry.
 
 .. list-table::
    :header-rows: 1
@@ -417,9 +420,9 @@ the row before it have been granted, at the latest in the read cycle.
 The leakage read uses address ``64k + 8v + t`` on ``o_leak_rd_addr``. The
 results return in grant order and are summed into ``E[d]``. The operations
 of every domain issue even when their counts are 0, so each domain takes
-exactly five datapath slots. With no break-even work, the processing of a
-window ends at most 200 cycles after the flip, and each slot taken by
-break-even can delay it by up to two more cycles.
+exactly five datapath slots. With no break-even work a domain takes 8
+cycles, and ``o_pkg_power_valid`` comes at most 230 cycles after the flip.
+Each slot taken by break-even can delay it by up to two more cycles.
 
 Running energy
 --------------

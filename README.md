@@ -53,6 +53,13 @@ and the package wake.
 - Resets, a wrap-safe 32-bit time base crossed in Gray code, 16 wake timers,
   the synchronizer bank, and an always-on part that captures a control reset
   and refuses a package-sleep handoff while a wake or APB transfer is pending.
+- Power estimation over windows of 16 us to 4 ms: per-domain activity
+  counters drained round robin into a two-bank register file that flips by
+  window, weights and a leakage table by kind, VID and temperature bucket
+  applied on the shared datapath, 64-bit running energy per domain and for
+  the package, and the package power of the last window. A sensor front end
+  gives each rail the highest usable reading of its sensors and flags stale
+  sensors.
 - APB4 register file with the full register map, an event log of 32 entries
   and a level interrupt. The register header is `sw/pnc_regs.h`.
 
@@ -103,11 +110,13 @@ waived and 2 known survivors.
 
 ## Known issues
 
-- Power estimation (`pnc_power_est`) and capping, thermal limits and the
-  current throttle (`pnc_cap`) are not built. `o_thermal_trip` and
-  `o_cluster_throttle` are held low, every PLL ceiling is held at the largest
-  word, the activity and sensor inputs are unused, and their registers are
-  plain storage whose status fields read 0. The capping target has no
+- Capping, thermal limits and the current throttle (`pnc_cap`) are not
+  built. `o_thermal_trip` and `o_cluster_throttle` are held low, every PLL
+  ceiling is held at the largest word, and the capping registers are plain
+  storage whose status fields read 0.
+- The power estimate has no unit testbench or reference model yet. Its
+  leakage term reads every table entry as 0, because the register file has
+  no estimation read port into the leakage table yet. The capping target has no
   figure. Design-review findings DR10, DR11 and S3 are rules in the
   specification without RTL.
 - The package sleep sequence is not built. The always-on part accepts and
