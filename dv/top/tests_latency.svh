@@ -215,7 +215,11 @@ endtask
 // when its quiesce request rises at the pin (two cycles after the decision
 // reaches its sequencer), an L2's when DOM_STATE4, read back to back every
 // two cycles, first shows it out of RUN. Both are measured from the cycle in
-// which the idle pins rise and must be within 96 cycles.
+// which the idle pins rise and must be within 96 cycles. The power estimate
+// runs at its highest rate throughout: the shortest window, and every class
+// of every domain active in every cycle it can be, from the end of the first
+// window on. Whether its datapath operations meet the burst depends on the
+// window phase, which the test does not steer.
 task automatic t_lat_decision();
   int          idle_at;
   int          q_at     [   N_CORE];
@@ -225,7 +229,20 @@ task automatic t_lat_decision();
   int          spent;
   logic [31:0] data;
   logic        err;
+  logic [31:0] power;
   wait_boot("lat_decision");
+  reg_wr(R_EST_CTRL, 32'h0);
+  uncore_activity = '1;
+  for (int c = 0; c < N_CORE; c++) core_act_rate[c] = 8'hFF;
+
+  // The new window code applies from the end of the reset window of 1024
+  // ticks, whose package power shows that the estimate runs.
+  power = 0;
+  for (int i = 0; i < 100 && power == 0; i++) begin
+    repeat (500) @(posedge i_clk);
+    reg_rd(R_PKG_POWER, power);
+  end
+  check(power != 0, "the power estimate closed its first window");
   note(
       "observation: cores at the rise of o_core_quiesce_req, L2s at the first DOM_STATE4 read (accept cycle) that shows the L2 out of RUN");
   be_commit(coef(32'h1800, 32'h100, 32'h300, 32'h10, 32'h8889, 3), coef(
@@ -271,4 +288,5 @@ task automatic t_lat_decision();
   measure("lat_decision_worst_l2_cycles", worst_l2);
   check_le("every core decision within 96 cycles of the idle pins", 96, worst);
   check_le("every cluster decision within 96 cycles of the idle pins", 96, worst_l2);
+
 endtask
