@@ -5,7 +5,10 @@
 module pnc_regs
   import pnc_pkg::*;
 #(
-    localparam int N_EVT_SRC = N_DOM + 1
+    localparam int N_VID_BUCKET  = 8,
+    localparam int N_TEMP_BUCKET = 8,
+    localparam int LEAK_DEPTH    = N_KIND * N_VID_BUCKET * N_TEMP_BUCKET,
+    localparam int LEAK_ADDR_W   = $clog2(LEAK_DEPTH)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -24,23 +27,25 @@ module pnc_regs
     output logic                  o_pready,
     output logic                  o_pslverr,
     input  logic                  i_init_done,
+    input  logic                  i_apb_hold,
+
+    // Estimation read port of the leakage table
+    input  logic                   i_leak_rd_en,
+    input  logic [LEAK_ADDR_W-1:0] i_leak_rd_addr,
+    output logic [     LEAK_W-1:0] o_leak_rd_data,
 
     // Units
     output cfg_t                 o_cfg,
-    // Status of the estimation, capping and package sleep units is not read
-    // back until their registers are decoded
-    // verilator lint_off UNUSEDSIGNAL
     input  sts_t                 i_sts,
-    // verilator lint_on UNUSEDSIGNAL
     input  hw_upd_t              i_hw,
     /* verilator lint_off UNUSEDSIGNAL */  // log entries keep the low time bits only
     input  logic    [TICK_W-1:0] i_now,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Event log sources and interrupts
-    input  logic [N_EVT_SRC-1:0]                 i_evt_valid,
-    input  logic [N_EVT_SRC-1:0][EVT_CODE_W-1:0] i_evt_code,
-    output logic [N_EVT_SRC-1:0]                 o_evt_ack,
+    input  logic [N_LOG_SRC-1:0]                 i_evt_valid,
+    input  logic [N_LOG_SRC-1:0][EVT_CODE_W-1:0] i_evt_code,
+    output logic [N_LOG_SRC-1:0]                 o_evt_ack,
     input  logic [    N_IRQ-1:0]                 i_irq_set,
     output logic                                 o_irq
 );
@@ -92,6 +97,9 @@ module pnc_regs
   localparam logic [ADDR_W-1:0] A_TIMEOUT3 = 12'h1CC;
   localparam logic [ADDR_W-1:0] A_RUSH_BUDGET = 12'h1D0;
   localparam logic [ADDR_W-1:0] A_SEG_COST = 12'h1D4;
+  localparam logic [ADDR_W-1:0] A_PKG_CTRL = 12'h1E0;
+  localparam logic [ADDR_W-1:0] A_PKG_STATUS = 12'h1E4;
+  localparam logic [ADDR_W-1:0] A_PKG_RESIDENCY = 12'h1E8;
 
   // L2
   localparam logic [ADDR_W-1:0] A_L2_DIRTY = 12'h200;
@@ -115,6 +123,9 @@ module pnc_regs
   localparam logic [ADDR_W-1:0] A_PKG_POWER = 12'h604;
   localparam logic [ADDR_W-1:0] A_PKG_ENERGY_L = 12'h608;
   localparam logic [ADDR_W-1:0] A_PKG_ENERGY_H = 12'h60C;
+  localparam logic [ADDR_W-1:0] A_ENERGY_SEL = 12'h610;
+  localparam logic [ADDR_W-1:0] A_DOM_ENERGY_L = 12'h614;
+  localparam logic [ADDR_W-1:0] A_DOM_ENERGY_H = 12'h618;
   localparam logic [ADDR_W-1:0] A_ACT_WEIGHT = 12'h620;
 
   // Capping, thermal and current
@@ -134,6 +145,11 @@ module pnc_regs
   localparam logic [ADDR_W-1:0] A_CUR_LIMIT0 = 12'h744;
   localparam logic [ADDR_W-1:0] A_CUR_LIMIT1 = 12'h748;
   localparam logic [ADDR_W-1:0] A_CUR_HYST = 12'h74C;
+  localparam logic [ADDR_W-1:0] A_CAP_STATUS = 12'h750;
+  localparam logic [ADDR_W-1:0] A_THERM_PSTATE = 12'h754;
+  localparam logic [ADDR_W-1:0] A_SENSOR_CTRL = 12'h758;
+  localparam logic [ADDR_W-1:0] A_SENSOR_STATUS = 12'h75C;
+  localparam logic [ADDR_W-1:0] A_CUR_STATUS = 12'h760;
 
   // Leakage table window
   localparam logic [ADDR_W-1:0] A_LEAK = 12'hC00;
@@ -143,7 +159,7 @@ module pnc_regs
   // Event log entry
   localparam int LOG_DEPTH = 32;
   localparam int LOG_TIME_W = 18;
-  localparam int LOG_SRC_W = $clog2(N_EVT_SRC);
+  localparam int LOG_SRC_W = $clog2(N_LOG_SRC);
   localparam int LOG_ENTRY_W = EVT_CODE_W + LOG_SRC_W + LOG_TIME_W;
   localparam int LOG_COUNT_W = $clog2(LOG_DEPTH) + 1;
   localparam int LOG_VALID_BIT = 31;
@@ -151,13 +167,14 @@ module pnc_regs
   localparam int LOG_SRC_LSB = 18;
 
   // Leakage RAM, one 8-bit lane per write strobe
-  localparam int N_VID_BUCKET = 8;
-  localparam int N_TEMP_BUCKET = 8;
-  localparam int LEAK_DEPTH = N_KIND * N_VID_BUCKET * N_TEMP_BUCKET;
-  localparam int LEAK_ADDR_W = $clog2(LEAK_DEPTH);
   localparam int N_LEAK_LANE = LEAK_W / 8;
 
   localparam int N_DOM_STATE_WORD = (N_DOM + 3) / 4;
+
+  // Register fields
+  localparam int EST_CLEAR_BIT = 8;
+  localparam int SNAP_VALID_BIT = 31;
+  localparam int PKG_ENTRY_W = 16;
 
   // ===========================================================================
   // Reset values
@@ -224,6 +241,7 @@ module pnc_regs
       3'd5, 3'd5, 3'd4, 3'd4, 3'd3, 3'd3, 3'd3, 3'd2, 3'd2, 3'd2, 3'd1, 3'd1, 3'd1, 3'd0, 3'd0, 3'd0
     };
     c.therm_interval = 16'h0400;
+    c.sensor_stale_ticks = 16'h0100;
 
     c.cur_weight = {6'd8, 6'd4, 6'd2, 6'd1};
     c.cur_limit = {N_CLUSTER{12'hFFF}};
@@ -235,15 +253,18 @@ module pnc_regs
   // Transfer acceptance
   // ===========================================================================
   // A transfer is accepted in its first cycle with PSEL high once the slave is
-  // ready, normally its setup phase. Its response flops are loaded at the end
-  // of that cycle, or one cycle later for a RAM read.
+  // ready and not held, normally its setup phase. Its response flops are
+  // loaded at the end of that cycle, or later for a log read or a leakage
+  // table access.
   logic              clear_done_r;
   logic              pready_r;
   logic              pslverr_r;
   logic [DATA_W-1:0] prdata_r;
   logic              slow_r;
   logic              slow_log_r;
+  logic              leak_wait_r;
   logic              ready;
+  logic              busy;
   logic              accept;
   logic [ADDR_W-1:0] addr;
   logic              hit;
@@ -253,20 +274,21 @@ module pnc_regs
   logic              error;
   logic              wr_en;
   logic              rd_en;
-  logic              slow;
+  logic              log_read;
   logic [DATA_W-1:0] rd_word;
   logic [DATA_W-1:0] wmask;
   logic [DATA_W-1:0] wbits;
   logic [DATA_W-1:0] merged;
 
-  assign ready  = i_init_done && clear_done_r;
-  assign accept = i_psel && ready && !pready_r && !slow_r;
-  assign addr   = {i_paddr[ADDR_W-1:2], 2'b00};
+  assign ready    = i_init_done && clear_done_r && !i_apb_hold;
+  assign busy     = pready_r || slow_r || leak_wait_r;
+  assign accept   = i_psel && ready && !busy;
+  assign addr     = {i_paddr[ADDR_W-1:2], 2'b00};
 
-  assign error  = !i_pprot[0] || !hit || (i_pwrite && !writable);
-  assign wr_en  = accept && i_pwrite && !error;
-  assign rd_en  = accept && !i_pwrite && !error;
-  assign slow   = rd_en && (is_log || is_leak);
+  assign error    = !i_pprot[0] || !hit || (i_pwrite && !writable);
+  assign wr_en    = accept && i_pwrite && !error;
+  assign rd_en    = accept && !i_pwrite && !error;
+  assign log_read = rd_en && is_log;
 
   always_comb begin
     for (int b = 0; b < DATA_W / 8; b++) begin
@@ -284,24 +306,27 @@ module pnc_regs
   // because member selects with a variable index are not portable.
   localparam int PSTATE_ENTRY_W = FREQ_W + VID_W;
 
-  cfg_t                                              cfg_r;
-  cfg_t                                              cfg_nxt;
-  logic     [        N_CORE-1:0][        TICK_W-1:0] deadline_view;
-  logic     [        N_CORE-1:0][        TICK_W-1:0] deadline_new;
-  be_coef_t [     N_BE_KIND-1:0]                     be_view;
-  be_coef_t [     N_BE_KIND-1:0]                     be_new;
-  be_coef_t                                          be_sel;
-  be_coef_t                                          be_upd;
-  logic     [N_PLL*N_PSTATE-1:0][PSTATE_ENTRY_W-1:0] pstate_view;
-  logic     [N_PLL*N_PSTATE-1:0][PSTATE_ENTRY_W-1:0] pstate_new;
-  logic     [N_KIND*N_CLASS-1:0][      WEIGHT_W-1:0] weight_view;
-  logic     [N_KIND*N_CLASS-1:0][      WEIGHT_W-1:0] weight_new;
-  logic     [         N_IRQ-1:0]                     irq_status_r;
-  logic     [         N_IRQ-1:0]                     irq_status_nxt;
-  logic     [         N_IRQ-1:0]                     irq_enable_r;
-  logic                                              irq_r;
-  logic     [   LOG_COUNT_W-1:0]                     log_count;
-  logic     [               7:0]                     log_drops;
+  cfg_t                                               cfg_r;
+  cfg_t                                               cfg_nxt;
+  logic     [         N_CORE-1:0][        TICK_W-1:0] deadline_view;
+  logic     [         N_CORE-1:0][        TICK_W-1:0] deadline_new;
+  be_coef_t [      N_BE_KIND-1:0]                     be_view;
+  be_coef_t [      N_BE_KIND-1:0]                     be_new;
+  be_coef_t                                           be_sel;
+  be_coef_t                                           be_upd;
+  logic     [ N_PLL*N_PSTATE-1:0][PSTATE_ENTRY_W-1:0] pstate_view;
+  logic     [ N_PLL*N_PSTATE-1:0][PSTATE_ENTRY_W-1:0] pstate_new;
+  logic     [ N_KIND*N_CLASS-1:0][      WEIGHT_W-1:0] weight_view;
+  logic     [ N_KIND*N_CLASS-1:0][      WEIGHT_W-1:0] weight_new;
+  logic     [          N_IRQ-1:0]                     irq_status_r;
+  logic     [          N_IRQ-1:0]                     irq_status_nxt;
+  logic     [          N_IRQ-1:0]                     irq_enable_r;
+  logic                                               irq_r;
+  logic     [    LOG_COUNT_W-1:0]                     log_count;
+  logic     [                7:0]                     log_drops;
+  logic     [    PKG_ENTRY_W-1:0]                     pkg_entries_r;
+  logic                                               pkg_sleep_set_r;
+  logic     [ENERGY_W-DATA_W-1:0]                     energy_high_r;
 
   assign deadline_view = cfg_r.timer_deadline;
   assign be_view       = cfg_r.be_shadow;
@@ -332,6 +357,8 @@ module pnc_regs
   logic [               2*DATA_W-1:0]               sensor_map_words;
   logic [                 DATA_W-1:0]               mode_word;
   logic [                 DATA_W-1:0]               cur_weight_word;
+  logic [                 N_RAIL-1:0][PSTATE_W-1:0] therm_pstate;
+  logic [                 DATA_W-1:0]               therm_pstate_word;
 
   assign dom_state      = i_sts.dom_state;
   assign pll_freq       = i_sts.pll_freq;
@@ -344,6 +371,7 @@ module pnc_regs
   assign sensor_map     = cfg_r.sensor_map;
   assign mode           = cfg_r.mode;
   assign cur_weight     = cfg_r.cur_weight;
+  assign therm_pstate   = i_sts.therm_pstate;
 
   always_comb begin
     dom_state_words = '0;
@@ -381,6 +409,11 @@ module pnc_regs
     cur_weight_word = '0;
     for (int a = 0; a < N_CLASS; a++) begin
       cur_weight_word[8*a+:6] = cur_weight[a];
+    end
+
+    therm_pstate_word = '0;
+    for (int r = 0; r < N_RAIL; r++) begin
+      therm_pstate_word[4*r+:PSTATE_W] = therm_pstate[r];
     end
   end
 
@@ -492,6 +525,17 @@ module pnc_regs
         A_RUSH_BUDGET:       rd_word = DATA_W'(cfg_r.rush_budget);
         A_SEG_COST:          rd_word = cfg_r.seg_cost;
 
+        // Package sleep
+        A_PKG_CTRL: rd_word = DATA_W'(cfg_r.pkg_sleep_en);
+        A_PKG_STATUS: begin
+          writable = 1'b0;
+          rd_word  = {pkg_entries_r, (DATA_W - PKG_ENTRY_W)'(i_sts.pkg_state)};
+        end
+        A_PKG_RESIDENCY: begin
+          writable = 1'b0;
+          rd_word  = i_sts.pkg_residency;
+        end
+
         // DVFS
         A_PSTATE_REQ:  rd_word = pstate_req_word;
         A_IDLE_PSTATE: rd_word = idle_pstate_word;
@@ -521,7 +565,19 @@ module pnc_regs
         end
         A_PKG_ENERGY_H: begin
           writable = 1'b0;
-          rd_word  = i_sts.pkg_energy[63:32];
+          rd_word  = energy_high_r;
+        end
+        A_ENERGY_SEL: begin
+          rd_word                 = DATA_W'(cfg_r.energy_sel);
+          rd_word[SNAP_VALID_BIT] = i_sts.energy_snap_valid;
+        end
+        A_DOM_ENERGY_L: begin
+          writable = 1'b0;
+          rd_word  = i_sts.energy_snap[31:0];
+        end
+        A_DOM_ENERGY_H: begin
+          writable = 1'b0;
+          rd_word  = i_sts.energy_snap[63:32];
         end
 
         // Capping, thermal and current
@@ -553,6 +609,23 @@ module pnc_regs
         A_CUR_LIMIT0:  rd_word = {4'h0, cfg_r.cur_limit[1], 4'h0, cfg_r.cur_limit[0]};
         A_CUR_LIMIT1:  rd_word = {4'h0, cfg_r.cur_limit[3], 4'h0, cfg_r.cur_limit[2]};
         A_CUR_HYST:    rd_word = DATA_W'(cfg_r.cur_hyst);
+        A_CAP_STATUS: begin
+          writable = 1'b0;
+          rd_word  = {14'h0, i_sts.cap_hold, i_sts.cap_sat, i_sts.cap_frac};
+        end
+        A_THERM_PSTATE: begin
+          writable = 1'b0;
+          rd_word  = therm_pstate_word;
+        end
+        A_SENSOR_CTRL: rd_word = DATA_W'(cfg_r.sensor_stale_ticks);
+        A_SENSOR_STATUS: begin
+          writable = 1'b0;
+          rd_word  = DATA_W'(i_sts.sensor_stale);
+        end
+        A_CUR_STATUS: begin
+          writable = 1'b0;
+          rd_word  = DATA_W'(i_sts.throttle);
+        end
 
         default: hit = 1'b0;
       endcase
@@ -633,10 +706,12 @@ module pnc_regs
   end
 
   always_comb begin
-    cfg_nxt           = cfg_r;
+    cfg_nxt = cfg_r;
 
     // Hardware updates
-    cfg_nxt.retry     = '0;
+    cfg_nxt.retry = '0;
+    cfg_nxt.energy_clear = 1'b0;
+    cfg_nxt.energy_sel_wr = 1'b0;
     cfg_nxt.timer_arm = (((cfg_r.timer_arm | arm_set) & ~i_hw.timer_fired) | rearm_r) & ~arm_clear;
     cfg_nxt.be_commit = cfg_r.be_commit & ~i_hw.be_committed;
 
@@ -697,6 +772,7 @@ module pnc_regs
         end
         A_RUSH_BUDGET: cfg_nxt.rush_budget = merged[COST_W-1:0];
         A_SEG_COST:    cfg_nxt.seg_cost = merged;
+        A_PKG_CTRL:    cfg_nxt.pkg_sleep_en = merged[0];
 
         // DVFS
         A_PSTATE_REQ:  cfg_nxt.pstate_req = pstate_req_new;
@@ -714,7 +790,14 @@ module pnc_regs
         end
 
         // Power estimation
-        A_EST_CTRL: cfg_nxt.window_log2 = merged[3:0];
+        A_EST_CTRL: begin
+          cfg_nxt.window_log2  = merged[3:0];
+          cfg_nxt.energy_clear = wbits[EST_CLEAR_BIT];
+        end
+        A_ENERGY_SEL: begin
+          cfg_nxt.energy_sel    = merged[DOM_W-1:0];
+          cfg_nxt.energy_sel_wr = i_pstrb[0];
+        end
 
         // Capping, thermal and current
         A_CAP_CTRL: begin
@@ -750,6 +833,7 @@ module pnc_regs
           cfg_nxt.cur_limit[3] = merged[27:16];
         end
         A_CUR_HYST:    cfg_nxt.cur_hyst = merged[11:0];
+        A_SENSOR_CTRL: cfg_nxt.sensor_stale_ticks = merged[DUR_W-1:0];
 
         default: ;
       endcase
@@ -770,6 +854,28 @@ module pnc_regs
   assign o_cfg = cfg_r;
 
   // ===========================================================================
+  // Package energy snapshot and package sleep entries
+  // ===========================================================================
+  // A PKG_ENERGY_LO read keeps the upper half of the same value for the next
+  // PKG_ENERGY_HI read. An entry is counted on the rising edge of its
+  // interrupt cause.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      energy_high_r   <= '0;
+      pkg_entries_r   <= '0;
+      pkg_sleep_set_r <= 1'b0;
+    end else begin
+      if (rd_en && (addr == A_PKG_ENERGY_L)) begin
+        energy_high_r <= i_sts.pkg_energy[ENERGY_W-1:DATA_W];
+      end
+      pkg_sleep_set_r <= i_irq_set[IRQ_PKG_SLEEP];
+      if (i_irq_set[IRQ_PKG_SLEEP] && !pkg_sleep_set_r) begin
+        pkg_entries_r <= pkg_entries_r + PKG_ENTRY_W'(1);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Event log
   // ===========================================================================
   logic                   log_pop;
@@ -785,7 +891,7 @@ module pnc_regs
   assign log_clear = wr_en && (addr == A_LOG_CTRL) && wbits[0];
 
   pnc_regs_log #(
-      .N_SRC (N_EVT_SRC),
+      .N_SRC (N_LOG_SRC),
       .DEPTH (LOG_DEPTH),
       .TIME_W(LOG_TIME_W)
   ) u_log (
@@ -821,6 +927,9 @@ module pnc_regs
   // ===========================================================================
   // The RAM contents are unknown at power-up, so every entry is written with
   // zero after each control reset before the first transfer is accepted.
+  // The estimation read wins the port, and an APB access that meets it waits
+  // for the next cycle without one. The APB address and write data are taken
+  // from the bus in that cycle, which the master holds through the access.
   logic [LEAK_ADDR_W-1:0]      clear_addr_r;
   logic [N_LEAK_LANE-1:0]      leak_en;
   logic                        leak_we;
@@ -828,13 +937,25 @@ module pnc_regs
   logic [N_LEAK_LANE-1:0][7:0] leak_wdata;
   logic [N_LEAK_LANE-1:0][7:0] leak_rdata;
   logic                        leak_access;
+  logic                        leak_go;
+  logic                        leak_read_r;
 
-  assign leak_access = accept && !error && is_leak;
-  assign leak_we     = !clear_done_r || i_pwrite;
-  assign leak_addr   = clear_done_r ? addr[LEAK_ADDR_W+1:2] : clear_addr_r;
+  assign leak_access = (accept && !error && is_leak) || leak_wait_r;
+  assign leak_go     = leak_access && !i_leak_rd_en;
+  assign leak_we     = !clear_done_r || (leak_go && i_pwrite);
+
+  always_comb begin
+    if (!clear_done_r) begin
+      leak_addr = clear_addr_r;
+    end else if (i_leak_rd_en) begin
+      leak_addr = i_leak_rd_addr;
+    end else begin
+      leak_addr = addr[LEAK_ADDR_W+1:2];
+    end
+  end
 
   for (genvar l = 0; l < N_LEAK_LANE; l++) begin : g_leak
-    assign leak_en[l]    = !clear_done_r || (leak_access && (!i_pwrite || i_pstrb[l]));
+    assign leak_en[l] = !clear_done_r || i_leak_rd_en || (leak_go && (!i_pwrite || i_pstrb[l]));
     assign leak_wdata[l] = clear_done_r ? i_pwdata[8*l+:8] : 8'h00;
 
     pnc_ram_sp #(
@@ -860,9 +981,27 @@ module pnc_regs
     end
   end
 
+  // An estimation read during the clearing returns 0, the value being written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leak_wait_r <= 1'b0;
+      leak_read_r <= 1'b0;
+    end else begin
+      leak_wait_r <= leak_access && i_leak_rd_en;
+      leak_read_r <= i_leak_rd_en && clear_done_r;
+    end
+  end
+
+  assign o_leak_rd_data = leak_read_r ? LEAK_W'(leak_rdata) : '0;
+
   // ===========================================================================
   // APB response
   // ===========================================================================
+  // Register accesses and error responses have no wait state
+  logic fast_done;
+
+  assign fast_done = accept && !log_read && (error || !is_leak);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pready_r   <= 1'b0;
@@ -871,10 +1010,10 @@ module pnc_regs
       slow_r     <= 1'b0;
       slow_log_r <= 1'b0;
     end else begin
-      pready_r   <= (accept && !slow) || slow_r;
+      pready_r   <= fast_done || (leak_go && i_pwrite) || slow_r;
       pslverr_r  <= accept && error;
-      slow_r     <= slow;
-      slow_log_r <= is_log;
+      slow_r     <= log_read || (leak_go && !i_pwrite);
+      slow_log_r <= log_read;
 
       if (slow_r) begin
         prdata_r <= slow_log_r ? log_word : DATA_W'(leak_rdata);
@@ -944,8 +1083,34 @@ module pnc_regs
   a_pready_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !clear_done_r |-> !o_pready);
 
-  a_slow_one_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slow |=> !o_pready ##1 o_pready);
+  a_log_one_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_read |=> !o_pready ##1 o_pready);
+
+  a_leak_read_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    leak_go && !i_pwrite |=> !o_pready ##1 o_pready);
+
+  a_leak_write_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leak_go && i_pwrite |=> o_pready);
+
+  a_leak_priority :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_leak_rd_en |-> !leak_go);
+
+  a_leak_est_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_leak_rd_en && clear_done_r |-> !leak_we && leak_en == '1 && leak_addr == i_leak_rd_addr);
+
+  a_leak_wait_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leak_wait_r |-> $past(
+      i_leak_rd_en
+  ) && o_pready == 1'b0);
+
+  a_hold_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_hold |-> !accept);
+
+  a_hold_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_apb_hold && !slow_r && !leak_wait_r |=> !o_pready);
 
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(

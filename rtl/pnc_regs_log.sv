@@ -5,7 +5,7 @@
 module pnc_regs_log
   import pnc_pkg::*;
 #(
-    parameter  int N_SRC   = N_DOM + 1,
+    parameter  int N_SRC   = N_LOG_SRC,
     parameter  int DEPTH   = 32,
     parameter  int TIME_W  = 18,
     localparam int SRC_W   = $clog2(N_SRC),

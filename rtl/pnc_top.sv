@@ -195,8 +195,8 @@ module pnc_top
   logic       [      N_DOM-1:0]              dom_quiesce_req;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Event log sources: one per domain and one for the package
-  localparam int N_EVT_SRC = N_DOM + 1;
+  // Event log sources: one per domain, the package and the limits
+  localparam int N_EVT_SRC = N_LOG_SRC;
   logic [ N_EVT_SRC-1:0]                 evt_valid;
   logic [ N_EVT_SRC-1:0][EVT_CODE_W-1:0] evt_code;
   logic [ N_EVT_SRC-1:0]                 evt_ack;
@@ -271,29 +271,41 @@ module pnc_top
   // ===========================================================================
   assign init_done = idle_init_done & predict_init_done;
 
+  // Package sleep hold and estimation read port of the leakage table
+  logic              apb_hold;
+  logic              leak_rd_en;
+  logic [       7:0] leak_rd_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LEAK_W-1:0] leak_rd_data;
+  // verilator lint_on UNUSEDSIGNAL
+
   pnc_regs u_regs (
-      .i_clk      (i_clk),
-      .i_rst_n    (rst_n),
-      .i_psel     (i_psel),
-      .i_penable  (i_penable),
-      .i_pwrite   (i_pwrite),
-      .i_paddr    (i_paddr),
-      .i_pwdata   (i_pwdata),
-      .i_pstrb    (i_pstrb),
-      .i_pprot    (i_pprot),
-      .o_prdata   (o_prdata),
-      .o_pready   (o_pready),
-      .o_pslverr  (o_pslverr),
-      .i_init_done(init_done),
-      .o_cfg      (cfg),
-      .i_sts      (sts),
-      .i_hw       (hw_upd),
-      .i_now      (now),
-      .i_evt_valid(evt_valid),
-      .i_evt_code (evt_code),
-      .o_evt_ack  (evt_ack),
-      .i_irq_set  (irq_set),
-      .o_irq      (o_irq)
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_psel        (i_psel),
+      .i_penable     (i_penable),
+      .i_pwrite      (i_pwrite),
+      .i_paddr       (i_paddr),
+      .i_pwdata      (i_pwdata),
+      .i_pstrb       (i_pstrb),
+      .i_pprot       (i_pprot),
+      .o_prdata      (o_prdata),
+      .o_pready      (o_pready),
+      .o_pslverr     (o_pslverr),
+      .i_init_done   (init_done),
+      .i_apb_hold    (apb_hold),
+      .i_leak_rd_en  (leak_rd_en),
+      .i_leak_rd_addr(leak_rd_addr),
+      .o_leak_rd_data(leak_rd_data),
+      .o_cfg         (cfg),
+      .i_sts         (sts),
+      .i_hw          (hw_upd),
+      .i_now         (now),
+      .i_evt_valid   (evt_valid),
+      .i_evt_code    (evt_code),
+      .o_evt_ack     (evt_ack),
+      .i_irq_set     (irq_set),
+      .o_irq         (o_irq)
   );
 
   // ===========================================================================
@@ -627,21 +639,36 @@ module pnc_top
   end
 
   always_comb begin
-    sts             = '0;
-    sts.dom_state   = dom_state;
-    sts.dom_faulted = dom_faulted;
-    sts.l2_dirty    = l2_dirty;
-    sts.now         = now;
-    sts.now_valid   = now_valid;
-    sts.rail_vid    = rail_vid_now;
-    sts.pll_freq    = pll_freq_now;
+    sts              = '0;
+    sts.dom_state    = dom_state;
+    sts.dom_faulted  = dom_faulted;
+    sts.l2_dirty     = l2_dirty;
+    sts.now          = now;
+    sts.now_valid    = now_valid;
+    sts.rail_vid     = rail_vid_now;
+    sts.pll_freq     = pll_freq_now;
+
+    // The capping status reads as an uncapped loop until the capping unit is
+    // built: full ceiling fraction and the top thermal P-state on every rail
+    sts.cap_frac     = '1;
+    sts.therm_pstate = {N_RAIL{PSTATE_W'(N_PSTATE - 1)}};
   end
+
+  // ===========================================================================
+  // Package sleep hold, leakage table reads and the limits event source, idle
+  // until their units are built
+  // ===========================================================================
+  assign evt_valid[EVT_SRC_LIMIT] = 1'b0;
+  assign evt_code[EVT_SRC_LIMIT]  = EVT_NONE;
+  assign apb_hold                 = 1'b0;
+  assign leak_rd_en               = 1'b0;
+  assign leak_rd_addr             = '0;
 
   // ===========================================================================
   // Outputs of units not built yet, held at their off values
   // ===========================================================================
-  assign o_thermal_trip     = 1'b0;
-  assign o_cluster_throttle = '0;
+  assign o_thermal_trip           = 1'b0;
+  assign o_cluster_throttle       = '0;
 
   // ===========================================================================
   // Assertions

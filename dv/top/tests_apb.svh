@@ -8,9 +8,9 @@
 // Expected values are typed from the register map of the interface
 // specification.
 task automatic apb_check_reset_values();
-  int           addr[64];
-  logic  [31:0] val [64];
-  string        name[64];
+  int           addr[96];
+  logic  [31:0] val [96];
+  string        name[96];
   int           n;
   n = 0;
   addr[n] = R_ID;
@@ -225,6 +225,58 @@ task automatic apb_check_reset_values();
   val[n]  = 32'h0000_0010;
   name[n] = "CUR_HYST reset value";
   n++;
+  addr[n] = 12'h1E0;
+  val[n]  = 32'h0000_0000;
+  name[n] = "PKG_CTRL reset value";
+  n++;
+  addr[n] = 12'h1E4;
+  val[n]  = 32'h0000_0000;
+  name[n] = "PKG_STATUS with no package sleep unit";
+  n++;
+  addr[n] = 12'h1E8;
+  val[n]  = 32'h0000_0000;
+  name[n] = "PKG_RESIDENCY with no package sleep unit";
+  n++;
+  addr[n] = 12'h608;
+  val[n]  = 32'h0000_0000;
+  name[n] = "PKG_ENERGY_LO with no estimation unit";
+  n++;
+  addr[n] = 12'h60C;
+  val[n]  = 32'h0000_0000;
+  name[n] = "PKG_ENERGY_HI with no estimation unit";
+  n++;
+  addr[n] = 12'h610;
+  val[n]  = 32'h0000_0000;
+  name[n] = "ENERGY_SEL reset value";
+  n++;
+  addr[n] = 12'h614;
+  val[n]  = 32'h0000_0000;
+  name[n] = "DOM_ENERGY_LO with no estimation unit";
+  n++;
+  addr[n] = 12'h618;
+  val[n]  = 32'h0000_0000;
+  name[n] = "DOM_ENERGY_HI with no estimation unit";
+  n++;
+  addr[n] = 12'h750;
+  val[n]  = 32'h0000_FFFF;
+  name[n] = "CAP_STATUS reset value";
+  n++;
+  addr[n] = 12'h754;
+  val[n]  = 32'h0077_7777;
+  name[n] = "THERM_PSTATE reset value";
+  n++;
+  addr[n] = 12'h758;
+  val[n]  = 32'h0000_0100;
+  name[n] = "SENSOR_CTRL reset value";
+  n++;
+  addr[n] = 12'h75C;
+  val[n]  = 32'h0000_0000;
+  name[n] = "SENSOR_STATUS reset value";
+  n++;
+  addr[n] = 12'h760;
+  val[n]  = 32'h0000_0000;
+  name[n] = "CUR_STATUS reset value";
+  n++;
   addr[n] = R_LEAK;
   val[n]  = 32'h0000_0000;
   name[n] = "LEAK[0] cleared after reset";
@@ -251,7 +303,7 @@ task automatic apb_check_boot_states();
   seen = '0;
   for (int i = 0; i < 5; i++) begin
     reg_rd(R_LOG_DATA, data);
-    check(data[31] && data[27:24] == EVT_RUNNING, $sformatf(
+    check(data[31] && data[28:24] == EVT_RUNNING, $sformatf(
           "boot log entry %0d is a RUNNING event (0x%08h)", i, data));
     if (data[22:18] < N_DOM) seen[data[22:18]] = 1'b1;
   end
@@ -282,12 +334,12 @@ task automatic apb_rw_pattern(input int addr, input logic [31:0] mask, input log
 endtask
 
 task automatic apb_check_rw();
-  int           addr[10];
-  logic  [31:0] mask[10];
-  logic  [31:0] rst [10];
-  string        name[10];
+  int           addr[13];
+  logic  [31:0] mask[13];
+  logic  [31:0] rst [13];
+  string        name[13];
   addr[0] = R_IRQ_ENABLE;
-  mask[0] = 32'h0000_007F;
+  mask[0] = 32'h0000_03FF;
   rst[0]  = 32'h0;
   name[0] = "IRQ_ENABLE";
   addr[1] = R_TIMER_DL + 4 * 3;
@@ -326,7 +378,19 @@ task automatic apb_check_rw();
   mask[9] = 32'h0000_FFFF;
   rst[9]  = 32'h0;
   name[9] = "LEAK[77]";
-  for (int i = 0; i < 10; i++) apb_rw_pattern(addr[i], mask[i], rst[i], name[i]);
+  addr[10] = 12'h1E0;
+  mask[10] = 32'h0000_0001;
+  rst[10]  = 32'h0;
+  name[10] = "PKG_CTRL";
+  addr[11] = 12'h610;
+  mask[11] = 32'h0000_001F;
+  rst[11]  = 32'h0;
+  name[11] = "ENERGY_SEL";
+  addr[12] = 12'h758;
+  mask[12] = 32'h0000_FFFF;
+  rst[12]  = 32'h0100;
+  name[12] = "SENSOR_CTRL";
+  for (int i = 0; i < 13; i++) apb_rw_pattern(addr[i], mask[i], rst[i], name[i]);
 endtask
 
 // Byte strobes: lanes with a low strobe keep their value
@@ -358,7 +422,7 @@ task automatic apb_expect_error(input logic wr, input int addr, input logic [31:
 endtask
 
 task automatic apb_check_errors();
-  int unmapped[12];
+  int unmapped[15];
   unmapped[0]  = 12'h00C;
   unmapped[1]  = 12'h01C;
   unmapped[2]  = 12'h050;
@@ -371,7 +435,10 @@ task automatic apb_check_errors();
   unmapped[9]  = 12'h5E0;
   unmapped[10] = 12'h5FC;
   unmapped[11] = 12'hBFC;
-  for (int i = 0; i < 12; i++) begin
+  unmapped[12] = 12'h1EC;
+  unmapped[13] = 12'h61C;
+  unmapped[14] = 12'h764;
+  for (int i = 0; i < 15; i++) begin
     apb_expect_error(1'b0, unmapped[i], 32'h0, "unmapped read");
     apb_expect_error(1'b1, unmapped[i], 32'hFFFF_FFFF, "unmapped write");
   end
@@ -385,6 +452,13 @@ task automatic apb_check_errors();
   apb_expect_error(1'b1, R_NOW_STATUS, 32'h0, "write to RO NOW_STATUS");
   apb_expect_error(1'b1, R_DOM_STATE0 + 8, 32'hFFFF_FFFF, "write to RO DOM_STATE2");
   apb_expect_error(1'b1, R_L2_DIRTY + 4, 32'h1, "write to RO L2_DIRTY[1]");
+  apb_expect_error(1'b1, 12'h1E4, 32'hFFFF_FFFF, "write to RO PKG_STATUS");
+  apb_expect_error(1'b1, 12'h60C, 32'hFFFF_FFFF, "write to RO PKG_ENERGY_HI");
+  apb_expect_error(1'b1, 12'h750, 32'h0, "write to RO CAP_STATUS");
+  reg_expect(12'h750, 32'h0000_FFFF, "CAP_STATUS unchanged by a failed write");
+  apb_expect_error(1'b1, 12'h754, 32'h0, "write to RO THERM_PSTATE");
+  reg_expect(12'h754, 32'h0077_7777, "THERM_PSTATE unchanged by a failed write");
+  apb_expect_error(1'b1, 12'h760, 32'hF, "write to RO CUR_STATUS");
 
   // Unprivileged access: error, no effect, reads 0
   u_apb.prot = 3'b000;
@@ -424,11 +498,13 @@ task automatic apb_check_w1();
   // W1P registers read 0
   reg_wr(R_DOM_RETRY, 32'h0);
   reg_expect(R_DOM_RETRY, 32'h0, "DOM_RETRY reads 0 after a write");
+  reg_wr(R_EST_CTRL, 32'h0000_0106);
+  reg_expect(R_EST_CTRL, 32'h0000_0006, "EST_CTRL.CLEAR reads 0 after a write of 1");
 
   // DOM_ON (W1S) powers the NPU up, its RUNNING event sets IRQ_STATUS.LOG,
   // IRQ_STATUS is W1C and DOM_OFF (W1C) releases the NPU again.
   reg_wr(R_LOG_CTRL, 32'h1);
-  reg_wr(R_IRQ_STATUS, 32'h7F);
+  reg_wr(R_IRQ_STATUS, 32'h3FF);
   reg_expect(R_IRQ_STATUS, 32'h0, "IRQ_STATUS clear before the NPU power-up");
   reg_wr(R_IRQ_ENABLE, 32'h1);
   reg_wr(R_DOM_ON, 32'h1 << DOM_NPU);
@@ -453,7 +529,7 @@ task automatic apb_check_w1();
   wait_cycles(20);
   reg_wr(R_IRQ_ENABLE, 32'h0);
   reg_wr(R_LOG_CTRL, 32'h1);
-  reg_wr(R_IRQ_STATUS, 32'h7F);
+  reg_wr(R_IRQ_STATUS, 32'h3FF);
 endtask
 
 // =============================================================================

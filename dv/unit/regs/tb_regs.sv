@@ -32,7 +32,7 @@ module tb_regs;
   localparam logic [11:0] R_DOM_FAULT = 12'h18C;
   localparam logic [11:0] R_LEAK = 12'hC00;
 
-  localparam int N_SRC = 28;
+  localparam int N_SRC = 29;
   localparam int CLEAR_CYCLES = 256;
   localparam int MAX_REGS = 256;
   localparam int WATCHDOG = 400000;
@@ -53,12 +53,16 @@ module tb_regs;
   logic                     pready;
   logic                     pslverr;
   logic                     init_done;
+  logic                     apb_hold;
+  logic                     leak_rd_en;
+  logic    [      7:0]      leak_rd_addr;
+  logic    [     15:0]      leak_rd_data;
   cfg_t                     cfg;
   sts_t                     sts;
   hw_upd_t                  hw;
   logic    [     31:0]      now;
   logic    [N_SRC-1:0]      evt_valid;
-  logic    [N_SRC-1:0][3:0] evt_code;
+  logic    [N_SRC-1:0][4:0] evt_code;
   logic    [N_SRC-1:0]      evt_ack;
   logic    [N_IRQ-1:0]      irq_set;
   logic                     irq;
@@ -67,28 +71,32 @@ module tb_regs;
   always #5 clk = ~clk;
 
   pnc_regs u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_psel     (psel),
-      .i_penable  (penable),
-      .i_pwrite   (pwrite),
-      .i_paddr    (paddr),
-      .i_pwdata   (pwdata),
-      .i_pstrb    (pstrb),
-      .i_pprot    (pprot),
-      .o_prdata   (prdata),
-      .o_pready   (pready),
-      .o_pslverr  (pslverr),
-      .i_init_done(init_done),
-      .o_cfg      (cfg),
-      .i_sts      (sts),
-      .i_hw       (hw),
-      .i_now      (now),
-      .i_evt_valid(evt_valid),
-      .i_evt_code (evt_code),
-      .o_evt_ack  (evt_ack),
-      .i_irq_set  (irq_set),
-      .o_irq      (irq)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_psel        (psel),
+      .i_penable     (penable),
+      .i_pwrite      (pwrite),
+      .i_paddr       (paddr),
+      .i_pwdata      (pwdata),
+      .i_pstrb       (pstrb),
+      .i_pprot       (pprot),
+      .o_prdata      (prdata),
+      .o_pready      (pready),
+      .o_pslverr     (pslverr),
+      .i_init_done   (init_done),
+      .i_apb_hold    (apb_hold),
+      .i_leak_rd_en  (leak_rd_en),
+      .i_leak_rd_addr(leak_rd_addr),
+      .o_leak_rd_data(leak_rd_data),
+      .o_cfg         (cfg),
+      .i_sts         (sts),
+      .i_hw          (hw),
+      .i_now         (now),
+      .i_evt_valid   (evt_valid),
+      .i_evt_code    (evt_code),
+      .o_evt_ack     (evt_ack),
+      .i_irq_set     (irq_set),
+      .o_irq         (irq)
   );
 
   // ===========================================================================
@@ -110,6 +118,22 @@ module tb_regs;
   logic [      31:0]       s_power;
   logic [      63:0]       s_energy;
   logic                    s_trip;
+  logic [       3:0]       s_pkg_state;
+  logic [      31:0]       s_pkg_res;
+  logic [      63:0]       s_snap;
+  logic                    s_snap_valid;
+  logic [      15:0]       s_frac;
+  logic                    s_sat;
+  logic                    s_hold;
+  logic [       5:0][ 2:0] s_therm_ps;
+  logic [      15:0]       s_stale;
+  logic [       3:0]       s_throttle;
+
+  // Register-side model state read by the expected status words
+  int                      m_entries;
+  logic                    m_sleep_set;
+  logic [      31:0]       m_energy_high;
+  logic                    m_taken;
 
   always_comb begin
     hw.timer_fired  = hw_fire;
@@ -118,19 +142,29 @@ module tb_regs;
   end
 
   always_comb begin
-    sts             = '0;
-    sts.dom_state   = s_dom_state;
-    sts.dom_faulted = s_faulted;
-    sts.l2_dirty    = s_dirty;
-    sts.now         = s_now;
-    sts.now_valid   = s_now_valid;
-    sts.rail_vid    = s_rail_vid;
-    sts.pll_freq    = s_pll_freq;
-    sts.pll_ceiling = s_pll_ceil;
-    sts.rail_temp   = s_rail_temp;
-    sts.pkg_power   = s_power;
-    sts.pkg_energy  = s_energy;
-    sts.therm_trip  = s_trip;
+    sts                   = '0;
+    sts.dom_state         = s_dom_state;
+    sts.dom_faulted       = s_faulted;
+    sts.l2_dirty          = s_dirty;
+    sts.now               = s_now;
+    sts.now_valid         = s_now_valid;
+    sts.rail_vid          = s_rail_vid;
+    sts.pll_freq          = s_pll_freq;
+    sts.pll_ceiling       = s_pll_ceil;
+    sts.rail_temp         = s_rail_temp;
+    sts.pkg_power         = s_power;
+    sts.pkg_energy        = s_energy;
+    sts.therm_trip        = s_trip;
+    sts.pkg_state         = s_pkg_state;
+    sts.pkg_residency     = s_pkg_res;
+    sts.energy_snap       = s_snap;
+    sts.energy_snap_valid = s_snap_valid;
+    sts.cap_frac          = s_frac;
+    sts.cap_sat           = s_sat;
+    sts.cap_hold          = s_hold;
+    sts.therm_pstate      = s_therm_ps;
+    sts.sensor_stale      = s_stale;
+    sts.throttle          = s_throttle;
   end
 
   // ===========================================================================
@@ -213,6 +247,7 @@ module tb_regs;
         12'h1CC: w = {cfg.to_pll, cfg.to_rail};
         12'h1D0: w = {24'h0, cfg.rush_budget};
         12'h1D4: w = {c_seg_cost[3], c_seg_cost[2], c_seg_cost[1], c_seg_cost[0]};
+        12'h1E0: w = {31'h0, cfg.pkg_sleep_en};
         12'h400: begin
           for (int p = 0; p < 7; p++) w[4*p+:3] = c_pstate_req[p];
         end
@@ -225,6 +260,7 @@ module tb_regs;
         12'h414: w = {16'h0, c_sleep[5], c_sleep[4]};
         12'h418: w = {23'h0, cfg.llc_follow, cfg.io_vid};
         12'h600: w = {28'h0, cfg.window_log2};
+        12'h610: w = {27'h0, cfg.energy_sel};
         12'h700: w = {17'h0, cfg.cap_pll_mask, 7'h0, cfg.cap_en};
         12'h704: w = {16'h0, cfg.power_limit};
         12'h708: w = {4'h0, cfg.pi_ki, 4'h0, cfg.pi_kp};
@@ -243,6 +279,7 @@ module tb_regs;
         12'h744: w = {4'h0, c_cur_limit[1], 4'h0, c_cur_limit[0]};
         12'h748: w = {4'h0, c_cur_limit[3], 4'h0, c_cur_limit[2]};
         12'h74C: w = {20'h0, cfg.cur_hyst};
+        12'h758: w = {16'h0, cfg.sensor_stale_ticks};
         default: w = 32'hDEAD_BEEF;
       endcase
     end
@@ -280,9 +317,19 @@ module tb_regs;
         12'h420: w = {s_rail_vid[3], s_rail_vid[2], s_rail_vid[1], s_rail_vid[0]};
         12'h424: w = {16'h0, s_rail_vid[5], s_rail_vid[4]};
         12'h604: w = s_power;
+        12'h1E4: w = {16'(m_entries), 12'h0, s_pkg_state};
+        12'h1E8: w = s_pkg_res;
         12'h608: w = s_energy[31:0];
-        12'h60C: w = s_energy[63:32];
+        12'h60C: w = m_energy_high;
+        12'h614: w = s_snap[31:0];
+        12'h618: w = s_snap[63:32];
         12'h730: w = {31'h0, s_trip};
+        12'h750: w = {14'h0, s_hold, s_sat, s_frac};
+        12'h754: begin
+          for (int r = 0; r < 6; r++) w[4*r+:3] = s_therm_ps[r];
+        end
+        12'h75C: w = {16'h0, s_stale};
+        12'h760: w = {28'h0, s_throttle};
         default: w = 32'hDEAD_BEEF;
       endcase
     end
@@ -311,8 +358,8 @@ module tb_regs;
     n_regs = 0;
     // Block
     add_reg(12'h000, 32'h504E_0100, 32'h0, ACC_RO);
-    add_reg(12'h004, 32'h0, 32'h7F, ACC_W1C);
-    add_reg(12'h008, 32'h0, 32'h7F, ACC_RW);
+    add_reg(12'h004, 32'h0, 32'h3FF, ACC_W1C);
+    add_reg(12'h008, 32'h0, 32'h3FF, ACC_RW);
     add_reg(12'h010, 32'h0, 32'h0, ACC_RP);
     add_reg(12'h014, 32'h0, 32'h0, ACC_RO);
     add_reg(12'h018, 32'h0, 32'h1, ACC_W1P);
@@ -353,6 +400,9 @@ module tb_regs;
     add_reg(12'h1CC, 32'h0800_1000, 32'hFFFF_FFFF, ACC_RW);
     add_reg(12'h1D0, 32'h0000_0010, 32'h0000_00FF, ACC_RW);
     add_reg(12'h1D4, 32'h0808_0804, 32'hFFFF_FFFF, ACC_RW);
+    add_reg(12'h1E0, 32'h0, 32'h1, ACC_RW);
+    add_reg(12'h1E4, 32'h0, 32'h0, ACC_RO);
+    add_reg(12'h1E8, 32'h0, 32'h0, ACC_RO);
     // L2
     for (int i = 0; i < 4; i++) add_reg(12'h200 + 12'(4 * i), 32'h0, 32'h0, ACC_RO);
     // DVFS
@@ -378,6 +428,9 @@ module tb_regs;
     add_reg(12'h604, 32'h0, 32'h0, ACC_RO);
     add_reg(12'h608, 32'h0, 32'h0, ACC_RO);
     add_reg(12'h60C, 32'h0, 32'h0, ACC_RO);
+    add_reg(12'h610, 32'h0, 32'h1F, ACC_RW);
+    add_reg(12'h614, 32'h0, 32'h0, ACC_RO);
+    add_reg(12'h618, 32'h0, 32'h0, ACC_RO);
     for (int i = 0; i < 8; i++) add_reg(12'h620 + 12'(4 * i), 32'h0010_0010, 32'h0FFF_0FFF, ACC_RW);
     // Capping, thermal and current
     add_reg(12'h700, 32'h0000_0F00, 32'h0000_7F01, ACC_RW);
@@ -396,6 +449,11 @@ module tb_regs;
     add_reg(12'h744, 32'h0FFF_0FFF, 32'h0FFF_0FFF, ACC_RW);
     add_reg(12'h748, 32'h0FFF_0FFF, 32'h0FFF_0FFF, ACC_RW);
     add_reg(12'h74C, 32'h0000_0010, 32'h0000_0FFF, ACC_RW);
+    add_reg(12'h750, 32'h0000_FFFF, 32'h0, ACC_RO);
+    add_reg(12'h754, 32'h0077_7777, 32'h0, ACC_RO);
+    add_reg(12'h758, 32'h0000_0100, 32'h0000_FFFF, ACC_RW);
+    add_reg(12'h75C, 32'h0, 32'h0, ACC_RO);
+    add_reg(12'h760, 32'h0, 32'h0, ACC_RO);
   endtask
 
   // Expected contents of every RW register held in o_cfg
@@ -464,8 +522,8 @@ module tb_regs;
   int               src_seq  [N_SRC];
   logic [N_SRC-1:0] ack_seen;
 
-  function automatic logic [3:0] src_code(input int s, input int n);
-    return 4'(1 + ((s * 7 + n * 3) % 15));
+  function automatic logic [4:0] src_code(input int s, input int n);
+    return 5'(1 + ((s * 7 + n * 3) % 19));
   endfunction
 
   always @(posedge clk) begin
@@ -492,35 +550,37 @@ module tb_regs;
   int          m_tail;
   int          m_count;
   int          m_drops;
-  logic [ 3:0] m_code       [32];
+  logic [ 4:0] m_code       [32];
   logic [ 4:0] m_src        [32];
   logic [17:0] m_time       [32];
-  logic [ 6:0] m_status;
-  logic [ 6:0] m_enable;
+  logic [ 9:0] m_status;
+  logic [ 9:0] m_enable;
   logic        m_irq;
   logic [31:0] exp_log_word;
   int          m_pushed;
   int          m_dropped;
 
   task automatic model_reset();
-    m_last    = N_SRC - 1;
-    m_head    = 0;
-    m_tail    = 0;
-    m_count   = 0;
-    m_drops   = 0;
-    m_status  = '0;
-    m_enable  = '0;
-    m_irq     = 1'b0;
-    m_pushed  = 0;
-    m_dropped = 0;
+    m_taken       = 1'b0;
+    m_energy_high = '0;
+    m_last        = N_SRC - 1;
+    m_head        = 0;
+    m_tail        = 0;
+    m_count       = 0;
+    m_drops       = 0;
+    m_status      = '0;
+    m_enable      = '0;
+    m_irq         = 1'b0;
+    m_pushed      = 0;
+    m_dropped     = 0;
   endtask
 
   always @(negedge clk) begin : monitor
     logic             acc;
     logic             pop;
     logic             clear;
-    logic [      6:0] set;
-    logic [      6:0] w1c;
+    logic [      9:0] set;
+    logic [      9:0] w1c;
     logic             en_wr;
     logic [N_SRC-1:0] grant;
     int               g;
@@ -528,6 +588,16 @@ module tb_regs;
     logic [     31:0] wmask;
 
     ack_seen = evt_ack;
+
+    // Package sleep entries: rising edges of the PKG_SLEEP interrupt cause
+    if (!rst_n) begin
+      m_entries   = 0;
+      m_sleep_set = 1'b0;
+    end else begin
+      if (irq_set[IRQ_PKG_SLEEP] && !m_sleep_set) m_entries = (m_entries + 1) % 65536;
+      m_sleep_set = irq_set[IRQ_PKG_SLEEP];
+    end
+
     if (!rst_n) begin
       model_reset();
     end else if (model_on) begin
@@ -543,12 +613,19 @@ module tb_regs;
       chk(irq == m_irq, $sformatf(
           "o_irq expected %b seen %b (status %h enable %h)", m_irq, irq, m_status, m_enable));
 
-      // Register side events, accepted in the setup cycle
+      // Register side events, accepted in the first cycle with PSEL high and
+      // the hold low
       wmask = strb_mask(pstrb);
-      acc = psel && !penable && pprot[0];
+      acc   = psel && !m_taken && !apb_hold && pprot[0];
+      if (pready) begin
+        m_taken = 1'b0;
+      end else if (psel && !apb_hold) begin
+        m_taken = 1'b1;
+      end
+      if (acc && !pwrite && paddr[11:2] == 10'(12'h608 >> 2)) m_energy_high = s_energy[63:32];
       pop = acc && !pwrite && (paddr[11:2] == R_LOG_DATA[11:2]);
       clear = acc && pwrite && (paddr[11:2] == R_LOG_CTRL[11:2]) && pwdata[0] && pstrb[0];
-      w1c = (acc && pwrite && paddr[11:2] == R_IRQ_STATUS[11:2]) ? 7'(pwdata & wmask) : 7'h0;
+      w1c = (acc && pwrite && paddr[11:2] == R_IRQ_STATUS[11:2]) ? 10'(pwdata & wmask) : 10'h0;
       en_wr = acc && pwrite && (paddr[11:2] == R_IRQ_ENABLE[11:2]);
       set = irq_set;
 
@@ -561,7 +638,7 @@ module tb_regs;
       end
       if (pop) begin
         if (m_count > 0) begin
-          exp_log_word = {1'b1, 3'b0, m_code[m_head], 1'b0, m_src[m_head], m_time[m_head]};
+          exp_log_word = {1'b1, 2'b0, m_code[m_head], 1'b0, m_src[m_head], m_time[m_head]};
           m_head       = (m_head + 1) % 32;
           m_count      = m_count - 1;
         end else begin
@@ -582,13 +659,13 @@ module tb_regs;
           m_pushed       = m_pushed + 1;
           if (count0 == 0) set[IRQ_LOG] = 1'b1;
         end
-        if (evt_code[g] >= 4'd4 && evt_code[g] <= 4'd11) set[IRQ_TIMEOUT] = 1'b1;
+        if (evt_code[g] >= 5'd4 && evt_code[g] <= 5'd11) set[IRQ_TIMEOUT] = 1'b1;
         m_last = g;
       end
 
       m_irq    = (m_status & m_enable) != '0;
       m_status = (m_status & ~w1c) | set;
-      if (en_wr) m_enable = (m_enable & ~7'(wmask)) | 7'(pwdata & wmask);
+      if (en_wr) m_enable = (m_enable & ~10'(wmask)) | 10'(pwdata & wmask);
     end
   end
 
@@ -600,7 +677,7 @@ module tb_regs;
   logic [15:0] hook_fire;
   logic        hook_committed;
   logic [ 4:0] hook_dev_wake;
-  logic [ 6:0] hook_irq_set;
+  logic [ 9:0] hook_irq_set;
   int          hook_src;
   int          hook_rst_setup;
   int          hook_rst_access;
@@ -881,16 +958,18 @@ module tb_regs;
       16:      return 12'h450;
       17:      return 12'h5E0;
       18:      return 12'h5FC;
-      19:      return 12'h610;
+      19:      return 12'h61C;
       20:      return 12'h640;
       21:      return 12'h710;
-      22:      return 12'h750;
+      22:      return 12'h764;
+      23:      return 12'h1EC;
+      24:      return 12'h7FC;
       default: return 12'hBFC;
     endcase
   endfunction
 
   task automatic test_unmapped();
-    for (int i = 0; i < 24; i++) begin
+    for (int i = 0; i < 26; i++) begin
       expect_err(1'b0, hole(i), 32'h0, 3'b001, "unmapped");
       expect_err(1'b1, hole(i), 32'hFFFF_FFFF, 3'b001, "unmapped");
     end
@@ -922,7 +1001,7 @@ module tb_regs;
     wr(12'h108, 32'h0080_0040);
     exp_img[12'h108>>2] = 32'h0080_0040;
     check_image("PPROT");
-    wr(R_IRQ_STATUS, 32'h7F);
+    wr(R_IRQ_STATUS, 32'h3FF);
   endtask
 
   task automatic apb_xfer_chk_ok(input logic write, input logic [11:0] a, input logic [31:0] d,
@@ -1013,14 +1092,16 @@ module tb_regs;
     rd_chk(R_DOM_RETRY, 32'h0, "DOM_RETRY reads 0");
 
     // Interrupt status clear
-    irq_set = 7'h55;
+    irq_set = 10'h355;
     idle(1);
-    irq_set = 7'h00;
-    rd_chk(R_IRQ_STATUS, 32'h55, "IRQ_STATUS set by inputs");
-    wr(R_IRQ_STATUS, 32'h0000_0014);
-    rd_chk(R_IRQ_STATUS, 32'h41, "IRQ_STATUS W1C");
-    apb_xfer(1'b1, R_IRQ_STATUS, 32'hFFFF_FFFF, 4'b1110, 3'b001, r, e, w);
-    rd_chk(R_IRQ_STATUS, 32'h41, "IRQ_STATUS W1C without lane 0");
+    irq_set = 10'h000;
+    rd_chk(R_IRQ_STATUS, 32'h355, "IRQ_STATUS set by inputs");
+    wr(R_IRQ_STATUS, 32'h0000_0114);
+    rd_chk(R_IRQ_STATUS, 32'h241, "IRQ_STATUS W1C");
+    apb_xfer(1'b1, R_IRQ_STATUS, 32'hFFFF_FFFF, 4'b1100, 3'b001, r, e, w);
+    rd_chk(R_IRQ_STATUS, 32'h241, "IRQ_STATUS W1C without lanes 0 and 1");
+    apb_xfer(1'b1, R_IRQ_STATUS, 32'hFFFF_FFFF, 4'b0010, 3'b001, r, e, w);
+    rd_chk(R_IRQ_STATUS, 32'h041, "IRQ_STATUS W1C of lane 1 only");
     wr(R_IRQ_STATUS, 32'hFFFF_FFFF);
     rd_chk(R_IRQ_STATUS, 32'h0, "IRQ_STATUS cleared");
 
@@ -1138,15 +1219,15 @@ module tb_regs;
     wr(R_DOM_OFF, 32'h0040_0000);
 
     // Interrupt set and clear of the same bit: set
-    irq_set = 7'h03;
+    irq_set = 10'h303;
     idle(1);
     irq_set       = '0;
     hook_en       = 1'b1;
     hook_dev_wake = '0;
-    hook_irq_set  = 7'h01;
-    apb_xfer(1'b1, R_IRQ_STATUS, 32'h03, 4'hF, 3'b001, r, e, w);
-    rd_chk(R_IRQ_STATUS, 32'h01, "interrupt set with clear: set bit stays, other cleared");
-    wr(R_IRQ_STATUS, 32'h7F);
+    hook_irq_set  = 10'h201;
+    apb_xfer(1'b1, R_IRQ_STATUS, 32'h303, 4'hF, 3'b001, r, e, w);
+    rd_chk(R_IRQ_STATUS, 32'h201, "interrupt set with clear: set bits stay, others cleared");
+    wr(R_IRQ_STATUS, 32'h3FF);
   endtask
 
   task automatic test_status();
@@ -1160,9 +1241,18 @@ module tb_regs;
       for (int p = 0; p < 7; p++) s_pll_freq[p] = 12'(rnd());
       for (int p = 0; p < 7; p++) s_pll_ceil[p] = 12'(rnd());
       for (int r = 0; r < 6; r++) s_rail_temp[r] = 10'(rnd());
-      s_power  = rnd();
-      s_energy = {rnd(), rnd()};
-      s_trip   = rnd() & 1;
+      s_power     = rnd();
+      s_energy    = {rnd(), rnd()};
+      s_trip      = rnd() & 1;
+      s_pkg_state = 4'(rnd());
+      s_pkg_res   = rnd();
+      s_snap      = {rnd(), rnd()};
+      s_frac      = 16'(rnd());
+      s_sat       = rnd() & 1;
+      s_hold      = rnd() & 1;
+      for (int r = 0; r < 6; r++) s_therm_ps[r] = 3'(rnd());
+      s_stale    = 16'(rnd());
+      s_throttle = 4'(rnd());
       for (int i = 0; i < n_regs; i++) begin
         if (reg_acc[i] == ACC_RO && reg_addr[i] != R_ID && reg_addr[i] != R_LOG_STATUS) begin
           rd_chk(reg_addr[i], sts_word(reg_addr[i]), "status");
@@ -1250,16 +1340,16 @@ module tb_regs;
     logic        e;
     int          w;
 
-    wr(R_IRQ_ENABLE, 32'h7F);
-    wr(R_IRQ_STATUS, 32'h7F);
+    wr(R_IRQ_ENABLE, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h3FF);
 
     // All sources at once: round-robin order, one per cycle
     for (int s = 0; s < N_SRC; s++) src_pend[s] = 1;
     idle(N_SRC + 4);
-    rd_chk(R_LOG_STATUS, 32'd28, "log count after 28 events");
+    rd_chk(R_LOG_STATUS, 32'(N_SRC), "log count after one event of every source");
     drain_log(40, n);
-    chk(n == 28, $sformatf("drained %0d entries, expected 28", n));
-    wr(R_IRQ_STATUS, 32'h7F);
+    chk(n == N_SRC, $sformatf("drained %0d entries, expected %0d", n, N_SRC));
+    wr(R_IRQ_STATUS, 32'h3FF);
 
     // Uneven sources, pops interleaved with pushes
     for (int k = 0; k < 6; k++) begin
@@ -1274,10 +1364,10 @@ module tb_regs;
     drain_log(64, n);
 
     // Overflow: 32 kept, the rest dropped and counted
-    wr(R_IRQ_STATUS, 32'h7F);
+    wr(R_IRQ_STATUS, 32'h3FF);
     for (int s = 0; s < N_SRC; s++) src_pend[s] = 2;
     idle(2 * N_SRC + 4);
-    rd_chk(R_LOG_STATUS, {16'h0, 8'd24, 2'b0, 6'd32}, "log full with 24 drops");
+    rd_chk(R_LOG_STATUS, {16'h0, 8'(2 * N_SRC - 32), 2'b0, 6'd32}, "log full with its drops");
     rd_val(R_IRQ_STATUS, r);
     chk(r[IRQ_LOG_OVF] && r[IRQ_LOG], $sformatf("IRQ_STATUS after overflow %h", r));
 
@@ -1291,7 +1381,8 @@ module tb_regs;
     apb_xfer(1'b0, R_LOG_DATA, 32'h0, 4'h0, 3'b001, r, e, w);
     chk(r == exp_log_word && r[31], $sformatf(
         "read of full log: expected %h seen %h", exp_log_word, r));
-    rd_chk(R_LOG_STATUS, {16'h0, 8'd25, 2'b0, 6'd31}, "push into full log in the cycle of a read");
+    rd_chk(R_LOG_STATUS, {16'h0, 8'(2 * N_SRC - 31), 2'b0, 6'd31},
+           "push into full log in the cycle of a read");
 
     // Drop counter saturates
     for (int s = 0; s < N_SRC; s++) src_pend[s] = 12;
@@ -1312,9 +1403,9 @@ module tb_regs;
     drain_log(8, n);
 
     // Read of an empty log with a push in the same cycle
-    wr(R_IRQ_STATUS, 32'h7F);
+    wr(R_IRQ_STATUS, 32'h3FF);
     hook_en  = 1'b1;
-    hook_src = 27;
+    hook_src = N_SRC - 1;
     apb_xfer(1'b0, R_LOG_DATA, 32'h0, 4'h0, 3'b001, r, e, w);
     chk(r == 32'h0, $sformatf("read of empty log with push: %h", r));
     rd_chk(R_LOG_STATUS, {16'h0, 8'(m_drops), 8'd1}, "count after empty read with push");
@@ -1331,18 +1422,18 @@ module tb_regs;
     chk(n == 1, $sformatf("entries after clear with push: %0d", n));
     chk(m_pushed > 0 && m_dropped > 200, $sformatf(
         "model saw %0d pushes and %0d drops", m_pushed, m_dropped));
-    wr(R_IRQ_STATUS, 32'h7F);
+    wr(R_IRQ_STATUS, 32'h3FF);
   endtask
 
   task automatic test_irq();
-    logic [ 3:0] code;
+    logic [ 4:0] code;
     logic [31:0] status;
 
     // Enable gating and the two-cycle output delay
     wr(R_IRQ_ENABLE, 32'h0);
-    wr(R_IRQ_STATUS, 32'h7F);
-    for (int b = 0; b < 7; b++) begin
-      irq_set = 7'(1 << b);
+    wr(R_IRQ_STATUS, 32'h3FF);
+    for (int b = 0; b < N_IRQ; b++) begin
+      irq_set = N_IRQ'(1 << b);
       idle(1);
       irq_set = '0;
       idle(3);
@@ -1357,24 +1448,430 @@ module tb_regs;
     end
 
     // Log interrupts: first entry and timeout codes
-    wr(R_IRQ_ENABLE, 32'h7F);
+    wr(R_IRQ_ENABLE, 32'h3FF);
     src_pend[0] = 1;
     idle(4);
     code = src_code(0, src_seq[0] - 1);
-    rd_chk(R_IRQ_STATUS, (32'h1 << IRQ_LOG) | ((code >= 4'd4 && code <= 4'd11) ? 32'h4 : 32'h0),
+    rd_chk(R_IRQ_STATUS, (32'h1 << IRQ_LOG) | ((code >= 5'd4 && code <= 5'd11) ? 32'h4 : 32'h0),
            "IRQ_STATUS after first event");
-    wr(R_IRQ_STATUS, 32'h7F);
+    wr(R_IRQ_STATUS, 32'h3FF);
     src_pend[0] = 1;
     idle(4);
     rd_val(R_IRQ_STATUS, status);
     chk(!status[IRQ_LOG], "IRQ_LOG not set by an event into a non-empty log");
     wr(R_LOG_CTRL, 32'h1);
-    wr(R_IRQ_STATUS, 32'h7F);
+    wr(R_IRQ_STATUS, 32'h3FF);
     for (int s = 0; s < 20; s++) src_pend[s%N_SRC] = 1;
     idle(24);
     wr(R_LOG_CTRL, 32'h1);
-    wr(R_IRQ_STATUS, 32'h7F);
+    wr(R_IRQ_STATUS, 32'h3FF);
     wr(R_IRQ_ENABLE, 32'h0);
+  endtask
+
+
+  // ===========================================================================
+  // Estimation controls: EST_CTRL.CLEAR and ENERGY_SEL
+  // ===========================================================================
+  // Samples a cfg pulse in the setup cycle of a write and the two cycles after
+  task automatic write_watch(input logic [11:0] a, input logic [31:0] d, input logic [3:0] strb,
+                             input int which, output logic [2:0] seen);
+    logic [31:0] r;
+    logic        e;
+    int          w;
+    fork
+      apb_xfer(1'b1, a, d, strb, 3'b001, r, e, w);
+      begin
+        for (int k = 0; k < 3; k++) begin
+          @(negedge clk);
+          seen[k] = (which == 0) ? cfg.energy_clear : cfg.energy_sel_wr;
+        end
+      end
+    join
+    @(posedge clk);
+    #1;
+    chk(!e && w == 0, $sformatf("write %h <- %h strobes %b: err %b waits %0d", a, d, strb, e, w));
+  endtask
+
+  task automatic test_est_pulses();
+    logic [2:0] seen;
+
+    // CLEAR gives one pulse in the cycle after the accept, WINDOW is written
+    write_watch(12'h600, 32'h0000_0103, 4'hF, 0, seen);
+    chk(seen == 3'b010, $sformatf("EST_CTRL.CLEAR pulse: seen %b expected 010", seen));
+    chk(cfg.window_log2 == 4'd3, $sformatf("EST_CTRL.WINDOW with CLEAR: %h", cfg.window_log2));
+    rd_chk(12'h600, 32'h0000_0003, "EST_CTRL reads CLEAR as 0");
+    write_watch(12'h600, 32'h0000_0006, 4'hF, 0, seen);
+    chk(seen == 3'b000, $sformatf("EST_CTRL write of CLEAR 0: seen %b", seen));
+    write_watch(12'h600, 32'h0000_0105, 4'b0001, 0, seen);
+    chk(seen == 3'b000, $sformatf("EST_CTRL.CLEAR with lane 1 off: seen %b", seen));
+    rd_chk(12'h600, 32'h0000_0005, "EST_CTRL after lane 0 write");
+    wr(12'h600, 32'h0000_0006);
+    exp_img[12'h600>>2] = 32'h0000_0006;
+
+    // ENERGY_SEL: DOM written, one write pulse, VALID follows the unit
+    write_watch(12'h610, 32'h8000_0013, 4'hF, 1, seen);
+    chk(seen == 3'b010, $sformatf("ENERGY_SEL write pulse: seen %b expected 010", seen));
+    chk(cfg.energy_sel == 5'h13, $sformatf("ENERGY_SEL.DOM in o_cfg: %h", cfg.energy_sel));
+    rd_chk(12'h610, 32'h0000_0013, "ENERGY_SEL with VALID low");
+    s_snap_valid = 1'b1;
+    rd_chk(12'h610, 32'h8000_0013, "ENERGY_SEL with VALID high");
+    write_watch(12'h610, 32'h0000_001F, 4'b0000, 1, seen);
+    chk(seen == 3'b000 && cfg.energy_sel == 5'h13, $sformatf(
+        "ENERGY_SEL write with PSTRB 0: pulse %b DOM %h", seen, cfg.energy_sel));
+    write_watch(12'h610, 32'h0000_001F, 4'b1110, 1, seen);
+    chk(seen == 3'b000 && cfg.energy_sel == 5'h13, $sformatf(
+        "ENERGY_SEL write without lane 0: pulse %b DOM %h", seen, cfg.energy_sel));
+    write_watch(12'h610, 32'h0000_0000, 4'b0001, 1, seen);
+    chk(seen == 3'b010 && cfg.energy_sel == 5'h00, $sformatf(
+        "ENERGY_SEL write of lane 0: pulse %b DOM %h", seen, cfg.energy_sel));
+    s_snap_valid = 1'b0;
+    check_image("estimation controls");
+  endtask
+
+  // ===========================================================================
+  // PKG_ENERGY: LO read captures the upper half for the next HI read
+  // ===========================================================================
+  task automatic test_energy_snapshot();
+    logic [31:0] r;
+    logic        e;
+    int          w;
+
+    s_energy = 64'h1111_2222_3333_4444;
+    rd_chk(12'h608, 32'h3333_4444, "PKG_ENERGY_LO");
+    s_energy = 64'h5555_6666_7777_8888;
+    rd_chk(12'h60C, 32'h1111_2222, "PKG_ENERGY_HI after LO, energy moved on");
+    rd_chk(12'h60C, 32'h1111_2222, "PKG_ENERGY_HI read twice");
+    rd_chk(12'h608, 32'h7777_8888, "PKG_ENERGY_LO second");
+    rd_chk(12'h60C, 32'h5555_6666, "PKG_ENERGY_HI second");
+
+    // Carry out of the low half right after the accept cycle of the LO read
+    s_energy = 64'h0000_0009_FFFF_FFFF;
+    fork
+      apb_xfer(1'b0, 12'h608, 32'h0, 4'h0, 3'b001, r, e, w);
+      begin
+        @(posedge clk);
+        #1 s_energy = 64'h0000_000A_0000_0000;
+      end
+    join
+    chk(r == 32'hFFFF_FFFF && !e, $sformatf("PKG_ENERGY_LO before a carry: %h", r));
+    rd_chk(12'h60C, 32'h0000_0009, "PKG_ENERGY_HI of the same value as LO");
+
+    // An LO read with an error captures nothing
+    expect_err(1'b0, 12'h608, 32'h0, 3'b000, "unprivileged");
+    rd_chk(12'h60C, 32'h0000_0009, "PKG_ENERGY_HI after an unprivileged LO read");
+    s_energy = '0;
+  endtask
+
+  // ===========================================================================
+  // PKG_STATUS.ENTRIES counts package sleep entries and wraps
+  // ===========================================================================
+  task automatic test_pkg_entries();
+    logic [31:0] entries_before;
+    logic [31:0] entries_after;
+
+    s_pkg_state = 4'h5;
+    rd_val(12'h1E4, entries_before);
+    for (int k = 0; k < 3; k++) begin
+      irq_set[IRQ_PKG_SLEEP] = 1'b1;
+      idle(1);
+      irq_set[IRQ_PKG_SLEEP] = 1'b0;
+      idle(1 + k);
+    end
+    irq_set[IRQ_PKG_SLEEP] = 1'b1;
+    idle(2);
+    irq_set[IRQ_PKG_SLEEP] = 1'b0;
+    idle(1);
+    rd_val(12'h1E4, entries_after);
+    chk(entries_after[31:16] == entries_before[31:16] + 16'd4 && entries_after[15:0] == 16'h0005,
+        $sformatf("PKG_STATUS after four entries: before %h after %h", entries_before, entries_after
+        ));
+    rd_chk(12'h1E4, sts_word(12'h1E4), "PKG_STATUS against the model");
+
+    // 65536 entries later the count is back where it was
+    for (int k = 0; k < 65536; k++) begin
+      irq_set[IRQ_PKG_SLEEP] = 1'b1;
+      idle(1);
+      irq_set[IRQ_PKG_SLEEP] = 1'b0;
+      idle(1);
+    end
+    rd_chk(12'h1E4, entries_after, "PKG_STATUS.ENTRIES wraps after 65536 entries");
+    wr(R_IRQ_STATUS, 32'h3FF);
+    s_pkg_state = '0;
+  endtask
+
+  // ===========================================================================
+  // i_apb_hold: no transfer accepted while high, an accepted one completes
+  // ===========================================================================
+  // Starts a transfer with the hold high and drops it after n cycles
+  task automatic xfer_held(input logic write, input logic [11:0] a, input logic [31:0] d, int n,
+                           output logic [31:0] r, output int w, output int ready_seen);
+    logic e;
+    apb_hold   = 1'b1;
+    ready_seen = 0;
+    fork
+      apb_xfer(write, a, d, 4'hF, 3'b001, r, e, w);
+      begin
+        repeat (n) begin
+          @(negedge clk);
+          if (pready) ready_seen = ready_seen + 1;
+        end
+        @(posedge clk);
+        #1 apb_hold = 1'b0;
+      end
+    join
+    chk(!e, $sformatf("held transfer %h: PSLVERR", a));
+  endtask
+
+  task automatic test_hold();
+    logic [31:0] r;
+    logic        e;
+    int          w;
+    int          seen;
+    int          n;
+    logic [15:0] delay_mid;
+
+    // Held from its setup cycle: accepted in the first cycle with the hold low
+    for (int k = 1; k <= 4; k++) begin
+      xfer_held(1'b1, 12'h108, 32'h0100_0000 * k + 32'h33, k, r, w, seen);
+      chk(w == k && seen == 0, $sformatf(
+          "write held %0d cycles: waits %0d, PREADY seen %0d times while held", k, w, seen));
+      rd_chk(12'h108, 32'h0100_0000 * k + 32'h33, "write carried out after the hold");
+    end
+
+    // A held write changes nothing while held
+    apb_hold = 1'b1;
+    fork
+      apb_xfer(1'b1, 12'h108, 32'h0077_0066, 4'hF, 3'b001, r, e, w);
+      begin
+        idle(6);
+        delay_mid = cfg.fixed_delay;
+        apb_hold  = 1'b0;
+      end
+    join
+    chk(delay_mid == 16'h0033 && cfg.fixed_delay == 16'h0066 && w == 6, $sformatf(
+        "held write: POLICY_DELAY low half %h while held, %h after, waits %0d",
+        delay_mid,
+        cfg.fixed_delay,
+        w
+        ));
+
+    // Hold rising in the access phase: the accepted transfer completes
+    for (int k = 0; k < 3; k++) begin
+      fork
+        apb_xfer(1'b0, (k == 0) ? 12'h108 : (k == 1) ? R_LOG_DATA : R_LEAK + 12'h040, 32'h0, 4'h0,
+                 3'b001, r, e, w);
+        begin
+          @(posedge clk);
+          #1 apb_hold = 1'b1;
+        end
+      join
+      chk(!e && w == ((k == 0) ? 0 : 1), $sformatf(
+          "transfer %0d accepted before the hold: waits %0d err %b", k, w, e));
+      if (k == 0) chk(r == 32'h0077_0066, $sformatf("read completing under hold: %h", r));
+      if (k == 1) chk(r == exp_log_word, $sformatf("log read completing under hold: %h", r));
+
+      // The next transfer waits for the hold to fall
+      n = 2 + k;
+      fork
+        apb_xfer(1'b0, R_ID, 32'h0, 4'h0, 3'b001, r, e, w);
+        begin
+          idle(n);
+          apb_hold = 1'b0;
+        end
+      join
+      chk(!e && w == n && r == 32'h504E_0100, $sformatf(
+          "read posted under hold %0d cycles: waits %0d data %h", n, w, r));
+    end
+
+    // A held log read removes no entry until accepted
+    src_pend[11] = 1;
+    idle(4);
+    apb_hold = 1'b1;
+    fork
+      apb_xfer(1'b0, R_LOG_DATA, 32'h0, 4'h0, 3'b001, r, e, w);
+      begin
+        idle(5);
+        chk(u_dut.log_count == 1, "held log read keeps its entry");
+        apb_hold = 1'b0;
+      end
+    join
+    chk(r[31] && r == exp_log_word && w == 6, $sformatf(
+        "held log read: %h expected %h waits %0d", r, exp_log_word, w));
+
+    // Back-to-back writes under a hold that toggles every cycle
+    fork
+      for (int k = 0; k < 8; k++) begin
+        apb_xfer(1'b1, 12'h080 + 12'(4 * k), 32'hC0DE_0000 + k, 4'hF, 3'b001, r, e, w);
+        chk(!e, "write under a toggling hold");
+      end
+      repeat (40) begin
+        apb_hold = !apb_hold;
+        @(posedge clk);
+        #1;
+      end
+    join
+    apb_hold = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      rd_chk(12'h080 + 12'(4 * k), 32'hC0DE_0000 + k, "write under a toggling hold");
+      exp_img[(12'h080>>2)+k] = 32'hC0DE_0000 + k;
+    end
+    wr(12'h108, 32'h0080_0040);
+    exp_img[12'h108>>2] = 32'h0080_0040;
+    check_image("hold");
+  endtask
+
+  // ===========================================================================
+  // Estimation read port of the leakage table
+  // ===========================================================================
+  logic [15:0] leak_img[256];
+
+  // Estimation reads of n entries from first, one per cycle, checked in the
+  // cycle after each
+  task automatic est_burst(input int first, input int n, input int step);
+    int a;
+    for (int i = 0; i < n; i++) begin
+      a            = (first + step * i) % 256;
+      leak_rd_en   = 1'b1;
+      leak_rd_addr = 8'(a);
+      @(posedge clk);
+      #1 leak_rd_en = 1'b0;
+      chk(leak_rd_data == leak_img[a], $sformatf(
+          "estimation read of entry %0d: expected %h seen %h", a, leak_img[a], leak_rd_data));
+    end
+  endtask
+
+  // An APB access of the leakage window with estimation reads in the n cycles
+  // from its setup cycle
+  task automatic leak_meet(input logic write, input int entry, input logic [15:0] d,
+                           input int est_entry, input int n, output logic [31:0] r, output int w);
+    logic e;
+    fork
+      apb_xfer(write, R_LEAK + 12'(4 * entry), {16'hFFFF, d}, 4'hF, 3'b001, r, e, w);
+      est_burst(est_entry, n, 1);
+    join
+    chk(!e, "leakage access meeting an estimation read: PSLVERR");
+  endtask
+
+  task automatic test_leak_port();
+    logic [31:0] r;
+    int          w;
+    logic        e_unused;
+    int          ent;
+    int          est;
+    int          cnt;
+    logic        wrt;
+    logic [15:0] d;
+
+    for (int i = 0; i < 256; i++) begin
+      leak_img[i] = 16'(i * 257 + 16'h1234);
+      wr(R_LEAK + 12'(4 * i), {16'h0, leak_img[i]});
+    end
+
+    // Estimation reads alone, one per cycle, and with gaps
+    est_burst(0, 256, 1);
+    est_burst(3, 40, 7);
+    for (int i = 0; i < 6; i++) begin
+      est_burst(i * 31, 1, 1);
+      idle(i % 3);
+    end
+
+    // A read meeting one estimation read in its accept cycle: one more wait
+    leak_meet(1'b0, 3, 16'h0, 7, 1, r, w);
+    chk(r == {16'h0, leak_img[3]} && w == 2, $sformatf(
+        "leakage read meeting one estimation read: %h waits %0d, expected %h waits 2",
+        r,
+        w,
+        leak_img[3]
+        ));
+
+    // Two estimation reads in a row: two more waits
+    leak_meet(1'b0, 200, 16'h0, 9, 2, r, w);
+    chk(r == {16'h0, leak_img[200]} && w == 3, $sformatf(
+        "leakage read meeting two estimation reads: %h waits %0d", r, w));
+
+    // A write meeting an estimation read of the same entry: the read sees
+    // the old value, the write lands one cycle later
+    leak_meet(1'b1, 5, 16'hBEEF, 5, 1, r, w);
+    chk(w == 1, $sformatf("leakage write meeting an estimation read: waits %0d", w));
+    leak_img[5] = 16'hBEEF;
+    est_burst(5, 1, 1);
+    rd_chk(R_LEAK + 12'h014, 32'h0000_BEEF, "leakage write after meeting an estimation read");
+
+    // A write meeting three estimation reads
+    leak_meet(1'b1, 6, 16'hCAFE, 4, 3, r, w);
+    chk(w == 3, $sformatf("leakage write meeting three estimation reads: waits %0d", w));
+    leak_img[6] = 16'hCAFE;
+    est_burst(4, 4, 1);
+
+    // Estimation read in the wait state of an APB read: no effect on either
+    fork
+      apb_xfer(1'b0, R_LEAK + 12'h100, 32'h0, 4'h0, 3'b001, r, e_unused, w);
+      begin
+        @(posedge clk);
+        #1 est_burst(70, 2, 1);
+      end
+    join
+    chk(r == {16'h0, leak_img[64]} && w == 1, $sformatf(
+        "leakage read with an estimation read in its wait state: %h waits %0d", r, w));
+
+    // Estimation read beside register accesses and a log read
+    fork
+      begin
+        wr(12'h10C, 32'h0012_3456);
+        rd_chk(12'h10C, 32'h0012_3456, "register access beside estimation reads");
+        rd_chk(R_LOG_DATA, 32'h0, "log read beside estimation reads");
+      end
+      est_burst(100, 6, 1);
+    join
+    wr(12'h10C, 32'h0010_0400);
+
+    // Random mix of APB leakage reads and writes against estimation reads
+    for (int k = 0; k < 200; k++) begin
+      ent = rnd() % 256;
+      est = rnd() % 256;
+      cnt = rnd() % 3;
+      wrt = rnd() & 1;
+      d   = 16'(rnd());
+      if (cnt == 0) begin
+        apb_xfer(wrt, R_LEAK + 12'(4 * ent), {16'h0, d}, 4'hF, 3'b001, r, e_unused, w);
+      end else begin
+        leak_meet(wrt, ent, d, est, cnt, r, w);
+      end
+      chk(w == (wrt ? cnt : cnt + 1), $sformatf(
+          "random leakage %s of %0d meeting %0d estimation reads: waits %0d",
+          wrt ? "write" : "read",
+          ent,
+          cnt,
+          w
+          ));
+      if (wrt) begin
+        leak_img[ent] = d;
+      end else begin
+        chk(r == {16'h0, leak_img[ent]}, $sformatf(
+            "random leakage read of %0d: %h expected %h", ent, r, leak_img[ent]));
+      end
+    end
+    est_burst(0, 256, 1);
+  endtask
+
+  // Estimation reads while the table is cleared after a reset return 0
+  task automatic test_leak_port_clear();
+    int bad;
+    reset_dut(3);
+    idle(10);
+    bad = 0;
+    for (int i = 0; i < 20; i++) begin
+      leak_rd_en   = 1'b1;
+      leak_rd_addr = 8'(200 + i);
+      @(posedge clk);
+      #1 leak_rd_en = 1'b0;
+      if (leak_rd_data != 16'h0) bad = bad + 1;
+    end
+    chk(bad == 0, $sformatf("estimation reads during clearing: %0d nonzero", bad));
+    wait_ready();
+    image_reset();
+    for (int i = 0; i < 256; i++) leak_img[i] = 16'h0;
+    est_burst(0, 256, 1);
   endtask
 
   task automatic test_reset_mid_transfer();
@@ -1384,7 +1881,7 @@ module tb_regs;
 
     // Log and interrupts hold state before the reset
     src_pend[2] = 3;
-    irq_set     = 7'h7F;
+    irq_set     = 10'h3FF;
     idle(1);
     irq_set = '0;
     wr(12'h70C, 32'h0ABC_0012);
@@ -1474,6 +1971,23 @@ module tb_regs;
     s_power         = '0;
     s_energy        = '0;
     s_trip          = 1'b0;
+    s_pkg_state     = '0;
+    s_pkg_res       = '0;
+    s_snap          = '0;
+    s_snap_valid    = 1'b0;
+    s_sat           = 1'b0;
+    s_hold          = 1'b0;
+    s_stale         = '0;
+    s_throttle      = '0;
+    apb_hold        = 1'b0;
+    leak_rd_en      = 1'b0;
+    leak_rd_addr    = '0;
+    m_entries       = 0;
+    m_sleep_set     = 1'b0;
+
+    // Capping status of an uncapped loop, as the register table gives
+    s_frac          = 16'hFFFF;
+    s_therm_ps      = {6{3'd7}};
     for (int s = 0; s < N_SRC; s++) begin
       src_pend[s] = 0;
       src_seq[s]  = 0;
@@ -1499,6 +2013,12 @@ module tb_regs;
     test_back_to_back();
     test_log();
     test_irq();
+    test_est_pulses();
+    test_energy_snapshot();
+    test_pkg_entries();
+    test_hold();
+    test_leak_port();
+    test_leak_port_clear();
     test_reset_mid_transfer();
     check_image("end");
 
