@@ -94,7 +94,9 @@ The slave follows the AMBA APB4 protocol with these properties:
   in reset.
 * Writes, register reads and error responses complete with no wait state.
   Reads of the event log data register and of the leakage table window take
-  one wait state.
+  one wait state. An access of the leakage table window waits one more cycle
+  for each cycle in which the power estimation reads the table at the moment
+  the access would start.
 * ``i_paddr[1:0]`` is ignored. Byte lanes whose ``i_pstrb`` bit is low are
   not written, and a write with ``i_pstrb`` = 0 completes without effect.
 * ``i_pprot[0]`` must be 1 (privileged). An unprivileged access completes
@@ -107,6 +109,10 @@ The slave follows the AMBA APB4 protocol with these properties:
 * While the package sleeps and the control clock is stopped, ``i_psel`` is
   seen by the always-on part as a wake and raises the control clock request.
   The transfer completes once the clock runs again.
+* The package sleep sequence holds the register file from before the control
+  clock stops until it runs again. In that time no transfer is started, so
+  ``o_pready`` stays low, and a transfer posted in that time is carried out
+  once the hold ends. A transfer started before the hold completes normally.
 
 The cycle-level timing is given in the register file section of the
 functional specification.
@@ -386,9 +392,9 @@ Bit  Name      Set when
 9    STALE     A thermal sensor becomes stale
 ===  ========  ===============================================================
 
-The event log holds 32 entries. Each domain and the package sequence hold at
-most one pending event, and the log takes one event per cycle from them in
-round-robin order. The event codes are these:
+The event log holds 32 entries. Each domain, the package sequence and the
+limits (capping, thermal and sensor events) hold at most one pending event,
+and the log takes one event per cycle from them in round-robin order. The event codes are these:
 
 ====  ============  ==================================================
 Code  Name          Event
@@ -538,7 +544,8 @@ Offset  Register      Field         Bits   Access  Reset         Description
 ======  ============  ============  =====  ======  ============  ==============================================
 
 The reset value of DOM_ON has only the I/O domain bit set. Timeouts count in
-units of 16 control cycles, and a value of 0 disables the timeout.
+units of 16 control cycles, and a value of 0 disables the timeout. PKG_STATUS.ENTRIES
+counts package sleep entries since the last control reset.
 
 DOM_STATEn holds the state of domain 4n + j in bits [8j+4:8j], for j = 0 to 3.
 The state encoding is given in the table below. The reset value 0 is OFF,
@@ -654,7 +661,8 @@ Offset             Register       Field     Bits   Access  Reset    Description
 
 A read of PKG_ENERGY_LO captures bits 63:32 of the same value, and the next
 read of PKG_ENERGY_HI returns the captured half, so reading LO then HI gives
-one coherent 64-bit value. A write of ENERGY_SEL clears VALID, captures the
+one coherent 64-bit value. PKG_ENERGY_HI returns the last captured half until
+the next PKG_ENERGY_LO read, and 0 after a control reset until the first one. A write of ENERGY_SEL clears VALID, captures the
 running energy of the selected domain into DOM_ENERGY_LO and DOM_ENERGY_HI
 within 8 cycles, and then sets VALID. Domain values 27 to 31 capture 0.
 
@@ -719,15 +727,19 @@ Offset                     Register     Field  Bits   Access  Reset  Description
 =========================  ===========  =====  =====  ======  =====  ====================================
 
 The table is cleared to 0 after every control reset, before ``o_pready`` first
-rises. A read of the window takes one wait state.
+rises. A read of the window takes one wait state. The power estimation reads
+the table through a port of its own that has priority, and each of its reads
+that meets the start of an access of the window delays that access by one
+cycle. A write delayed this way is applied after those reads.
 
 Registers of units not described here
 -------------------------------------
 
-The DVFS, power estimation, capping and thermal registers above are registers
-of units whose behaviour is specified in their own sections of the functional
-specification. Their status registers read 0 while those units are not present
-in a build.
+The DVFS, power estimation, capping, thermal and package sleep registers above
+are registers of units whose behaviour is specified in their own sections of
+the functional specification. Their status registers read 0 while those units
+are not present in a build, except CAP_STATUS and THERM_PSTATE, which read
+their reset values 0x0000FFFF and 0x00777777 (an uncapped loop).
 
 Concurrent updates
 ------------------

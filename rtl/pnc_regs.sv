@@ -254,15 +254,14 @@ module pnc_regs
   // ===========================================================================
   // A transfer is accepted in its first cycle with PSEL high once the slave is
   // ready and not held, normally its setup phase. Its response flops are
-  // loaded at the end of that cycle, or later for a log read or a leakage
-  // table access.
+  // loaded at the end of that cycle, or one cycle later for a RAM read. An
+  // estimation read of the leakage table holds off an access of its window.
   logic              clear_done_r;
   logic              pready_r;
   logic              pslverr_r;
   logic [DATA_W-1:0] prdata_r;
   logic              slow_r;
   logic              slow_log_r;
-  logic              leak_wait_r;
   logic              ready;
   logic              busy;
   logic              accept;
@@ -281,7 +280,7 @@ module pnc_regs
   logic [DATA_W-1:0] merged;
 
   assign ready    = i_init_done && clear_done_r && !i_apb_hold;
-  assign busy     = pready_r || slow_r || leak_wait_r;
+  assign busy     = pready_r || slow_r || (is_leak && i_leak_rd_en);
   assign accept   = i_psel && ready && !busy;
   assign addr     = {i_paddr[ADDR_W-1:2], 2'b00};
 
@@ -927,22 +926,17 @@ module pnc_regs
   // ===========================================================================
   // The RAM contents are unknown at power-up, so every entry is written with
   // zero after each control reset before the first transfer is accepted.
-  // The estimation read wins the port, and an APB access that meets it waits
-  // for the next cycle without one. The APB address and write data are taken
-  // from the bus in that cycle, which the master holds through the access.
   logic [LEAK_ADDR_W-1:0]      clear_addr_r;
   logic [N_LEAK_LANE-1:0]      leak_en;
   logic                        leak_we;
   logic [LEAK_ADDR_W-1:0]      leak_addr;
   logic [N_LEAK_LANE-1:0][7:0] leak_wdata;
   logic [N_LEAK_LANE-1:0][7:0] leak_rdata;
-  logic                        leak_access;
   logic                        leak_go;
   logic                        leak_read_r;
 
-  assign leak_access = (accept && !error && is_leak) || leak_wait_r;
-  assign leak_go     = leak_access && !i_leak_rd_en;
-  assign leak_we     = !clear_done_r || (leak_go && i_pwrite);
+  assign leak_go = accept && !error && is_leak;
+  assign leak_we = !clear_done_r || (leak_go && i_pwrite);
 
   always_comb begin
     if (!clear_done_r) begin
@@ -984,10 +978,8 @@ module pnc_regs
   // An estimation read during the clearing returns 0, the value being written
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      leak_wait_r <= 1'b0;
       leak_read_r <= 1'b0;
     end else begin
-      leak_wait_r <= leak_access && i_leak_rd_en;
       leak_read_r <= i_leak_rd_en && clear_done_r;
     end
   end
@@ -1100,17 +1092,15 @@ module pnc_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_leak_rd_en && clear_done_r |-> !leak_we && leak_en == '1 && leak_addr == i_leak_rd_addr);
 
-  a_leak_wait_cause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) leak_wait_r |-> $past(
-      i_leak_rd_en
-  ) && o_pready == 1'b0);
+  a_leak_deferred :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && is_leak && i_leak_rd_en |-> !accept);
 
   a_hold_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_hold |-> !accept);
 
   a_hold_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_apb_hold && !slow_r && !leak_wait_r |=> !o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_hold && !slow_r |=> !o_pready);
 
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(

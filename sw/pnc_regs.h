@@ -32,6 +32,7 @@
 #define PNC_DOM_NPU                   25u
 #define PNC_DOM_IO                    26u
 #define PNC_SRC_PACKAGE               27u
+#define PNC_SRC_LIMITS                28u
 
 #define PNC_KIND_CORE                 0u
 #define PNC_KIND_L2                   1u
@@ -60,13 +61,16 @@
 #define PNC_IRQ_AON_RST               (1u << 4)
 #define PNC_IRQ_HOT                   (1u << 5)
 #define PNC_IRQ_PKG_WAKE              (1u << 6)
-#define PNC_IRQ_ALL                   0x7Fu
+#define PNC_IRQ_PKG_SLEEP             (1u << 7)
+#define PNC_IRQ_CAP_SAT               (1u << 8)
+#define PNC_IRQ_STALE                 (1u << 9)
+#define PNC_IRQ_ALL                   0x3FFu
 
 #define PNC_LOG_DATA                  0x010u  /* RO, a read removes the entry, one wait state */
 #define PNC_LOG_DATA_VALID_SHIFT      31
 #define PNC_LOG_DATA_VALID_MASK       0x1u
 #define PNC_LOG_DATA_CODE_SHIFT       24
-#define PNC_LOG_DATA_CODE_MASK        0xFu
+#define PNC_LOG_DATA_CODE_MASK        0x1Fu
 #define PNC_LOG_DATA_SOURCE_SHIFT     18
 #define PNC_LOG_DATA_SOURCE_MASK      0x1Fu
 #define PNC_LOG_DATA_TIME_SHIFT       0
@@ -99,6 +103,10 @@
 #define PNC_EVT_AON_RESET             13u
 #define PNC_EVT_PKG_SLEEP             14u
 #define PNC_EVT_PKG_WAKE              15u
+#define PNC_EVT_THERM_LIMIT           16u
+#define PNC_EVT_CAP_SAT               17u
+#define PNC_EVT_SENSOR_STALE          18u
+#define PNC_EVT_PKG_REFUSED           19u
 
 /* =============================================================================
  * Time base and wake timers
@@ -233,6 +241,15 @@
 #define PNC_SEG_COST_SHIFT(k)         (8 * (k))
 #define PNC_SEG_COST_MASK             0xFFu
 
+#define PNC_PKG_CTRL                  0x1E0u
+#define PNC_PKG_CTRL_EN               (1u << 0)
+#define PNC_PKG_STATUS                0x1E4u  /* RO */
+#define PNC_PKG_STATUS_ENTRIES_SHIFT  16
+#define PNC_PKG_STATUS_ENTRIES_MASK   0xFFFFu
+#define PNC_PKG_STATUS_STATE_SHIFT    0
+#define PNC_PKG_STATUS_STATE_MASK     0xFu
+#define PNC_PKG_RESIDENCY             0x1E8u  /* RO, ticks */
+
 /* =============================================================================
  * L2
  * =============================================================================
@@ -281,9 +298,16 @@
 #define PNC_EST_CTRL                  0x600u
 #define PNC_EST_CTRL_RESET            0x00000006u
 #define PNC_EST_CTRL_WINDOW_MASK      0xFu
+#define PNC_EST_CTRL_CLEAR            (1u << 8)  /* W1P */
 #define PNC_PKG_POWER                 0x604u  /* RO */
-#define PNC_PKG_ENERGY_LO             0x608u  /* RO */
-#define PNC_PKG_ENERGY_HI             0x60Cu  /* RO */
+#define PNC_PKG_ENERGY_LO             0x608u  /* RO, read first */
+#define PNC_PKG_ENERGY_HI             0x60Cu  /* RO, half captured by the LO read */
+#define PNC_ENERGY_SEL                0x610u
+#define PNC_ENERGY_SEL_VALID          (1u << 31)  /* RO */
+#define PNC_ENERGY_SEL_DOM_SHIFT      0
+#define PNC_ENERGY_SEL_DOM_MASK       0x1Fu
+#define PNC_DOM_ENERGY_LO             0x614u  /* RO */
+#define PNC_DOM_ENERGY_HI             0x618u  /* RO */
 #define PNC_ACT_WEIGHT(k, a)          (0x620u + 8u * (k) + 4u * ((a) / 2u))
 #define PNC_ACT_WEIGHT_SHIFT(a)       (16 * ((a) % 2))
 #define PNC_ACT_WEIGHT_MASK           0xFFFu
@@ -328,6 +352,24 @@
 #define PNC_CUR_LIMIT_MASK            0xFFFu
 #define PNC_CUR_HYST                  0x74Cu
 #define PNC_CUR_HYST_MASK             0xFFFu
+
+#define PNC_CAP_STATUS                0x750u  /* RO */
+#define PNC_CAP_STATUS_RESET          0x0000FFFFu
+#define PNC_CAP_STATUS_HOLD           (1u << 17)
+#define PNC_CAP_STATUS_SAT            (1u << 16)
+#define PNC_CAP_STATUS_FRAC_SHIFT     0
+#define PNC_CAP_STATUS_FRAC_MASK      0xFFFFu
+#define PNC_THERM_PSTATE              0x754u  /* RO, nibble r = rail r */
+#define PNC_THERM_PSTATE_RESET        0x00777777u
+#define PNC_THERM_PSTATE_SHIFT(r)     (4 * (r))
+#define PNC_THERM_PSTATE_MASK         0x7u
+#define PNC_SENSOR_CTRL               0x758u
+#define PNC_SENSOR_CTRL_RESET         0x00000100u
+#define PNC_SENSOR_CTRL_STALE_MASK    0xFFFFu
+#define PNC_SENSOR_STATUS             0x75Cu  /* RO, bit s = sensor s */
+#define PNC_SENSOR_STATUS_STALE_MASK  0xFFFFu
+#define PNC_CUR_STATUS                0x760u  /* RO, bit c = cluster c */
+#define PNC_CUR_STATUS_THROTTLE_MASK  0xFu
 
 /* =============================================================================
  * Leakage table: kind k, VID bucket v, temperature bucket t

@@ -4,9 +4,9 @@ Register file (pnc_regs)
 ``pnc_regs`` is the APB4 slave of the block. It holds every register of the
 map in the interface specification, drives the configuration of all units
 straight from those registers, and contains the event log and the interrupt
-controller. It also holds the leakage table RAM, because the estimation unit
-that reads the table is not part of this release. The event log storage is
-split into ``pnc_regs_log``.
+controller. It also holds the leakage table RAM, which firmware writes through
+the register window and the power estimation unit reads through a read port
+of its own. The event log storage is split into ``pnc_regs_log``.
 
 Ports
 -----
@@ -20,21 +20,30 @@ i_rst_n         in    1                Synchronized control reset, active low
 i_psel ...      in    APB4             PSEL, PENABLE, PWRITE, PADDR, PWDATA, PSTRB, PPROT
 o_prdata ...    out   APB4             PRDATA, PREADY, PSLVERR
 i_init_done     in    1                RAM clearing of the other units has ended
+i_apb_hold      in    1                No new transfer is accepted while high
+i_leak_rd_en    in    1                Estimation read of the leakage table
+i_leak_rd_addr  in    8                Entry read, 64k + 8v + t
+o_leak_rd_data  out   16               Entry read, valid in the cycle after i_leak_rd_en
 o_cfg           out   ``cfg_t``        Configuration registers
 i_sts           in    ``sts_t``        Status of the units, read through the map
 i_hw            in    ``hw_upd_t``     Hardware updates of register bits
 i_now           in    32               Time base, ticks
-i_evt_valid     in    28               Source s holds an event
-i_evt_code      in    28 x 4           Event code of source s
-o_evt_ack       out   28               Event of source s taken, one-cycle pulse
-i_irq_set       in    7                Sets IRQ_STATUS bit n in every cycle it is high
+i_evt_valid     in    29               Source s holds an event
+i_evt_code      in    29 x 5           Event code of source s
+o_evt_ack       out   29               Event of source s taken, one-cycle pulse
+i_irq_set       in    10               Sets IRQ_STATUS bit n in every cycle it is high
 o_irq           out   1                Interrupt to the management core
 =============== ===== ================ ================================================
 
 Event sources 0 to 26 are the domain sequencers. Source 27 is the package
-source, which carries the rail and PLL timeouts of ``pnc_dvfs`` and the
-AON_RESET event. An AON_RESET event waits while a DVFS event is pending and is
-logged after it, so both are kept.
+source, which carries the rail and PLL timeouts of ``pnc_dvfs``, the
+AON_RESET event and the package sleep events. Source 28 is the limits source
+of the capping unit. An AON_RESET event waits while a DVFS event is pending and
+is logged after it, so both are kept.
+
+``i_apb_hold`` is driven by the package sleep sequence and
+``i_leak_rd_en``, ``i_leak_rd_addr`` by the power estimation unit. In a
+build without those units ``pnc_top`` ties them low.
 
 Transfer timing
 ---------------
@@ -45,8 +54,11 @@ operation this is the setup phase. The slave is ready once its own RAM clearing
 has ended and ``i_init_done`` is high. Everything the transfer does is decided
 in the accept cycle (t) from the address, PWRITE, PWDATA, PSTRB and PPROT of
 that cycle, so the master must hold them through the access phase as APB4
-requires. No transfer is accepted in a cycle in which ``i_init_done`` is low,
-whenever that is, while a transfer accepted earlier completes. The table below gives the cycle of each effect.
+requires. No transfer is accepted in a cycle in which ``i_init_done`` is low
+or ``i_apb_hold`` is high, whenever that is, while a transfer accepted earlier
+completes. A transfer to the leakage table window (0xC00 to 0xFFC) is also not
+accepted in a cycle in which ``i_leak_rd_en`` is high. The table below gives
+the cycle of each effect.
 
 ========================================================= ============
 Effect                                                    Cycle
@@ -59,7 +71,9 @@ PREADY high for a read of LOG_DATA or of the leakage RAM  t + 2
 ========================================================= ============
 
 PREADY, PSLVERR and PRDATA are flops and PREADY is high for exactly one cycle
-per transfer. A register read returns the value the register held in cycle t,
+per transfer. Because acceptance is a single-cycle decision, a transfer posted
+while acceptance is blocked simply waits. It is accepted in the first cycle in
+which every condition above holds and then follows the table from that cycle. A register read returns the value the register held in cycle t,
 before any update at the end of that cycle. PRDATA is 0 with PSLVERR and on
 writes. A new setup phase in the cycle after a transfer completes is accepted
 at once, so n back-to-back register transfers take 2n cycles and each RAM read
@@ -69,16 +83,32 @@ An error response is decided in the accept cycle and has no wait state, also
 in the two RAM windows. A transfer with an error changes no register, removes
 no log entry and writes no RAM.
 
+Hold
+~~~~
+
+The package sleep sequence raises ``i_apb_hold`` before it stops the control
+clock and lowers it once the clock runs again. Let h be the first cycle with
+the hold high. A transfer accepted in cycle h - 1 still completes, with PREADY
+in cycle h for a register access or an error and in cycle h + 1 for a LOG_DATA
+or leakage table read. No transfer is accepted from cycle h on, so PREADY is
+low from cycle h + 2 until one cycle after the first accept that follows the
+fall of the hold. A transfer posted while the hold is high is accepted in the
+first cycle with the hold low, and a write held this way changes nothing
+until then. The package sleep sequence must therefore keep the clock running
+for at least two cycles after it raises the hold.
+
 Reset
 -----
 
 A control reset alone resets every register to the reset value in the
 interface specification, empties the event log, clears DROPS, IRQ_STATUS and
-IRQ_ENABLE, and drops ``o_irq``, PREADY, PSLVERR and PRDATA to 0. Status
-registers follow their units.
+IRQ_ENABLE, clears the PKG_ENERGY_HI snapshot and PKG_STATUS.ENTRIES, and
+drops ``o_irq``, PREADY, PSLVERR and PRDATA to 0. Other status registers
+follow their units.
 
 Cycle 0 is the first cycle with ``i_rst_n`` high. In cycles 0 to 255 the unit
-writes 0 into the 256 leakage table entries and accepts no transfer. A
+writes 0 into the 256 leakage table entries and accepts no transfer. An
+estimation read in these cycles returns 0. A
 transfer is accepted from cycle 256 on, in the first cycle in which
 ``i_init_done`` is also high. A register read whose setup phase is in cycle 0
 therefore completes in cycle 257 with 256 wait states when ``i_init_done`` is
@@ -106,9 +136,9 @@ Every source holds one event at most and keeps ``i_evt_valid`` high until the
 event is acknowledged. In each cycle in which any source is valid the log takes
 exactly one event and pulses ``o_evt_ack`` of that source in the same cycle.
 The source taken is the first valid source after the one taken last, in
-increasing source order and wrapping from 27 to 0. After reset the search
+increasing source order and wrapping from 28 to 0. After reset the search
 starts at source 0. A source can present its next event in the cycle after its
-acknowledge, and with all 28 sources valid each one is taken once every 28
+acknowledge, and with all 29 sources valid each one is taken once every 29
 cycles.
 
 Full log and reads
@@ -138,6 +168,8 @@ takes an event:
   the cycle, or a clear in the same cycle);
 * IRQ_LOG_OVF when the event is dropped;
 * IRQ_TIMEOUT when the event code is 4 to 11 (a timeout), stored or dropped.
+
+The other seven bits are set only through ``i_irq_set``.
 
 Firmware that clears IRQ_LOG first and then reads LOG_DATA until VALID is 0
 sees every event, because an event taken after the last read finds the log
@@ -170,16 +202,50 @@ be_committed          Clears BE_COMMIT.COMMIT
 dev_wake[k]           Sets DOM_ON bit 22 + k, in every cycle the input is high
 ===================== ========================================================
 
+Status and estimation registers
+-------------------------------
+
+Most status registers are plain views of ``i_sts`` in the accept cycle. The
+exceptions are listed below.
+
+===================== ========================================================
+Register              Behaviour
+===================== ========================================================
+PKG_ENERGY_LO         A read also loads bits 63:32 of ``i_sts.pkg_energy`` of
+                      its accept cycle into a 32-bit snapshot register
+PKG_ENERGY_HI         Returns the snapshot register, 0 after reset until the
+                      first PKG_ENERGY_LO read
+PKG_STATUS.ENTRIES    16-bit counter, incremented at the end of each cycle in
+                      which ``i_irq_set[7]`` (PKG_SLEEP) is high after a cycle
+                      in which it was low, wraps, reset to 0
+EST_CTRL.CLEAR        A write with bit 8 set gives ``o_cfg.energy_clear`` high
+                      in cycle t + 1 only
+ENERGY_SEL            A write with PSTRB[0] set loads DOM and gives
+                      ``o_cfg.energy_sel_wr`` high in cycle t + 1 only. VALID
+                      is ``i_sts.energy_snap_valid`` and ignores writes
+===================== ========================================================
+
+A failed read of PKG_ENERGY_LO (PSLVERR) loads no snapshot.
+
 Leakage table RAM
 -----------------
 
 The table is held in two single-port RAMs of 256 x 8 bits (``pnc_ram_sp``),
 one for each byte lane of the 16-bit entry, so a write enables only the lanes
 whose PSTRB bit is set and needs no read-modify-write. The entry index is the
-word offset from 0xC00. A read is issued in the accept cycle and its data is
-registered in the following cycle, which is the wait state. The APB and the
-post-reset clearing are the only users of the RAM port in this release, and
-they never meet because no transfer is accepted while clearing runs.
+word offset from 0xC00. An APB read is issued in the accept cycle and its data
+is registered in the following cycle, which is the wait state.
+
+The RAM port has three users, in this order of priority: the post-reset
+clearing, the estimation read port and the APB. An estimation read with
+``i_leak_rd_en`` high in cycle c reads entry ``i_leak_rd_addr`` and returns it
+on ``o_leak_rd_data`` in cycle c + 1. In every other cycle
+``o_leak_rd_data`` is 0. Because an APB access of the window is not accepted
+in a cycle with an estimation read, each estimation read that meets it adds
+one wait state. A write is applied after the estimation reads it met, so an
+estimation read of the same entry in those cycles returns the old value. The
+estimation unit must leave a cycle free now and then, or the APB access waits
+until it does.
 
 Assertions
 ----------
@@ -189,7 +255,12 @@ The unit checks the properties below when simulated with assertions on.
 * PREADY is a one-cycle pulse and is high only in an access phase.
 * PREADY is low while RAM clearing runs and when ``i_init_done`` was low in
   the two previous cycles.
-* PSLVERR is high only with PREADY, and a RAM read has exactly one wait state.
+* PSLVERR is high only with PREADY, and a RAM read has exactly one wait state
+  after it is accepted. A leakage table write completes in the next cycle.
+* No transfer is accepted while ``i_apb_hold`` is high, and PREADY is low in
+  the cycle after a held cycle with no RAM read in flight.
+* An estimation read owns the RAM port: it writes nothing, reads the entry it
+  names, and no APB access of the window is accepted or issued beside it.
 * ``o_irq`` equals the OR of IRQ_STATUS and IRQ_ENABLE of the previous cycle,
   and the DOM_RETRY pulse lasts one cycle.
 * The log count never exceeds 32 and equals the distance between the write and
