@@ -137,8 +137,9 @@ Stimulus
 --------
 
 The testbench ``dv/quality/tb_quality.sv`` instantiates ``pnc_top`` with the
-core, domain, regulator, PLL and APB models of ``dv/bfm`` and its own L2
-driver. It reads a trace of ``dv/tests/cases`` (format given at the top of
+core, domain, regulator and PLL models of ``dv/bfm`` through the harness that
+the top-level testbench also uses (``dv/top/pnc_harness.sv``), and adds the
+APB model and its own L2 driver. It reads a trace of ``dv/tests/cases`` (format given at the top of
 ``scripts/gen_traces.py``) and applies each line at its tick, six control
 cycles after the tick has reached the block. Trace tick 1000 is mapped to
 the second tick after configuration.

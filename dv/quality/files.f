@@ -7,4 +7,5 @@ dv/bfm/pnc_apb_bfm.sv
 dv/quality/pnc_qual_energy_pkg.sv
 dv/quality/pnc_qual_l2.sv
 dv/quality/pnc_qual_meter.sv
+dv/top/pnc_harness.sv
 dv/quality/tb_quality.sv

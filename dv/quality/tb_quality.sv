@@ -140,165 +140,100 @@ module tb_quality;
   logic                               o_clk_req;
   logic                               i_clk_ready;
 
-  pnc_top u_dut (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_ref_clk         (i_ref_clk),
-      .i_ref_rst_n       (i_ref_rst_n),
-      .i_psel            (i_psel),
-      .i_penable         (i_penable),
-      .i_pwrite          (i_pwrite),
-      .i_paddr           (i_paddr),
-      .i_pwdata          (i_pwdata),
-      .i_pstrb           (i_pstrb),
-      .i_pprot           (i_pprot),
-      .o_prdata          (o_prdata),
-      .o_pready          (o_pready),
-      .o_pslverr         (o_pslverr),
-      .o_irq             (o_irq),
-      .i_core_idle       (i_core_idle),
-      .o_core_quiesce_req(o_core_quiesce_req),
-      .i_core_quiesce_ack(i_core_quiesce_ack),
-      .i_dom_activity    (i_dom_activity),
-      .i_l2_dirty_gray   (i_l2_dirty_gray),
-      .o_l2_flush_req    (o_l2_flush_req),
-      .o_l2_flush_abort  (o_l2_flush_abort),
-      .i_l2_flush_done   (i_l2_flush_done),
-      .o_dom_clk_en      (o_dom_clk_en),
-      .o_dom_iso         (o_dom_iso),
-      .o_dom_rst_n       (o_dom_rst_n),
-      .o_dom_save_req    (o_dom_save_req),
-      .i_dom_save_ack    (i_dom_save_ack),
-      .o_dom_restore_req (o_dom_restore_req),
-      .i_dom_restore_ack (i_dom_restore_ack),
-      .o_dom_seg_en      (o_dom_seg_en),
-      .i_dom_seg_ack     (i_dom_seg_ack),
-      .o_rail_vid        (o_rail_vid),
-      .o_rail_req        (o_rail_req),
-      .i_rail_ack        (i_rail_ack),
-      .o_pll_freq        (o_pll_freq),
-      .o_pll_update      (o_pll_update),
-      .o_pll_en          (o_pll_en),
-      .i_pll_lock        (i_pll_lock),
-      .i_sensor_temp     (i_sensor_temp),
-      .i_sensor_valid    (i_sensor_valid),
-      .i_core_irq        (i_core_irq),
-      .i_dev_wake        (i_dev_wake),
-      .i_ext_wake        (i_ext_wake),
-      .o_thermal_trip    (o_thermal_trip),
-      .o_cluster_throttle(o_cluster_throttle),
-      .o_clk_req         (o_clk_req),
-      .i_clk_ready       (i_clk_ready)
-  );
-
   assign i_sensor_temp  = '0;
   assign i_sensor_valid = '0;
   assign i_dev_wake     = '0;
   assign i_ext_wake     = 1'b0;
 
   // ===========================================================================
-  // Domain models
+  // Model settings and status
   // ===========================================================================
   // Acknowledge delays are in control cycles. Every domain is checked for
   // state lost without a save and for isolation released before a restore.
-  logic [N_DOM-1:0]       dom_pg;
-  logic [N_DOM-1:0][15:0] dom_err_lost;
-  logic [N_DOM-1:0][15:0] dom_err_exposed;
-  logic [N_SEG-1:0][15:0] seg_on_delay;
-  logic [N_SEG-1:0][15:0] seg_off_delay;
-  logic                   chk_en;
+  logic [N_CORE-1:0]              core_wfi;
+  logic [      15:0]              core_qdelay       [N_CORE];
+  logic [      15:0]              core_wake_delay   [N_CORE];
+  logic [       7:0]              core_act_rate     [N_CORE];
+  logic [ N_SEG-1:0][       15:0] dom_on_delay      [ N_DOM];
+  logic [ N_SEG-1:0][       15:0] dom_off_delay     [ N_DOM];
+  logic [ N_SEG-1:0]              dom_stuck_on      [ N_DOM];
+  logic [ N_SEG-1:0]              dom_stuck_off     [ N_DOM];
+  logic [      15:0]              dom_save_delay    [ N_DOM];
+  logic [      15:0]              dom_restore_delay [ N_DOM];
+  logic [      15:0]              dom_release_delay [ N_DOM];
+  logic [ N_DOM-1:0]              dom_save_stuck;
+  logic [ N_DOM-1:0]              dom_restore_stuck;
+  logic [ VID_W-1:0]              rail_boot_vid     [N_RAIL];
+  logic [      15:0]              rail_slew         [N_RAIL];
+  logic [      15:0]              rail_settle       [N_RAIL];
+  logic [N_RAIL-1:0]              rail_stuck;
+  logic [      15:0]              pll_lock_cycles   [ N_PLL];
+  logic [ N_PLL-1:0]              pll_stuck;
+  logic [ N_DOM-1:0][N_CLASS-1:0] uncore_activity;
+  logic [N_CORE-1:0]              core_awake;
+  logic [N_CORE-1:0]              core_executing;
+  logic [N_CORE-1:0][       31:0] core_wakes;
+  logic [ N_DOM-1:0]              dom_pg;
+  logic [ N_DOM-1:0]              dom_off;
+  logic [ N_DOM-1:0]              dom_saved;
+  logic [ N_DOM-1:0]              dom_unsaved;
+  logic [ N_DOM-1:0]              dom_need_restore;
+  logic [ N_DOM-1:0]              dom_state_lost;
+  logic [ N_DOM-1:0][       15:0] dom_err_lost;
+  logic [ N_DOM-1:0][       15:0] dom_err_exposed;
+  logic [ N_DOM-1:0][       15:0] dom_saves;
+  logic [ N_DOM-1:0][       15:0] dom_restores;
+  logic [N_RAIL-1:0][  VID_W-1:0] rail_vout;
+  logic [N_RAIL-1:0][       15:0] rail_moves;
+  logic [ N_PLL-1:0][ FREQ_W-1:0] pll_freq_out;
+  logic [ N_PLL-1:0][       15:0] pll_relocks;
+  logic                           chk_en;
 
-  assign seg_on_delay  = {N_SEG{16'd4}};
-  assign seg_off_delay = {N_SEG{16'd3}};
-
-  for (genvar d = 0; d < N_DOM; d++) begin : g_dom
-    logic        unused_off;
-    logic        unused_saved;
-    logic        unused_unsaved;
-    logic        unused_need_restore;
-    logic        unused_state_lost;
-    logic [15:0] unused_saves;
-    logic [15:0] unused_restores;
-
-    pnc_domain_bfm #(
-        .ID(d)
-    ) u_dom (
-        .i_clk          (i_clk),
-        .i_por_n        (por_n),
-        .i_cold_rst_n   (i_rst_n),
-        .i_chk_en       (chk_en),
-        .i_seg_en       (o_dom_seg_en[d]),
-        .o_seg_ack      (i_dom_seg_ack[d]),
-        .i_clk_en       (o_dom_clk_en[d]),
-        .i_iso          (o_dom_iso[d]),
-        .i_rst_n        (o_dom_rst_n[d]),
-        .i_save_req     (o_dom_save_req[d]),
-        .o_save_ack     (i_dom_save_ack[d]),
-        .i_restore_req  (o_dom_restore_req[d]),
-        .o_restore_ack  (i_dom_restore_ack[d]),
-        .i_seg_on_delay (seg_on_delay),
-        .i_seg_off_delay(seg_off_delay),
-        .i_seg_stuck_on ('0),
-        .i_seg_stuck_off('0),
-        .i_save_delay   (16'd5),
-        .i_restore_delay(16'd5),
-        .i_release_delay(16'd1),
-        .i_save_stuck   (1'b0),
-        .i_restore_stuck(1'b0),
-        .o_pwr_good     (dom_pg[d]),
-        .o_pwr_off      (unused_off),
-        .o_saved        (unused_saved),
-        .o_unsaved      (unused_unsaved),
-        .o_need_restore (unused_need_restore),
-        .o_state_lost   (unused_state_lost),
-        .o_err_lost     (dom_err_lost[d]),
-        .o_err_exposed  (dom_err_exposed[d]),
-        .o_saves        (unused_saves),
-        .o_restores     (unused_restores)
-    );
+  always_comb begin
+    for (int c = 0; c < N_CORE; c++) begin
+      core_qdelay[c]     = 16'd4;
+      core_wake_delay[c] = 16'd0;
+      core_act_rate[c]   = 8'd0;
+    end
+    for (int d = 0; d < N_DOM; d++) begin
+      dom_on_delay[d]      = {N_SEG{16'd4}};
+      dom_off_delay[d]     = {N_SEG{16'd3}};
+      dom_stuck_on[d]      = '0;
+      dom_stuck_off[d]     = '0;
+      dom_save_delay[d]    = 16'd5;
+      dom_restore_delay[d] = 16'd5;
+      dom_release_delay[d] = 16'd1;
+    end
+    dom_save_stuck    = '0;
+    dom_restore_stuck = '0;
+    for (int r = 0; r < N_RAIL; r++) begin
+      rail_boot_vid[r] = 8'h30;
+      rail_slew[r]     = 16'd2;
+      rail_settle[r]   = 16'd4;
+    end
+    rail_stuck = '0;
+    for (int p = 0; p < N_PLL; p++) pll_lock_cycles[p] = 16'd40;
+    pll_stuck       = '0;
+    uncore_activity = '0;
   end
 
   // ===========================================================================
-  // Core models
+  // Design, core, domain, regulator and PLL models
+  // ===========================================================================
+  pnc_harness u_harness (.*);
+
+  // ===========================================================================
+  // Core stimulus
   // ===========================================================================
   // The replay raises a core's trace idle level at an entry and counts an
   // exit in exit_seq. Each new exit raises the interrupt, which stays high
   // until the core executes again; WFI is requested only with no wake owed.
-  logic [N_CORE-1:0]       trace_idle;
-  int                      exit_seq       [N_CORE];
-  int                      exit_served    [N_CORE];
-  logic [N_CORE-1:0]       core_wfi;
-  logic [N_CORE-1:0]       core_executing;
-  logic [N_CORE-1:0][31:0] core_wakes;
+  logic [N_CORE-1:0] trace_idle;
+  int                exit_seq   [N_CORE];
+  int                exit_served[N_CORE];
 
   for (genvar c = 0; c < N_CORE; c++) begin : g_core
-    logic               unused_awake;
-    logic [N_CLASS-1:0] unused_activity;
-
     assign core_wfi[c] = trace_idle[c] && !i_core_irq[c] && (exit_seq[c] == exit_served[c]);
-
-    pnc_core_bfm #(
-        .ID(c)
-    ) u_core (
-        .i_clk          (i_clk),
-        .i_cold_rst_n   (i_rst_n),
-        .i_clk_en       (o_dom_clk_en[c]),
-        .i_rst_n        (o_dom_rst_n[c]),
-        .i_iso          (o_dom_iso[c]),
-        .i_pwr_good     (dom_pg[c]),
-        .i_irq          (i_core_irq[c]),
-        .i_quiesce_req  (o_core_quiesce_req[c]),
-        .o_quiesce_ack  (i_core_quiesce_ack[c]),
-        .o_idle         (i_core_idle[c]),
-        .o_activity     (unused_activity),
-        .i_wfi          (core_wfi[c]),
-        .i_quiesce_delay(16'd4),
-        .i_wake_delay   (16'd0),
-        .i_act_rate     (8'd0),
-        .o_awake        (unused_awake),
-        .o_executing    (core_executing[c]),
-        .o_wakes        (core_wakes[c])
-    );
 
     always @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -311,8 +246,6 @@ module tb_quality;
       end
     end
   end
-
-  assign i_dom_activity = '0;
 
   // ===========================================================================
   // L2 drivers
@@ -355,10 +288,8 @@ module tb_quality;
   // ===========================================================================
   // Regulators, PLLs and clock controller
   // ===========================================================================
-  logic [N_RAIL-1:0][15:0] rail_moves;
-  logic [ N_PLL-1:0][15:0] pll_relocks;
-  int                      rail_moves_start;
-  int                      pll_relocks_start;
+  int rail_moves_start;
+  int pll_relocks_start;
 
   function automatic int sum_moves();
     int n;
@@ -373,45 +304,6 @@ module tb_quality;
     for (int p = 0; p < N_PLL; p++) n += int'(pll_relocks[p]);
     return n;
   endfunction
-
-  for (genvar r = 0; r < N_RAIL; r++) begin : g_rail
-    logic [VID_W-1:0] unused_vout;
-
-    pnc_rail_bfm #(
-        .ID(r)
-    ) u_rail (
-        .i_clk          (i_clk),
-        .i_por_n        (por_n),
-        .i_vid          (o_rail_vid[r]),
-        .i_req          (o_rail_req[r]),
-        .o_ack          (i_rail_ack[r]),
-        .i_boot_vid     (8'h30),
-        .i_slew_cycles  (16'd2),
-        .i_settle_cycles(16'd4),
-        .i_stuck        (1'b0),
-        .o_vout         (unused_vout),
-        .o_moves        (rail_moves[r])
-    );
-  end
-
-  for (genvar p = 0; p < N_PLL; p++) begin : g_pll
-    logic [FREQ_W-1:0] unused_freq;
-
-    pnc_pll_bfm #(
-        .ID(p)
-    ) u_pll (
-        .i_clk        (i_clk),
-        .i_por_n      (por_n),
-        .i_en         (o_pll_en[p]),
-        .i_update     (o_pll_update[p]),
-        .i_freq       (o_pll_freq[p]),
-        .o_lock       (i_pll_lock[p]),
-        .i_lock_cycles(16'd40),
-        .i_stuck      (1'b0),
-        .o_freq_out   (unused_freq),
-        .o_relocks    (pll_relocks[p])
-    );
-  end
 
   // Ready follows the request two reference cycles later, and the control
   // clock is never stopped because the fabric is held on.

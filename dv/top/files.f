@@ -30,4 +30,5 @@ dv/bfm/pnc_pll_bfm.sv
 dv/bfm/pnc_sensor_bfm.sv
 dv/bfm/pnc_apb_bfm.sv
 dv/top/pnc_checkers.sv
+dv/top/pnc_harness.sv
 dv/top/tb_top.sv

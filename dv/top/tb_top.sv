@@ -97,143 +97,72 @@ module tb_top;
   logic                               o_clk_req;
   logic                               i_clk_ready;
 
-  pnc_top u_dut (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_ref_clk         (i_ref_clk),
-      .i_ref_rst_n       (i_ref_rst_n),
-      .i_psel            (i_psel),
-      .i_penable         (i_penable),
-      .i_pwrite          (i_pwrite),
-      .i_paddr           (i_paddr),
-      .i_pwdata          (i_pwdata),
-      .i_pstrb           (i_pstrb),
-      .i_pprot           (i_pprot),
-      .o_prdata          (o_prdata),
-      .o_pready          (o_pready),
-      .o_pslverr         (o_pslverr),
-      .o_irq             (o_irq),
-      .i_core_idle       (i_core_idle),
-      .o_core_quiesce_req(o_core_quiesce_req),
-      .i_core_quiesce_ack(i_core_quiesce_ack),
-      .i_dom_activity    (i_dom_activity),
-      .i_l2_dirty_gray   (i_l2_dirty_gray),
-      .o_l2_flush_req    (o_l2_flush_req),
-      .o_l2_flush_abort  (o_l2_flush_abort),
-      .i_l2_flush_done   (i_l2_flush_done),
-      .o_dom_clk_en      (o_dom_clk_en),
-      .o_dom_iso         (o_dom_iso),
-      .o_dom_rst_n       (o_dom_rst_n),
-      .o_dom_save_req    (o_dom_save_req),
-      .i_dom_save_ack    (i_dom_save_ack),
-      .o_dom_restore_req (o_dom_restore_req),
-      .i_dom_restore_ack (i_dom_restore_ack),
-      .o_dom_seg_en      (o_dom_seg_en),
-      .i_dom_seg_ack     (i_dom_seg_ack),
-      .o_rail_vid        (o_rail_vid),
-      .o_rail_req        (o_rail_req),
-      .i_rail_ack        (i_rail_ack),
-      .o_pll_freq        (o_pll_freq),
-      .o_pll_update      (o_pll_update),
-      .o_pll_en          (o_pll_en),
-      .i_pll_lock        (i_pll_lock),
-      .i_sensor_temp     (i_sensor_temp),
-      .i_sensor_valid    (i_sensor_valid),
-      .i_core_irq        (i_core_irq),
-      .i_dev_wake        (i_dev_wake),
-      .i_ext_wake        (i_ext_wake),
-      .o_thermal_trip    (o_thermal_trip),
-      .o_cluster_throttle(o_cluster_throttle),
-      .o_clk_req         (o_clk_req),
-      .i_clk_ready       (i_clk_ready)
-  );
-
   // ===========================================================================
   // Model settings
   // ===========================================================================
   // Each array below sets one knob of one model; tests change them at run
   // time and harness_defaults() restores them.
-  logic [   N_CORE-1:0]              core_wfi;
-  logic [         15:0]              core_qdelay       [   N_CORE];
-  logic [         15:0]              core_wake_delay   [   N_CORE];
-  logic [          7:0]              core_act_rate     [   N_CORE];
-  logic [N_CLUSTER-1:0]              l2_dirty_en;
-  logic [         15:0]              l2_dirty_lines    [N_CLUSTER];
-  logic [         15:0]              l2_dirty_cycles   [N_CLUSTER];
-  logic [  DIRTY_W-1:0]              l2_dirty_max      [N_CLUSTER];
-  logic [         15:0]              l2_flush_lines    [N_CLUSTER];
-  logic [         15:0]              l2_flush_cycles   [N_CLUSTER];
-  logic [    N_SEG-1:0][       15:0] dom_on_delay      [    N_DOM];
-  logic [    N_SEG-1:0][       15:0] dom_off_delay     [    N_DOM];
-  logic [    N_SEG-1:0]              dom_stuck_on      [    N_DOM];
-  logic [    N_SEG-1:0]              dom_stuck_off     [    N_DOM];
-  logic [         15:0]              dom_save_delay    [    N_DOM];
-  logic [         15:0]              dom_restore_delay [    N_DOM];
-  logic [         15:0]              dom_release_delay [    N_DOM];
-  logic [    N_DOM-1:0]              dom_save_stuck;
-  logic [    N_DOM-1:0]              dom_restore_stuck;
-  logic [    VID_W-1:0]              rail_boot_vid     [   N_RAIL];
-  logic [         15:0]              rail_slew         [   N_RAIL];
-  logic [         15:0]              rail_settle       [   N_RAIL];
-  logic [   N_RAIL-1:0]              rail_stuck;
-  logic [         15:0]              pll_lock_cycles   [    N_PLL];
-  logic [    N_PLL-1:0]              pll_stuck;
-  logic [         15:0]              sensor_period     [ N_SENSOR];
-  logic [   TEMP_W-1:0]              sensor_target     [ N_SENSOR];
-  logic [   TEMP_W-1:0]              sensor_step       [ N_SENSOR];
-  logic [    N_DOM-1:0][N_CLASS-1:0] uncore_activity;
-  int                                wake_bound        [    N_DOM];
-  logic [    N_DOM-1:0]              wake_chk_mask;
-  int                                ccu_start_delay;
-  int                                ccu_stop_delay;
+  logic [    N_CORE-1:0]              core_wfi;
+  logic [          15:0]              core_qdelay        [   N_CORE];
+  logic [          15:0]              core_wake_delay    [   N_CORE];
+  logic [           7:0]              core_act_rate      [   N_CORE];
+  logic [ N_CLUSTER-1:0]              l2_dirty_en;
+  logic [          15:0]              l2_dirty_lines     [N_CLUSTER];
+  logic [          15:0]              l2_dirty_cycles    [N_CLUSTER];
+  logic [   DIRTY_W-1:0]              l2_dirty_max       [N_CLUSTER];
+  logic [          15:0]              l2_flush_lines     [N_CLUSTER];
+  logic [          15:0]              l2_flush_cycles    [N_CLUSTER];
+  logic [     N_SEG-1:0][       15:0] dom_on_delay       [    N_DOM];
+  logic [     N_SEG-1:0][       15:0] dom_off_delay      [    N_DOM];
+  logic [     N_SEG-1:0]              dom_stuck_on       [    N_DOM];
+  logic [     N_SEG-1:0]              dom_stuck_off      [    N_DOM];
+  logic [          15:0]              dom_save_delay     [    N_DOM];
+  logic [          15:0]              dom_restore_delay  [    N_DOM];
+  logic [          15:0]              dom_release_delay  [    N_DOM];
+  logic [     N_DOM-1:0]              dom_save_stuck;
+  logic [     N_DOM-1:0]              dom_restore_stuck;
+  logic [     VID_W-1:0]              rail_boot_vid      [   N_RAIL];
+  logic [          15:0]              rail_slew          [   N_RAIL];
+  logic [          15:0]              rail_settle        [   N_RAIL];
+  logic [    N_RAIL-1:0]              rail_stuck;
+  logic [          15:0]              pll_lock_cycles    [    N_PLL];
+  logic [     N_PLL-1:0]              pll_stuck;
+  logic [          15:0]              sensor_period      [ N_SENSOR];
+  logic [    TEMP_W-1:0]              sensor_target      [ N_SENSOR];
+  logic [    TEMP_W-1:0]              sensor_step        [ N_SENSOR];
+  logic [     N_DOM-1:0][N_CLASS-1:0] uncore_activity;
+  int                                 wake_bound         [    N_DOM];
+  logic [     N_DOM-1:0]              wake_chk_mask;
+  int                                 ccu_start_delay;
+  int                                 ccu_stop_delay;
 
   // ===========================================================================
-  // Core models
+  // Model status
   // ===========================================================================
-  logic [   N_CORE-1:0]              core_awake;
-  logic [   N_CORE-1:0]              core_executing;
-  logic [   N_CORE-1:0][       31:0] core_wakes;
-  logic [   N_CORE-1:0][N_CLASS-1:0] core_activity;
-  logic [    N_DOM-1:0]              dom_pg;
-  logic [    N_DOM-1:0]              dom_off;
-  logic [    N_DOM-1:0]              dom_saved;
-  logic [    N_DOM-1:0]              dom_unsaved;
-  logic [    N_DOM-1:0]              dom_need_restore;
-  logic [    N_DOM-1:0]              dom_state_lost;
-  logic [    N_DOM-1:0][       15:0] dom_err_lost;
-  logic [    N_DOM-1:0][       15:0] dom_err_exposed;
-  logic [    N_DOM-1:0][       15:0] dom_saves;
-  logic [    N_DOM-1:0][       15:0] dom_restores;
+  logic [    N_CORE-1:0]              core_awake;
+  logic [    N_CORE-1:0]              core_executing;
+  logic [    N_CORE-1:0][       31:0] core_wakes;
+  logic [     N_DOM-1:0]              dom_pg;
+  logic [     N_DOM-1:0]              dom_off;
+  logic [     N_DOM-1:0]              dom_saved;
+  logic [     N_DOM-1:0]              dom_unsaved;
+  logic [     N_DOM-1:0]              dom_need_restore;
+  logic [     N_DOM-1:0]              dom_state_lost;
+  logic [     N_DOM-1:0][       15:0] dom_err_lost;
+  logic [     N_DOM-1:0][       15:0] dom_err_exposed;
+  logic [     N_DOM-1:0][       15:0] dom_saves;
+  logic [     N_DOM-1:0][       15:0] dom_restores;
+  logic [    N_RAIL-1:0][  VID_W-1:0] rail_vout;
+  logic [    N_RAIL-1:0][       15:0] rail_moves;
+  logic [     N_PLL-1:0][ FREQ_W-1:0] pll_freq_out;
+  logic [     N_PLL-1:0][       15:0] pll_relocks;
+  logic                               chk_en;
+  logic                               aon_chk_en;
 
-  for (genvar c = 0; c < N_CORE; c++) begin : g_core
-    pnc_core_bfm #(
-        .ID(c)
-    ) u_core (
-        .i_clk          (i_clk),
-        .i_cold_rst_n   (i_rst_n),
-        .i_clk_en       (o_dom_clk_en[c]),
-        .i_rst_n        (o_dom_rst_n[c]),
-        .i_iso          (o_dom_iso[c]),
-        .i_pwr_good     (dom_pg[c]),
-        .i_irq          (i_core_irq[c]),
-        .i_quiesce_req  (o_core_quiesce_req[c]),
-        .o_quiesce_ack  (i_core_quiesce_ack[c]),
-        .o_idle         (i_core_idle[c]),
-        .o_activity     (core_activity[c]),
-        .i_wfi          (core_wfi[c]),
-        .i_quiesce_delay(core_qdelay[c]),
-        .i_wake_delay   (core_wake_delay[c]),
-        .i_act_rate     (core_act_rate[c]),
-        .o_awake        (core_awake[c]),
-        .o_executing    (core_executing[c]),
-        .o_wakes        (core_wakes[c])
-    );
-  end
-
-  always_comb begin
-    i_dom_activity = uncore_activity;
-    for (int c = 0; c < N_CORE; c++) i_dom_activity[c] = core_activity[c];
-  end
+  // ===========================================================================
+  // Design, core, domain, regulator and PLL models
+  // ===========================================================================
+  pnc_harness u_harness (.*);
 
   // ===========================================================================
   // L2 models
@@ -269,93 +198,8 @@ module tb_top;
   end
 
   // ===========================================================================
-  // Domain models
+  // Sensors
   // ===========================================================================
-  logic chk_en;
-  logic aon_chk_en;
-
-  for (genvar d = 0; d < N_DOM; d++) begin : g_dom
-    pnc_domain_bfm #(
-        .ID(d)
-    ) u_dom (
-        .i_clk          (i_clk),
-        .i_por_n        (por_n),
-        .i_cold_rst_n   (i_rst_n),
-        .i_chk_en       (chk_en),
-        .i_seg_en       (o_dom_seg_en[d]),
-        .o_seg_ack      (i_dom_seg_ack[d]),
-        .i_clk_en       (o_dom_clk_en[d]),
-        .i_iso          (o_dom_iso[d]),
-        .i_rst_n        (o_dom_rst_n[d]),
-        .i_save_req     (o_dom_save_req[d]),
-        .o_save_ack     (i_dom_save_ack[d]),
-        .i_restore_req  (o_dom_restore_req[d]),
-        .o_restore_ack  (i_dom_restore_ack[d]),
-        .i_seg_on_delay (dom_on_delay[d]),
-        .i_seg_off_delay(dom_off_delay[d]),
-        .i_seg_stuck_on (dom_stuck_on[d]),
-        .i_seg_stuck_off(dom_stuck_off[d]),
-        .i_save_delay   (dom_save_delay[d]),
-        .i_restore_delay(dom_restore_delay[d]),
-        .i_release_delay(dom_release_delay[d]),
-        .i_save_stuck   (dom_save_stuck[d]),
-        .i_restore_stuck(dom_restore_stuck[d]),
-        .o_pwr_good     (dom_pg[d]),
-        .o_pwr_off      (dom_off[d]),
-        .o_saved        (dom_saved[d]),
-        .o_unsaved      (dom_unsaved[d]),
-        .o_need_restore (dom_need_restore[d]),
-        .o_state_lost   (dom_state_lost[d]),
-        .o_err_lost     (dom_err_lost[d]),
-        .o_err_exposed  (dom_err_exposed[d]),
-        .o_saves        (dom_saves[d]),
-        .o_restores     (dom_restores[d])
-    );
-  end
-
-  // ===========================================================================
-  // Regulators, PLLs and sensors
-  // ===========================================================================
-  logic [N_RAIL-1:0][ VID_W-1:0] rail_vout;
-  logic [N_RAIL-1:0][      15:0] rail_moves;
-  logic [ N_PLL-1:0][FREQ_W-1:0] pll_freq_out;
-  logic [ N_PLL-1:0][      15:0] pll_relocks;
-
-  for (genvar r = 0; r < N_RAIL; r++) begin : g_rail
-    pnc_rail_bfm #(
-        .ID(r)
-    ) u_rail (
-        .i_clk          (i_clk),
-        .i_por_n        (por_n),
-        .i_vid          (o_rail_vid[r]),
-        .i_req          (o_rail_req[r]),
-        .o_ack          (i_rail_ack[r]),
-        .i_boot_vid     (rail_boot_vid[r]),
-        .i_slew_cycles  (rail_slew[r]),
-        .i_settle_cycles(rail_settle[r]),
-        .i_stuck        (rail_stuck[r]),
-        .o_vout         (rail_vout[r]),
-        .o_moves        (rail_moves[r])
-    );
-  end
-
-  for (genvar p = 0; p < N_PLL; p++) begin : g_pll
-    pnc_pll_bfm #(
-        .ID(p)
-    ) u_pll (
-        .i_clk        (i_clk),
-        .i_por_n      (por_n),
-        .i_en         (o_pll_en[p]),
-        .i_update     (o_pll_update[p]),
-        .i_freq       (o_pll_freq[p]),
-        .o_lock       (i_pll_lock[p]),
-        .i_lock_cycles(pll_lock_cycles[p]),
-        .i_stuck      (pll_stuck[p]),
-        .o_freq_out   (pll_freq_out[p]),
-        .o_relocks    (pll_relocks[p])
-    );
-  end
-
   for (genvar s = 0; s < N_SENSOR; s++) begin : g_sensor
     pnc_sensor_bfm #(
         .ID(s)
