@@ -23,4 +23,8 @@ rtl/pnc_sensor.sv
 rtl/pnc_est_count.sv
 rtl/pnc_est_energy.sv
 rtl/pnc_power_est.sv
+rtl/pnc_cap_pi.sv
+rtl/pnc_cap_therm.sv
+rtl/pnc_cap_throttle.sv
+rtl/pnc_cap.sv
 rtl/pnc_top.sv
