@@ -110,13 +110,8 @@ waived and 2 known survivors.
 
 ## Known issues
 
-- Capping, thermal limits and the current throttle (`pnc_cap`) are not
-  built. `o_thermal_trip` and `o_cluster_throttle` are held low, every PLL
-  ceiling is held at the largest word, and the capping registers are plain
-  storage whose status fields read 0.
-- The power estimate has no unit testbench or reference model yet. Its
-  leakage term reads every table entry as 0, because the register file has
-  no estimation read port into the leakage table yet. The capping target has no
+- The power estimate and the sensor front end have no committed unit
+  testbench in this tree yet. The capping target has no
   figure. Design-review findings DR10, DR11 and S3 are rules in the
   specification without RTL.
 - The package sleep sequence is not built. The always-on part accepts and
