@@ -30,11 +30,7 @@ module pnc_top
     input  logic [N_CORE-1:0] i_core_quiesce_ack,
 
     // Activity events, one-cycle pulses per domain and class
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the core activity feeds the current throttle until the estimation
-    // unit is part of the build.
     input logic [N_DOM-1:0][N_CLASS-1:0] i_dom_activity,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Cluster L2 caches
     input  logic [N_CLUSTER-1:0][DIRTY_W-1:0] i_l2_dirty_gray,
@@ -65,10 +61,8 @@ module pnc_top
     input  logic [N_PLL-1:0]             i_pll_lock,
 
     // Thermal sensors
-    // verilator lint_off UNUSEDSIGNAL
     input logic [N_SENSOR-1:0][TEMP_W-1:0] i_sensor_temp,
     input logic [N_SENSOR-1:0]             i_sensor_valid,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Wake sources
     input logic [N_CORE-1:0] i_core_irq,
@@ -149,9 +143,14 @@ module pnc_top
   logic       [      CTX_W-1:0]              dec_ctx;
   logic       [      DUR_W-1:0]              dec_wait;
 
-  // Shared datapath clients reserved for estimation and capping
+  // Shared datapath clients
   logic       [N_DP_CLIENT-1:0]              dp_req;
   dp_op_t     [N_DP_CLIENT-1:0]              dp_op;
+
+  // Power estimation
+  logic       [   ENERGY_W-1:0]              pkg_energy;
+  logic       [   ENERGY_W-1:0]              energy_snap;
+  logic                                      energy_snap_valid;
 
   // Flush interfaces
   logic       [  N_CLUSTER-1:0][DIRTY_W-1:0] l2_dirty;
@@ -217,8 +216,7 @@ module pnc_top
   logic                                  irq_cap_sat;
   logic                                  irq_stale;
 
-  // Package power and rail temperatures come from the estimation unit and the
-  // sensor front end, which are not part of this build yet.
+  // Package power and rail temperatures
   logic [   POWER_W-1:0]                 pkg_power;
   logic                                  pkg_power_valid;
   logic [    N_RAIL-1:0][    TEMP_W-1:0] rail_temp;
@@ -290,29 +288,39 @@ module pnc_top
   // ===========================================================================
   assign init_done = idle_init_done & predict_init_done;
 
+  // Package sleep hold and estimation read port of the leakage table
+  logic              apb_hold;
+  logic              leak_rd_en;
+  logic [       7:0] leak_rd_addr;
+  logic [LEAK_W-1:0] leak_rd_data;
+
   pnc_regs u_regs (
-      .i_clk      (i_clk),
-      .i_rst_n    (rst_n),
-      .i_psel     (i_psel),
-      .i_penable  (i_penable),
-      .i_pwrite   (i_pwrite),
-      .i_paddr    (i_paddr),
-      .i_pwdata   (i_pwdata),
-      .i_pstrb    (i_pstrb),
-      .i_pprot    (i_pprot),
-      .o_prdata   (o_prdata),
-      .o_pready   (o_pready),
-      .o_pslverr  (o_pslverr),
-      .i_init_done(init_done),
-      .o_cfg      (cfg),
-      .i_sts      (sts),
-      .i_hw       (hw_upd),
-      .i_now      (now),
-      .i_evt_valid(evt_valid),
-      .i_evt_code (evt_code),
-      .o_evt_ack  (evt_ack),
-      .i_irq_set  (irq_set),
-      .o_irq      (o_irq)
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_psel        (i_psel),
+      .i_penable     (i_penable),
+      .i_pwrite      (i_pwrite),
+      .i_paddr       (i_paddr),
+      .i_pwdata      (i_pwdata),
+      .i_pstrb       (i_pstrb),
+      .i_pprot       (i_pprot),
+      .o_prdata      (o_prdata),
+      .o_pready      (o_pready),
+      .o_pslverr     (o_pslverr),
+      .i_init_done   (init_done),
+      .i_apb_hold    (apb_hold),
+      .i_leak_rd_en  (leak_rd_en),
+      .i_leak_rd_addr(leak_rd_addr),
+      .o_leak_rd_data(leak_rd_data),
+      .o_cfg         (cfg),
+      .i_sts         (sts),
+      .i_hw          (hw_upd),
+      .i_now         (now),
+      .i_evt_valid   (evt_valid),
+      .i_evt_code    (evt_code),
+      .o_evt_ack     (evt_ack),
+      .i_irq_set     (irq_set),
+      .o_irq         (o_irq)
   );
 
   // ===========================================================================
@@ -380,10 +388,6 @@ module pnc_top
       .o_dec_wait      (dec_wait),
       .o_init_done     (predict_init_done)
   );
-
-  // The estimation client of the datapath idles until that unit is built
-  assign dp_req[DP_EST] = 1'b0;
-  assign dp_op[DP_EST]  = '0;
 
   pnc_breakeven u_breakeven (
       .i_clk            (i_clk),
@@ -615,6 +619,51 @@ module pnc_top
   );
 
   // ===========================================================================
+  // Sensor front end and power estimation
+  // ===========================================================================
+  pnc_sensor u_sensor (
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_tick           (tick),
+      .i_sensor_temp    (i_sensor_temp),
+      .i_sensor_valid   (i_sensor_valid),
+      .i_sensor_map     (cfg.sensor_map),
+      .i_stale_ticks    (cfg.sensor_stale_ticks),
+      .o_rail_temp      (rail_temp),
+      .o_rail_temp_valid(rail_temp_valid),
+      .o_sensor_stale   (sensor_stale)
+  );
+
+  pnc_power_est u_power_est (
+      .i_clk              (i_clk),
+      .i_rst_n            (rst_n),
+      .i_tick             (tick),
+      .i_window_log2      (cfg.window_log2),
+      .i_act_weight       (cfg.act_weight),
+      .i_energy_clear     (cfg.energy_clear),
+      .i_energy_sel       (cfg.energy_sel),
+      .i_energy_sel_wr    (cfg.energy_sel_wr),
+      .i_dom_activity     (i_dom_activity),
+      .i_dom_state        (dom_state),
+      .i_rail_vid         (rail_vid_now),
+      .i_rail_temp        (rail_temp),
+      .i_rail_temp_valid  (rail_temp_valid),
+      .o_leak_rd_en       (leak_rd_en),
+      .o_leak_rd_addr     (leak_rd_addr),
+      .i_leak_rd_data     (leak_rd_data),
+      .o_dp_req           (dp_req[DP_EST]),
+      .o_dp_op            (dp_op[DP_EST]),
+      .i_dp_gnt           (dp_gnt[DP_EST]),
+      .i_dp_res_valid     (dp_res_valid[DP_EST]),
+      .i_dp_res           (dp_res),
+      .o_pkg_power        (pkg_power),
+      .o_pkg_power_valid  (pkg_power_valid),
+      .o_pkg_energy       (pkg_energy),
+      .o_energy_snap      (energy_snap),
+      .o_energy_snap_valid(energy_snap_valid)
+  );
+
+  // ===========================================================================
   // Package event source
   // ===========================================================================
   // The always-on reset shares the package source with the DVFS timeouts and
@@ -636,12 +685,6 @@ module pnc_top
   // ===========================================================================
   // Power cap, thermal limits and current throttle
   // ===========================================================================
-  assign pkg_power        = '0;
-  assign pkg_power_valid  = 1'b0;
-  assign rail_temp        = '0;
-  assign rail_temp_valid  = '0;
-  assign sensor_stale     = '0;
-
   pnc_cap u_cap (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
@@ -706,22 +749,34 @@ module pnc_top
   end
 
   always_comb begin
-    sts              = '0;
-    sts.dom_state    = dom_state;
-    sts.dom_faulted  = dom_faulted;
-    sts.l2_dirty     = l2_dirty;
-    sts.now          = now;
-    sts.now_valid    = now_valid;
-    sts.rail_vid     = rail_vid_now;
-    sts.pll_freq     = pll_freq_now;
-    sts.pll_ceiling  = ceiling;
-    sts.therm_pstate = therm_pstate;
-    sts.cap_frac     = cap_frac;
-    sts.cap_sat      = cap_sat;
-    sts.cap_hold     = cap_hold;
-    sts.throttle     = o_cluster_throttle;
-    sts.therm_trip   = o_thermal_trip;
+    sts                   = '0;
+    sts.dom_state         = dom_state;
+    sts.dom_faulted       = dom_faulted;
+    sts.l2_dirty          = l2_dirty;
+    sts.now               = now;
+    sts.now_valid         = now_valid;
+    sts.rail_vid          = rail_vid_now;
+    sts.pll_freq          = pll_freq_now;
+    sts.pll_ceiling       = ceiling;
+    sts.rail_temp         = rail_temp;
+    sts.therm_pstate      = therm_pstate;
+    sts.sensor_stale      = sensor_stale;
+    sts.pkg_power         = pkg_power;
+    sts.pkg_energy        = pkg_energy;
+    sts.energy_snap       = energy_snap;
+    sts.energy_snap_valid = energy_snap_valid;
+    sts.cap_frac          = cap_frac;
+    sts.cap_sat           = cap_sat;
+    sts.cap_hold          = cap_hold;
+    sts.throttle          = o_cluster_throttle;
+    sts.therm_trip        = o_thermal_trip;
   end
+
+
+  // ===========================================================================
+  // Package sleep hold, idle until its unit is built
+  // ===========================================================================
+  assign apb_hold = 1'b0;
 
   // ===========================================================================
   // Assertions

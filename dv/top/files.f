@@ -20,6 +20,10 @@ rtl/pnc_rush_arb.sv
 rtl/pnc_dep.sv
 rtl/pnc_dvfs_rail.sv
 rtl/pnc_dvfs.sv
+rtl/pnc_sensor.sv
+rtl/pnc_est_count.sv
+rtl/pnc_est_energy.sv
+rtl/pnc_power_est.sv
 rtl/pnc_cap_pi.sv
 rtl/pnc_cap_therm.sv
 rtl/pnc_cap_throttle.sv
@@ -34,4 +38,5 @@ dv/bfm/pnc_pll_bfm.sv
 dv/bfm/pnc_sensor_bfm.sv
 dv/bfm/pnc_apb_bfm.sv
 dv/top/pnc_checkers.sv
+dv/top/pnc_harness.sv
 dv/top/tb_top.sv
