@@ -129,8 +129,8 @@ package pnc_model_cap_pkg;
     flat = activity;
     sum  = 0;
     for (int k = 0; k < CORES_PER_CLUSTER; k++)
-      for (int j = 0; j < N_CLASS; j++)
-        if (flat[(c*CORES_PER_CLUSTER+k)*N_CLASS+j]) sum = sum + int'(weight[j]);
+    for (int j = 0; j < N_CLASS; j++)
+    if (flat[(c*CORES_PER_CLUSTER+k)*N_CLASS+j]) sum = sum + int'(weight[j]);
     return sum;
   endfunction
 

@@ -70,21 +70,20 @@ package pnc_model_est_pkg;
     return {2'(kind), vid[VID_W-1-:3], t};
   endfunction
 
-  function automatic longint unsigned mdl_sat_count(input longint unsigned value,
-                                                    input int width);
+  function automatic longint unsigned mdl_sat_count(input longint unsigned value, input int width);
     longint unsigned top;
     top = (64'd1 << width) - 1;
     return (value > top) ? top : value;
   endfunction
 
   // E[d] from the raw drained totals of one window
-  function automatic longint unsigned mdl_dom_energy(
-      input logic [N_SLOT-1:0][63:0] count, input logic [N_CLASS-1:0][WEIGHT_W-1:0] weight,
-      input logic [LEAK_W-1:0] leak);
+  function automatic longint unsigned mdl_dom_energy(input logic [N_SLOT-1:0][63:0] count,
+                                                     input logic [N_CLASS-1:0][WEIGHT_W-1:0] weight,
+                                                     input logic [LEAK_W-1:0] leak);
     longint unsigned sum;
     sum = mdl_sat_count(count[SLOT_LEAK], LEAK_COUNT_W) * longint'(leak);
     for (int c = 0; c < N_CLASS; c++)
-      sum = sum + ((mdl_sat_count(count[c], CLASS_COUNT_W) * longint'(weight[c])) >> 4);
+    sum = sum + ((mdl_sat_count(count[c], CLASS_COUNT_W) * longint'(weight[c])) >> 4);
     return sum;
   endfunction
 

@@ -4,15 +4,11 @@
 
 `timescale 1ns / 100ps
 
-// The live-table variant also changes the P-state words under a waiting
-// SCALE request.
-`ifdef CAP_LIVE_TABLES
-module tb_cap_live;
-  localparam logic LIVE_TABLES = 1'b1;
-`else
-module tb_cap;
-  localparam logic LIVE_TABLES = 1'b0;
-`endif
+// With LIVE_TABLES set, the P-state words also change under a waiting SCALE
+// request (tb_cap_live)
+module tb_cap #(
+    parameter logic LIVE_TABLES = 1'b0
+);
   import pnc_pkg::*;
   import pnc_model_cap_pkg::*;
 
@@ -29,60 +25,60 @@ module tb_cap;
   // ===========================================================================
   // Clock, reset and device under test
   // ===========================================================================
-  logic                                                  clk;
-  logic                                                  rst_n;
-  logic                                                  tick;
-  logic                                                  cap_en;
-  logic      [    N_PLL-1:0]                             cap_pll_mask;
-  logic      [         15:0]                             power_limit;
-  logic      [         11:0]                             pi_kp;
-  logic      [         11:0]                             pi_ki;
-  logic      [          7:0]                             pi_band;
-  logic      [   FREQ_W-1:0]                             cap_min_step;
-  logic      [   TEMP_W-1:0]                             therm_hot;
-  logic      [   TEMP_W-1:0]                             therm_hyst;
-  logic      [   TEMP_W-1:0]                             therm_crit;
-  logic      [    DUR_W-1:0]                             therm_interval;
-  logic      [  N_CLASS-1:0][           5:0]             cur_weight;
-  logic      [N_CLUSTER-1:0][          11:0]             cur_limit;
-  logic      [         11:0]                             cur_hyst;
-  pstate_t   [    N_PLL-1:0][  N_PSTATE-1:0]             pstate;
-  logic      [  POWER_W-1:0]                             pkg_power;
-  logic                                                  pkg_power_valid;
-  logic      [   N_RAIL-1:0][    TEMP_W-1:0]             rail_temp;
-  logic      [   N_RAIL-1:0]                             rail_temp_valid;
-  logic      [ N_SENSOR-1:0]                             sensor_stale;
-  logic      [   N_CORE-1:0][   N_CLASS-1:0]             core_activity;
-  logic      [    N_PLL-1:0]                             pll_relock;
-  logic      [   N_RAIL-1:0][     VID_W-1:0]             rail_vid;
-  logic      [    N_PLL-1:0][    FREQ_W-1:0]             ceiling;
-  logic      [   N_RAIL-1:0][  PSTATE_W-1:0]             therm_pstate;
-  logic      [   FRAC_W-1:0]                             cap_frac;
-  logic                                                  cap_sat;
-  logic                                                  cap_hold;
-  logic                                                  thermal_trip;
-  logic      [N_CLUSTER-1:0]                             cluster_throttle;
-  logic                                                  evt_valid;
-  logic      [EVT_CODE_W-1:0]                            evt_code;
-  logic                                                  evt_ack;
-  logic                                                  irq_trip;
-  logic                                                  irq_hot;
-  logic                                                  irq_cap_sat;
-  logic                                                  irq_stale;
+  logic                                     clk;
+  logic                                     rst_n;
+  logic                                     tick;
+  logic                                     cap_en;
+  logic     [      N_PLL-1:0]               cap_pll_mask;
+  logic     [           15:0]               power_limit;
+  logic     [           11:0]               pi_kp;
+  logic     [           11:0]               pi_ki;
+  logic     [            7:0]               pi_band;
+  logic     [     FREQ_W-1:0]               cap_min_step;
+  logic     [     TEMP_W-1:0]               therm_hot;
+  logic     [     TEMP_W-1:0]               therm_hyst;
+  logic     [     TEMP_W-1:0]               therm_crit;
+  logic     [      DUR_W-1:0]               therm_interval;
+  logic     [    N_CLASS-1:0][         5:0] cur_weight;
+  logic     [  N_CLUSTER-1:0][        11:0] cur_limit;
+  logic     [           11:0]               cur_hyst;
+  pstate_t  [      N_PLL-1:0][N_PSTATE-1:0] pstate;
+  logic     [    POWER_W-1:0]               pkg_power;
+  logic                                     pkg_power_valid;
+  logic     [     N_RAIL-1:0][  TEMP_W-1:0] rail_temp;
+  logic     [     N_RAIL-1:0]               rail_temp_valid;
+  logic     [   N_SENSOR-1:0]               sensor_stale;
+  logic     [     N_CORE-1:0][ N_CLASS-1:0] core_activity;
+  logic     [      N_PLL-1:0]               pll_relock;
+  logic     [     N_RAIL-1:0][   VID_W-1:0] rail_vid;
+  logic     [      N_PLL-1:0][  FREQ_W-1:0] ceiling;
+  logic     [     N_RAIL-1:0][PSTATE_W-1:0] therm_pstate;
+  logic     [     FRAC_W-1:0]               cap_frac;
+  logic                                     cap_sat;
+  logic                                     cap_hold;
+  logic                                     thermal_trip;
+  logic     [  N_CLUSTER-1:0]               cluster_throttle;
+  logic                                     evt_valid;
+  logic     [ EVT_CODE_W-1:0]               evt_code;
+  logic                                     evt_ack;
+  logic                                     irq_trip;
+  logic                                     irq_hot;
+  logic                                     irq_cap_sat;
+  logic                                     irq_stale;
 
   // Shared datapath
-  be_coef_t  [N_BE_KIND-1:0]                             be_shadow;
-  logic                                                  be_req;
-  logic      [    CTX_W-1:0]                             be_req_ctx;
-  logic      [N_DP_CLIENT-1:0]                           dp_req;
-  dp_op_t    [N_DP_CLIENT-1:0]                           dp_op;
-  logic                                                  cap_req;
-  dp_op_t                                                cap_op;
-  logic                                                  other_req;
-  dp_op_t                                                other_op;
-  logic      [N_DP_CLIENT-1:0]                           dp_gnt;
-  logic      [N_DP_CLIENT-1:0]                           dp_res_valid;
-  logic      [   DP_R_W-1:0]                             dp_res;
+  be_coef_t [  N_BE_KIND-1:0]               be_shadow;
+  logic                                     be_req;
+  logic     [      CTX_W-1:0]               be_req_ctx;
+  logic     [N_DP_CLIENT-1:0]               dp_req;
+  dp_op_t   [N_DP_CLIENT-1:0]               dp_op;
+  logic                                     cap_req;
+  dp_op_t                                   cap_op;
+  logic                                     other_req;
+  dp_op_t                                   other_op;
+  logic     [N_DP_CLIENT-1:0]               dp_gnt;
+  logic     [N_DP_CLIENT-1:0]               dp_res_valid;
+  logic     [     DP_R_W-1:0]               dp_res;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -178,7 +174,8 @@ module tb_cap;
 
   task automatic fail_check(input string what);
     n_fail = n_fail + 1;
-    if (n_reports < MAX_REPORTS) $display("FAIL [%s] cycle %0d (%0d after reset): %s", test_name, cyc, mc, what);
+    if (n_reports < MAX_REPORTS)
+      $display("FAIL [%s] cycle %0d (%0d after reset): %s", test_name, cyc, mc, what);
     n_reports = n_reports + 1;
   endtask
 
@@ -196,8 +193,7 @@ module tb_cap;
     cyc <= cyc + 1;
     if (cyc > WATCHDOG_CYCLES) begin
       n_fail = n_fail + 1;
-      $display("FAIL watchdog expired in test %s (step %0b abort %0b ops %0d/%0d/%0d request %0b)",
-               test_name, m_step_on, m_step_abort, m_ops_done, m_ops_granted, m_n_ops, cap_req);
+      $display("FAIL watchdog expired in test %s", test_name);
       $display("RESULT cap: %0d passed, %0d failed", n_pass, n_fail);
       $finish;
     end
@@ -240,64 +236,64 @@ module tb_cap;
   localparam int HIST = 16;
   localparam int MAX_OPS = OP_SCALE + N_PLL;
 
-  logic                   trace_on;
-  int                     m_frac;
-  longint                 m_err;
-  int                     m_cap_word   [N_PLL];
-  logic                   m_floor;
-  logic                   m_sat;
-  logic      [N_PLL-1:0]  m_watch;
-  logic                   m_hold;
-  int                     m_ceiling    [N_PLL];
-  int                     m_tps        [N_RAIL];
-  logic                   m_trip;
-  int                     m_icnt;
-  logic      [N_RAIL-1:0] m_hot_prev;
-  logic      [N_PLL-1:0]  m_relock_prev;
-  logic      [N_RAIL-1:0][VID_W-1:0] m_vid_prev;
-  logic      [N_SENSOR-1:0] m_stale_prev;
-  logic      [N_CLUSTER-1:0] m_thr;
-  int                     m_sum_hist   [N_CLUSTER*HIST];
-  logic      [N_CAP_EVT-1:0] m_pend;
-  logic                   m_evt_valid;
-  logic      [EVT_CODE_W-1:0] m_evt_code;
-  logic                   m_irq_trip;
-  logic                   m_irq_hot;
-  logic                   m_irq_sat;
-  logic                   m_irq_stale;
+  logic                                 trace_on;
+  int                                   m_frac;
+  longint                               m_err;
+  int                                   m_cap_word       [         N_PLL];
+  logic                                 m_floor;
+  logic                                 m_sat;
+  logic     [     N_PLL-1:0]            m_watch;
+  logic                                 m_hold;
+  int                                   m_ceiling        [         N_PLL];
+  int                                   m_tps            [        N_RAIL];
+  logic                                 m_trip;
+  int                                   m_icnt;
+  logic     [    N_RAIL-1:0]            m_hot_prev;
+  logic     [     N_PLL-1:0]            m_relock_prev;
+  logic     [    N_RAIL-1:0][VID_W-1:0] m_vid_prev;
+  logic     [  N_SENSOR-1:0]            m_stale_prev;
+  logic     [ N_CLUSTER-1:0]            m_thr;
+  int                                   m_sum_hist       [N_CLUSTER*HIST];
+  logic     [ N_CAP_EVT-1:0]            m_pend;
+  logic                                 m_evt_valid;
+  logic     [EVT_CODE_W-1:0]            m_evt_code;
+  logic                                 m_irq_trip;
+  logic                                 m_irq_hot;
+  logic                                 m_irq_sat;
+  logic                                 m_irq_stale;
 
   // Step in progress
-  logic                   m_step_on;
-  logic                   m_step_abort;
-  logic                   m_req_waiting;
-  dp_op_t                 m_op_waiting;
-  pi_step_t               m_pi;
-  logic      [N_PLL-1:0]  m_mask;
-  int                     m_n_ops;
-  int                     m_ops_granted;
-  int                     m_ops_done;
-  int                     m_frac_at;
-  int                     m_capped     [N_PLL];
-  int                     m_n_capped;
-  logic                   m_floor_new;
-  longint                 m_op_a       [MAX_OPS];
-  longint                 m_op_b       [MAX_OPS];
-  int                     m_op_shift   [MAX_OPS];
-  int                     m_top        [MAX_OPS];
-  int                     m_low        [MAX_OPS];
+  logic                                 m_step_on;
+  logic                                 m_step_abort;
+  logic                                 m_req_waiting;
+  dp_op_t                               m_op_waiting;
+  pi_step_t                             m_pi;
+  logic     [     N_PLL-1:0]            m_mask;
+  int                                   m_n_ops;
+  int                                   m_ops_granted;
+  int                                   m_ops_done;
+  int                                   m_frac_at;
+  int                                   m_capped         [         N_PLL];
+  int                                   m_n_capped;
+  logic                                 m_floor_new;
+  longint                               m_op_a           [       MAX_OPS];
+  longint                               m_op_b           [       MAX_OPS];
+  int                                   m_op_shift       [       MAX_OPS];
+  int                                   m_top            [       MAX_OPS];
+  int                                   m_low            [       MAX_OPS];
 
   // Coverage of the model
-  int                     cov_steps;
-  int                     cov_held;
-  int                     cov_inband;
-  int                     cov_floor_stop;
-  int                     cov_clamp;
-  int                     cov_kept_word;
-  int                     cov_sat;
-  int                     cov_therm_change;
-  int                     cov_throttle_set;
-  int                     cov_evt;
-  int                     cov_abort;
+  int                                   cov_steps;
+  int                                   cov_held;
+  int                                   cov_inband;
+  int                                   cov_floor_stop;
+  int                                   cov_clamp;
+  int                                   cov_kept_word;
+  int                                   cov_sat;
+  int                                   cov_therm_change;
+  int                                   cov_throttle_set;
+  int                                   cov_evt;
+  int                                   cov_abort;
 
   task automatic model_reset();
     mc = 0;
@@ -341,30 +337,48 @@ module tb_cap;
   task automatic model_compare();
     for (int p = 0; p < N_PLL; p++)
       if (ceiling[p] !== FREQ_W'(m_ceiling[p]))
-        fail_check($sformatf("ceiling of PLL %0d: expected %0h, seen %0h", p, m_ceiling[p],
-                             ceiling[p]));
+        fail_check($sformatf(
+                   "ceiling of PLL %0d: expected %0h, seen %0h", p, m_ceiling[p], ceiling[p]));
     for (int r = 0; r < N_RAIL; r++)
       if (therm_pstate[r] !== PSTATE_W'(m_tps[r]))
-        fail_check($sformatf("thermal P-state of rail %0d: expected %0d, seen %0d", r, m_tps[r],
-                             therm_pstate[r]));
+        fail_check(
+            $sformatf(
+            "thermal P-state of rail %0d: expected %0d, seen %0d", r, m_tps[r], therm_pstate[r]));
     if (cap_frac !== FRAC_W'(m_frac))
       fail_check($sformatf("fraction: expected %0h, seen %0h", m_frac, cap_frac));
     if (cap_sat !== m_sat) fail_check($sformatf("sat: expected %0b, seen %0b", m_sat, cap_sat));
     if (cap_hold !== m_hold)
-      fail_check($sformatf("hold: expected %0b, seen %0b (watch %b, step %0b, enable %0b)", m_hold,
-                           cap_hold, m_watch, m_step_on, cap_en));
+      fail_check($sformatf(
+                 "hold: expected %0b, seen %0b (watch %b, step %0b, enable %0b)",
+                 m_hold,
+                 cap_hold,
+                 m_watch,
+                 m_step_on,
+                 cap_en
+                 ));
     if (thermal_trip !== m_trip)
       fail_check($sformatf("trip: expected %0b, seen %0b", m_trip, thermal_trip));
     if (cluster_throttle !== m_thr)
       fail_check($sformatf("throttle: expected %b, seen %b", m_thr, cluster_throttle));
     if (evt_valid !== m_evt_valid || (m_evt_valid && evt_code !== m_evt_code))
-      fail_check($sformatf("event: expected valid=%0b code=%0d, seen valid=%0b code=%0d",
-                           m_evt_valid, m_evt_code, evt_valid, evt_code));
+      fail_check($sformatf(
+                 "event: expected valid=%0b code=%0d, seen valid=%0b code=%0d",
+                 m_evt_valid,
+                 m_evt_code,
+                 evt_valid,
+                 evt_code
+                 ));
     if ({irq_trip, irq_hot, irq_cap_sat, irq_stale} !== {m_irq_trip, m_irq_hot, m_irq_sat,
                                                           m_irq_stale})
-      fail_check($sformatf("interrupts trip/hot/sat/stale: expected %b, seen %b",
-                           {m_irq_trip, m_irq_hot, m_irq_sat, m_irq_stale},
-                           {irq_trip, irq_hot, irq_cap_sat, irq_stale}));
+      fail_check($sformatf(
+                 "interrupts trip/hot/sat/stale: expected %b, seen %b",
+                 {
+                   m_irq_trip, m_irq_hot, m_irq_sat, m_irq_stale
+                 },
+                 {
+                   irq_trip, irq_hot, irq_cap_sat, irq_stale
+                 }
+                 ));
     pass_check();
 
     // Operations of the step, checked at their grant
@@ -382,8 +396,8 @@ module tb_cap;
       end else begin
         // The table words of a SCALE operation are taken at its grant
         if (m_ops_granted >= OP_SCALE) begin
-          m_top[m_ops_granted] = int'(pstate[m_capped[m_ops_granted-OP_SCALE]][PSTATE_TOP].freq);
-          m_low[m_ops_granted] = int'(pstate[m_capped[m_ops_granted-OP_SCALE]][0].freq);
+          m_top[m_ops_granted]  = int'(pstate[m_capped[m_ops_granted-OP_SCALE]][PSTATE_TOP].freq);
+          m_low[m_ops_granted]  = int'(pstate[m_capped[m_ops_granted-OP_SCALE]][0].freq);
           m_op_b[m_ops_granted] = longint'(m_top[m_ops_granted]);
         end
         if (cap_op.a !== DP_A_W'(m_op_a[m_ops_granted]) || cap_op.b !== DP_B_W'(
@@ -409,8 +423,16 @@ module tb_cap;
   // Operations of a computed step started in this cycle
   task automatic model_step_start();
     int n;
-    m_pi = mdl_pi_step(longint'(pkg_power), int'(power_limit), int'(pi_kp), int'(pi_ki),
-                       int'(pi_band), m_frac, m_err, m_floor);
+    m_pi = mdl_pi_step(
+        longint'(pkg_power),
+        int'(power_limit),
+        int'(pi_kp),
+        int'(pi_ki),
+        int'(pi_band),
+        m_frac,
+        m_err,
+        m_floor
+    );
     m_mask = cap_pll_mask;
     m_op_a[OP_BAND] = longint'(power_limit);
     m_op_b[OP_BAND] = longint'(pi_band);
@@ -452,33 +474,33 @@ module tb_cap;
     sat_new = m_floor_new && (m_pi.e < 0);
     if (sat_new && !m_sat) begin
       sat_rise = 1'b1;
-      cov_sat = cov_sat + 1;
+      cov_sat  = cov_sat + 1;
     end
     m_sat = sat_new;
     m_step_on = 1'b0;
   endtask
 
   task automatic model_cycle();
-    logic                  sat_rise;
-    logic                  trip_set;
-    logic                  hot_rise;
-    logic                  limit_change;
-    logic                  stale_rise;
-    logic                  step_cycle;
-    logic                  interval_end;
-    logic [ N_PLL-1:0]     watch_new;
-    logic                  hold_new;
-    logic [N_RAIL-1:0]     hot_now;
-    int                    tps_new      [N_RAIL];
-    int                    ceiling_new  [N_PLL];
-    int                    k;
-    int                    p;
-    int                    word;
-    int                    s8;
-    int                    lim;
-    int                    hyst;
-    logic                  slot_taken;
-    logic                  busy;
+    logic              sat_rise;
+    logic              trip_set;
+    logic              hot_rise;
+    logic              limit_change;
+    logic              stale_rise;
+    logic              step_cycle;
+    logic              interval_end;
+    logic [ N_PLL-1:0] watch_new;
+    logic              hold_new;
+    logic [N_RAIL-1:0] hot_now;
+    int                tps_new      [N_RAIL];
+    int                ceiling_new  [ N_PLL];
+    int                k;
+    int                p;
+    int                word;
+    int                s8;
+    int                lim;
+    int                hyst;
+    logic              slot_taken;
+    logic              busy;
 
     sat_rise = 1'b0;
     step_cycle = 1'b0;
@@ -501,8 +523,15 @@ module tb_cap;
         if (k == OP_PROP) m_frac_at = mc + 2;
         if (k >= OP_SCALE && k < m_n_ops) begin
           p = m_capped[k-OP_SCALE];
-          word = mdl_cap_word(mdl_scale(m_pi.frac_new, m_top[k]), m_top[k], m_low[k],
-                              m_cap_word[p], int'(cap_min_step));
+          word = mdl_cap_word(
+              mdl_scale(
+                  m_pi.frac_new, m_top[k]
+              ),
+              m_top[k],
+              m_low[k],
+              m_cap_word[p],
+              int'(cap_min_step)
+          );
           if (mdl_scale(m_pi.frac_new, m_top[k]) > m_low[k]) m_floor_new = 1'b0;
           if (word != m_cap_word[p]) watch_new[p] = 1'b1;
           else cov_kept_word = cov_kept_word + 1;
@@ -522,8 +551,7 @@ module tb_cap;
       end
       if (m_n_capped == 0) model_step_end(sat_rise);
     end
-    if (m_step_on && m_step_abort && m_ops_done == m_ops_granted && !cap_req)
-      m_step_on = 1'b0;
+    if (m_step_on && m_step_abort && m_ops_done == m_ops_granted && !cap_req) m_step_on = 1'b0;
 
     // A new step; the last cycle of a step still ignores a strobe
     if (cap_en && pkg_power_valid && !busy) begin
@@ -538,15 +566,28 @@ module tb_cap;
       hold_new  = 1'b0;
     end else begin
       for (int q = 0; q < N_PLL; q++) begin
-        if (m_watch[q] && ((pll_relock[q] && !m_relock_prev[q])
-            || rail_vid[mdl_pll_rail(q)] != m_vid_prev[mdl_pll_rail(q)]))
+        if (m_watch[q] && ((pll_relock[q] && !m_relock_prev[q]) || rail_vid[mdl_pll_rail(
+                q
+            )] != m_vid_prev[mdl_pll_rail(
+                q
+            )]))
           hold_new = 1'b1;
       end
     end
     if (trace_on && (watch_new != m_watch || hold_new != m_hold || step_cycle))
-      $display("TRACE %0d step=%0b held=%0b watch %b->%b hold %0b->%0b relock %b/%b en %0b",
-               mc, step_cycle, m_hold, m_watch, watch_new, m_hold, hold_new, pll_relock,
-               m_relock_prev, cap_en);
+      $display(
+          "TRACE %0d step=%0b held=%0b watch %b->%b hold %0b->%0b relock %b/%b en %0b",
+          mc,
+          step_cycle,
+          m_hold,
+          m_watch,
+          watch_new,
+          m_hold,
+          hold_new,
+          pll_relock,
+          m_relock_prev,
+          cap_en
+      );
     m_watch = watch_new;
     m_hold  = hold_new;
 
@@ -557,12 +598,12 @@ module tb_cap;
         cov_abort = cov_abort + 1;
       end
       if (m_step_on && m_ops_done == m_ops_granted && !cap_req) m_step_on = 1'b0;
-      m_frac = FRAC_MAX;
-      m_err = 0;
+      m_frac  = FRAC_MAX;
+      m_err   = 0;
       m_floor = 1'b0;
-      m_sat = 1'b0;
+      m_sat   = 1'b0;
       m_watch = '0;
-      m_hold = 1'b0;
+      m_hold  = 1'b0;
       for (int q = 0; q < N_PLL; q++) m_cap_word[q] = int'(NO_CEILING);
     end
 
@@ -582,8 +623,14 @@ module tb_cap;
     for (int r = 0; r < N_RAIL; r++) begin
       tps_new[r] = m_tps[r];
       if (interval_end)
-        tps_new[r] = mdl_therm_step(m_tps[r], m_trip || trip_set, rail_temp_valid[r],
-                                    int'(rail_temp[r]), int'(therm_hot), int'(therm_hyst));
+        tps_new[r] = mdl_therm_step(
+            m_tps[r],
+            m_trip || trip_set,
+            rail_temp_valid[r],
+            int'(rail_temp[r]),
+            int'(therm_hot),
+            int'(therm_hyst)
+        );
       if (tps_new[r] != m_tps[r] && !(m_trip || trip_set)) limit_change = 1'b1;
       hot_now[r] = rail_temp_valid[r] && rail_temp[r] >= therm_hot;
     end
@@ -592,7 +639,7 @@ module tb_cap;
     trip_set = trip_set && !m_trip;
     if (trip_set) m_trip = 1'b1;
     for (int r = 0; r < N_RAIL; r++) m_tps[r] = tps_new[r];
-    hot_rise = |(hot_now & ~m_hot_prev);
+    hot_rise   = |(hot_now & ~m_hot_prev);
     stale_rise = |(sensor_stale & ~m_stale_prev);
 
     // Throttle: the compare of this cycle sees the activity of cycles mc-10 .. mc-3
@@ -626,9 +673,9 @@ module tb_cap;
     if (stale_rise) m_pend[1] = 1'b1;
     if (sat_rise) m_pend[2] = 1'b1;
     if (limit_change) m_pend[3] = 1'b1;
-    m_irq_trip = trip_set;
-    m_irq_hot = hot_rise;
-    m_irq_sat = sat_rise;
+    m_irq_trip  = trip_set;
+    m_irq_hot   = hot_rise;
+    m_irq_sat   = sat_rise;
     m_irq_stale = stale_rise;
 
     for (int q = 0; q < N_PLL; q++) m_ceiling[q] = ceiling_new[q];
@@ -651,21 +698,21 @@ module tb_cap;
   // ===========================================================================
   // Stimulus
   // ===========================================================================
-  int strobe_period;
-  int strobe_phase;
-  int power_mode;
-  int ack_rate;
-  int relock_rate;
-  int vid_rate;
-  int temp_rate;
-  int stale_rate;
-  int act_level    [N_CLUSTER];
+  int                        strobe_period;
+  int                        strobe_phase;
+  int                        power_mode;
+  int                        ack_rate;
+  int                        relock_rate;
+  int                        vid_rate;
+  int                        temp_rate;
+  int                        stale_rate;
+  int                        act_level      [N_CLUSTER];
   logic [N_CORE*N_CLASS-1:0] activity_flat;
 
   // A fixed weighted sum on one cluster
-  logic forced;
-  int   forced_cluster;
-  int   forced_sum;
+  logic                      forced;
+  int                        forced_cluster;
+  int                        forced_sum;
 
   function automatic logic [POWER_W-1:0] next_power();
     int l;
@@ -680,7 +727,7 @@ module tb_cap;
   endfunction
 
   // A directed strobe is taken at the next falling edge
-  logic            strobe_req;
+  logic               strobe_req;
   logic [POWER_W-1:0] strobe_power;
 
   task automatic strobe(input logic [POWER_W-1:0] power);
@@ -708,21 +755,23 @@ module tb_cap;
     evt_ack = evt_valid && (chance(ack_rate) != 0);
     if (relock_rate > 0)
       for (int p = 0; p < N_PLL; p++) if (chance(relock_rate) != 0) pll_relock[p] = !pll_relock[p];
-    if (vid_rate > 0 || temp_rate > 0) for (int r = 0; r < N_RAIL; r++) begin
-      if (chance(vid_rate) != 0) rail_vid[r] = VID_W'($urandom);
-      if (chance(temp_rate) != 0) begin
-        rail_temp[r] = TEMP_W'($urandom_range(int'(therm_hot) + 30, (therm_hot > 40) ?
-                                              int'(therm_hot) - 40 : 0));
-        rail_temp_valid[r] = chance(900) != 0;
+    if (vid_rate > 0 || temp_rate > 0)
+      for (int r = 0; r < N_RAIL; r++) begin
+        if (chance(vid_rate) != 0) rail_vid[r] = VID_W'($urandom);
+        if (chance(temp_rate) != 0) begin
+          rail_temp[r] = TEMP_W
+              '($urandom_range(int'(therm_hot) + 30, (therm_hot > 40) ? int'(therm_hot) - 40 : 0));
+          rail_temp_valid[r] = chance(900) != 0;
+        end
       end
-    end
     if (stale_rate > 0)
-      for (int s = 0; s < N_SENSOR; s++) if (chance(stale_rate) != 0) sensor_stale[s] = !sensor_stale[s];
+      for (int s = 0; s < N_SENSOR; s++)
+      if (chance(stale_rate) != 0) sensor_stale[s] = !sensor_stale[s];
     activity_flat = '0;
     for (int k = 0; k < N_CORE; k++)
-      if (act_level[k/CORES_PER_CLUSTER] > 0)
-        for (int j = 0; j < N_CLASS; j++)
-          activity_flat[k*N_CLASS+j] = rst_n && (chance(act_level[k/CORES_PER_CLUSTER]) != 0);
+    if (act_level[k/CORES_PER_CLUSTER] > 0)
+      for (int j = 0; j < N_CLASS; j++)
+      activity_flat[k*N_CLASS+j] = rst_n && (chance(act_level[k/CORES_PER_CLUSTER]) != 0);
     if (forced) drive_forced();
     core_activity = activity_flat;
   end
@@ -922,8 +971,7 @@ module tb_cap;
     step(5 * 4 * 12);
     check_eq("trip sticky", 1, thermal_trip);
     for (int p = 0; p < N_PLL; p++)
-      check_eq($sformatf("ceiling of PLL %0d long after a trip", p), pstate[p][0].freq,
-               ceiling[p]);
+      check_eq($sformatf("ceiling of PLL %0d long after a trip", p), pstate[p][0].freq, ceiling[p]);
     do_reset();
     check_eq("trip cleared by reset", 0, thermal_trip);
   endtask
@@ -935,7 +983,7 @@ module tb_cap;
     test_name = "throttle";
     quiet();
     cur_weight = {6'd8, 6'd4, 6'd2, 6'd1};
-    cur_hyst = 12'd4;
+    cur_hyst   = 12'd4;
     for (int c = 0; c < N_CLUSTER; c++) cur_limit[c] = 12'd20;
     for (int i = 0; i < 6; i++) begin
       // Step to 21 units a cycle on cluster 1: classes 3 and 1 of core 4, 2 and 0 of core 5,
@@ -943,7 +991,7 @@ module tb_cap;
       step(30);
       force_activity(1, 21);
       start = mc;
-      seen = -1;
+      seen  = -1;
       for (int t = 0; t < 30; t++) begin
         step(1);
         if (cluster_throttle[1] && seen < 0) seen = mc - start;
@@ -953,7 +1001,7 @@ module tb_cap;
                seen >= 0 && seen <= THROTTLE_BOUND);
       force_activity(1, 15);
       start = mc;
-      seen = -1;
+      seen  = -1;
       for (int t = 0; t < 30; t++) begin
         step(1);
         if (!cluster_throttle[1] && seen < 0) seen = mc - start;

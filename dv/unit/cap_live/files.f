@@ -1,4 +1,3 @@
-+define+CAP_LIVE_TABLES
 rtl/pnc_pkg.sv
 rtl/pnc_datapath.sv
 rtl/pnc_breakeven.sv
@@ -8,3 +7,4 @@ rtl/pnc_cap_throttle.sv
 rtl/pnc_cap.sv
 dv/model/pnc_model_cap_pkg.sv
 dv/unit/cap/tb_cap.sv
+dv/unit/cap_live/tb_cap_live.sv

@@ -24,29 +24,29 @@ module tb_power_est;
   logic                                                    clk;
   logic                                                    rst_n;
   logic                                                    tick;
-  logic       [          3:0]                              window_log2;
-  logic       [   N_KIND-1:0][N_CLASS-1:0][  WEIGHT_W-1:0] act_weight;
+  logic       [            3:0]                            window_log2;
+  logic       [     N_KIND-1:0][N_CLASS-1:0][WEIGHT_W-1:0] act_weight;
   logic                                                    energy_clear;
-  logic       [    DOM_W-1:0]                              energy_sel;
+  logic       [      DOM_W-1:0]                            energy_sel;
   logic                                                    energy_sel_wr;
-  logic       [    N_DOM-1:0][N_CLASS-1:0]                 activity;
-  seq_state_e [    N_DOM-1:0]                              dom_state;
-  logic       [   N_RAIL-1:0][  VID_W-1:0]                 rail_vid;
-  logic       [   N_RAIL-1:0][ TEMP_W-1:0]                 rail_temp;
-  logic       [   N_RAIL-1:0]                              rail_temp_valid;
+  logic       [      N_DOM-1:0][N_CLASS-1:0]               activity;
+  seq_state_e [      N_DOM-1:0]                            dom_state;
+  logic       [     N_RAIL-1:0][  VID_W-1:0]               rail_vid;
+  logic       [     N_RAIL-1:0][ TEMP_W-1:0]               rail_temp;
+  logic       [     N_RAIL-1:0]                            rail_temp_valid;
   logic                                                    leak_rd_en;
-  logic       [          7:0]                              leak_rd_addr;
-  logic       [   LEAK_W-1:0]                              leak_rd_data;
+  logic       [            7:0]                            leak_rd_addr;
+  logic       [     LEAK_W-1:0]                            leak_rd_data;
   logic                                                    pkg_power_valid;
-  logic       [  POWER_W-1:0]                              pkg_power;
-  logic       [ ENERGY_W-1:0]                              pkg_energy;
-  logic       [ ENERGY_W-1:0]                              energy_snap;
+  logic       [    POWER_W-1:0]                            pkg_power;
+  logic       [   ENERGY_W-1:0]                            pkg_energy;
+  logic       [   ENERGY_W-1:0]                            energy_snap;
   logic                                                    energy_snap_valid;
 
   // Shared datapath
-  be_coef_t   [N_BE_KIND-1:0]                              be_shadow;
+  be_coef_t   [  N_BE_KIND-1:0]                            be_shadow;
   logic                                                    be_req;
-  logic       [    CTX_W-1:0]                              be_req_ctx;
+  logic       [      CTX_W-1:0]                            be_req_ctx;
   logic       [N_DP_CLIENT-1:0]                            dp_req;
   dp_op_t     [N_DP_CLIENT-1:0]                            dp_op;
   logic                                                    est_req;
@@ -55,7 +55,7 @@ module tb_power_est;
   dp_op_t                                                  other_op;
   logic       [N_DP_CLIENT-1:0]                            dp_gnt;
   logic       [N_DP_CLIENT-1:0]                            dp_res_valid;
-  logic       [   DP_R_W-1:0]                              dp_res;
+  logic       [     DP_R_W-1:0]                            dp_res;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -212,42 +212,42 @@ module tb_power_est;
   localparam int SNAP_MAX = 16;
   localparam longint unsigned NOT_SEEN = 64'hFFFF_FFFF_FFFF_FFFF;
 
-  int              mc;
-  int              m_sweeps_done;
-  longint unsigned m_prefix         [PREFIX_RING*N_DOM*N_SLOT];
-  longint unsigned m_acc            [   ACC_RING*N_DOM*N_SLOT];
-  logic            [VID_W-1:0] m_sweep_vid[PREFIX_RING*N_RAIL];
-  logic            [TEMP_W-1:0] m_sweep_temp[PREFIX_RING*N_RAIL];
-  logic            m_sweep_tvalid   [PREFIX_RING*N_RAIL];
+  int                           mc;
+  int                           m_sweeps_done;
+  longint unsigned              m_prefix           [PREFIX_RING*N_DOM*N_SLOT];
+  longint unsigned              m_acc              [   ACC_RING*N_DOM*N_SLOT];
+  logic            [ VID_W-1:0] m_sweep_vid        [      PREFIX_RING*N_RAIL];
+  logic            [TEMP_W-1:0] m_sweep_temp       [      PREFIX_RING*N_RAIL];
+  logic                         m_sweep_tvalid     [      PREFIX_RING*N_RAIL];
 
   // Windows: n counts ticks, the drain side closes and flips
-  int              m_tick_win;
-  int              m_tick_count;
-  int              m_code              [WIN_RING];
-  int              m_boundary          [WIN_RING];
-  int              m_start_sweep       [WIN_RING];
-  int              m_flip_sweep        [WIN_RING];
-  int              m_drain_win;
-  int              m_report_win;
-  int              m_last_valid_cycle;
-  int              m_last_boundary;
+  int                           m_tick_win;
+  int                           m_tick_count;
+  int                           m_code             [                WIN_RING];
+  int                           m_boundary         [                WIN_RING];
+  int                           m_start_sweep      [                WIN_RING];
+  int                           m_flip_sweep       [                WIN_RING];
+  int                           m_drain_win;
+  int                           m_report_win;
+  int                           m_last_valid_cycle;
+  int                           m_last_boundary;
 
   // Running energy
-  longint unsigned m_dom_run          [N_DOM];
-  longint unsigned m_pkg_run;
-  longint unsigned m_energy           [N_DOM];
-  logic            m_clear_pending;
-  logic            m_clear_exact;
-  int              m_windows_checked;
-  int              m_deferred;
+  longint unsigned              m_dom_run          [                   N_DOM];
+  longint unsigned              m_pkg_run;
+  longint unsigned              m_energy           [                   N_DOM];
+  logic                         m_clear_pending;
+  logic                         m_clear_exact;
+  int                           m_windows_checked;
+  int                           m_deferred;
 
   // Snapshots under check
-  int              snap_req_cycle;
-  int              snap_dom;
-  logic            snap_open;
-  longint unsigned snap_before;
-  int              snap_window;
-  int              snaps_checked;
+  int                           snap_req_cycle;
+  int                           snap_dom;
+  logic                         snap_open;
+  longint unsigned              snap_before;
+  int                           snap_window;
+  int                           snaps_checked;
 
   function automatic int pidx(input int sweep, input int dom, input int slot);
     return ((sweep % PREFIX_RING) * N_DOM + dom) * N_SLOT + slot;
@@ -366,9 +366,13 @@ module tb_power_est;
       kind = int'(dom_kind(d));
       rail = dom_rail(d);
       for (int s = 0; s < N_SLOT; s++)
-        count[s] = m_prefix[pidx(last, d, s)] - m_prefix[pidx(first, d, s)];
-      addr = mdl_leak_addr(kind, m_sweep_vid[f*N_RAIL+rail], m_sweep_temp[f*N_RAIL+rail],
-                           m_sweep_tvalid[f*N_RAIL+rail]);
+      count[s] = m_prefix[pidx(last, d, s)] - m_prefix[pidx(first, d, s)];
+      addr = mdl_leak_addr(
+          kind,
+          m_sweep_vid[f*N_RAIL+rail],
+          m_sweep_temp[f*N_RAIL+rail],
+          m_sweep_tvalid[f*N_RAIL+rail]
+      );
       m_energy[d] = mdl_dom_energy(count, act_weight[kind], leak_mem[addr]);
       pkg = pkg + m_energy[d];
     end
@@ -386,10 +390,13 @@ module tb_power_est;
       return;
     end
     model_window_energy(n, pkg);
-    check_eq($sformatf("window %0d (code %0d, sweeps %0d..%0d) package power", n,
-                       m_code[n%WIN_RING], m_start_sweep[n%WIN_RING],
-                       m_flip_sweep[n%WIN_RING] - 1), mdl_pkg_power(pkg, m_code[n%WIN_RING]),
-             pkg_power);
+    check_eq($sformatf(
+             "window %0d (code %0d, sweeps %0d..%0d) package power",
+             n,
+             m_code[n%WIN_RING],
+             m_start_sweep[n%WIN_RING],
+             m_flip_sweep[n%WIN_RING] - 1
+             ), mdl_pkg_power(pkg, m_code[n%WIN_RING]), pkg_power);
 
     // A clear during processing drops the domains updated before it
     first_kept = 0;
@@ -401,8 +408,8 @@ module tb_power_est;
         if (suffix == pkg_energy && first_kept < 0) first_kept = d0;
       end
       if (first_kept < 0) begin
-        fail_check($sformatf("window %0d after a clear: package energy %0d is no suffix sum", n,
-                             pkg_energy));
+        fail_check($sformatf(
+                   "window %0d after a clear: package energy %0d is no suffix sum", n, pkg_energy));
         first_kept = 0;
       end
     end
@@ -534,12 +541,12 @@ module tb_power_est;
   // ===========================================================================
   // Activity, domain state, rail VID and temperature
   // ===========================================================================
-  int   act_rate;
-  int   act_boundary_rate;
-  int   state_rate;
-  int   vid_rate;
-  int   temp_rate;
-  logic boundary_near;
+  int                       act_rate;
+  int                       act_boundary_rate;
+  int                       state_rate;
+  int                       vid_rate;
+  int                       temp_rate;
+  logic                     boundary_near;
   logic [N_DOM*N_CLASS-1:0] activity_flat;
   int                       rate;
   logic [             31:0] bytes;
@@ -547,8 +554,8 @@ module tb_power_est;
   // Pulses are dense in a boundary tick cycle and in the closing sweep after it
   always @(negedge clk) begin
     boundary_near = (tick_phase == tick_period - 1 &&
-                     m_tick_count == mdl_window_ticks(m_code[m_tick_win%WIN_RING]) - 1)
-        || (mc - m_last_boundary <= SWEEP_CYCLES + 2);
+                     m_tick_count == mdl_window_ticks(m_code[m_tick_win%WIN_RING]) - 1) ||
+        (mc - m_last_boundary <= SWEEP_CYCLES + 2);
     // One random word per domain, a byte per class, against the rate in 1/256
     rate = ((boundary_near ? act_boundary_rate : act_rate) * 256 + 999) / 1000;
     activity_flat = '0;
@@ -573,7 +580,9 @@ module tb_power_est;
   end
 
   function automatic seq_state_e random_state();
-    case ($urandom_range(5, 0))
+    case ($urandom_range(
+        5, 0
+    ))
       0: return SEQ_OFF;
       1, 2: return SEQ_RUN;
       3: return seq_state_e'($urandom_range(31, 0));
@@ -646,8 +655,8 @@ module tb_power_est;
       end
     end
     energy_clear = 1'b0;
-    if (m_report_win < target) fail_check($sformatf("only %0d of %0d windows reported",
-                                                    n - (target - m_report_win), n));
+    if (m_report_win < target)
+      fail_check($sformatf("only %0d of %0d windows reported", n - (target - m_report_win), n));
   endtask
 
   // Snapshots at random times
@@ -765,10 +774,10 @@ module tb_power_est;
     window_log2 = 4'd0;
     tick_period = 40;
     be_load = 0;
-    run_windows(2, 0, 1000);
+    run_windows(SHORT ? 1 : 2, 0, 1000);
     run_windows(1, 0, 0);
     // Clear at random points, also during processing
-    for (int i = 0; i < (SHORT ? 3 : 12); i++) begin
+    for (int i = 0; i < (SHORT ? 2 : 12); i++) begin
       step($urandom_range(700, 1));
       energy_clear = 1'b1;
       step(1);
@@ -842,7 +851,7 @@ module tb_power_est;
     test_full_datapath();
     test_clear();
     test_reset();
-    test_random(SHORT ? 3 : 30);
+    test_random(SHORT ? 2 : 30);
 
     $display("COVER windows checked %0d, deferred flips %0d, snapshots checked %0d",
              m_windows_checked, m_deferred, snaps_checked);

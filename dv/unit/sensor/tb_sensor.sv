@@ -21,16 +21,16 @@ module tb_sensor;
   // ===========================================================================
   // Clock, reset and device under test
   // ===========================================================================
-  logic                             clk;
-  logic                             rst_n;
-  logic                             tick;
-  logic [N_SENSOR-1:0][ TEMP_W-1:0] sensor_temp;
-  logic [N_SENSOR-1:0]              sensor_valid;
-  logic [N_SENSOR-1:0][ RAIL_W-1:0] sensor_map;
-  logic [   DUR_W-1:0]              stale_ticks;
-  logic [  N_RAIL-1:0][ TEMP_W-1:0] rail_temp;
-  logic [  N_RAIL-1:0]              rail_temp_valid;
-  logic [N_SENSOR-1:0]              sensor_stale;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            tick;
+  logic [N_SENSOR-1:0][TEMP_W-1:0] sensor_temp;
+  logic [N_SENSOR-1:0]             sensor_valid;
+  logic [N_SENSOR-1:0][RAIL_W-1:0] sensor_map;
+  logic [   DUR_W-1:0]             stale_ticks;
+  logic [  N_RAIL-1:0][TEMP_W-1:0] rail_temp;
+  logic [  N_RAIL-1:0]             rail_temp_valid;
+  logic [N_SENSOR-1:0]             sensor_stale;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -82,14 +82,14 @@ module tb_sensor;
   // ===========================================================================
   // Reference model, cycle by cycle
   // ===========================================================================
-  logic [TEMP_W-1:0] m_reading  [N_SENSOR];
-  logic              m_seen     [N_SENSOR];
-  int                m_age      [N_SENSOR];
-  logic              m_stale    [N_SENSOR];
-  int                m_max      [  N_RAIL];
-  logic              m_any      [  N_RAIL];
-  int                m_out_temp [  N_RAIL];
-  logic              m_out_valid[  N_RAIL];
+  logic [TEMP_W-1:0] m_reading       [N_SENSOR];
+  logic              m_seen          [N_SENSOR];
+  int                m_age           [N_SENSOR];
+  logic              m_stale         [N_SENSOR];
+  int                m_max           [  N_RAIL];
+  logic              m_any           [  N_RAIL];
+  int                m_out_temp      [  N_RAIL];
+  logic              m_out_valid     [  N_RAIL];
   int                cov_stale;
   int                cov_valid_rails;
 
@@ -118,14 +118,20 @@ module tb_sensor;
     // Compare the outputs of this cycle
     for (int q = 0; q < N_RAIL; q++) begin
       if (rail_temp_valid[q] !== m_out_valid[q] || rail_temp[q] !== TEMP_W'(m_out_temp[q]))
-        fail_check($sformatf("rail %0d: expected valid=%0b temp=%0d, seen valid=%0b temp=%0d", q,
-                             m_out_valid[q], m_out_temp[q], rail_temp_valid[q], rail_temp[q]));
+        fail_check($sformatf(
+                   "rail %0d: expected valid=%0b temp=%0d, seen valid=%0b temp=%0d",
+                   q,
+                   m_out_valid[q],
+                   m_out_temp[q],
+                   rail_temp_valid[q],
+                   rail_temp[q]
+                   ));
       else n_pass = n_pass + 1;
     end
     for (int q = 0; q < N_SENSOR; q++) begin
       if (sensor_stale[q] !== m_stale[q])
-        fail_check($sformatf("stale of sensor %0d: expected %0b, seen %0b", q, m_stale[q],
-                             sensor_stale[q]));
+        fail_check($sformatf(
+                   "stale of sensor %0d: expected %0b, seen %0b", q, m_stale[q], sensor_stale[q]));
       else n_pass = n_pass + 1;
     end
 
@@ -140,7 +146,7 @@ module tb_sensor;
     if (s == N_SENSOR - 1) begin
       for (int q = 0; q < N_RAIL; q++) begin
         m_out_valid[q] = m_any[q];
-        m_out_temp[q] = m_any[q] ? m_max[q] : 0;
+        m_out_temp[q]  = m_any[q] ? m_max[q] : 0;
         if (m_any[q]) cov_valid_rails = cov_valid_rails + 1;
         m_any[q] = 1'b0;
         m_max[q] = 0;
@@ -210,7 +216,9 @@ module tb_sensor;
 
   task automatic random_rates();
     for (int s = 0; s < N_SENSOR; s++) begin
-      case ($urandom_range(4, 0))
+      case ($urandom_range(
+          4, 0
+      ))
         0: valid_rate[s] = 0;
         1: valid_rate[s] = 1000;
         2: valid_rate[s] = 2;
@@ -232,7 +240,9 @@ module tb_sensor;
       random_map();
       random_rates();
       tick_period = $urandom_range(8, 1);
-      case ($urandom_range(3, 0))
+      case ($urandom_range(
+          3, 0
+      ))
         0: stale_ticks = '0;
         1: stale_ticks = 16'd1;
         default: stale_ticks = 16'($urandom_range(60, 2));
