@@ -107,6 +107,11 @@ The slave follows the AMBA APB4 protocol with these properties:
 * While the package sleeps and the control clock is stopped, ``i_psel`` is
   seen by the always-on part as a wake and raises the control clock request.
   The transfer completes once the clock runs again.
+* Around package sleep ``o_pready`` is held low from 20 cycles before the
+  control clock request can fall until the package has woken and
+  PKG_STATUS and PKG_RESIDENCY have been updated. A transfer in that interval
+  is held in its access phase and completes after the wake. A transfer that is
+  in flight when the hold starts refuses the package sleep instead.
 
 The cycle-level timing is given in the register file section of the
 functional specification.
@@ -539,6 +544,14 @@ Offset  Register      Field         Bits   Access  Reset         Description
 
 The reset value of DOM_ON has only the I/O domain bit set. Timeouts count in
 units of 16 control cycles, and a value of 0 disables the timeout.
+
+PKG_STATUS.STATE reads the package sequence state: 0 RUN, 1 PLL_OFF, 2 RAIL,
+3 HOLD, 4 SCAN, 5 HANDOFF, 6 RESUME, 7 RELEASE. Firmware sees only RUN, 1, 2
+and 7, because the APB is held in the other states. ENTRIES counts the package
+sleeps in which the control clock stopped, and TICKS adds the time base ticks
+from the request to the wake of each of them. The rules are given in the
+package sleep section of the domain tree chapter of the functional
+specification.
 
 DOM_STATEn holds the state of domain 4n + j in bits [8j+4:8j], for j = 0 to 3.
 The state encoding is given in the table below. The reset value 0 is OFF,

@@ -12,9 +12,9 @@ switch segment per cycle, round robin among the sequencers that request one,
 while the cost of the segments still switching on stays within the firmware
 budget.
 
-Package sleep sequencing belongs to this unit and will be added together
-with ``pnc_dvfs``. It is not built, and no port below carries anything for
-it.
+The package sleep sequence is a unit of its own, ``pnc_pkg_seq``, placed
+beside ``pnc_dep`` in ``pnc_top``. It is specified in section
+`Package sleep sequence (pnc_pkg_seq)`_ at the end of this chapter.
 
 Ports
 -----
@@ -106,19 +106,38 @@ Entry and isolation permission
 lets it assert isolation. The values are given in the table below. A domain
 without children gets 1 on both.
 
+A child is dark when ``i_off`` is high and every one of its used segment
+acknowledges ``i_seg_ack`` is low. The values are given in the table below.
+A domain without children gets 1 on both.
+
 ================ ================================== ==========================
 Domain           ``o_entry_ok``                     ``o_iso_ok``
 ================ ================================== ==========================
-L2 c             ``i_gated`` of all four cores      ``i_off`` of all four cores
-LLC              ``i_off`` of all four L2s          same as entry
-Fabric           ``i_off`` of LLC, GPU common,      same as entry
-                 NPU and I/O
-GPU common       ``i_off`` of both GPU slices       same as entry
+L2 c             ``i_gated`` of all four cores      All four cores dark
+LLC              All four L2s dark                  same as entry
+Fabric           LLC, GPU common, NPU and I/O dark  same as entry
+GPU common       Both GPU slices dark               same as entry
 Every other      1                                  1
 ================ ================================== ==========================
 
 An L2 therefore holds at its first entry step until all four of its cores are
 clock gated or off.
+
+Faulted children
+~~~~~~~~~~~~~~~~
+
+A switch-off that times out leaves the child in FAULT with its switch
+acknowledges possibly still high. FAULT counts as off for ``i_off``, so the
+acknowledges are checked as well. A parent never asserts isolation, and so
+never starts its switch-off, while a child has a used segment acknowledge
+high. An L2 in that case completes its flush and save and waits in N_ISO with
+its clock running, and an LLC, fabric or GPU common does not start its entry.
+The parent therefore stays powered until the child's switch reports off or
+firmware recovers the child. The fault itself is logged by the child's
+sequencer (TO_SWITCH). Firmware recovers the child by setting its DOM_ON bit,
+which wakes the child and its ancestors and runs the child's full exit. The
+parent's wait has no timeout of its own, and a wake of the parent ends it as
+an abort.
 
 Parent status and cluster promotion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -306,8 +325,8 @@ Output                Depends on
 ===================== ==================================================
 o_wake                i_sw_on, i_core_irq, i_timer_fire, i_dev_wake,
                       i_ext_wake, i_core_idle, i_awake
-o_entry_ok            i_gated, i_off
-o_iso_ok              i_off
+o_entry_ok            i_gated, i_off, i_seg_ack
+o_iso_ok              i_off, i_seg_ack
 o_parent_pg           i_pwr_good
 o_parent_clk          i_clk_on
 o_parent_iso_off      i_iso
@@ -347,3 +366,310 @@ are disabled while ``i_rst_n`` is low.
 - No release exceeds the charged cost, and the charged cost never passes 255.
 - No charged count exceeds the number of used segments of its kind.
 - No domain has a segment enabled while its parent is off.
+- A parent's isolation rises only when no used segment acknowledge of any of
+  its children was high in the cycle before.
+
+Package sleep sequence (pnc_pkg_seq)
+------------------------------------
+
+When every domain is off and firmware permits it, ``pnc_pkg_seq`` takes the
+package into package sleep. It asks ``pnc_dvfs`` to disable the PLLs and move
+every rail to its sleep VID, holds off the APB, finds the earliest armed wake
+timer deadline and hands the package to the always-on part of
+``pnc_rst_clk``, which drops the control clock request. When the always-on
+part acknowledges the handoff, after a wake or after a refusal, the sequence
+releases DVFS and the APB, counts the sleep and logs it. The domains then
+wake through their own sequencers as their wake sources require. The unit
+also merges every package-level event into event source EVT_SRC_PKG (27).
+
+Throughout this section a cycle is a cycle of ``i_clk`` named by the value of
+the registers during it, and every input is taken as seen in the cycle.
+
+Ports
+~~~~~
+
+The ports are listed in the table below.
+
+==================== ===== ================ ===============================================
+Port                 Dir   Width            Meaning
+==================== ===== ================ ===============================================
+i_clk                in    1                Control clock
+i_rst_n              in    1                Synchronized control reset, active low
+i_en                 in    1                PKG_CTRL.EN
+i_sw_on              in    N_DOM            DOM_ON bits
+i_off                in    N_DOM            Sequencer status: off or faulted
+i_faulted            in    N_DOM            Sequencer status: faulted (FAULT or X_HOLD)
+i_wake_any           in    1                ``o_wake`` of the fabric, the OR of every wake
+i_psel               in    1                APB select
+i_now                in    TICK_W           Time base
+i_now_valid          in    1                Time base valid
+i_timer_arm          in    N_CORE           Wake timer arm bits
+i_timer_deadline     in    N_CORE x TICK_W  Wake timer deadlines
+o_dvfs_sleep         out   1                Package sleep request to ``pnc_dvfs``
+i_pll_en             in    N_PLL            PLL enables (``o_pll_en``)
+i_dvfs_ready         in    1                ``pnc_dvfs`` reports PLLs off, rails at sleep
+o_apb_hold           out   1                Hold off new APB transfers
+o_handoff_req        out   1                Handoff request to the always-on part
+o_deadline           out   TICK_W           Earliest armed deadline
+o_deadline_valid     out   1                Some timer is armed
+o_cancel             out   1                Wake seen during the handoff
+i_handoff_ack        in    1                Handoff acknowledge, synchronized
+i_wake_pulse         in    1                Handoff ended (``o_pkg_wake``)
+i_slept              in    1                The control clock stopped in the handoff
+o_state              out   PKG_STATE_W      PKG_STATUS.STATE
+o_entries            out   16               PKG_STATUS.ENTRIES
+o_residency          out   TICK_W           PKG_RESIDENCY
+o_irq_sleep          out   1                Interrupt set pulse, IRQ_PKG_SLEEP
+o_irq_wake           out   1                Interrupt set pulse, IRQ_PKG_WAKE
+i_aon_reset          in    1                Always-on reset pulse from ``pnc_rst_clk``
+i_dvfs_evt_valid     in    1                DVFS timeout event pending
+i_dvfs_evt_code      in    EVT_CODE_W       DVFS event code
+o_dvfs_evt_ack       out   1                DVFS event taken
+o_evt_valid          out   1                Event pending at source 27
+o_evt_code           out   EVT_CODE_W       Its code
+i_evt_ack            in    1                The log has taken the event
+==================== ===== ================ ===============================================
+
+Every output comes from a flop, except ``o_evt_valid``, ``o_evt_code`` and
+``o_dvfs_evt_ack``, which are decoded from flops and the DVFS event inputs,
+and ``o_irq_sleep`` and ``o_irq_wake``, which are decoded from flops.
+
+States
+~~~~~~
+
+The sequence has the states below. ``o_state`` reads the encoding given, and
+firmware reads it as PKG_STATUS.STATE. The columns give the outputs that are
+high in each state.
+
+===== ========= ========== ======== ======== ================================
+Value State     dvfs_sleep apb_hold req      Step
+===== ========= ========== ======== ======== ================================
+0     RUN       0          0        0        Package running
+1     PLL_OFF   1          0        0        PLLs being disabled
+2     RAIL      1          0        0        Rails moving to their sleep VIDs
+3     HOLD      1          1        0        APB held, transfers draining
+4     SCAN      1          1        0        Earliest deadline search
+5     HANDOFF   1          1        1        Handoff to the always-on part
+6     RESUME    0          1        0        Counters and events updated
+7     RELEASE   0          0        0        Waiting for the acknowledge to fall
+===== ========= ========== ======== ======== ================================
+
+``o_dvfs_sleep``, ``o_apb_hold`` and ``o_handoff_req`` are flops that change
+with the state, so each is high exactly in the cycles of the states marked.
+Values 8 to 15 are not used.
+
+Entry condition
+~~~~~~~~~~~~~~~
+
+A domain is asleep when ``i_off`` is high and ``i_faulted`` is low, that is
+its sequencer is in OFF. A faulted domain is not asleep, so a domain in FAULT
+or X_HOLD blocks package sleep until firmware recovers it. The entry
+condition E holds in a cycle when all of the following hold in it:
+
+1. ``i_en`` is high;
+2. ``i_now_valid`` is high;
+3. every one of the 27 domains is asleep;
+4. every ``i_sw_on`` bit is low, so a domain that firmware holds on blocks
+   entry even before its sequencer has left OFF;
+5. ``i_wake_any`` is low;
+6. no package event is pending (``sleep_pend``, ``wake_pend``,
+   ``refused_pend`` and ``aon_pend`` below are all clear).
+
+In RUN a dwell counter counts the consecutive cycles in which E holds. It is
+cleared in every cycle in which E does not hold and in every state other
+than RUN. The sequence moves to PLL_OFF at the end of the 32nd consecutive
+cycle of RUN in which E holds. The dwell lets a wake timer that is already
+due fire first, because the timers are checked once every 16 cycles, and the
+first cycle of RUN after a handoff is a cycle in which a timer due during the
+sleep may not have fired yet.
+
+Entry steps
+~~~~~~~~~~~
+
+The steps are given in the table below. Each row is checked in every cycle of
+its state. The abort condition of a step is checked first, and when it holds
+the sequence goes to RUN at the end of the cycle with ``refused_pend`` set.
+Otherwise the progress condition is checked.
+
+========= ====================================== ===============================================
+State     Abort when                             Progress
+========= ====================================== ===============================================
+PLL_OFF   A1                                     Every ``i_pll_en`` low: to RAIL
+RAIL      A1                                     ``i_dvfs_ready`` high: to HOLD
+HOLD      A1 or ``i_psel``                       In the 4th cycle of HOLD: to SCAN
+SCAN      A1, ``i_psel``, or timer k due         In the 16th cycle of SCAN: to HANDOFF
+========= ====================================== ===============================================
+
+A1 holds when any term of E but the sixth fails: ``i_en`` low,
+``i_now_valid`` low, a domain not asleep, a DOM_ON bit set or ``i_wake_any``
+high. An abort in any entry step therefore drops ``o_dvfs_sleep`` and
+``o_apb_hold`` at the same clock edge, and ``pnc_dvfs`` returns the rails to
+their targets and re-enables the PLLs by its normal rules.
+
+HOLD lasts exactly 4 cycles. A transfer that the register file accepted in
+the cycle before ``o_apb_hold`` rose completes within 3 cycles, so its
+effect on the timer registers is visible before SCAN starts, and no later
+write can reach the timers or PKG_CTRL before the handoff ends. An APB
+select seen in HOLD or SCAN means that a transfer is in flight or waiting,
+and the entry is refused, so the transfer completes at once without waiting
+for a sleep.
+
+Earliest deadline
+~~~~~~~~~~~~~~~~~
+
+SCAN lasts exactly 16 cycles and checks timer k in its cycle k (k = 0 to 15).
+A timer k is due when ``i_timer_arm[k]`` is high and ``i_now - dl[k]``,
+modulo 2^32 and taken as signed, is not negative. A due timer aborts the
+entry. Otherwise, when the timer is armed, it becomes the best deadline when
+no timer is held yet or when ``dl[k] - best``, modulo 2^32 and taken as
+signed, is negative. Ties keep the lower index. Every deadline compared in
+this way lies less than 2^31 ticks ahead of ``i_now``, so two deadlines
+differ by less than 2^31 and the signed difference orders them across the
+wrap of the time base. For example, with ``i_now`` at 0xFFFF_FF00 and
+deadlines 0xFFFF_FFF0 and 0x0000_0100, the first is the earlier, because
+0xFFFF_FFF0 - 0x0000_0100 = 0xFFFF_FEF0 is negative.
+
+At the end of SCAN ``o_deadline`` holds the best deadline and
+``o_deadline_valid`` is high when any timer was armed. Both are registers and
+are stable from the first cycle of HANDOFF until the sequence leaves it.
+
+Handoff
+~~~~~~~
+
+``o_handoff_req`` is high in HANDOFF and is the request of the four-phase
+handoff of section Control clock request and package sleep of the reset and
+clock chapter. HANDOFF cannot be aborted. In every cycle of HANDOFF in which
+``i_wake_any`` is high or a domain is not asleep, the cancel flop is set,
+and ``o_cancel`` is high from the next cycle until the end of the wake-pulse
+cycle. The always-on part takes ``o_cancel`` as a wake source. A wake that
+the control domain sees in the handoff cycle or after it therefore either
+refuses the handoff or, when the always-on part has already accepted it,
+wakes the package again as soon as the clock has stopped. The cancel flop
+holds its value while the clock is stopped, so no wake is lost.
+
+The sequence leaves HANDOFF at the end of the cycle in which ``i_wake_pulse``
+is high. At that edge ``o_handoff_req``, ``o_cancel`` and ``o_dvfs_sleep``
+fall, ``i_slept`` is registered as ``slept``, and the time elapsed since the
+request is registered (section `Residency and entries`_).
+
+Exit
+~~~~
+
+RESUME lasts one cycle. At its end ``o_apb_hold`` falls and the counters and
+event flags are updated. RELEASE then waits for ``i_handoff_ack`` to be low
+and moves to RUN at the end of the first cycle in which it is low.
+
+The sequence itself wakes no domain. After the clock runs again the wake
+sources reach the sequencers through the synchronizers of ``pnc_rst_clk``,
+and a deadline fires its timer from the round-robin check. The woken domains
+run their exits in tree order, fabric first, staged by the rush-current
+arbiter, while ``pnc_dvfs`` raises each rail to the highest need of its
+domains before it enables the PLLs, each of which relocks, and before any
+domain is ready. A refused handoff, from the always-on part or from an abort
+in the control domain, leaves the package in the same condition as a wake.
+
+A thermal trip during the entry does not change the sequence. The trip lowers
+the frequency ceilings, which reach only PLLs that are already disabled or
+being disabled, and the entry goes on to the handoff or is aborted by a wake.
+No step waits on the trip, so a trip never leaves the package half entered.
+The ceilings in force when ``o_dvfs_sleep`` falls apply to the PLLs as they
+are enabled again.
+
+Residency and entries
+~~~~~~~~~~~~~~~~~~~~~
+
+A handoff slept when the always-on part stopped the control clock in it, as
+reported by ``i_slept`` in the wake-pulse cycle. At the end of the last SCAN
+cycle the start register takes ``i_now``. At the end of the wake-pulse cycle
+it takes ``i_now`` minus its value, modulo 2^32. At the end of RESUME, when
+the handoff slept, ``o_residency`` is increased by that difference and
+``o_entries`` by one, both modulo their widths. Residency therefore counts
+the ticks from the cycle before the request rose to the wake pulse of every
+handoff that slept. The time base keeps counting in the always-on part while
+the clock is stopped and ``i_now`` catches up within 3 cycles of the restart,
+which is before the acknowledge is seen. A refused handoff changes neither
+counter. Both counters are cleared by the control reset only.
+
+Events and interrupts
+~~~~~~~~~~~~~~~~~~~~~
+
+The unit keeps four event flags. At the end of RESUME ``sleep_pend`` and
+``wake_pend`` are set when the handoff slept, and ``refused_pend`` when it did
+not. An abort of an entry step sets ``refused_pend``. ``i_aon_reset`` sets
+``aon_pend``. ``o_irq_sleep`` and ``o_irq_wake`` are high together for the one
+cycle of RESUME when the handoff slept.
+
+Source 27 offers one event at a time, the first in the order below that is
+pending. The log takes it in a cycle with ``i_evt_ack`` high, and its flag
+clears at the end of that cycle. A flag that is set and taken in the same
+cycle stays set.
+
+===== ============ ==================================
+Order Code         Pending while
+===== ============ ==================================
+1     AON_RESET    ``aon_pend``
+2     PKG_SLEEP    ``sleep_pend``
+3     PKG_WAKE     ``wake_pend``
+4     PKG_REFUSED  ``refused_pend``
+5     DVFS code    ``i_dvfs_evt_valid``
+===== ============ ==================================
+
+``o_dvfs_evt_ack`` is ``i_evt_ack`` in a cycle in which the DVFS event is the
+one offered. ``pnc_dvfs`` holds its event until it is taken, so a DVFS event
+waits behind at most four package events. Because entry waits until the
+three package flags are clear, a sleep is always logged as PKG_SLEEP followed
+by PKG_WAKE, and no package event is merged with a later one of the same
+code. Two always-on resets that ``pnc_rst_clk`` reports as one pulse give one
+AON_RESET.
+
+APB hold
+~~~~~~~~
+
+``o_apb_hold`` drives ``i_apb_hold`` of ``pnc_regs``. It is high from the
+first cycle of HOLD through RESUME, so PREADY is low from 20 cycles before
+the request rises until after the acknowledge is seen, and the control clock
+stops only inside that interval. A transfer that starts at any cycle around
+the clock stop waits with PREADY low and completes once the hold has fallen,
+after the counters and the state have been updated. A transfer already in
+flight when HOLD starts refuses the entry.
+
+Resets
+~~~~~~
+
+The control reset returns the sequence to RUN and clears every register,
+including the counters and the event flags, so ``o_handoff_req`` is low in
+the first cycle after it. A control reset during the sleep itself is handled
+by the always-on part, which raises the clock request and holds the control
+reset until the clock runs. An always-on reset during a handoff makes the
+always-on part refuse or end it without a slept report, so it is counted as
+refused, and the time base restarts. ``i_now_valid`` stays low until the
+restart has been crossed, which blocks the next entry.
+
+Latency
+~~~~~~~
+
+Let P be the first cycle of PLL_OFF, so the entry condition held in cycles
+P - 32 to P - 1. With every PLL already disabled and every rail already at
+its sleep VID, RAIL is cycles P + 1 and P + 2 (``i_dvfs_ready`` is first
+high in P + 2), HOLD is P + 3 to P + 6, SCAN is P + 7 to P + 22, and the
+request is high from P + 23. Otherwise PLL_OFF
+waits for the DVFS engines to finish their running steps and disable the
+PLLs, and RAIL waits for one regulator handshake per rail. From the wake
+pulse, ``o_dvfs_sleep`` is low in the next cycle and ``o_apb_hold`` two cycles
+later.
+
+Assertions
+~~~~~~~~~~
+
+The unit checks these properties with concurrent assertions, disabled while
+``i_rst_n`` is low:
+
+- ``o_handoff_req`` rises only at the end of SCAN with ``o_apb_hold`` and
+  ``o_dvfs_sleep`` high, and falls only in the wake-pulse cycle.
+- ``o_deadline`` and ``o_deadline_valid`` are stable while the request is
+  high.
+- ``o_apb_hold`` is high whenever the request is high.
+- ``o_cancel`` is high only in HANDOFF.
+- A pending event stays offered until it is taken, and PKG_WAKE is never
+  offered while PKG_SLEEP is pending.
+- The entry starts only when every domain is asleep.

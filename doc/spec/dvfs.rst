@@ -67,14 +67,15 @@ o_dom_ready        out   27                    Rail and PLL of the domain are re
 o_pll_relock       out   7                     PLL update in progress
 o_rail_vid_now     out   6 x 8                 Settled VID of each rail (RAIL_VID)
 o_pll_freq_now     out   7 x 12                Word of each enabled PLL (PLL_FREQ)
+o_sleep_ready      out   1                     PLLs disabled and rails at their sleep VIDs
 o_evt_valid        out   1                     Package event pending
-o_evt_code         out   4                     Pending event code (``evt_code_e``)
+o_evt_code         out   EVT_CODE_W            Pending event code (``evt_code_e``)
 i_evt_ack          in    1                     The log has taken the pending event
 ================== ===== ===================== ==========================================
 
 ``o_rail_vid``, ``o_rail_req``, ``o_pll_freq``, ``o_pll_update``,
 ``o_pll_en``, ``o_dom_ready``, ``o_pll_relock``, ``o_rail_vid_now``,
-``o_evt_valid`` and ``o_evt_code`` come straight from flops, and
+``o_sleep_ready``, ``o_evt_valid`` and ``o_evt_code`` come straight from flops, and
 ``o_pll_freq_now`` is the word gated by the enable. No output depends
 combinationally on an input.
 
@@ -348,15 +349,48 @@ meets a relock only waits for it.
 Package sleep
 -------------
 
-While ``i_pkg_sleep`` is high, every engine first clears the enables of its
-PLLs (rule 1, once any running step has ended), then moves its rail to
-``i_rail_sleep`` through the normal rules. No PLL is enabled or updated, and
-no PLL domain is ready, while the request is high. The SOC rail does not
-fall below IO_VID while the I/O domain is not off. When the request falls,
-the targets return to the domain needs, the rails are raised, and each PLL
-is enabled once its rail supports its word. The package sleep sequence is
-expected to raise the request only when every domain is off, and to see the
-sleep VIDs through RAIL_VID.
+``i_pkg_sleep`` comes from the package sleep sequence (``pnc_pkg_seq``),
+which raises it only when every domain is off. While it is high the units
+take the package down in two ordered steps, frequency first and voltage
+second.
+
+1. PLLs off. Every engine clears the enables of its PLLs (rule 1 of the IDLE
+   step table), once any step that is running when the request rises has
+   ended. A PLL step never starts while the request is high, so no PLL is
+   enabled or updated and no PLL domain is ready. The clock of every PLL
+   therefore stops before any rail moves towards its sleep VID, because the
+   PLL rule comes ahead of the rail rules in IDLE.
+2. Sleep VIDs. Stage 3 registers ``i_rail_sleep[r]`` as the target of rail r
+   from the first cycle after the request rises, and each engine moves its
+   rail to it through the normal rail request, up or down. Every PLL is
+   disabled, so down_safe holds. The SOC rail does not fall below IO_VID
+   while the I/O domain is not off.
+
+``o_sleep_ready`` is a flop. It is high in cycle t + 1 when all of the
+following hold in cycle t: ``i_pkg_sleep`` is high in t and in t - 1, every
+``o_pll_en`` is low, and every engine is in IDLE with sync set and vid equal
+to its stage-3 target. It is low in every cycle in which ``i_pkg_sleep`` was
+low in the cycle before. A regulator that times out clears sync and is asked
+again, so ``o_sleep_ready`` stays low while a rail cannot reach its sleep VID,
+and the package sequence waits in its RAIL step until a wake aborts it. A
+write to RAIL_SLEEP while the request is high moves the rails again and is
+reflected in ``o_sleep_ready`` in the same way.
+
+When the request falls, stage 3 returns to the domain needs in the next
+cycle. Each rail is raised to the highest need of its domains that are not
+off, or returns to its floor when they are all off. A PLL is enabled only once
+its rail has completed a handshake and supports its word (PLL enable rule), so
+voltage rises before frequency. Every enable rises with the lock low and
+waits in EN_LOCK for the lock, so each PLL relocks after the sleep and no lock
+from before the sleep is taken for the new one. A domain that woke during the
+sleep waits in X_CLK until its PLL is ready.
+
+Frequency ceilings that change while the request is high, such as the lowest
+P-state forced by a thermal trip, reach stage 1 as usual. A disabled PLL's
+freq follows its word, so each PLL is enabled at the word that the request
+and the ceiling give when it is enabled again, and the rail is raised to that
+word's need first. A ceiling never delays the entry, because no PLL step runs
+during it.
 
 Reset and boot
 --------------

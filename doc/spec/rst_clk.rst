@@ -42,6 +42,8 @@ i_pkg_deadline        in    TB_W              i_clk     Earliest armed deadline
 i_pkg_deadline_valid  in    1                 i_clk     ``i_pkg_deadline`` is used
 o_pkg_sleep_ack       out   1                 i_clk     Handoff acknowledge, synchronized
 o_pkg_wake            out   1                 i_clk     Pulse when a handoff ends
+o_pkg_slept           out   1                 i_clk     The clock stopped in the handoff
+i_pkg_cancel          in    1                 i_clk     Wake seen by the control domain
 i_psel                in    1                 i_clk     APB select, a wake source
 o_clk_req             out   1                 i_ref_clk Control clock request
 i_clk_ready           in    1                 async     Control clock running
@@ -327,8 +329,24 @@ Every request ends with an acknowledge, whether the package slept or the
 handoff was refused, unless a control reset intervenes. The acknowledge rises only when the control clock runs,
 and ``o_pkg_wake`` is high for one cycle in the cycle after the synchronized
 acknowledge rises. A refused handoff is an acknowledge without a stop of the
-clock. The control domain does not need to tell the two apart, because it
-wakes the domains the same way after both.
+clock. The control domain wakes the domains the same way after both, and
+tells them apart only to count and log the sleep.
+
+The always-on part keeps a slept flag. It is set when the state enters SLEEP
+and cleared when the state enters RUN or CLEAR, and at the always-on reset.
+It is therefore stable from before the acknowledge rises until after it
+falls, and it is 1 during the acknowledge of a handoff that stopped the clock
+and 0 during the acknowledge of a refused one. It crosses to ``i_clk``
+through a two-flop synchronizer reset by the early control reset, and
+``o_pkg_slept`` is the synchronized value. In the cycle of ``o_pkg_wake``,
+``o_pkg_slept`` reads the flag of the handoff that just ended.
+
+The deadline is the earliest armed wake timer deadline. It is found by the
+package sleep sequence in the control domain before the request rises, with
+the wrap-safe comparison of section `Deadline arithmetic`_, because the
+timers cannot change while the APB is held (domain tree chapter, Package
+sleep sequence). The always-on part compares it with its own count every
+reference cycle.
 
 States
 ~~~~~~
@@ -356,8 +374,9 @@ The handoff is refused when any of the following holds in the cycle in which
 it is decided:
 
 * a wake source is high (any ``i_core_irq``, any ``i_dev_wake``,
-  ``i_ext_wake`` or ``i_psel``), so an APB transfer that is in progress
-  refuses the handoff;
+  ``i_ext_wake``, ``i_psel`` or ``i_pkg_cancel``), so an APB transfer that is
+  in progress refuses the handoff, and so does a wake that the control domain
+  has seen since it raised the request;
 * ``i_pkg_deadline_valid`` is high and the deadline is reached in the
   always-on time base;
 * the restart flag or its synchronized acknowledge is high;
@@ -369,9 +388,18 @@ it is decided:
 In SLEEP the same wake sources and the deadline wake the package. A wake that
 arrives while the clock controller has not yet dropped ready is kept until
 ready falls, so the clock request never rises before the clock has stopped.
-An APB select during sleep is a wake. The register file must keep ``PREADY``
-low from the rise of ``i_pkg_sleep_req`` until ``o_pkg_wake``, so that a
-transfer started during the handoff waits for the clock.
+An APB select during sleep is a wake. ``i_pkg_cancel`` is a flop of the
+control domain that keeps its value while the clock is stopped, so a wake
+that the control domain saw in the last cycles before the stop wakes the
+package as soon as ready has fallen. The register file keeps ``PREADY`` low
+while ``i_apb_hold`` is high, which covers the interval from before the rise
+of ``i_pkg_sleep_req`` until after ``o_pkg_wake``, so a transfer started
+during the handoff waits for the clock.
+
+The wake sources are levels. A source must stay high until its domain has
+left OFF, and at least three reference cycles, so that both the always-on
+part and the control domain see it. A pulse shorter than that can be missed
+by the always-on part while the clock is stopped.
 
 Latency
 ~~~~~~~
@@ -432,6 +460,8 @@ Module                Property
 ``pnc_rst_clk``       Domain outputs are off one edge after ``o_rst_n`` is sampled low
 ``pnc_rst_clk``       ``o_now`` steps by at most one outside package sleep, and
                       ``o_tick`` marks exactly the steps
+``pnc_aon``           The slept flag does not change while the acknowledge is high,
+                      except at the always-on reset
 ``pnc_rst_clk``       ``o_aon_reset`` and ``o_pkg_wake`` last one cycle
 ``pnc_rst_clk``       The control domain keeps ``i_pkg_sleep_req`` and the deadline
                       stable until the acknowledge and raises a request only after
