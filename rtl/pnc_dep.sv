@@ -104,10 +104,19 @@ module pnc_dep
   // ===========================================================================
   // Entry and isolation permission
   // ===========================================================================
+  // A faulted child counts as off but may still hold a switch on, so a parent
+  // also waits for every used acknowledge of its children to read low.
+  logic [N_DOM-1:0] dark;
+
+  for (genvar d = 0; d < N_DOM; d++) begin : g_dark
+    localparam logic [N_SEG-1:0] USED = N_SEG'((1 << dom_segs(d)) - 1);
+    assign dark[d] = i_off[d] && ((i_seg_ack[d] & USED) == '0);
+  end
+
   for (genvar d = 0; d < N_DOM; d++) begin : g_permit
     localparam logic [N_DOM-1:0] CHILDREN = children_of(d);
 
-    assign o_iso_ok[d] = &(i_off | ~CHILDREN);
+    assign o_iso_ok[d] = &(dark | ~CHILDREN);
 
     // An L2 waits for its cores to gate, not to power off
     if (dom_kind(d) == KIND_L2) begin : g_l2
@@ -168,6 +177,22 @@ module pnc_dep
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_seg_en[d] != '0) |-> !i_off[PARENT])
       else $error("dep: domain %0d has a segment on while parent %0d is off", d, PARENT);
+    end
+  end
+
+  for (genvar p = 0; p < N_DOM; p++) begin : g_assert_dark
+    localparam logic [N_DOM-1:0] CHILDREN = children_of(p);
+
+    if (CHILDREN != '0) begin : g_parent
+      a_iso_children_dark :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+          i_iso[p]
+      ) && $past(
+          i_rst_n
+      ) |-> $past(
+          &(dark | ~CHILDREN)
+      ))
+      else $error("dep: parent %0d isolated while a child switch was on", p);
     end
   end
 `endif

@@ -196,6 +196,14 @@ module tb_dep;
   logic [N_TREE_OUT-1:0] seen_zero;
   logic [N_TREE_OUT-1:0] seen_one;
 
+  // Off with no used switch acknowledge high
+  function automatic logic tb_dark(input int e);
+    logic acks;
+    acks = 1'b0;
+    for (int s = 0; s < tb_segs(e); s++) acks = acks | ack_bits[e*N_SEG+s];
+    return st_off[e] && !acks;
+  endfunction
+
   task automatic tree_model();
     logic all_gated;
     logic all_off;
@@ -213,7 +221,7 @@ module tb_dep;
         if (tb_parent(e) == d) begin
           has_child = 1'b1;
           if (!st_gated[e]) all_gated = 1'b0;
-          if (!st_off[e]) all_off = 1'b0;
+          if (!tb_dark(e)) all_off = 1'b0;
         end
       end
       exp_iso_ok[d]   = all_off;
@@ -308,10 +316,14 @@ module tb_dep;
   endfunction
 
   task automatic tree_random(input int vectors);
-    int mode;
+    int               mode;
+    logic [N_DOM-1:0] iso_prev;
+    logic [N_DOM-1:0] iso_ok_prev;
     for (int v = 0; v < vectors; v++) begin
       @(negedge clk);
-      mode = range(0, 3);
+      iso_prev    = st_iso;
+      iso_ok_prev = iso_ok;
+      mode        = range(0, 3);
       clear_tree_inputs();
       if (mode == 0) begin
         // One wake source alone
@@ -342,8 +354,13 @@ module tb_dep;
       st_gated    = N_DOM'(sparse(N_DOM, (mode == 3) ? 960 : 512)) | st_off;
       st_pwr_good = N_DOM'(sparse(N_DOM, 512));
       st_clk_on   = N_DOM'(sparse(N_DOM, 512));
-      st_iso      = N_DOM'(sparse(N_DOM, 512));
       st_promote  = N_DOM'(sparse(N_DOM, 256));
+      // Switch acknowledges, unused segments included, so faulted children
+      // with a switch still on appear among the off ones
+      for (int d = 0; d < N_DOM; d++) ack_bits[d*N_SEG+:N_SEG] = N_SEG'(sparse(N_SEG, 160));
+      // Isolation rises only where the unit allowed it in the cycle before,
+      // as a sequencer does
+      st_iso = N_DOM'(sparse(N_DOM, 512)) & (iso_prev | iso_ok_prev);
       #1;
       tree_compare("random");
     end
@@ -423,6 +440,45 @@ module tb_dep;
     if (entry_ok[18] && iso_ok[18]) passed = passed + 1;
     else note_fail("L2 2 with all cores off: entry_ok and iso_ok high expected");
     tree_compare("L2 2 entry");
+
+    // Faulted core with a switch acknowledge still high keeps its L2 powered
+    @(negedge clk);
+    clear_tree_inputs();
+    st_gated[7:4] = 4'hF;
+    st_off[7:4]   = 4'hF;
+    ack_bits[5*N_SEG+1] = 1'b1;
+    #1;
+    if (entry_ok[17] && !iso_ok[17]) passed = passed + 1;
+    else note_fail("L2 1 with core 5 faulted and its segment 1 on: entry_ok high, iso_ok low expected");
+    tree_compare("faulted core");
+    ack_bits[5*N_SEG+1] = 1'b0;
+    ack_bits[5*N_SEG+3] = 1'b1;
+    #1;
+    if (entry_ok[17] && iso_ok[17]) passed = passed + 1;
+    else note_fail("L2 1 with an unused core segment acknowledge high: iso_ok high expected");
+    tree_compare("unused acknowledge");
+    ack_bits = '0;
+
+    // Faulted L2 and GPU slice with a switch still on block the entry of their parents
+    st_off[19:16] = 4'hF;
+    st_off[26:20] = 7'h7F;
+    ack_bits[18*N_SEG+3] = 1'b1;
+    ack_bits[24*N_SEG+0] = 1'b1;
+    #1;
+    if (!entry_ok[20] && !iso_ok[20]) passed = passed + 1;
+    else note_fail("LLC with L2 2 faulted and a switch on: entry_ok and iso_ok low expected");
+    if (!entry_ok[22] && !iso_ok[22]) passed = passed + 1;
+    else note_fail("GPU common with slice 1 faulted and a switch on: entry_ok and iso_ok low expected");
+    if (entry_ok[21] && iso_ok[21]) passed = passed + 1;
+    else note_fail("fabric with its children off and dark: entry_ok and iso_ok high expected");
+    tree_compare("faulted L2 and slice");
+    ack_bits[18*N_SEG+3] = 1'b0;
+    ack_bits[24*N_SEG+0] = 1'b0;
+    #1;
+    if (entry_ok[20] && iso_ok[20] && entry_ok[22] && iso_ok[22]) passed = passed + 1;
+    else note_fail("LLC and GPU common once the switches read off: entry_ok and iso_ok high expected");
+    tree_compare("switches off");
+    ack_bits = '0;
   endtask
 
   task automatic tree_coverage();
@@ -996,6 +1052,8 @@ module tb_dep;
     // Tree rules
     tree_directed();
     tree_random(4000 / TRAFFIC_DIV);
+    @(negedge clk);
+    ack_bits = '0;
     tree_coverage();
     $display("tree rules done: %0d passed, %0d failed", passed, failed);
 
