@@ -546,8 +546,8 @@ The reset value of DOM_ON has only the I/O domain bit set. Timeouts count in
 units of 16 control cycles, and a value of 0 disables the timeout.
 
 PKG_STATUS.STATE reads the package sequence state: 0 RUN, 1 PLL_OFF, 2 RAIL,
-3 HOLD, 4 SCAN, 5 HANDOFF, 6 RESUME, 7 RELEASE. Firmware sees only RUN, 1, 2
-and 7, because the APB is held in the other states. ENTRIES counts the package
+3 HOLD, 4 SCAN, 5 HANDOFF, 6 RESUME, 7 RELEASE. Firmware sees only RUN,
+PLL_OFF, RAIL and RELEASE, because the APB is held in the other states. ENTRIES counts the package
 sleeps in which the control clock stopped, and TICKS adds the time base ticks
 from the request to the wake of each of them. The rules are given in the
 package sleep section of the domain tree chapter of the functional

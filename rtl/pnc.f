@@ -19,4 +19,5 @@ rtl/pnc_rush_arb.sv
 rtl/pnc_dep.sv
 rtl/pnc_dvfs_rail.sv
 rtl/pnc_dvfs.sv
+rtl/pnc_pkg_seq.sv
 rtl/pnc_top.sv

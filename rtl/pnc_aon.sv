@@ -22,7 +22,9 @@ module pnc_aon
     input  logic            i_pkg_sleep_req,
     input  logic [TB_W-1:0] i_pkg_deadline,
     input  logic            i_pkg_deadline_valid,
+    input  logic            i_pkg_cancel,
     output logic            o_pkg_sleep_ack,
+    output logic            o_pkg_slept,
 
     // Wake sources
     input logic [N_CORE-1:0] i_core_irq,
@@ -91,7 +93,7 @@ module pnc_aon
 
   // The sources share one synchronizer. Their OR can only glitch low, which
   // delays a wake by one reference cycle at most.
-  assign wake_any = (|i_core_irq) | (|i_dev_wake) | i_ext_wake | i_psel;
+  assign wake_any = (|i_core_irq) | (|i_dev_wake) | i_ext_wake | i_psel | i_pkg_cancel;
 
   // The request resets to 1, so that no decision and no clearing of the
   // restart guard is taken on a reset value.
@@ -169,6 +171,7 @@ module pnc_aon
   logic                  wake;
   logic                  clk_req_r;
   logic                  ack_r;
+  logic                  slept_r;
 
   // The deadline is stable from the request until the acknowledge
   assign deadline_diff = now_bin - i_pkg_deadline;
@@ -231,6 +234,17 @@ module pnc_aon
     end
   end
 
+  // Slept flag, stable through the acknowledge of the handoff it describes
+  always_ff @(posedge i_ref_clk) begin
+    if (!aon_rst_n) begin
+      slept_r <= 1'b0;
+    end else if (state_nxt == PKG_SLEEP) begin
+      slept_r <= 1'b1;
+    end else if (state_nxt == PKG_RUN || state_nxt == PKG_CLEAR) begin
+      slept_r <= 1'b0;
+    end
+  end
+
   // Control reset hold, kept until the clock runs and the old request is gone
   always_ff @(posedge i_ref_clk) begin
     if (!aon_rst_n) begin
@@ -245,6 +259,7 @@ module pnc_aon
   assign o_ctl_rst_n     = ctl_rst_seen_n && !boot_r;
   assign o_clk_req       = clk_req_r;
   assign o_pkg_sleep_ack = ack_r;
+  assign o_pkg_slept     = slept_r;
 
   // ===========================================================================
   // Assertions
@@ -311,6 +326,13 @@ module pnc_aon
                    aon_rst_n && boot |=> state_r != PKG_SLEEP ||
                    $past(
       state_r == PKG_SLEEP
+  ));
+
+  a_slept_stable :
+  assert property (@(posedge i_ref_clk) disable iff (sva_edges < 4) aon_rst_n && ack_r && $past(
+      ack_r
+  ) |-> $stable(
+      slept_r
   ));
 
   a_clear_holds_reset :

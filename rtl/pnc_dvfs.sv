@@ -41,6 +41,7 @@ module pnc_dvfs
     output logic [ N_PLL-1:0]             o_pll_relock,
     output logic [N_RAIL-1:0][ VID_W-1:0] o_rail_vid_now,
     output logic [ N_PLL-1:0][FREQ_W-1:0] o_pll_freq_now,
+    output logic                          o_sleep_ready,
 
     // Package event source of the log
     output logic                  o_evt_valid,
@@ -246,6 +247,7 @@ module pnc_dvfs
   logic [ N_PLL-1:0]            pll_ok;
   logic [N_RAIL-1:0]            to_rail;
   logic [N_RAIL-1:0]            to_pll;
+  logic [N_RAIL-1:0]            rail_settled;
 
   for (genvar r = 0; r < N_RAIL; r++) begin : g_rail
     localparam int N_RAIL_PLL = rail_plls(r);
@@ -301,6 +303,7 @@ module pnc_dvfs
         .o_vid_now   (o_rail_vid_now[r]),
         .o_need      (need_now),
         .o_pll_ok    (ok),
+        .o_settled   (rail_settled[r]),
         .o_to_rail   (to_rail[r]),
         .o_to_pll    (to_pll[r])
     );
@@ -335,9 +338,29 @@ module pnc_dvfs
   end
 
   // ===========================================================================
+  // Package sleep reached
+  // ===========================================================================
+  // The request must have been high for a cycle, so that every stage-3
+  // target is already the sleep VID.
+  logic sleep_d_r;
+  logic sleep_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sleep_d_r     <= 1'b0;
+      sleep_ready_r <= 1'b0;
+    end else begin
+      sleep_d_r     <= i_pkg_sleep;
+      sleep_ready_r <= i_pkg_sleep && sleep_d_r && (&rail_settled);
+    end
+  end
+
+  assign o_sleep_ready = sleep_ready_r;
+
+  // ===========================================================================
   // Status
   // ===========================================================================
-  assign o_pll_relock = o_pll_update;
+  assign o_pll_relock  = o_pll_update;
 
   for (genvar p = 0; p < N_PLL; p++) begin : g_freq_now
     assign o_pll_freq_now[p] = o_pll_en[p] ? o_pll_freq[p] : '0;
@@ -419,6 +442,15 @@ module pnc_dvfs
     ) |-> sva_rail_ok[d])
     else $error("rail below the need of clocked domain %0d", d);
   end
+
+  a_sleep_ready_dark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sleep_ready |-> o_pll_en == '0 && o_pll_update == '0 && o_rail_req == '0)
+  else $error("sleep reported with a PLL enabled or a rail moving");
+
+  a_sleep_ready_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sleep_ready |-> $past(i_pkg_sleep))
+  else $error("sleep reported without a request");
 
   a_evt_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

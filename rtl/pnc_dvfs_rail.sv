@@ -39,6 +39,7 @@ module pnc_dvfs_rail
     output logic [     VID_W-1:0]            o_vid_now,
     output logic [N_RAIL_PLL-1:0][VID_W-1:0] o_need,
     output logic [N_RAIL_PLL-1:0]            o_pll_ok,
+    output logic                             o_settled,
 
     // Timeout pulses
     output logic o_to_rail,
@@ -350,6 +351,7 @@ module pnc_dvfs_rail
   assign o_pll_update = upd_r;
   assign o_pll_en     = en_r;
   assign o_known      = known_r;
+  assign o_settled    = (state_r == E_IDLE) && sync_r && (vid_r == i_target) && (en_r == '0);
   assign o_vid_safe   = vid_safe;
   assign o_vid_now    = vid_r;
   assign o_need       = need_r;

@@ -67,6 +67,8 @@ module pnc_rst_clk
     input  logic            i_pkg_deadline_valid,
     output logic            o_pkg_sleep_ack,
     output logic            o_pkg_wake,
+    output logic            o_pkg_slept,
+    input  logic            i_pkg_cancel,
     input  logic            i_psel,
 
     // Control clock request
@@ -93,6 +95,7 @@ module pnc_rst_clk
   logic [TB_W-1:0] aon_gray;
   logic            aon_restart;
   logic            aon_pkg_ack;
+  logic            aon_pkg_slept;
   logic            restart_ack_r;
 
   pnc_aon #(
@@ -109,7 +112,9 @@ module pnc_rst_clk
       .i_pkg_sleep_req     (i_pkg_sleep_req),
       .i_pkg_deadline      (i_pkg_deadline),
       .i_pkg_deadline_valid(i_pkg_deadline_valid),
+      .i_pkg_cancel        (i_pkg_cancel),
       .o_pkg_sleep_ack     (aon_pkg_ack),
+      .o_pkg_slept         (aon_pkg_slept),
       .i_core_irq          (i_core_irq),
       .i_dev_wake          (i_dev_wake),
       .i_ext_wake          (i_ext_wake),
@@ -245,14 +250,16 @@ module pnc_rst_clk
   logic pkg_ack_d;
   logic pkg_wake_r;
 
+  logic pkg_slept_s;
+
   pnc_sync #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
+      .WIDTH      (2),
+      .RESET_VALUE(2'b00)
   ) u_sync_pkg_ack (
       .i_clk  (i_clk),
       .i_rst_n(rst_early_n),
-      .i_async(aon_pkg_ack),
-      .o_sync (pkg_ack_s)
+      .i_async({aon_pkg_slept, aon_pkg_ack}),
+      .o_sync ({pkg_slept_s, pkg_ack_s})
   );
 
   always_ff @(posedge i_clk) begin
@@ -273,6 +280,7 @@ module pnc_rst_clk
 
   assign o_pkg_sleep_ack = pkg_ack_s;
   assign o_pkg_wake      = pkg_wake_r;
+  assign o_pkg_slept     = pkg_slept_s;
 
   // ===========================================================================
   // Synchronizer bank

@@ -104,8 +104,6 @@ module pnc_top
   logic       [N_DP_CLIENT-1:0]              dp_res_valid;
   logic       [     DP_R_W-1:0]              dp_res;
   logic       [      N_DOM-1:0]              dom_prewait;
-  logic                                      pkg_sleep_ack;
-  logic                                      pkg_wake;
   // verilator lint_on UNUSEDSIGNAL
   sts_t                                      sts;
   hw_upd_t                                   hw_upd;
@@ -197,19 +195,37 @@ module pnc_top
 
   // Event log sources: one per domain and one for the package
   localparam int N_EVT_SRC = N_DOM + 1;
-  logic [ N_EVT_SRC-1:0]                 evt_valid;
-  logic [ N_EVT_SRC-1:0][EVT_CODE_W-1:0] evt_code;
-  logic [ N_EVT_SRC-1:0]                 evt_ack;
-  logic [     N_IRQ-1:0]                 irq_set;
-  logic                                  dvfs_evt_valid;
-  logic [EVT_CODE_W-1:0]                 dvfs_evt_code;
-  logic                                  dvfs_evt_ack;
-  logic                                  aon_evt_r;
+  logic [  N_EVT_SRC-1:0]                 evt_valid;
+  logic [  N_EVT_SRC-1:0][EVT_CODE_W-1:0] evt_code;
+  logic [  N_EVT_SRC-1:0]                 evt_ack;
+  logic [      N_IRQ-1:0]                 irq_set;
+  logic                                   dvfs_evt_valid;
+  logic [ EVT_CODE_W-1:0]                 dvfs_evt_code;
+  logic                                   dvfs_evt_ack;
+
+  // Package sleep
+  logic                                   pkg_dvfs_sleep;
+  logic                                   pkg_sleep_ready;
+  logic                                   pkg_req;
+  logic [     TICK_W-1:0]                 pkg_deadline;
+  logic                                   pkg_deadline_valid;
+  logic                                   pkg_cancel;
+  logic                                   pkg_ack;
+  logic                                   pkg_wake;
+  logic                                   pkg_slept;
+  logic                                   pkg_irq_sleep;
+  logic                                   pkg_irq_wake;
+  logic [PKG_STATE_W-1:0]                 pkg_state;
+  logic [     TICK_W-1:0]                 pkg_residency;
+  // The register file takes the APB hold once its port lands
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                   apb_hold;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Post-reset RAM clearing
-  logic                                  idle_init_done;
-  logic                                  predict_init_done;
-  logic                                  init_done;
+  logic                                   idle_init_done;
+  logic                                   predict_init_done;
+  logic                                   init_done;
 
   // ===========================================================================
   // Resets, time base, timers and synchronizers
@@ -256,11 +272,13 @@ module pnc_top
       .i_dom_rst_n_nxt     (dom_rst_n_nxt),
       .o_dom_clk_en        (o_dom_clk_en),
       .o_dom_rst_n         (o_dom_rst_n),
-      .i_pkg_sleep_req     (1'b0),
-      .i_pkg_deadline      ('0),
-      .i_pkg_deadline_valid(1'b0),
-      .o_pkg_sleep_ack     (pkg_sleep_ack),
+      .i_pkg_sleep_req     (pkg_req),
+      .i_pkg_deadline      (pkg_deadline),
+      .i_pkg_deadline_valid(pkg_deadline_valid),
+      .o_pkg_sleep_ack     (pkg_ack),
       .o_pkg_wake          (pkg_wake),
+      .o_pkg_slept         (pkg_slept),
+      .i_pkg_cancel        (pkg_cancel),
       .i_psel              (i_psel),
       .o_clk_req           (o_clk_req),
       .i_clk_ready         (i_clk_ready)
@@ -578,8 +596,7 @@ module pnc_top
       .i_dom_state     (dom_state),
       // Capping and thermal limits are not built, so no ceiling applies
       .i_ceiling       ('1),
-      // The package sleep sequence is not built
-      .i_pkg_sleep     (1'b0),
+      .i_pkg_sleep     (pkg_dvfs_sleep),
       .o_rail_vid      (o_rail_vid),
       .o_rail_req      (o_rail_req),
       .i_rail_ack      (rail_ack_s),
@@ -591,29 +608,51 @@ module pnc_top
       .o_pll_relock    (pll_relock),
       .o_rail_vid_now  (rail_vid_now),
       .o_pll_freq_now  (pll_freq_now),
+      .o_sleep_ready   (pkg_sleep_ready),
       .o_evt_valid     (dvfs_evt_valid),
       .o_evt_code      (dvfs_evt_code),
       .i_evt_ack       (dvfs_evt_ack)
   );
 
   // ===========================================================================
-  // Package event source
+  // Package sleep sequence and package event source
   // ===========================================================================
-  // The always-on reset shares the package source with the DVFS timeouts and
-  // yields to them, so neither is lost.
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      aon_evt_r <= 1'b0;
-    end else if (aon_reset) begin
-      aon_evt_r <= 1'b1;
-    end else if (evt_ack[N_DOM] && !dvfs_evt_valid) begin
-      aon_evt_r <= 1'b0;
-    end
-  end
-
-  assign evt_valid[N_DOM]   = dvfs_evt_valid || aon_evt_r;
-  assign evt_code[N_DOM]    = dvfs_evt_valid ? dvfs_evt_code : EVT_AON_RESET;
-  assign dvfs_evt_ack       = evt_ack[N_DOM] && dvfs_evt_valid;
+  pnc_pkg_seq u_pkg_seq (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_en            (cfg.pkg_sleep_en),
+      .i_sw_on         (cfg.sw_on),
+      .i_off           (dom_off),
+      .i_faulted       (dom_faulted),
+      .i_wake_any      (dom_wake[DOM_FABRIC]),
+      .i_psel          (i_psel),
+      .i_now           (now),
+      .i_now_valid     (now_valid),
+      .i_timer_arm     (cfg.timer_arm),
+      .i_timer_deadline(cfg.timer_deadline),
+      .o_dvfs_sleep    (pkg_dvfs_sleep),
+      .i_pll_en        (o_pll_en),
+      .i_dvfs_ready    (pkg_sleep_ready),
+      .o_apb_hold      (apb_hold),
+      .o_handoff_req   (pkg_req),
+      .o_deadline      (pkg_deadline),
+      .o_deadline_valid(pkg_deadline_valid),
+      .o_cancel        (pkg_cancel),
+      .i_handoff_ack   (pkg_ack),
+      .i_wake_pulse    (pkg_wake),
+      .i_slept         (pkg_slept),
+      .o_state         (pkg_state),
+      .o_residency     (pkg_residency),
+      .o_irq_sleep     (pkg_irq_sleep),
+      .o_irq_wake      (pkg_irq_wake),
+      .i_aon_reset     (aon_reset),
+      .i_dvfs_evt_valid(dvfs_evt_valid),
+      .i_dvfs_evt_code (dvfs_evt_code),
+      .o_dvfs_evt_ack  (dvfs_evt_ack),
+      .o_evt_valid     (evt_valid[EVT_SRC_PKG]),
+      .o_evt_code      (evt_code[EVT_SRC_PKG]),
+      .i_evt_ack       (evt_ack[EVT_SRC_PKG])
+  );
 
   // ===========================================================================
   // Status, hardware updates and interrupt sources
@@ -622,19 +661,23 @@ module pnc_top
   assign hw_upd.dev_wake    = dev_wake_s;
 
   always_comb begin
-    irq_set              = '0;
-    irq_set[IRQ_AON_RST] = aon_reset;
+    irq_set                = '0;
+    irq_set[IRQ_AON_RST]   = aon_reset;
+    irq_set[IRQ_PKG_SLEEP] = pkg_irq_sleep;
+    irq_set[IRQ_PKG_WAKE]  = pkg_irq_wake;
   end
 
   always_comb begin
-    sts             = '0;
-    sts.dom_state   = dom_state;
-    sts.dom_faulted = dom_faulted;
-    sts.l2_dirty    = l2_dirty;
-    sts.now         = now;
-    sts.now_valid   = now_valid;
-    sts.rail_vid    = rail_vid_now;
-    sts.pll_freq    = pll_freq_now;
+    sts               = '0;
+    sts.dom_state     = dom_state;
+    sts.dom_faulted   = dom_faulted;
+    sts.l2_dirty      = l2_dirty;
+    sts.now           = now;
+    sts.now_valid     = now_valid;
+    sts.rail_vid      = rail_vid_now;
+    sts.pll_freq      = pll_freq_now;
+    sts.pkg_state     = pkg_state;
+    sts.pkg_residency = pkg_residency;
   end
 
   // ===========================================================================
@@ -651,9 +694,9 @@ module pnc_top
   // A decision names an existing context
   assert property (@(posedge i_clk) disable iff (!rst_n) dec_valid |-> dec_ctx < CTX_W'(N_CTX));
 
-  // The always-on reset event stays pending until the log takes it
+  // The package event source holds its event until the log takes it
   assert property (@(posedge i_clk) disable iff (!rst_n)
-                   aon_evt_r && !(evt_ack[N_DOM] && !dvfs_evt_valid) |=> aon_evt_r);
+                   evt_valid[EVT_SRC_PKG] && !evt_ack[EVT_SRC_PKG] |=> evt_valid[EVT_SRC_PKG]);
 `endif
 `endif
 

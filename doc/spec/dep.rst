@@ -417,7 +417,6 @@ i_handoff_ack        in    1                Handoff acknowledge, synchronized
 i_wake_pulse         in    1                Handoff ended (``o_pkg_wake``)
 i_slept              in    1                The control clock stopped in the handoff
 o_state              out   PKG_STATE_W      PKG_STATUS.STATE
-o_entries            out   16               PKG_STATUS.ENTRIES
 o_residency          out   TICK_W           PKG_RESIDENCY
 o_irq_sleep          out   1                Interrupt set pulse, IRQ_PKG_SLEEP
 o_irq_wake           out   1                Interrupt set pulse, IRQ_PKG_WAKE
@@ -582,13 +581,15 @@ A handoff slept when the always-on part stopped the control clock in it, as
 reported by ``i_slept`` in the wake-pulse cycle. At the end of the last SCAN
 cycle the start register takes ``i_now``. At the end of the wake-pulse cycle
 it takes ``i_now`` minus its value, modulo 2^32. At the end of RESUME, when
-the handoff slept, ``o_residency`` is increased by that difference and
-``o_entries`` by one, both modulo their widths. Residency therefore counts
+the handoff slept, ``o_residency`` is increased by that difference, modulo
+2^32. PKG_STATUS.ENTRIES is counted by the register file, which adds one for
+every IRQ_PKG_SLEEP set pulse, so it also counts exactly the handoffs that
+slept, at the end of RESUME. Residency therefore counts
 the ticks from the cycle before the request rose to the wake pulse of every
 handoff that slept. The time base keeps counting in the always-on part while
 the clock is stopped and ``i_now`` catches up within 3 cycles of the restart,
 which is before the acknowledge is seen. A refused handoff changes neither
-counter. Both counters are cleared by the control reset only.
+counter. Both are cleared by the control reset only.
 
 Events and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
@@ -670,6 +671,7 @@ The unit checks these properties with concurrent assertions, disabled while
   high.
 - ``o_apb_hold`` is high whenever the request is high.
 - ``o_cancel`` is high only in HANDOFF.
-- A pending event stays offered until it is taken, and PKG_WAKE is never
-  offered while PKG_SLEEP is pending.
+- A pending package event stays offered until it is taken, unless an
+  always-on reset event arrives ahead of it, and PKG_WAKE is never pending
+  without PKG_SLEEP having been set with it.
 - The entry starts only when every domain is asleep.

@@ -20,6 +20,7 @@ rtl/pnc_rush_arb.sv
 rtl/pnc_dep.sv
 rtl/pnc_dvfs_rail.sv
 rtl/pnc_dvfs.sv
+rtl/pnc_pkg_seq.sv
 rtl/pnc_top.sv
 dv/model/pnc_model_seq_pkg.sv
 dv/bfm/pnc_core_bfm.sv

@@ -87,6 +87,8 @@ module tb_rst_clk;
   logic [     TB_N-1:0]              pkg_deadline;
   logic [   TICK_W-1:0]              pkg_deadline_w;
   logic                              pkg_deadline_valid;
+  logic                              pkg_cancel;
+  logic                              pkg_slept;
   logic                              psel;
   logic                              clk_ready;
 
@@ -184,6 +186,8 @@ module tb_rst_clk;
       .i_pkg_deadline_valid(pkg_deadline_valid),
       .o_pkg_sleep_ack     (pkg_ack),
       .o_pkg_wake          (pkg_wake),
+      .o_pkg_slept         (pkg_slept),
+      .i_pkg_cancel        (pkg_cancel),
       .i_psel              (psel),
       .o_clk_req           (clk_req),
       .i_clk_ready         (clk_ready)
@@ -238,6 +242,8 @@ module tb_rst_clk;
       .i_pkg_deadline_valid(pkg_deadline_valid),
       .o_pkg_sleep_ack     (),
       .o_pkg_wake          (),
+      .o_pkg_slept         (),
+      .i_pkg_cancel        (pkg_cancel),
       .i_psel              (psel),
       .o_clk_req           (clk_req_w),
       .i_clk_ready         (clk_ready)
@@ -815,6 +821,7 @@ module tb_rst_clk;
       if (clk_req !== 1'b1) clk_req_low++;
     end
     check(pkg_ack === 1'b1, {"handoff acknowledged when refused: ", why});
+    check(pkg_slept === 1'b0, {"slept flag low during a refused acknowledge: ", why});
     check(clk_req_low == 0, {"clock request kept high when refused: ", why});
     @(posedge i_clk);
     pkg_req <= 1'b0;
@@ -865,6 +872,7 @@ module tb_rst_clk;
       wake_edges++;
     end
     check(wake_edges == 3, {"o_pkg_wake at the 3rd i_clk edge after the acknowledge: ", why});
+    check(pkg_slept === 1'b1, {"slept flag high with o_pkg_wake after a sleep: ", why});
     @(posedge i_clk);
     #0.1;
     check(pkg_wake === 1'b0, {"o_pkg_wake lasts one cycle: ", why});
@@ -922,7 +930,11 @@ module tb_rst_clk;
     psel     = 1'b1;
     wait_ref(3);
     handoff_refused("APB select");
-    psel               = 1'b0;
+    psel       = 1'b0;
+    pkg_cancel = 1'b1;
+    wait_ref(3);
+    handoff_refused("control-domain cancel");
+    pkg_cancel         = 1'b0;
     pkg_deadline_valid = 1'b1;
     pkg_deadline       = model_now() - 1;
     pkg_deadline_w     = TICK_W'(m_count - 1);
@@ -954,6 +966,16 @@ module tb_rst_clk;
     expect_clk_req_rise(3, "APB select");
     handoff_finish("APB select");
     psel = 1'b0;
+    wait_ref(4);
+
+    // Accept, wake by the control-domain cancel, raised as the clock stops
+    handoff_accept();
+    @(posedge i_ref_clk);
+    #1.0;
+    pkg_cancel = 1'b1;
+    expect_clk_req_rise(3, "cancel");
+    handoff_finish("cancel");
+    pkg_cancel = 1'b0;
     wait_ref(4);
 
     handoff_deadline_wake(6);
@@ -1180,6 +1202,7 @@ module tb_rst_clk;
     pkg_deadline_w     = '0;
     pkg_deadline_valid = 1'b0;
     psel               = 1'b0;
+    pkg_cancel         = 1'b0;
     seed               = 32'h5EED_0006;
     void'($urandom(seed));
 
