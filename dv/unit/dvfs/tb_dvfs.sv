@@ -150,6 +150,7 @@ module tb_dvfs;
   logic    [     N_PLL-1:0]               pll_relock;
   logic    [    N_RAIL-1:0][   VID_W-1:0] rail_vid_now;
   logic    [     N_PLL-1:0][  FREQ_W-1:0] pll_freq_now;
+  logic                                   sleep_ready;
   logic                                   evt_valid;
   logic    [EVT_CODE_W-1:0]               evt_code;
   logic                                   evt_ack;
@@ -181,6 +182,7 @@ module tb_dvfs;
       .o_pll_relock    (pll_relock),
       .o_rail_vid_now  (rail_vid_now),
       .o_pll_freq_now  (pll_freq_now),
+      .o_sleep_ready   (sleep_ready),
       .o_evt_valid     (evt_valid),
       .o_evt_code      (evt_code),
       .i_evt_ack       (evt_ack)
@@ -548,6 +550,8 @@ module tb_dvfs;
   int   m_need      [ N_PLL];
   logic m_ready     [ N_PLL];
   logic m_io_ready;
+  logic m_sleep_d;
+  logic m_sleep_ready;
   logic m_evt_valid;
   int   m_evt_code;
 
@@ -563,6 +567,8 @@ module tb_dvfs;
   endfunction
 
   task automatic model_reset();
+    m_sleep_d     = 1'b0;
+    m_sleep_ready = 1'b0;
     m_age = 0;
     for (int p = 0; p < N_PLL; p++) begin
       m_word1[p] = 0;
@@ -844,6 +850,19 @@ module tb_dvfs;
       else if (any_to_pll) m_evt_code = int'(EVT_TO_PLL);
     end
 
+    // Package sleep reached: request held a cycle, every PLL off and every
+    // engine idle and in step with its sleep target
+    begin
+      logic settled;
+      settled = pkg_sleep && m_sleep_d;
+      for (int r = 0; r < N_RAIL; r++) begin
+        if (!(m_st[r] == M_IDLE && m_sync[r] && m_vid[r] == m_tgt[r])) settled = 1'b0;
+      end
+      for (int p = 0; p < N_PLL; p++) if (m_en[p]) settled = 1'b0;
+      m_sleep_ready = settled;
+      m_sleep_d     = pkg_sleep;
+    end
+
     // Commit
     m_io_ready = m_known[TB_SOC] && (safe_vid(TB_SOC) >= int'(io_vid));
     for (int r = 0; r < N_RAIL; r++) begin
@@ -901,6 +920,7 @@ module tb_dvfs;
   localparam int K_READY = 8;
   localparam int K_EVT_VALID = 9;
   localparam int K_EVT_CODE = 10;
+  localparam int K_SLEEP_READY = 11;
 
   function automatic string kind_name(input int kind);
     case (kind)
@@ -914,7 +934,8 @@ module tb_dvfs;
       K_FREQ_NOW:  return "o_pll_freq_now";
       K_READY:     return "o_dom_ready";
       K_EVT_VALID: return "o_evt_valid";
-      default:     return "o_evt_code";
+      K_EVT_CODE:  return "o_evt_code";
+      default:     return "o_sleep_ready";
     endcase
   endfunction
 
@@ -978,6 +999,7 @@ module tb_dvfs;
       end
       cmp(K_EVT_VALID, 0, int'(m_evt_valid), int'(evt_valid));
       if (m_evt_valid) cmp(K_EVT_CODE, 0, m_evt_code, int'(evt_code));
+      cmp(K_SLEEP_READY, 0, int'(m_sleep_ready), int'(sleep_ready));
       cmp_cycles = cmp_cycles + 1;
       if (cmp_fail == fails_before) passed = passed + 1;
 
@@ -1520,6 +1542,7 @@ module tb_dvfs;
       check($sformatf("sleep: rail %0d at sleep VID", r), 'h20, int'(rail_vid_now[r]));
     end
     check("sleep: no domain ready", 0, int'(|dom_ready));
+    check("sleep: sleep reached reported", 1, int'(sleep_ready));
     pkg_sleep = 1'b0;
     wait_quiet("sleep exit", 3000);
     check("sleep exit: rail 2 at its floor", 'h28, int'(rail_vid_now[2]));

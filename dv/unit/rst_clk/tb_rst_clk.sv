@@ -88,6 +88,7 @@ module tb_rst_clk;
   logic [   TICK_W-1:0]              pkg_deadline_w;
   logic                              pkg_deadline_valid;
   logic                              pkg_cancel;
+  logic                              finish_slept;
   logic                              pkg_slept;
   logic                              psel;
   logic                              clk_ready;
@@ -872,7 +873,7 @@ module tb_rst_clk;
       wake_edges++;
     end
     check(wake_edges == 3, {"o_pkg_wake at the 3rd i_clk edge after the acknowledge: ", why});
-    check(pkg_slept === 1'b1, {"slept flag high with o_pkg_wake after a sleep: ", why});
+    check(pkg_slept === finish_slept, {"slept flag with o_pkg_wake: ", why});
     @(posedge i_clk);
     #0.1;
     check(pkg_wake === 1'b0, {"o_pkg_wake lasts one cycle: ", why});
@@ -1167,7 +1168,10 @@ module tb_rst_clk;
     // Ready comes late, after the restart handshake could have completed,
     // and the stale request must still be refused
     ready_delay = 80;
+    // The always-on reset clears the slept flag, so the handoff reads as refused
+    finish_slept = 1'b0;
     handoff_finish("always-on reset in package sleep");
+    finish_slept = 1'b1;
     ready_delay = 10;
     wait (now_valid === 1'b1);
     check(aon_pulses == aon0 + 1, "one o_aon_reset after the always-on reset in sleep");
@@ -1203,6 +1207,7 @@ module tb_rst_clk;
     pkg_deadline_valid = 1'b0;
     psel               = 1'b0;
     pkg_cancel         = 1'b0;
+    finish_slept       = 1'b1;
     seed               = 32'h5EED_0006;
     void'($urandom(seed));
 
