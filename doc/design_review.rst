@@ -5,8 +5,9 @@ Design Review Results
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan added the
-cases S1 to S5. The plan was fixed as listed below, and the last column names
-the test or run that covers each finding. A test id is a testbench under
+cases S1 to S5, and a later review of the sequencing added L1. The plan was
+fixed as listed below, and the last column names the test or run that covers
+each finding. A test id is a testbench under
 ``dv/unit`` or a top-level test selected with ``+TEST`` in ``dv/top``.
 
 .. sectnum::
@@ -58,7 +59,8 @@ fix and its covering test.
      - high
      - Deadline arithmetic relative to now with a signed fire test, arming
        below 2^31 ticks, and every armed timer fires on an always-on reset.
-     - ``rst_clk`` (wrap at a 10-bit time base), top ``reset_aon``
+     - ``rst_clk`` (wrap at a 10-bit time base), ``pkg_seq`` (earliest
+       deadline across the wrap), top ``reset_aon``
    * - DR5
      - A control reset alone while an L2 flushes and while a regulator
        handshake is open.
@@ -121,7 +123,7 @@ fix and its covering test.
      - high
      - The always-on part captures the control reset, raises the clock
        request and holds the control reset until the clock has run.
-     - ``rst_clk`` (control reset during sleep)
+     - ``rst_clk`` (control reset during sleep), top ``pkg_sleep_reset``
    * - S3
      - A cluster that gates and wakes every window relocks its PLL in every
        window, so a loop that holds on any relock never moves the ceiling.
@@ -137,8 +139,8 @@ fix and its covering test.
      - APB select is a wake of the always-on part and refuses the sleep
        handoff. PREADY is held low from the sleep request until the clock
        runs again.
-     - ``rst_clk`` (refusal on APB select). The PREADY hold is not wired,
-       because package sleep is not built; top ``pkg_sleep_apb`` fails.
+     - ``rst_clk`` (refusal on APB select), ``pkg_seq`` (hold interval and
+       refusal on a select in HOLD or SCAN), top ``pkg_sleep_apb``
    * - S5
      - A core exit with the L2, the LLC and the fabric also off added the
        ancestors' serial segment times to the exit overhead.
@@ -148,3 +150,14 @@ fix and its covering test.
        released in the cycle its acknowledge is seen, so each level costs 8
        cycles at the reset rush budget and 6 with a budget of four segments.
      - top ``lat_exit`` (rails held at the top VID)
+   * - L1
+     - A switch-off that timed out left a child faulted with a switch
+       acknowledge still high. The child counted as off, so its parent
+       isolated and switched off while the child was powered.
+     - high
+     - A parent asserts isolation, and an LLC, fabric or GPU common starts
+       its entry, only when every child is off with every used switch
+       acknowledge low. The parent stays powered until firmware recovers the
+       child. Package sleep also needs every domain in OFF, not faulted.
+     - ``dep`` (faulted core, L2 and GPU slice with a switch on), ``pkg_seq``
+       (faulted domain blocks entry)

@@ -110,11 +110,6 @@ waived and 2 known survivors.
   plain storage whose status fields read 0. The capping target has no
   figure. Design-review findings DR10, DR11 and S3 are rules in the
   specification without RTL.
-- The package sleep sequence is not built. The always-on part accepts and
-  refuses the handoff and captures a control reset during sleep (unit test
-  `rst_clk`), but nothing requests sleep, and PREADY is not held low around
-  it. The top-level tests `pkg_sleep_reset` and `pkg_sleep_apb` fail for
-  this reason and are listed in `dv/known_failures.txt`.
 - Decision quality misses "no worse than fixed-delay mode" on the bursty
   family by 0.5 % after two attempts (one fallback factor, then one per
   break-even kind). The per-kind factor also costs the timer family 2.7 %
