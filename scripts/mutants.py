@@ -65,6 +65,7 @@ UNITS = {
     "pnc_dep": ("rtl/pnc_dep.sv", "unit/dep"),
     "pnc_dvfs": ("rtl/pnc_dvfs.sv", "unit/dvfs"),
     "pnc_dvfs_rail": ("rtl/pnc_dvfs_rail.sv", "unit/dvfs"),
+    "pnc_pkg_seq": ("rtl/pnc_pkg_seq.sv", "unit/pkg_seq"),
 }
 
 SKIP = re.compile(r"^\s*(//|`|module|endmodule|import|parameter|localparam|input|output|"
