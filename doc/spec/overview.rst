@@ -18,6 +18,7 @@ pnc_breakeven  Shared multiply-add datapath and break-even computation
 pnc_flush_if   Dirty count decode and flush handshake of one L2
 pnc_domain_seq Entry, abort and exit steps of one domain
 pnc_dep        Domain tree rules, wake propagation and rush arbiter
+pnc_pkg_seq    Package sleep sequence and package event source
 pnc_dvfs       P-state selection and ordered rail and PLL steps
 pnc_power_est  Activity-based power and energy estimation
 pnc_cap        Power capping, thermal limits and current throttle
