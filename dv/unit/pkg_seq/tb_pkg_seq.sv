@@ -576,9 +576,22 @@ module tb_pkg_seq;
   // ===========================================================================
   // Sequence
   // ===========================================================================
+  // Cycle watchdog, so that a sequence that never moves fails instead of hanging
+  int cycles;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles == 2 * RANDOM_CYCLES + 50000) begin
+      $display("FAIL watchdog: %0d cycles", cycles);
+      $display("RESULT tb_pkg_seq: %0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
   int seed;
 
   initial begin
+    cycles = 0;
     seed = 32'h9A5E_0001;
     void'($urandom(seed));
     passed     = 0;
