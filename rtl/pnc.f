@@ -27,4 +27,5 @@ rtl/pnc_cap_pi.sv
 rtl/pnc_cap_therm.sv
 rtl/pnc_cap_throttle.sv
 rtl/pnc_cap.sv
+rtl/pnc_pkg_seq.sv
 rtl/pnc_top.sv

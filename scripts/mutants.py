@@ -73,6 +73,7 @@ UNITS = {
     "pnc_cap_pi": ("rtl/pnc_cap_pi.sv", "unit/cap"),
     "pnc_cap_therm": ("rtl/pnc_cap_therm.sv", "unit/cap"),
     "pnc_cap_throttle": ("rtl/pnc_cap_throttle.sv", "unit/cap"),
+    "pnc_pkg_seq": ("rtl/pnc_pkg_seq.sv", "unit/pkg_seq"),
 }
 
 SKIP = re.compile(r"^\s*(//|`|module|endmodule|import|parameter|localparam|input|output|"

@@ -28,6 +28,7 @@ rtl/pnc_cap_pi.sv
 rtl/pnc_cap_therm.sv
 rtl/pnc_cap_throttle.sv
 rtl/pnc_cap.sv
+rtl/pnc_pkg_seq.sv
 rtl/pnc_top.sv
 dv/model/pnc_model_seq_pkg.sv
 dv/bfm/pnc_core_bfm.sv
