@@ -172,6 +172,7 @@ module pnc_cap_pi
   logic [FREQ_W-1:0] scaled;
   logic [FREQ_W-1:0] top_word;
   logic [FREQ_W-1:0] top_r;
+  logic              scale_held_r;
   logic [FREQ_W-1:0] low_r;
   logic [FREQ_W-1:0] cur_r;
   logic              at_low;
@@ -179,10 +180,11 @@ module pnc_cap_pi
   logic [FREQ_W-1:0] cand;
   logic              write;
 
-  // The words of the PLL are registered while its request waits, which keeps
-  // the PLL select out of the path from the returning result.
+  // The words of the PLL are registered in the first cycle of its request and
+  // drive the operation from then on, so a table write under a waiting request
+  // cannot change it. This also keeps the PLL select out of the result path.
   assign scaled = i_dp_res[FREQ_W-1:0];
-  assign top_word = i_top_word[pll_r];
+  assign top_word = scale_held_r ? top_r : i_top_word[pll_r];
   assign at_low = scaled <= low_r;
   assign distance = (scaled >= cur_r) ? scaled - cur_r : cur_r - scaled;
   assign cand = at_low ? low_r : scaled;
@@ -197,10 +199,18 @@ module pnc_cap_pi
       top_r <= '0;
       low_r <= '0;
       cur_r <= '0;
-    end else if (state_r == ST_SCALE && !granted_r) begin
-      top_r <= top_word;
+    end else if (state_r == ST_SCALE && !granted_r && !scale_held_r) begin
+      top_r <= i_top_word[pll_r];
       low_r <= i_low_word[pll_r];
       cur_r <= cap_word_r[pll_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_held_r <= 1'b0;
+    end else begin
+      scale_held_r <= (state_r == ST_SCALE) && !granted_r && !i_dp_gnt;
     end
   end
 

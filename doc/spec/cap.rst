@@ -123,8 +123,10 @@ While ``i_cap_en`` is high, a step starts in every cycle ``v`` in which
 while a step is running is ignored. A step samples ``i_pkg_power``,
 ``i_power_limit``, ``i_pi_kp``, ``i_pi_ki``, ``i_pi_band``,
 ``i_cap_pll_mask`` and the register hold in cycle ``v``. The top and
-lowest words of a capped PLL are taken in the grant cycle of its SCALE
-operation, and ``i_cap_min_step`` in the cycle of its result. Firmware
+lowest words of a capped PLL are taken in the first cycle of its SCALE
+request and held until the result, so the operation stays stable until its
+grant as the datapath requires, and ``i_cap_min_step`` is taken in the cycle
+of its result. Firmware
 changes them only between steps if it needs a defined result.
 
 When hold is set in cycle ``v``, the step is a held step. It issues no

@@ -387,6 +387,14 @@ module tb_cap #(
       fail_check("datapath request raised after the loop was disabled");
     if (m_req_waiting && (!cap_req || cap_op != m_op_waiting))
       fail_check("capping request dropped or changed before its grant");
+    // The table words of a SCALE operation are taken in the first cycle of
+    // its request
+    if (cap_req && !m_req_waiting && m_step_on && m_ops_granted >= OP_SCALE
+        && m_ops_granted < m_n_ops) begin
+      m_top[m_ops_granted]  = int'(pstate[m_capped[m_ops_granted-OP_SCALE]][PSTATE_TOP].freq);
+      m_low[m_ops_granted]  = int'(pstate[m_capped[m_ops_granted-OP_SCALE]][0].freq);
+      m_op_b[m_ops_granted] = longint'(m_top[m_ops_granted]);
+    end
     m_req_waiting = cap_req && !dp_gnt[DP_CAP];
     m_op_waiting  = cap_op;
     if (cap_req && !m_step_on) fail_check("datapath request outside a step");
@@ -394,12 +402,6 @@ module tb_cap #(
       if (!m_step_on || m_ops_granted >= m_n_ops) begin
         fail_check("datapath grant beyond the operations of the step");
       end else begin
-        // The table words of a SCALE operation are taken at its grant
-        if (m_ops_granted >= OP_SCALE) begin
-          m_top[m_ops_granted]  = int'(pstate[m_capped[m_ops_granted-OP_SCALE]][PSTATE_TOP].freq);
-          m_low[m_ops_granted]  = int'(pstate[m_capped[m_ops_granted-OP_SCALE]][0].freq);
-          m_op_b[m_ops_granted] = longint'(m_top[m_ops_granted]);
-        end
         if (cap_op.a !== DP_A_W'(m_op_a[m_ops_granted]) || cap_op.b !== DP_B_W'(
             m_op_b[m_ops_granted]) || cap_op.shift !== DP_SHIFT_W'(m_op_shift[m_ops_granted])
             || cap_op.c !== '0)
