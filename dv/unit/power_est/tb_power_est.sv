@@ -4,7 +4,11 @@
 
 `timescale 1ns / 100ps
 
-module tb_power_est;
+// With LIVE_SETTINGS set, weights and the leakage table are also written
+// while a window is processed (tb_power_est_live)
+module tb_power_est #(
+    parameter logic LIVE_SETTINGS = 1'b0
+);
   import pnc_pkg::*;
   import pnc_model_est_pkg::*;
 
@@ -212,42 +216,51 @@ module tb_power_est;
   localparam int SNAP_MAX = 16;
   localparam longint unsigned NOT_SEEN = 64'hFFFF_FFFF_FFFF_FFFF;
 
-  int                           mc;
-  int                           m_sweeps_done;
-  longint unsigned              m_prefix           [PREFIX_RING*N_DOM*N_SLOT];
-  longint unsigned              m_acc              [   ACC_RING*N_DOM*N_SLOT];
-  logic            [ VID_W-1:0] m_sweep_vid        [      PREFIX_RING*N_RAIL];
-  logic            [TEMP_W-1:0] m_sweep_temp       [      PREFIX_RING*N_RAIL];
-  logic                         m_sweep_tvalid     [      PREFIX_RING*N_RAIL];
+  int mc;
+  int m_sweeps_done;
+  longint unsigned m_prefix[PREFIX_RING*N_DOM*N_SLOT];
+  longint unsigned m_acc[ACC_RING*N_DOM*N_SLOT];
+  logic [VID_W-1:0] m_sweep_vid[PREFIX_RING*N_RAIL];
+  logic [TEMP_W-1:0] m_sweep_temp[PREFIX_RING*N_RAIL];
+  logic m_sweep_tvalid[PREFIX_RING*N_RAIL];
 
   // Windows: n counts ticks, the drain side closes and flips
-  int                           m_tick_win;
-  int                           m_tick_count;
-  int                           m_code             [                WIN_RING];
-  int                           m_boundary         [                WIN_RING];
-  int                           m_start_sweep      [                WIN_RING];
-  int                           m_flip_sweep       [                WIN_RING];
-  int                           m_drain_win;
-  int                           m_report_win;
-  int                           m_last_valid_cycle;
-  int                           m_last_boundary;
+  int m_tick_win;
+  int m_tick_count;
+  int m_code[WIN_RING];
+  int m_boundary[WIN_RING];
+  int m_start_sweep[WIN_RING];
+  int m_flip_sweep[WIN_RING];
+  int m_drain_win;
+  int m_report_win;
+  int m_last_valid_cycle;
+  int m_last_boundary;
+
+  // Settings before a write during processing
+  logic live_pending;
+  int live_window;
+  int live_splits;
+  logic [N_KIND-1:0][N_CLASS-1:0][WEIGHT_W-1:0] live_old_weight;
+  logic [LEAK_W-1:0] live_old_leak[LEAK_DEPTH];
+  longint unsigned m_term_old[N_DOM*N_SLOT];
+  longint unsigned m_term_new[N_DOM*N_SLOT];
 
   // Running energy
-  longint unsigned              m_dom_run          [                   N_DOM];
-  longint unsigned              m_pkg_run;
-  longint unsigned              m_energy           [                   N_DOM];
-  logic                         m_clear_pending;
-  logic                         m_clear_exact;
-  int                           m_windows_checked;
-  int                           m_deferred;
+  longint unsigned m_dom_run[N_DOM];
+  longint unsigned m_pkg_run;
+  longint unsigned m_energy[N_DOM];
+  logic m_clear_pending;
+  logic m_clear_exact;
+  int m_windows_checked;
+  int m_deferred;
 
   // Snapshots under check
-  int                           snap_req_cycle;
-  int                           snap_dom;
-  logic                         snap_open;
-  longint unsigned              snap_before;
-  int                           snap_window;
-  int                           snaps_checked;
+  int snap_req_cycle;
+  int snap_dom;
+  logic snap_open;
+  longint unsigned snap_before;
+  int snap_window;
+  int snaps_checked;
 
   function automatic int pidx(input int sweep, input int dom, input int slot);
     return ((sweep % PREFIX_RING) * N_DOM + dom) * N_SLOT + slot;
@@ -375,7 +388,76 @@ module tb_power_est;
       );
       m_energy[d] = mdl_dom_energy(count, act_weight[kind], leak_mem[addr]);
       pkg = pkg + m_energy[d];
+
+      // Terms in issue order under the settings before and after a live write
+      for (int i = 0; i < N_SLOT; i++) begin
+        m_term_new[d*N_SLOT+i] = dom_term(i, count, act_weight[kind], leak_mem[addr]);
+        m_term_old[d*N_SLOT+i] = dom_term(i, count, live_old_weight[kind], live_old_leak[addr]);
+      end
     end
+  endtask
+
+  // Term i of a domain in issue order: classes 2, 3, 0, 1, then leakage
+  function automatic longint unsigned dom_term(input int i, input logic [N_SLOT-1:0][63:0] count,
+                                               input logic [N_CLASS-1:0][WEIGHT_W-1:0] weight,
+                                               input logic [LEAK_W-1:0] leak);
+    int c;
+    if (i == N_CLASS) return mdl_sat_count(count[SLOT_LEAK], LEAK_COUNT_W) * longint'(leak);
+    c = (i < 2) ? i + 2 : i - 2;
+    return (mdl_sat_count(count[c], CLASS_COUNT_W) * longint'(weight[c])) >> 4;
+  endfunction
+
+  // Weights and table written during processing: domains before some domain
+  // d0 use the old settings and domains after d0 + 1 the new ones. The terms
+  // of d0 and d0 + 1, whose operations may be in flight, may each take either.
+  task automatic model_live_split(input int n, inout longint unsigned pkg);
+    longint unsigned target;
+    longint unsigned base;
+    longint unsigned sum;
+    int found_dom;
+    int found_mask;
+    int span;
+    target = pkg_energy - m_pkg_run;
+    found_dom = -1;
+    found_mask = 0;
+    for (int d0 = 0; d0 < N_DOM && found_dom < 0; d0++) begin
+      base = 0;
+      for (int d = 0; d < N_DOM; d++)
+      for (int i = 0; i < N_SLOT; i++)
+      if (d < d0) base = base + m_term_old[d*N_SLOT+i];
+      else if (d > d0 + 1) base = base + m_term_new[d*N_SLOT+i];
+      span = (d0 + 1 < N_DOM) ? 2 * N_SLOT : N_SLOT;
+      for (int mask = 0; mask < (1 << span) && found_dom < 0; mask++) begin
+        sum = base;
+        for (int i = 0; i < span; i++)
+        sum = sum + (mask[i] ? m_term_old[d0*N_SLOT+i] : m_term_new[d0*N_SLOT+i]);
+        if (sum == target) begin
+          found_dom  = d0;
+          found_mask = mask;
+        end
+      end
+    end
+    if (found_dom < 0) begin
+      fail_check($sformatf(
+                 "window %0d with a live write: energy %0d matches no mix of old and new settings",
+                 n,
+                 target
+                 ));
+      return;
+    end
+    pkg = 0;
+    for (int d = 0; d < N_DOM; d++) begin
+      m_energy[d] = 0;
+      for (int i = 0; i < N_SLOT; i++) begin
+        if (d < found_dom) m_energy[d] = m_energy[d] + m_term_old[d*N_SLOT+i];
+        else if (d > found_dom + 1) m_energy[d] = m_energy[d] + m_term_new[d*N_SLOT+i];
+        else if (found_mask[(d-found_dom)*N_SLOT+i])
+          m_energy[d] = m_energy[d] + m_term_old[d*N_SLOT+i];
+        else m_energy[d] = m_energy[d] + m_term_new[d*N_SLOT+i];
+      end
+      pkg = pkg + m_energy[d];
+    end
+    live_splits = live_splits + 1;
   endtask
 
   // A power strobe: the oldest flipped window is reported
@@ -390,6 +472,10 @@ module tb_power_est;
       return;
     end
     model_window_energy(n, pkg);
+    if (live_pending && live_window == n) begin
+      model_live_split(n, pkg);
+      live_pending = 1'b0;
+    end
     check_eq($sformatf(
              "window %0d (code %0d, sweeps %0d..%0d) package power",
              n,
@@ -786,6 +872,30 @@ module tb_power_est;
     end
   endtask
 
+  // Weights and table written while a window is processed
+  task automatic test_live_settings(input int windows);
+    test_name = "live_settings";
+    $display("TEST %s from cycle %0d", test_name, cyc);
+    set_traffic(600, 1000, 5, 5);
+    window_log2 = 4'd0;
+    tick_period = 40;
+    be_load = 150;
+    for (int i = 0; i < windows; i++) begin
+      while (m_drain_win == m_report_win) @(negedge clk);
+      step($urandom_range(180, 0));
+      if (m_drain_win > m_report_win && !live_pending && !m_clear_pending) begin
+        live_old_weight = act_weight;
+        for (int a = 0; a < LEAK_DEPTH; a++) live_old_leak[a] = leak_mem[a];
+        live_window  = m_report_win;
+        live_pending = 1'b1;
+        random_weights();
+        random_leak();
+      end
+      run_windows(1, 0, 0);
+    end
+    be_load = 0;
+  endtask
+
   // Reset in mid-traffic, with activity and a snapshot in the first cycle after
   task automatic test_reset();
     test_name = "reset";
@@ -820,6 +930,8 @@ module tb_power_est;
     m_windows_checked = 0;
     m_deferred = 0;
     snaps_checked = 0;
+    live_pending = 1'b0;
+    live_splits = 0;
     rst_n = 1'b0;
     tick_period = 40;
     window_log2 = 4'd0;
@@ -850,11 +962,13 @@ module tb_power_est;
     test_every_cycle();
     test_full_datapath();
     test_clear();
+    if (LIVE_SETTINGS) test_live_settings(SHORT ? 2 : 12);
     test_reset();
     test_random(SHORT ? 2 : 30);
 
     $display("COVER windows checked %0d, deferred flips %0d, snapshots checked %0d",
              m_windows_checked, m_deferred, snaps_checked);
+    $display("COVER windows with settings written during processing %0d", live_splits);
     $display("RESULT power_est: %0d passed, %0d failed", n_pass, n_fail);
     $finish;
   end
