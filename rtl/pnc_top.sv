@@ -98,8 +98,6 @@ module pnc_top
   logic       [N_DP_CLIENT-1:0]              dp_res_valid;
   logic       [     DP_R_W-1:0]              dp_res;
   logic       [      N_DOM-1:0]              dom_prewait;
-  logic                                      pkg_sleep_ack;
-  logic                                      pkg_wake;
   // verilator lint_on UNUSEDSIGNAL
   sts_t                                      sts;
   hw_upd_t                                   hw_upd;
@@ -196,37 +194,52 @@ module pnc_top
 
   // Event log sources: one per domain, the package and the limits
   localparam int N_EVT_SRC = N_LOG_SRC;
-  logic [ N_EVT_SRC-1:0]                 evt_valid;
-  logic [ N_EVT_SRC-1:0][EVT_CODE_W-1:0] evt_code;
-  logic [ N_EVT_SRC-1:0]                 evt_ack;
-  logic [     N_IRQ-1:0]                 irq_set;
-  logic                                  dvfs_evt_valid;
-  logic [EVT_CODE_W-1:0]                 dvfs_evt_code;
-  logic                                  dvfs_evt_ack;
-  logic                                  aon_evt_r;
+  logic [  N_EVT_SRC-1:0]                 evt_valid;
+  logic [  N_EVT_SRC-1:0][EVT_CODE_W-1:0] evt_code;
+  logic [  N_EVT_SRC-1:0]                 evt_ack;
+  logic [      N_IRQ-1:0]                 irq_set;
+  logic                                   dvfs_evt_valid;
+  logic [ EVT_CODE_W-1:0]                 dvfs_evt_code;
+  logic                                   dvfs_evt_ack;
+
+  // Package sleep
+  logic                                   apb_hold;
+  logic                                   pkg_dvfs_sleep;
+  logic                                   pkg_sleep_ready;
+  logic                                   pkg_req;
+  logic [     TICK_W-1:0]                 pkg_deadline;
+  logic                                   pkg_deadline_valid;
+  logic                                   pkg_cancel;
+  logic                                   pkg_ack;
+  logic                                   pkg_wake;
+  logic                                   pkg_slept;
+  logic                                   pkg_irq_sleep;
+  logic                                   pkg_irq_wake;
+  logic [PKG_STATE_W-1:0]                 pkg_state;
+  logic [     TICK_W-1:0]                 pkg_residency;
 
   // Capping, thermal limits and current throttle
-  logic [     N_PLL-1:0][    FREQ_W-1:0] ceiling;
-  logic [    N_RAIL-1:0][  PSTATE_W-1:0] therm_pstate;
-  logic [    FRAC_W-1:0]                 cap_frac;
-  logic                                  cap_sat;
-  logic                                  cap_hold;
-  logic                                  irq_trip;
-  logic                                  irq_hot;
-  logic                                  irq_cap_sat;
-  logic                                  irq_stale;
+  logic [      N_PLL-1:0][    FREQ_W-1:0] ceiling;
+  logic [     N_RAIL-1:0][  PSTATE_W-1:0] therm_pstate;
+  logic [     FRAC_W-1:0]                 cap_frac;
+  logic                                   cap_sat;
+  logic                                   cap_hold;
+  logic                                   irq_trip;
+  logic                                   irq_hot;
+  logic                                   irq_cap_sat;
+  logic                                   irq_stale;
 
   // Package power and rail temperatures
-  logic [   POWER_W-1:0]                 pkg_power;
-  logic                                  pkg_power_valid;
-  logic [    N_RAIL-1:0][    TEMP_W-1:0] rail_temp;
-  logic [    N_RAIL-1:0]                 rail_temp_valid;
-  logic [  N_SENSOR-1:0]                 sensor_stale;
+  logic [    POWER_W-1:0]                 pkg_power;
+  logic                                   pkg_power_valid;
+  logic [     N_RAIL-1:0][    TEMP_W-1:0] rail_temp;
+  logic [     N_RAIL-1:0]                 rail_temp_valid;
+  logic [   N_SENSOR-1:0]                 sensor_stale;
 
   // Post-reset RAM clearing
-  logic                                  idle_init_done;
-  logic                                  predict_init_done;
-  logic                                  init_done;
+  logic                                   idle_init_done;
+  logic                                   predict_init_done;
+  logic                                   init_done;
 
   // ===========================================================================
   // Resets, time base, timers and synchronizers
@@ -273,11 +286,13 @@ module pnc_top
       .i_dom_rst_n_nxt     (dom_rst_n_nxt),
       .o_dom_clk_en        (o_dom_clk_en),
       .o_dom_rst_n         (o_dom_rst_n),
-      .i_pkg_sleep_req     (1'b0),
-      .i_pkg_deadline      ('0),
-      .i_pkg_deadline_valid(1'b0),
-      .o_pkg_sleep_ack     (pkg_sleep_ack),
+      .i_pkg_sleep_req     (pkg_req),
+      .i_pkg_deadline      (pkg_deadline),
+      .i_pkg_deadline_valid(pkg_deadline_valid),
+      .o_pkg_sleep_ack     (pkg_ack),
       .o_pkg_wake          (pkg_wake),
+      .o_pkg_slept         (pkg_slept),
+      .i_pkg_cancel        (pkg_cancel),
       .i_psel              (i_psel),
       .o_clk_req           (o_clk_req),
       .i_clk_ready         (i_clk_ready)
@@ -288,8 +303,7 @@ module pnc_top
   // ===========================================================================
   assign init_done = idle_init_done & predict_init_done;
 
-  // Package sleep hold and estimation read port of the leakage table
-  logic              apb_hold;
+  // Estimation read port of the leakage table
   logic              leak_rd_en;
   logic [       7:0] leak_rd_addr;
   logic [LEAK_W-1:0] leak_rd_data;
@@ -600,8 +614,7 @@ module pnc_top
       .i_to_pll        (cfg.to_pll),
       .i_dom_state     (dom_state),
       .i_ceiling       (ceiling),
-      // The package sleep sequence is not built
-      .i_pkg_sleep     (1'b0),
+      .i_pkg_sleep     (pkg_dvfs_sleep),
       .o_rail_vid      (o_rail_vid),
       .o_rail_req      (o_rail_req),
       .i_rail_ack      (rail_ack_s),
@@ -613,6 +626,7 @@ module pnc_top
       .o_pll_relock    (pll_relock),
       .o_rail_vid_now  (rail_vid_now),
       .o_pll_freq_now  (pll_freq_now),
+      .o_sleep_ready   (pkg_sleep_ready),
       .o_evt_valid     (dvfs_evt_valid),
       .o_evt_code      (dvfs_evt_code),
       .i_evt_ack       (dvfs_evt_ack)
@@ -662,25 +676,6 @@ module pnc_top
       .o_energy_snap      (energy_snap),
       .o_energy_snap_valid(energy_snap_valid)
   );
-
-  // ===========================================================================
-  // Package event source
-  // ===========================================================================
-  // The always-on reset shares the package source with the DVFS timeouts and
-  // yields to them, so neither is lost.
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      aon_evt_r <= 1'b0;
-    end else if (aon_reset) begin
-      aon_evt_r <= 1'b1;
-    end else if (evt_ack[N_DOM] && !dvfs_evt_valid) begin
-      aon_evt_r <= 1'b0;
-    end
-  end
-
-  assign evt_valid[N_DOM] = dvfs_evt_valid || aon_evt_r;
-  assign evt_code[N_DOM]  = dvfs_evt_valid ? dvfs_evt_code : EVT_AON_RESET;
-  assign dvfs_evt_ack     = evt_ack[N_DOM] && dvfs_evt_valid;
 
   // ===========================================================================
   // Power cap, thermal limits and current throttle
@@ -734,18 +729,60 @@ module pnc_top
   );
 
   // ===========================================================================
+  // Package sleep sequence and package event source
+  // ===========================================================================
+  pnc_pkg_seq u_pkg_seq (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_en            (cfg.pkg_sleep_en),
+      .i_sw_on         (cfg.sw_on),
+      .i_off           (dom_off),
+      .i_faulted       (dom_faulted),
+      .i_wake_any      (dom_wake[DOM_FABRIC]),
+      .i_psel          (i_psel),
+      .i_now           (now),
+      .i_now_valid     (now_valid),
+      .i_timer_arm     (cfg.timer_arm),
+      .i_timer_deadline(cfg.timer_deadline),
+      .o_dvfs_sleep    (pkg_dvfs_sleep),
+      .i_pll_en        (o_pll_en),
+      .i_dvfs_ready    (pkg_sleep_ready),
+      .o_apb_hold      (apb_hold),
+      .o_handoff_req   (pkg_req),
+      .o_deadline      (pkg_deadline),
+      .o_deadline_valid(pkg_deadline_valid),
+      .o_cancel        (pkg_cancel),
+      .i_handoff_ack   (pkg_ack),
+      .i_wake_pulse    (pkg_wake),
+      .i_slept         (pkg_slept),
+      .o_state         (pkg_state),
+      .o_residency     (pkg_residency),
+      .o_irq_sleep     (pkg_irq_sleep),
+      .o_irq_wake      (pkg_irq_wake),
+      .i_aon_reset     (aon_reset),
+      .i_dvfs_evt_valid(dvfs_evt_valid),
+      .i_dvfs_evt_code (dvfs_evt_code),
+      .o_dvfs_evt_ack  (dvfs_evt_ack),
+      .o_evt_valid     (evt_valid[EVT_SRC_PKG]),
+      .o_evt_code      (evt_code[EVT_SRC_PKG]),
+      .i_evt_ack       (evt_ack[EVT_SRC_PKG])
+  );
+
+  // ===========================================================================
   // Status, hardware updates and interrupt sources
   // ===========================================================================
   assign hw_upd.timer_fired = timer_fire;
   assign hw_upd.dev_wake    = dev_wake_s;
 
   always_comb begin
-    irq_set              = '0;
-    irq_set[IRQ_AON_RST] = aon_reset;
-    irq_set[IRQ_TRIP]    = irq_trip;
-    irq_set[IRQ_HOT]     = irq_hot;
-    irq_set[IRQ_CAP_SAT] = irq_cap_sat;
-    irq_set[IRQ_STALE]   = irq_stale;
+    irq_set                = '0;
+    irq_set[IRQ_AON_RST]   = aon_reset;
+    irq_set[IRQ_TRIP]      = irq_trip;
+    irq_set[IRQ_HOT]       = irq_hot;
+    irq_set[IRQ_CAP_SAT]   = irq_cap_sat;
+    irq_set[IRQ_STALE]     = irq_stale;
+    irq_set[IRQ_PKG_SLEEP] = pkg_irq_sleep;
+    irq_set[IRQ_PKG_WAKE]  = pkg_irq_wake;
   end
 
   always_comb begin
@@ -770,13 +807,10 @@ module pnc_top
     sts.cap_hold          = cap_hold;
     sts.throttle          = o_cluster_throttle;
     sts.therm_trip        = o_thermal_trip;
+    sts.pkg_state         = pkg_state;
+    sts.pkg_residency     = pkg_residency;
   end
 
-
-  // ===========================================================================
-  // Package sleep hold, idle until its unit is built
-  // ===========================================================================
-  assign apb_hold = 1'b0;
 
   // ===========================================================================
   // Assertions
@@ -786,9 +820,9 @@ module pnc_top
   // A decision names an existing context
   assert property (@(posedge i_clk) disable iff (!rst_n) dec_valid |-> dec_ctx < CTX_W'(N_CTX));
 
-  // The always-on reset event stays pending until the log takes it
+  // The package event source holds its event until the log takes it
   assert property (@(posedge i_clk) disable iff (!rst_n)
-                   aon_evt_r && !(evt_ack[N_DOM] && !dvfs_evt_valid) |=> aon_evt_r);
+                   evt_valid[EVT_SRC_PKG] && !evt_ack[EVT_SRC_PKG] |=> evt_valid[EVT_SRC_PKG]);
 `endif
 `endif
 
