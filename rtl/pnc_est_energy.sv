@@ -181,6 +181,9 @@ module pnc_est_energy
   logic [                CLASS_W-1:0] op_class;
   logic                               op_leak;
   logic [               WEIGHT_W-1:0] op_weight;
+  logic [               WEIGHT_W-1:0] weight_live;
+  logic [               WEIGHT_W-1:0] weight_r;
+  logic                               op_held_r;
   logic [N_KIND*N_CLASS*WEIGHT_W-1:0] weight_flat;
 
   always_ff @(posedge i_clk) begin
@@ -209,7 +212,24 @@ module pnc_est_energy
   assign op_leak = op_idx_r == OP_W'(2);
   assign op_class = {buf_half_r, op_idx_r[0]};
   assign weight_flat = i_act_weight;
-  assign op_weight = weight_flat[{kind_of(buf_dom_r), op_class}*WEIGHT_W+:WEIGHT_W];
+  assign weight_live = weight_flat[{kind_of(buf_dom_r), op_class}*WEIGHT_W+:WEIGHT_W];
+
+  // The weight is registered in the first cycle of a request and drives the
+  // operation until its grant, so a weight write cannot change a waiting
+  // operation
+  assign op_weight = op_held_r ? weight_r : weight_live;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_held_r <= 1'b0;
+      weight_r  <= '0;
+    end else begin
+      op_held_r <= o_dp_req && !i_dp_gnt;
+      if (!op_held_r) begin
+        weight_r <= weight_live;
+      end
+    end
+  end
 
   always_comb begin
     unique case (op_idx_r)

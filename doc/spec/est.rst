@@ -214,8 +214,10 @@ the leakage term below 2^29 and ``E[d]`` below 2^33.
 
 The weights are read from ``i_act_weight`` and the leakage entries from the
 table while the window is processed, which is during the next window
-(section Processing). A weight or table entry written by firmware during the
-processing of a window is used by the domains processed after the write.
+(section Processing). A weight is taken in the first cycle of the request of
+its operation and held until the grant, and a leakage entry when its row is
+read. A weight or table entry written by firmware during the processing of a
+window is therefore used by the operations requested after the write.
 
 The package window energy is ``P = sum over d of E[d]``, and the package
 power of the window is
