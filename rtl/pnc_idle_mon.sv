@@ -27,19 +27,19 @@ module pnc_idle_mon
 
     // Context levels
     output logic [N_CTX-1:0] o_ctx_idle,
-    output logic [N_CTX-1:0] o_ctx_tag,
+    output evt_tag_t [N_CTX-1:0] o_ctx_tag,
 
     // Event stream
-    output logic              o_evt_valid,
-    output logic [ CTX_W-1:0] o_evt_ctx,
-    output logic              o_evt_entry,
-    output logic              o_evt_tag,
-    output logic [ DUR_W-1:0] o_evt_dur,
-    output logic [ BIN_W-1:0] o_evt_bin,
-    output logic [HIST_W-1:0] o_evt_hist,
-    output logic [ DUR_W-1:0] o_evt_ma,
-    output logic              o_evt_ma_valid,
-    output logic              o_evt_demoted,
+    output logic                  o_evt_valid,
+    output logic     [ CTX_W-1:0] o_evt_ctx,
+    output logic                  o_evt_entry,
+    output evt_tag_t              o_evt_tag,
+    output logic     [ DUR_W-1:0] o_evt_dur,
+    output logic     [ BIN_W-1:0] o_evt_bin,
+    output logic     [HIST_W-1:0] o_evt_hist,
+    output logic     [ DUR_W-1:0] o_evt_ma,
+    output logic                  o_evt_ma_valid,
+    output logic                  o_evt_demoted,
 
     output logic o_init_done
 );
@@ -101,7 +101,7 @@ module pnc_idle_mon
   // ===========================================================================
   logic [N_CTX-1:0] idle_r;
   logic [N_CTX-1:0] idle_nxt;
-  logic [N_CTX-1:0] tag_r;
+  evt_tag_t [N_CTX-1:0] tag_r;
   logic [N_CTX-1:0] entry_edge;
   logic [N_CTX-1:0] exit_edge;
 
@@ -127,7 +127,11 @@ module pnc_idle_mon
       tag_r  <= '0;
     end else begin
       idle_r <= idle_nxt;
-      tag_r  <= tag_r ^ entry_edge;
+      for (int c = 0; c < N_CTX; c++) begin
+        if (entry_edge[c]) begin
+          tag_r[c] <= tag_r[c] + 1'b1;
+        end
+      end
     end
   end
 
@@ -137,17 +141,17 @@ module pnc_idle_mon
   // ===========================================================================
   // Pending bits and round-robin service
   // ===========================================================================
-  logic [N_CTX-1:0] pend_entry_r;
-  logic [N_CTX-1:0] pend_exit_r;
-  logic [N_CTX-1:0] exit_tag_r;
-  logic [N_CTX-1:0] exit_kept;
-  logic [N_CTX-1:0] grant_entry;
-  logic [N_CTX-1:0] grant_exit;
-  logic [CTX_W-1:0] rr_ptr_r;
-  logic [CTX_W-1:0] pick;
-  logic             pick_any;
-  logic             pick_exit;
-  logic             pick_tag;
+  logic     [N_CTX-1:0] pend_entry_r;
+  logic     [N_CTX-1:0] pend_exit_r;
+  evt_tag_t [N_CTX-1:0] exit_tag_r;
+  logic     [N_CTX-1:0] exit_kept;
+  logic     [N_CTX-1:0] grant_entry;
+  logic     [N_CTX-1:0] grant_exit;
+  logic     [CTX_W-1:0] rr_ptr_r;
+  logic     [CTX_W-1:0] pick;
+  logic                 pick_any;
+  logic                 pick_exit;
+  evt_tag_t             pick_tag;
 
   assign pick_any  = |(pend_entry_r | pend_exit_r);
   assign pick      = rr_pick(pend_entry_r | pend_exit_r, rr_ptr_r);
@@ -175,7 +179,11 @@ module pnc_idle_mon
     end else begin
       pend_entry_r <= entry_edge | (pend_entry_r & ~grant_entry & ~exit_edge);
       pend_exit_r  <= exit_kept | (pend_exit_r & ~grant_exit);
-      exit_tag_r   <= (exit_kept & tag_r) | (~exit_kept & exit_tag_r);
+      for (int c = 0; c < N_CTX; c++) begin
+        if (exit_kept[c]) begin
+          exit_tag_r[c] <= tag_r[c];
+        end
+      end
       if (pick_any) begin
         rr_ptr_r <= rr_next(pick);
       end
@@ -185,17 +193,17 @@ module pnc_idle_mon
   // ===========================================================================
   // Stage 1: timestamps, durations and storm counts
   // ===========================================================================
-  logic             s1_valid_r;
-  logic             s1_exit_r;
-  logic [CTX_W-1:0] s1_ctx_r;
-  logic             s1_tag_r;
+  logic                 s1_valid_r;
+  logic                 s1_exit_r;
+  logic     [CTX_W-1:0] s1_ctx_r;
+  evt_tag_t             s1_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
       s1_exit_r  <= 1'b0;
       s1_ctx_r   <= '0;
-      s1_tag_r   <= 1'b0;
+      s1_tag_r   <= '0;
     end else begin
       s1_valid_r <= pick_any;
       s1_exit_r  <= pick_exit;
@@ -342,12 +350,12 @@ module pnc_idle_mon
   // ===========================================================================
   // Stage 2: rings, bins and history
   // ===========================================================================
-  logic             s2_valid_r;
-  logic             s2_exit_r;
-  logic [CTX_W-1:0] s2_ctx_r;
-  logic             s2_tag_r;
-  logic [DUR_W-1:0] s2_dur_r;
-  logic             s2_demoted_r;
+  logic                 s2_valid_r;
+  logic                 s2_exit_r;
+  logic     [CTX_W-1:0] s2_ctx_r;
+  evt_tag_t             s2_tag_r;
+  logic     [DUR_W-1:0] s2_dur_r;
+  logic                 s2_demoted_r;
 
   // A void exit leaves stage 1 as a bubble
   always_ff @(posedge i_clk) begin
@@ -355,7 +363,7 @@ module pnc_idle_mon
       s2_valid_r   <= 1'b0;
       s2_exit_r    <= 1'b0;
       s2_ctx_r     <= '0;
-      s2_tag_r     <= 1'b0;
+      s2_tag_r     <= '0;
       s2_dur_r     <= '0;
       s2_demoted_r <= 1'b0;
     end else begin
@@ -458,7 +466,7 @@ module pnc_idle_mon
       o_evt_valid    <= 1'b0;
       o_evt_ctx      <= '0;
       o_evt_entry    <= 1'b0;
-      o_evt_tag      <= 1'b0;
+      o_evt_tag      <= '0;
       o_evt_dur      <= '0;
       o_evt_bin      <= '0;
       o_evt_hist     <= '0;
@@ -469,7 +477,7 @@ module pnc_idle_mon
       o_evt_valid    <= s2_valid_r;
       o_evt_ctx      <= s2_valid_r ? s2_ctx_r : '0;
       o_evt_entry    <= s2_entry;
-      o_evt_tag      <= s2_valid_r && s2_tag_r;
+      o_evt_tag      <= s2_valid_r ? s2_tag_r : '0;
       o_evt_dur      <= s2_leave ? s2_dur_r : '0;
       o_evt_bin      <= s2_leave ? bin : '0;
       o_evt_hist     <= s2_valid_r ? hist_sel : '0;
@@ -514,13 +522,15 @@ module pnc_idle_mon
   a_cluster_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (idle_r & ~cluster_cores_idle) == '0);
 
-  // Tags toggle exactly when an event starts
-  a_tag_toggle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 (tag_r ^ $past(
-      tag_r
-  )) == (idle_r & ~$past(
-      idle_r
-  )));
+  // Tags step exactly when an event starts
+  for (genvar c = 0; c < N_CTX; c++) begin : g_tag_step
+    a_tag_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 tag_r[c] == $past(
+        tag_r[c]
+    ) + EVT_TAG_W'(idle_r[c] && !$past(
+        idle_r[c]
+    )));
+  end
 
   a_pick_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_any |-> pick < CTX_W'(N_CTX));

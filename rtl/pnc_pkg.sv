@@ -41,6 +41,7 @@ package pnc_pkg;
   localparam int RAIL_W = 3;
   localparam int KIND_W = 2;
   localparam int MODE_W = 3;
+  localparam int EVT_TAG_W = 2;
   localparam int TIMEOUT_W = 16;
   localparam int COST_W = 8;
   localparam int WEIGHT_W = 12;
@@ -115,6 +116,9 @@ package pnc_pkg;
     MODE_MAVG   = 3'd4,
     MODE_TABLE  = 3'd5
   } mode_e;
+
+  // Idle event tag, a step per entry of a context
+  typedef logic [EVT_TAG_W-1:0] evt_tag_t;
 
   // Sequencer state, also read back through DOM_STATE
   typedef enum logic [4:0] {

@@ -20,20 +20,18 @@ module pnc_predict
     input logic [TICK_W-1:0]             i_now,
 
     // Idle monitor
-    input logic [ N_CTX-1:0] i_ctx_idle,
-    input logic [ N_CTX-1:0] i_ctx_tag,
-    input logic              i_evt_valid,
-    input logic [ CTX_W-1:0] i_evt_ctx,
-    input logic              i_evt_entry,
-    input logic              i_evt_tag,
-    /* verilator lint_off UNUSEDSIGNAL */  // durations reach the predictor only as bins
-    input logic [ DUR_W-1:0] i_evt_dur,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic [ BIN_W-1:0] i_evt_bin,
-    input logic [HIST_W-1:0] i_evt_hist,
-    input logic [ DUR_W-1:0] i_evt_ma,
-    input logic              i_evt_ma_valid,
-    input logic              i_evt_demoted,
+    input logic     [ N_CTX-1:0] i_ctx_idle,
+    input evt_tag_t [ N_CTX-1:0] i_ctx_tag,
+    input logic                  i_evt_valid,
+    input logic     [ CTX_W-1:0] i_evt_ctx,
+    input logic                  i_evt_entry,
+    input evt_tag_t              i_evt_tag,
+    input logic     [ DUR_W-1:0] i_evt_dur,
+    input logic     [ BIN_W-1:0] i_evt_bin,
+    input logic     [HIST_W-1:0] i_evt_hist,
+    input logic     [ DUR_W-1:0] i_evt_ma,
+    input logic                  i_evt_ma_valid,
+    input logic                  i_evt_demoted,
 
     // Break-even
     output logic             o_be_req,
@@ -59,6 +57,19 @@ module pnc_predict
     DEC_WAIT  = 2'd1,
     DEC_READY = 2'd2
   } dec_state_e;
+
+  // Source of the issued wait
+  typedef enum logic [1:0] {
+    SRC_VALUE = 2'd0,
+    SRC_ZERO  = 2'd1,
+    SRC_FIXED = 2'd2,
+    SRC_NONE  = 2'd3
+  } wait_src_e;
+
+  localparam int CHOOSE_W = 2;
+  localparam logic [CHOOSE_W-1:0] CHOOSE_MAX = '1;
+  localparam logic [CHOOSE_W-1:0] CHOOSE_TRUST = 2'd2;
+  localparam logic [CHOOSE_W-1:0] CHOOSE_INIT = 2'd2;
 
   function automatic logic [1:0] cluster_of(input logic [CTX_W-1:0] ctx);
     return ctx[CTX_W-1] ? ctx[1:0] : ctx[3:2];
@@ -136,21 +147,21 @@ module pnc_predict
     end
   end
 
-  logic                                    f_valid_r;
-  logic [            CTX_W-1:0]            f_ctx_r;
-  logic                                    f_tag_r;
-  logic [            DUR_W-1:0]            f_ma_r;
-  logic                                    f_ma_valid_r;
-  logic                                    f_demoted_r;
-  logic [CORES_PER_CLUSTER-1:0][DUR_W-1:0] f_rem_r;
-  logic [CORES_PER_CLUSTER-1:0]            f_armed_r;
-  logic [CORES_PER_CLUSTER-1:0]            f_mask_r;
+  logic                                        f_valid_r;
+  logic     [            CTX_W-1:0]            f_ctx_r;
+  evt_tag_t                                    f_tag_r;
+  logic     [            DUR_W-1:0]            f_ma_r;
+  logic                                        f_ma_valid_r;
+  logic                                        f_demoted_r;
+  logic     [CORES_PER_CLUSTER-1:0][DUR_W-1:0] f_rem_r;
+  logic     [CORES_PER_CLUSTER-1:0]            f_armed_r;
+  logic     [CORES_PER_CLUSTER-1:0]            f_mask_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       f_valid_r    <= 1'b0;
       f_ctx_r      <= '0;
-      f_tag_r      <= 1'b0;
+      f_tag_r      <= '0;
       f_ma_r       <= '0;
       f_ma_valid_r <= 1'b0;
       f_demoted_r  <= 1'b0;
@@ -208,22 +219,24 @@ module pnc_predict
         min16(min16(f_rem_armed[0], f_rem_armed[1]), min16(f_rem_armed[2], f_rem_armed[3]));
   end
 
-  logic             g_valid_r;
-  logic [CTX_W-1:0] g_ctx_r;
-  logic             g_tag_r;
-  logic             g_use_be_r;
-  logic [DUR_W-1:0] g_value_r;
-  logic             g_value_ok_r;
-  logic [DUR_W-1:0] g_timer_min_r;
-  logic             g_timer_any_r;
-  logic             g_timer_all_r;
+  logic                 g_valid_r;
+  logic     [CTX_W-1:0] g_ctx_r;
+  evt_tag_t             g_tag_r;
+  logic                 g_use_be_r;
+  logic                 g_table_r;
+  logic     [DUR_W-1:0] g_value_r;
+  logic                 g_value_ok_r;
+  logic     [DUR_W-1:0] g_timer_min_r;
+  logic                 g_timer_any_r;
+  logic                 g_timer_all_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       g_valid_r     <= 1'b0;
       g_ctx_r       <= '0;
-      g_tag_r       <= 1'b0;
+      g_tag_r       <= '0;
       g_use_be_r    <= 1'b0;
+      g_table_r     <= 1'b0;
       g_value_r     <= '0;
       g_value_ok_r  <= 1'b0;
       g_timer_min_r <= '0;
@@ -235,6 +248,7 @@ module pnc_predict
         g_ctx_r       <= f_ctx_r;
         g_tag_r       <= f_tag_r;
         g_use_be_r    <= f_use_be;
+        g_table_r     <= f_mode == MODE_TABLE;
         g_value_ok_r  <= f_use_table || f_ma_valid_r;
         g_timer_min_r <= f_timer_min;
         g_timer_any_r <= |f_armed_r;
@@ -287,16 +301,18 @@ module pnc_predict
   // ===========================================================================
   // Decision registers
   // ===========================================================================
-  dec_state_e             dec_state_r   [N_CTX];
-  logic       [DUR_W-1:0] dec_value_r   [N_CTX];
-  logic       [N_CTX-1:0] dec_pred_ok_r;
-  logic       [N_CTX-1:0] dec_tag_r;
-  logic       [N_CTX-1:0] dec_live;
-  logic       [N_CTX-1:0] dec_eligible;
-  logic       [DUR_W-1:0] result_wait;
-  logic       [CTX_W-1:0] issue_ptr_r;
-  logic       [CTX_W-1:0] issue_pick;
-  logic                   issue_any;
+  dec_state_e [N_CTX-1:0]            dec_state_r;
+  logic       [N_CTX-1:0][DUR_W-1:0] dec_value_r;
+  wait_src_e  [N_CTX-1:0]            dec_src_r;
+  logic       [N_CTX-1:0]            dec_pred_ok_r;
+  logic       [N_CTX-1:0]            dec_table_r;
+  logic       [N_CTX-1:0]            dec_exact_r;
+  evt_tag_t   [N_CTX-1:0]            dec_tag_r;
+  logic       [N_CTX-1:0]            dec_live;
+  logic       [N_CTX-1:0]            dec_eligible;
+  logic       [CTX_W-1:0]            issue_ptr_r;
+  logic       [CTX_W-1:0]            issue_pick;
+  logic                              issue_any;
 
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
@@ -305,20 +321,97 @@ module pnc_predict
     end
   end
 
-  assign result_wait = (dec_pred_ok_r[i_be_ctx] && dec_value_r[i_be_ctx] >= i_be_tbe)
-                     ? '0 : i_be_fallback;
-  assign issue_any = |dec_eligible;
+  assign issue_any  = |dec_eligible;
   assign issue_pick = rr_pick(dec_eligible, issue_ptr_r);
 
+  // ===========================================================================
+  // Break-even result and chooser
+  // ===========================================================================
+  logic      [N_CTX-1:0][CHOOSE_W-1:0] choose_r;
+  logic      [N_CTX-1:0]               score_armed_r;
+  logic                                result_gate;
+  logic                                result_trust;
+  logic                                result_exact;
+  logic      [DUR_W-1:0]               result_value;
+  wait_src_e                           result_src;
+  logic                                result_arm;
+
+  assign result_gate  = dec_pred_ok_r[i_be_ctx] && dec_value_r[i_be_ctx] >= i_be_tbe;
+  assign result_trust = choose_r[i_be_ctx] >= CHOOSE_TRUST;
+  assign result_exact = dec_exact_r[i_be_ctx];
+
+  // Table mode keeps T_be in the value register for the score at exit
+  always_comb begin
+    result_arm = 1'b0;
+    if (!dec_table_r[i_be_ctx]) begin
+      result_value = result_gate ? '0 : i_be_fallback;
+      result_src   = SRC_VALUE;
+    end else begin
+      result_value = i_be_tbe;
+      if (result_exact && result_gate) begin
+        result_src = SRC_ZERO;
+      end else if (result_exact) begin
+        result_src = SRC_NONE;
+      end else if (result_gate && result_trust) begin
+        result_src = SRC_ZERO;
+      end else begin
+        result_src = SRC_FIXED;
+      end
+      result_arm = result_gate && !result_exact;
+    end
+  end
+
+  // Score at exit: gating at once against waiting the fixed delay
+  logic             evt_exit;
+  logic             score;
+  logic [DUR_W-1:0] score_tbe;
+  logic             score_short;
+  logic             score_long;
+  logic             score_beyond;
+  logic             score_loss;
+  logic             score_win;
+  logic             score_heavy;
+
+  assign evt_exit     = i_evt_valid && !i_evt_entry;
+  assign score        = evt_exit && score_armed_r[i_evt_ctx];
+  assign score_tbe    = dec_value_r[i_evt_ctx];
+  assign score_short  = i_evt_dur < score_tbe;
+  assign score_long   = i_evt_dur > score_tbe;
+  assign score_beyond = i_evt_dur > i_fixed_delay;
+  assign score_loss   = score_short && !score_beyond;
+  assign score_win    = (score_long && !score_beyond) || (score_beyond && i_fixed_delay != '0);
+  assign score_heavy  = {1'b0, score_tbe} >= {i_fixed_delay, 1'b0};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < N_CTX; c++) begin
+        choose_r[c] <= CHOOSE_INIT;
+      end
+    end else if (score) begin
+      if (score_win && choose_r[i_evt_ctx] != CHOOSE_MAX) begin
+        choose_r[i_evt_ctx] <= choose_r[i_evt_ctx] + 1'b1;
+      end else if (score_loss && score_heavy) begin
+        choose_r[i_evt_ctx] <= '0;
+      end else if (score_loss && choose_r[i_evt_ctx] != '0) begin
+        choose_r[i_evt_ctx] <= choose_r[i_evt_ctx] - 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decision register updates
+  // ===========================================================================
   // A new entry overrides everything else that happens to its register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      dec_state_r   <= {N_CTX{DEC_EMPTY}};
+      dec_value_r   <= '0;
+      dec_src_r     <= {N_CTX{SRC_VALUE}};
       dec_pred_ok_r <= '0;
+      dec_table_r   <= '0;
+      dec_exact_r   <= '0;
       dec_tag_r     <= '0;
-      for (int c = 0; c < N_CTX; c++) begin
-        dec_state_r[c] <= DEC_EMPTY;
-        dec_value_r[c] <= '0;
-      end
+      score_armed_r <= '0;
     end else begin
       for (int c = 0; c < N_CTX; c++) begin
         if (g_write && g_ctx_r == CTX_W'(c)) begin
@@ -329,15 +422,26 @@ module pnc_predict
             dec_state_r[c] <= DEC_READY;
             dec_value_r[c] <= g_value_r;
           end
+          dec_src_r[c]     <= SRC_VALUE;
           dec_pred_ok_r[c] <= g_pred_ok;
+          dec_table_r[c]   <= g_table_r;
+          dec_exact_r[c]   <= g_timer_all_r;
           dec_tag_r[c]     <= g_tag_r;
-        end else if (dec_state_r[c] != DEC_EMPTY && !dec_live[c]) begin
-          dec_state_r[c] <= DEC_EMPTY;
-        end else if (dec_state_r[c] == DEC_WAIT && i_be_valid && i_be_ctx == CTX_W'(c)) begin
-          dec_state_r[c] <= DEC_READY;
-          dec_value_r[c] <= result_wait;
-        end else if (issue_any && issue_pick == CTX_W'(c)) begin
-          dec_state_r[c] <= DEC_EMPTY;
+          score_armed_r[c] <= 1'b0;
+        end else begin
+          if (dec_state_r[c] != DEC_EMPTY && !dec_live[c]) begin
+            dec_state_r[c] <= DEC_EMPTY;
+          end else if (dec_state_r[c] == DEC_WAIT && i_be_valid && i_be_ctx == CTX_W'(c)) begin
+            dec_state_r[c]   <= DEC_READY;
+            dec_value_r[c]   <= result_value;
+            dec_src_r[c]     <= result_src;
+            score_armed_r[c] <= result_arm;
+          end else if (issue_any && issue_pick == CTX_W'(c)) begin
+            dec_state_r[c] <= DEC_EMPTY;
+          end
+          if (score && i_evt_ctx == CTX_W'(c)) begin
+            score_armed_r[c] <= 1'b0;
+          end
         end
       end
     end
@@ -346,14 +450,24 @@ module pnc_predict
   // ===========================================================================
   // Decision issue
   // ===========================================================================
-  logic out_valid_r;
-  logic out_tag_r;
+  logic                 out_valid_r;
+  evt_tag_t             out_tag_r;
+  logic     [DUR_W-1:0] issue_wait;
+
+  always_comb begin
+    unique case (dec_src_r[issue_pick])
+      SRC_ZERO:  issue_wait = '0;
+      SRC_FIXED: issue_wait = i_fixed_delay;
+      SRC_NONE:  issue_wait = WAIT_INF;
+      default:   issue_wait = dec_value_r[issue_pick];
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issue_ptr_r <= '0;
       out_valid_r <= 1'b0;
-      out_tag_r   <= 1'b0;
+      out_tag_r   <= '0;
       o_dec_ctx   <= '0;
       o_dec_wait  <= '0;
     end else begin
@@ -362,7 +476,7 @@ module pnc_predict
         issue_ptr_r <= rr_next(issue_pick);
         out_tag_r   <= dec_tag_r[issue_pick];
         o_dec_ctx   <= issue_pick;
-        o_dec_wait  <= dec_value_r[issue_pick];
+        o_dec_wait  <= issue_wait;
       end
     end
   end
@@ -394,6 +508,15 @@ module pnc_predict
   a_evt_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_evt_valid |-> i_evt_ctx < CTX_W'(N_CTX));
+
+  // An exit finds its register emptied, so a score never meets a result
+  a_exit_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   evt_exit |-> dec_state_r[i_evt_ctx] == DEC_EMPTY);
+
+  a_score_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   score |-> dec_table_r[i_evt_ctx] && !dec_exact_r[i_evt_ctx]);
 
   a_be_result_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_be_valid |-> i_be_ctx < CTX_W'(N_CTX));

@@ -126,11 +126,11 @@ module pnc_top
 
   // Idle monitor to predictor
   logic       [      N_CTX-1:0]              ctx_idle;
-  logic       [      N_CTX-1:0]              ctx_tag;
+  evt_tag_t   [      N_CTX-1:0]              ctx_tag;
   logic                                      ievt_valid;
   logic       [      CTX_W-1:0]              ievt_ctx;
   logic                                      ievt_entry;
-  logic                                      ievt_tag;
+  evt_tag_t                                  ievt_tag;
   logic       [      DUR_W-1:0]              ievt_dur;
   logic       [      BIN_W-1:0]              ievt_bin;
   logic       [     HIST_W-1:0]              ievt_hist;

@@ -70,7 +70,7 @@ The unit has the following ports. All are synchronous to ``i_clk``.
      - Core domain awake (``o_awake`` of its sequencer)
    * - ``o_ctx_idle``, ``o_ctx_tag``
      - out
-     - 20, 20
+     - 20, 20 x 2
      - Idle level and event tag of each context
    * - ``o_evt_valid``
      - out
@@ -78,7 +78,7 @@ The unit has the following ports. All are synchronous to ``i_clk``.
      - Event strobe
    * - ``o_evt_ctx``, ``o_evt_entry``, ``o_evt_tag``
      - out
-     - 5, 1, 1
+     - 5, 1, 2
      - Context, kind (1 entry, 0 exit) and tag of the event
    * - ``o_evt_dur``, ``o_evt_bin``
      - out
@@ -133,11 +133,18 @@ them ends.
 Flags and tags
 ~~~~~~~~~~~~~~
 
-``o_ctx_idle`` is the idle flag register itself. Every context also has a tag
-register, ``o_ctx_tag``, which toggles in the cycle in which its idle flag
-rises and is otherwise constant. An idle event is named by the tag it has
-while it lasts. If the inputs of cycle ``t`` start or end an event, the flag
-and the tag change at ``t + 1``. Both registers reset to 0.
+``o_ctx_idle`` is the idle flag register itself. Every context also has a
+2-bit tag register, ``o_ctx_tag``, which is incremented modulo 4 in the cycle
+in which its idle flag rises and is otherwise constant. An idle event is named
+by the tag it has while it lasts. If the inputs of cycle ``t`` start or end an
+event, the flag and the tag change at ``t + 1``. Both registers reset to 0.
+
+Two events of one context that are four entries apart carry the same tag. The
+predictor compares an event's tag with ``o_ctx_tag`` at most five cycles after
+the tag was taken (section Timing of the predictor). An event lasts at least
+one cycle and the gap between two events at least one cycle, so at most two
+more entries of the context fit in that span, and a tag is never mistaken for
+that of a later event.
 
 Event service
 -------------

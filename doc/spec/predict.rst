@@ -59,11 +59,11 @@ inputs are the event outputs of the idle monitor of the same name.
      - Time base
    * - ``i_ctx_idle``, ``i_ctx_tag``
      - in
-     - 20, 20
+     - 20, 20 x 2
      - Idle level and event tag of each context
    * - ``i_evt_*``
      - in
-     - 54
+     - 55
      - Idle event stream (valid, ctx, entry, tag, dur, bin, hist, ma,
        ma_valid, demoted)
    * - ``o_be_req``, ``o_be_ctx``
@@ -126,8 +126,8 @@ table mode is the history-pattern predictor of this block.
        wait
    * - 5
      - table
-     - As moving average, with the prediction taken from the table when its
-       confidence is high enough
+     - 0 if a prediction exists, is at least ``T_be`` and the chooser trusts
+       the table, else ``i_fixed_delay`` (section Table-mode decision)
    * - 6, 7
      - reserved
      - ``WAIT_INF``, as never
@@ -197,14 +197,92 @@ A cluster event ends no later than the earliest timer of its cores, so a
 partly armed cluster can only cap its prediction. Without a base prediction it
 has only an upper bound, which is not used as a prediction.
 
-Decision
-~~~~~~~~
+Moving-average decision
+~~~~~~~~~~~~~~~~~~~~~~~
 
 When the break-even result for the context arrives with ``T_be`` and the
 fallback wait ``F``, the wait is 0 if a prediction exists and is at least
 ``T_be`` (unsigned 16-bit compare), and ``F`` otherwise. ``F`` is
 ``WAIT_INF`` when the fallback factor of the context's kind is 0 or the
 product saturates.
+
+Table-mode decision
+~~~~~~~~~~~~~~~~~~~
+
+The table mode does not use ``F``. An event whose prediction comes from
+timers alone (a core with its own timer armed, or a cluster with all four of
+its cores armed) is exact, because a timer bounds the event and the deadline
+is taken as its duration. When the result arrives, ``gate`` is 1 if a
+prediction exists and is at least ``T_be``, and the wait is chosen as listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Exact
+     - ``gate``
+     - Wait
+   * - yes
+     - 1
+     - 0
+   * - yes
+     - 0
+     - ``WAIT_INF``
+   * - no
+     - 1
+     - 0 if the context's chooser trusts the table, else ``i_fixed_delay``
+   * - no
+     - 0
+     - ``i_fixed_delay``
+
+An exact event shorter than ``T_be`` can never pay back power gating, so it
+stays clock gated. Otherwise the table mode falls back to the fixed-delay
+policy, and it departs from that policy only to gate at once, when the table,
+the moving average or a timer cap predicts a long event and the chooser
+trusts that prediction.
+
+Chooser
+-------
+
+Each context has a 2-bit chooser counter ``s``. The table is trusted when
+``s`` is at least 2. A non-exact table-mode event with ``gate`` = 1 is scored
+at its exit, whether the chooser trusted the table or not, so that a vetoed
+context can earn trust back. The score compares the two waits the event
+could have had, 0 and the fixed delay ``D``, under the break-even accounting
+of the block, in which waiting ``W`` on an event of duration ``T`` costs
+``T`` when ``T <= W`` and ``W + T_be`` otherwise (in units of clock-gated
+minus gated power). Gating at once costs ``T_be``. With ``T`` the exit's
+``i_evt_dur`` and ``D`` the ``i_fixed_delay`` of the exit cycle, the outcome
+is given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Outcome
+   * - ``T > D`` and ``D > 0``
+     - Win (the fixed delay would have paid ``D`` more)
+   * - ``T <= D`` and ``T > T_be``
+     - Win
+   * - ``T <= D`` and ``T < T_be``
+     - Loss
+   * - otherwise
+     - Tie
+
+A win increments ``s`` up to 3. A loss clears ``s`` when ``T_be >= 2 x D``
+and otherwise decrements it down to 0. A tie leaves ``s`` unchanged. When
+``T_be >= 2 x D`` a loss costs ``T_be - T >= D``, which is at least what any
+win saves, so one loss removes the trust of any number of wins. This is the
+case of an L2 with a fixed delay near the core break-even.
+
+The score needs the event's ``T_be``, which the decision register keeps in
+its value field after the result (section Decision registers), and a
+score-armed bit per context. The bit is set by the result of a scored event,
+and cleared by the exit of the context and by every entry written into the
+register. Each exit arrives after its register was emptied, so a score never
+meets a result for the same context. The score uses only comparisons.
 
 Pattern table
 -------------
@@ -289,10 +367,14 @@ States
 ~~~~~~
 
 Each context has one decision register with a state (empty, waiting for
-break-even, ready), a 16-bit value (the prediction while waiting, the wait
-when ready), a prediction-present bit and the tag of its event. The updates
-of one cycle, for one context, are applied in the order of the table below,
-and the first that applies is the one that takes place.
+break-even, ready), a 16-bit value, a wait source, a prediction-present bit,
+a table bit (mode 5), an exact bit and the 2-bit tag of its event. The value
+holds the prediction while waiting. When ready it holds the wait in modes 0
+to 4 and ``T_be`` in mode 5, where the wait source selects the issued wait
+(0, ``i_fixed_delay`` or ``WAIT_INF``). The updates of one cycle, for one
+context, are applied in the order of the table below, and the first that
+applies is the one that takes place. The chooser counter and the score-armed
+bit are updated as in section Chooser.
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +388,8 @@ and the first that applies is the one that takes place.
    * - The register is not empty and its event is not live
      - Empty
    * - Waiting, and a result for the context arrives
-     - Ready, with the wait of section Decision
+     - Ready, with the wait of section Moving-average decision or Table-mode
+       decision
    * - Ready, and the context is selected for issue
      - Empty
 
@@ -322,12 +405,15 @@ after it. The pointer resets to 0.
 A context selected in cycle ``x`` drives ``o_dec_ctx`` and ``o_dec_wait`` in
 cycle ``x + 1``, and ``o_dec_valid`` is high in ``x + 1`` only if the event is
 still live in ``x + 1``. ``o_dec_ctx`` and ``o_dec_wait`` hold their values in
-cycles without a selection. A decision is therefore never issued for a context
-that is no longer idle, nor for a later event of the context with a
-different tag. Because the tag is one bit wide, an event that ended within a
-few cycles can be followed by another with the same tag before its result is
-used. The decision then applies to the newer event, which is idle, and that
-event's own entry makes a second decision later.
+cycles without a selection. A wait taken from ``i_fixed_delay`` is the value
+of cycle ``x``. A decision is therefore never issued for a context that is no
+longer idle, nor for a later event of the context. A register is emptied in
+the cycle after its event ends, so it never carries a decision into the next
+event. The tag is compared with ``i_ctx_tag`` at most five cycles after the
+idle monitor took it, and the 2-bit tag cannot come round in that span
+(section Flags and tags of the idle monitor). Every decision therefore
+applies to the event whose entry computed it, however many events of the
+context start and end within the decision latency.
 
 A decision for a context that was selected but not live in ``x + 1`` is lost,
 because its event has ended. Every waiting register receives a result or is
@@ -341,12 +427,15 @@ The mode, ``i_conf_thresh``, ``i_fixed_delay`` and the bin edges are sampled
 once per event, in cycle ``e + 1``. A write to them takes effect for the
 entries that arrive after it. A decision already issued, a wait already
 running in a sequencer, and a register already waiting for break-even are not
-affected.
+affected. The table mode also reads ``i_fixed_delay`` in the issue cycle for
+its fixed-delay wait and in the exit cycle for its score, so a write to it
+applies to table-mode decisions that have not yet been issued.
 
 Reset
 -----
 
 The control reset empties every decision register and every record, clears
+every score-armed bit, sets every chooser counter to 2 (trusted), clears
 the break-even request and decision outputs, and returns the issue pointer to
 0. After reset the four tables are cleared in parallel. In the ``n``-th
 cycle after reset (``n = 0`` for the first cycle in which ``i_rst_n`` is

@@ -528,8 +528,8 @@ package pnc_model_dec_pkg;
   endfunction
 
   // An event is live while its context is idle and still carries the event's tag
-  function automatic logic mdl_live(input logic ctx_idle, input logic ctx_tag,
-                                    input logic event_tag);
+  function automatic logic mdl_live(input logic ctx_idle, input evt_tag_t ctx_tag,
+                                    input evt_tag_t event_tag);
     return ctx_idle && (ctx_tag == event_tag);
   endfunction
 
@@ -538,6 +538,44 @@ package pnc_model_dec_pkg;
                                                   input logic [DUR_W-1:0] fallback);
     if (prediction[DUR_W] && prediction[DUR_W-1:0] >= tbe) return '0;
     return fallback;
+  endfunction
+
+  // Table mode: exact events (timers alone) gate or never do; others gate at
+  // once only while the chooser trusts the table, else wait the fixed delay
+  localparam logic [1:0] CHOOSE_INIT = 2'd2;
+  localparam logic [1:0] CHOOSE_TRUST = 2'd2;
+
+  function automatic logic mdl_table_gate(input logic [DUR_W:0] prediction,
+                                          input logic [DUR_W-1:0] tbe);
+    return prediction[DUR_W] && prediction[DUR_W-1:0] >= tbe;
+  endfunction
+
+  function automatic logic [DUR_W-1:0] mdl_table_wait(
+      input logic [DUR_W:0] prediction, input logic exact, input logic [DUR_W-1:0] tbe,
+      input logic [1:0] choose, input logic [DUR_W-1:0] fixed_delay);
+    logic gate;
+    gate = mdl_table_gate(prediction, tbe);
+    if (exact) return gate ? '0 : WAIT_INF;
+    if (gate && choose >= CHOOSE_TRUST) return '0;
+    return fixed_delay;
+  endfunction
+
+  // Chooser after the exit of a scored event: gating at once costs T_be,
+  // waiting D costs T when T <= D, else D + T_be
+  function automatic logic [1:0] mdl_choose_next(input logic [1:0] choose,
+                                                 input logic [DUR_W-1:0] dur,
+                                                 input logic [DUR_W-1:0] tbe,
+                                                 input logic [DUR_W-1:0] fixed_delay);
+    longint cost_now;
+    longint cost_fixed;
+    cost_now   = longint'(tbe);
+    cost_fixed = (dur <= fixed_delay) ? longint'(dur) : longint'(fixed_delay) + longint'(tbe);
+    if (cost_now < cost_fixed) return (choose == 2'd3) ? 2'd3 : choose + 2'd1;
+    if (cost_now > cost_fixed) begin
+      if (longint'(tbe) >= 2 * longint'(fixed_delay)) return 2'd0;
+      return (choose == 2'd0) ? 2'd0 : choose - 2'd1;
+    end
+    return choose;
   endfunction
 
   // Example coefficient sets shared by the unit testbenches

@@ -2,20 +2,23 @@
 # =============================================================================
 # run_quality.sh : decision-quality runs and their summary table
 # =============================================================================
-# usage: run_quality.sh BUILD_DIR
+# usage: run_quality.sh BUILD_DIR [CLK_PER_TICK [PREFIX]]
 # Builds tb_quality once in Verilator, replays every trace family in table
 # and fixed-delay mode in parallel, prints the MEASURE lines and a summary
 # table. Fails when a run cannot build, run or report; a missed target is
-# printed in the table and does not fail the run.
+# printed in the table and does not fail the run. The defaults are 120
+# control cycles per tick and a 40,000-tick prefix; a prefix of 0 replays
+# the whole trace.
 set -u
 out=${1:-build/qual}
+clk_per_tick=${2:-120}
+prefix=${3:-40000}
 cases=dv/tests/cases
-clk_per_tick=120
 families="bimodal bursty uniform timer"
 modes="table fixed"
 
 # Prefix of each trace in ticks, 0 for the whole trace
-declare -A cut=([bimodal]=40000 [bursty]=40000 [uniform]=40000 [timer]=40000)
+declare -A cut=([bimodal]=$prefix [bursty]=$prefix [uniform]=$prefix [timer]=$prefix)
 
 mkdir -p "$out"
 SIM_BUILD_ONLY=1 scripts/sim.sh verilator dv/quality/files.f tb_quality "$out" || exit 1

@@ -492,9 +492,8 @@ module tb_quality;
   // For every core and cluster idle event the pins give the clock stop, the
   // end of the pre-flush wait (save request of a core, flush request of an
   // L2) and the switch-off. Each wait that ends inside the window must be one
-  // the mode allows: the fixed delay, or in table mode 0 or the fallback of
-  // the block's break-even at the L2's count, which is taken over the span
-  // from the event start to the clock stop. A core's wait may also be cut
+  // the mode allows, which is the fixed delay, or in table mode 0 or the fixed
+  // delay. A core's wait may also be cut
   // when its L2 stops its clock with a wait of 0 (cluster promotion).
   // +EVENT_LOG prints one line per event, with times in cycles from its
   // start (-1 for none).
@@ -536,24 +535,15 @@ module tb_quality;
   endfunction
 
   task automatic check_wait(input int d);
-    be_coef_t        coef;
-    int              factor;
     int              seen;
     int              k;
-    longint unsigned low;
-    longint unsigned high;
     logic            ok;
     k    = (d < N_CORE) ? d / CORES_PER_CLUSTER : d - N_CORE;
-    coef = prog_coef((d < N_CORE) ? CLASS_CORE : CLASS_L2);
-    factor = (d < N_CORE) ? fallback : fallback_l2;
     seen = obs_end_at[d] - obs_cg_at[d];
     if (mode_code == int'(MODE_FIXED)) begin
       ok = wait_near(seen, longint'(FIXED_DELAY));
     end else begin
-      low  = block_fallback(block_tbe(coef, obs_dirty_min[d]), factor);
-      high = block_fallback(block_tbe(coef, obs_dirty_max[d]), factor);
-      ok   = wait_near(seen, 0) || wait_near(seen, low) || wait_near(seen, high);
-      for (longint unsigned w = low + 1; w < high; w++) ok = ok || wait_near(seen, w);
+      ok   = wait_near(seen, 0) || wait_near(seen, longint'(FIXED_DELAY));
     end
     if (!ok && d < N_CORE && l2_clk_stop[k] >= obs_start[d] + obs_cg_at[d]
         && obs_start[d] + obs_end_at[d] - l2_clk_stop[k] <= PROMOTE_SLACK)
@@ -575,7 +565,7 @@ module tb_quality;
             (mode_code == int'(MODE_FIXED)) ? $sformatf(
                 "%0d", FIXED_DELAY
             ) : $sformatf(
-                "0 or %0d to %0d", low, high
+                "0 or %0d", FIXED_DELAY
             )
         );
     end

@@ -732,6 +732,7 @@ module tb_top;
     else if (name == "modes_all") t_modes_all();
     else if (name == "policy_change") t_policy_change();
     else if (name == "commit_burst") t_commit_burst();
+    else if (name == "tag_three_events") t_tag_three_events();
     else begin
       $display("FAIL unknown test %s", name);
       n_fail = n_fail + 1;

@@ -126,8 +126,11 @@ task automatic t_modes_all();
   edges[6] = 16'h400;
   reg_wr(R_BIN_EDGE01, {edges[1], edges[0]});
 
-  // Table: fallback factor 0 (infinite), ring of 32 never full here
+  // Table: fallback factor 0 (infinite), ring of 32 never full here. The
+  // table mode waits the fixed delay of 6 ticks unless the entry predicts at
+  // least T_be; the chooser starts trusted and only the last event gates.
   reg_wr(R_POLICY_CTRL, 32'h0020_0022);
+  reg_wr(R_POLICY_DELAY, 32'h0080_0006);
   fb = be_fallback(tbe, 8'h00);
   set_modes(MODE_TABLE, MODE_FIXED, MODE_FIXED, MODE_FIXED);
   for (int i = 0; i < 512; i++) table0[i] = '0;
@@ -136,7 +139,7 @@ task automatic t_modes_all();
     record  = table0[hist];
     present = (record[1:0] >= 2'd2);
     pred    = (record[4:2] == 3'd0) ? 16'd0 : edges[record[4:2]-1];
-    wexp    = dec_wait(MODE_TABLE, 16'h40, 1'b0, present, pred, tbe, fb);
+    wexp    = (present && pred >= tbe) ? 16'd0 : 16'd6;
     note($sformatf(
          "table event %0d: hist %03o entry {%0d,%0d} model wait %0d",
          ev,
@@ -395,4 +398,124 @@ task automatic t_commit_burst();
 
   for (int d = 0; d < N_CORE; d++)
     check_eq($sformatf("no state lost on core %0d", d), 0, dom_err_lost[d]);
+endtask
+
+// =============================================================================
+// Test: tag_three_events
+// =============================================================================
+// Cluster 1 has three idle events within one decision latency: core 7 wakes
+// and idles again twice while its three siblings stay idle. A monitor on the
+// idle monitor's context flag and the predictor's decision output checks that
+// the cluster context gets exactly one decision, during its third event, with
+// the wait of the model.
+logic        tt_on;
+logic        tt_idle_q;
+int          tt_rise      [4];
+int          tt_n_rise;
+int          tt_n_dec;
+int          tt_dec_at;
+int          tt_dec_event;
+logic [15:0] tt_dec_wait;
+
+initial tt_on = 1'b0;
+
+always @(posedge i_clk) begin
+  if (tt_on) begin
+    if (u_dut.u_idle_mon.o_ctx_idle[N_CORE+1] && !tt_idle_q) begin
+      if (tt_n_rise < 4) tt_rise[tt_n_rise] = cyc;
+      tt_n_rise++;
+    end
+    if (u_dut.u_predict.o_dec_valid && u_dut.u_predict.o_dec_ctx == CTX_W'(N_CORE + 1)) begin
+      tt_n_dec++;
+      tt_dec_at    = cyc;
+      tt_dec_wait  = u_dut.u_predict.o_dec_wait;
+      tt_dec_event = u_dut.u_idle_mon.o_ctx_idle[N_CORE+1] ? tt_n_rise : 0;
+    end
+  end
+  tt_idle_q = u_dut.u_idle_mon.o_ctx_idle[N_CORE+1];
+end
+
+task automatic tt_clear();
+  tt_n_rise    = 0;
+  tt_n_dec     = 0;
+  tt_dec_at    = -1;
+  tt_dec_event = -1;
+  tt_dec_wait  = '0;
+  for (int i = 0; i < 4; i++) tt_rise[i] = -1;
+endtask
+
+// Core 7 leaves WFI on an interrupt and enters it again at once
+task automatic tt_bounce(input string what);
+  int r0;
+  int spent;
+  raise_irq(7, r0);
+  wait_running_mask(N_DOM'(1) << 7, 200, spent);
+  check(spent < 200, $sformatf("%s: core 7 wakes", what));
+  i_core_irq[7] = 1'b0;
+  core_enter_wfi(16'h0080, r0);
+endtask
+
+task automatic t_tag_three_events();
+  be_coef_t    c0;
+  be_coef_t    c1;
+  logic [15:0] wexp;
+  int          idle_at;
+  int          latency;
+  int          spent;
+
+  wait_boot("tag_three_events");
+  c0 = coef(32'h1800, 32'h100, 32'h300, 32'h10, 32'h8889, 3);
+  c1 = coef(32'h4000, 32'h100, 32'h100, 32'h40, 32'h8889, 16);
+  be_commit(c0, c1);
+  // Cores wait forever, so core 7 wakes from clock gate; the L2 factor is 0.25
+  reg_wr(R_POLICY_CTRL, 32'h0004_0020);
+  set_modes(MODE_FIXED, MODE_MAVG, MODE_FIXED, MODE_FIXED);
+  cluster_up(1, "tag_three_events");
+  wexp = be_fallback(be_tbe(c1, 0), 8'h04);
+  note($sformatf("model: L2 fallback wait %0d ticks at a dirty count of 0", wexp));
+
+  // Lone cluster event: decision latency from the cluster idle flag
+  tt_clear();
+  tt_on = 1'b1;
+  core_enter_wfi(16'h00F0, idle_at);
+  wait_cycles(200);
+  check_eq("lone event: one cluster decision", 1, tt_n_dec);
+  check_eq("lone event: decision during the event", 1, tt_dec_event);
+  check_eq("lone event: wait of the model", wexp, tt_dec_wait);
+  latency = tt_dec_at - tt_rise[0];
+  measure("tag_three_events_latency", latency);
+  tt_on = 1'b0;
+  cluster_up(1, "tag_three_events lone event");
+
+  // Three events: the second and the third start before the first event's
+  // decision could land
+  tt_clear();
+  tt_on = 1'b1;
+  core_enter_wfi(16'h00F0, idle_at);
+  while (tt_n_rise == 0) @(posedge i_clk);
+  tt_bounce("first bounce");
+  while (tt_n_rise < 2) @(posedge i_clk);
+  tt_bounce("second bounce");
+  while (tt_n_rise < 3 && cyc < tt_rise[0] + 200) @(posedge i_clk);
+  check_eq("three cluster events", 3, tt_n_rise);
+  measure("tag_three_events_span", tt_rise[2] - tt_rise[0]);
+  check(tt_rise[2] - tt_rise[0] < latency, $sformatf(
+        "third event starts %0d cycles after the first, inside the decision latency of %0d",
+        tt_rise[2] - tt_rise[0],
+        latency
+        ));
+  wait_cycles(200);
+  check_eq("three events: one cluster decision", 1, tt_n_dec);
+  check_eq("three events: the decision lands on the third event", 3, tt_dec_event);
+  check_eq("three events: wait of the model", wexp, tt_dec_wait);
+  check_eq("dirty count of L2 1 stayed 0", 0, l2_dirty[1]);
+  tt_on = 1'b0;
+  spent = 0;
+  while (!o_l2_flush_req[1] && spent < (int'(wexp) + 8) * tick_cycles() + 3000) begin
+    @(posedge i_clk);
+    spent++;
+  end
+  check(o_l2_flush_req[1] === 1'b1, "L2 1 starts its flush after the wait of its third event");
+  for (int c = 4; c < 8; c++) check_eq($sformatf("no state lost on core %0d", c), 0, dom_err_lost[c]);
+  check_eq("no state lost on L2 1", 0, dom_err_lost[DOM_L2_0+1]);
 endtask

@@ -39,11 +39,11 @@ module tb_predict;
   logic     [   N_CORE-1:0]               timer_arm;
   logic     [   TICK_W-1:0]               now;
   logic     [    N_CTX-1:0]               ctx_idle;
-  logic     [    N_CTX-1:0]               ctx_tag;
+  evt_tag_t [    N_CTX-1:0]               ctx_tag;
   logic                                   evt_valid;
   logic     [    CTX_W-1:0]               evt_ctx;
   logic                                   evt_entry;
-  logic                                   evt_tag;
+  evt_tag_t                               evt_tag;
   logic     [    DUR_W-1:0]               evt_dur;
   logic     [    BIN_W-1:0]               evt_bin;
   logic     [   HIST_W-1:0]               evt_hist;
@@ -170,6 +170,10 @@ module tb_predict;
   int                cov_no_prediction;
   int                cov_clear_entry;
   int                cov_train;
+  int                cov_score_win;
+  int                cov_score_loss;
+  int                cov_veto;
+  int                cov_exact_inf;
 
   function automatic logic [31:0] rand32();
     rng_state = rng_state ^ (rng_state << 13);
@@ -207,57 +211,57 @@ module tb_predict;
   // Idle source: core levels in, context flags, tags and events out, with the
   // service order and latency of the idle monitor
   // ===========================================================================
-  logic [N_CORE-1:0] want_idle;
-  logic              now_run;
-  int                now_div;
-  int                now_count;
+  logic     [N_CORE-1:0] want_idle;
+  logic                  now_run;
+  int                    now_div;
+  int                    now_count;
 
   // Overrides of the event fields, per context
-  logic              ovr_on         [N_CTX];
-  logic [HIST_W-1:0] ovr_hist       [N_CTX];
-  logic [ DUR_W-1:0] ovr_ma         [N_CTX];
-  logic              ovr_ma_valid   [N_CTX];
-  logic              ovr_demoted    [N_CTX];
-  logic              ovr_bin_on     [N_CTX];
-  logic [ BIN_W-1:0] ovr_bin        [N_CTX];
+  logic                  ovr_on         [N_CTX];
+  logic     [HIST_W-1:0] ovr_hist       [N_CTX];
+  logic     [ DUR_W-1:0] ovr_ma         [N_CTX];
+  logic                  ovr_ma_valid   [N_CTX];
+  logic                  ovr_demoted    [N_CTX];
+  logic                  ovr_bin_on     [N_CTX];
+  logic     [ BIN_W-1:0] ovr_bin        [N_CTX];
 
   // Source state
-  logic              pend_entry     [N_CTX];
-  logic              pend_exit      [N_CTX];
-  logic              exit_tag       [N_CTX];
-  logic [TICK_W-1:0] entry_time     [N_CTX];
-  logic [HIST_W-1:0] entry_hist     [N_CTX];
-  int                src_ptr;
-  logic [       1:0] ma_len;
-  logic [ DUR_W-1:0] storm_interval;
-  logic [       7:0] storm_thresh;
+  logic                  pend_entry     [N_CTX];
+  logic                  pend_exit      [N_CTX];
+  evt_tag_t              exit_tag       [N_CTX];
+  logic     [TICK_W-1:0] entry_time     [N_CTX];
+  logic     [HIST_W-1:0] entry_hist     [N_CTX];
+  int                    src_ptr;
+  logic     [       1:0] ma_len;
+  logic     [ DUR_W-1:0] storm_interval;
+  logic     [       7:0] storm_thresh;
 
   // Event pipeline between service and issue
-  logic              sp_valid       [    2];
-  logic [ CTX_W-1:0] sp_ctx         [    2];
-  logic              sp_entry       [    2];
-  logic              sp_tag         [    2];
-  logic [ DUR_W-1:0] sp_dur         [    2];
-  logic [ BIN_W-1:0] sp_bin         [    2];
-  logic [HIST_W-1:0] sp_hist        [    2];
-  logic [ DUR_W-1:0] sp_ma          [    2];
-  logic              sp_ma_valid    [    2];
-  logic              sp_demoted     [    2];
+  logic                  sp_valid       [    2];
+  logic     [ CTX_W-1:0] sp_ctx         [    2];
+  logic                  sp_entry       [    2];
+  evt_tag_t              sp_tag         [    2];
+  logic     [ DUR_W-1:0] sp_dur         [    2];
+  logic     [ BIN_W-1:0] sp_bin         [    2];
+  logic     [HIST_W-1:0] sp_hist        [    2];
+  logic     [ DUR_W-1:0] sp_ma          [    2];
+  logic                  sp_ma_valid    [    2];
+  logic                  sp_demoted     [    2];
 
   task automatic source_step();
-    logic [ N_CTX-1:0] flag_nxt;
-    logic [ N_CTX-1:0] rise;
-    logic [ N_CTX-1:0] fall;
-    int                served;
-    logic              s_valid;
-    logic              s_entry;
-    logic              s_tag;
-    logic [ DUR_W-1:0] s_dur;
-    logic [ BIN_W-1:0] s_bin;
-    logic [HIST_W-1:0] s_hist;
-    logic [ DUR_W-1:0] s_ma;
-    logic              s_ma_valid;
-    logic              s_demoted;
+    logic     [ N_CTX-1:0] flag_nxt;
+    logic     [ N_CTX-1:0] rise;
+    logic     [ N_CTX-1:0] fall;
+    int                    served;
+    logic                  s_valid;
+    logic                  s_entry;
+    evt_tag_t              s_tag;
+    logic     [ DUR_W-1:0] s_dur;
+    logic     [ BIN_W-1:0] s_bin;
+    logic     [HIST_W-1:0] s_hist;
+    logic     [ DUR_W-1:0] s_ma;
+    logic                  s_ma_valid;
+    logic                  s_demoted;
 
     flag_nxt = '0;
     for (int i = 0; i < N_CORE; i++) flag_nxt[i] = want_idle[i];
@@ -275,7 +279,7 @@ module tb_predict;
     end
     s_valid = 1'b0;
     s_entry = 1'b0;
-    s_tag = 1'b0;
+    s_tag = '0;
     s_dur = '0;
     s_bin = '0;
     s_hist = '0;
@@ -324,7 +328,7 @@ module tb_predict;
     evt_valid    <= sp_valid[1];
     evt_ctx      <= sp_valid[1] ? sp_ctx[1] : CTX_W'($urandom_range(N_CTX - 1));
     evt_entry    <= sp_valid[1] ? sp_entry[1] : 1'($urandom);
-    evt_tag      <= sp_valid[1] ? sp_tag[1] : 1'($urandom);
+    evt_tag      <= sp_valid[1] ? sp_tag[1] : EVT_TAG_W'($urandom);
     evt_dur      <= sp_dur[1];
     evt_bin      <= sp_bin[1];
     evt_hist     <= sp_hist[1];
@@ -353,14 +357,14 @@ module tb_predict;
     sp_demoted[0]  = s_demoted;
 
     ctx_idle <= flag_nxt;
-    ctx_tag  <= ctx_tag ^ rise;
+    for (int x = 0; x < N_CTX; x++) if (rise[x]) ctx_tag[x] <= ctx_tag[x] + 1'b1;
   endtask
 
   task automatic source_reset();
     for (int x = 0; x < N_CTX; x++) begin
       pend_entry[x] = 1'b0;
       pend_exit[x]  = 1'b0;
-      exit_tag[x]   = 1'b0;
+      exit_tag[x]   = '0;
     end
     for (int i = 0; i < 2; i++) sp_valid[i] = 1'b0;
     src_ptr = 0;
@@ -457,48 +461,73 @@ module tb_predict;
   // ===========================================================================
   // Mirror of the predictor, cycle by cycle
   // ===========================================================================
-  int                            m_since_reset;
-  logic                          m_rec_valid   [N_CTX];
-  logic [       4:0]             m_rec         [N_CTX];
+  int                                m_since_reset;
+  logic                              m_rec_valid   [N_CTX];
+  logic     [       4:0]             m_rec         [N_CTX];
 
   // Entry one cycle old
-  logic                          m1_valid;
-  int                            m1_ctx;
-  logic                          m1_tag;
-  logic [       4:0]             m1_rec;
-  logic [ DUR_W-1:0]             m1_ma;
-  logic                          m1_ma_valid;
-  logic                          m1_demoted;
-  logic [N_CORE-1:0]             m1_arm;
-  logic [N_CORE-1:0][TICK_W-1:0] m1_deadline;
-  logic [TICK_W-1:0]             m1_now;
+  logic                              m1_valid;
+  int                                m1_ctx;
+  evt_tag_t                          m1_tag;
+  logic     [       4:0]             m1_rec;
+  logic     [ DUR_W-1:0]             m1_ma;
+  logic                              m1_ma_valid;
+  logic                              m1_demoted;
+  logic     [N_CORE-1:0]             m1_arm;
+  logic     [N_CORE-1:0][TICK_W-1:0] m1_deadline;
+  logic     [TICK_W-1:0]             m1_now;
 
   // Entry two cycles old
-  logic                          m2_valid;
-  int                            m2_ctx;
-  logic                          m2_tag;
-  logic                          m2_be;
-  logic [MODE_W-1:0]             m2_mode;
-  logic [   DUR_W:0]             m2_value;
+  logic                              m2_valid;
+  int                                m2_ctx;
+  evt_tag_t                          m2_tag;
+  logic                              m2_be;
+  logic     [MODE_W-1:0]             m2_mode;
+  logic     [   DUR_W:0]             m2_value;
+  logic                              m2_exact;
 
   // Decision registers
-  int                            m_state       [N_CTX];
-  logic [   DUR_W:0]             m_value       [N_CTX];
-  logic                          m_tag         [N_CTX];
-  logic [MODE_W-1:0]             m_mode        [N_CTX];
-  int                            m_ptr;
+  int                                m_state       [N_CTX];
+  logic     [   DUR_W:0]             m_value       [N_CTX];
+  evt_tag_t                          m_tag         [N_CTX];
+  logic     [MODE_W-1:0]             m_mode        [N_CTX];
+  logic                              m_exact       [N_CTX];
+  logic                              m_fixed       [N_CTX];
+  int                                m_ptr;
+
+  // Chooser and scores
+  logic     [       1:0]             m_choose      [N_CTX];
+  logic                              m_armed       [N_CTX];
+  logic     [ DUR_W-1:0]             m_tbe         [N_CTX];
 
   // Registered outputs
-  logic                          m_be_req;
-  int                            m_be_ctx;
-  logic                          m_out_valid;
-  int                            m_out_ctx;
-  logic [ DUR_W-1:0]             m_out_wait;
-  logic                          m_out_tag;
-  logic [MODE_W-1:0]             m_out_mode;
+  logic                              m_be_req;
+  int                                m_be_ctx;
+  logic                              m_out_valid;
+  int                                m_out_ctx;
+  logic     [ DUR_W-1:0]             m_out_wait;
+  evt_tag_t                          m_out_tag;
+  logic     [MODE_W-1:0]             m_out_mode;
 
-  function automatic logic live(input int x, input logic tag);
+  function automatic logic live(input int x, input evt_tag_t tag);
     return mdl_live(ctx_idle[x], ctx_tag[x], tag);
+  endfunction
+
+  // A core's own timer, or all four timers of a cluster
+  function automatic logic exact_of(input int x, input logic [N_CORE-1:0] arm);
+    if (x < N_CORE) return arm[x];
+    return &arm[(x-N_CORE)*CORES_PER_CLUSTER+:CORES_PER_CLUSTER];
+  endfunction
+
+  // Expected table-mode wait of context x for a prediction, now
+  function automatic logic [DUR_W-1:0] table_wait(input int x, input logic [DUR_W:0] prediction,
+                                                  input logic exact, input logic [DUR_W-1:0] tbe);
+    return mdl_table_wait(prediction, exact, tbe, m_choose[x], fixed_delay);
+  endfunction
+
+  // Expected table-mode wait from the gate outcome alone
+  function automatic logic [DUR_W-1:0] tw(input int x, input logic gate, input logic exact);
+    return table_wait(x, {gate, DUR_W'(0)}, exact, DUR_W'(0));
   endfunction
 
   task automatic mirror_reset();
@@ -509,8 +538,13 @@ module tb_predict;
       m_rec[x] = '0;
       m_state[x] = D_EMPTY;
       m_value[x] = '0;
-      m_tag[x] = 1'b0;
+      m_tag[x] = '0;
       m_mode[x] = '0;
+      m_exact[x] = 1'b0;
+      m_fixed[x] = 1'b0;
+      m_choose[x] = CHOOSE_INIT;
+      m_armed[x] = 1'b0;
+      m_tbe[x] = '0;
     end
     m1_valid = 1'b0;
     m2_valid = 1'b0;
@@ -579,7 +613,7 @@ module tb_predict;
     m_out_valid = sel >= 0;
     if (sel >= 0) begin
       m_out_ctx = sel;
-      m_out_wait = m_value[sel][DUR_W-1:0];
+      m_out_wait = m_fixed[sel] ? fixed_delay : m_value[sel][DUR_W-1:0];
       m_out_tag = m_tag[sel];
       m_out_mode = m_mode[sel];
       m_ptr = (sel + 1) % N_CTX;
@@ -594,12 +628,28 @@ module tb_predict;
         m_value[x] = m2_value;
         m_tag[x]   = m2_tag;
         m_mode[x]  = m2_mode;
+        m_exact[x] = m2_exact;
+        m_fixed[x] = 1'b0;
+        m_armed[x] = 1'b0;
       end else if (m_state[x] != D_EMPTY && !live(x, m_tag[x])) begin
         if (m_state[x] == D_WAIT) cov_emptied_wait = cov_emptied_wait + 1;
         m_state[x] = D_EMPTY;
       end else if (m_state[x] == D_WAIT && be_valid && int'(be_res_ctx) == x) begin
         m_state[x] = D_READY;
-        m_value[x] = {1'b0, mdl_decide(m_value[x], be_tbe, be_fallback)};
+        if (m_mode[x] == MODE_TABLE) begin
+          logic [DUR_W-1:0] w;
+          logic             gate;
+          gate = mdl_table_gate(m_value[x], be_tbe);
+          w = mdl_table_wait(m_value[x], m_exact[x], be_tbe, m_choose[x], fixed_delay);
+          m_fixed[x] = !m_exact[x] && !(gate && m_choose[x] >= CHOOSE_TRUST);
+          m_armed[x] = !m_exact[x] && gate;
+          m_tbe[x] = be_tbe;
+          m_value[x] = {1'b0, w};
+          if (m_exact[x] && !gate) cov_exact_inf = cov_exact_inf + 1;
+          if (!m_exact[x] && gate && m_choose[x] < CHOOSE_TRUST) cov_veto = cov_veto + 1;
+        end else begin
+          m_value[x] = {1'b0, mdl_decide(m_value[x], be_tbe, be_fallback)};
+        end
       end else if (m_state[x] == D_READY && sel == x) begin
         m_state[x] = D_EMPTY;
       end
@@ -617,6 +667,7 @@ module tb_predict;
       m2_ctx   = m1_ctx;
       m2_tag   = m1_tag;
       m2_mode  = mode_now;
+      m2_exact = exact_of(m1_ctx, m1_arm);
       m2_be    = mdl_uses_be(mode_now);
       if (m2_be) begin
         prediction = mdl_predict(
@@ -660,6 +711,15 @@ module tb_predict;
       end
       m_rec[evt_ctx] = m1_rec;
     end else if (evt_valid) begin
+      if (m_armed[evt_ctx]) begin
+        logic [1:0] choose_old;
+        choose_old = m_choose[evt_ctx];
+        m_choose[evt_ctx] = mdl_choose_next(choose_old, evt_dur, m_tbe[evt_ctx], fixed_delay);
+        m_armed[evt_ctx] = 1'b0;
+        if (m_choose[evt_ctx] > choose_old || (choose_old == 2'd3 && evt_dur > m_tbe[evt_ctx]))
+          cov_score_win = cov_score_win + 1;
+        else if (m_choose[evt_ctx] < choose_old) cov_score_loss = cov_score_loss + 1;
+      end
       if (m_rec_valid[evt_ctx]) begin
         pt_train(int'(evt_ctx), evt_hist, m_rec[evt_ctx], evt_bin);
         m_rec_valid[evt_ctx] = 1'b0;
@@ -870,7 +930,7 @@ module tb_predict;
     override(1, 9'o124, 16'd0, 1'b0, 1'b0);
     set_tbe(1, 16'd1, 8'h20);
     want_idle[1] = 1'b1;
-    expect_decision(1, mdl_be_fallback(16'd1, 8'h20), "confidence 0 entry predicts bin 0 edge");
+    expect_decision(1, tw(1, 1'b0, 1'b0), "confidence 0 entry predicts bin 0 edge");
     settle();
     override_off();
   endtask
@@ -891,13 +951,26 @@ module tb_predict;
         case (m)
           MODE_MAVG: expected = 16'd0;
           MODE_TABLE:
-          expected = mdl_decide(
-              mdl_predict(
-                  MODE_TABLE, 2, 16'd500, 1'b1, pt_read(2, 9'd0), conf_thresh, bin_edge, '0, '0, now
+          expected = tw(
+              2,
+              mdl_table_gate(
+                  mdl_predict(
+                      MODE_TABLE,
+                      2,
+                      16'd500,
+                      1'b1,
+                      pt_read(
+                          2, 9'd0
+                      ),
+                      conf_thresh,
+                      bin_edge,
+                      '0,
+                      '0,
+                      now
+                  ),
+                  16'd100
               ),
-              16'd100,
-              mdl_be_fallback(
-                  16'd100, 8'h30)
+              1'b0
           );
           default: expected = mdl_mode_wait(MODE_W'(m), fixed_delay, logic'(d));
         endcase
@@ -905,24 +978,26 @@ module tb_predict;
         case (m)
           MODE_MAVG: expected = mdl_be_fallback(16'd100, 8'h30);
           MODE_TABLE:
-          expected = mdl_decide(
-              mdl_predict(
-                  MODE_TABLE,
-                  N_CORE + 3,
-                  16'd50,
-                  1'b1,
-                  pt_read(
-                      N_CORE + 3, 9'd0
+          expected = tw(
+              N_CORE + 3,
+              mdl_table_gate(
+                  mdl_predict(
+                      MODE_TABLE,
+                      N_CORE + 3,
+                      16'd50,
+                      1'b1,
+                      pt_read(
+                          N_CORE + 3, 9'd0
+                      ),
+                      conf_thresh,
+                      bin_edge,
+                      '0,
+                      '0,
+                      now
                   ),
-                  conf_thresh,
-                  bin_edge,
-                  '0,
-                  '0,
-                  now
+                  16'd100
               ),
-              16'd100,
-              mdl_be_fallback(
-                  16'd100, 8'h30)
+              1'b0
           );
           default: expected = mdl_mode_wait(MODE_W'(m), fixed_delay, logic'(d));
         endcase
@@ -986,7 +1061,10 @@ module tb_predict;
     set_mode_all(MODE_TABLE);
     h = 9'o257;
     bin_edge = {16'd4000, 16'd2000, 16'd1000, 16'd500, 16'd200, 16'd100, 16'd50};
-    fallback = mdl_be_fallback(16'd400, 8'h20);
+    // A fixed delay of 1 tick makes every event of this test a chooser win, so
+    // the table stays trusted and a non-gating wait reads 1
+    fixed_delay = 16'd1;
+    fallback = fixed_delay;
     set_tbe_all(16'd400, 8'h20);
     for (int th = 1; th < 4; th++) begin
       conf_thresh = CONF_W'(th);
@@ -1048,7 +1126,8 @@ module tb_predict;
     override(N_CORE + 1, h, 16'd0, 1'b0, 1'b0);
     set_tbe(N_CORE + 1, 16'd3999, 8'h20);
     want_idle[4+:4] = 4'hF;
-    expect_decision(N_CORE + 1, 16'd0, "cluster reads the entry trained by its core");
+    expect_decision(N_CORE + 1, tw(N_CORE + 1, 1'b1, 1'b0),
+                    "cluster reads the entry trained by its core");
     settle();
     override_off();
 
@@ -1067,7 +1146,7 @@ module tb_predict;
     override(10, h, 16'd0, 1'b0, 1'b0);
     set_tbe(10, 16'd2000, 8'h20);
     want_idle[10] = 1'b1;
-    expect_decision(10, 16'd0, "table trained in never mode used in table mode");
+    expect_decision(10, tw(10, 1'b1, 1'b0), "table trained in never mode used in table mode");
     settle();
     override_off();
     bin_edge = {16'd1024, 16'd512, 16'd256, 16'd128, 16'd64, 16'd32, 16'd16};
@@ -1324,7 +1403,7 @@ module tb_predict;
     check_eq("core 0 still decided", 1, dec_count[0]);
     settle();
 
-    // Selected for issue in the cycle before the event ends: the decision is lost
+    // Selected for issue in the cycle choose_old the event ends: the decision is lost
     for (int k = 0; k < 4; k++) begin
       int x_result;
       clear_observations();
@@ -1390,14 +1469,15 @@ module tb_predict;
     clear_observations();
     set_tbe(13, 16'd512, 8'h20);
     want_idle[13] = 1'b1;
-    expect_decision(13, 16'd0, "entry trained by one-cycle events reaches confidence 3");
+    expect_decision(13, tw(13, 1'b1, 1'b0),
+                    "entry trained by one-cycle events reaches confidence 3");
     settle();
 
     // Two cores train one entry from the same record: the later exit wins
     conf_thresh = 2'd0;
     h = 9'o613;
     expected = pt_read(4, h);
-    check_eq("entry 0o613 untouched before the test", 0, expected);
+    check_eq("entry 0o613 untouched choose_old the test", 0, expected);
     override(4, h, 16'd0, 1'b0, 1'b0);
     override(5, h, 16'd0, 1'b0, 1'b0);
     ovr_bin_on[4] = 1'b1;
@@ -1416,7 +1496,8 @@ module tb_predict;
     set_tbe(6, 16'd100, 8'h20);
     override(6, h, 16'd0, 1'b0, 1'b0);
     want_idle[6] = 1'b1;
-    expect_decision(6, 16'd0, "entry written by the later exit: bin 5, lower edge 256, T_be 100");
+    expect_decision(6, tw(6, 1'b1, 1'b0),
+                    "entry written by the later exit: bin 5, lower edge 256, T_be 100");
     settle();
     override_off();
     conf_thresh = 2'd2;
@@ -1425,11 +1506,9 @@ module tb_predict;
   // Policy and timer writes around the sampling cycles: timers in e, policy in e + 1
   task automatic test_sampling();
     int t;
-    logic [DUR_W-1:0] fallback;
     test_name = "sampling";
     set_mode_all(MODE_TABLE);
     set_tbe_all(16'd100, 8'h20);
-    fallback = mdl_be_fallback(16'd100, 8'h20);
     bin_edge = {16'd1024, 16'd512, 16'd256, 16'd50, 16'd40, 16'd30, 16'd20};
     for (int k = -1; k <= 3; k++) begin
       for (int what = 0; what < 3; what++) begin
@@ -1471,7 +1550,8 @@ module tb_predict;
           1: conf_thresh = 2'd1;
           default: bin_edge[3] = 16'd150;
         endcase
-        expect_decision(12, ((what == 0) ? (k <= 0) : (k <= 1)) ? 16'd0 : fallback, $sformatf(
+        expect_decision(12, (what == 0) ? ((k <= 0) ? 16'd0 : WAIT_INF) : tw(12, k <= 1, 1'b0),
+                        $sformatf(
                         "%0s written to be seen from cycle e %0s %0d",
                         (what == 0) ? "timer deadline" : (what == 1) ?
                                   "confidence threshold" : "bin edge",
@@ -1487,6 +1567,117 @@ module tb_predict;
     conf_thresh = 2'd2;
     override_off();
     bin_edge = {16'd1024, 16'd512, 16'd256, 16'd128, 16'd64, 16'd32, 16'd16};
+  endtask
+
+  // Chooser: heavy and light losses, wins back to trust, ties, and exact
+  // timer events that are neither vetoed nor scored. Event lengths are in
+  // ticks of 16 cycles; a decision lands about 25 cycles after the idle input.
+  task automatic chooser_event(input int x, input logic [DUR_W-1:0] wait_value, input int hold,
+                               input string label);
+    clear_observations();
+    if (x < N_CORE) want_idle[x] = 1'b1;
+    else want_idle[(x-N_CORE)*CORES_PER_CLUSTER+:CORES_PER_CLUSTER] = '1;
+    expect_decision(x, wait_value, label);
+    ticks(hold);
+    want_idle = '0;
+    ticks(12);
+  endtask
+
+  task automatic test_chooser();
+    int x;
+    test_name = "chooser";
+    set_mode_all(MODE_TABLE);
+    resp_mode = RESP_FIXED;
+    now_div = 16;
+    conf_thresh = 2'd3;
+    for (int k = 0; k < 2; k++) begin
+      logic [HIST_W-1:0] h;
+      x = (k == 0) ? 7 : N_CORE + 3;
+      // An untouched entry trained only with bin 7 predicts at least T_be
+      h = '0;
+      for (int i = 511; i >= 0; i--) if (pt_read(x, HIST_W'(i)) == '0) h = HIST_W'(i);
+      override(x, h, 16'd5000, 1'b1, 1'b0);
+      ovr_bin_on[x] = 1'b1;
+      ovr_bin[x] = 3'd7;
+      set_tbe(x, 16'd30, 8'h20);
+
+      // Heavy loss (T_be 30 >= 2 x 5): an event of 3 or 4 ticks clears the counter
+      fixed_delay = 16'd5;
+      chooser_event(x, tw(x, 1'b1, 1'b0), 20, "chooser: first event, any state");
+      chooser_event(x, 16'd5, 20, "chooser: heavy loss cleared the counter, vetoed");
+      // That vetoed event was a loss too; long events win trust back
+      chooser_event(x, 16'd5, 200, "chooser: counter 0, vetoed");
+      chooser_event(x, 16'd5, 200, "chooser: counter 1, vetoed");
+      chooser_event(x, 16'd0, 200, "chooser: counter 2, trusted");
+
+      // Light loss (T_be 30 < 2 x 40) decrements
+      fixed_delay = 16'd40;
+      chooser_event(x, 16'd0, 20, "chooser: counter 3, trusted");
+      chooser_event(x, 16'd0, 20, "chooser: light loss from 3, trusted");
+      chooser_event(x, 16'd40, 500, "chooser: light loss from 2, vetoed");
+      chooser_event(x, 16'd0, 800, "chooser: T between T_be and D won, trusted");
+      chooser_event(x, 16'd0, 20, "chooser: T beyond D won, counter 3, trusted");
+      chooser_event(x, 16'd0, 20, "chooser: counter 2, trusted");
+      chooser_event(x, 16'd40, 20, "chooser: counter 1, vetoed");
+
+      // Fixed delay 0: every event of a tick or more is a tie
+      fixed_delay = 16'd0;
+      chooser_event(x, 16'd0, 200, "chooser: counter 0, vetoed to a zero delay");
+      fixed_delay = 16'd40;
+      chooser_event(x, 16'd40, 800, "chooser: ties left the counter at 0");
+      override_off();
+    end
+
+    // Exact events on core 7 (counter 1 now): never vetoed, never scored
+    timer_arm = '0;
+    timer_arm[7] = 1'b1;
+    for (int v = 0; v < 3; v++) begin
+      timer_deadline[7] = now + ((v == 1) ? 32'd10 : 32'd2000);
+      override(7, 9'd0, 16'd0, 1'b0, 1'b0);
+      chooser_event(7, (v == 1) ? WAIT_INF : 16'd0, 20, $sformatf(
+                    "chooser: exact event %0d, deadline %0s T_be", v, (v == 1) ? "below" : "above"
+                    ));
+    end
+    timer_arm = '0;
+    override(7, 9'd0, 16'd5000, 1'b1, 1'b0);
+    for (int i = 511; i >= 0; i--) if (pt_read(7, HIST_W'(i)) == '0) ovr_hist[7] = HIST_W'(i);
+    ovr_bin_on[7] = 1'b1;
+    ovr_bin[7] = 3'd7;
+    chooser_event(7, 16'd40, 800, "chooser: counter still 1 after exact events");
+    chooser_event(7, 16'd0, 20, "chooser: counter 2 after one win");
+    override_off();
+    now_div = 4;
+    fixed_delay = 16'd64;
+    settle();
+  endtask
+
+  // Three events of core 9 within the five cycles between the idle monitor's
+  // tag and the liveness check: the first entry must not be taken for the
+  // third event, which has a prediction of its own.
+  task automatic test_tag_window();
+    logic [DUR_W-1:0] fallback;
+    test_name = "tag_window";
+    set_mode_all(MODE_MAVG);
+    set_tbe_all(16'd100, 8'h20);
+    fallback = mdl_be_fallback(16'd100, 8'h20);
+    for (int gap = 1; gap <= 3; gap++) begin
+      clear_observations();
+      override(9, 9'd0, 16'd5000, 1'b1, 1'b0);
+      for (int ev = 0; ev < 3; ev++) begin
+        want_idle[9] = 1'b1;
+        if (ev == 2) break;
+        tick();
+        want_idle[9] = 1'b0;
+        if (ev == 1) ovr_ma[9] = 16'd10;
+        ticks(gap);
+      end
+      ticks(80);
+      check_eq($sformatf("tag window, gap %0d: decisions for core 9", gap), 1, dec_count[9]);
+      check_eq($sformatf("tag window, gap %0d: wait from the third event's average", gap), fallback,
+               dec_wait_of[9]);
+      settle();
+    end
+    override_off();
   endtask
 
   // A result still on its way reaches the next event of the same context
@@ -1652,7 +1843,7 @@ module tb_predict;
     evt_valid = 1'b0;
     evt_ctx = '0;
     evt_entry = 1'b0;
-    evt_tag = 1'b0;
+    evt_tag = '0;
     evt_dur = '0;
     evt_bin = '0;
     evt_hist = '0;
@@ -1679,6 +1870,10 @@ module tb_predict;
     cov_no_prediction = 0;
     cov_clear_entry = 0;
     cov_train = 0;
+    cov_score_win = 0;
+    cov_score_loss = 0;
+    cov_veto = 0;
+    cov_exact_inf = 0;
     override_off();
     set_tbe_all(16'd100, 8'h20);
     clear_observations();
@@ -1694,6 +1889,8 @@ module tb_predict;
     test_short_events();
     test_sampling();
     test_result_to_newer_event();
+    test_chooser();
+    test_tag_window();
     test_all_idle();
     test_random(20000);
     test_reset_traffic();
@@ -1708,6 +1905,8 @@ module tb_predict;
              cov_table_used, cov_timer_core, cov_timer_all, cov_timer_some);
     $display("COVER no prediction %0d, entries while clearing %0d, training writes %0d",
              cov_no_prediction, cov_clear_entry, cov_train);
+    $display("COVER chooser wins %0d, losses %0d, vetoed gates %0d, exact never %0d",
+             cov_score_win, cov_score_loss, cov_veto, cov_exact_inf);
     $display("RESULT predict: %0d passed, %0d failed", n_pass, n_fail);
     $finish;
   end
