@@ -444,12 +444,12 @@ Offset  Register        Field          Bits   Access  Reset       Description
 \                       MODE2          10:8   RW      2           Policy of cluster 2
 \                       MODE1          6:4    RW      2           Policy of cluster 1
 \                       MODE0          2:0    RW      2           Policy of cluster 0
-0x104   POLICY_CTRL     FALLBACK_L2    23:16  RW      0x20        L2 fallback factor, Q4.4, 0 = infinite
-\                       FALLBACK_CORE  15:8   RW      0x20        Core fallback factor, Q4.4, 0 = infinite
+0x104   POLICY_CTRL     FALLBACK_L2    23:16  RW      0x20        L2 fallback factor of mode 4, Q4.4, 0 = infinite
+\                       FALLBACK_CORE  15:8   RW      0x20        Core fallback factor of mode 4, Q4.4, 0 = infinite
 \                       CONF_THRESH    5:4    RW      2           Table confidence threshold
 \                       MA_LEN         1:0    RW      0           Moving average length 8 << MA_LEN, 3 reserved
 0x108   POLICY_DELAY    UNCORE_DELAY   31:16  RW      0x0080      LLC and fabric entry delay, ticks
-\                       FIXED_DELAY    15:0   RW      0x0040      Fixed-delay mode wait, ticks
+\                       FIXED_DELAY    15:0   RW      0x0040      Wait of mode 2 and fallback of mode 5, ticks
 0x10C   STORM           THRESH         23:16  RW      0x10        Entries per interval for demotion
 \                       INTERVAL       15:0   RW      0x0400      Storm interval, ticks
 0x110   BIN_EDGE01      EDGE1          31:16  RW      0x0020      Duration bin edge 1, ticks

@@ -209,17 +209,14 @@ Policy settings
 ---------------
 
 The two measured modes are programmed as in the table below. The confidence
-threshold and the core fallback factor of 1.0, which waits one break-even time
-before gating a core when no prediction reaches it, were fixed before any
-measurement. The first bin edge is the core break-even time and the third is
-the break-even of a clean L2.
-
-The L2 fallback factor was fixed by a rule before its first measurement. It
-is the largest Q4.4 value for which the fallback wait of a clean L2 is no
-longer than the fallback wait of a core. A clean L2 breaks even at 128 ticks
-and a core waits 20 ticks, so the factor is 2/16 = 0.125 (0x02). A clean L2
-then waits 16 ticks, and an L2 with 20,000 dirty lines waits 85 ticks. The
-testbench checks that its L2 factor follows this rule.
+threshold was fixed before any measurement. The first bin edge is the core
+break-even time and the third is the break-even of a clean L2. The table mode
+waits the fixed delay whenever it does not gate at once (section Table-mode
+decision of the predictor specification), so it does not read the fallback
+factors. They keep the values of the earlier design, whose results are in
+section Earlier designs, and the testbench still checks the rule that set the
+L2 factor: the largest Q4.4 value for which the fallback wait of a clean L2 is
+no longer than that of a core, 2/16 = 0.125 (0x02).
 
 =================  ==============================  ==============================
 Register           Table mode                      Fixed-delay mode
@@ -238,9 +235,75 @@ Results
 =======
 
 The figures below were obtained with ``make quality`` on the 40,000-tick
-prefixes at 120 cycles per tick, with the policy settings above. Every run
-passed its checks (section Checks). Energies are in eu, and the ratios are
-to the oracle.
+prefixes at 120 cycles per tick, with the policy settings above, on the
+predictor with the fixed-delay fallback and the chooser. Every run passed its
+checks (section Checks). Energies are in eu, and the ratios are to the
+oracle. The whole traces at the nominal 480 cycles per tick
+(``dv/quality/run_quality.sh build/qual-nominal 480 0``) were started for
+this design but did not finish on the shared build machine, so no figure
+here comes from them.
+
+========  ===========  ===========  ===========  =======  =======  ===========  ===========
+Family    Table        Fixed delay  Oracle       Table    Fixed    Within 10%   Table not
+                                                 ratio    ratio                 above fixed
+========  ===========  ===========  ===========  =======  =======  ===========  ===========
+bimodal   174,311,278  174,876,358  172,021,415  1.0133   1.0166   met          met
+bursty    149,587,395  149,365,333  148,873,971  1.0048   1.0033   met          missed
+uniform   201,863,617  202,576,291  198,704,168  1.0159   1.0195   met          met
+timer     263,888,914  271,384,545  261,040,002  1.0109   1.0396   met          met
+========  ===========  ===========  ===========  =======  =======  ===========  ===========
+
+Table mode is within 10% of the oracle on every family. It uses less energy
+than fixed-delay mode on the bimodal (by 0.32%), uniform (0.35%) and timer
+(2.76%) families and more on the bursty family (by 0.15%), so the second
+target is still missed on bursty, by less than the 0.48% of the earlier
+design.
+
+The idle energy, the total less the busy time at running power, is given
+below.
+
+========  ===========  ===========  ===========  =======  =======
+Family    Table        Fixed delay  Oracle       Table    Fixed
+                                                 ratio    ratio
+========  ===========  ===========  ===========  =======  =======
+bimodal   35,805,102   36,370,182   33,515,239   1.068    1.085
+bursty    28,544,027   28,321,965   27,830,603   1.026    1.018
+uniform   35,681,385   36,394,059   32,521,936   1.097    1.119
+timer     36,523,954   44,019,585   33,675,042   1.085    1.307
+========  ===========  ===========  ===========  =======  =======
+
+The split between cores and L2s is listed below (energy in millions of eu,
+table / fixed delay / oracle).
+
+========  ==========================  ==========================
+Family    Cores                       L2s
+========  ==========================  ==========================
+bimodal   113.80 / 114.35 / 113.21    60.51 / 60.53 / 58.81
+bursty    123.29 / 123.07 / 122.63    26.30 / 26.30 / 26.25
+uniform   130.88 / 131.46 / 130.35    70.99 / 71.12 / 68.35
+timer     189.76 / 192.37 / 189.60    74.13 / 79.01 / 71.44
+========  ==========================  ==========================
+
+On the bursty family the L2s now spend what they spend in fixed-delay mode,
+because an L2 without a trusted long prediction waits the fixed delay. The
+remaining 0.22 million eu are lost on the cores, which switched off 67 times
+against 48 in fixed-delay mode. These are core events that the table, the
+moving average or a timer cap predicted long and that ended below the core
+break-even. A core's break-even equals the fixed delay (20 ticks), so a core
+loss only decrements its chooser counter, and a few short events in a storm
+are gated before the counter vetoes them. On the timer family the exact
+deadlines keep every short timer event clock gated, so the L2s switched off
+71 times and flushed 706,890 lines, against 105 and 2,351,017 in fixed-delay
+mode.
+
+Earlier designs
+---------------
+
+The first two designs fell back to the break-even time times a firmware
+factor, not to the fixed delay, and had no chooser. The second split the
+factor by context kind and used an L2 factor of 0.125. Its results, on the
+same prefixes and settings, are given below. It missed the second target on
+the bursty family by 0.48%.
 
 ========  ===========  ===========  ===========  =======  =======  ===========  ===========
 Family    Table        Fixed delay  Oracle       Table    Fixed    Within 10%   Table not
@@ -257,8 +320,8 @@ than fixed-delay mode on the bimodal (by 0.23%), uniform (0.29%) and timer
 (1.16%) families and more on the bursty family (by 0.48%), so the second
 target is missed on bursty.
 
-Idle energy
------------
+Idle energy of the second design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Most of the energy is spent while the cores run, which every policy pays
 alike. The table below gives the idle energy, the total less the busy time at
@@ -274,8 +337,8 @@ uniform   35,808,875   36,394,059   32,521,936   1.101    1.119
 timer     40,868,081   44,019,585   33,675,042   1.214    1.307
 ========  ===========  ===========  ===========  =======  =======
 
-Breakdown
----------
+Breakdown of the second design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The split between cores and L2s is listed below (energy in millions of eu,
 table / fixed delay / oracle).
@@ -307,8 +370,8 @@ lines, against 41 switch-offs and 152,507 lines with an L2 factor of 1.0.
 The oracle gated 39 cluster events, so most of the added switch-offs fell on
 events shorter than the L2's break-even.
 
-Earlier settings
-----------------
+First design
+~~~~~~~~~~~~
 
 Before the factor was split by kind, one factor of 1.0 set both the core
 wait and the L2 wait, which is the setting ``+FALLBACK_L2=16``. Table-mode
@@ -367,9 +430,8 @@ Each run fails if any of these checks fails:
 * every pre-flush wait that ends in the window, measured at the pins from
   the clock stop to the save request of a core or the flush request of an
   L2, is one the mode allows: the fixed delay, or in table mode 0 or the
-  fallback of the block's break-even at the L2's count during the event
-  (from 1 tick below to 16 cycles above), or, for a core, a wait cut within
-  16 cycles of its L2 stopping its clock;
+  fixed delay (from 1 tick below to 16 cycles above), or, for a core, a
+  wait cut within 16 cycles of its L2 stopping its clock;
 * the run finishes within its window plus 2000 ticks.
 
 The design's own concurrent assertions are enabled after power-on.
@@ -378,16 +440,21 @@ Running
 =======
 
 ``make quality`` builds ``tb_quality`` once in Verilator into ``build/qual``,
-runs the eight replays in parallel, prints every ``MEASURE quality <family>
+runs the eight replays in parallel at 120 cycles per tick on the
+40,000-tick prefixes, prints every ``MEASURE quality <family>
 <mode> <energy>`` line (with ``oracle`` as the mode for the oracle) and the
 tables above, and fails if a run cannot build, run or report, or if any of
 its checks fails. A missed target is printed as MISSED and does not fail the
 target. The whole target took between 3.5 and 7.5 minutes on an 8-core
-build machine shared with other jobs.
+build machine shared with other jobs. The same script takes the control
+cycles per tick and the prefix as optional arguments, so
+``dv/quality/run_quality.sh build/qual-nominal 480 0`` replays the whole
+traces at the nominal 480 cycles per tick.
 
 A single run is started with the plusargs ``+TRACE``, ``+FAMILY``, ``+MODE``
 (table or fixed), ``+CUT`` (prefix in ticks, 0 for the whole trace),
 ``+CLK_PER_TICK``, ``+FALLBACK`` and ``+FALLBACK_L2`` (the core and L2
-factors, Q4.4 in decimal), and ``+EVENT_LOG=1``
+factors, Q4.4 in decimal, read by the moving-average mode only), and
+``+EVENT_LOG=1``
 prints the clock stop, wait end and switch-off of every idle event. The
 harness runs in Verilator only.

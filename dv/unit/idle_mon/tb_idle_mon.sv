@@ -20,30 +20,30 @@ module tb_idle_mon;
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  logic [       1:0]            ma_len;
-  logic [ N_BIN-2:0][DUR_W-1:0] bin_edge;
-  logic [ DUR_W-1:0]            storm_interval;
-  logic [       7:0]            storm_thresh;
-  logic [TICK_W-1:0]            now;
-  logic                         now_valid;
-  logic                         tick;
-  logic                         aon_reset;
-  logic [N_CORE-1:0]            core_idle;
-  logic [N_CORE-1:0]            core_wake;
-  logic [N_CORE-1:0]            core_awake;
-  logic [ N_CTX-1:0]            ctx_idle;
-  logic [ N_CTX-1:0]            ctx_tag;
-  logic                         evt_valid;
-  logic [ CTX_W-1:0]            evt_ctx;
-  logic                         evt_entry;
-  logic                         evt_tag;
-  logic [ DUR_W-1:0]            evt_dur;
-  logic [ BIN_W-1:0]            evt_bin;
-  logic [HIST_W-1:0]            evt_hist;
-  logic [ DUR_W-1:0]            evt_ma;
-  logic                         evt_ma_valid;
-  logic                         evt_demoted;
-  logic                         init_done;
+  logic     [       1:0]            ma_len;
+  logic     [ N_BIN-2:0][DUR_W-1:0] bin_edge;
+  logic     [ DUR_W-1:0]            storm_interval;
+  logic     [       7:0]            storm_thresh;
+  logic     [TICK_W-1:0]            now;
+  logic                             now_valid;
+  logic                             tick;
+  logic                             aon_reset;
+  logic     [N_CORE-1:0]            core_idle;
+  logic     [N_CORE-1:0]            core_wake;
+  logic     [N_CORE-1:0]            core_awake;
+  logic     [ N_CTX-1:0]            ctx_idle;
+  evt_tag_t [ N_CTX-1:0]            ctx_tag;
+  logic                             evt_valid;
+  logic     [ CTX_W-1:0]            evt_ctx;
+  logic                             evt_entry;
+  evt_tag_t                         evt_tag;
+  logic     [ DUR_W-1:0]            evt_dur;
+  logic     [ BIN_W-1:0]            evt_bin;
+  logic     [HIST_W-1:0]            evt_hist;
+  logic     [ DUR_W-1:0]            evt_ma;
+  logic                             evt_ma_valid;
+  logic                             evt_demoted;
+  logic                             init_done;
 
   pnc_idle_mon u_dut (
       .i_clk           (clk),
@@ -164,34 +164,37 @@ module tb_idle_mon;
   // ===========================================================================
   // Model state, written from the specification
   // ===========================================================================
-  bit     m_idle         [N_CTX];
-  bit     m_tag          [N_CTX];
-  bit     m_pend_in      [N_CTX];
-  bit     m_pend_out     [N_CTX];
-  bit     m_out_tag      [N_CTX];
-  int     m_ptr;
-  longint m_enter_time   [N_CTX];
-  bit     m_void         [N_CTX];
-  bit     m_void_at_entry[N_CTX];
-  int     n_span_void;
-  int     m_hist         [N_CTX];
-  int     m_ring         [N_CTX] [32];
-  int     m_head         [N_CTX];
-  int     m_size         [N_CTX];
-  int     m_count        [N_CTX];
-  int     m_len;
-  int     m_storm        [N_CTX];
-  bit     m_demoted      [N_CTX];
-  int     m_interval;
+  bit       m_idle         [N_CTX];
+  evt_tag_t m_tag          [N_CTX];
+  bit       m_pend_in      [N_CTX];
+  bit       m_pend_out     [N_CTX];
+  evt_tag_t m_out_tag      [N_CTX];
+  int       m_ptr;
+  longint   m_enter_time   [N_CTX];
+  bit       m_void         [N_CTX];
+  bit       m_void_at_entry[N_CTX];
+  int       n_span_void;
+  int       m_hist         [N_CTX];
+  int       m_ring         [N_CTX] [32];
+  int       m_head         [N_CTX];
+  int       m_size         [N_CTX];
+  int       m_count        [N_CTX];
+  int       m_len;
+  int       m_storm        [N_CTX];
+  bit       m_demoted      [N_CTX];
+  int       m_interval;
 
   // Pipeline: served, timed
-  bit p1_valid, p1_exit, p1_tag;
+  bit p1_valid, p1_exit;
+  evt_tag_t p1_tag;
   int p1_ctx;
-  bit p2_valid, p2_exit, p2_tag, p2_demoted;
+  bit p2_valid, p2_exit, p2_demoted;
+  evt_tag_t p2_tag;
   int p2_ctx, p2_dur;
 
   // Expected registered outputs
-  bit e_valid, e_entry, e_tag, e_ma_valid, e_demoted, e_init;
+  bit e_valid, e_entry, e_ma_valid, e_demoted, e_init;
+  evt_tag_t e_tag;
   int e_ctx, e_dur, e_bin, e_hist, e_ma;
 
   function automatic int len_code(input logic [1:0] code);
@@ -368,7 +371,7 @@ module tb_idle_mon;
       if (served_in) m_pend_in[c] = 0;
       if (nxt[c] && !m_idle[c]) begin
         m_pend_in[c] = 1;
-        m_tag[c] = !m_tag[c];
+        m_tag[c] = m_tag[c] + 1'b1;
       end else if (!nxt[c] && m_idle[c]) begin
         if (m_pend_in[c]) begin
           m_pend_in[c] = 0;
@@ -824,26 +827,28 @@ module tb_idle_mon;
 
     // Table on core 9. Edges 10, 20, ..., 70, so 35 ticks is bin 3 with
     // lower edge 30, and 5 or 0 ticks is bin 0. The ring (N = 32) never
-    // fills, so a low confidence always gives the fallback of 99. Index
-    // 0o333 is trained {3,0}, {3,1}, {3,2}, {3,3} by events 3 to 6.
+    // fills, so a low confidence always gives the fixed delay of 4. Every
+    // event outlasts that delay, so the chooser keeps trusting the table.
+    // Index 0o333 is trained {3,0}, {3,1}, {3,2}, {3,3} by events 3 to 6.
     mode = {MODE_MAVG, MODE_TABLE, MODE_ALWAYS, MODE_ALWAYS};
     ma_len = 2'd2;
     resp_tbe = 16'd30;
     resp_fallback = 16'd99;
+    fixed_delay = 16'd4;
     path_reset();
-    for (int k = 0; k < 6; k++) core_event(9, 35, 9, 99, "table, low confidence");
+    for (int k = 0; k < 6; k++) core_event(9, 35, 9, 4, "table, low confidence");
     core_event(9, 35, 9, 0, "table, confidence 2, lower edge equals break-even");
 
     // A miss at confidence 3 keeps the bin: 0o333 becomes {3,2}
     core_event(9, 5, 9, 0, "table, confidence 3");
-    core_event(9, 35, 9, 99, "table, index 0o330");
-    core_event(9, 35, 9, 99, "table, index 0o303");
-    core_event(9, 35, 9, 99, "table, index 0o033 at confidence 1");
+    core_event(9, 35, 9, 4, "table, index 0o330");
+    core_event(9, 35, 9, 4, "table, index 0o303");
+    core_event(9, 35, 9, 4, "table, index 0o033 at confidence 1");
     core_event(9, 35, 9, 0, "table, kept bin after a miss");
 
     // Lower edge 30 is short of a break-even of 31: 0o333 is {3,3} now
     resp_tbe = 16'd31;
-    core_event(9, 35, 9, 99, "table, lower edge below break-even");
+    core_event(9, 35, 9, 4, "table, lower edge below break-even");
     resp_tbe = 16'd30;
 
     // An exit right behind its entry trains from the value just read:
@@ -857,15 +862,16 @@ module tb_idle_mon;
     core_wake[9] = 1'b0;
     repeat (40) step_cycle();
     check("table, one-cycle event, no decision", dec_count[9], 0);
-    core_event(9, 35, 9, 99, "table, index 0o330 again");
-    core_event(9, 35, 9, 99, "table, index 0o303 again");
-    core_event(9, 35, 9, 99, "table, index 0o033 at confidence 1 again");
+    core_event(9, 35, 9, 4, "table, index 0o330 again");
+    core_event(9, 35, 9, 4, "table, index 0o303 again");
+    core_event(9, 35, 9, 4, "table, index 0o033 at confidence 1 again");
     conf_thresh = 2'd3;
-    core_event(9, 35, 9, 99, "table, confidence 2 under threshold 3");
+    core_event(9, 35, 9, 4, "table, confidence 2 under threshold 3");
     conf_thresh = 2'd2;
+    fixed_delay = 16'd123;
 
-    // A register whose event ended is dropped before the tag comes round:
-    // event A ends before its result, B lasts one cycle, C has A's tag
+    // A register whose event ended is dropped: event A ends before its
+    // result, B lasts one cycle, C lasts
     mode = {MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS, MODE_MAVG};
     resp_fallback = 16'd77;
     clear_log();
@@ -886,13 +892,37 @@ module tb_idle_mon;
     check("ended events, no decision", dec_count[0], 0);
     core_idle[0] = 1'b1;
     repeat (40) step_cycle();
-    check("event with a recycled tag, one decision", dec_count[0], 1);
-    check("event with a recycled tag, wait", dec_last[0], 77);
+    check("event C, one decision", dec_count[0], 1);
+    check("event C, wait", dec_last[0], 77);
     core_wake[0] = 1'b1;
     core_idle[0] = 1'b0;
     step_cycle();
     core_wake[0] = 1'b0;
     repeat (10) step_cycle();
+
+    // Three events of one cycle each, one cycle apart, then a long one: the
+    // first entry is checked for liveness while the third event is idle
+    for (int gap = 1; gap <= 2; gap++) begin
+      clear_log();
+      for (int ev = 0; ev < 3; ev++) begin
+        core_idle[0] = 1'b1;
+        step_cycle();
+        core_wake[0] = 1'b1;
+        core_idle[0] = 1'b0;
+        step_cycle();
+        core_wake[0] = 1'b0;
+        repeat (gap - 1) step_cycle();
+      end
+      core_idle[0] = 1'b1;
+      repeat (40) step_cycle();
+      check($sformatf("four events %0d cycles apart, one decision", gap + 1), dec_count[0], 1);
+      check($sformatf("four events %0d cycles apart, wait", gap + 1), dec_last[0], 77);
+      core_wake[0] = 1'b1;
+      core_idle[0] = 1'b0;
+      step_cycle();
+      core_wake[0] = 1'b0;
+      repeat (10) step_cycle();
+    end
 
     // Sixteen cores idle in one cycle: 20 decisions, in order
     mode = {MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS};

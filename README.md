@@ -92,8 +92,9 @@ Each figure names the target that measured it.
 | Wake from clock gate to clock enable, L2 running and L2 clock gated | at most 6 cycles | 3 and 3 cycles | `make test` (`lat_clkgate`) |
 | Controller overhead of a power-gated core exit beyond model delays, L2 running / L2 off / L2 and LLC off / L2, LLC and fabric off | at most 40 cycles | 14 / 22 / 30 / 38 cycles | `make test` (`lat_exit`) |
 | Last gating decision with all 16 cores idle in one cycle, core / L2 | at most 96 cycles | 71 / 63 cycles | `make test` (`lat_decision`) |
-| Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer | within 10 % on every family | +1.4 / +0.8 / +1.7 / +2.8 % | `make quality` |
-| Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer | no worse on any family | -0.2 / +0.5 / -0.3 / -1.2 %, missed on bursty | `make quality` |
+| Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.3 / +0.5 / +1.6 / +1.1 % | `make quality` |
+| Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.3 / +2.0 / +4.0 % | `make quality` |
+| Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.3 / +0.15 / -0.4 / -2.8 %, missed on bursty | `make quality` |
 | Capping step response | within 3 % in 20 windows, 5 % overshoot | not built | none |
 
 The test suite itself runs 10 unit testbenches and 22 top-level tests in
@@ -116,10 +117,12 @@ waived and 2 known survivors.
   it. The top-level tests `pkg_sleep_reset` and `pkg_sleep_apb` fail for
   this reason and are listed in `dv/known_failures.txt`.
 - Decision quality misses "no worse than fixed-delay mode" on the bursty
-  family by 0.5 % after two attempts (one fallback factor, then one per
-  break-even kind). The per-kind factor also costs the timer family 2.7 %
-  against the single factor. The figures and the energy model are in
-  `doc/quality.rst`.
+  family by 0.15 % after three designs (a break-even fallback with one
+  factor, then one factor per kind, then the fixed-delay fallback with a
+  per-context chooser). The remaining loss is on core events gated at once
+  during storms. The figures come from 40,000-tick prefixes at 120 cycles
+  per tick; the whole traces at the nominal 480 cycles per tick have not
+  been replayed to the end. The energy model is in `doc/quality.rst`.
 - The exit-overhead test holds every rail at the top VID. With a rail at its
   floor, an exit also waits for the regulator to climb and the PLL to relock.
   That wait is model delay, but the linear-delay method of the test cannot
@@ -129,9 +132,6 @@ waived and 2 known survivors.
 - Mutants M04 and M08 survive. Both change the reset value of a register
   whose effect is masked while no context is idle after reset. They are not
   yet proved equivalent.
-- The predictor's event tag is one bit. When a context has three idle events
-  within one decision latency, a late decision can land on the third event,
-  which is idle with the same tag.
 - Timing of the synthesized netlist before placement (`make synth`) shows
   -750 ps of setup slack at the slow corner on unbuffered high-fanout nets
   in `pnc_idle_mon`. The flow's repair steps buffer them, and the placed
