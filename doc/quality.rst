@@ -211,9 +211,10 @@ Policy settings
 The two measured modes are programmed as in the table below. The confidence
 threshold was fixed before any measurement. The first bin edge is the core
 break-even time and the third is the break-even of a clean L2. The table mode
-waits the fixed delay whenever it does not gate at once (section Table-mode
-decision of the predictor specification), so it does not read the fallback
-factors. They keep the values of the earlier design, whose results are in
+waits the fixed delay whenever it does not gate at once, except on an event
+whose timer deadline is known and below the break-even, which stays clock
+gated (section Table-mode decision of the predictor specification). It does
+not read the fallback factors. They keep the values of the earlier design, whose results are in
 section Earlier designs, and the testbench still checks the rule that set the
 L2 factor: the largest Q4.4 value for which the fallback wait of a clean L2 is
 no longer than that of a core, 2/16 = 0.125 (0x02).

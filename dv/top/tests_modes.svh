@@ -451,6 +451,15 @@ task automatic tt_bounce(input string what);
   raise_irq(7, r0);
   wait_running_mask(N_DOM'(1) << 7, 200, spent);
   check(spent < 200, $sformatf("%s: core 7 wakes", what));
+  // The interrupt stays up until the core executes, which is also when it
+  // can take WFI again
+  spent = 0;
+  while (!core_executing[7] && spent < 200) begin
+    @(posedge i_clk);
+    #1;
+    spent++;
+  end
+  check(spent < 200, $sformatf("%s: core 7 executes", what));
   i_core_irq[7] = 1'b0;
   core_enter_wfi(16'h0080, r0);
 endtask
@@ -492,9 +501,9 @@ task automatic t_tag_three_events();
   tt_clear();
   tt_on = 1'b1;
   core_enter_wfi(16'h00F0, idle_at);
-  while (tt_n_rise == 0) @(posedge i_clk);
+  while (tt_n_rise == 0 && cyc < idle_at + 200) @(posedge i_clk);
   tt_bounce("first bounce");
-  while (tt_n_rise < 2) @(posedge i_clk);
+  while (tt_n_rise < 2 && cyc < tt_rise[0] + 200) @(posedge i_clk);
   tt_bounce("second bounce");
   while (tt_n_rise < 3 && cyc < tt_rise[0] + 200) @(posedge i_clk);
   check_eq("three cluster events", 3, tt_n_rise);

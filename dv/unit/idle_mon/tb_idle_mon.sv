@@ -950,8 +950,12 @@ module tb_idle_mon;
     repeat (80) step_cycle();
     all_ok = 1;
     last   = 0;
+    // Clusters 0 and 1 are in table mode, which falls back to the fixed delay
     for (int c = 0; c < N_CTX; c++) begin
-      if (dec_count[c] != 1 || dec_last[c] != int'(resp_fallback)) all_ok = 0;
+      int fallback;
+      fallback = (((c < N_CORE) ? c / CORES_PER_CLUSTER : c - N_CORE) < 2) ? int'(fixed_delay)
+               : int'(resp_fallback);
+      if (dec_count[c] != 1 || dec_last[c] != fallback) all_ok = 0;
       if (dec_step[c] > last) last = dec_step[c];
     end
     check("burst through break-even, one fallback each", all_ok, 1);
