@@ -155,11 +155,7 @@ module pnc_top
   logic       [   ENERGY_W-1:0]              pkg_energy;
   logic       [   ENERGY_W-1:0]              energy_snap;
   logic                                      energy_snap_valid;
-  // The package power strobe is read by the capping loop, which is not
-  // built yet.
-  // verilator lint_off UNUSEDSIGNAL
   logic                                      pkg_power_valid;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Flush interfaces
   logic       [  N_CLUSTER-1:0][DIRTY_W-1:0] l2_dirty;
@@ -213,6 +209,17 @@ module pnc_top
   logic [EVT_CODE_W-1:0]                 dvfs_evt_code;
   logic                                  dvfs_evt_ack;
   logic                                  aon_evt_r;
+
+  // Capping, thermal limits and current throttle
+  logic [     N_PLL-1:0][    FREQ_W-1:0] ceiling;
+  logic [    N_RAIL-1:0][  PSTATE_W-1:0] therm_pstate;
+  logic [    FRAC_W-1:0]                 cap_frac;
+  logic                                  cap_sat;
+  logic                                  cap_hold;
+  logic                                  irq_trip;
+  logic                                  irq_hot;
+  logic                                  irq_cap_sat;
+  logic                                  irq_stale;
 
   // Post-reset RAM clearing
   logic                                  idle_init_done;
@@ -379,10 +386,6 @@ module pnc_top
       .o_dec_wait      (dec_wait),
       .o_init_done     (predict_init_done)
   );
-
-  // The capping client is not built yet, so its datapath port idles
-  assign dp_req[DP_CAP] = 1'b0;
-  assign dp_op[DP_CAP]  = '0;
 
   pnc_breakeven u_breakeven (
       .i_clk            (i_clk),
@@ -594,8 +597,7 @@ module pnc_top
       .i_to_rail       (cfg.to_rail),
       .i_to_pll        (cfg.to_pll),
       .i_dom_state     (dom_state),
-      // Capping and thermal limits are not built, so no ceiling applies
-      .i_ceiling       ('1),
+      .i_ceiling       (ceiling),
       // The package sleep sequence is not built
       .i_pkg_sleep     (1'b0),
       .o_rail_vid      (o_rail_vid),
@@ -674,9 +676,60 @@ module pnc_top
     end
   end
 
-  assign evt_valid[N_DOM]   = dvfs_evt_valid || aon_evt_r;
-  assign evt_code[N_DOM]    = dvfs_evt_valid ? dvfs_evt_code : EVT_AON_RESET;
-  assign dvfs_evt_ack       = evt_ack[N_DOM] && dvfs_evt_valid;
+  assign evt_valid[N_DOM] = dvfs_evt_valid || aon_evt_r;
+  assign evt_code[N_DOM]  = dvfs_evt_valid ? dvfs_evt_code : EVT_AON_RESET;
+  assign dvfs_evt_ack     = evt_ack[N_DOM] && dvfs_evt_valid;
+
+  // ===========================================================================
+  // Power cap, thermal limits and current throttle
+  // ===========================================================================
+  pnc_cap u_cap (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_tick            (tick),
+      .i_cap_en          (cfg.cap_en),
+      .i_cap_pll_mask    (cfg.cap_pll_mask),
+      .i_power_limit     (cfg.power_limit),
+      .i_pi_kp           (cfg.pi_kp),
+      .i_pi_ki           (cfg.pi_ki),
+      .i_pi_band         (cfg.pi_band),
+      .i_cap_min_step    (cfg.cap_min_step),
+      .i_therm_hot       (cfg.therm_hot),
+      .i_therm_hyst      (cfg.therm_hyst),
+      .i_therm_crit      (cfg.therm_crit),
+      .i_therm_interval  (cfg.therm_interval),
+      .i_cur_weight      (cfg.cur_weight),
+      .i_cur_limit       (cfg.cur_limit),
+      .i_cur_hyst        (cfg.cur_hyst),
+      .i_pstate          (cfg.pstate),
+      .i_pkg_power       (pkg_power),
+      .i_pkg_power_valid (pkg_power_valid),
+      .i_rail_temp       (rail_temp),
+      .i_rail_temp_valid (rail_temp_valid),
+      .i_sensor_stale    (sensor_stale),
+      .i_core_activity   (i_dom_activity[DOM_CORE0+:N_CORE]),
+      .i_pll_relock      (pll_relock),
+      .i_rail_vid        (rail_vid_now),
+      .o_ceiling         (ceiling),
+      .o_therm_pstate    (therm_pstate),
+      .o_cap_frac        (cap_frac),
+      .o_cap_sat         (cap_sat),
+      .o_cap_hold        (cap_hold),
+      .o_thermal_trip    (o_thermal_trip),
+      .o_cluster_throttle(o_cluster_throttle),
+      .o_dp_req          (dp_req[DP_CAP]),
+      .o_dp_op           (dp_op[DP_CAP]),
+      .i_dp_gnt          (dp_gnt[DP_CAP]),
+      .i_dp_res_valid    (dp_res_valid[DP_CAP]),
+      .i_dp_res          (dp_res),
+      .o_evt_valid       (evt_valid[EVT_SRC_LIMIT]),
+      .o_evt_code        (evt_code[EVT_SRC_LIMIT]),
+      .i_evt_ack         (evt_ack[EVT_SRC_LIMIT]),
+      .o_irq_trip        (irq_trip),
+      .o_irq_hot         (irq_hot),
+      .o_irq_cap_sat     (irq_cap_sat),
+      .o_irq_stale       (irq_stale)
+  );
 
   // ===========================================================================
   // Status, hardware updates and interrupt sources
@@ -687,6 +740,10 @@ module pnc_top
   always_comb begin
     irq_set              = '0;
     irq_set[IRQ_AON_RST] = aon_reset;
+    irq_set[IRQ_TRIP]    = irq_trip;
+    irq_set[IRQ_HOT]     = irq_hot;
+    irq_set[IRQ_CAP_SAT] = irq_cap_sat;
+    irq_set[IRQ_STALE]   = irq_stale;
   end
 
   always_comb begin
@@ -698,32 +755,25 @@ module pnc_top
     sts.now_valid         = now_valid;
     sts.rail_vid          = rail_vid_now;
     sts.pll_freq          = pll_freq_now;
+    sts.pll_ceiling       = ceiling;
+    sts.therm_pstate      = therm_pstate;
+    sts.cap_frac          = cap_frac;
+    sts.cap_sat           = cap_sat;
+    sts.cap_hold          = cap_hold;
+    sts.throttle          = o_cluster_throttle;
+    sts.therm_trip        = o_thermal_trip;
     sts.rail_temp         = rail_temp;
     sts.sensor_stale      = sensor_stale;
     sts.pkg_power         = pkg_power;
     sts.pkg_energy        = pkg_energy;
     sts.energy_snap       = energy_snap;
     sts.energy_snap_valid = energy_snap_valid;
-
-    // The capping status reads as an uncapped loop until the capping unit is
-    // built: full ceiling fraction and the top thermal P-state on every rail
-    sts.cap_frac          = '1;
-    sts.therm_pstate      = {N_RAIL{PSTATE_W'(N_PSTATE - 1)}};
   end
 
   // ===========================================================================
-  // Package sleep hold and the limits event source, idle until their units
-  // are built
+  // Package sleep hold, idle until its unit is built
   // ===========================================================================
-  assign evt_valid[EVT_SRC_LIMIT] = 1'b0;
-  assign evt_code[EVT_SRC_LIMIT]  = EVT_NONE;
-  assign apb_hold                 = 1'b0;
-
-  // ===========================================================================
-  // Outputs of units not built yet, held at their off values
-  // ===========================================================================
-  assign o_thermal_trip           = 1'b0;
-  assign o_cluster_throttle       = '0;
+  assign apb_hold = 1'b0;
 
   // ===========================================================================
   // Assertions
