@@ -4,6 +4,7 @@ dv/bfm/pnc_domain_bfm.sv
 dv/bfm/pnc_rail_bfm.sv
 dv/bfm/pnc_pll_bfm.sv
 dv/bfm/pnc_apb_bfm.sv
+dv/top/pnc_cap_plant.sv
 dv/quality/pnc_qual_energy_pkg.sv
 dv/quality/pnc_qual_l2.sv
 dv/quality/pnc_qual_meter.sv

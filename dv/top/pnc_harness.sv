@@ -162,10 +162,27 @@ module pnc_harness
   );
 
   // ===========================================================================
-  // Core models
+  // Activity plant for the capping tests
   // ===========================================================================
   logic [N_CORE-1:0][N_CLASS-1:0] core_activity;
+  logic [         7:0]              plant_core_rate[N_CORE];
 
+  pnc_cap_plant u_plant (
+      .i_clk            (i_clk),
+      .i_por_n          (por_n),
+      .i_pll_freq       (pll_freq_out),
+      .i_pll_lock       (i_pll_lock),
+      .i_dom_clk_en     (o_dom_clk_en),
+      .i_core_rate      (core_act_rate),
+      .i_core_activity  (core_activity),
+      .i_uncore_activity(uncore_activity),
+      .o_core_rate      (plant_core_rate),
+      .o_dom_activity   (i_dom_activity)
+  );
+
+  // ===========================================================================
+  // Core models
+  // ===========================================================================
   for (genvar c = 0; c < N_CORE; c++) begin : g_core
     pnc_core_bfm #(
         .ID(c)
@@ -184,16 +201,11 @@ module pnc_harness
         .i_wfi          (core_wfi[c]),
         .i_quiesce_delay(core_qdelay[c]),
         .i_wake_delay   (core_wake_delay[c]),
-        .i_act_rate     (core_act_rate[c]),
+        .i_act_rate     (plant_core_rate[c]),
         .o_awake        (core_awake[c]),
         .o_executing    (core_executing[c]),
         .o_wakes        (core_wakes[c])
     );
-  end
-
-  always_comb begin
-    i_dom_activity = uncore_activity;
-    for (int c = 0; c < N_CORE; c++) i_dom_activity[c] = core_activity[c];
   end
 
   // ===========================================================================

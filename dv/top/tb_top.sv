@@ -549,6 +549,7 @@ module tb_top;
   `include "tests_cluster.svh"
   `include "tests_latency.svh"
   `include "tests_modes.svh"
+  `include "tests_cap.svh"
 
   // ===========================================================================
   // Test dispatch
@@ -576,6 +577,11 @@ module tb_top;
     else if (name == "modes_all") t_modes_all();
     else if (name == "policy_change") t_policy_change();
     else if (name == "commit_burst") t_commit_burst();
+    else if (name == "cap_step") t_cap_step();
+    else if (name == "cap_relock_traffic") t_cap_relock_traffic();
+    else if (name == "therm_hyst") t_therm_hyst();
+    else if (name == "throttle_lat") t_throttle_lat();
+    else if (name == "lat_decision_est") t_lat_decision_est();
     else begin
       $display("FAIL unknown test %s", name);
       n_fail = n_fail + 1;
