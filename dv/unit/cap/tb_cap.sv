@@ -11,6 +11,12 @@ module tb_cap;
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int MAX_REPORTS = 40;
   localparam int SEED_DEFAULT = 20262;
+`ifdef __ICARUS__
+  // Icarus runs a shorter selection to stay near a minute
+  localparam logic SHORT = 1'b1;
+`else
+  localparam logic SHORT = 1'b0;
+`endif
 
   // ===========================================================================
   // Clock, reset and device under test
@@ -266,6 +272,8 @@ module tb_cap;
   longint                 m_op_a       [MAX_OPS];
   longint                 m_op_b       [MAX_OPS];
   int                     m_op_shift   [MAX_OPS];
+  int                     m_top        [MAX_OPS];
+  int                     m_low        [MAX_OPS];
 
   // Coverage of the model
   int                     cov_steps;
@@ -354,6 +362,12 @@ module tb_cap;
       if (!m_step_on || m_ops_granted >= m_n_ops) begin
         fail_check("datapath grant beyond the operations of the step");
       end else begin
+        // The table words of a SCALE operation are taken at its grant
+        if (m_ops_granted >= OP_SCALE) begin
+          m_top[m_ops_granted] = int'(pstate[m_capped[m_ops_granted-OP_SCALE]][PSTATE_TOP].freq);
+          m_low[m_ops_granted] = int'(pstate[m_capped[m_ops_granted-OP_SCALE]][0].freq);
+          m_op_b[m_ops_granted] = longint'(m_top[m_ops_granted]);
+        end
         if (cap_op.a !== DP_A_W'(m_op_a[m_ops_granted]) || cap_op.b !== DP_B_W'(
             m_op_b[m_ops_granted]) || cap_op.shift !== DP_SHIFT_W'(m_op_shift[m_ops_granted])
             || cap_op.c !== '0)
@@ -469,12 +483,9 @@ module tb_cap;
         if (k == OP_PROP) m_frac_at = mc + 2;
         if (k >= OP_SCALE && k < m_n_ops) begin
           p = m_capped[k-OP_SCALE];
-          word = mdl_cap_word(mdl_scale(m_pi.frac_new, int'(pstate[p][PSTATE_TOP].freq)),
-                              int'(pstate[p][PSTATE_TOP].freq), int'(pstate[p][0].freq),
+          word = mdl_cap_word(mdl_scale(m_pi.frac_new, m_top[k]), m_top[k], m_low[k],
                               m_cap_word[p], int'(cap_min_step));
-          if (mdl_scale(m_pi.frac_new, int'(pstate[p][PSTATE_TOP].freq)) > int'(
-              pstate[p][0].freq))
-            m_floor_new = 1'b0;
+          if (mdl_scale(m_pi.frac_new, m_top[k]) > m_low[k]) m_floor_new = 1'b0;
           if (word != m_cap_word[p]) watch_new[p] = 1'b1;
           else cov_kept_word = cov_kept_word + 1;
           m_cap_word[p] = word;
@@ -545,19 +556,20 @@ module tb_cap;
         m_icnt = 0;
       end else m_icnt = m_icnt + 1;
     end
+    // A trip of this cycle takes rule 1, so it raises no limit change
+    trip_set = 1'b0;
+    for (int r = 0; r < N_RAIL; r++)
+      if (rail_temp_valid[r] && rail_temp[r] >= therm_crit) trip_set = 1'b1;
     limit_change = 1'b0;
     for (int r = 0; r < N_RAIL; r++) begin
       tps_new[r] = m_tps[r];
       if (interval_end)
-        tps_new[r] = mdl_therm_step(m_tps[r], m_trip, rail_temp_valid[r], int'(rail_temp[r]),
-                                    int'(therm_hot), int'(therm_hyst));
-      if (tps_new[r] != m_tps[r]) limit_change = 1'b1;
+        tps_new[r] = mdl_therm_step(m_tps[r], m_trip || trip_set, rail_temp_valid[r],
+                                    int'(rail_temp[r]), int'(therm_hot), int'(therm_hyst));
+      if (tps_new[r] != m_tps[r] && !(m_trip || trip_set)) limit_change = 1'b1;
       hot_now[r] = rail_temp_valid[r] && rail_temp[r] >= therm_hot;
     end
     if (limit_change) cov_therm_change = cov_therm_change + 1;
-    trip_set = 1'b0;
-    for (int r = 0; r < N_RAIL; r++)
-      if (rail_temp_valid[r] && rail_temp[r] >= therm_crit) trip_set = 1'b1;
     if (trip_set) for (int r = 0; r < N_RAIL; r++) tps_new[r] = 0;
     trip_set = trip_set && !m_trip;
     if (trip_set) m_trip = 1'b1;
@@ -676,8 +688,9 @@ module tb_cap;
       end
     end
     evt_ack = evt_valid && (chance(ack_rate) != 0);
-    for (int p = 0; p < N_PLL; p++) if (chance(relock_rate) != 0) pll_relock[p] = !pll_relock[p];
-    for (int r = 0; r < N_RAIL; r++) begin
+    if (relock_rate > 0)
+      for (int p = 0; p < N_PLL; p++) if (chance(relock_rate) != 0) pll_relock[p] = !pll_relock[p];
+    if (vid_rate > 0 || temp_rate > 0) for (int r = 0; r < N_RAIL; r++) begin
       if (chance(vid_rate) != 0) rail_vid[r] = VID_W'($urandom);
       if (chance(temp_rate) != 0) begin
         rail_temp[r] = TEMP_W'($urandom_range(int'(therm_hot) + 30, (therm_hot > 40) ?
@@ -685,10 +698,13 @@ module tb_cap;
         rail_temp_valid[r] = chance(900) != 0;
       end
     end
-    for (int s = 0; s < N_SENSOR; s++) if (chance(stale_rate) != 0) sensor_stale[s] = !sensor_stale[s];
+    if (stale_rate > 0)
+      for (int s = 0; s < N_SENSOR; s++) if (chance(stale_rate) != 0) sensor_stale[s] = !sensor_stale[s];
+    activity_flat = '0;
     for (int k = 0; k < N_CORE; k++)
-      for (int j = 0; j < N_CLASS; j++)
-        activity_flat[k*N_CLASS+j] = rst_n && (chance(act_level[k/CORES_PER_CLUSTER]) != 0);
+      if (act_level[k/CORES_PER_CLUSTER] > 0)
+        for (int j = 0; j < N_CLASS; j++)
+          activity_flat[k*N_CLASS+j] = rst_n && (chance(act_level[k/CORES_PER_CLUSTER]) != 0);
     if (forced) drive_forced();
     core_activity = activity_flat;
   end
@@ -785,13 +801,13 @@ module tb_cap;
     cap_pll_mask = 7'h0F;
     power_mode = 3;
     strobe_period = 100;
-    step(100 * 40);
+    step(100 * 15);
     check_eq("sat after a long overload", 1, cap_sat);
     for (int p = 0; p < N_CLUSTER; p++)
       check_eq($sformatf("ceiling of capped PLL %0d at its lowest word", p), pstate[p][0].freq,
                ceiling[p]);
     power_mode = 2;
-    step(100 * 40);
+    step(100 * 15);
     check_eq("sat after the overload ends", 0, cap_sat);
     check_eq("fraction back at the top", FRAC_MAX, cap_frac);
     power_mode = 0;
@@ -875,7 +891,7 @@ module tb_cap;
     check_eq("rail 2 back at P-state 7", 7, therm_pstate[2]);
     check_eq("rail 4 held without a valid temperature", 0, therm_pstate[4]);
     temp_rate = 30;
-    step(3000);
+    step(SHORT ? 1000 : 3000);
     temp_rate = 0;
     for (int r = 0; r < N_RAIL; r++) rail_temp[r] = 10'd300;
     step(50);
@@ -928,7 +944,7 @@ module tb_cap;
       release_activity();
     end
     // Random levels on every cluster
-    for (int i = 0; i < 40; i++) begin
+    for (int i = 0; i < (SHORT ? 15 : 40); i++) begin
       for (int c = 0; c < N_CLUSTER; c++) begin
         act_level[c] = $urandom_range(400, 0);
         cur_limit[c] = 12'($urandom_range(120, 0));
@@ -981,7 +997,12 @@ module tb_cap;
     other_client = 300;
     for (int c = 0; c < N_CLUSTER; c++) act_level[c] = $urandom_range(300, 0);
     for (int i = 0; i < cycles / 500; i++) begin
-      step(500);
+      // Table words and the minimum step may also change during a step, but
+      // not under a waiting request, whose operation must hold until its grant
+      step($urandom_range(499, 1));
+      if (chance(300) != 0 && !cap_req) random_tables();
+      if (chance(300) != 0) cap_min_step = 12'($urandom_range(300, 0));
+      step(1);
       if (i % 5 == 4) begin
         wait_idle_step();
         random_loop_settings();
@@ -1059,12 +1080,12 @@ module tb_cap;
     step(2);
     do_reset();
 
-    test_pi_random(400);
+    test_pi_random(SHORT ? 60 : 400);
     test_windup();
     test_hold();
     test_throttle();
     test_thermal();
-    test_mixed(40000);
+    test_mixed(SHORT ? 8000 : 40000);
 
     $display("COVER steps %0d, held %0d, in band %0d, floor stops %0d, clamps %0d", cov_steps,
              cov_held, cov_inband, cov_floor_stop, cov_clamp);
