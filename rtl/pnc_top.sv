@@ -147,15 +147,10 @@ module pnc_top
   logic       [N_DP_CLIENT-1:0]              dp_req;
   dp_op_t     [N_DP_CLIENT-1:0]              dp_op;
 
-  // Sensor front end and power estimation
-  logic       [     N_RAIL-1:0][ TEMP_W-1:0] rail_temp;
-  logic       [     N_RAIL-1:0]              rail_temp_valid;
-  logic       [   N_SENSOR-1:0]              sensor_stale;
-  logic       [    POWER_W-1:0]              pkg_power;
+  // Power estimation
   logic       [   ENERGY_W-1:0]              pkg_energy;
   logic       [   ENERGY_W-1:0]              energy_snap;
   logic                                      energy_snap_valid;
-  logic                                      pkg_power_valid;
 
   // Flush interfaces
   logic       [  N_CLUSTER-1:0][DIRTY_W-1:0] l2_dirty;
@@ -220,6 +215,13 @@ module pnc_top
   logic                                  irq_hot;
   logic                                  irq_cap_sat;
   logic                                  irq_stale;
+
+  // Package power and rail temperatures
+  logic [   POWER_W-1:0]                 pkg_power;
+  logic                                  pkg_power_valid;
+  logic [    N_RAIL-1:0][    TEMP_W-1:0] rail_temp;
+  logic [    N_RAIL-1:0]                 rail_temp_valid;
+  logic [  N_SENSOR-1:0]                 sensor_stale;
 
   // Post-reset RAM clearing
   logic                                  idle_init_done;
@@ -756,19 +758,20 @@ module pnc_top
     sts.rail_vid          = rail_vid_now;
     sts.pll_freq          = pll_freq_now;
     sts.pll_ceiling       = ceiling;
-    sts.therm_pstate      = therm_pstate;
-    sts.cap_frac          = cap_frac;
-    sts.cap_sat           = cap_sat;
-    sts.cap_hold          = cap_hold;
-    sts.throttle          = o_cluster_throttle;
-    sts.therm_trip        = o_thermal_trip;
     sts.rail_temp         = rail_temp;
+    sts.therm_pstate      = therm_pstate;
     sts.sensor_stale      = sensor_stale;
     sts.pkg_power         = pkg_power;
     sts.pkg_energy        = pkg_energy;
     sts.energy_snap       = energy_snap;
     sts.energy_snap_valid = energy_snap_valid;
+    sts.cap_frac          = cap_frac;
+    sts.cap_sat           = cap_sat;
+    sts.cap_hold          = cap_hold;
+    sts.throttle          = o_cluster_throttle;
+    sts.therm_trip        = o_thermal_trip;
   end
+
 
   // ===========================================================================
   // Package sleep hold, idle until its unit is built
