@@ -31,6 +31,7 @@ rtl/pnc_cap.sv
 rtl/pnc_top.sv
 dv/model/pnc_model_seq_pkg.sv
 dv/model/pnc_model_cap_pkg.sv
+dv/model/pnc_model_est_pkg.sv
 dv/bfm/pnc_core_bfm.sv
 dv/bfm/pnc_l2_bfm.sv
 dv/bfm/pnc_domain_bfm.sv

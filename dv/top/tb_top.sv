@@ -550,6 +550,7 @@ module tb_top;
   `include "tests_latency.svh"
   `include "tests_modes.svh"
   `include "tests_cap.svh"
+  `include "tests_est.svh"
 
   // ===========================================================================
   // Test dispatch
@@ -577,6 +578,7 @@ module tb_top;
     else if (name == "modes_all") t_modes_all();
     else if (name == "policy_change") t_policy_change();
     else if (name == "commit_burst") t_commit_burst();
+    else if (name == "est_energy") t_est_energy();
     else if (name == "cap_step") t_cap_step();
     else if (name == "cap_relock_traffic") t_cap_relock_traffic();
     else if (name == "therm_hyst") t_therm_hyst();

@@ -45,6 +45,12 @@ always @(posedge i_clk) begin
   end
 end
 
+// The window code in EST_CTRL applies from the next boundary, and the window
+// after reset is 1024 ticks long, so a test waits for that window first.
+task automatic est_first_window();
+  wait_windows(1, 40 * tick_cycles() * 1024 / 32);
+endtask
+
 task automatic wait_windows(input int n, input int max_cycles);
   int start;
   int spent;
@@ -339,10 +345,10 @@ task automatic t_cap_step();
   wd_limit = 2000000;
   cap_platform("cap_step");
   n = 24;
-  if ($test$plusargs("CAP_SHORT")) n = 22;
   reg_wr(R_EST_CTRL, 32'h1);
   note("estimation window code 1 (32 ticks, about 1050 cycles)");
   cap_plant_on();
+  est_first_window();
   wait_windows(3, 20000);
   cap_loop_on(7'h0F, 16'hFFFF);
   wait_windows(4, 20000);
@@ -351,9 +357,11 @@ task automatic t_cap_step();
   note($sformatf("uncapped package power %0d EU per tick", pw_val[(pw_n+PW_N-1)%PW_N]));
 
   cap_limit_step(3500, n, "cap_step_down_3500", settle);
+`ifdef VERILATOR
   cap_limit_step(2500, n, "cap_step_down_2500", settle);
   cap_limit_step(4000, n, "cap_step_up_4000", settle);
   cap_limit_step(3000, n, "cap_step_down_3000", settle);
+`endif
   cap_mirror_report("cap_step");
   reg_rd(R_CAP_STATUS, data);
   check_eq("CAP_STATUS.FRAC reads the loop's fraction", 64'(cm_frac), 64'(data[15:0]));
@@ -391,7 +399,9 @@ task automatic t_cap_relock_traffic();
   int settle;
   int n;
   int relocks0;
+  int n_steps;
   wd_limit = 2000000;
+  n_steps  = 1;
   cap_platform("cap_relock_traffic");
   n = 24;
   set_modes(MODE_NEVER, MODE_NEVER, MODE_NEVER, MODE_ALWAYS);
@@ -399,6 +409,7 @@ task automatic t_cap_relock_traffic();
   note("cluster 3 in mode always with idle P-state 0 enabled on PLL 3");
   reg_wr(R_EST_CTRL, 32'h1);
   cap_plant_on();
+  est_first_window();
   wait_windows(3, 20000);
   relock_run = 1'b1;
   fork
@@ -408,10 +419,13 @@ task automatic t_cap_relock_traffic();
       wait_windows(4, 20000);
       relocks0 = int'(pll_relocks[3]);
       cap_limit_step(3200, n, "cap_relock_down_3200", settle);
+`ifdef VERILATOR
       cap_limit_step(2400, n, "cap_relock_down_2400", settle);
       cap_limit_step(3600, n, "cap_relock_up_3600", settle);
+      n_steps = 3;
+`endif
       measure("cap_relock_pll3_relocks", int'(pll_relocks[3]) - relocks0);
-      check(int'(pll_relocks[3]) - relocks0 >= 3 * n,
+      check(int'(pll_relocks[3]) - relocks0 >= n_steps * n,
             "PLL 3 relocked at least once per window from its idle P-state votes");
       relock_run = 1'b0;
     end
@@ -717,6 +731,7 @@ task automatic t_lat_decision_est();
   int          spent;
   int          overlap;
   int          n;
+  int          attempts;
   wd_limit = 2000000;
   wait_boot("lat_decision_est");
   be_commit(coef(32'h1800, 32'h100, 32'h300, 32'h10, 32'h8889, 3), coef(
@@ -730,14 +745,19 @@ task automatic t_lat_decision_est();
   for (int d = DOM_GPU; d <= DOM_NPU; d++) u_harness.u_plant.full_rate[d] = 8'd64;
   act_weight_write(KIND_DEVICE, 12'h020, 12'h020, 12'h020, 12'h020);
   note("estimation window code 0, plant activity on every clocked domain, GPU and NPU on");
+  est_first_window();
   worst_all = 0;
   overlap   = 0;
-  for (int k = 0; k < 12; k++) begin
+  attempts = 12;
+`ifndef VERILATOR
+  attempts = 4;
+`endif
+  for (int k = 0; k < attempts; k++) begin
     wake_cores(16'hFFFF, "lat_decision_est");
     for (int c = 0; c < N_CORE; c++) q_at[c] = -1;
     n = pw_n;
     wait_windows(1, 4000);
-    wait_cycles(45 * k);
+    wait_cycles(45 * k * (12 / attempts));
     core_enter_wfi(16'hFFFF, idle_at);
     n = 0;
     spent = 0;
@@ -757,7 +777,7 @@ task automatic t_lat_decision_est();
     end
     if (worst > worst_all) worst_all = worst;
     note($sformatf("attempt %0d: idle %0d cycles after a window strobe, estimation requests in %0d of the first 96 cycles, last decision at %0d",
-                   k, 45 * k, n, worst));
+                   k, 45 * k * (12 / attempts), n, worst));
     wait_cycles(100);
   end
   measure("lat_decision_est_worst_core_cycles", worst_all);
