@@ -263,6 +263,7 @@ task automatic t_est_energy();
   logic stop;
   wd_limit = 4000000;
   if (!$value$plusargs("SEED=%d", seed)) seed = 5;
+  note($sformatf("seed %0d", seed));
   void'($urandom(seed));
   n_win = 40;
 `ifndef VERILATOR
@@ -273,7 +274,7 @@ task automatic t_est_energy();
   reg_wr(R_THERM_LEVEL, 32'h03FF_03FF);
   reg_wr(R_SENSOR_CTRL, 32'd40);
   note("thermal thresholds at 1023 so that no ceiling moves with temperature; sensors stale after 40 ticks");
-  note($sformatf("seed %0d, %0d windows after the reset window", seed, n_win));
+  note($sformatf("%0d windows after the reset window", n_win));
   for (int k = 0; k < N_KIND; k++) em_write_weights(k);
   for (int a = 0; a < 256; a++) em_write_leak(a, LEAK_W'($urandom));
   reg_wr(R_EST_CTRL, 32'h1);
