@@ -258,11 +258,12 @@ endtask
 // Loop settings derived from the plant: about 4540 EU per tick of dynamic
 // power at the top word (16 x 263 cores, 263 L2s, 66 uncore), so a step of
 // one fraction unit moves power by 0.069 EU per tick. KI = 8.0 gives an
-// integral step of 0.55 of the error, KP = 1.0 a proportional part of 0.07,
-// and a band of 64/16384 (0.4 %).
+// integral step of 0.55 of the error, KP = 1.0 a proportional part of 0.07.
+// The band is the widest, 255/16384 (1.56 %), because a minimum step of 8
+// words moves power by about 1 % and a relock costs about 10 % of a window.
 localparam logic [11:0] CAP_KP = 12'h010;
 localparam logic [11:0] CAP_KI = 12'h080;
-localparam logic [7:0] CAP_BAND = 8'h40;
+localparam logic [7:0] CAP_BAND = 8'hFF;
 localparam logic [11:0] CAP_MIN_STEP = 12'd8;
 
 task automatic cap_loop_on(input logic [N_PLL-1:0] mask, input int limit);
@@ -338,7 +339,9 @@ endtask
 // =============================================================================
 // Test: cap_step
 // =============================================================================
-task automatic t_cap_step();
+// With from_reset set, the loop runs at the reset limit 0xFFFF before the
+// first step instead of at a limit just above the uncapped power.
+task automatic t_cap_step(input logic from_reset);
   int settle;
   int n;
   logic [31:0] data;
@@ -350,11 +353,18 @@ task automatic t_cap_step();
   cap_plant_on();
   est_first_window();
   wait_windows(3, 20000);
-  cap_loop_on(7'h0F, 16'hFFFF);
+  cap_loop_on(7'h0F, from_reset ? 16'hFFFF : 6000);
   wait_windows(4, 20000);
   reg_rd(R_CAP_STATUS, data);
   check_eq("uncapped loop: CAP_STATUS.FRAC at 0xFFFF", 64'hFFFF, 64'(data[15:0]));
-  note($sformatf("uncapped package power %0d EU per tick", pw_val[(pw_n+PW_N-1)%PW_N]));
+  note($sformatf("uncapped package power %0d EU per tick, limit %0d", pw_val[(pw_n+PW_N-1)%PW_N],
+                 from_reset ? 16'hFFFF : 6000));
+  if (from_reset) begin
+    cap_limit_step(3500, n, "cap_step_from_reset_limit_3500", settle);
+    cap_mirror_report("cap_step_reset_limit");
+    cm_on = 1'b0;
+    return;
+  end
 
   cap_limit_step(3500, n, "cap_step_down_3500", settle);
 `ifdef VERILATOR
@@ -363,6 +373,8 @@ task automatic t_cap_step();
   cap_limit_step(3000, n, "cap_step_down_3000", settle);
 `endif
   cap_mirror_report("cap_step");
+  wait_windows(1, 4000);
+  wait_cycles(400);
   reg_rd(R_CAP_STATUS, data);
   check_eq("CAP_STATUS.FRAC reads the loop's fraction", 64'(cm_frac), 64'(data[15:0]));
   cm_on = 1'b0;
@@ -415,7 +427,7 @@ task automatic t_cap_relock_traffic();
   fork
     relock_traffic();
     begin
-      cap_loop_on(7'h0F, 16'hFFFF);
+      cap_loop_on(7'h0F, 6000);
       wait_windows(4, 20000);
       relocks0 = int'(pll_relocks[3]);
       cap_limit_step(3200, n, "cap_relock_down_3200", settle);

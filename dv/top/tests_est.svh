@@ -70,7 +70,14 @@ task automatic em_reset();
   em_start[0]    = 0;
 endtask
 
+// The monitor runs in every test, but only est_energy keeps the copies of
+// the weights and the leakage table, so only it reports mismatches.
+logic em_on;
+
+initial em_on = 1'b0;
+
 task automatic em_fail(input string what);
+  if (!em_on) return;
   em_bad = em_bad + 1;
   if (em_bad < 20) $display("%0t FAIL [cycle %0d] estimation model: %s", $time, cyc, what);
 endtask
@@ -269,6 +276,7 @@ task automatic t_est_energy();
 `ifndef VERILATOR
   n_win = 16;
 `endif
+  em_on = 1'b1;
   wait_boot("est_energy");
   next_dom = 0;
   reg_wr(R_THERM_LEVEL, 32'h03FF_03FF);
