@@ -549,6 +549,8 @@ module tb_top;
   `include "tests_cluster.svh"
   `include "tests_latency.svh"
   `include "tests_modes.svh"
+  `include "tests_cap.svh"
+  `include "tests_est.svh"
 
   // ===========================================================================
   // Test dispatch
@@ -577,6 +579,13 @@ module tb_top;
     else if (name == "policy_change") t_policy_change();
     else if (name == "commit_burst") t_commit_burst();
     else if (name == "tag_three_events") t_tag_three_events();
+    else if (name == "est_energy") t_est_energy();
+    else if (name == "cap_step") t_cap_step(1'b0);
+    else if (name == "cap_step_reset_limit") t_cap_step(1'b1);
+    else if (name == "cap_relock_traffic") t_cap_relock_traffic();
+    else if (name == "therm_hyst") t_therm_hyst();
+    else if (name == "throttle_lat") t_throttle_lat();
+    else if (name == "lat_decision_est") t_lat_decision_est();
     else begin
       $display("FAIL unknown test %s", name);
       n_fail = n_fail + 1;
