@@ -12,7 +12,7 @@ TOP_TESTS  := $(shell grep -v '^\s*\#' dv/top/tests.list 2>/dev/null)
 SIMS       := icarus verilator
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab synth place pnr mutants quality clean
+.PHONY: all lint test soak elab synth place pnr mutants quality clean
 
 all: lint test elab
 
@@ -32,6 +32,18 @@ lint:
 # -----------------------------------------------------------------------------
 test:
 	@scripts/run_tests.sh $(BUILD)/test
+
+# Random top-level test on many more seeds, in Verilator, outside CI
+SOAK_SEEDS ?= 200
+SOAK_FROM  ?= 100
+
+soak:
+	SIM_BUILD_ONLY=1 scripts/sim.sh verilator dv/top/files.f tb_top $(BUILD)/soak
+	seq $(SOAK_FROM) $$(($(SOAK_FROM) + $(SOAK_SEEDS) - 1)) | xargs -P $$(nproc) -I{} \
+	  env SIM_REUSE=1 SIM_LOG=rand_{}.log scripts/sim.sh verilator dv/top/files.f tb_top \
+	  $(BUILD)/soak +TEST=rand +SEED={} | tee $(BUILD)/soak/results.txt | grep -v '^PASS' || true
+	@echo "soak: $$(grep -c '^PASS' $(BUILD)/soak/results.txt) of $(SOAK_SEEDS) seeds passed"
+	@! grep -q '^FAIL' $(BUILD)/soak/results.txt
 
 # -----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net

@@ -4,6 +4,7 @@
 
 module pnc_core_bfm
   import pnc_pkg::*;
+  import pnc_bfm_pkg::*;
 #(
     parameter int ID = 0
 ) (
@@ -28,11 +29,15 @@ module pnc_core_bfm
     input logic [15:0] i_quiesce_delay,
     input logic [15:0] i_wake_delay,
     input logic [ 7:0] i_act_rate,
+    input logic        i_rand_en,
+    input logic [31:0] i_seed,
 
     // Status
     output logic        o_awake,
     output logic        o_executing,
-    output logic [31:0] o_wakes
+    output logic [31:0] o_wakes,
+    output logic        o_busy,
+    output logic [15:0] o_resp_last
 );
 
   // ===========================================================================
@@ -49,6 +54,9 @@ module pnc_core_bfm
   logic [31:0] lfsr_r;
   logic [31:0] lfsr_nxt;
   logic [31:0] wakes_r;
+  logic [31:0] rng_r;
+  logic [15:0] qtarget_r;
+  logic [15:0] qspan_r;
 
   assign awake       = i_clk_en && i_rst_n && !i_iso && i_pwr_good;
   assign o_awake     = awake;
@@ -88,17 +96,34 @@ module pnc_core_bfm
   // Quiesce handshake
   // ===========================================================================
   // The acknowledge follows the request after the configured number of
-  // clocked cycles. Held in reset, the core reports the request as done.
+  // clocked cycles, or with random delays after a number drawn from 0 to
+  // that many at each request. Held in reset, the core reports the request
+  // as done.
   always_ff @(posedge i_clk) begin
     if (!i_cold_rst_n) begin
-      ack_r    <= 1'b0;
-      qcount_r <= '0;
+      rng_r     <= rng_seed(i_seed, 0, ID);
+      qtarget_r <= '0;
+    end else begin
+      rng_r <= rng_next(rng_r);
+      if (i_quiesce_req == ack_r) qtarget_r <= rng_pick(rng_r, 0, int'(i_quiesce_delay));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_cold_rst_n) begin
+      ack_r       <= 1'b0;
+      qcount_r    <= '0;
+      qspan_r     <= '0;
+      o_resp_last <= '0;
     end else if (!i_rst_n || !i_pwr_good) begin
       ack_r    <= i_quiesce_req;
       qcount_r <= '0;
+      qspan_r  <= '0;
     end else if (i_quiesce_req != ack_r) begin
+      qspan_r <= qspan_r + 1'b1;
       if (i_clk_en) begin
-        if (qcount_r >= i_quiesce_delay) begin
+        if (qcount_r >= (i_rand_en ? qtarget_r : i_quiesce_delay)) begin
+          o_resp_last <= qspan_r + 1'b1;
           ack_r    <= i_quiesce_req;
           qcount_r <= '0;
         end else begin
@@ -107,8 +132,11 @@ module pnc_core_bfm
       end
     end else begin
       qcount_r <= '0;
+      qspan_r  <= '0;
     end
   end
+
+  assign o_busy = i_rst_n && i_pwr_good && (i_quiesce_req != ack_r);
 
   // ===========================================================================
   // Isolation clamps

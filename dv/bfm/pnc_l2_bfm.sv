@@ -4,6 +4,7 @@
 
 module pnc_l2_bfm
   import pnc_pkg::*;
+  import pnc_bfm_pkg::*;
 #(
     parameter int ID = 0
 ) (
@@ -29,11 +30,14 @@ module pnc_l2_bfm
     input logic [DIRTY_W-1:0] i_dirty_max,
     input logic [       15:0] i_flush_lines,
     input logic [       15:0] i_flush_cycles,
+    input logic               i_rand_en,
+    input logic [       31:0] i_seed,
 
     // Status
     output logic [DIRTY_W-1:0] o_dirty,
     output logic [       31:0] o_flushed,
-    output logic               o_aborted
+    output logic               o_aborted,
+    output logic               o_busy
 );
 
   // ===========================================================================
@@ -49,6 +53,23 @@ module pnc_l2_bfm
   logic               fstep;
   logic               done_r;
   logic [       31:0] flushed_r;
+  logic [       31:0] rng_r;
+  logic [       15:0] fcyc_r;
+  logic [       15:0] fcyc;
+
+  // With random delays each flush runs at a bandwidth drawn at rest, from
+  // the setting down to half of it.
+  assign fcyc = i_rand_en ? fcyc_r : i_flush_cycles;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_cold_rst_n) begin
+      rng_r  <= rng_seed(i_seed, 4, ID);
+      fcyc_r <= '0;
+    end else begin
+      rng_r <= rng_next(rng_r);
+      if (!i_flush_req) fcyc_r <= rng_pick(rng_r, int'(i_flush_cycles), 2 * int'(i_flush_cycles));
+    end
+  end
 
   assign running = i_clk_en && i_rst_n && !i_iso && i_pwr_good;
   assign flushing = i_flush_req && !done_r && i_clk_en && i_rst_n && i_pwr_good;
@@ -61,8 +82,8 @@ module pnc_l2_bfm
   assign dstep = running && i_dirty_en && !i_flush_req && (i_dirty_cycles != 0)
                && (dacc_r + i_dirty_lines >= {1'b0, i_dirty_cycles})
                && (count_r < i_dirty_max);
-  assign fstep = flushing && (i_flush_cycles != 0) && (count_r != 0)
-               && (facc_r + i_flush_lines >= {1'b0, i_flush_cycles});
+  assign fstep = flushing && (fcyc != 0) && (count_r != 0)
+               && (facc_r + i_flush_lines >= {1'b0, fcyc});
 
   always_comb begin
     count_nxt = count_r;
@@ -79,8 +100,8 @@ module pnc_l2_bfm
         if (dstep) dacc_r <= dacc_r + i_dirty_lines - i_dirty_cycles;
         else if (dacc_r + i_dirty_lines < {1'b0, i_dirty_cycles}) dacc_r <= dacc_r + i_dirty_lines;
       end
-      if (flushing && i_flush_cycles != 0) begin
-        if (fstep) facc_r <= facc_r + i_flush_lines - i_flush_cycles;
+      if (flushing && fcyc != 0) begin
+        if (fstep) facc_r <= facc_r + i_flush_lines - fcyc;
         else if (count_r != 0) facc_r <= facc_r + i_flush_lines;
         else facc_r <= '0;
       end else if (!i_flush_req) begin
@@ -128,6 +149,7 @@ module pnc_l2_bfm
   end
 
   assign o_flush_done = done_r;
+  assign o_busy       = i_flush_req && !done_r;
   assign o_dirty      = count_r;
   assign o_flushed    = flushed_r;
 

@@ -4,6 +4,7 @@
 
 module pnc_pll_bfm
   import pnc_pkg::*;
+  import pnc_bfm_pkg::*;
 #(
     parameter int ID = 0
 ) (
@@ -19,10 +20,14 @@ module pnc_pll_bfm
     // Testbench controls
     input logic [15:0] i_lock_cycles,
     input logic        i_stuck,
+    input logic        i_rand_en,
+    input logic [31:0] i_seed,
 
-    // Status
+    // Status and response records
     output logic [FREQ_W-1:0] o_freq_out,
-    output logic [      15:0] o_relocks
+    output logic [      15:0] o_relocks,
+    output logic              o_busy,
+    output logic [      15:0] o_resp_last
 );
 
   // ===========================================================================
@@ -31,7 +36,8 @@ module pnc_pll_bfm
   // Enabling starts a lock. An update seen while locked drops lock two
   // cycles later as its acknowledge, takes the new word and relocks after
   // the lock time; an update raised while locking is served at the next
-  // lock. A disabled PLL is never locked.
+  // lock. A disabled PLL is never locked. With random delays each lock
+  // takes a time drawn from half of i_lock_cycles to all of it.
   typedef enum logic [1:0] {
     P_OFF     = 2'd0,
     P_LOCKING = 2'd1,
@@ -45,6 +51,39 @@ module pnc_pll_bfm
   logic                    relock_r;
   logic       [FREQ_W-1:0] freq_r;
   logic       [      15:0] relocks_r;
+  logic       [      31:0] rng_r;
+  logic       [      15:0] lock_r;
+  logic       [      15:0] span_r;
+  logic       [      15:0] lock_cycles;
+
+  assign lock_cycles = i_rand_en ? lock_r : i_lock_cycles;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_por_n) begin
+      rng_r  <= rng_seed(i_seed, 3, ID);
+      lock_r <= '0;
+    end else begin
+      rng_r <= rng_next(rng_r);
+      if (state_r != P_LOCKING)
+        lock_r <= rng_pick(rng_r, int'(i_lock_cycles) / 2, int'(i_lock_cycles));
+    end
+  end
+
+  // Busy from an enable or an update until lock, response time recorded
+  assign o_busy = i_en && ((state_r != P_LOCKED) || (i_update && !served_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_por_n) begin
+      span_r      <= '0;
+      o_resp_last <= '0;
+    end else if (o_busy) begin
+      span_r <= span_r + 1'b1;
+      if (state_r == P_LOCKING && !i_stuck && cnt_r + 1 >= lock_cycles)
+        o_resp_last <= span_r + 1'b1;
+    end else begin
+      span_r <= '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_por_n) begin
@@ -70,7 +109,7 @@ module pnc_pll_bfm
             state_r <= P_LOCKING;
           end
           P_LOCKING: begin
-            if (!i_stuck && cnt_r + 1 >= i_lock_cycles) begin
+            if (!i_stuck && cnt_r + 1 >= lock_cycles) begin
               o_lock <= 1'b1;
               served_r <= relock_r && i_update;
               relock_r <= 1'b0;

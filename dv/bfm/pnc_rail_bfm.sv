@@ -4,6 +4,7 @@
 
 module pnc_rail_bfm
   import pnc_pkg::*;
+  import pnc_bfm_pkg::*;
 #(
     parameter int ID = 0
 ) (
@@ -20,10 +21,14 @@ module pnc_rail_bfm
     input logic [     15:0] i_slew_cycles,
     input logic [     15:0] i_settle_cycles,
     input logic             i_stuck,
+    input logic             i_rand_en,
+    input logic [     31:0] i_seed,
 
-    // Status
+    // Status and response records
     output logic [VID_W-1:0] o_vout,
-    output logic [     15:0] o_moves
+    output logic [     15:0] o_moves,
+    output logic             o_busy,
+    output logic [     15:0] o_resp_last
 );
 
   // ===========================================================================
@@ -31,6 +36,8 @@ module pnc_rail_bfm
   // ===========================================================================
   // The regulator is outside the PMU reset. It slews one VID step per
   // i_slew_cycles toward the requested VID, settles, then acknowledges.
+  // With random delays the slew per step (1 to i_slew_cycles) and the
+  // settling time (0 to i_settle_cycles) are drawn at each request.
   typedef enum logic [1:0] {
     R_IDLE   = 2'd0,
     R_SLEW   = 2'd1,
@@ -43,6 +50,44 @@ module pnc_rail_bfm
   logic        [VID_W-1:0] vout_r;
   logic        [VID_W-1:0] target_r;
   logic        [     15:0] moves_r;
+  logic        [     31:0] rng_r;
+  logic        [     15:0] slew_r;
+  logic        [     15:0] settle_r;
+  logic        [     15:0] span_r;
+  logic        [     15:0] slew;
+  logic        [     15:0] settle;
+
+  assign slew   = i_rand_en ? slew_r : i_slew_cycles;
+  assign settle = i_rand_en ? settle_r : i_settle_cycles;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_por_n) begin
+      rng_r    <= rng_seed(i_seed, 2, ID);
+      slew_r   <= '0;
+      settle_r <= '0;
+    end else begin
+      rng_r <= rng_next(rng_r);
+      if (state_r == R_IDLE) begin
+        slew_r   <= rng_pick(rng_r, 1, int'(i_slew_cycles));
+        settle_r <= rng_pick(rng_next(rng_r), 0, int'(i_settle_cycles));
+      end
+    end
+  end
+
+  // Response time from the request taken to the acknowledge
+  always_ff @(posedge i_clk) begin
+    if (!i_por_n) begin
+      span_r      <= '0;
+      o_resp_last <= '0;
+    end else if (o_busy) begin
+      span_r <= span_r + 1'b1;
+      if (state_r == R_SETTLE && cnt_r >= settle) o_resp_last <= span_r + 1'b1;
+    end else begin
+      span_r <= '0;
+    end
+  end
+
+  assign o_busy = (state_r == R_SLEW) || (state_r == R_SETTLE);
 
   always_ff @(posedge i_clk) begin
     if (!i_por_n) begin
@@ -66,7 +111,7 @@ module pnc_rail_bfm
           if (vout_r == target_r) begin
             cnt_r   <= '0;
             state_r <= R_SETTLE;
-          end else if (cnt_r + 1 >= i_slew_cycles) begin
+          end else if (cnt_r + 1 >= slew) begin
             cnt_r  <= '0;
             vout_r <= (vout_r < target_r) ? vout_r + 1'b1 : vout_r - 1'b1;
           end else begin
@@ -74,7 +119,7 @@ module pnc_rail_bfm
           end
         end
         R_SETTLE: begin
-          if (cnt_r >= i_settle_cycles) begin
+          if (cnt_r >= settle) begin
             o_ack   <= 1'b1;
             state_r <= R_ACK;
           end else begin

@@ -1,4 +1,5 @@
 -f rtl/pnc.f
+dv/bfm/pnc_bfm_pkg.sv
 dv/bfm/pnc_core_bfm.sv
 dv/bfm/pnc_domain_bfm.sv
 dv/bfm/pnc_rail_bfm.sv

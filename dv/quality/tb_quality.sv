@@ -151,23 +151,23 @@ module tb_quality;
   // Acknowledge delays are in control cycles. Every domain is checked for
   // state lost without a save and for isolation released before a restore.
   logic [N_CORE-1:0]              core_wfi;
-  logic [      15:0]              core_qdelay       [N_CORE];
-  logic [      15:0]              core_wake_delay   [N_CORE];
-  logic [       7:0]              core_act_rate     [N_CORE];
-  logic [ N_SEG-1:0][       15:0] dom_on_delay      [ N_DOM];
-  logic [ N_SEG-1:0][       15:0] dom_off_delay     [ N_DOM];
-  logic [ N_SEG-1:0]              dom_stuck_on      [ N_DOM];
-  logic [ N_SEG-1:0]              dom_stuck_off     [ N_DOM];
-  logic [      15:0]              dom_save_delay    [ N_DOM];
-  logic [      15:0]              dom_restore_delay [ N_DOM];
-  logic [      15:0]              dom_release_delay [ N_DOM];
+  logic [      15:0]              core_qdelay           [N_CORE];
+  logic [      15:0]              core_wake_delay       [N_CORE];
+  logic [       7:0]              core_act_rate         [N_CORE];
+  logic [ N_SEG-1:0][       15:0] dom_on_delay          [ N_DOM];
+  logic [ N_SEG-1:0][       15:0] dom_off_delay         [ N_DOM];
+  logic [ N_SEG-1:0]              dom_stuck_on          [ N_DOM];
+  logic [ N_SEG-1:0]              dom_stuck_off         [ N_DOM];
+  logic [      15:0]              dom_save_delay        [ N_DOM];
+  logic [      15:0]              dom_restore_delay     [ N_DOM];
+  logic [      15:0]              dom_release_delay     [ N_DOM];
   logic [ N_DOM-1:0]              dom_save_stuck;
   logic [ N_DOM-1:0]              dom_restore_stuck;
-  logic [ VID_W-1:0]              rail_boot_vid     [N_RAIL];
-  logic [      15:0]              rail_slew         [N_RAIL];
-  logic [      15:0]              rail_settle       [N_RAIL];
+  logic [ VID_W-1:0]              rail_boot_vid         [N_RAIL];
+  logic [      15:0]              rail_slew             [N_RAIL];
+  logic [      15:0]              rail_settle           [N_RAIL];
   logic [N_RAIL-1:0]              rail_stuck;
-  logic [      15:0]              pll_lock_cycles   [ N_PLL];
+  logic [      15:0]              pll_lock_cycles       [ N_PLL];
   logic [ N_PLL-1:0]              pll_stuck;
   logic [ N_DOM-1:0][N_CLASS-1:0] uncore_activity;
   logic [N_CORE-1:0]              core_awake;
@@ -187,6 +187,19 @@ module tb_quality;
   logic [N_RAIL-1:0][       15:0] rail_moves;
   logic [ N_PLL-1:0][ FREQ_W-1:0] pll_freq_out;
   logic [ N_PLL-1:0][       15:0] pll_relocks;
+  logic [N_CORE-1:0]              core_busy;
+  logic [N_CORE-1:0][       15:0] core_resp_last;
+  logic [ N_DOM-1:0][  N_SEG-1:0] dom_seg_busy;
+  logic [ N_DOM-1:0]              dom_save_busy;
+  logic [ N_DOM-1:0]              dom_restore_busy;
+  logic [ N_DOM-1:0][       15:0] dom_on_resp_last;
+  logic [ N_DOM-1:0][       15:0] dom_restore_resp_last;
+  logic [N_RAIL-1:0]              rail_busy;
+  logic [N_RAIL-1:0][       15:0] rail_resp_last;
+  logic [ N_PLL-1:0]              pll_busy;
+  logic [ N_PLL-1:0][       15:0] pll_resp_last;
+  logic                           bfm_rand_en;
+  logic [      31:0]              bfm_seed;
   logic                           chk_en;
 
   always_comb begin
@@ -215,6 +228,8 @@ module tb_quality;
     for (int p = 0; p < N_PLL; p++) pll_lock_cycles[p] = 16'd40;
     pll_stuck       = '0;
     uncore_activity = '0;
+    bfm_rand_en     = 1'b0;
+    bfm_seed        = '0;
   end
 
   // ===========================================================================

@@ -57,7 +57,14 @@ module pnc_checkers
 
     // Domain model status
     input logic [N_DOM-1:0][15:0] i_err_lost,
-    input logic [N_DOM-1:0][15:0] i_err_exposed
+    input logic [N_DOM-1:0][15:0] i_err_exposed,
+
+    // Regulator output, PLL output word and the firmware P-state table
+    input logic [               N_RAIL-1:0][ VID_W-1:0] i_rail_vout,
+    input logic [                N_PLL-1:0][FREQ_W-1:0] i_pll_freq_out,
+    input logic [N_PLL*N_PSTATE*FREQ_W-1:0]             i_tbl_word,
+    input logic [ N_PLL*N_PSTATE*VID_W-1:0]             i_tbl_vid,
+    input logic [                VID_W-1:0]             i_io_vid
 );
 
   // ===========================================================================
@@ -81,7 +88,8 @@ module pnc_checkers
   localparam int C_PLL_SEQ = 15;
   localparam int C_CLK_REQ = 16;
   localparam int C_X_OUT = 17;
-  localparam int N_CHECK = 18;
+  localparam int C_RAIL_NEED = 18;
+  localparam int N_CHECK = 19;
 
   int n_err;
   int n_kind    [N_CHECK];
@@ -109,6 +117,7 @@ module pnc_checkers
       C_PLL_SEQ:     return "pll_update_sequence";
       C_CLK_REQ:     return "clock_request_handshake";
       C_X_OUT:       return "outputs_known";
+      C_RAIL_NEED:   return "rail_at_or_above_clocked_need";
       default:       return "unknown";
     endcase
   endfunction
@@ -166,6 +175,8 @@ module pnc_checkers
   int                               wake_wait     [N_DOM];
   logic [    N_DOM-1:0]             wake_flagged;
   logic                             primed;
+  logic [    N_PLL-1:0][FREQ_W-1:0] pll_prev_word;
+  logic [    N_PLL-1:0][FREQ_W-1:0] pll_out_q;
 
   // ===========================================================================
   // Helpers
@@ -191,6 +202,16 @@ module pnc_checkers
     r = i_dom_clk_en[d] && i_dom_rst_n[d] && !i_dom_iso[d] && dom_pg(d);
     if (d < N_CORE) r = r && !i_core_quiesce_req[d];
     return r;
+  endfunction
+
+  // VID of the first table entry whose word is at least w, else entry 7.
+  // The table arrives flat, entry e of PLL p at index p x 8 + e, because
+  // Icarus cannot index a packed array of three dimensions by a variable.
+  function automatic int need_of(input int p, input logic [FREQ_W-1:0] w);
+    for (int e = 0; e < N_PSTATE; e++)
+    if (i_tbl_word[(p*N_PSTATE+e)*FREQ_W+:FREQ_W] >= w)
+      return int'(i_tbl_vid[(p*N_PSTATE+e)*VID_W+:VID_W]);
+    return int'(i_tbl_vid[(p*N_PSTATE+N_PSTATE-1)*VID_W+:VID_W]);
   endfunction
 
   function automatic logic dom_wake_src(input int d);
@@ -257,7 +278,10 @@ module pnc_checkers
       i_thermal_trip,
       i_cluster_throttle,
       i_err_lost,
-      i_err_exposed
+      i_err_exposed,
+      i_rail_vout,
+      i_pll_freq_out,
+      i_io_vid
     });
     wake_any = (i_core_irq != '0) || (i_dev_wake != '0) || i_ext_wake;
   end
@@ -430,6 +454,35 @@ module pnc_checkers
         end
       end
 
+      // Rail at or above the need of every clocked domain's PLL word; while
+      // a PLL relocks its clock may be at either word
+      for (int d = 0; d < N_DOM; d++) begin
+        int                r;
+        int                need;
+        logic [FREQ_W-1:0] w;
+        r = dom_rail(d);
+        p = dom_pll(d);
+        if (i_chk_en && i_dom_clk_en[d]) begin
+          if (p == PLL_NONE) begin
+            need = int'(i_io_vid);
+          end else if (i_pll_en[p]) begin
+            w    = (i_pll_freq_out[p] != pll_out_q[p]) ? pll_out_q[p] : pll_prev_word[p];
+            need = need_of(p, i_pll_freq_out[p]);
+            if (!i_pll_lock[p] && need_of(p, w) > need) need = need_of(p, w);
+          end else begin
+            need = 0;
+          end
+          if (int'(i_rail_vout[r]) < need)
+            fail(C_RAIL_NEED, $sformatf(
+                 "dom %0d clocked with rail %0d at VID 0x%02h below its need 0x%02h",
+                 d,
+                 r,
+                 i_rail_vout[r],
+                 need
+                 ));
+        end
+      end
+
       // Control clock request
       k = hs_rule(creq_q, i_clk_req, cready_q, i_clk_ready, i_aon_chk_en, 1'b0);
       if (k >= 0 && (i_aon_chk_en || k != C_REQ_RISE)) fail(C_CLK_REQ, "clock request handshake");
@@ -457,6 +510,11 @@ module pnc_checkers
     cready_q      <= i_clk_ready;
     lost_q        <= i_err_lost;
     exposed_q     <= i_err_exposed;
+    pll_out_q     <= i_pll_freq_out;
+    for (int l = 0; l < N_PLL; l++) begin
+      if (!i_por_n) pll_prev_word[l] <= '0;
+      else if (i_pll_freq_out[l] != pll_out_q[l]) pll_prev_word[l] <= pll_out_q[l];
+    end
   end
 
 endmodule

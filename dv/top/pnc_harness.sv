@@ -86,6 +86,8 @@ module pnc_harness
     input logic [      15:0]              pll_lock_cycles  [ N_PLL],
     input logic [ N_PLL-1:0]              pll_stuck,
     input logic [ N_DOM-1:0][N_CLASS-1:0] uncore_activity,
+    input logic                           bfm_rand_en,
+    input logic [      31:0]              bfm_seed,
 
     // Model status
     output logic [N_CORE-1:0]             core_awake,
@@ -104,7 +106,20 @@ module pnc_harness
     output logic [N_RAIL-1:0][ VID_W-1:0] rail_vout,
     output logic [N_RAIL-1:0][      15:0] rail_moves,
     output logic [ N_PLL-1:0][FREQ_W-1:0] pll_freq_out,
-    output logic [ N_PLL-1:0][      15:0] pll_relocks
+    output logic [ N_PLL-1:0][      15:0] pll_relocks,
+
+    // Model response records
+    output logic [N_CORE-1:0]            core_busy,
+    output logic [N_CORE-1:0][     15:0] core_resp_last,
+    output logic [ N_DOM-1:0][N_SEG-1:0] dom_seg_busy,
+    output logic [ N_DOM-1:0]            dom_save_busy,
+    output logic [ N_DOM-1:0]            dom_restore_busy,
+    output logic [ N_DOM-1:0][     15:0] dom_on_resp_last,
+    output logic [ N_DOM-1:0][     15:0] dom_restore_resp_last,
+    output logic [N_RAIL-1:0]            rail_busy,
+    output logic [N_RAIL-1:0][     15:0] rail_resp_last,
+    output logic [ N_PLL-1:0]            pll_busy,
+    output logic [ N_PLL-1:0][     15:0] pll_resp_last
 );
 
   // ===========================================================================
@@ -185,9 +200,13 @@ module pnc_harness
         .i_quiesce_delay(core_qdelay[c]),
         .i_wake_delay   (core_wake_delay[c]),
         .i_act_rate     (core_act_rate[c]),
+        .i_rand_en      (bfm_rand_en),
+        .i_seed         (bfm_seed),
         .o_awake        (core_awake[c]),
         .o_executing    (core_executing[c]),
-        .o_wakes        (core_wakes[c])
+        .o_wakes        (core_wakes[c]),
+        .o_busy         (core_busy[c]),
+        .o_resp_last    (core_resp_last[c])
     );
   end
 
@@ -203,38 +222,45 @@ module pnc_harness
     pnc_domain_bfm #(
         .ID(d)
     ) u_dom (
-        .i_clk          (i_clk),
-        .i_por_n        (por_n),
-        .i_cold_rst_n   (i_rst_n),
-        .i_chk_en       (chk_en),
-        .i_seg_en       (o_dom_seg_en[d]),
-        .o_seg_ack      (i_dom_seg_ack[d]),
-        .i_clk_en       (o_dom_clk_en[d]),
-        .i_iso          (o_dom_iso[d]),
-        .i_rst_n        (o_dom_rst_n[d]),
-        .i_save_req     (o_dom_save_req[d]),
-        .o_save_ack     (i_dom_save_ack[d]),
-        .i_restore_req  (o_dom_restore_req[d]),
-        .o_restore_ack  (i_dom_restore_ack[d]),
-        .i_seg_on_delay (dom_on_delay[d]),
-        .i_seg_off_delay(dom_off_delay[d]),
-        .i_seg_stuck_on (dom_stuck_on[d]),
-        .i_seg_stuck_off(dom_stuck_off[d]),
-        .i_save_delay   (dom_save_delay[d]),
-        .i_restore_delay(dom_restore_delay[d]),
-        .i_release_delay(dom_release_delay[d]),
-        .i_save_stuck   (dom_save_stuck[d]),
-        .i_restore_stuck(dom_restore_stuck[d]),
-        .o_pwr_good     (dom_pg[d]),
-        .o_pwr_off      (dom_off[d]),
-        .o_saved        (dom_saved[d]),
-        .o_unsaved      (dom_unsaved[d]),
-        .o_need_restore (dom_need_restore[d]),
-        .o_state_lost   (dom_state_lost[d]),
-        .o_err_lost     (dom_err_lost[d]),
-        .o_err_exposed  (dom_err_exposed[d]),
-        .o_saves        (dom_saves[d]),
-        .o_restores     (dom_restores[d])
+        .i_clk              (i_clk),
+        .i_por_n            (por_n),
+        .i_cold_rst_n       (i_rst_n),
+        .i_chk_en           (chk_en),
+        .i_seg_en           (o_dom_seg_en[d]),
+        .o_seg_ack          (i_dom_seg_ack[d]),
+        .i_clk_en           (o_dom_clk_en[d]),
+        .i_iso              (o_dom_iso[d]),
+        .i_rst_n            (o_dom_rst_n[d]),
+        .i_save_req         (o_dom_save_req[d]),
+        .o_save_ack         (i_dom_save_ack[d]),
+        .i_restore_req      (o_dom_restore_req[d]),
+        .o_restore_ack      (i_dom_restore_ack[d]),
+        .i_seg_on_delay     (dom_on_delay[d]),
+        .i_seg_off_delay    (dom_off_delay[d]),
+        .i_seg_stuck_on     (dom_stuck_on[d]),
+        .i_seg_stuck_off    (dom_stuck_off[d]),
+        .i_save_delay       (dom_save_delay[d]),
+        .i_restore_delay    (dom_restore_delay[d]),
+        .i_release_delay    (dom_release_delay[d]),
+        .i_save_stuck       (dom_save_stuck[d]),
+        .i_restore_stuck    (dom_restore_stuck[d]),
+        .i_rand_en          (bfm_rand_en),
+        .i_seed             (bfm_seed),
+        .o_pwr_good         (dom_pg[d]),
+        .o_pwr_off          (dom_off[d]),
+        .o_saved            (dom_saved[d]),
+        .o_unsaved          (dom_unsaved[d]),
+        .o_need_restore     (dom_need_restore[d]),
+        .o_state_lost       (dom_state_lost[d]),
+        .o_err_lost         (dom_err_lost[d]),
+        .o_err_exposed      (dom_err_exposed[d]),
+        .o_saves            (dom_saves[d]),
+        .o_restores         (dom_restores[d]),
+        .o_seg_busy         (dom_seg_busy[d]),
+        .o_save_busy        (dom_save_busy[d]),
+        .o_restore_busy     (dom_restore_busy[d]),
+        .o_on_resp_last     (dom_on_resp_last[d]),
+        .o_restore_resp_last(dom_restore_resp_last[d])
     );
   end
 
@@ -254,8 +280,12 @@ module pnc_harness
         .i_slew_cycles  (rail_slew[r]),
         .i_settle_cycles(rail_settle[r]),
         .i_stuck        (rail_stuck[r]),
+        .i_rand_en      (bfm_rand_en),
+        .i_seed         (bfm_seed),
         .o_vout         (rail_vout[r]),
-        .o_moves        (rail_moves[r])
+        .o_moves        (rail_moves[r]),
+        .o_busy         (rail_busy[r]),
+        .o_resp_last    (rail_resp_last[r])
     );
   end
 
@@ -271,8 +301,12 @@ module pnc_harness
         .o_lock       (i_pll_lock[p]),
         .i_lock_cycles(pll_lock_cycles[p]),
         .i_stuck      (pll_stuck[p]),
+        .i_rand_en    (bfm_rand_en),
+        .i_seed       (bfm_seed),
         .o_freq_out   (pll_freq_out[p]),
-        .o_relocks    (pll_relocks[p])
+        .o_relocks    (pll_relocks[p]),
+        .o_busy       (pll_busy[p]),
+        .o_resp_last  (pll_resp_last[p])
     );
   end
 

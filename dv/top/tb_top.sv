@@ -103,38 +103,42 @@ module tb_top;
   // Each array below sets one knob of one model; tests change them at run
   // time and harness_defaults() restores them.
   logic [    N_CORE-1:0]              core_wfi;
-  logic [          15:0]              core_qdelay        [   N_CORE];
-  logic [          15:0]              core_wake_delay    [   N_CORE];
-  logic [           7:0]              core_act_rate      [   N_CORE];
+  logic [          15:0]              core_qdelay           [   N_CORE];
+  logic [          15:0]              core_wake_delay       [   N_CORE];
+  logic [           7:0]              core_act_rate         [   N_CORE];
   logic [ N_CLUSTER-1:0]              l2_dirty_en;
-  logic [          15:0]              l2_dirty_lines     [N_CLUSTER];
-  logic [          15:0]              l2_dirty_cycles    [N_CLUSTER];
-  logic [   DIRTY_W-1:0]              l2_dirty_max       [N_CLUSTER];
-  logic [          15:0]              l2_flush_lines     [N_CLUSTER];
-  logic [          15:0]              l2_flush_cycles    [N_CLUSTER];
-  logic [     N_SEG-1:0][       15:0] dom_on_delay       [    N_DOM];
-  logic [     N_SEG-1:0][       15:0] dom_off_delay      [    N_DOM];
-  logic [     N_SEG-1:0]              dom_stuck_on       [    N_DOM];
-  logic [     N_SEG-1:0]              dom_stuck_off      [    N_DOM];
-  logic [          15:0]              dom_save_delay     [    N_DOM];
-  logic [          15:0]              dom_restore_delay  [    N_DOM];
-  logic [          15:0]              dom_release_delay  [    N_DOM];
+  logic [          15:0]              l2_dirty_lines        [N_CLUSTER];
+  logic [          15:0]              l2_dirty_cycles       [N_CLUSTER];
+  logic [   DIRTY_W-1:0]              l2_dirty_max          [N_CLUSTER];
+  logic [          15:0]              l2_flush_lines        [N_CLUSTER];
+  logic [          15:0]              l2_flush_cycles       [N_CLUSTER];
+  logic [     N_SEG-1:0][       15:0] dom_on_delay          [    N_DOM];
+  logic [     N_SEG-1:0][       15:0] dom_off_delay         [    N_DOM];
+  logic [     N_SEG-1:0]              dom_stuck_on          [    N_DOM];
+  logic [     N_SEG-1:0]              dom_stuck_off         [    N_DOM];
+  logic [          15:0]              dom_save_delay        [    N_DOM];
+  logic [          15:0]              dom_restore_delay     [    N_DOM];
+  logic [          15:0]              dom_release_delay     [    N_DOM];
   logic [     N_DOM-1:0]              dom_save_stuck;
   logic [     N_DOM-1:0]              dom_restore_stuck;
-  logic [     VID_W-1:0]              rail_boot_vid      [   N_RAIL];
-  logic [          15:0]              rail_slew          [   N_RAIL];
-  logic [          15:0]              rail_settle        [   N_RAIL];
+  logic [     VID_W-1:0]              rail_boot_vid         [   N_RAIL];
+  logic [          15:0]              rail_slew             [   N_RAIL];
+  logic [          15:0]              rail_settle           [   N_RAIL];
   logic [    N_RAIL-1:0]              rail_stuck;
-  logic [          15:0]              pll_lock_cycles    [    N_PLL];
+  logic [          15:0]              pll_lock_cycles       [    N_PLL];
   logic [     N_PLL-1:0]              pll_stuck;
-  logic [          15:0]              sensor_period      [ N_SENSOR];
-  logic [    TEMP_W-1:0]              sensor_target      [ N_SENSOR];
-  logic [    TEMP_W-1:0]              sensor_step        [ N_SENSOR];
+  logic [          15:0]              sensor_period         [ N_SENSOR];
+  logic [    TEMP_W-1:0]              sensor_target         [ N_SENSOR];
+  logic [    TEMP_W-1:0]              sensor_step           [ N_SENSOR];
   logic [     N_DOM-1:0][N_CLASS-1:0] uncore_activity;
-  int                                 wake_bound         [    N_DOM];
+  int                                 wake_bound            [    N_DOM];
   logic [     N_DOM-1:0]              wake_chk_mask;
   int                                 ccu_start_delay;
   int                                 ccu_stop_delay;
+  logic                               seqmon_en;
+  logic                               dec_chk_en;
+  logic                               llc_follow_on;
+  int                                 cyc;
 
   // ===========================================================================
   // Model status
@@ -156,6 +160,19 @@ module tb_top;
   logic [    N_RAIL-1:0][       15:0] rail_moves;
   logic [     N_PLL-1:0][ FREQ_W-1:0] pll_freq_out;
   logic [     N_PLL-1:0][       15:0] pll_relocks;
+  logic [    N_CORE-1:0]              core_busy;
+  logic [    N_CORE-1:0][       15:0] core_resp_last;
+  logic [     N_DOM-1:0][  N_SEG-1:0] dom_seg_busy;
+  logic [     N_DOM-1:0]              dom_save_busy;
+  logic [     N_DOM-1:0]              dom_restore_busy;
+  logic [     N_DOM-1:0][       15:0] dom_on_resp_last;
+  logic [     N_DOM-1:0][       15:0] dom_restore_resp_last;
+  logic [    N_RAIL-1:0]              rail_busy;
+  logic [    N_RAIL-1:0][       15:0] rail_resp_last;
+  logic [     N_PLL-1:0]              pll_busy;
+  logic [     N_PLL-1:0][       15:0] pll_resp_last;
+  logic                               bfm_rand_en;
+  logic [          31:0]              bfm_seed;
   logic                               chk_en;
   logic                               aon_chk_en;
 
@@ -170,6 +187,9 @@ module tb_top;
   logic [N_CLUSTER-1:0][DIRTY_W-1:0] l2_dirty;
   logic [N_CLUSTER-1:0][       31:0] l2_flushed;
   logic [N_CLUSTER-1:0]              l2_aborted;
+  logic [N_CLUSTER-1:0]              l2_busy;
+  logic                              l2_pll_gate;
+  logic                              l2_dirty_by_cores;
 
   for (genvar l = 0; l < N_CLUSTER; l++) begin : g_l2
     pnc_l2_bfm #(
@@ -177,7 +197,7 @@ module tb_top;
     ) u_l2 (
         .i_clk         (i_clk),
         .i_cold_rst_n  (i_rst_n),
-        .i_clk_en      (o_dom_clk_en[DOM_L2_0+l]),
+        .i_clk_en      (o_dom_clk_en[DOM_L2_0+l] && (!l2_pll_gate || i_pll_lock[PLL_CL0+l])),
         .i_rst_n       (o_dom_rst_n[DOM_L2_0+l]),
         .i_iso         (o_dom_iso[DOM_L2_0+l]),
         .i_pwr_good    (dom_pg[DOM_L2_0+l]),
@@ -185,15 +205,18 @@ module tb_top;
         .i_flush_req   (o_l2_flush_req[l]),
         .i_flush_abort (o_l2_flush_abort[l]),
         .o_flush_done  (i_l2_flush_done[l]),
-        .i_dirty_en    (l2_dirty_en[l]),
+        .i_dirty_en    (l2_dirty_en[l] && (!l2_dirty_by_cores || core_executing[4*l+:4] != '0)),
         .i_dirty_lines (l2_dirty_lines[l]),
         .i_dirty_cycles(l2_dirty_cycles[l]),
         .i_dirty_max   (l2_dirty_max[l]),
         .i_flush_lines (l2_flush_lines[l]),
         .i_flush_cycles(l2_flush_cycles[l]),
+        .i_rand_en     (bfm_rand_en),
+        .i_seed        (bfm_seed),
         .o_dirty       (l2_dirty[l]),
         .o_flushed     (l2_flushed[l]),
-        .o_aborted     (l2_aborted[l])
+        .o_aborted     (l2_aborted[l]),
+        .o_busy        (l2_busy[l])
     );
   end
 
@@ -323,6 +346,64 @@ module tb_top;
   end
 
   // ===========================================================================
+  // P-state table and policy shadow
+  // ===========================================================================
+  // Firmware writes to the P-state table, IO_VID and the policy registers
+  // are taken from the APB pins, so the checkers know every need and mode
+  // without reading the block.
+  localparam int PSTATE_BASE = 12'h500;
+  localparam int DVFS_CTRL_ADDR = 12'h418;
+
+  logic [N_PLL*N_PSTATE*FREQ_W-1:0] tbl_word;
+  logic [ N_PLL*N_PSTATE*VID_W-1:0] tbl_vid;
+  logic [                VID_W-1:0] tbl_io_vid;
+  logic [                     15:0] pol_mode;
+  logic [                     15:0] pol_fixed;
+  int                               pol_write_cyc;
+  logic [               FREQ_W-1:0] tbl_word_u    [N_PLL][N_PSTATE];
+  logic [                VID_W-1:0] tbl_vid_u     [N_PLL][N_PSTATE];
+
+  always @(posedge clk_free) begin
+    int a;
+    int p;
+    int e;
+    if (!i_rst_n) begin
+      for (int k = 0; k < N_PLL; k++) begin
+        for (int j = 0; j < N_PSTATE; j++) begin
+          tbl_word_u[k][j] <= FREQ_W'(12'h080 * (j + 1));
+          tbl_vid_u[k][j]  <= VID_W'(8'h30 + 8 * j);
+        end
+      end
+      tbl_io_vid    <= 8'h40;
+      pol_mode      <= 16'h2222;
+      pol_fixed     <= 16'h0040;
+      pol_write_cyc <= cyc;
+    end else if (i_psel && i_penable && o_pready && i_pwrite && !o_pslverr) begin
+      a = int'(i_paddr);
+      p = (a - PSTATE_BASE) / 32;
+      e = (a % 32) / 4;
+      if (a >= PSTATE_BASE && a < PSTATE_BASE + 32 * N_PLL) begin
+        tbl_word_u[p][e] <= {
+          i_pstrb[1] ? i_pwdata[11:8] : tbl_word_u[p][e][11:8],
+          i_pstrb[0] ? i_pwdata[7:0] : tbl_word_u[p][e][7:0]
+        };
+        if (i_pstrb[2]) tbl_vid_u[p][e] <= i_pwdata[23:16];
+      end
+      if (a == DVFS_CTRL_ADDR && i_pstrb[0]) tbl_io_vid <= i_pwdata[7:0];
+      if (a == 12'h100 || a == 12'h104 || a == 12'h108) pol_write_cyc <= cyc;
+      if (a == 12'h100) pol_mode <= i_pwdata[15:0];
+      if (a == 12'h108) pol_fixed <= i_pwdata[15:0];
+    end
+  end
+
+  for (genvar k = 0; k < N_PLL; k++) begin : g_tbl
+    for (genvar j = 0; j < N_PSTATE; j++) begin : g_entry
+      assign tbl_word[(k*N_PSTATE+j)*FREQ_W+:FREQ_W] = tbl_word_u[k][j];
+      assign tbl_vid[(k*N_PSTATE+j)*VID_W+:VID_W]    = tbl_vid_u[k][j];
+    end
+  end
+
+  // ===========================================================================
   // Invariant checkers
   // ===========================================================================
   pnc_checkers u_chk (
@@ -366,7 +447,12 @@ module tb_top;
       .i_wake_bound      (wake_bound),
       .i_wake_chk_mask   (wake_chk_mask),
       .i_err_lost        (dom_err_lost),
-      .i_err_exposed     (dom_err_exposed)
+      .i_err_exposed     (dom_err_exposed),
+      .i_rail_vout       (rail_vout),
+      .i_pll_freq_out    (pll_freq_out),
+      .i_tbl_word        (tbl_word),
+      .i_tbl_vid         (tbl_vid),
+      .i_io_vid          (tbl_io_vid)
   );
 
   // ===========================================================================
@@ -397,7 +483,6 @@ module tb_top;
   // logged with its cycle, for comparison against the sequence model.
   localparam int REC_N = 256;
 
-  int                   cyc;
   int                   rec_step          [N_DOM] [REC_N];
   int                   rec_cyc           [N_DOM] [REC_N];
   int                   rec_tick          [N_DOM] [REC_N];
@@ -423,6 +508,7 @@ module tb_top;
   always @(posedge i_clk) cyc <= cyc + 1;
 
   task automatic rec_push(input int d, input int step);
+    if (seqmon_en && is_order_step(step)) seg_push(d, step);
     if (rec_n[d] < REC_N) begin
       rec_step[d][rec_n[d]] = step;
       rec_cyc[d][rec_n[d]]  = cyc;
@@ -517,6 +603,171 @@ module tb_top;
   end
 
   // ===========================================================================
+  // Online sequence monitor
+  // ===========================================================================
+  // With seqmon_en set, the order steps of each domain are cut into segments
+  // at stable points (running with no handshake open, or off, for SEG_QUIET
+  // cycles). Each segment must be a chain of the sequence model's scenarios
+  // leading from the state at its start to the state at its end, and the
+  // chain's event codes are queued for comparison with the event log.
+  localparam int SEG_N = 96;
+  localparam int SEG_QUIET = 16;
+  localparam int EVQ_N = 128;
+  localparam int CHAIN_N = 12;
+
+  int               seg_step     [      N_DOM] [SEG_N];
+  int               seg_cyc      [      N_DOM] [SEG_N];
+  int               seg_tick     [      N_DOM] [SEG_N];
+  int               seg_n        [      N_DOM];
+  logic [N_DOM-1:0] seg_from_off;
+  int               seg_quiet    [      N_DOM];
+  int               exp_evt      [      N_DOM] [EVQ_N];
+  int               exp_evt_n    [      N_DOM];
+  int               obs_evt      [      N_DOM] [EVQ_N];
+  int               obs_evt_n    [      N_DOM];
+  int               seq_segments;
+  int               seq_bad;
+  int               chain_scen   [    CHAIN_N];
+  int               chain_abort  [    CHAIN_N];
+  int               chain_pos    [CHAIN_N + 1];
+  int               chain_len;
+
+  initial seqmon_en = 1'b0;
+
+  task automatic seg_push(input int d, input int step);
+    if (seg_n[d] < SEG_N) begin
+      seg_step[d][seg_n[d]] = step;
+      seg_cyc[d][seg_n[d]]  = cyc;
+      seg_tick[d][seg_n[d]] = model_ticks;
+    end
+    seg_n[d] = seg_n[d] + 1;
+  endtask
+
+  // Option o from a state: scenario, abort step and end state (1 = off);
+  // returns 0 past the last option
+  task automatic seq_option(input int d, input logic from_off, input int o, output logic valid,
+                            output int scen, output int abort_at, output logic saved,
+                            output logic to_off);
+    saved    = 1'b1;
+    valid    = 1'b1;
+    abort_at = 0;
+    to_off   = 1'b0;
+    if (from_off) begin
+      scen  = SC_EXIT;
+      saved = (o == 0);
+      valid = (o < 2);
+    end else if (o == 0) begin
+      scen   = SC_ENTRY;
+      to_off = 1'b1;
+    end else if (o == 1) begin
+      scen = SC_ENTRY_EXIT;
+    end else begin
+      scen     = SC_ABORT;
+      abort_at = entry_state(dom_kind(d), o - 2);
+      valid    = (abort_at >= 0);
+    end
+  endtask
+
+  // Length of the scenario if the segment matches it from pos, else -1
+  function automatic int seq_fit(input int d, input int pos, input int scen, input int abort_at,
+                                 input logic saved);
+    int n;
+    n = exp_count(dom_kind(d), scen, abort_at, saved);
+    if (pos + n > seg_n[d] || n == 0) return -1;
+    for (int i = 0; i < n; i++)
+    if (seg_step[d][pos+i] != exp_step(dom_kind(d), scen, abort_at, saved, i)) return -1;
+    return n;
+  endfunction
+
+  // Depth-first search over chains of scenarios, without recursion
+  task automatic seq_chain(input int d, input logic from_off, input logic to_off,
+                           output logic found);
+    int   opt      [CHAIN_N + 1];
+    logic valid;
+    logic st_off   [CHAIN_N + 1];
+    int   lvl;
+    int   scen;
+    int   abort_at;
+    logic saved;
+    logic next_off;
+    int   n;
+    lvl          = 0;
+    chain_pos[0] = 0;
+    st_off[0]    = from_off;
+    opt[0]       = 0;
+    while (lvl >= 0) begin
+      if (opt[lvl] == 0 && chain_pos[lvl] == seg_n[d] && st_off[lvl] == to_off) begin
+        chain_len = lvl;
+        found     = 1'b1;
+        return;
+      end
+      valid = 1'b0;
+      if (lvl < CHAIN_N)
+        seq_option(d, st_off[lvl], opt[lvl], valid, scen, abort_at, saved, next_off);
+      if (!valid) begin
+        lvl--;
+        if (lvl >= 0) opt[lvl]++;
+      end else begin
+        n = seq_fit(d, chain_pos[lvl], scen, abort_at, saved);
+        if (n > 0) begin
+          chain_scen[lvl]  = scen;
+          chain_abort[lvl] = abort_at;
+          chain_pos[lvl+1] = chain_pos[lvl] + n;
+          st_off[lvl+1]    = next_off;
+          opt[lvl+1]       = 0;
+          lvl++;
+        end else begin
+          opt[lvl]++;
+        end
+      end
+    end
+    found = 1'b0;
+  endtask
+
+  task automatic seg_close(input int d, input logic to_off);
+    string s;
+    logic  found;
+    found = 1'b0;
+    if (seg_n[d] <= SEG_N) seq_chain(d, seg_from_off[d], to_off, found);
+    seq_segments++;
+    if (!found) begin
+      seq_bad++;
+      s = "";
+      for (int i = 0; i < seg_n[d] && i < SEG_N; i++) s = {s, " ", step_name(seg_step[d][i])};
+      $display(
+          "%0t FAIL [cycle %0d] dom %0d: steps from %s to %s match no chain of model scenarios:%s",
+          $time, cyc, d, seg_from_off[d] ? "off" : "running", to_off ? "off" : "running", s);
+    end else begin
+      for (int k = 0; k < chain_len; k++) begin
+        for (int i = 0; i < 3 && exp_event(chain_scen[k], chain_abort[k], i) != EVT_NONE; i++) begin
+          if (exp_evt_n[d] < EVQ_N)
+            exp_evt[d][exp_evt_n[d]] = exp_event(chain_scen[k], chain_abort[k], i);
+          exp_evt_n[d]++;
+        end
+        seg_hook(d, k);
+      end
+    end
+    seg_n[d]        = 0;
+    seg_from_off[d] = to_off;
+  endtask
+
+  always @(posedge i_clk) begin
+    logic run_q;
+    logic off_q;
+    #2;
+    if (seqmon_en) begin
+      for (int d = 0; d < N_DOM; d++) begin
+        run_q = dom_running(d) && !o_dom_save_req[d] && !o_dom_restore_req[d] &&
+            !(d >= DOM_L2_0 && d < DOM_LLC && o_l2_flush_req[d-DOM_L2_0]);
+        off_q = dom_is_off(d);
+        if (run_q || off_q) seg_quiet[d]++;
+        else seg_quiet[d] = 0;
+        if (seg_quiet[d] >= SEG_QUIET && seg_n[d] > 0) seg_close(d, off_q);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Test bookkeeping
   // ===========================================================================
   string test_name;
@@ -528,6 +779,7 @@ module tb_top;
   int    clk_stop_arg;
   int    assert_from_zero;
   int    apb_idle_arg;
+  int    seed;
 
   // Watchdog on the reference clock, which never stops
   always @(posedge i_ref_clk) begin
@@ -549,6 +801,8 @@ module tb_top;
   `include "tests_cluster.svh"
   `include "tests_latency.svh"
   `include "tests_modes.svh"
+  `include "tests_dvfs.svh"
+  `include "tests_random.svh"
 
   // ===========================================================================
   // Test dispatch
@@ -576,6 +830,22 @@ module tb_top;
     else if (name == "modes_all") t_modes_all();
     else if (name == "policy_change") t_policy_change();
     else if (name == "commit_burst") t_commit_burst();
+    else if (name == "dvfs_flush_cl_up") t_dvfs_flush(1'b0, 1'b1);
+    else if (name == "dvfs_flush_cl_down") t_dvfs_flush(1'b0, 1'b0);
+    else if (name == "dvfs_flush_unc_up") t_dvfs_flush(1'b1, 1'b1);
+    else if (name == "dvfs_flush_unc_down") t_dvfs_flush(1'b1, 1'b0);
+    else if (name == "dvfs_llc_follow") t_dvfs_llc_follow();
+    else if (name == "dvfs_dr1") t_dvfs_dr1();
+    else if (name == "dvfs_interleave") t_dvfs_interleave();
+    else if (name == "lat_exit_floor") t_lat_exit_floor();
+    else if (name == "fault_child_parent") t_fault_child_parent();
+    else if (name == "rand") t_random(seed);
+    else if (name == "rand_s1") t_random(1);
+    else if (name == "rand_s2") t_random(2);
+    else if (name == "rand_s3") t_random(3);
+    else if (name == "rand_s4") t_random(4);
+    else if (name == "rand_s5") t_random(5);
+    else if (name == "rand_s6") t_random(6);
     else begin
       $display("FAIL unknown test %s", name);
       n_fail = n_fail + 1;
@@ -593,6 +863,9 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "apb_regs";
     if (test_name == "por_assert") assert_from_zero = 1;
     if (!$value$plusargs("WATCHDOG=%d", wd_limit)) wd_limit = 40000;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    bfm_seed = 32'(seed);
+    void'($urandom(seed));
     if (!$value$plusargs("CLK_STOP=%d", clk_stop_arg)) clk_stop_arg = 1;
     clk_stop_en = (clk_stop_arg != 0);
     harness_defaults();

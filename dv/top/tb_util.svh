@@ -181,6 +181,11 @@ task automatic harness_defaults();
     sensor_step[s]   = TEMP_W'(4);
   end
   uncore_activity = '0;
+  bfm_rand_en     = 1'b0;
+  dec_chk_en      = 1'b0;
+  l2_pll_gate     = 1'b0;
+  l2_dirty_by_cores = 1'b0;
+  llc_follow_on   = 1'b1;
   ccu_start_delay = 2;
   ccu_stop_delay  = 2;
   i_core_irq      = '0;
@@ -399,4 +404,163 @@ task automatic wait_clk_en(input int d, input int max_cycles, output int at);
     n++;
   end
   at = cyc;
+endtask
+
+// =============================================================================
+// Sequence monitor and event log
+// =============================================================================
+int dec_checked;
+
+// Pops every log entry into the observed codes of its source
+task automatic seq_log_drain();
+  logic [31:0] data;
+  int          n;
+  int          src;
+  n = 0;
+  do begin
+    reg_rd(R_LOG_DATA, data);
+    if (data[31]) begin
+      src = int'(data[22:18]);
+      if (src < N_DOM) begin
+        if (obs_evt_n[src] < EVQ_N) obs_evt[src][obs_evt_n[src]] = int'(data[27:24]);
+        obs_evt_n[src]++;
+      end else begin
+        check(1'b0, $sformatf("package event %0d logged by source %0d", data[27:24], src));
+      end
+    end
+    n++;
+  end while (data[31] && n < 40);
+endtask
+
+// Waits n cycles, popping the log every 100 so that it cannot fill up
+task automatic wait_drain(input int n);
+  for (int i = 0; i < n; i += 100) begin
+    wait_cycles((n - i < 100) ? n - i : 100);
+    if (seqmon_en) seq_log_drain();
+  end
+endtask
+
+// Starts the monitor from the present pin state; every domain must be
+// stable, running or off
+task automatic seqmon_start(input string what);
+  logic [31:0] data;
+  seq_log_drain();
+  reg_wr(R_LOG_CTRL, 32'h1);
+  for (int d = 0; d < N_DOM; d++) begin
+    check(dom_running(d) || dom_is_off(d), $sformatf("%s: dom %0d running or off at start", what, d
+          ));
+    seg_n[d]        = 0;
+    seg_quiet[d]    = 0;
+    seg_from_off[d] = dom_is_off(d);
+    exp_evt_n[d]    = 0;
+    obs_evt_n[d]    = 0;
+  end
+  seq_segments = 0;
+  seq_bad      = 0;
+  dec_checked  = 0;
+  seqmon_en    = 1'b1;
+endtask
+
+// Waits for every segment to close, then compares the event log of each
+// domain with the codes of its matched scenarios. An L2 may log ABORT with
+// no step at its pins, for a wake in its hold step.
+task automatic seqmon_finish(input string what, input int max_cycles);
+  logic        open;
+  int          spent;
+  logic [31:0] data;
+  int          i;
+  int          j;
+  logic        ok;
+  string       s_exp;
+  string       s_obs;
+  spent = 0;
+  do begin
+    open = 1'b0;
+    for (int d = 0; d < N_DOM; d++) if (seg_n[d] > 0) open = 1'b1;
+    if (open) wait_cycles(8);
+    spent += 8;
+  end while (open && spent < max_cycles);
+  check(!open, $sformatf("%s: every domain settles, running or off", what));
+  seqmon_en = 1'b0;
+  wait_cycles(20);
+  seq_log_drain();
+  reg_rd(R_LOG_STATUS, data);
+  check(data[15:8] == 0, $sformatf("%s: no event dropped from the log (DROPS %0d)", what,
+                                   data[15:8]));
+  check(seq_bad == 0, $sformatf("%s: %0d segments of domain steps, %0d matching no model chain",
+                                what, seq_segments, seq_bad));
+  for (int d = 0; d < N_DOM; d++) begin
+    i  = 0;
+    j  = 0;
+    ok = (exp_evt_n[d] <= EVQ_N) && (obs_evt_n[d] <= EVQ_N);
+    while (ok && (i < exp_evt_n[d] || j < obs_evt_n[d])) begin
+      if (i < exp_evt_n[d] && j < obs_evt_n[d] && exp_evt[d][i] == obs_evt[d][j]) begin
+        i++;
+        j++;
+      end else if (j < obs_evt_n[d] && dom_kind(d) == KIND_L2 && obs_evt[d][j] == EVT_ABORT) begin
+        j++;
+      end else begin
+        ok = 1'b0;
+      end
+    end
+    if (!ok) begin
+      s_exp = "";
+      s_obs = "";
+      for (int k = 0; k < exp_evt_n[d] && k < EVQ_N; k++) s_exp = {s_exp, $sformatf(" %0d", exp_evt[d][k])};
+      for (int k = 0; k < obs_evt_n[d] && k < EVQ_N; k++) s_obs = {s_obs, $sformatf(" %0d", obs_evt[d][k])};
+      $display("  dom %0d events from the pins:%s", d, s_exp);
+      $display("  dom %0d events in the log:   %s", d, s_obs);
+    end
+    check(ok, $sformatf("%s: dom %0d event log (%0d entries) matches its pin sequences", what, d,
+                        obs_evt_n[d]));
+  end
+endtask
+
+// Decision check of one matched scenario k of a core segment. With the
+// policy registers unchanged from 200 cycles before the decision until
+// the wait ended, the wait seen at the pins (clock stop to save request, in
+// ticks) must be the model's for modes never, always and fixed delay.
+task automatic seg_hook(input int d, input int k);
+  int    p0;
+  int    p1;
+  int    t_gate;
+  int    t_end;
+  int    c_dec;
+  int    mode;
+  int    w;
+  logic  ended;
+  logic  woke;
+  if (!dec_chk_en || d >= N_CORE) return;
+  p0     = chain_pos[k];
+  p1     = chain_pos[k+1];
+  t_gate = -1;
+  t_end  = -1;
+  c_dec  = -1;
+  ended  = 1'b0;
+  woke   = 1'b0;
+  for (int i = p0; i < p1; i++) begin
+    if (seg_step[d][i] == ST_QREQ_1 && c_dec < 0) c_dec = seg_cyc[d][i];
+    if (seg_step[d][i] == ST_CLK_0 && t_gate < 0) t_gate = seg_tick[d][i];
+    else if (t_gate >= 0 && t_end < 0 && seg_step[d][i] == ST_SAVE_1) begin
+      t_end = seg_tick[d][i];
+      ended = 1'b1;
+    end else if (t_gate >= 0 && t_end < 0 && seg_step[d][i] == ST_CLK_1) begin
+      t_end = seg_tick[d][i];
+      woke  = 1'b1;
+    end
+  end
+  if (c_dec < 0 || t_gate < 0 || t_end < 0 || pol_write_cyc > c_dec - 200) return;
+  if ((ended ? seg_cyc[d][p1-1] : c_dec) < pol_write_cyc) return;
+  mode = int'((pol_mode >> (4 * (d / CORES_PER_CLUSTER))) & 16'h7);
+  if (mode != MODE_NEVER && mode != MODE_ALWAYS && mode != MODE_FIXED) return;
+  w = int'(dec_wait(mode_e'(mode), pol_fixed, 1'b0, 1'b0, 16'h0, 16'h0, 16'h0));
+  dec_checked++;
+  if (ended)
+    check(w != int'(WAIT_INF) && t_end - t_gate >= w - 1 && t_end - t_gate <= w + 1, $sformatf(
+          "core %0d decision at cycle %0d in mode %0d: wait %0d ticks, model %0d", d, c_dec, mode,
+          t_end - t_gate, w));
+  else if (woke)
+    check(w == int'(WAIT_INF) || t_end - t_gate <= w + 1, $sformatf(
+          "core %0d decision at cycle %0d in mode %0d: woken after %0d ticks of a %0d-tick wait",
+          d, c_dec, mode, t_end - t_gate, w));
 endtask
