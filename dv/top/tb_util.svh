@@ -489,6 +489,8 @@ task automatic seqmon_finish(input string what, input int max_cycles);
                                    data[15:8]));
   check(seq_bad == 0, $sformatf("%s: %0d segments of domain steps, %0d matching no model chain",
                                 what, seq_segments, seq_bad));
+  note($sformatf("%s: %0d segments of domain steps matched against the sequence model", what,
+                 seq_segments));
   for (int d = 0; d < N_DOM; d++) begin
     i  = 0;
     j  = 0;

@@ -364,7 +364,14 @@ task automatic t_dvfs_interleave();
   int                spent;
   int                c;
   logic [N_CORE-1:0] m;
+  int                rounds;
   what = "dvfs_interleave";
+  // Icarus runs the first and the last round only, to keep the suite short
+`ifdef VERILATOR
+  rounds = 6;
+`else
+  rounds = 2;
+`endif
   wait_boot(what);
   reg_wr(R_DVFS_CTRL, 32'h0000_0040);
   llc_follow_on = 1'b0;
@@ -379,7 +386,9 @@ task automatic t_dvfs_interleave();
   check(spent < 4000, $sformatf("%s: devices running", what));
   seqmon_start(what);
 
-  for (int round = 0; round < 6; round++) begin
+  for (int i = 0; i < rounds; i++) begin
+    int round;
+    round = (i == rounds - 1) ? 5 : i;
     // New requests on every PLL, then entries of a changing set of domains
     for (int k = 0; k < N_PLL; k++) pst_req[k] = 3'((round * 3 + k * 5) % N_PSTATE);
     pstate_write(what);

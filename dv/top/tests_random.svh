@@ -92,7 +92,7 @@ task automatic t_random(input int seed_n);
 `ifdef VERILATOR
   rounds = 60;
 `else
-  rounds = 24;
+  rounds = 10;
 `endif
   if ($value$plusargs("ROUNDS=%d", rounds)) note($sformatf("%s: %0d rounds", what, rounds));
   wait_boot(what);
