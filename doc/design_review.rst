@@ -5,7 +5,7 @@ Design Review Results
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan added the
-cases S1 to S5, and a later review of the sequencing added L1. The plan was
+cases S1 to S5, a later review of the sequencing added L1, and the capping step test added C1. The plan was
 fixed as listed below, and the last column names the test or run that covers
 each finding. A test id is a testbench under
 ``dv/unit`` or a top-level test selected with ``+TEST`` in ``dv/top``.
@@ -102,8 +102,8 @@ fix and its covering test.
        change made a capped PLL relock or its rail move, and stops
        integrating inside a band of at most 1.56 % of the limit.
      - ``cap`` (hold after a relock of a PLL the step changed, band and
-       anti-windup against the reference model). The top-level capping step
-       test with nonzero lock and slew waits for the estimation unit.
+       anti-windup against the reference model), top ``cap_step`` (nonzero
+       lock and slew, windows of 256 ticks)
    * - DR11
      - A first-order current filter took 17 to 21 cycles to react to a step.
      - high
@@ -134,9 +134,8 @@ fix and its covering test.
      - The loop holds only for the window after its own ceiling change that
        caused a relock or rail move. Only a relock or rail move of a PLL
        whose cap ceiling that change moved counts.
-     - ``cap`` (no hold after a relock of a PLL the step left alone). The
-       top-level test of a cluster that gates and wakes every window while
-       the limit steps waits for the estimation unit.
+     - ``cap`` (no hold after a relock of a PLL the step left alone), top
+       ``cap_relock_traffic``
    * - S4
      - An APB access during package sleep found no clock and hung the
        management core.
@@ -166,3 +165,16 @@ fix and its covering test.
        child. Package sleep also needs every domain in OFF, not faulted.
      - ``dep`` (faulted core, L2 and GPU slice with a switch on), ``pkg_seq``
        (faulted domain blocks entry)
+   * - C1
+     - The capping loop was enabled at the reset limit, far above the power,
+       and the limit was then stepped to 3500. The proportional term acted on
+       the change of the error, which carried the remembered uncapped error
+       of about +60,000, so the first capped step drove the fraction to its
+       floor and power overshot by 74 %.
+     - high
+     - The proportional term acts on the fall of the clamped power since the
+       last computed step, so a limit change reaches the fraction through the
+       integral term alone. The first step after enable has no proportional
+       term.
+     - ``cap`` (PI step against the reference model), top
+       ``cap_step_reset_limit``

@@ -750,14 +750,12 @@ the table through a port of its own that has priority, and each of its reads
 that meets the start of an access of the window delays that access by one
 cycle. A write delayed this way is applied after those reads.
 
-Registers of units not described here
--------------------------------------
+Registers of other units
+------------------------
 
 The DVFS, power estimation, capping, thermal and package sleep registers above
 are registers of units whose behaviour is specified in their own sections of
-the functional specification. Their status registers read 0 while those units
-are not present in a build, except CAP_STATUS and THERM_PSTATE, which read
-their reset values 0x0000FFFF and 0x00777777 (an uncapped loop).
+the functional specification.
 
 Concurrent updates
 ------------------

@@ -103,6 +103,8 @@ module pnc_cap_pi
   // Loop state
   logic        [     FRAC_W-1:0]             frac_r;
   logic signed [      ERR_W-1:0]             err_prev_r;
+  logic        [POWER_SAT_W-1:0]             power_prev_r;
+  logic                                      power_prev_valid_r;
   logic        [      N_PLL-1:0][FREQ_W-1:0] cap_word_r;
   logic        [  PLL_IDX_W-1:0]             pll_r;
   logic                                      floor_acc_r;
@@ -121,6 +123,7 @@ module pnc_cap_pi
   logic                                      start;
   logic        [POWER_SAT_W-1:0]             power_sat;
   logic        [      ERR_W-1:0]             err_now;
+  logic        [      ERR_W-1:0]             err_ref_now;
   logic        [POWER_SAT_W-1:0]             err_mag_now;
   logic                                      over;
 
@@ -130,6 +133,7 @@ module pnc_cap_pi
   assign err_now = ERR_W'(i_power_limit) - ERR_W'(power_sat);
   assign err_mag_now = over ? power_sat - POWER_SAT_W'(i_power_limit)
                             : POWER_SAT_W'(i_power_limit) - power_sat;
+  assign err_ref_now = ERR_W'(i_power_limit) - ERR_W'(power_prev_r);
 
   // ===========================================================================
   // Change of the error
@@ -173,6 +177,8 @@ module pnc_cap_pi
   logic [FREQ_W-1:0] top_word;
   logic [FREQ_W-1:0] top_r;
   logic              scale_held_r;
+  logic [FRAC_W-1:0] scale_frac_r;
+  logic [FRAC_W-1:0] scale_frac;
   logic [FREQ_W-1:0] low_r;
   logic [FREQ_W-1:0] cur_r;
   logic              at_low;
@@ -185,6 +191,7 @@ module pnc_cap_pi
   // cannot change it. This also keeps the PLL select out of the result path.
   assign scaled = i_dp_res[FREQ_W-1:0];
   assign top_word = scale_held_r ? top_r : i_top_word[pll_r];
+  assign scale_frac = scale_held_r ? scale_frac_r : frac_r;
   assign at_low = scaled <= low_r;
   assign distance = (scaled >= cur_r) ? scaled - cur_r : cur_r - scaled;
   assign cand = at_low ? low_r : scaled;
@@ -209,7 +216,9 @@ module pnc_cap_pi
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scale_held_r <= 1'b0;
+      scale_frac_r <= '0;
     end else begin
+      if (!scale_held_r) scale_frac_r <= frac_r;
       scale_held_r <= (state_r == ST_SCALE) && !granted_r && !i_dp_gnt;
     end
   end
@@ -265,31 +274,33 @@ module pnc_cap_pi
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= ST_IDLE;
-      granted_r   <= 1'b0;
-      kill_r      <= 1'b0;
-      limit_r     <= '0;
-      kp_r        <= '0;
-      ki_r        <= '0;
-      band_r      <= '0;
-      mask_r      <= '0;
-      err_r       <= '0;
-      err_mag_r   <= '0;
-      diff_mag_r  <= '0;
-      diff_neg_r  <= 1'b0;
-      inband_r    <= 1'b0;
-      int_term_r  <= '0;
-      prop_term_r <= '0;
-      delta_r     <= '0;
-      frac_r      <= FRAC_FULL;
-      err_prev_r  <= '0;
-      cap_word_r  <= {N_PLL{NO_CEILING}};
-      pll_r       <= '0;
-      floor_acc_r <= 1'b0;
-      floor_r     <= 1'b0;
-      sat_r       <= 1'b0;
-      watch_r     <= '0;
-      hold_r      <= 1'b0;
+      state_r            <= ST_IDLE;
+      granted_r          <= 1'b0;
+      kill_r             <= 1'b0;
+      limit_r            <= '0;
+      kp_r               <= '0;
+      ki_r               <= '0;
+      band_r             <= '0;
+      mask_r             <= '0;
+      err_r              <= '0;
+      err_mag_r          <= '0;
+      diff_mag_r         <= '0;
+      diff_neg_r         <= 1'b0;
+      inband_r           <= 1'b0;
+      int_term_r         <= '0;
+      prop_term_r        <= '0;
+      delta_r            <= '0;
+      frac_r             <= FRAC_FULL;
+      err_prev_r         <= '0;
+      power_prev_r       <= '0;
+      power_prev_valid_r <= 1'b0;
+      cap_word_r         <= {N_PLL{NO_CEILING}};
+      pll_r              <= '0;
+      floor_acc_r        <= 1'b0;
+      floor_r            <= 1'b0;
+      sat_r              <= 1'b0;
+      watch_r            <= '0;
+      hold_r             <= 1'b0;
     end else begin
       if (i_dp_gnt) granted_r <= 1'b1;
       if (result) granted_r <= 1'b0;
@@ -307,13 +318,16 @@ module pnc_cap_pi
         ST_IDLE: begin
           kill_r <= 1'b0;
           if (start) begin
-            limit_r   <= i_power_limit;
-            kp_r      <= i_pi_kp;
-            ki_r      <= i_pi_ki;
-            band_r    <= i_pi_band;
-            mask_r    <= i_cap_pll_mask;
-            err_r     <= err_now;
-            err_mag_r <= err_mag_now;
+            limit_r    <= i_power_limit;
+            kp_r       <= i_pi_kp;
+            ki_r       <= i_pi_ki;
+            band_r     <= i_pi_band;
+            mask_r     <= i_cap_pll_mask;
+            err_r      <= err_now;
+            err_mag_r  <= err_mag_now;
+            // The proportional term acts on the change of the power, so the
+            // reference error is the last power against the new limit
+            err_prev_r <= power_prev_valid_r ? err_ref_now : err_now;
             if (!hold_r) state_r <= ST_BAND;
           end
         end
@@ -358,9 +372,10 @@ module pnc_cap_pi
           if (stop) begin
             state_r <= ST_IDLE;
           end else begin
-            frac_r      <= frac_new;
-            err_prev_r  <= err_r;
-            floor_acc_r <= 1'b1;
+            frac_r             <= frac_new;
+            power_prev_r       <= POWER_SAT_W'(ERR_W'(limit_r) - err_r);
+            power_prev_valid_r <= 1'b1;
+            floor_acc_r        <= 1'b1;
             for (int p = 0; p < N_PLL; p++) begin
               if (!mask_r[p]) begin
                 cap_word_r[p] <= NO_CEILING;
@@ -404,13 +419,14 @@ module pnc_cap_pi
 
       // Disabled loop
       if (!i_cap_en) begin
-        frac_r     <= FRAC_FULL;
-        err_prev_r <= '0;
-        cap_word_r <= {N_PLL{NO_CEILING}};
-        floor_r    <= 1'b0;
-        sat_r      <= 1'b0;
-        watch_r    <= '0;
-        hold_r     <= 1'b0;
+        frac_r             <= FRAC_FULL;
+        err_prev_r         <= '0;
+        power_prev_valid_r <= 1'b0;
+        cap_word_r         <= {N_PLL{NO_CEILING}};
+        floor_r            <= 1'b0;
+        sat_r              <= 1'b0;
+        watch_r            <= '0;
+        hold_r             <= 1'b0;
       end
     end
   end
@@ -442,7 +458,7 @@ module pnc_cap_pi
         o_dp_op.shift = DP_SHIFT_W'(GAIN_FRAC);
       end
       ST_SCALE: begin
-        o_dp_op.a     = DP_A_W'(frac_r) + DP_A_W'(1);
+        o_dp_op.a     = DP_A_W'(scale_frac) + DP_A_W'(1);
         o_dp_op.b     = DP_B_W'(top_word);
         o_dp_op.shift = DP_SHIFT_W'(FRAC_W);
       end

@@ -110,7 +110,8 @@ The loop keeps the registers in the table below.
 Register    Width   Reset      Contents
 =========== ======= ========== ==============================================
 frac        16      0xFFFF     Ceiling fraction, Q0.16 (``o_cap_frac``)
-err_prev    18      0          Error of the last computed step, signed
+p_prev      17      0          Clamped power of the last computed step
+pv          1       0          p_prev holds the power of a computed step
 cap_word    7 x 12  0xFFF      Power-cap ceiling of each PLL
 floor       1       0          Every capped PLL was at its lowest word
 sat         1       0          ``o_cap_sat``
@@ -143,7 +144,8 @@ sampled gains and band.
    e      = L - Pc                                   signed, -131071 .. 65535
    band   = (L * BAND) >> 14
    inband = |e| <= band
-   d      = e - err_prev                             signed, |d| < 2^18
+   d      = p_prev - Pc                              if pv, signed, |d| < 2^17
+            0                                        otherwise
    dp     = sgn(d) * ((|d| * KP) >> 4)
    di     = 0                                        if inband
             sgn(e) * ((|e| * KI) >> 4)               otherwise
@@ -151,9 +153,14 @@ sampled gains and band.
    frac'  = frac                                     if delta < 0 and floor
             min(max(frac + delta, 0), 65535)         otherwise
 
-The proportional term acts on the change of the error, and the integral term
-on the error, so the loop is a PI controller in velocity form whose
-integrator is ``frac`` itself. The clamp of ``frac`` to 0 and 65535 and the
+The proportional term acts on the fall of the power since the last computed
+step, and the integral term on the error, so the loop is a PI controller in
+velocity form whose integrator is ``frac`` itself. Because the proportional
+term takes the power and not the error, a change of the limit reaches
+``frac`` through the integral term alone and gives the loop no proportional
+kick. A loop enabled at a limit far above the power would otherwise carry
+that large error into the first step after the limit falls and drive the
+fraction to its floor. The clamp of ``frac`` to 0 and 65535 and the
 rule that ``frac`` does not fall while every capped PLL is already at its
 lowest word are the anti-windup. ``KP`` and ``KI`` are therefore unsigned
 Q8.4 gains from power units to units of 2^-16 of the top word, and both
@@ -179,7 +186,7 @@ outside the sampled mask is set to 0xFFF, which is no ceiling.
 
 The step writes its registers in the cycles below.
 
-- frac = frac' and err_prev = e, at the end of the second cycle after the
+- frac = frac', p_prev = Pc and pv = 1, at the end of the second cycle after the
   PROP result.
 - ``cap_word[p]`` of a capped PLL, at the end of the cycle in which ``s[p]``
   returns from the datapath, and ``cap_word`` of the other PLLs together
@@ -247,15 +254,15 @@ ends well before the next strobe.
 Enable and disable
 ~~~~~~~~~~~~~~~~~~
 
-While ``i_cap_en`` is low, frac reads 0xFFFF, err_prev is 0, every
+While ``i_cap_en`` is low, frac reads 0xFFFF, pv is clear, every
 ``cap_word`` is 0xFFF and floor, sat, watch and hold are clear. The registers
 take these values at the end of the first cycle with ``i_cap_en`` low. A
 step that is running then requests no further operation. An operation
 already requested stays requested until its grant, as the datapath requires,
 and the step ends without writing anything once the result of its last
 granted operation has returned. When
-``i_cap_en`` rises, the loop starts at the next strobe from frac = 0xFFFF and
-err_prev = 0.
+``i_cap_en`` rises, the loop starts at the next strobe from frac = 0xFFFF
+with no proportional term in its first computed step.
 
 Thermal limits
 --------------

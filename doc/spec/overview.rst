@@ -24,9 +24,8 @@ pnc_power_est  Activity-based power and energy estimation
 pnc_cap        Power capping, thermal limits and current throttle
 ============== ==============================================================
 
-``pnc_power_est`` and ``pnc_cap`` are not part of this release. Their
-outputs are held at their off values, every PLL ceiling is held at the largest
-frequency word, and their registers are implemented as plain storage.
+The sensor front end ``pnc_sensor`` is placed beside ``pnc_power_est`` and
+serves both the estimate and ``pnc_cap``.
 
 Domains
 -------

@@ -22,6 +22,7 @@ package pnc_model_cap_pkg;
   localparam int N_CAP_EVT = 4;
 
   typedef struct packed {
+    longint pc;
     longint e;
     longint band;
     logic   inband;
@@ -63,15 +64,18 @@ package pnc_model_cap_pkg;
 
   function automatic pi_step_t mdl_pi_step(input longint power, input int limit, input int kp,
                                            input int ki, input int band_code, input int frac,
-                                           input longint err_prev, input logic floor_set);
+                                           input longint power_prev, input logic floor_set);
     pi_step_t s;
     longint   pc;
     longint   next;
     pc = (power > POWER_CLAMP) ? POWER_CLAMP : power;
+    s.pc = pc;
     s.e = longint'(limit) - pc;
     s.band = (longint'(limit) * band_code) >> 14;
     s.inband = mdl_abs(s.e) <= s.band;
-    s.d = s.e - err_prev;
+    // Proportional on the change of the clamped power; a negative power_prev
+    // means no computed step since the loop was enabled
+    s.d = (power_prev < 0) ? 0 : power_prev - pc;
     s.dp = mdl_sgn(s.d) * ((mdl_abs(s.d) * kp) >> 4);
     s.di = s.inband ? 0 : mdl_sgn(s.e) * ((mdl_abs(s.e) * ki) >> 4);
     s.delta = s.dp + s.di;

@@ -75,7 +75,7 @@ endtask
 // and two held steps never follow each other.
 logic     cm_on;
 int       cm_frac;
-longint   cm_err;
+longint   cm_power_prev;
 logic     cm_floor;
 logic     cm_sat;
 int       cm_word       [N_PLL];
@@ -87,7 +87,7 @@ int       cm_bad;
 
 task automatic cm_start();
   cm_frac       = FRAC_MAX;
-  cm_err        = 0;
+  cm_power_prev        = -1;
   cm_floor      = 1'b0;
   cm_sat        = 1'b0;
   cm_last_moved = 1'b0;
@@ -149,9 +149,9 @@ always @(posedge i_clk) begin
                  $time, cyc, cm_steps);
       end
     end else begin
-      s         = mdl_pi_step(power, limit, kp, ki, band, cm_frac, cm_err, cm_floor);
+      s         = mdl_pi_step(power, limit, kp, ki, band, cm_frac, cm_power_prev, cm_floor);
       cm_frac   = s.frac_new;
-      cm_err    = s.e;
+      cm_power_prev    = s.pc;
       floor_new = (mask != '0);
       for (int p = 0; p < N_PLL; p++) begin
         if (mask[p]) begin

@@ -238,7 +238,7 @@ module tb_cap #(
 
   logic                                 trace_on;
   int                                   m_frac;
-  longint                               m_err;
+  longint                               m_power_prev;
   int                                   m_cap_word       [         N_PLL];
   logic                                 m_floor;
   logic                                 m_sat;
@@ -298,7 +298,7 @@ module tb_cap #(
   task automatic model_reset();
     mc = 0;
     m_frac = FRAC_MAX;
-    m_err = 0;
+    m_power_prev = -1;
     m_floor = 1'b0;
     m_sat = 1'b0;
     m_watch = '0;
@@ -432,7 +432,7 @@ module tb_cap #(
         int'(pi_ki),
         int'(pi_band),
         m_frac,
-        m_err,
+        m_power_prev,
         m_floor
     );
     m_mask = cap_pll_mask;
@@ -544,7 +544,7 @@ module tb_cap #(
     end
     if (m_step_on && !m_step_abort && mc == m_frac_at) begin
       m_frac = m_pi.frac_new;
-      m_err  = m_pi.e;
+      m_power_prev  = m_pi.pc;
       for (int q = 0; q < N_PLL; q++) begin
         if (!m_mask[q]) begin
           if (m_cap_word[q] != int'(NO_CEILING)) watch_new[q] = 1'b1;
@@ -601,7 +601,7 @@ module tb_cap #(
       end
       if (m_step_on && m_ops_done == m_ops_granted && !cap_req) m_step_on = 1'b0;
       m_frac  = FRAC_MAX;
-      m_err   = 0;
+      m_power_prev   = -1;
       m_floor = 1'b0;
       m_sat   = 1'b0;
       m_watch = '0;
@@ -963,6 +963,8 @@ module tb_cap #(
     step(SHORT ? 1000 : 3000);
     temp_rate = 0;
     for (int r = 0; r < N_RAIL; r++) rail_temp[r] = 10'd300;
+    // The random phase may leave a rail without a valid temperature
+    rail_temp_valid = '1;
     step(50);
     rail_temp[3] = therm_crit;
     step(3);
