@@ -5,22 +5,25 @@
 `timescale 1ns / 100ps
 
 // With LIVE_SETTINGS set, weights and the leakage table are also written
-// while a window is processed (tb_power_est_live)
+// while a window is processed (tb_power_est_live). BIG_WINDOW runs only the
+// saturated long window of tb_power_est_big.
 module tb_power_est #(
-    parameter logic LIVE_SETTINGS = 1'b0
+    parameter logic LIVE_SETTINGS = 1'b0,
+    parameter logic BIG_WINDOW    = 1'b0
 );
   import pnc_pkg::*;
   import pnc_model_est_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 3000000;
-  localparam int MAX_REPORTS = 40;
-  localparam int SEED_DEFAULT = 20261;
 `ifdef __ICARUS__
   // Icarus runs a shorter selection to stay near a minute
   localparam logic SHORT = 1'b1;
 `else
   localparam logic SHORT = 1'b0;
 `endif
+  localparam logic BIG_RUN = BIG_WINDOW && !SHORT;
+  localparam int WATCHDOG_CYCLES = BIG_RUN ? 6000000 : 3000000;
+  localparam int MAX_REPORTS = 40;
+  localparam int SEED_DEFAULT = 20261;
 
   // ===========================================================================
   // Clock, reset and device under test
@@ -210,7 +213,7 @@ module tb_power_est #(
   // The model sees the inputs and outputs of every cycle at its rising edge.
   // Drained totals are kept as prefix sums over sweeps, so the counts of a
   // window are the difference of two prefixes.
-  localparam int PREFIX_RING = 2048;
+  localparam int PREFIX_RING = BIG_RUN ? 65536 : 2048;
   localparam int ACC_RING = 4;
   localparam int WIN_RING = 16;
   localparam int SNAP_MAX = 16;
@@ -747,9 +750,14 @@ module tb_power_est #(
 
   // Snapshots at random times
   int snap_rate;
+  int snap_next_dom;
   always @(negedge clk) begin
     energy_sel_wr = 1'b0;
-    if (rst_n && chance(snap_rate) != 0) begin
+    if (rst_n && snap_next_dom >= 0) begin
+      energy_sel_wr = 1'b1;
+      energy_sel    = DOM_W'(snap_next_dom);
+      snap_next_dom = -1;
+    end else if (rst_n && chance(snap_rate) != 0) begin
       energy_sel_wr = 1'b1;
       energy_sel = (chance(100) != 0) ? DOM_W'($urandom_range(31, N_DOM)) :
           DOM_W'($urandom_range(N_DOM - 1, 0));
@@ -917,6 +925,52 @@ module tb_power_est #(
     end
   endtask
 
+  // Every class of every domain pulses in every cycle of a 4096-tick window
+  // with all weights and leakage entries at their maximum, so every class
+  // count saturates at 2^22 - 1 and every E[d] is 2^32 EU or more: the high
+  // half of the domain and package adds then carries a window energy bit.
+  // That takes 4.3 million cycles, which only Verilator runs within its
+  // time. Icarus would take many minutes, so it runs the same stimulus with
+  // 4 cycles per tick, where no count saturates and E[d] stays below 2^32.
+  task automatic test_big_window();
+    int guard;
+    longint unsigned raw;
+    test_name = "big_window";
+    $display("TEST %s from cycle %0d", test_name, cyc);
+    set_traffic(1000, 1000, 0, 0);
+    be_load = 0;
+    other_client = 0;
+    for (int d = 0; d < N_DOM; d++) dom_state[d] = SEQ_RUN;
+    act_weight = '1;
+    for (int i = 0; i < LEAK_DEPTH; i++) leak_mem[i] = '1;
+    window_log2 = 4'd8;
+
+    // At 1040 cycles per tick the 4095 ticks after the first alone span more
+    // than 2^22 cycles
+    tick_period = BIG_RUN ? 1040 : 4;
+    do_reset();
+    guard = 0;
+    while (m_report_win < 1 && guard < WATCHDOG_CYCLES) begin
+      step(1);
+      guard = guard + 1;
+    end
+    check_eq("windows reported", 1, m_report_win);
+    check_eq("high half of the window energy of domain 0", BIG_RUN ? 1 : 0, m_energy[0] >> 32);
+    raw = m_prefix[pidx(m_flip_sweep[0], 0, 0)] - m_prefix[pidx(m_start_sweep[0], 0, 0)];
+    check_eq("class 0 events of domain 0 beyond the count's saturation", BIG_RUN ? 1 : 0,
+             raw > 64'((1 << CLASS_COUNT_W) - 1));
+
+    // Every domain counter, read through the snapshot while nothing processes
+    set_traffic(0, 0, 0, 0);
+    for (int d = 0; d < N_DOM; d++) begin
+      snap_next_dom = d;
+      step(SNAP_BOUND + 2);
+      check_eq("snapshot valid", 1, energy_snap_valid);
+      check_eq($sformatf("snapshot of domain %0d", d), m_dom_run[d], energy_snap);
+    end
+    check_eq("package energy after the window", m_pkg_run, pkg_energy);
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = SEED_DEFAULT;
@@ -939,6 +993,7 @@ module tb_power_est #(
     energy_sel = '0;
     energy_sel_wr = 1'b0;
     snap_rate = 0;
+    snap_next_dom = -1;
     be_load = 0;
     other_client = 0;
     be_ctx_next = 0;
@@ -958,13 +1013,17 @@ module tb_power_est #(
     step(2);
     do_reset();
 
-    test_windows();
-    test_every_cycle();
-    test_full_datapath();
-    test_clear();
-    if (LIVE_SETTINGS) test_live_settings(SHORT ? 2 : 12);
-    test_reset();
-    test_random(SHORT ? 2 : 30);
+    if (BIG_WINDOW) begin
+      test_big_window();
+    end else begin
+      test_windows();
+      test_every_cycle();
+      test_full_datapath();
+      test_clear();
+      if (LIVE_SETTINGS) test_live_settings(SHORT ? 2 : 12);
+      test_reset();
+      test_random(SHORT ? 2 : 30);
+    end
 
     $display("COVER windows checked %0d, deferred flips %0d, snapshots checked %0d",
              m_windows_checked, m_deferred, snaps_checked);
