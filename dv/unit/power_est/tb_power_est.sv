@@ -923,6 +923,28 @@ module tb_power_est #(
       snap_rate = 0;
       run_windows(2, 0, 0);
     end
+
+    // Reset lands 0 to 2 cycles after a chosen result of a window, while
+    // the energy update of that domain is in its pipeline
+    for (int i = 0; i < (SHORT ? 2 : 8); i++) begin
+      int results;
+      int target;
+      target  = (i % 2 == 0) ? N_DOM * N_SLOT : $urandom_range(N_DOM * N_SLOT, 1);
+      results = 0;
+      while (m_drain_win == m_report_win) step(1);
+      while (results < target) begin
+        step(1);
+        if (dp_res_valid[DP_EST]) results = results + 1;
+      end
+      step($urandom_range(2, 0));
+      rst_n = 1'b0;
+      step(1);
+      rst_n = 1'b1;
+      snap_rate = 1000;
+      step(1);
+      snap_rate = 0;
+      run_windows(2, 0, 0);
+    end
   endtask
 
   // Every class of every domain pulses in every cycle of a 4096-tick window
