@@ -200,6 +200,11 @@ module pnc_dvfs
   logic [N_RAIL-1:0][VID_W-1:0] target3_r;
   logic [N_RAIL-1:0][VID_W-1:0] target;
   logic [       2:0]            valid_r;
+  logic                         sleep_target;
+
+  // Rails take their sleep VIDs only once every PLL of the die is disabled,
+  // so no clock runs while any rail falls to its sleep VID
+  assign sleep_target = i_pkg_sleep && (o_pll_en == '0);
 
   always_comb begin
     for (int r = 0; r < N_RAIL; r++) begin
@@ -217,7 +222,7 @@ module pnc_dvfs
         any_on = 1'b1;
         if (i_io_vid > top) top = i_io_vid;
       end
-      if (i_pkg_sleep) begin
+      if (sleep_target) begin
         target[r] = i_rail_sleep[r];
       end else if (any_on) begin
         target[r] = top;
@@ -343,15 +348,18 @@ module pnc_dvfs
   // The request must have been high for a cycle, so that every stage-3
   // target is already the sleep VID.
   logic sleep_d_r;
+  logic sleep_target_r;
   logic sleep_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sleep_d_r     <= 1'b0;
-      sleep_ready_r <= 1'b0;
+      sleep_d_r      <= 1'b0;
+      sleep_target_r <= 1'b0;
+      sleep_ready_r  <= 1'b0;
     end else begin
-      sleep_d_r     <= i_pkg_sleep;
-      sleep_ready_r <= i_pkg_sleep && sleep_d_r && (&rail_settled);
+      sleep_d_r      <= i_pkg_sleep;
+      sleep_target_r <= sleep_target;
+      sleep_ready_r  <= i_pkg_sleep && sleep_d_r && sleep_target_r && (&rail_settled);
     end
   end
 

@@ -361,14 +361,17 @@ second.
    therefore stops before any rail moves towards its sleep VID, because the
    PLL rule comes ahead of the rail rules in IDLE.
 2. Sleep VIDs. Stage 3 registers ``i_rail_sleep[r]`` as the target of rail r
-   from the first cycle after the request rises, and each engine moves its
-   rail to it through the normal rail request, up or down. Every PLL is
+   from the cycle after the first cycle in which the request is high and
+   every ``o_pll_en`` of the die is low, and each engine moves its rail to it
+   through the normal rail request, up or down. An engine that is still
+   finishing a rail step when the request rises therefore holds every other
+   rail at its domain target until its own PLLs are off. Every PLL is
    disabled, so down_safe holds. The SOC rail does not fall below IO_VID
    while the I/O domain is not off.
 
 ``o_sleep_ready`` is a flop. It is high in cycle t + 1 when all of the
 following hold in cycle t: ``i_pkg_sleep`` is high in t and in t - 1, every
-``o_pll_en`` is low, and every engine is in IDLE with sync set and vid equal
+``o_pll_en`` is low in t - 1 and in t, and every engine is in IDLE with sync set and vid equal
 to its stage-3 target. It is low in every cycle in which ``i_pkg_sleep`` was
 low in the cycle before. A regulator that times out clears sync and is asked
 again, so ``o_sleep_ready`` stays low while a rail cannot reach its sleep VID,

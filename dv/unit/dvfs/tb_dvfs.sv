@@ -544,6 +544,8 @@ module tb_dvfs;
   int   m_cur       [N_RAIL];
   int   m_turn      [N_RAIL];
   logic m_en        [ N_PLL];
+  logic m_sleep_tgt;
+  logic m_sleep_tgt_d;
   logic m_upd       [ N_PLL];
   logic m_lost      [ N_PLL];
   int   m_freq      [ N_PLL];
@@ -568,6 +570,8 @@ module tb_dvfs;
 
   task automatic model_reset();
     m_sleep_d     = 1'b0;
+    m_sleep_tgt   = 1'b0;
+    m_sleep_tgt_d = 1'b0;
     m_sleep_ready = 1'b0;
     m_age = 0;
     for (int p = 0; p < N_PLL; p++) begin
@@ -667,7 +671,9 @@ module tb_dvfs;
     // Stage 2
     for (int p = 0; p < N_PLL; p++) n_need2[p] = tb_need(p, m_word1[p]);
 
-    // Stage 3
+    // Stage 3: sleep VIDs only once every PLL of the die is disabled
+    m_sleep_tgt = pkg_sleep;
+    for (int p = 0; p < N_PLL; p++) if (m_en[p]) m_sleep_tgt = 1'b0;
     for (int r = 0; r < N_RAIL; r++) begin
       int   top;
       logic any;
@@ -683,7 +689,7 @@ module tb_dvfs;
         any = 1'b1;
         if (int'(io_vid) > top) top = int'(io_vid);
       end
-      if (pkg_sleep) n_tgt[r] = int'(sleep_vid[r]);
+      if (m_sleep_tgt) n_tgt[r] = int'(sleep_vid[r]);
       else if (any) n_tgt[r] = top;
       else n_tgt[r] = int'(floor_vid[r]);
     end
@@ -854,13 +860,14 @@ module tb_dvfs;
     // engine idle and in step with its sleep target
     begin
       logic settled;
-      settled = pkg_sleep && m_sleep_d;
+      settled = pkg_sleep && m_sleep_d && m_sleep_tgt_d;
       for (int r = 0; r < N_RAIL; r++) begin
         if (!(m_st[r] == M_IDLE && m_sync[r] && m_vid[r] == m_tgt[r])) settled = 1'b0;
       end
       for (int p = 0; p < N_PLL; p++) if (m_en[p]) settled = 1'b0;
       m_sleep_ready = settled;
       m_sleep_d     = pkg_sleep;
+      m_sleep_tgt_d = m_sleep_tgt;
     end
 
     // Commit
