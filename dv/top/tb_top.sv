@@ -809,56 +809,80 @@ module tb_top;
   // ===========================================================================
   // Test dispatch
   // ===========================================================================
+  // Each test runs from an initial block of its own, so that Verilator
+  // builds every test as a function of its own instead of one function
+  // holding the whole suite, which the C++ compiler takes very long to build.
+  logic test_go;
+  logic test_done;
+  int   test_hits;
+
+`define PNC_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go === 1'b1); \
+    if (test_name == NAME) begin \
+      test_hits = test_hits + 1; \
+      CALL; \
+      test_done = 1'b1; \
+    end \
+  end
+
+  `PNC_TEST("apb_regs", t_apb_regs())
+  `PNC_TEST("por_assert", t_por_assert())
+  `PNC_TEST("reset_ctl_flush", t_reset_ctl_flush())
+  `PNC_TEST("reset_ctl_handshake", t_reset_ctl_handshake())
+  `PNC_TEST("reset_aon", t_reset_aon())
+  `PNC_TEST("pkg_sleep_reset", t_pkg_sleep_reset())
+  `PNC_TEST("pkg_sleep_apb", t_pkg_sleep_apb())
+  `PNC_TEST("core_e2e", t_core_e2e())
+  `PNC_TEST("cluster_gate", t_cluster_gate())
+  `PNC_TEST("cluster_abort_core", t_cluster_abort_core())
+  `PNC_TEST("cluster_abort_l2", t_cluster_abort_l2(1'b0))
+  `PNC_TEST("cluster_abort_l2_late", t_cluster_abort_l2(1'b1))
+  `PNC_TEST("cluster_stuck", t_cluster_stuck())
+  `PNC_TEST("cluster_slow_quiesce", t_cluster_slow_quiesce())
+  `PNC_TEST("cluster_rush16", t_cluster_rush16())
+  `PNC_TEST("cluster_stale_decision", t_cluster_stale_decision())
+  `PNC_TEST("lat_clkgate", t_lat_clkgate())
+  `PNC_TEST("lat_exit", t_lat_exit())
+  `PNC_TEST("lat_decision", t_lat_decision())
+  `PNC_TEST("modes_all", t_modes_all())
+  `PNC_TEST("policy_change", t_policy_change())
+  `PNC_TEST("commit_burst", t_commit_burst())
+  `PNC_TEST("tag_three_events", t_tag_three_events())
+  `PNC_TEST("est_energy", t_est_energy())
+  `PNC_TEST("cap_step", t_cap_step(1'b0))
+  `PNC_TEST("cap_step_reset_limit", t_cap_step(1'b1))
+  `PNC_TEST("cap_relock_traffic", t_cap_relock_traffic())
+  `PNC_TEST("therm_hyst", t_therm_hyst())
+  `PNC_TEST("throttle_lat", t_throttle_lat())
+  `PNC_TEST("lat_decision_est", t_lat_decision_est())
+  `PNC_TEST("dvfs_flush_cl_up", t_dvfs_flush(1'b0, 1'b1))
+  `PNC_TEST("dvfs_flush_cl_down", t_dvfs_flush(1'b0, 1'b0))
+  `PNC_TEST("dvfs_flush_unc_up", t_dvfs_flush(1'b1, 1'b1))
+  `PNC_TEST("dvfs_flush_unc_down", t_dvfs_flush(1'b1, 1'b0))
+  `PNC_TEST("dvfs_llc_follow", t_dvfs_llc_follow())
+  `PNC_TEST("dvfs_dr1", t_dvfs_dr1())
+  `PNC_TEST("dvfs_interleave", t_dvfs_interleave())
+  `PNC_TEST("lat_exit_floor", t_lat_exit_floor())
+  `PNC_TEST("fault_child_parent", t_fault_child_parent())
+  `PNC_TEST("rand", t_random(seed))
+  `PNC_TEST("rand_s1", t_random(1))
+  `PNC_TEST("rand_s2", t_random(2))
+  `PNC_TEST("rand_s3", t_random(3))
+  `PNC_TEST("rand_s4", t_random(4))
+  `PNC_TEST("rand_s5", t_random(5))
+  `PNC_TEST("rand_s6", t_random(6))
+
+`undef PNC_TEST
+
   task automatic run_test(input string name);
-    if (name == "apb_regs") t_apb_regs();
-    else if (name == "por_assert") t_por_assert();
-    else if (name == "reset_ctl_flush") t_reset_ctl_flush();
-    else if (name == "reset_ctl_handshake") t_reset_ctl_handshake();
-    else if (name == "reset_aon") t_reset_aon();
-    else if (name == "pkg_sleep_reset") t_pkg_sleep_reset();
-    else if (name == "pkg_sleep_apb") t_pkg_sleep_apb();
-    else if (name == "core_e2e") t_core_e2e();
-    else if (name == "cluster_gate") t_cluster_gate();
-    else if (name == "cluster_abort_core") t_cluster_abort_core();
-    else if (name == "cluster_abort_l2") t_cluster_abort_l2(1'b0);
-    else if (name == "cluster_abort_l2_late") t_cluster_abort_l2(1'b1);
-    else if (name == "cluster_stuck") t_cluster_stuck();
-    else if (name == "cluster_slow_quiesce") t_cluster_slow_quiesce();
-    else if (name == "cluster_rush16") t_cluster_rush16();
-    else if (name == "cluster_stale_decision") t_cluster_stale_decision();
-    else if (name == "lat_clkgate") t_lat_clkgate();
-    else if (name == "lat_exit") t_lat_exit();
-    else if (name == "lat_decision") t_lat_decision();
-    else if (name == "modes_all") t_modes_all();
-    else if (name == "policy_change") t_policy_change();
-    else if (name == "commit_burst") t_commit_burst();
-    else if (name == "tag_three_events") t_tag_three_events();
-    else if (name == "est_energy") t_est_energy();
-    else if (name == "cap_step") t_cap_step(1'b0);
-    else if (name == "cap_step_reset_limit") t_cap_step(1'b1);
-    else if (name == "cap_relock_traffic") t_cap_relock_traffic();
-    else if (name == "therm_hyst") t_therm_hyst();
-    else if (name == "throttle_lat") t_throttle_lat();
-    else if (name == "lat_decision_est") t_lat_decision_est();
-    else if (name == "dvfs_flush_cl_up") t_dvfs_flush(1'b0, 1'b1);
-    else if (name == "dvfs_flush_cl_down") t_dvfs_flush(1'b0, 1'b0);
-    else if (name == "dvfs_flush_unc_up") t_dvfs_flush(1'b1, 1'b1);
-    else if (name == "dvfs_flush_unc_down") t_dvfs_flush(1'b1, 1'b0);
-    else if (name == "dvfs_llc_follow") t_dvfs_llc_follow();
-    else if (name == "dvfs_dr1") t_dvfs_dr1();
-    else if (name == "dvfs_interleave") t_dvfs_interleave();
-    else if (name == "lat_exit_floor") t_lat_exit_floor();
-    else if (name == "fault_child_parent") t_fault_child_parent();
-    else if (name == "rand") t_random(seed);
-    else if (name == "rand_s1") t_random(1);
-    else if (name == "rand_s2") t_random(2);
-    else if (name == "rand_s3") t_random(3);
-    else if (name == "rand_s4") t_random(4);
-    else if (name == "rand_s5") t_random(5);
-    else if (name == "rand_s6") t_random(6);
-    else begin
+    test_go = 1'b1;
+    @(posedge clk_free);
+    if (test_hits == 0) begin
       $display("FAIL unknown test %s", name);
       n_fail = n_fail + 1;
+    end else begin
+      wait (test_done === 1'b1);
     end
   endtask
 
@@ -866,7 +890,10 @@ module tb_top;
   // Main
   // ===========================================================================
   initial begin
-    finished = 1'b0;
+    test_go   = 1'b0;
+    test_done = 1'b0;
+    test_hits = 0;
+    finished  = 1'b0;
     n_pass   = 0;
     n_fail   = 0;
     wd_count = 0;
