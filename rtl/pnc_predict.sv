@@ -191,7 +191,6 @@ module pnc_predict
   mode_e             f_mode;
   logic              f_use_be;
   logic              f_use_table;
-  logic              f_base_ok;
   logic  [DUR_W-1:0] f_lower_edge;
   logic  [DUR_W-1:0] f_direct;
   logic  [DUR_W-1:0] f_timer_min;
@@ -201,10 +200,6 @@ module pnc_predict
   assign f_use_be     = f_mode == MODE_MAVG || f_mode == MODE_TABLE;
   assign f_use_table  = f_mode == MODE_TABLE && table_conf >= i_conf_thresh;
   assign f_lower_edge = (table_bin == '0) ? '0 : i_bin_edge[table_bin-1'b1];
-
-  // A storm-demoted context has no base prediction in table mode, so that only
-  // its timers can gate it at once. Storm idles are mostly shorter than T_be.
-  assign f_base_ok    = (f_use_table || f_ma_valid_r) && !(f_mode == MODE_TABLE && f_demoted_r);
 
   always_comb begin
     unique case (f_mode)
@@ -254,7 +249,7 @@ module pnc_predict
         g_tag_r       <= f_tag_r;
         g_use_be_r    <= f_use_be;
         g_table_r     <= f_mode == MODE_TABLE;
-        g_value_ok_r  <= f_base_ok;
+        g_value_ok_r  <= f_use_table || f_ma_valid_r;
         g_timer_min_r <= f_timer_min;
         g_timer_any_r <= |f_armed_r;
         g_timer_all_r <= f_armed_r == f_mask_r;

@@ -150,13 +150,6 @@ predicted bin ``pb`` when the table entry's confidence is at least
 The lower edge of bin 0 is 0, and that of bin ``b > 0`` is ``edge[b-1]``
 (``i_bin_edge`` in cycle ``e + 1``).
 
-In the table mode an entry whose ``i_evt_demoted`` is 1 has no base
-prediction, whatever its table entry and moving average. A storm-demoted
-context therefore gates at once only on an exact timer prediction (section
-Table-mode decision) and otherwise waits the fixed delay. The idles of a storm
-are mostly shorter than a core's break-even, and a table or average trained
-before the storm would gate them at once.
-
 The lower edge is used, not the midpoint, because every duration that falls
 in bin ``b`` is at least ``edge[b-1]``, whatever the edges are (section Bins
 and history of the idle monitor). A lower edge that reaches ``T_be``
@@ -247,9 +240,7 @@ An exact event shorter than ``T_be`` can never pay back power gating, so it
 stays clock gated. Otherwise the table mode falls back to the fixed-delay
 policy, and it departs from that policy only to gate at once, when the table,
 the moving average or a timer cap predicts a long event and the chooser
-trusts that prediction. The events of a storm-demoted context have no
-prediction unless they are exact (section Base prediction), so they wait the
-fixed delay or follow their timers.
+trusts that prediction.
 
 Chooser
 -------

@@ -488,10 +488,9 @@ package pnc_model_dec_pkg;
   // Prediction of an entry in modes 4 and 5: bit 16 is presence, [15:0] the value
   function automatic logic [DUR_W:0] mdl_predict(
       input logic [MODE_W-1:0] mode, input int ctx, input logic [DUR_W-1:0] ma,
-      input logic ma_valid, input logic demoted, input logic [ENTRY_W-1:0] record,
-      input logic [CONF_W-1:0] conf_thresh, input logic [N_BIN-2:0][DUR_W-1:0] edges,
-      input logic [N_CORE-1:0] arm, input logic [N_CORE-1:0][TICK_W-1:0] deadline,
-      input logic [TICK_W-1:0] now);
+      input logic ma_valid, input logic [ENTRY_W-1:0] record, input logic [CONF_W-1:0] conf_thresh,
+      input logic [N_BIN-2:0][DUR_W-1:0] edges, input logic [N_CORE-1:0] arm,
+      input logic [N_CORE-1:0][TICK_W-1:0] deadline, input logic [TICK_W-1:0] now);
     logic             present;
     logic [DUR_W-1:0] value;
     logic [BIN_W-1:0] pb;
@@ -507,7 +506,6 @@ package pnc_model_dec_pkg;
       present = 1'b1;
       value   = (pb == '0) ? '0 : edges[pb-1];
     end
-    if (mode == MODE_TABLE && demoted) present = 1'b0;
     if (!present) value = '0;
 
     // Timer override
@@ -564,9 +562,10 @@ package pnc_model_dec_pkg;
 
   // Chooser after the exit of a scored event: gating at once costs T_be,
   // waiting D costs T when T <= D, else D + T_be
-  function automatic logic [1:0] mdl_choose_next(
-      input logic [1:0] choose, input logic [DUR_W-1:0] dur, input logic [DUR_W-1:0] tbe,
-      input logic [DUR_W-1:0] fixed_delay);
+  function automatic logic [1:0] mdl_choose_next(input logic [1:0] choose,
+                                                 input logic [DUR_W-1:0] dur,
+                                                 input logic [DUR_W-1:0] tbe,
+                                                 input logic [DUR_W-1:0] fixed_delay);
     longint cost_now;
     longint cost_fixed;
     cost_now   = longint'(tbe);

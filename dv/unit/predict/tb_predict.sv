@@ -675,7 +675,6 @@ module tb_predict;
             m1_ctx,
             m1_ma,
             m1_ma_valid,
-            m1_demoted,
             m1_rec,
             conf_thresh,
             bin_edge,
@@ -960,7 +959,6 @@ module tb_predict;
                       2,
                       16'd500,
                       1'b1,
-                      logic'(d),
                       pt_read(
                           2, 9'd0
                       ),
@@ -988,7 +986,6 @@ module tb_predict;
                       N_CORE + 3,
                       16'd50,
                       1'b1,
-                      logic'(d),
                       pt_read(
                           N_CORE + 3, 9'd0
                       ),
@@ -1297,61 +1294,6 @@ module tb_predict;
       want_idle[3] = 1'b1;
       expect_decision(3, (v == 0) ? 16'd0 : WAIT_INF, $sformatf(
                       "T_be 65535, deadline %0s", (v == 0) ? "100000 ahead" : "65534 ahead"));
-      settle();
-    end
-    timer_arm = '0;
-    override_off();
-    now_run = 1'b1;
-  endtask
-
-  // Table mode on a demoted context: only an exact timer prediction gates at once
-  task automatic test_table_demoted();
-    logic [DUR_W-1:0] expected;
-    test_name = "table_demoted";
-    set_mode_all(MODE_TABLE);
-    set_tbe_all(16'd300, 8'h20);
-    fixed_delay = 16'd33;
-    now_run = 1'b0;
-    now = 32'd40000;
-    for (int v = 0; v < 5; v++) begin
-      clear_observations();
-      timer_arm = '0;
-      case (v)
-        0, 1: begin
-          timer_arm[3] = 1'b1;
-          timer_deadline[3] = now + ((v == 0) ? 32'd400 : 32'd200);
-        end
-        3: begin
-          timer_arm[9] = 1'b1;
-          timer_deadline[9] = now + 32'd5000;
-        end
-        4: begin
-          for (int i = 8; i < 12; i++) begin
-            timer_arm[i] = 1'b1;
-            timer_deadline[i] = now + 32'd900 + 32'(i);
-          end
-        end
-        default: ;
-      endcase
-      override(3, 9'd0, 16'd2000, 1'b1, 1'b1);
-      for (int i = 8; i < 12; i++) override(i, 9'd0, 16'd0, 1'b0, 1'b0);
-      override(N_CORE + 2, 9'd0, 16'd2000, 1'b1, 1'b1);
-      if (v < 3) want_idle[3] = 1'b1;
-      else want_idle[8+:4] = 4'hF;
-      case (v)
-        0: expected = 16'd0;
-        1: expected = WAIT_INF;
-        4: expected = 16'd0;
-        default: expected = 16'd33;
-      endcase
-      expect_decision((v < 3) ? 3 : N_CORE + 2, expected, $sformatf(
-                      "table demoted, %0s",
-                      (v == 0) ? "core timer 400" :
-                                (v == 1) ? "core timer 200" :
-                                (v == 2) ? "core unarmed, average 2000" :
-                                (v == 3) ? "cluster one armed, average 2000" :
-                                "cluster all armed at 908"
-                      ));
       settle();
     end
     timer_arm = '0;
@@ -1941,7 +1883,6 @@ module tb_predict;
     test_mavg_warmup();
     test_table();
     test_timers();
-    test_table_demoted();
     test_storm();
     test_policy_change();
     test_stale_results();
