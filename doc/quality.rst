@@ -242,8 +242,9 @@ predictor with the fixed-delay fallback and the chooser. Every run passed its
 checks (section Checks). Energies are in eu, and the ratios are to the
 oracle. The whole traces at the nominal 480 cycles per tick
 (``dv/quality/run_quality.sh build/qual-nominal 480 0``) were started for
-this design but did not finish on the shared build machine, so no figure
-here comes from them.
+this design but did not finish on the shared build machine, and were not
+started again, so no figure here comes from them. Each whole trace takes
+between 38 and 144 million control cycles at that rate.
 
 ========  ===========  ===========  ===========  =======  =======  ===========  ===========
 Family    Table        Fixed delay  Oracle       Table    Fixed    Within 10%   Table not
@@ -259,7 +260,9 @@ Table mode is within 10% of the oracle on every family. It uses less energy
 than fixed-delay mode on the bimodal (by 0.32%), uniform (0.35%) and timer
 (2.76%) families and more on the bursty family (by 0.15%), so the second
 target is still missed on bursty, by less than the 0.48% of the earlier
-design.
+design. This is the best bursty figure of the designs measured, which include
+a storm-demotion veto that changed no figure (section Storm-demotion veto),
+so the bursty miss stands as a known issue against the unchanged target.
 
 The idle energy, the total less the busy time at running power, is given
 below.
@@ -297,6 +300,30 @@ are gated before the counter vetoes them. On the timer family the exact
 deadlines keep every short timer event clock gated, so the L2s switched off
 71 times and flushed 706,890 lines, against 105 and 2,351,017 in fixed-delay
 mode.
+
+Storm-demotion veto
+-------------------
+
+A later design was built and measured with ``make quality`` on the same
+prefixes and settings, and was not kept. In the table mode it dropped the
+base prediction of every entry whose storm demotion flag (``i_evt_demoted``)
+was set, so that a demoted context gated at once only on an exact timer
+prediction and otherwise waited the fixed delay. It added no state, because
+the flag already travels with the entry. Every run passed its checks, and all
+eight totals were equal to the unit to those in the table above, so the
+bursty family still used 149,587,395 eu in table mode against 149,365,333 in
+fixed-delay mode.
+
+The veto comes too late for the events that cost the energy. A context is
+demoted for the storm interval after the one in which its entries reached the
+threshold, which these runs leave at its reset values of 1024 ticks and 16
+entries. A count made from the bursty trace file, outside ``make quality``,
+places 170 to 480 of the roughly 1,930 core entries of the prefix in a
+demoted interval, depending on the phase of the intervals. Those entries lie
+inside storms, where the history holds only short bins and the table already
+predicts a short event, so none of them had been gated at once. The core
+events that were gated at once and ended below the break-even come at the
+start of a storm, before the storm counter has demoted the context.
 
 Earlier designs
 ---------------

@@ -421,18 +421,19 @@ initial tt_on = 1'b0;
 
 always @(posedge i_clk) begin
   if (tt_on) begin
-    if (u_dut.u_idle_mon.o_ctx_idle[N_CORE+1] && !tt_idle_q) begin
+    if (u_harness.u_dut.u_idle_mon.o_ctx_idle[N_CORE+1] && !tt_idle_q) begin
       if (tt_n_rise < 4) tt_rise[tt_n_rise] = cyc;
       tt_n_rise++;
     end
-    if (u_dut.u_predict.o_dec_valid && u_dut.u_predict.o_dec_ctx == CTX_W'(N_CORE + 1)) begin
+    if (u_harness.u_dut.u_predict.o_dec_valid &&
+        u_harness.u_dut.u_predict.o_dec_ctx == CTX_W'(N_CORE + 1)) begin
       tt_n_dec++;
       tt_dec_at    = cyc;
-      tt_dec_wait  = u_dut.u_predict.o_dec_wait;
-      tt_dec_event = u_dut.u_idle_mon.o_ctx_idle[N_CORE+1] ? tt_n_rise : 0;
+      tt_dec_wait  = u_harness.u_dut.u_predict.o_dec_wait;
+      tt_dec_event = u_harness.u_dut.u_idle_mon.o_ctx_idle[N_CORE+1] ? tt_n_rise : 0;
     end
   end
-  tt_idle_q = u_dut.u_idle_mon.o_ctx_idle[N_CORE+1];
+  tt_idle_q = u_harness.u_dut.u_idle_mon.o_ctx_idle[N_CORE+1];
 end
 
 task automatic tt_clear();

@@ -116,12 +116,15 @@ waived and 2 known survivors.
   figure. Design-review findings DR10, DR11 and S3 are rules in the
   specification without RTL.
 - Decision quality misses "no worse than fixed-delay mode" on the bursty
-  family by 0.15 % after three designs (a break-even fallback with one
-  factor, then one factor per kind, then the fixed-delay fallback with a
-  per-context chooser). The remaining loss is on core events gated at once
-  during storms. The figures come from 40,000-tick prefixes at 120 cycles
-  per tick; the whole traces at the nominal 480 cycles per tick have not
-  been replayed to the end. The energy model is in `doc/quality.rst`.
+  family by 0.15 %, its best figure, from `make quality`. Four designs were
+  measured: a break-even fallback with one factor, then one factor per kind,
+  then the fixed-delay fallback with a per-context chooser (kept), then the
+  same with a storm-demotion veto, which changed no figure because demotion
+  comes one storm interval late. The remaining loss is on core events gated
+  at once at the start of storms. The figures come from 40,000-tick
+  prefixes at 120 cycles per tick; the whole traces at the nominal 480
+  cycles per tick have not been replayed to the end. The energy model is in
+  `doc/quality.rst`.
 - The exit-overhead test holds every rail at the top VID. With a rail at its
   floor, an exit also waits for the regulator to climb and the PLL to relock.
   That wait is model delay, but the linear-delay method of the test cannot
