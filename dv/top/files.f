@@ -22,6 +22,7 @@ rtl/pnc_dvfs_rail.sv
 rtl/pnc_dvfs.sv
 rtl/pnc_top.sv
 dv/model/pnc_model_seq_pkg.sv
+dv/model/pnc_model_pkgslp_pkg.sv
 dv/bfm/pnc_core_bfm.sv
 dv/bfm/pnc_l2_bfm.sv
 dv/bfm/pnc_domain_bfm.sv

@@ -700,6 +700,7 @@ module tb_top;
 
   `include "tb_util.svh"
   `include "tests_core.svh"
+  `include "tests_pkg.svh"
   `include "tests_apb.svh"
   `include "tests_reset.svh"
   `include "tests_cluster.svh"
@@ -717,6 +718,17 @@ module tb_top;
     else if (name == "reset_aon") t_reset_aon();
     else if (name == "pkg_sleep_reset") t_pkg_sleep_reset();
     else if (name == "pkg_sleep_apb") t_pkg_sleep_apb();
+    else if (name == "pkg_wake_irq") t_pkg_wake(WS_IRQ);
+    else if (name == "pkg_wake_dev") t_pkg_wake(WS_DEV);
+    else if (name == "pkg_wake_ext") t_pkg_wake(WS_EXT);
+    else if (name == "pkg_wake_timer") t_pkg_wake(WS_TIMER);
+    else if (name == "pkg_wake_apb") t_pkg_wake(WS_APB);
+    else if (name == "pkg_wake_reset") t_pkg_wake(WS_RESET);
+    else if (name == "pkg_wake_race") t_pkg_wake_race();
+    else if (name == "pkg_refuse") t_pkg_refuse();
+    else if (name == "pkg_apb_stop") t_pkg_apb_stop();
+    else if (name == "pkg_timer_wrap") t_pkg_timer_wrap();
+    else if (name == "pkg_trip_entry") t_pkg_trip_entry();
     else if (name == "core_e2e") t_core_e2e();
     else if (name == "cluster_gate") t_cluster_gate();
     else if (name == "cluster_abort_core") t_cluster_abort_core();

@@ -298,6 +298,7 @@ task automatic package_to_sleep(input string what, output logic asleep);
   int idle_at;
   set_modes(MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS);
   reg_wr(R_POLICY_DELAY, 32'h0002_0040);
+  reg_wr(R_PKG_CTRL, 32'h1);
   wake_cores(16'h000E, what);
   core_enter_wfi(16'h000F, idle_at);
   wait_off(DOM_LLC, 8000, spent);

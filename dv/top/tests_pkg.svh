@@ -1,0 +1,1069 @@
+// =============================================================================
+// tests_pkg.svh : package sleep entry, wake and races
+// =============================================================================
+
+import pnc_model_pkgslp_pkg::*;
+
+// =============================================================================
+// Free-running cycle count and package step recorder
+// =============================================================================
+// The control clock stops in package sleep, so package steps are recorded on
+// the ungated clock. Each entry keeps the free cycle, the gated cycle count
+// (cyc, comparable with the domain step recorder) and the harness tick.
+localparam int PREC_N = 2048;
+localparam int PS_ALL_OFF = 20;
+localparam int PS_ANY_ON = 21;
+
+int               fcyc;
+int               prec_kind     [PREC_N];
+int               prec_idx      [PREC_N];
+int               prec_val      [PREC_N];
+int               prec_fcyc     [PREC_N];
+int               prec_gcyc     [PREC_N];
+int               prec_tick     [PREC_N];
+int               prec_n;
+logic [N_PLL-1:0] prec_en_q;
+logic [N_PLL-1:0] prec_lock_q;
+logic [N_RAIL-1:0] prec_req_q;
+logic [N_RAIL-1:0] prec_ack_q;
+logic             prec_creq_q;
+logic             prec_rdy_q;
+logic             prec_run_q;
+logic             prec_off_q;
+
+// PLL enables and rail VIDs when every domain was last seen off
+logic [N_PLL-1:0]              off_pll_en;
+logic [N_RAIL-1:0][VID_W-1:0]  off_rail_vid;
+int                            off_fcyc;
+
+initial begin
+  fcyc        = 0;
+  prec_n      = 0;
+  prec_en_q   = '0;
+  prec_lock_q = '0;
+  prec_req_q  = '0;
+  prec_ack_q  = '0;
+  prec_creq_q = 1'b1;
+  prec_rdy_q  = 1'b0;
+  prec_run_q  = 1'b1;
+  prec_off_q  = 1'b0;
+  off_fcyc    = -1;
+end
+
+task automatic prec_push(input int kind, input int idx, input int val);
+  if (prec_n < PREC_N) begin
+    prec_kind[prec_n] = kind;
+    prec_idx[prec_n]  = idx;
+    prec_val[prec_n]  = val;
+    prec_fcyc[prec_n] = fcyc;
+    prec_gcyc[prec_n] = cyc;
+    prec_tick[prec_n] = model_ticks;
+    prec_n            = prec_n + 1;
+  end
+endtask
+
+function automatic logic all_dom_off();
+  for (int d = 0; d < N_DOM; d++) if (!dom_is_off(d)) return 1'b0;
+  return 1'b1;
+endfunction
+
+always @(posedge clk_free) begin
+  logic all_off;
+  fcyc = fcyc + 1;
+  #1;
+  if (por_n === 1'b1) begin
+    for (int p = 0; p < N_PLL; p++) begin
+      if (prec_en_q[p] && !o_pll_en[p]) prec_push(PS_PLL_EN_0, p, 0);
+      if (!prec_en_q[p] && o_pll_en[p]) prec_push(PS_PLL_EN_1, p, int'(o_pll_freq[p]));
+      if (!prec_lock_q[p] && i_pll_lock[p]) prec_push(PS_PLL_LOCK, p, 0);
+    end
+    for (int r = 0; r < N_RAIL; r++) begin
+      if (!prec_req_q[r] && o_rail_req[r]) prec_push(PS_RAIL_REQ, r, int'(o_rail_vid[r]));
+      if (!prec_ack_q[r] && i_rail_ack[r]) prec_push(PS_RAIL_ACK, r, int'(o_rail_vid[r]));
+    end
+    if (prec_creq_q && o_clk_req === 1'b0) prec_push(PS_CLK_REQ_0, 0, 0);
+    if (!prec_creq_q && o_clk_req === 1'b1) prec_push(PS_CLK_REQ_1, 0, 0);
+    if (prec_rdy_q && i_clk_ready === 1'b0) prec_push(PS_READY_0, 0, 0);
+    if (!prec_rdy_q && i_clk_ready === 1'b1) prec_push(PS_READY_1, 0, 0);
+    if (prec_run_q && clk_gate === 1'b0) prec_push(PS_CLK_STOP, 0, 0);
+    if (!prec_run_q && clk_gate === 1'b1) prec_push(PS_CLK_RUN, 0, 0);
+    all_off = all_dom_off();
+    if (!prec_off_q && all_off) begin
+      prec_push(PS_ALL_OFF, 0, 0);
+      off_pll_en   = o_pll_en;
+      off_rail_vid = o_rail_vid;
+      off_fcyc     = fcyc;
+    end
+    if (prec_off_q && !all_off) prec_push(PS_ANY_ON, 0, 0);
+    prec_off_q = all_off;
+  end
+  prec_en_q   = o_pll_en;
+  prec_lock_q = i_pll_lock;
+  prec_req_q  = o_rail_req;
+  prec_ack_q  = i_rail_ack;
+  prec_creq_q = (o_clk_req !== 1'b0);
+  prec_rdy_q  = (i_clk_ready === 1'b1);
+  prec_run_q  = (clk_gate !== 1'b0);
+end
+
+// Index of the first step of a kind (and index, -1 for any) at or after
+// from, or -1
+function automatic int prec_find(input int from, input int kind, input int idx);
+  for (int i = from; i < prec_n; i++)
+  if (prec_kind[i] == kind && (idx < 0 || prec_idx[i] == idx)) return i;
+  return -1;
+endfunction
+
+function automatic int prec_find_last(input int from, input int to, input int kind, input int idx);
+  int k;
+  k = -1;
+  for (int i = from; i < to && i < prec_n; i++)
+  if (prec_kind[i] == kind && (idx < 0 || prec_idx[i] == idx)) k = i;
+  return k;
+endfunction
+
+function automatic string prec_name(input int kind);
+  string s;
+  if (kind == PS_ALL_OFF) s = "all_off";
+  else if (kind == PS_ANY_ON) s = "any_on";
+  else s = ps_name(kind);
+  return s;
+endfunction
+
+task automatic prec_dump(input int from, input int to);
+  for (int i = from; i < to && i < prec_n; i++)
+  $display("  step %0d: %s idx %0d val 0x%0h at free cycle %0d (cycle %0d, tick %0d)", i,
+           prec_name(prec_kind[i]), prec_idx[i], prec_val[i], prec_fcyc[i], prec_gcyc[i],
+           prec_tick[i]);
+endtask
+
+// Sequencer states of every domain, printed when a wait fails
+task automatic pkg_dump_states(input string what);
+  logic [31:0] data;
+  string       s;
+  s = "";
+  for (int a = 0; a < 7; a++) begin
+    reg_rd(R_DOM_STATE0 + 4 * a, data);
+    for (int j = 0; j < 4; j++) if (4 * a + j < N_DOM) s = {s, $sformatf(" %0d", data[8*j+:5])};
+  end
+  $display("  %s: DOM_STATE 0..26:%s", what, s);
+endtask
+
+// =============================================================================
+// Waits on the free-running clock
+// =============================================================================
+task automatic wait_free(input int n);
+  repeat (n) @(posedge clk_free);
+endtask
+
+task automatic wait_free_until_fcyc(input int target);
+  while (fcyc < target) @(posedge clk_free);
+endtask
+
+// Domain, APB or boot target of a wake source has been reached
+function automatic logic ws_target_up(input int src, input int idx);
+  case (src)
+    WS_IRQ, WS_TIMER: return dom_running(idx);
+    WS_DEV:           return dom_running(DEV_BASE + idx);
+    WS_EXT:           return dom_running(DOM_CORE0);
+    WS_RESET: begin
+      for (int d = 0; d < N_DOM; d++) if (BOOT_MASK[d] && !dom_running(d)) return 1'b0;
+      return 1'b1;
+    end
+    default:          return 1'b1;
+  endcase
+endfunction
+
+// =============================================================================
+// Model settings and register helpers
+// =============================================================================
+pkgslp_cfg_t pk_cfg;
+
+localparam int R_PKG_CTRL = 12'h1E0;
+localparam int R_PKG_STATUS = 12'h1E4;
+localparam int R_PKG_RESIDENCY = 12'h1E8;
+localparam int R_RAIL_FLOOR1 = 12'h40C;
+localparam int R_RAIL_SLEEP0 = 12'h410;
+localparam int R_THERM_LEVEL_CRIT = 12'h720;
+localparam int R_PLL_CEIL0 = 12'h440;
+
+// Package codes of the log, taken from the whole log (LOG_DATA.CODE 28:24)
+int pk_log_codes[32];
+int pk_log_n;
+int pk_log_all;
+
+task automatic pkg_log_collect();
+  logic [31:0] data;
+  int          n;
+  pk_log_n   = 0;
+  pk_log_all = 0;
+  n          = 0;
+  do begin
+    reg_rd(R_LOG_DATA, data);
+    if (data[31]) pk_log_all++;
+    if (data[31] && int'(data[22:18]) == EVT_SRC_PKG && pk_log_n < 32) begin
+      pk_log_codes[pk_log_n] = int'(data[28:24]);
+      pk_log_n++;
+    end
+    n++;
+  end while (data[31] && n < 40);
+endtask
+
+// Checks the package codes of one handoff against the model. any_ok lets a
+// refused entry that never reached a port step log nothing.
+task automatic pkg_log_check(input logic slept, input logic none_ok, input string what);
+  int    ne;
+  logic  ok;
+  string s;
+  pkg_log_collect();
+  ne = 0;
+  while (ne < 2 && exp_pkg_event(slept, ne) != EVT_NONE) ne++;
+  ok = (pk_log_n == ne) || (none_ok && pk_log_n == 0);
+  for (int i = 0; i < ne && i < pk_log_n; i++) if (pk_log_codes[i] != exp_pkg_event(slept, i)) ok = 0;
+  if (!ok) begin
+    s = "";
+    for (int i = 0; i < pk_log_n; i++) s = {s, $sformatf(" %0d", pk_log_codes[i])};
+    $display("  expected package codes: %0d %0d (0 = none)%s, seen:%s", exp_pkg_event(slept, 0),
+             exp_pkg_event(slept, 1), none_ok ? " or none" : "", s);
+  end
+  check(ok, $sformatf("%s: package events in the log match the model", what));
+endtask
+
+// Common setup: package sleep permitted, every cluster in always mode, short
+// uncore delay, the I/O domain released and the package interrupts enabled.
+task automatic pkg_setup();
+  pk_cfg = cfg_reset();
+  set_modes(MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS);
+  reg_wr(R_POLICY_DELAY, 32'h0002_0040);
+  reg_wr(R_IRQ_ENABLE, (32'h1 << IRQ_PKG_SLEEP) | (32'h1 << IRQ_PKG_WAKE));
+  reg_wr(R_PKG_CTRL, 32'h1);
+  reg_wr(R_DOM_OFF, 32'h1 << DOM_IO);
+endtask
+
+// Puts every core that is not off into WFI, releases the device domains,
+// and waits until every domain is off. off_at is the free cycle at which
+// the ports first showed every domain off.
+task automatic pkg_all_off(input string what, output int off_at);
+  logic [N_CORE-1:0] m;
+  int                n;
+  logic [N_CORE-1:0] up;
+  // An L2's idle event needs all four of its cores idle, and a core that has
+  // been off since boot does not report idle, so every core of a cluster
+  // whose L2 is on is brought up first and then put into WFI.
+  m  = '0;
+  up = '0;
+  for (int c = 0; c < N_CORE; c++) begin
+    if (!dom_is_off(DOM_L2_0 + c / CORES_PER_CLUSTER)) begin
+      m[c] = 1'b1;
+      if (dom_is_off(c)) up[c] = 1'b1;
+    end
+  end
+  reg_wr(R_DOM_OFF, 32'h07C0_0000);
+  if (up != '0) wake_cores(up, what);
+  if (m != '0) core_enter_wfi(m, n);
+  n = 0;
+  while (!all_dom_off() && n < 30000) begin
+    @(posedge clk_free);
+    #1;
+    n++;
+  end
+  check(all_dom_off(), $sformatf("%s: every domain reaches off", what));
+  if (!all_dom_off()) pkg_dump_states(what);
+  off_at = fcyc;
+endtask
+
+// Waits until the control clock has stopped; returns the free cycle
+task automatic pkg_wait_stop(input int max_cycles, output int stop_at);
+  int n;
+  n = 0;
+  while (clk_gate !== 1'b0 && n < max_cycles) begin
+    @(posedge clk_free);
+    #1;
+    n++;
+  end
+  stop_at = (clk_gate === 1'b0) ? fcyc : -1;
+endtask
+
+// Waits for the target of a wake; returns free cycles spent
+task automatic pkg_wait_target(input int src, input int idx, input int max_cycles,
+                               output int spent);
+  spent = 0;
+  while (!ws_target_up(src, idx) && spent < max_cycles) begin
+    @(posedge clk_free);
+    #1;
+    spent++;
+  end
+endtask
+
+// Raises a level wake source a quarter cycle after a free clock edge
+task automatic pkg_raise(input int src, input int idx);
+  @(posedge clk_free);
+  #(CLK_HALF / 4);
+  case (src)
+    WS_IRQ:  i_core_irq[idx] = 1'b1;
+    WS_DEV:  i_dev_wake[idx] = 1'b1;
+    WS_EXT:  i_ext_wake = 1'b1;
+    default: ;
+  endcase
+endtask
+
+task automatic pkg_drop_wakes();
+  i_core_irq = '0;
+  i_dev_wake = '0;
+  i_ext_wake = 1'b0;
+endtask
+
+// =============================================================================
+// Entry check against the model
+// =============================================================================
+// Steps from the last all-off before the clock stop: every PLL enabled at
+// all-off is disabled before its rail moves and before any rail request,
+// each rail moves once, to its sleep VID, unless already there, no PLL is
+// enabled, and the clock request falls after the last rail acknowledge and
+// the APB hold lead. The first entry step follows the dwell.
+task automatic pkg_check_entry(input int from, input string what);
+  int   i_off;
+  int   i_creq;
+  int   i_stop;
+  int   first_step;
+  int   last_ack;
+  int   n_req    [N_RAIL];
+  int   n_off    [N_PLL];
+  int   first_req;
+  logic ok;
+  i_stop = prec_find(from, PS_CLK_STOP, -1);
+  i_off  = prec_find_last(from, (i_stop < 0) ? prec_n : i_stop, PS_ALL_OFF, -1);
+  i_creq = (i_off < 0) ? -1 : prec_find(i_off, PS_CLK_REQ_0, -1);
+  check(i_off >= 0 && i_creq >= 0 && i_stop > i_creq, $sformatf(
+        "%s: every domain off, then the clock request falls and the clock stops", what));
+  if (i_off < 0 || i_creq < 0) return;
+
+  ok        = 1'b1;
+  first_req = -1;
+  last_ack  = -1;
+  first_step = -1;
+  for (int r = 0; r < N_RAIL; r++) n_req[r] = 0;
+  for (int p = 0; p < N_PLL; p++) n_off[p] = 0;
+  for (int i = i_off + 1; i < i_creq; i++) begin
+    case (prec_kind[i])
+      PS_PLL_EN_0: begin
+        n_off[prec_idx[i]]++;
+        if (first_step < 0) first_step = i;
+        if (first_req >= 0 && prec_gcyc[i] > prec_gcyc[first_req]) begin
+          ok = 1'b0;
+          $display("  PLL %0d disabled after the first rail request", prec_idx[i]);
+        end
+      end
+      PS_PLL_EN_1: begin
+        ok = 1'b0;
+        $display("  PLL %0d enabled during the entry", prec_idx[i]);
+      end
+      PS_RAIL_REQ: begin
+        n_req[prec_idx[i]]++;
+        if (first_req < 0) first_req = i;
+        if (first_step < 0) first_step = i;
+        if (prec_val[i] != int'(cfg_sleep(pk_cfg, prec_idx[i]))) begin
+          ok = 1'b0;
+          $display("  rail %0d requested VID 0x%0h, sleep VID 0x%0h", prec_idx[i], prec_val[i],
+                   cfg_sleep(pk_cfg, prec_idx[i]));
+        end
+        for (int p = 0; p < N_PLL; p++)
+        if (pll_rail(p) == prec_idx[i] && off_pll_en[p] && n_off[p] == 0) begin
+          ok = 1'b0;
+          $display("  rail %0d moved while its PLL %0d was enabled", prec_idx[i], p);
+        end
+      end
+      PS_RAIL_ACK: last_ack = i;
+      default: ;
+    endcase
+  end
+  for (int p = 0; p < N_PLL; p++)
+  if (n_off[p] != (off_pll_en[p] ? 1 : 0)) begin
+    ok = 1'b0;
+    $display("  PLL %0d: enabled at all-off %0d, disabled %0d times", p, off_pll_en[p], n_off[p]);
+  end
+  for (int r = 0; r < N_RAIL; r++)
+  if (n_req[r] != (entry_moves_rail(pk_cfg, r, off_rail_vid[r]) ? 1 : 0)) begin
+    ok = 1'b0;
+    $display("  rail %0d: VID 0x%0h at all-off, sleep VID 0x%0h, %0d requests", r, off_rail_vid[r],
+             cfg_sleep(pk_cfg, r), n_req[r]);
+  end
+  if (!ok) prec_dump(i_off, i_stop + 1);
+  check(ok, $sformatf("%s: PLL and rail steps of the entry match the model", what));
+  if (first_step >= 0)
+    check(prec_fcyc[first_step] - prec_fcyc[i_off] >= DWELL_CYCLES, $sformatf(
+          "%s: the first entry step follows the %0d-cycle dwell (%0d cycles after all-off)",
+          what,
+          DWELL_CYCLES,
+          prec_fcyc[first_step] - prec_fcyc[i_off]
+          ));
+  if (last_ack >= 0)
+    check(prec_fcyc[i_creq] - prec_fcyc[last_ack] >= HOLD_LEAD_CYCLES, $sformatf(
+          "%s: the clock request falls at least %0d cycles after the last rail acknowledge (%0d)",
+          what,
+          HOLD_LEAD_CYCLES,
+          prec_fcyc[i_creq] - prec_fcyc[last_ack]
+          ));
+  for (int r = 0; r < N_RAIL; r++)
+  check_eq($sformatf("%s: rail %0d at its sleep VID while the clock is stopped", what, r),
+           cfg_sleep(pk_cfg, r), o_rail_vid[r]);
+  check(o_pll_en == '0, $sformatf("%s: every PLL disabled while the clock is stopped", what));
+endtask
+
+// =============================================================================
+// Exit check against the model
+// =============================================================================
+// Called in the first cycle in which the wake's target is up. from is the
+// recorder index at the wake. Checks: the request rises before the clock
+// runs and ready rises; every PLL enabled after the wake at a rail VID that
+// supports its word; every woken domain's clock after its PLL has locked and
+// its switch-on after its parent's power good; rails and PLLs of the woken
+// domains at the model's targets; the woken domains are the model's.
+task automatic pkg_check_exit(input int from, input logic [N_DOM-1:0] wmask,
+                              input logic [N_DOM-1:0] saved, input string what);
+  int               i_req1;
+  int               i_run;
+  int               i_rdy;
+  int               i_en;
+  int               i_ack;
+  int               i_lock;
+  int               c_clk;
+  int               c_seg;
+  int               c_pg;
+  int               q;
+  logic [N_DOM-1:0] seen_on;
+  logic             ok;
+  logic             used;
+  i_req1 = prec_find(from, PS_CLK_REQ_1, -1);
+  i_run  = prec_find(from, PS_CLK_RUN, -1);
+  i_rdy  = prec_find(from, PS_READY_1, -1);
+  check(i_req1 >= 0 && i_run > i_req1 && i_rdy > i_req1, $sformatf(
+        "%s: the clock request rises, then the clock runs and ready rises", what));
+
+  // PLL enables at a supported VID
+  ok = 1'b1;
+  for (int p = 0; p < N_PLL; p++) begin
+    i_en = prec_find(from, PS_PLL_EN_1, p);
+    if (i_en >= 0) begin
+      i_ack = prec_find_last(from, i_en, PS_RAIL_ACK, pll_rail(p));
+      if (i_ack < 0 || prec_val[i_ack] < int'(word_need(pk_cfg, p, 12'(prec_val[i_en])))) begin
+        ok = 1'b0;
+        $display("  PLL %0d enabled at word 0x%0h (need 0x%0h) before its rail %0d settled there",
+                 p, prec_val[i_en], word_need(pk_cfg, p, 12'(prec_val[i_en])), pll_rail(p));
+      end
+    end
+  end
+  check(ok, $sformatf("%s: every PLL enabled after its rail supports its word", what));
+
+  // Domains: clock after the PLL lock, switch-on after the parent's power good
+  ok = 1'b1;
+  for (int d = 0; d < N_DOM; d++) begin
+    if (!wmask[d]) continue;
+    c_clk = rec_find(d, 0, ST_CLK_1, 0);
+    c_seg = rec_find(d, 0, ST_SEG_ON, 0);
+    if (dom_pll(d) != PLL_NONE) begin
+      i_lock = prec_find(from, PS_PLL_LOCK, dom_pll(d));
+      if (i_lock < 0 || c_clk < 0 || c_clk < prec_gcyc[i_lock]) begin
+        ok = 1'b0;
+        $display("  domain %0d clock enabled at cycle %0d, its PLL %0d locked at %0d", d, c_clk,
+                 dom_pll(d), (i_lock < 0) ? -1 : prec_gcyc[i_lock]);
+      end
+    end
+    q = dom_parent(d);
+    if (q != DOM_NONE && wmask[q]) begin
+      c_pg = rec_find(q, 0, ST_PG, 0);
+      if (c_pg < 0 || c_seg < c_pg) begin
+        ok = 1'b0;
+        $display("  domain %0d switched on at cycle %0d, parent %0d power good at %0d", d, c_seg, q,
+                 c_pg);
+      end
+    end
+  end
+  check(ok, $sformatf("%s: domains wake in tree order, each clocked after its PLL locks", what));
+
+  // Woken set, rails and PLLs against the model
+  seen_on = '0;
+  for (int d = 0; d < N_DOM; d++) if (!dom_is_off(d)) seen_on[d] = 1'b1;
+  check_eq($sformatf("%s: domains woken match the model's wake mask", what), 64'(wmask),
+           64'(seen_on));
+  for (int r = 0; r < N_RAIL; r++) begin
+    used = 1'b0;
+    for (int p = 0; p < N_PLL; p++) if (pll_rail(p) == r && pll_on(p, wmask)) used = 1'b1;
+    if (r == RAIL_SOC && wmask[DOM_IO]) used = 1'b1;
+    if (used)
+      check_eq($sformatf("%s: rail %0d VID at the model's target", what, r),
+               rail_target(pk_cfg, r, wmask), o_rail_vid[r]);
+  end
+  for (int p = 0; p < N_PLL; p++) begin
+    if (pll_on(p, wmask)) begin
+      check(o_pll_en[p] === 1'b1, $sformatf("%s: PLL %0d enabled", what, p));
+      check_eq($sformatf("%s: PLL %0d word at the model's", what, p), pll_word(pk_cfg, p, wmask),
+               o_pll_freq[p]);
+    end
+  end
+
+  // Sequencer steps of each woken domain
+  for (int d = 0; d < N_DOM; d++)
+  if (wmask[d])
+    compare_steps(d, 0, dom_kind(d), SC_EXIT, 0, saved[d], $sformatf("%s: exit of domain %0d", what,
+                  d));
+endtask
+
+// =============================================================================
+// Counters and interrupts
+// =============================================================================
+// The clock request was low for lo ticks and the window from its fall to
+// ready's rise spans hi ticks.
+task automatic pkg_check_counters(input int from, input logic [31:0] status0,
+                                  input logic [31:0] res0, input logic slept, input string what);
+  logic [31:0] status;
+  logic [31:0] res;
+  logic [31:0] irq;
+  int          i0;
+  int          i1;
+  int          i2;
+  int          lo;
+  int          hi;
+  reg_rd(R_PKG_STATUS, status);
+  reg_rd(R_PKG_RESIDENCY, res);
+  check_eq($sformatf("%s: PKG_STATUS.ENTRIES counts the sleep", what),
+           16'(status0[31:16] + (slept ? 1 : 0)), status[31:16]);
+  if (slept) begin
+    i0 = prec_find(from, PS_CLK_REQ_0, -1);
+    i1 = (i0 < 0) ? -1 : prec_find(i0, PS_CLK_REQ_1, -1);
+    i2 = (i1 < 0) ? -1 : prec_find(i1, PS_READY_1, -1);
+    if (i2 >= 0) begin
+      lo = prec_tick[i1] - prec_tick[i0];
+      hi = prec_tick[i2] - prec_tick[i0];
+      check(residency_ok(int'(res - res0), lo, hi), $sformatf(
+            "%s: PKG_RESIDENCY grows by %0d ticks (clock request low for %0d, window %0d)",
+            what,
+            int'(res - res0),
+            lo,
+            hi
+            ));
+    end else check(1'b0, $sformatf("%s: clock request fall and rise recorded", what));
+    reg_rd(R_IRQ_STATUS, irq);
+    check(irq[IRQ_PKG_SLEEP] && irq[IRQ_PKG_WAKE], $sformatf(
+          "%s: IRQ_STATUS.PKG_SLEEP and PKG_WAKE set", what));
+    check(o_irq === 1'b1, $sformatf("%s: o_irq raised for the package interrupts", what));
+  end else begin
+    check_eq($sformatf("%s: PKG_RESIDENCY unchanged without a sleep", what), res0, res);
+    reg_rd(R_IRQ_STATUS, irq);
+    check(!irq[IRQ_PKG_SLEEP] && !irq[IRQ_PKG_WAKE], $sformatf(
+          "%s: no package interrupt without a sleep", what));
+  end
+  reg_wr(R_IRQ_STATUS, (32'h1 << IRQ_PKG_SLEEP) | (32'h1 << IRQ_PKG_WAKE));
+endtask
+
+// =============================================================================
+// One sleep and one wake
+// =============================================================================
+// Takes the package down, checks the entry, wakes it from one source and
+// checks the exit, the log and the counters. Returns the free cycles from
+// the wake to its target, or -1.
+task automatic pkg_sleep_wake(input int src, input int idx, input string what, output int t_exit);
+  logic [31:0]      status0;
+  logic [31:0]      res0;
+  logic [31:0]      data;
+  logic             err;
+  logic [N_DOM-1:0] wmask;
+  logic [N_DOM-1:0] saved;
+  int               from;
+  int               off_at;
+  int               stop_at;
+  int               wake_at;
+  int               spent;
+  int               deadline;
+  int               t0;
+  wmask = wake_mask(src, idx);
+  reg_rd(R_PKG_STATUS, status0);
+  reg_rd(R_PKG_RESIDENCY, res0);
+  reg_wr(R_LOG_CTRL, 32'h1);
+  reg_wr(R_IRQ_STATUS, 32'h3FF);
+
+  // A timer far enough ahead for the package to go down first
+  if (src == WS_TIMER) begin
+    reg_rd(R_NOW, data);
+    deadline = int'(data) + 150;
+    reg_wr(R_TIMER_DL + 4 * idx, 32'(deadline));
+    reg_wr(R_TIMER_ARM, 32'h1 << idx);
+  end
+
+  from = prec_n;
+  pkg_all_off(what, off_at);
+  pkg_wait_stop(6000, stop_at);
+  check(stop_at > 0, $sformatf("%s: the package sleeps and the control clock stops", what));
+  t_exit = -1;
+  if (stop_at < 0) return;
+  pkg_check_entry(from, what);
+  if (src == WS_TIMER)
+    check(model_ticks < deadline, $sformatf("%s: asleep before the timer deadline", what));
+
+  // Wake
+  saved = dom_saved;
+  rec_clear_all();
+  from = prec_n;
+  if (src == WS_TIMER) begin
+    while (model_ticks < deadline) begin
+      @(posedge i_ref_clk);
+      #1;
+    end
+    wake_at = fcyc;
+  end else begin
+    wait_ref(3 * 24);
+    if (src == WS_APB) begin
+      @(posedge clk_free);
+      wake_at = fcyc + 1;
+      apb_do(1'b0, R_PKG_STATUS, 32'h0, 4'h0, data, err);
+      t_exit = fcyc - wake_at;
+      check(!err, $sformatf("%s: the waking read completes without PSLVERR", what));
+      check_eq($sformatf("%s: the waking read returns the updated ENTRIES", what),
+               16'(status0[31:16] + 1), data[31:16]);
+      check(int'(data[3:0]) == PKG_RUN || int'(data[3:0]) == PKG_RELEASE, $sformatf(
+            "%s: the waking read sees the sequence in RUN or RELEASE (reads %0d)", what, data[3:0]));
+    end else if (src == WS_RESET) begin
+      wake_at = fcyc;
+      #(ref_half / 2 + 113);
+      i_rst_n = 1'b0;
+      wait_ref(3);
+      #(ref_half / 3);
+      i_rst_n = 1'b1;
+    end else begin
+      pkg_raise(src, idx);
+      wake_at = fcyc;
+    end
+  end
+
+  if (src != WS_APB) begin
+    pkg_wait_target(src, idx, 20000, spent);
+    t_exit = fcyc - wake_at;
+    check(ws_target_up(src, idx), $sformatf("%s: the wake reaches its target", what));
+  end
+  if (src == WS_RESET) begin
+    check_after_ctl_reset(what);
+    pkg_drop_wakes();
+    return;
+  end
+  if (src != WS_APB) pkg_check_exit(from, wmask, saved, what);
+  else
+    check(prec_find(from, PS_CLK_REQ_1, -1) >= 0, $sformatf(
+          "%s: APB select raised the clock request", what));
+  if (src == WS_TIMER) reg_expect(R_TIMER_ARM, 32'h0, $sformatf("%s: the timer fired", what));
+  wait_cycles(8);
+  pkg_drop_wakes();
+  pkg_check_counters(from, status0, res0, 1'b1, what);
+  pkg_log_check(1'b1, 1'b0, what);
+endtask
+
+// =============================================================================
+// Tests: one sleep and wake per source, with the exit overhead
+// =============================================================================
+// Every model delay on the path (switch segments, save, restore, regulator
+// slew and settle, PLL lock, clock controller start) scales with D, so the
+// controller overhead is 2 T(1) - T(2), with T measured in free-running
+// control cycles from the wake to its target. The always-on part runs on
+// the reference clock, so that overhead includes its synchronizers at 1.37
+// control cycles per reference cycle and varies with the clock phase.
+task automatic pkg_delays(input int dly);
+  set_model_delay(dly);
+  for (int r = 0; r < N_RAIL; r++) rail_settle[r] = 16'(4 * dly);
+  ccu_start_delay = 2 * dly;
+endtask
+
+task automatic t_pkg_wake(input int src);
+  int    idx;
+  int    t1;
+  int    t2;
+  string name;
+  idx  = (src == WS_IRQ) ? 6 : (src == WS_DEV) ? (DOM_NPU - DEV_BASE) : (src == WS_TIMER) ? 9 : 0;
+  name = $sformatf("pkg_wake_%s", ws_name(src));
+  wait_boot(name);
+  pkg_setup();
+  note($sformatf("wake source %s, index %0d: woken domains 0x%07h", ws_name(src), idx, wake_mask(
+       src, idx)));
+  pkg_delays(1);
+  pkg_sleep_wake(src, idx, $sformatf("%s D=1", name), t1);
+  if (src == WS_RESET) begin
+    pkg_setup();
+    pkg_delays(2);
+  end else pkg_delays(2);
+  pkg_sleep_wake(src, idx, $sformatf("%s D=2", name), t2);
+  measure($sformatf("%s_d1_cycles", name), t1);
+  measure($sformatf("%s_d2_cycles", name), t2);
+  measure($sformatf("%s_overhead_cycles", name), 2 * t1 - t2);
+  check(t1 > 0 && t2 > t1, $sformatf("%s: exit time grows with the model delays", name));
+endtask
+
+// =============================================================================
+// Test: pkg_wake_race
+// =============================================================================
+// A wake in every cycle from the last domain's switch-off to the clock stop
+// and a few beyond, at several reference-clock phases. The wake alternates
+// between the NPU's device wake and core 0's interrupt. Each run must reach
+// its target, and the log and counters must tell whether the clock stopped.
+int      race_phase_bins[4];
+realtime ref_rise_t;
+
+always @(posedge i_ref_clk) ref_rise_t = $realtime;
+
+task automatic pkg_race_run(input int k, input int phase, input int src, input int idx,
+                            input string what, output logic slept);
+  logic [31:0]      status0;
+  logic [31:0]      res0;
+  int               from;
+  int               off_at;
+  int               spent;
+  int               i_any;
+  int               bin;
+  realtime          t_ref;
+  logic             started;
+  reg_rd(R_PKG_STATUS, status0);
+  reg_rd(R_PKG_RESIDENCY, res0);
+  reg_wr(R_LOG_CTRL, 32'h1);
+  reg_wr(R_IRQ_STATUS, 32'h3FF);
+  from = prec_n;
+  pkg_all_off(what, off_at);
+  wait_free_until_fcyc(off_at + k);
+  #(phase * (2 * CLK_HALF) / 3 + CLK_HALF / 5);
+  case (src)
+    WS_IRQ:  i_core_irq[idx] = 1'b1;
+    WS_DEV:  i_dev_wake[idx] = 1'b1;
+    default: i_ext_wake = 1'b1;
+  endcase
+  t_ref = $realtime;
+  bin   = int'((t_ref - ref_rise_t) * 4 / (2 * ref_half)) % 4;
+  race_phase_bins[bin]++;
+  pkg_wait_target(src, idx, 20000, spent);
+  check(ws_target_up(src, idx), $sformatf("%s: the wake is not lost (target up after %0d cycles)",
+                                          what, spent));
+  // An entry that reached a port step (a PLL disabled or a rail requested
+  // at its sleep VID, neither of which happens outside package sleep) and
+  // did not sleep must log PKG_REFUSED; one aborted before any port step may
+  // log it or not.
+  slept   = prec_find(from, PS_CLK_STOP, -1) >= 0;
+  i_any   = prec_find_last(from, prec_n, PS_ALL_OFF, -1);
+  started = 1'b0;
+  for (int i = (i_any < 0) ? from : i_any; i < prec_n; i++)
+  if (prec_kind[i] == PS_PLL_EN_0 || (prec_kind[i] == PS_RAIL_REQ
+                                      && prec_val[i] == int'(cfg_sleep(pk_cfg, prec_idx[i]))))
+    started = 1'b1;
+  wait_cycles(8);
+  pkg_drop_wakes();
+  pkg_check_counters(from, status0, res0, slept, what);
+  pkg_log_check(slept, !started, what);
+  if (src == WS_DEV) reg_wr(R_DOM_OFF, 32'h1 << (DEV_BASE + idx));
+endtask
+
+task automatic t_pkg_wake_race();
+  int    off_at;
+  int    stop_at;
+  int    span;
+  int    n_phase;
+  int    n_slept;
+  int    n_runs;
+  int    src;
+  int    idx;
+  logic  slept;
+  int    dummy;
+  wait_boot("pkg_wake_race");
+  pkg_setup();
+  if (!$value$plusargs("RACE_PHASES=%d", n_phase)) n_phase = 3;
+  for (int b = 0; b < 4; b++) race_phase_bins[b] = 0;
+
+  // Calibration: cycles from all-off to the clock stop with no wake
+  pkg_all_off("pkg_wake_race calibration", off_at);
+  pkg_wait_stop(6000, stop_at);
+  check(stop_at > 0, "pkg_wake_race: calibration sleep reached");
+  span = stop_at - off_at;
+  measure("pkg_entry_alloff_to_stop_cycles", span);
+  pkg_raise(WS_DEV, DOM_NPU - DEV_BASE);
+  pkg_wait_target(WS_DEV, DOM_NPU - DEV_BASE, 20000, dummy);
+  wait_cycles(8);
+  pkg_drop_wakes();
+  reg_wr(R_DOM_OFF, 32'h1 << DOM_NPU);
+
+  n_slept = 0;
+  n_runs  = 0;
+  for (int k = 0; k <= span + 6; k++) begin
+    for (int ph = 0; ph < n_phase; ph++) begin
+      src = ((k + ph) % 2 == 0) ? WS_DEV : WS_IRQ;
+      idx = (src == WS_DEV) ? DOM_NPU - DEV_BASE : 0;
+      pkg_race_run(k, ph, src, idx, $sformatf("race k=%0d phase %0d %s", k, ph, ws_name(src)),
+                   slept);
+      n_runs++;
+      if (slept) n_slept++;
+      if (src == WS_IRQ) begin
+        wait_cycles(4);
+      end
+    end
+  end
+  measure("pkg_wake_race_runs", n_runs);
+  measure("pkg_wake_race_slept_runs", n_slept);
+  for (int b = 0; b < 4; b++) measure($sformatf("pkg_wake_race_ref_phase_bin%0d_runs", b),
+                                      race_phase_bins[b]);
+  check(n_slept > 0 && n_slept < n_runs, "pkg_wake_race: both refused and slept outcomes reached");
+endtask
+
+// =============================================================================
+// Test: pkg_refuse
+// =============================================================================
+// With every other domain off, package sleep must not start while one core
+// keeps running, while firmware holds a domain on with DOM_ON, or while
+// PKG_CTRL.EN is clear. Each case is watched for 3000 cycles; the release at
+// the end must then let the package sleep.
+task automatic pkg_refuse_watch(input string what);
+  int          from;
+  logic [31:0] status;
+  logic        moved;
+  from = prec_n;
+  wait_cycles(3000);
+  check(prec_find(from, PS_CLK_REQ_0, -1) < 0 && o_clk_req === 1'b1, $sformatf(
+        "%s: the clock request stays high", what));
+  moved = 1'b0;
+  for (int i = from; i < prec_n; i++)
+  if (prec_kind[i] == PS_RAIL_REQ && prec_val[i] == int'(cfg_sleep(pk_cfg, prec_idx[i])))
+    moved = 1'b1;
+  check(!moved, $sformatf("%s: no rail moves to its sleep VID", what));
+  check(prec_find(from, PS_PLL_EN_0, -1) < 0, $sformatf("%s: no PLL is disabled", what));
+  reg_rd(R_PKG_STATUS, status);
+  check_eq($sformatf("%s: PKG_STATUS reads RUN and no entry", what), 32'h0, status);
+  pkg_log_collect();
+  check(pk_log_n == 0, $sformatf("%s: no package event logged (%0d)", what, pk_log_n));
+endtask
+
+task automatic t_pkg_refuse();
+  int off_at;
+  int stop_at;
+  int spent;
+  wait_boot("pkg_refuse");
+  pkg_setup();
+  reg_wr(R_LOG_CTRL, 32'h1);
+
+  // Core 0 keeps running, everything else off
+  reg_wr(R_DOM_OFF, 32'h07C0_0000);
+  wait_off(DOM_IO, 3000, spent);
+  check(dom_is_off(DOM_IO), "pkg_refuse: I/O off");
+  check(dom_running(DOM_CORE0), "pkg_refuse: core 0 running");
+  pkg_refuse_watch("pkg_refuse core 0 running");
+
+  // The GPU held on by DOM_ON, every core off
+  reg_wr(R_DOM_ON, 32'h1 << DOM_GPU);
+  wait_running_mask(N_DOM'(1) << DOM_GPU, 3000, spent);
+  wake_cores(16'h000E, "pkg_refuse");
+  core_enter_wfi(16'h000F, spent);
+  wait_off(DOM_LLC, 8000, spent);
+  check(dom_is_off(DOM_LLC), "pkg_refuse: LLC off");
+  if (!dom_is_off(DOM_LLC)) pkg_dump_states("pkg_refuse");
+  check(dom_running(DOM_GPU) && dom_running(DOM_FABRIC), "pkg_refuse: GPU and fabric running");
+  pkg_refuse_watch("pkg_refuse GPU held by DOM_ON");
+
+  // Every domain off with PKG_CTRL.EN clear
+  reg_wr(R_PKG_CTRL, 32'h0);
+  reg_wr(R_DOM_OFF, 32'h1 << DOM_GPU);
+  wait_off(DOM_FABRIC, 8000, spent);
+  check(all_dom_off(), "pkg_refuse: every domain off");
+  pkg_refuse_watch("pkg_refuse PKG_CTRL.EN clear");
+
+  // Permitted: the package sleeps
+  reg_wr(R_PKG_CTRL, 32'h1);
+  pkg_wait_stop(6000, stop_at);
+  check(stop_at > 0, "pkg_refuse: the package sleeps once PKG_CTRL.EN is set");
+  pkg_raise(WS_IRQ, 0);
+  pkg_wait_target(WS_IRQ, 0, 20000, spent);
+  check(dom_running(0), "pkg_refuse: core 0 wakes the package");
+  pkg_drop_wakes();
+endtask
+
+// =============================================================================
+// Test: pkg_apb_stop
+// =============================================================================
+// An APB read or write started in every cycle from 40 cycles before the
+// calibrated clock stop to 12 after it. PREADY must never be seen high while
+// the clock is stopped, a transfer that spans the stop must complete only
+// after the clock runs again, and its data must be right. The write goes to
+// TIMER_DL[15] (never armed here) and is read back after the wake.
+task automatic t_pkg_apb_stop();
+  int          off_at;
+  int          stop_at;
+  int          span;
+  int          from;
+  int          start_at;
+  int          done_at;
+  int          i_stop;
+  int          i_run;
+  int          n_span;
+  int          dummy;
+  logic [31:0] data;
+  logic [31:0] value;
+  logic        err;
+  wait_boot("pkg_apb_stop");
+  pkg_setup();
+
+  pkg_all_off("pkg_apb_stop calibration", off_at);
+  pkg_wait_stop(6000, stop_at);
+  check(stop_at > 0, "pkg_apb_stop: calibration sleep reached");
+  span = stop_at - off_at;
+  pkg_raise(WS_DEV, DOM_NPU - DEV_BASE);
+  pkg_wait_target(WS_DEV, DOM_NPU - DEV_BASE, 20000, dummy);
+  wait_cycles(8);
+  pkg_drop_wakes();
+
+  n_span = 0;
+  for (int k = span - 40; k <= span + 12; k++) begin
+    for (int wr = 0; wr < 2; wr++) begin
+      value = 32'hC0DE_0000 | 32'(k << 1) | 32'(wr);
+      reg_wr(R_DOM_OFF, 32'h1 << DOM_NPU);
+      from = prec_n;
+      pkg_all_off($sformatf("pkg_apb_stop k=%0d", k), off_at);
+      wait_free_until_fcyc(off_at + k);
+      start_at = fcyc;
+      apb_do(wr[0], (wr != 0) ? R_TIMER_DL + 4 * 15 : R_ID, value, 4'hF, data, err);
+      done_at = fcyc;
+      check(!err, $sformatf("pkg_apb_stop k=%0d %s: completes without PSLVERR", k,
+                            (wr != 0) ? "write" : "read"));
+      if (wr == 0)
+        check_eq($sformatf("pkg_apb_stop k=%0d read: returns ID", k), 32'h504E_0100, data);
+      i_stop = prec_find(from, PS_CLK_STOP, -1);
+      i_run  = (i_stop < 0) ? -1 : prec_find(i_stop, PS_CLK_RUN, -1);
+      if (i_stop >= 0 && prec_fcyc[i_stop] <= done_at) begin
+        n_span++;
+        check(i_run >= 0 && prec_fcyc[i_run] < done_at, $sformatf(
+              "pkg_apb_stop k=%0d %s: a transfer that spans the stop completes after the clock runs",
+              k,
+              (wr != 0) ? "write" : "read"
+              ));
+      end
+      // Wake the package if it slept after the transfer
+      pkg_raise(WS_DEV, DOM_NPU - DEV_BASE);
+      pkg_wait_target(WS_DEV, DOM_NPU - DEV_BASE, 20000, dummy);
+      check(dom_running(DOM_NPU), $sformatf("pkg_apb_stop k=%0d: NPU wakes", k));
+      wait_cycles(8);
+      pkg_drop_wakes();
+      if (wr != 0)
+        reg_expect(R_TIMER_DL + 4 * 15, value, $sformatf(
+                   "pkg_apb_stop k=%0d: the write landed exactly once", k));
+    end
+  end
+  measure("pkg_apb_stop_transfers_spanning_the_stop", n_span);
+  check(n_span > 0, "pkg_apb_stop: some transfers spanned the clock stop");
+endtask
+
+// =============================================================================
+// Test: pkg_trip_entry
+// =============================================================================
+// A critical thermal trip raised at several points of the package entry:
+// during the dwell, while the rails move, in the APB hold and while the
+// clock is stopped. The entry must complete or be refused cleanly, the trip
+// stays sticky, every ceiling is the lowest P-state, and after the wake the
+// PLLs are enabled at the lowest word.
+task automatic t_pkg_trip_entry();
+  int          off_at;
+  int          stop_at;
+  int          span;
+  int          dummy;
+  int          at;
+  logic [31:0] data;
+  int          offsets[4];
+  wait_boot("pkg_trip_entry");
+  pkg_setup();
+
+  pkg_all_off("pkg_trip_entry calibration", off_at);
+  pkg_wait_stop(6000, stop_at);
+  check(stop_at > 0, "pkg_trip_entry: calibration sleep reached");
+  span = stop_at - off_at;
+  pkg_raise(WS_DEV, DOM_NPU - DEV_BASE);
+  pkg_wait_target(WS_DEV, DOM_NPU - DEV_BASE, 20000, dummy);
+  wait_cycles(8);
+  pkg_drop_wakes();
+  reg_wr(R_DOM_OFF, 32'h1 << DOM_NPU);
+
+  offsets[0] = 10;
+  offsets[1] = DWELL_CYCLES + 4;
+  offsets[2] = span - 15;
+  offsets[3] = span + 4;
+  for (int i = 0; i < 4; i++) begin
+    pkg_all_off($sformatf("pkg_trip_entry %0d", i), off_at);
+    wait_free_until_fcyc(off_at + offsets[i]);
+    if (i == 0) begin
+      // First trip: every sensor of rail 5 jumps above the critical level
+      for (int s = 14; s < 16; s++) begin
+        sensor_period[s] = 16'd4;
+        sensor_step[s]   = TEMP_W'(400);
+        sensor_target[s] = TEMP_W'(1000);
+      end
+    end
+    pkg_wait_stop(3000, stop_at);
+    note($sformatf("trip %0d at %0d cycles after all-off: clock %s", i, offsets[i],
+                   (stop_at > 0) ? "stopped" : "kept running"));
+    pkg_raise(WS_DEV, DOM_NPU - DEV_BASE);
+    pkg_wait_target(WS_DEV, DOM_NPU - DEV_BASE, 20000, dummy);
+    check(dom_running(DOM_NPU), $sformatf("pkg_trip_entry %0d: NPU wakes after the entry", i));
+    wait_cycles(8);
+    pkg_drop_wakes();
+    check(o_thermal_trip === 1'b1, $sformatf("pkg_trip_entry %0d: o_thermal_trip high and sticky",
+                                             i));
+    reg_rd(R_THERM_STATUS, data);
+    check(data[0] === 1'b1, $sformatf("pkg_trip_entry %0d: THERM_STATUS.TRIP set", i));
+    for (int j = 0; j < 4; j++) begin
+      reg_rd(R_PLL_CEIL0 + 4 * j, data);
+      check_eq($sformatf("pkg_trip_entry %0d: PLL %0d ceiling at the lowest word", i, 2 * j),
+               cfg_freq(pk_cfg, 2 * j, 0), data[11:0]);
+      if (j < 3)
+        check_eq($sformatf("pkg_trip_entry %0d: PLL %0d ceiling at the lowest word", i, 2 * j + 1),
+                 cfg_freq(pk_cfg, 2 * j + 1, 0), data[27:16]);
+    end
+    pk_cfg.trip = 1'b1;
+    for (int p = 0; p < N_PLL; p++)
+    if (pll_on(p, wake_mask(WS_DEV, DOM_NPU - DEV_BASE)))
+      check_eq($sformatf("pkg_trip_entry %0d: PLL %0d enabled at the lowest word", i, p),
+               pll_word(pk_cfg, p, wake_mask(WS_DEV, DOM_NPU - DEV_BASE)), o_pll_freq[p]);
+    reg_wr(R_DOM_OFF, 32'h1 << DOM_NPU);
+  end
+
+  // The package still sleeps and wakes after the trip
+  pkg_all_off("pkg_trip_entry after", off_at);
+  pkg_wait_stop(6000, stop_at);
+  check(stop_at > 0, "pkg_trip_entry: the package sleeps again after the trip");
+  pkg_raise(WS_IRQ, 0);
+  pkg_wait_target(WS_IRQ, 0, 20000, dummy);
+  check(dom_running(0), "pkg_trip_entry: core 0 wakes the package after the trip");
+  pkg_drop_wakes();
+endtask
+
+// =============================================================================
+// Test: pkg_timer_wrap
+// =============================================================================
+// Two timers armed across the wrap of the time base: with NOW at 0xFFFF_FF00
+// or later, deadlines NOW + 0xF0 and NOW + 0x200 (after the wrap). The
+// earlier one must wake the package. NOW must first be brought near the
+// wrap, and the ports give no way to do so in a simulation of practical
+// length (2^32 ticks), so the test fails when NOW is not there.
+task automatic t_pkg_timer_wrap();
+  logic [31:0] now;
+  int          off_at;
+  int          stop_at;
+  int          spent;
+  logic [31:0] dl_a;
+  logic [31:0] dl_b;
+  int          from;
+  wait_boot("pkg_timer_wrap");
+  pkg_setup();
+  reg_rd(R_NOW, now);
+  check(now >= 32'hFFFF_FF00, $sformatf(
+        "pkg_timer_wrap: NOW near the wrap of the time base (reads 0x%08h; no preset exists at the ports)",
+        now));
+  if (now < 32'hFFFF_FF00) return;
+  dl_a = now + 32'h0000_0200;
+  dl_b = now + 32'h0000_00F0;
+  reg_wr(R_TIMER_DL + 4 * 4, dl_a);
+  reg_wr(R_TIMER_DL + 4 * 9, dl_b);
+  reg_wr(R_TIMER_ARM, (32'h1 << 4) | (32'h1 << 9));
+  from = prec_n;
+  pkg_all_off("pkg_timer_wrap", off_at);
+  pkg_wait_stop(6000, stop_at);
+  check(stop_at > 0, "pkg_timer_wrap: the package sleeps");
+  pkg_wait_target(WS_TIMER, 9, 400000, spent);
+  check(dom_running(9), "pkg_timer_wrap: the earlier deadline wakes core 9");
+  check(!dom_running(4), "pkg_timer_wrap: core 4 not yet woken");
+endtask
