@@ -309,11 +309,11 @@ package pnc_model_pkgslp_pkg;
   // request rose to the wake pulse. Bounds from the harness tick count: at
   // least the ticks while the clock request was low, at most the ticks from
   // the last SCAN cycle to the wake pulse, taken with a tolerance of one tick
-  // for the crossing at each end.
+  // for the crossing and two for the few reference cycles at each end.
   function automatic logic residency_ok(input int delta, input int ticks_req_low,
                                         input int ticks_window);
     /* verilator no_inline_task */
-    return delta >= ticks_req_low - 1 && delta <= ticks_window + 1;
+    return delta >= ticks_req_low - 1 && delta <= ticks_window + 2;
   endfunction
 
 endpackage

@@ -316,21 +316,29 @@ endtask
 // =============================================================================
 // Entry check against the model
 // =============================================================================
-// Steps from the last all-off before the clock stop: every PLL enabled at
-// all-off is disabled before its rail moves and before any rail request,
-// each rail moves once, to its sleep VID, unless already there, no PLL is
-// enabled, and the clock request falls after the last rail acknowledge and
-// the APB hold lead. The first entry step follows the dwell.
+// Steps from the last all-off before the clock stop. The entry begins with
+// its first PLL disable or rail request at a sleep VID, neither of which
+// happens outside package sleep, and must follow the dwell. A rail may still
+// be on its way to the floor when the entry begins. Then: every PLL enabled
+// at the start is disabled once and none is enabled, each PLL before any
+// rail request at a sleep VID; each rail is requested once at its sleep VID
+// unless it has settled there; the clock request falls after the last rail
+// acknowledge and the APB hold lead; rails and PLLs hold while stopped.
 task automatic pkg_check_entry(input int from, input string what);
-  int   i_off;
-  int   i_creq;
-  int   i_stop;
-  int   first_step;
-  int   last_ack;
-  int   n_req    [N_RAIL];
-  int   n_off    [N_PLL];
-  int   first_req;
-  logic ok;
+  int               i_off;
+  int               i_creq;
+  int               i_stop;
+  int               first_step;
+  int               last_ack;
+  int               first_sleep_req;
+  int               n_sleep   [N_RAIL];
+  int               n_off     [N_PLL];
+  logic [N_PLL-1:0] en;
+  logic [N_PLL-1:0] en_start;
+  logic [VID_W-1:0] settled   [N_RAIL];
+  logic [VID_W-1:0] vid_pre   [N_RAIL];
+  logic             is_sleep;
+  logic             ok;
   i_stop = prec_find(from, PS_CLK_STOP, -1);
   i_off  = prec_find_last(from, (i_stop < 0) ? prec_n : i_stop, PS_ALL_OFF, -1);
   i_creq = (i_off < 0) ? -1 : prec_find(i_off, PS_CLK_REQ_0, -1);
@@ -338,55 +346,77 @@ task automatic pkg_check_entry(input int from, input string what);
         "%s: every domain off, then the clock request falls and the clock stops", what));
   if (i_off < 0 || i_creq < 0) return;
 
-  ok        = 1'b1;
-  first_req = -1;
-  last_ack  = -1;
-  first_step = -1;
-  for (int r = 0; r < N_RAIL; r++) n_req[r] = 0;
+  ok              = 1'b1;
+  first_step      = -1;
+  first_sleep_req = -1;
+  last_ack        = -1;
+  en              = off_pll_en;
+  en_start        = off_pll_en;
+  for (int r = 0; r < N_RAIL; r++) begin
+    n_sleep[r] = 0;
+    settled[r] = off_rail_vid[r];
+    vid_pre[r]  = off_rail_vid[r];
+  end
   for (int p = 0; p < N_PLL; p++) n_off[p] = 0;
   for (int i = i_off + 1; i < i_creq; i++) begin
+    is_sleep = prec_kind[i] == PS_RAIL_REQ && prec_val[i] == int'(cfg_sleep(pk_cfg, prec_idx[i]));
+    if (first_step < 0 && (prec_kind[i] == PS_PLL_EN_0 || is_sleep)) begin
+      first_step = i;
+      en_start   = en;
+    end
     case (prec_kind[i])
       PS_PLL_EN_0: begin
+        en[prec_idx[i]] = 1'b0;
         n_off[prec_idx[i]]++;
-        if (first_step < 0) first_step = i;
-        if (first_req >= 0 && prec_gcyc[i] > prec_gcyc[first_req]) begin
+        if (first_sleep_req >= 0 && prec_gcyc[i] > prec_gcyc[first_sleep_req]) begin
           ok = 1'b0;
-          $display("  PLL %0d disabled after the first rail request", prec_idx[i]);
+          $display("  PLL %0d disabled after the first rail request at a sleep VID", prec_idx[i]);
         end
       end
       PS_PLL_EN_1: begin
-        ok = 1'b0;
-        $display("  PLL %0d enabled during the entry", prec_idx[i]);
+        en[prec_idx[i]] = 1'b1;
+        if (first_step >= 0) begin
+          ok = 1'b0;
+          $display("  PLL %0d enabled during the entry", prec_idx[i]);
+        end
       end
       PS_RAIL_REQ: begin
-        n_req[prec_idx[i]]++;
-        if (first_req < 0) first_req = i;
-        if (first_step < 0) first_step = i;
-        if (prec_val[i] != int'(cfg_sleep(pk_cfg, prec_idx[i]))) begin
+        if (is_sleep) begin
+          if (n_sleep[prec_idx[i]] == 0) vid_pre[prec_idx[i]] = settled[prec_idx[i]];
+          n_sleep[prec_idx[i]]++;
+          if (first_sleep_req < 0) first_sleep_req = i;
+          for (int p = 0; p < N_PLL; p++)
+          if (pll_rail(p) == prec_idx[i] && en[p]) begin
+            ok = 1'b0;
+            $display("  rail %0d moved to its sleep VID while its PLL %0d was enabled",
+                     prec_idx[i], p);
+          end
+        end else if (prec_val[i] != int'(cfg_floor(pk_cfg, prec_idx[i])) || n_sleep[prec_idx[i]] > 0)
+        begin
           ok = 1'b0;
-          $display("  rail %0d requested VID 0x%0h, sleep VID 0x%0h", prec_idx[i], prec_val[i],
+          $display("  rail %0d requested VID 0x%0h after all-off (floor 0x%0h, sleep 0x%0h)",
+                   prec_idx[i], prec_val[i], cfg_floor(pk_cfg, prec_idx[i]),
                    cfg_sleep(pk_cfg, prec_idx[i]));
         end
-        for (int p = 0; p < N_PLL; p++)
-        if (pll_rail(p) == prec_idx[i] && off_pll_en[p] && n_off[p] == 0) begin
-          ok = 1'b0;
-          $display("  rail %0d moved while its PLL %0d was enabled", prec_idx[i], p);
-        end
       end
-      PS_RAIL_ACK: last_ack = i;
+      PS_RAIL_ACK: begin
+        settled[prec_idx[i]] = 8'(prec_val[i]);
+        if (prec_val[i] == int'(cfg_sleep(pk_cfg, prec_idx[i]))) last_ack = i;
+      end
       default: ;
     endcase
   end
   for (int p = 0; p < N_PLL; p++)
-  if (n_off[p] != (off_pll_en[p] ? 1 : 0)) begin
+  if (n_off[p] != (en_start[p] ? 1 : 0)) begin
     ok = 1'b0;
-    $display("  PLL %0d: enabled at all-off %0d, disabled %0d times", p, off_pll_en[p], n_off[p]);
+    $display("  PLL %0d: enabled when the entry began %0d, disabled %0d times", p, en_start[p],
+             n_off[p]);
   end
   for (int r = 0; r < N_RAIL; r++)
-  if (n_req[r] != (entry_moves_rail(pk_cfg, r, off_rail_vid[r]) ? 1 : 0)) begin
+  if (n_sleep[r] != (entry_moves_rail(pk_cfg, r, vid_pre[r]) ? 1 : 0)) begin
     ok = 1'b0;
-    $display("  rail %0d: VID 0x%0h at all-off, sleep VID 0x%0h, %0d requests", r, off_rail_vid[r],
-             cfg_sleep(pk_cfg, r), n_req[r]);
+    $display("  rail %0d: settled VID 0x%0h before the entry, sleep VID 0x%0h, %0d requests", r,
+             vid_pre[r], cfg_sleep(pk_cfg, r), n_sleep[r]);
   end
   if (!ok) prec_dump(i_off, i_stop + 1);
   check(ok, $sformatf("%s: PLL and rail steps of the entry match the model", what));
@@ -622,6 +652,10 @@ task automatic pkg_sleep_wake(input int src, input int idx, input string what, o
                16'(status0[31:16] + 1), data[31:16]);
       check(int'(data[3:0]) == PKG_RUN || int'(data[3:0]) == PKG_RELEASE, $sformatf(
             "%s: the waking read sees the sequence in RUN or RELEASE (reads %0d)", what, data[3:0]));
+      // No domain woke, so the NPU is woken at once to keep the package up
+      // for the checks that follow
+      i_dev_wake[DOM_NPU-DEV_BASE] = 1'b1;
+      pkg_wait_target(WS_DEV, DOM_NPU - DEV_BASE, 20000, spent);
     end else if (src == WS_RESET) begin
       wake_at = fcyc;
       #(ref_half / 2 + 113);
@@ -640,8 +674,16 @@ task automatic pkg_sleep_wake(input int src, input int idx, input string what, o
     t_exit = fcyc - wake_at;
     check(ws_target_up(src, idx), $sformatf("%s: the wake reaches its target", what));
   end
+  // A timer or external wake leaves the core in WFI, so its interrupt keeps
+  // it up while the checks read registers
+  if (src == WS_TIMER) i_core_irq[idx] = 1'b1;
+  if (src == WS_EXT) i_core_irq[DOM_CORE0] = 1'b1;
   if (src == WS_RESET) begin
     check_after_ctl_reset(what);
+    reg_expect(R_PKG_STATUS, 32'h0, $sformatf("%s: the control reset clears PKG_STATUS", what));
+    reg_expect(R_PKG_RESIDENCY, 32'h0, $sformatf("%s: the control reset clears PKG_RESIDENCY",
+                                                 what));
+    reg_expect(R_PKG_CTRL, 32'h0, $sformatf("%s: the control reset clears PKG_CTRL", what));
     pkg_drop_wakes();
     return;
   end
@@ -760,6 +802,8 @@ task automatic t_pkg_wake_race();
   int    stop_at;
   int    span;
   int    n_phase;
+  int    step;
+  int    ph_base;
   int    n_slept;
   int    n_runs;
   int    src;
@@ -768,7 +812,18 @@ task automatic t_pkg_wake_race();
   int    dummy;
   wait_boot("pkg_wake_race");
   pkg_setup();
-  if (!$value$plusargs("RACE_PHASES=%d", n_phase)) n_phase = 3;
+  // Icarus runs about 250 cycles a second here, so it takes every sixth
+  // offset at one rotating phase; Verilator takes every offset at 3 phases.
+`ifdef VERILATOR
+  step    = 1;
+  n_phase = 3;
+`else
+  step    = 6;
+  n_phase = 1;
+`endif
+  void'($value$plusargs("RACE_STEP=%d", step));
+  void'($value$plusargs("RACE_PHASES=%d", n_phase));
+  note($sformatf("wake offsets every %0d cycles at %0d phases each", step, n_phase));
   for (int b = 0; b < 4; b++) race_phase_bins[b] = 0;
 
   // Calibration: cycles from all-off to the clock stop with no wake
@@ -785,12 +840,13 @@ task automatic t_pkg_wake_race();
 
   n_slept = 0;
   n_runs  = 0;
-  for (int k = 0; k <= span + 6; k++) begin
-    for (int ph = 0; ph < n_phase; ph++) begin
+  for (int k = 0; k <= span + 6; k += step) begin
+    ph_base = (n_phase == 1) ? (k / step) % 3 : 0;
+    for (int ph = ph_base; ph < ph_base + n_phase; ph++) begin
       src = ((k + ph) % 2 == 0) ? WS_DEV : WS_IRQ;
       idx = (src == WS_DEV) ? DOM_NPU - DEV_BASE : 0;
-      pkg_race_run(k, ph, src, idx, $sformatf("race k=%0d phase %0d %s", k, ph, ws_name(src)),
-                   slept);
+      pkg_race_run(k, ph % 3, src, idx, $sformatf("race k=%0d phase %0d %s", k, ph % 3, ws_name(
+                   src)), slept);
       n_runs++;
       if (slept) n_slept++;
       if (src == WS_IRQ) begin
@@ -893,6 +949,7 @@ task automatic t_pkg_apb_stop();
   int          i_stop;
   int          i_run;
   int          n_span;
+  int          step;
   int          dummy;
   logic [31:0] data;
   logic [31:0] value;
@@ -909,8 +966,15 @@ task automatic t_pkg_apb_stop();
   wait_cycles(8);
   pkg_drop_wakes();
 
+  // Icarus takes every fourth offset, Verilator every one
+`ifdef VERILATOR
+  step = 1;
+`else
+  step = 4;
+`endif
+  void'($value$plusargs("APB_STEP=%d", step));
   n_span = 0;
-  for (int k = span - 40; k <= span + 12; k++) begin
+  for (int k = span - 40; k <= span + 12; k += step) begin
     for (int wr = 0; wr < 2; wr++) begin
       value = 32'hC0DE_0000 | 32'(k << 1) | 32'(wr);
       reg_wr(R_DOM_OFF, 32'h1 << DOM_NPU);
