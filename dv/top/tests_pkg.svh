@@ -241,7 +241,9 @@ task automatic pkg_setup();
 endtask
 
 // Puts every core that is not off into WFI, releases the device domains,
-// and waits until every domain is off. off_at is the free cycle at which
+// and waits until every domain is off. Woken domains are left up between
+// runs and released only here, after a run has read its starting counters,
+// so that no sleep starts while those reads are in flight. off_at is the free cycle at which
 // the ports first showed every domain off.
 task automatic pkg_all_off(input string what, output int off_at);
   logic [N_CORE-1:0] m;
@@ -794,7 +796,6 @@ task automatic pkg_race_run(input int k, input int phase, input int src, input i
   pkg_drop_wakes();
   pkg_check_counters(from, status0, res0, slept, what);
   pkg_log_check(slept, !started, what);
-  if (src == WS_DEV) reg_wr(R_DOM_OFF, 32'h1 << (DEV_BASE + idx));
 endtask
 
 task automatic t_pkg_wake_race();
@@ -836,7 +837,6 @@ task automatic t_pkg_wake_race();
   pkg_wait_target(WS_DEV, DOM_NPU - DEV_BASE, 20000, dummy);
   wait_cycles(8);
   pkg_drop_wakes();
-  reg_wr(R_DOM_OFF, 32'h1 << DOM_NPU);
 
   n_slept = 0;
   n_runs  = 0;
@@ -977,7 +977,6 @@ task automatic t_pkg_apb_stop();
   for (int k = span - 40; k <= span + 12; k += step) begin
     for (int wr = 0; wr < 2; wr++) begin
       value = 32'hC0DE_0000 | 32'(k << 1) | 32'(wr);
-      reg_wr(R_DOM_OFF, 32'h1 << DOM_NPU);
       from = prec_n;
       pkg_all_off($sformatf("pkg_apb_stop k=%0d", k), off_at);
       wait_free_until_fcyc(off_at + k);
@@ -1040,7 +1039,6 @@ task automatic t_pkg_trip_entry();
   pkg_wait_target(WS_DEV, DOM_NPU - DEV_BASE, 20000, dummy);
   wait_cycles(8);
   pkg_drop_wakes();
-  reg_wr(R_DOM_OFF, 32'h1 << DOM_NPU);
 
   offsets[0] = 10;
   offsets[1] = DWELL_CYCLES + 4;
@@ -1082,7 +1080,6 @@ task automatic t_pkg_trip_entry();
     if (pll_on(p, wake_mask(WS_DEV, DOM_NPU - DEV_BASE)))
       check_eq($sformatf("pkg_trip_entry %0d: PLL %0d enabled at the lowest word", i, p),
                pll_word(pk_cfg, p, wake_mask(WS_DEV, DOM_NPU - DEV_BASE)), o_pll_freq[p]);
-    reg_wr(R_DOM_OFF, 32'h1 << DOM_NPU);
   end
 
   // The package still sleeps and wakes after the trip
