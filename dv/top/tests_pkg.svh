@@ -607,7 +607,6 @@ task automatic pkg_sleep_wake(input int src, input int idx, input string what, o
   int               wake_at;
   int               spent;
   int               deadline;
-  int               t0;
   wmask = wake_mask(src, idx);
   reg_rd(R_PKG_STATUS, status0);
   reg_rd(R_PKG_RESIDENCY, res0);
