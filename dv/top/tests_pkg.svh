@@ -284,6 +284,9 @@ task automatic pkg_wait_stop(input int max_cycles, output int stop_at);
     n++;
   end
   stop_at = (clk_gate === 1'b0) ? fcyc : -1;
+  // Let the step recorder sample the stop before it is looked up
+  @(posedge clk_free);
+  #2;
 endtask
 
 // Waits for the target of a wake; returns free cycles spent
@@ -346,6 +349,7 @@ task automatic pkg_check_entry(input int from, input string what);
   i_creq = (i_off < 0) ? -1 : prec_find(i_off, PS_CLK_REQ_0, -1);
   check(i_off >= 0 && i_creq >= 0 && i_stop > i_creq, $sformatf(
         "%s: every domain off, then the clock request falls and the clock stops", what));
+  if (!(i_off >= 0 && i_creq >= 0 && i_stop > i_creq)) prec_dump(from, prec_n);
   if (i_off < 0 || i_creq < 0) return;
 
   ok              = 1'b1;
@@ -602,6 +606,7 @@ task automatic pkg_sleep_wake(input int src, input int idx, input string what, o
   logic [N_DOM-1:0] wmask;
   logic [N_DOM-1:0] saved;
   int               from;
+  int               entry_from;
   int               off_at;
   int               stop_at;
   int               wake_at;
@@ -632,7 +637,8 @@ task automatic pkg_sleep_wake(input int src, input int idx, input string what, o
     check(model_ticks < deadline, $sformatf("%s: asleep before the timer deadline", what));
 
   // Wake
-  saved = dom_saved;
+  saved      = dom_saved;
+  entry_from = from;
   rec_clear_all();
   from = prec_n;
   if (src == WS_TIMER) begin
@@ -674,6 +680,9 @@ task automatic pkg_sleep_wake(input int src, input int idx, input string what, o
     pkg_wait_target(src, idx, 20000, spent);
     t_exit = fcyc - wake_at;
     check(ws_target_up(src, idx), $sformatf("%s: the wake reaches its target", what));
+    // Let the step recorders sample the cycle in which the target came up
+    @(posedge clk_free);
+    #2;
   end
   // A timer or external wake leaves the core in WFI, so its interrupt keeps
   // it up while the checks read registers
@@ -695,7 +704,7 @@ task automatic pkg_sleep_wake(input int src, input int idx, input string what, o
   if (src == WS_TIMER) reg_expect(R_TIMER_ARM, 32'h0, $sformatf("%s: the timer fired", what));
   wait_cycles(8);
   pkg_drop_wakes();
-  pkg_check_counters(from, status0, res0, 1'b1, what);
+  pkg_check_counters(entry_from, status0, res0, 1'b1, what);
   pkg_log_check(1'b1, 1'b0, what);
 endtask
 
