@@ -30,11 +30,7 @@ module pnc_top
     input  logic [N_CORE-1:0] i_core_quiesce_ack,
 
     // Activity events, one-cycle pulses per domain and class
-    // verilator lint_off UNUSEDSIGNAL
-    // Activity and sensor inputs feed the estimation and capping units, which
-    // are not part of this release.
     input logic [N_DOM-1:0][N_CLASS-1:0] i_dom_activity,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Cluster L2 caches
     input  logic [N_CLUSTER-1:0][DIRTY_W-1:0] i_l2_dirty_gray,
@@ -65,10 +61,8 @@ module pnc_top
     input  logic [N_PLL-1:0]             i_pll_lock,
 
     // Thermal sensors
-    // verilator lint_off UNUSEDSIGNAL
     input logic [N_SENSOR-1:0][TEMP_W-1:0] i_sensor_temp,
     input logic [N_SENSOR-1:0]             i_sensor_valid,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Wake sources
     input logic [N_CORE-1:0] i_core_irq,
@@ -147,9 +141,14 @@ module pnc_top
   logic       [      CTX_W-1:0]              dec_ctx;
   logic       [      DUR_W-1:0]              dec_wait;
 
-  // Shared datapath clients reserved for estimation and capping
+  // Shared datapath clients
   logic       [N_DP_CLIENT-1:0]              dp_req;
   dp_op_t     [N_DP_CLIENT-1:0]              dp_op;
+
+  // Power estimation
+  logic       [   ENERGY_W-1:0]              pkg_energy;
+  logic       [   ENERGY_W-1:0]              energy_snap;
+  logic                                      energy_snap_valid;
 
   // Flush interfaces
   logic       [  N_CLUSTER-1:0][DIRTY_W-1:0] l2_dirty;
@@ -218,6 +217,24 @@ module pnc_top
   logic                                   pkg_irq_wake;
   logic [PKG_STATE_W-1:0]                 pkg_state;
   logic [     TICK_W-1:0]                 pkg_residency;
+
+  // Capping, thermal limits and current throttle
+  logic [      N_PLL-1:0][    FREQ_W-1:0] ceiling;
+  logic [     N_RAIL-1:0][  PSTATE_W-1:0] therm_pstate;
+  logic [     FRAC_W-1:0]                 cap_frac;
+  logic                                   cap_sat;
+  logic                                   cap_hold;
+  logic                                   irq_trip;
+  logic                                   irq_hot;
+  logic                                   irq_cap_sat;
+  logic                                   irq_stale;
+
+  // Package power and rail temperatures
+  logic [    POWER_W-1:0]                 pkg_power;
+  logic                                   pkg_power_valid;
+  logic [     N_RAIL-1:0][    TEMP_W-1:0] rail_temp;
+  logic [     N_RAIL-1:0]                 rail_temp_valid;
+  logic [   N_SENSOR-1:0]                 sensor_stale;
 
   // Post-reset RAM clearing
   logic                                   idle_init_done;
@@ -289,9 +306,7 @@ module pnc_top
   // Estimation read port of the leakage table
   logic              leak_rd_en;
   logic [       7:0] leak_rd_addr;
-  // verilator lint_off UNUSEDSIGNAL
   logic [LEAK_W-1:0] leak_rd_data;
-  // verilator lint_on UNUSEDSIGNAL
 
   pnc_regs u_regs (
       .i_clk         (i_clk),
@@ -387,10 +402,6 @@ module pnc_top
       .o_dec_wait      (dec_wait),
       .o_init_done     (predict_init_done)
   );
-
-  // Estimation and capping are not built yet, so their datapath ports idle
-  assign dp_req = '0;
-  assign dp_op  = '0;
 
   pnc_breakeven u_breakeven (
       .i_clk            (i_clk),
@@ -602,8 +613,7 @@ module pnc_top
       .i_to_rail       (cfg.to_rail),
       .i_to_pll        (cfg.to_pll),
       .i_dom_state     (dom_state),
-      // Capping and thermal limits are not built, so no ceiling applies
-      .i_ceiling       ('1),
+      .i_ceiling       (ceiling),
       .i_pkg_sleep     (pkg_dvfs_sleep),
       .o_rail_vid      (o_rail_vid),
       .o_rail_req      (o_rail_req),
@@ -620,6 +630,51 @@ module pnc_top
       .o_evt_valid     (dvfs_evt_valid),
       .o_evt_code      (dvfs_evt_code),
       .i_evt_ack       (dvfs_evt_ack)
+  );
+
+  // ===========================================================================
+  // Sensor front end and power estimation
+  // ===========================================================================
+  pnc_sensor u_sensor (
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_tick           (tick),
+      .i_sensor_temp    (i_sensor_temp),
+      .i_sensor_valid   (i_sensor_valid),
+      .i_sensor_map     (cfg.sensor_map),
+      .i_stale_ticks    (cfg.sensor_stale_ticks),
+      .o_rail_temp      (rail_temp),
+      .o_rail_temp_valid(rail_temp_valid),
+      .o_sensor_stale   (sensor_stale)
+  );
+
+  pnc_power_est u_power_est (
+      .i_clk              (i_clk),
+      .i_rst_n            (rst_n),
+      .i_tick             (tick),
+      .i_window_log2      (cfg.window_log2),
+      .i_act_weight       (cfg.act_weight),
+      .i_energy_clear     (cfg.energy_clear),
+      .i_energy_sel       (cfg.energy_sel),
+      .i_energy_sel_wr    (cfg.energy_sel_wr),
+      .i_dom_activity     (i_dom_activity),
+      .i_dom_state        (dom_state),
+      .i_rail_vid         (rail_vid_now),
+      .i_rail_temp        (rail_temp),
+      .i_rail_temp_valid  (rail_temp_valid),
+      .o_leak_rd_en       (leak_rd_en),
+      .o_leak_rd_addr     (leak_rd_addr),
+      .i_leak_rd_data     (leak_rd_data),
+      .o_dp_req           (dp_req[DP_EST]),
+      .o_dp_op            (dp_op[DP_EST]),
+      .i_dp_gnt           (dp_gnt[DP_EST]),
+      .i_dp_res_valid     (dp_res_valid[DP_EST]),
+      .i_dp_res           (dp_res),
+      .o_pkg_power        (pkg_power),
+      .o_pkg_power_valid  (pkg_power_valid),
+      .o_pkg_energy       (pkg_energy),
+      .o_energy_snap      (energy_snap),
+      .o_energy_snap_valid(energy_snap_valid)
   );
 
   // ===========================================================================
@@ -663,6 +718,57 @@ module pnc_top
   );
 
   // ===========================================================================
+  // Power cap, thermal limits and current throttle
+  // ===========================================================================
+  pnc_cap u_cap (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_tick            (tick),
+      .i_cap_en          (cfg.cap_en),
+      .i_cap_pll_mask    (cfg.cap_pll_mask),
+      .i_power_limit     (cfg.power_limit),
+      .i_pi_kp           (cfg.pi_kp),
+      .i_pi_ki           (cfg.pi_ki),
+      .i_pi_band         (cfg.pi_band),
+      .i_cap_min_step    (cfg.cap_min_step),
+      .i_therm_hot       (cfg.therm_hot),
+      .i_therm_hyst      (cfg.therm_hyst),
+      .i_therm_crit      (cfg.therm_crit),
+      .i_therm_interval  (cfg.therm_interval),
+      .i_cur_weight      (cfg.cur_weight),
+      .i_cur_limit       (cfg.cur_limit),
+      .i_cur_hyst        (cfg.cur_hyst),
+      .i_pstate          (cfg.pstate),
+      .i_pkg_power       (pkg_power),
+      .i_pkg_power_valid (pkg_power_valid),
+      .i_rail_temp       (rail_temp),
+      .i_rail_temp_valid (rail_temp_valid),
+      .i_sensor_stale    (sensor_stale),
+      .i_core_activity   (i_dom_activity[DOM_CORE0+:N_CORE]),
+      .i_pll_relock      (pll_relock),
+      .i_rail_vid        (rail_vid_now),
+      .o_ceiling         (ceiling),
+      .o_therm_pstate    (therm_pstate),
+      .o_cap_frac        (cap_frac),
+      .o_cap_sat         (cap_sat),
+      .o_cap_hold        (cap_hold),
+      .o_thermal_trip    (o_thermal_trip),
+      .o_cluster_throttle(o_cluster_throttle),
+      .o_dp_req          (dp_req[DP_CAP]),
+      .o_dp_op           (dp_op[DP_CAP]),
+      .i_dp_gnt          (dp_gnt[DP_CAP]),
+      .i_dp_res_valid    (dp_res_valid[DP_CAP]),
+      .i_dp_res          (dp_res),
+      .o_evt_valid       (evt_valid[EVT_SRC_LIMIT]),
+      .o_evt_code        (evt_code[EVT_SRC_LIMIT]),
+      .i_evt_ack         (evt_ack[EVT_SRC_LIMIT]),
+      .o_irq_trip        (irq_trip),
+      .o_irq_hot         (irq_hot),
+      .o_irq_cap_sat     (irq_cap_sat),
+      .o_irq_stale       (irq_stale)
+  );
+
+  // ===========================================================================
   // Status, hardware updates and interrupt sources
   // ===========================================================================
   assign hw_upd.timer_fired = timer_fire;
@@ -673,40 +779,43 @@ module pnc_top
     irq_set[IRQ_AON_RST]   = aon_reset;
     irq_set[IRQ_PKG_SLEEP] = pkg_irq_sleep;
     irq_set[IRQ_PKG_WAKE]  = pkg_irq_wake;
+    irq_set[IRQ_TRIP]      = irq_trip;
+    irq_set[IRQ_HOT]       = irq_hot;
+    irq_set[IRQ_CAP_SAT]   = irq_cap_sat;
+    irq_set[IRQ_STALE]     = irq_stale;
   end
 
   always_comb begin
-    sts               = '0;
-    sts.dom_state     = dom_state;
-    sts.dom_faulted   = dom_faulted;
-    sts.l2_dirty      = l2_dirty;
-    sts.now           = now;
-    sts.now_valid     = now_valid;
-    sts.rail_vid      = rail_vid_now;
-    sts.pll_freq      = pll_freq_now;
-    sts.pkg_state     = pkg_state;
-    sts.pkg_residency = pkg_residency;
-
-    // The capping status reads as an uncapped loop until the capping unit is
-    // built: full ceiling fraction and the top thermal P-state on every rail
-    sts.cap_frac      = '1;
-    sts.therm_pstate  = {N_RAIL{PSTATE_W'(N_PSTATE - 1)}};
+    sts                   = '0;
+    sts.dom_state         = dom_state;
+    sts.dom_faulted       = dom_faulted;
+    sts.l2_dirty          = l2_dirty;
+    sts.now               = now;
+    sts.now_valid         = now_valid;
+    sts.rail_vid          = rail_vid_now;
+    sts.pll_freq          = pll_freq_now;
+    sts.pkg_state         = pkg_state;
+    sts.pkg_residency     = pkg_residency;
+    sts.pll_ceiling       = ceiling;
+    sts.rail_temp         = rail_temp;
+    sts.therm_pstate      = therm_pstate;
+    sts.sensor_stale      = sensor_stale;
+    sts.pkg_power         = pkg_power;
+    sts.pkg_energy        = pkg_energy;
+    sts.energy_snap       = energy_snap;
+    sts.energy_snap_valid = energy_snap_valid;
+    sts.cap_frac          = cap_frac;
+    sts.cap_sat           = cap_sat;
+    sts.cap_hold          = cap_hold;
+    sts.throttle          = o_cluster_throttle;
+    sts.therm_trip        = o_thermal_trip;
   end
 
-  // ===========================================================================
-  // Leakage table reads and the limits event source, idle until their units
-  // are built
-  // ===========================================================================
-  assign evt_valid[EVT_SRC_LIMIT] = 1'b0;
-  assign evt_code[EVT_SRC_LIMIT]  = EVT_NONE;
-  assign leak_rd_en               = 1'b0;
-  assign leak_rd_addr             = '0;
 
   // ===========================================================================
-  // Outputs of units not built yet, held at their off values
+  // Package sleep hold, idle until its unit is built
   // ===========================================================================
-  assign o_thermal_trip           = 1'b0;
-  assign o_cluster_throttle       = '0;
+  assign apb_hold = 1'b0;
 
   // ===========================================================================
   // Assertions
