@@ -6,6 +6,7 @@ module pnc_checkers
   import pnc_pkg::*;
 (
     input logic i_clk,
+    input logic i_ref_clk,
     input logic i_por_n,
     input logic i_chk_en,
     input logic i_aon_chk_en,
@@ -430,9 +431,6 @@ module pnc_checkers
         end
       end
 
-      // Control clock request
-      k = hs_rule(creq_q, i_clk_req, cready_q, i_clk_ready, i_aon_chk_en, 1'b0);
-      if (k >= 0 && (i_aon_chk_en || k != C_REQ_RISE)) fail(C_CLK_REQ, "clock request handshake");
     end
 
     clk_en_q      <= i_dom_clk_en;
@@ -453,10 +451,21 @@ module pnc_checkers
     pfreq_q       <= i_pll_freq;
     pupd_q        <= i_pll_update;
     plock_q       <= i_pll_lock;
-    creq_q        <= i_clk_req;
-    cready_q      <= i_clk_ready;
     lost_q        <= i_err_lost;
     exposed_q     <= i_err_exposed;
+  end
+
+  // Control clock request, sampled on the reference clock: the control
+  // clock stops in package sleep, so i_clk never sees ready low before the
+  // request rises again.
+  always @(posedge i_ref_clk) begin
+    int k;
+    if (i_por_n === 1'b1) begin
+      k = hs_rule(creq_q, i_clk_req, cready_q, i_clk_ready, i_aon_chk_en, 1'b0);
+      if (k >= 0 && (i_aon_chk_en || k != C_REQ_RISE)) fail(C_CLK_REQ, "clock request handshake");
+    end
+    creq_q   <= i_clk_req;
+    cready_q <= i_clk_ready;
   end
 
 endmodule

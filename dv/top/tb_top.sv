@@ -327,6 +327,7 @@ module tb_top;
   // ===========================================================================
   pnc_checkers u_chk (
       .i_clk             (i_clk),
+      .i_ref_clk         (i_ref_clk),
       .i_por_n           (por_n),
       .i_chk_en          (chk_en),
       .i_aon_chk_en      (aon_chk_en),
