@@ -312,10 +312,14 @@ task automatic pkg_raise(input int src, input int idx);
   endcase
 endtask
 
+// A device wake still seen high keeps its DOM_ON bit set against a DOM_OFF
+// write in the same cycle, so the synchronized wakes are let fall before
+// the caller goes on to release the domains.
 task automatic pkg_drop_wakes();
   i_core_irq = '0;
   i_dev_wake = '0;
   i_ext_wake = 1'b0;
+  wait_free(8);
 endtask
 
 // =============================================================================
