@@ -152,6 +152,12 @@ endtask
 // =============================================================================
 // Waits on the free-running clock
 // =============================================================================
+// A sweep adds a budget per run to the default watchdog, unless +WATCHDOG
+// sets the limit
+task automatic pkg_watchdog_runs(input int n_runs);
+  if (!$test$plusargs("WATCHDOG=")) wd_limit = wd_limit + 2000 * n_runs;
+endtask
+
 task automatic wait_free(input int n);
   repeat (n) @(posedge clk_free);
 endtask
@@ -837,6 +843,7 @@ task automatic t_pkg_wake_race();
   void'($value$plusargs("RACE_STEP=%d", step));
   void'($value$plusargs("RACE_PHASES=%d", n_phase));
   note($sformatf("wake offsets every %0d cycles at %0d phases each", step, n_phase));
+  pkg_watchdog_runs((200 / step + 1) * n_phase);
   for (int b = 0; b < 4; b++) race_phase_bins[b] = 0;
 
   // Calibration: cycles from all-off to the clock stop with no wake
@@ -985,6 +992,7 @@ task automatic t_pkg_apb_stop();
   step = 4;
 `endif
   void'($value$plusargs("APB_STEP=%d", step));
+  pkg_watchdog_runs(2 * (52 / step + 1));
   n_span = 0;
   for (int k = span - 40; k <= span + 12; k += step) begin
     for (int wr = 0; wr < 2; wr++) begin
