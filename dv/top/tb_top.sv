@@ -408,6 +408,7 @@ module tb_top;
   // ===========================================================================
   pnc_checkers u_chk (
       .i_clk             (i_clk),
+      .i_ref_clk         (i_ref_clk),
       .i_por_n           (por_n),
       .i_chk_en          (chk_en),
       .i_aon_chk_en      (aon_chk_en),
@@ -796,6 +797,7 @@ module tb_top;
 
   `include "tb_util.svh"
   `include "tests_core.svh"
+  `include "tests_pkg.svh"
   `include "tests_apb.svh"
   `include "tests_reset.svh"
   `include "tests_cluster.svh"
@@ -833,6 +835,17 @@ module tb_top;
   `PNC_TEST("reset_aon", t_reset_aon())
   `PNC_TEST("pkg_sleep_reset", t_pkg_sleep_reset())
   `PNC_TEST("pkg_sleep_apb", t_pkg_sleep_apb())
+  `PNC_TEST("pkg_wake_irq", t_pkg_wake(WS_IRQ))
+  `PNC_TEST("pkg_wake_dev", t_pkg_wake(WS_DEV))
+  `PNC_TEST("pkg_wake_ext", t_pkg_wake(WS_EXT))
+  `PNC_TEST("pkg_wake_timer", t_pkg_wake(WS_TIMER))
+  `PNC_TEST("pkg_wake_apb", t_pkg_wake(WS_APB))
+  `PNC_TEST("pkg_wake_reset", t_pkg_wake(WS_RESET))
+  `PNC_TEST("pkg_wake_race", t_pkg_wake_race())
+  `PNC_TEST("pkg_refuse", t_pkg_refuse())
+  `PNC_TEST("pkg_apb_stop", t_pkg_apb_stop())
+  `PNC_TEST("pkg_timer_wrap", t_pkg_timer_wrap())
+  `PNC_TEST("pkg_trip_entry", t_pkg_trip_entry())
   `PNC_TEST("core_e2e", t_core_e2e())
   `PNC_TEST("cluster_gate", t_cluster_gate())
   `PNC_TEST("cluster_abort_core", t_cluster_abort_core())
