@@ -22,7 +22,6 @@ localparam int R_THERM_PSTATE = 12'h754;
 localparam int R_SENSOR_CTRL = 12'h758;
 localparam int R_SENSOR_STATUS = 12'h75C;
 localparam int R_CUR_STATUS = 12'h760;
-localparam int R_PLL_CEIL0 = 12'h440;
 
 // =============================================================================
 // Package power monitor

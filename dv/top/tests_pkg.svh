@@ -538,7 +538,7 @@ task automatic pkg_check_exit(input int from, input logic [N_DOM-1:0] wmask,
     if (r == RAIL_SOC && wmask[DOM_IO]) used = 1'b1;
     if (used)
       check_eq($sformatf("%s: rail %0d VID at the model's target", what, r),
-               rail_target(pk_cfg, r, wmask), o_rail_vid[r]);
+               pnc_model_pkgslp_pkg::rail_target(pk_cfg, r, wmask), o_rail_vid[r]);
   end
   for (int p = 0; p < N_PLL; p++) begin
     if (pll_on(p, wmask)) begin
