@@ -160,8 +160,8 @@ equivalent ones are waived and 8 are known survivors.
 - Mutants M04 and M08 (reset values masked after reset) and M33, M34, M37
   and M38 (reset values and the result index of the estimation update
   pipeline) survive and are listed as known survivors. Their statuses give
-  the argument for equivalence; no proof finished (bounded and pdr attempts
-  timed out). M40 and M43 are equivalent by inspection but stay unwaived,
+  the argument for equivalence, but none is proved (the formal attempts on
+  M33, M34, M37 and M38 timed out). M40 and M43 are equivalent by inspection but stay unwaived,
   because the two waivers are used by M02 and M18.
 - The placed slack comes from `make place` on the tree before the last
   fixes of the capping loop, the DVFS sleep order and table mode. `make
