@@ -883,6 +883,29 @@ module tb_cap #(
     step(100 * 10);
   endtask
 
+  // The first computed step after a reset, with the loop enabled through the
+  // reset and power far above the limit, lowers the fraction
+  task automatic test_reset_enabled();
+    test_name = "reset_enabled";
+    quiet();
+    wait_idle_step();
+    cap_en = 1'b1;
+    power_limit = 16'd2000;
+    pi_kp = 12'h040;
+    pi_ki = 12'h100;
+    pi_band = 8'h00;
+    cap_min_step = 12'd16;
+    cap_pll_mask = 7'h0F;
+    power_mode = 3;
+    do_reset();
+    strobe_period = 100;
+    step(100 * 4);
+    if (cap_frac != FRAC_W'(FRAC_MAX)) pass_check();
+    else fail_check("fraction not lowered by the first steps after a reset");
+    power_mode = 0;
+    step(100 * 4);
+  endtask
+
   // Own change with a relock holds one step; a relock of another PLL does not
   task automatic test_hold();
     int frac_before;
@@ -1185,6 +1208,7 @@ module tb_cap #(
     test_throttle();
     test_thermal();
     test_disable();
+    test_reset_enabled();
     test_mixed(SHORT ? 8000 : 40000);
 
     $display("COVER steps %0d, held %0d, in band %0d, floor stops %0d, clamps %0d", cov_steps,
