@@ -203,10 +203,12 @@ module pnc_cap_pi
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      scale_frac_r <= '0;
       top_r <= '0;
       low_r <= '0;
       cur_r <= '0;
     end else if (state_r == ST_SCALE && !granted_r && !scale_held_r) begin
+      scale_frac_r <= frac_r;
       top_r <= i_top_word[pll_r];
       low_r <= i_low_word[pll_r];
       cur_r <= cap_word_r[pll_r];
@@ -216,9 +218,7 @@ module pnc_cap_pi
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scale_held_r <= 1'b0;
-      scale_frac_r <= '0;
     end else begin
-      if (!scale_held_r) scale_frac_r <= frac_r;
       scale_held_r <= (state_r == ST_SCALE) && !granted_r && !i_dp_gnt;
     end
   end
@@ -420,7 +420,6 @@ module pnc_cap_pi
       // Disabled loop
       if (!i_cap_en) begin
         frac_r             <= FRAC_FULL;
-        err_prev_r         <= '0;
         power_prev_valid_r <= 1'b0;
         cap_word_r         <= {N_PLL{NO_CEILING}};
         floor_r            <= 1'b0;

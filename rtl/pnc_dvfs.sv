@@ -345,21 +345,18 @@ module pnc_dvfs
   // ===========================================================================
   // Package sleep reached
   // ===========================================================================
-  // The request must have been high for a cycle, so that every stage-3
-  // target is already the sleep VID.
-  logic sleep_d_r;
+  // The sleep target must have been chosen a cycle before, so that every
+  // stage-3 target is already the sleep VID.
   logic sleep_target_r;
   logic sleep_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sleep_d_r      <= 1'b0;
       sleep_target_r <= 1'b0;
       sleep_ready_r  <= 1'b0;
     end else begin
-      sleep_d_r      <= i_pkg_sleep;
       sleep_target_r <= sleep_target;
-      sleep_ready_r  <= i_pkg_sleep && sleep_d_r && sleep_target_r && (&rail_settled);
+      sleep_ready_r  <= i_pkg_sleep && sleep_target_r && (&rail_settled);
     end
   end
 
