@@ -856,19 +856,24 @@ module tb_cap #(
     end
   endtask
 
+  // Loop on the four cluster PLLs with power far above a limit of 2000
+  task automatic overload(input logic [7:0] band);
+    cap_en = 1'b1;
+    power_limit = 16'd2000;
+    pi_kp = 12'h040;
+    pi_ki = 12'h100;
+    pi_band = band;
+    cap_min_step = 12'd16;
+    cap_pll_mask = 7'h0F;
+    power_mode = 3;
+  endtask
+
   // Power held far above the limit drives every capped PLL to its lowest word
   task automatic test_windup();
     test_name = "windup";
     quiet();
     wait_idle_step();
-    cap_en = 1'b1;
-    power_limit = 16'd2000;
-    pi_kp = 12'h040;
-    pi_ki = 12'h100;
-    pi_band = 8'h04;
-    cap_min_step = 12'd16;
-    cap_pll_mask = 7'h0F;
-    power_mode = 3;
+    overload(8'h04);
     strobe_period = 100;
     step(100 * 15);
     check_eq("sat after a long overload", 1, cap_sat);
@@ -889,14 +894,7 @@ module tb_cap #(
     test_name = "reset_enabled";
     quiet();
     wait_idle_step();
-    cap_en = 1'b1;
-    power_limit = 16'd2000;
-    pi_kp = 12'h040;
-    pi_ki = 12'h100;
-    pi_band = 8'h00;
-    cap_min_step = 12'd16;
-    cap_pll_mask = 7'h0F;
-    power_mode = 3;
+    overload(8'h00);
     do_reset();
     strobe_period = 100;
     step(100 * 4);
