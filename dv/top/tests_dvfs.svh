@@ -522,9 +522,11 @@ endtask
 // switch-off times out and it is faulted with its switch powered. Cores 4,
 // 6 and 7 power off and L2 1 decides to enter in always mode. Expected: the
 // fault is logged, and L2 1 never drops a segment enable while a switch
-// acknowledge of core 5 is high, for 4000 cycles. Firmware then recovers the
-// core by waking it once the switch works again, after which the cluster
-// can power off.
+// acknowledge of core 5 is high, for 4000 cycles. Once the switch works
+// again it reports off and L2 1 powers off. Firmware then recovers the core
+// by setting its DOM_ON bit, which powers the cluster up, and releases it
+// with DOM_OFF. Core 5 is still in WFI, so it enters again and the cluster
+// powers off once core 5 is off.
 task automatic t_fault_child_parent();
   string       what;
   int          idle_at;
@@ -561,16 +563,24 @@ task automatic t_fault_child_parent();
   check(log_n >= 1 && log_codes[log_n-1] == EVT_TO_SWITCH, $sformatf(
         "%s: TO_SWITCH logged for core 5", what));
 
-  // Recovery: the switch works again and firmware wakes the core
+  // The switch works again: core 5 is dark and L2 1 finishes its entry. Two
+  // switch-off handshakes of the models, their synchronizers and the six
+  // sequencer cycles from isolation to OFF fit well within 50 cycles.
   dom_stuck_off[5] = '0;
-  wait_cycles(50);
-  i_core_irq[5] = 1'b1;
+  wait_off(DOM_L2_0 + 1, 50, spent);
+  check(dom_is_off(DOM_L2_0 + 1), $sformatf("%s: L2 1 powers off once core 5's switch reports off",
+                                            what));
+  check(dom_off[5], $sformatf("%s: core 5 still off before the recovery", what));
+
+  // Recovery by firmware: DOM_ON runs the full exit, DOM_OFF releases it
+  reg_wr(R_DOM_ON, 32'h1 << 5);
   wait_running_mask(N_DOM'(1) << 5, 4000, spent);
-  check(dom_running(5), $sformatf("%s: core 5 recovered by a wake", what));
-  i_core_irq[5] = 1'b0;
+  check(dom_running(5), $sformatf("%s: core 5 recovered by DOM_ON", what));
+  check(dom_running(DOM_L2_0 + 1), $sformatf("%s: L2 1 running under core 5", what));
   reg_rd(R_DOM_FAULT, data);
   check(!data[5], $sformatf("%s: core 5 no longer faulted", what));
-  core_enter_wfi(16'h0020, idle_at);
+  reg_wr(R_DOM_OFF, 32'h1 << 5);
   wait_off(DOM_L2_0 + 1, 8000, spent);
+  check(dom_is_off(5), $sformatf("%s: core 5 enters again from WFI once released", what));
   check(dom_is_off(DOM_L2_0 + 1), $sformatf("%s: cluster 1 powers off once core 5 is off", what));
 endtask
