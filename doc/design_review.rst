@@ -161,10 +161,11 @@ fix and its covering test.
      - high
      - A parent asserts isolation, and an LLC, fabric or GPU common starts
        its entry, only when every child is off with every used switch
-       acknowledge low. The parent stays powered until firmware recovers the
-       child. Package sleep also needs every domain in OFF, not faulted.
+       acknowledge low. The parent stays powered until the child's switch
+       reports off or firmware recovers the child. Package sleep also needs
+       every domain in OFF, not faulted.
      - ``dep`` (faulted core, L2 and GPU slice with a switch on), ``pkg_seq``
-       (faulted domain blocks entry)
+       (faulted domain blocks entry), top ``fault_child_parent``
    * - C1
      - The capping loop was enabled at the reset limit, far above the power,
        and the limit was then stepped to 3500. The proportional term acted on

@@ -137,9 +137,8 @@ equivalent ones are waived and 8 are known survivors.
 
 ## Known issues
 
-- Top-level tests listed in `dv/known_failures.txt` fail: `fault_child_parent`
-  (L2 1 does not power off after core 5 is recovered and idle again), and in
-  Verilator `pkg_wake_race` (one entry offset counts one sleep more than the
+- Top-level tests listed in `dv/known_failures.txt` fail in Verilator:
+  `pkg_wake_race` (one entry offset counts one sleep more than the
   package model), `pkg_apb_stop` (no transfer of the sweep spans the clock
   stop, so the sweep misses its case), `rand_s1` and `rand_s2` (the checker
   reports a quiesce or save acknowledge that does not follow its request
