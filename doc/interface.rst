@@ -153,6 +153,15 @@ acknowledge falls. A new request is raised only after the acknowledge has been
 seen low. A core domain that is off is held quiesced, so the request is high
 in reset and is released as the last step of the exit sequence.
 
+The request is withdrawn, falling before its acknowledge, when a wake aborts
+the entry or the quiesce times out. A core that took the request at the clock
+edge at which it fell may still raise the acknowledge, which then reads high
+at the latest in the first ``i_clk`` cycle in which the request reads low. The
+core drops such an acknowledge as at the end of a handshake, and the PMU does
+not take it as the answer to a later request. Apart from this case the
+acknowledge rises only while the request is high and falls only while it is
+low.
+
 Activity
 --------
 
@@ -213,7 +222,10 @@ i_dom_seg_ack        27 x 4  in   async  -      Switch segment acknowledge
 ===================  ======  ===  =====  =====  ==============================
 
 The save and restore handshakes are four-phase and start only after the
-acknowledge has been seen low. A segment acknowledge follows its enable: it is
+acknowledge has been seen low. A save request is withdrawn when a wake aborts
+the entry or the save times out, and a restore request when the restore times
+out. The acknowledge of a withdrawn request follows the rule given for the
+quiesce handshake. A segment acknowledge follows its enable: it is
 high when the segment is powered and low when it is off. A domain has power
 good when every one of its segments is acknowledged on. Domains with two
 segments keep enables 2 and 3 low and ignore acknowledges 2 and 3. During a
