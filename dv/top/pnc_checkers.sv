@@ -224,11 +224,13 @@ module pnc_checkers
   // Request/acknowledge pair: returns the violation kind or -1. With
   // may_withdraw set, a request may fall before its acknowledge, as the
   // sequencer does on an abort or a timeout of quiesce, save and restore.
+  // The responder may then still raise the acknowledge in the first cycle
+  // with the request low, because it took the request at that edge.
   function automatic int hs_rule(input logic req_q, input logic req, input logic ack_q,
                                  input logic ack, input logic chk, input logic may_withdraw);
     if (!req_q && req && ack) return C_REQ_RISE;
     if (chk && !may_withdraw && req_q && !req && !ack) return C_REQ_FALL;
-    if (chk && !ack_q && ack && !req) return C_ACK_SIDE;
+    if (chk && !ack_q && ack && !req && !(may_withdraw && req_q)) return C_ACK_SIDE;
     if (chk && ack_q && !ack && req) return C_ACK_SIDE;
     return -1;
   endfunction
