@@ -463,7 +463,8 @@ endtask
 
 // Waits for every segment to close, then compares the event log of each
 // domain with the codes of its matched scenarios. An L2 may log ABORT with
-// no step at its pins, for a wake in its hold step.
+// no step at its pins, for a wake in its hold step, and so may a core, for a
+// wake in its quiesce step before the request has risen.
 task automatic seqmon_finish(input string what, input int max_cycles);
   logic        open;
   int          spent;
@@ -499,7 +500,8 @@ task automatic seqmon_finish(input string what, input int max_cycles);
       if (i < exp_evt_n[d] && j < obs_evt_n[d] && exp_evt[d][i] == obs_evt[d][j]) begin
         i++;
         j++;
-      end else if (j < obs_evt_n[d] && dom_kind(d) == KIND_L2 && obs_evt[d][j] == EVT_ABORT) begin
+      end else if (j < obs_evt_n[d] && (dom_kind(d) == KIND_L2 || dom_kind(d) == KIND_CORE)
+                   && obs_evt[d][j] == EVT_ABORT) begin
         j++;
       end else begin
         ok = 1'b0;
