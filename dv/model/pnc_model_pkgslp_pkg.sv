@@ -295,6 +295,32 @@ package pnc_model_pkgslp_pkg;
   endfunction
 
   // ===========================================================================
+  // Earliest deadline
+  // ===========================================================================
+  // Timer handed to the always-on part: the armed timer with the least time
+  // left before now reaches its deadline, the lower index on a tie, or -1
+  // when none is armed. Times are taken relative to now, modulo 2^32, so the
+  // order holds across the wrap of the time base.
+  function automatic int earliest_timer(input logic [N_CORE-1:0] arm,
+                                        input logic [N_CORE-1:0][TICK_W-1:0] deadline,
+                                        input logic [TICK_W-1:0] now);
+    /* verilator no_inline_task */
+    int                best;
+    logic [TICK_W-1:0] left;
+    logic [TICK_W-1:0] best_left;
+    best      = -1;
+    best_left = '0;
+    for (int k = 0; k < N_CORE; k++) begin
+      left = deadline[k] - now;
+      if (arm[k] && (best < 0 || left < best_left)) begin
+        best      = k;
+        best_left = left;
+      end
+    end
+    return best;
+  endfunction
+
+  // ===========================================================================
   // Events and counters
   // ===========================================================================
   // Package event codes of one handoff: slept gives PKG_SLEEP then PKG_WAKE,

@@ -322,4 +322,35 @@ module pnc_harness
     );
   end
 
+  // ===========================================================================
+  // Time base preset
+  // ===========================================================================
+  // Testbench deposit, not a design feature: no port moves the time base, so
+  // a test that needs NOW near its wrap forces the always-on Gray count. The
+  // force is applied just after a tick and released before the next one, so
+  // the count keeps the value and steps on from it, and the control domain
+  // takes the new value through its own synchronizer. The jump breaks the
+  // one-step properties of the time base, so the assertions of pnc_rst_clk
+  // are off until the value has crossed. Call it with the control clock
+  // running and no package handoff in progress. The task is static because
+  // Icarus takes no automatic variable in a force.
+  logic [TICK_W-1:0] preset_gray;
+
+  task preset_time_base(input logic [TICK_W-1:0] value);
+    preset_gray = value ^ (value >> 1);
+`ifdef VERILATOR
+    $assertoff(0, u_dut.u_rst_clk);
+`endif
+    do @(posedge i_ref_clk); while (u_dut.u_rst_clk.u_aon.prescale_r != 1);
+    #1;
+    force u_dut.u_rst_clk.u_aon.gray_r = preset_gray;
+    @(posedge i_ref_clk);
+    #1;
+    release u_dut.u_rst_clk.u_aon.gray_r;
+    repeat (4) @(posedge i_ref_clk);
+`ifdef VERILATOR
+    $asserton(0, u_dut.u_rst_clk);
+`endif
+  endtask
+
 endmodule

@@ -22,6 +22,7 @@ int               prec_fcyc     [PREC_N];
 int               prec_gcyc     [PREC_N];
 int               prec_tick     [PREC_N];
 int               prec_n;
+logic             prec_full;
 logic [N_PLL-1:0] prec_en_q;
 logic [N_PLL-1:0] prec_lock_q;
 logic [N_RAIL-1:0] prec_req_q;
@@ -39,6 +40,7 @@ int                            off_fcyc;
 initial begin
   fcyc        = 0;
   prec_n      = 0;
+  prec_full   = 1'b0;
   prec_en_q   = '0;
   prec_lock_q = '0;
   prec_req_q  = '0;
@@ -50,6 +52,8 @@ initial begin
   off_fcyc    = -1;
 end
 
+// A full recorder fails the test, because every later search would miss
+// the steps it drops.
 task automatic prec_push(input int kind, input int idx, input int val);
   if (prec_n < PREC_N) begin
     prec_kind[prec_n] = kind;
@@ -59,7 +63,16 @@ task automatic prec_push(input int kind, input int idx, input int val);
     prec_gcyc[prec_n] = cyc;
     prec_tick[prec_n] = model_ticks;
     prec_n            = prec_n + 1;
+  end else if (!prec_full) begin
+    prec_full = 1'b1;
+    check(1'b0, $sformatf("package step recorder full after %0d steps", PREC_N));
   end
+endtask
+
+// Sweeps start each run on an empty recorder, since no check looks back
+// past the start of its own run
+task automatic prec_clear();
+  prec_n = 0;
 endtask
 
 function automatic logic all_dom_off();
@@ -784,6 +797,7 @@ task automatic pkg_race_run(input int k, input int phase, input int src, input i
   reg_rd(R_PKG_RESIDENCY, res0);
   reg_wr(R_LOG_CTRL, 32'h1);
   reg_wr(R_IRQ_STATUS, 32'h3FF);
+  prec_clear();
   from = prec_n;
   pkg_all_off(what, off_at);
   wait_free_until_fcyc(off_at + k);
@@ -822,7 +836,9 @@ task automatic t_pkg_wake_race();
   int    span;
   int    n_phase;
   int    step;
-  int    ph_base;
+  int    dense;
+  int    k;
+  int    ph;
   int    n_slept;
   int    n_runs;
   int    src;
@@ -832,7 +848,9 @@ task automatic t_pkg_wake_race();
   wait_boot("pkg_wake_race");
   pkg_setup();
   // Icarus runs about 250 cycles a second here, so it takes every sixth
-  // offset at one rotating phase; Verilator takes every offset at 3 phases.
+  // offset until 16 cycles before the calibrated stop and every offset from
+  // there, one phase each, rotating the phase and the source by run.
+  // Verilator takes every offset at 3 phases.
 `ifdef VERILATOR
   step    = 1;
   n_phase = 3;
@@ -840,10 +858,13 @@ task automatic t_pkg_wake_race();
   step    = 6;
   n_phase = 1;
 `endif
+  dense = 16;
   void'($value$plusargs("RACE_STEP=%d", step));
   void'($value$plusargs("RACE_PHASES=%d", n_phase));
-  note($sformatf("wake offsets every %0d cycles at %0d phases each", step, n_phase));
-  pkg_watchdog_runs((200 / step + 1) * n_phase);
+  void'($value$plusargs("RACE_DENSE=%d", dense));
+  note($sformatf("wake offsets every %0d cycles, every cycle from %0d before the stop, %0d phases",
+                 step, dense, n_phase));
+  pkg_watchdog_runs((200 / step + dense + 8) * n_phase);
   for (int b = 0; b < 4; b++) race_phase_bins[b] = 0;
 
   // Calibration: cycles from all-off to the clock stop with no wake
@@ -859,19 +880,26 @@ task automatic t_pkg_wake_race();
 
   n_slept = 0;
   n_runs  = 0;
-  for (int k = 0; k <= span + 6; k += step) begin
-    ph_base = (n_phase == 1) ? (k / step) % 3 : 0;
-    for (int ph = ph_base; ph < ph_base + n_phase; ph++) begin
-      src = ((k + ph) % 2 == 0) ? WS_DEV : WS_IRQ;
+  k       = 0;
+  while (k <= span + 6) begin
+    for (int p = 0; p < n_phase; p++) begin
+      if (n_phase == 1) begin
+        ph  = n_runs % 3;
+        src = ((n_runs / 3) % 2 == 0) ? WS_DEV : WS_IRQ;
+      end else begin
+        ph  = p % 3;
+        src = ((k + p) % 2 == 0) ? WS_DEV : WS_IRQ;
+      end
       idx = (src == WS_DEV) ? DOM_NPU - DEV_BASE : 0;
-      pkg_race_run(k, ph % 3, src, idx, $sformatf("race k=%0d phase %0d %s", k, ph % 3, ws_name(
-                   src)), slept);
+      pkg_race_run(k, ph, src, idx, $sformatf("race k=%0d phase %0d %s", k, ph, ws_name(src)),
+                   slept);
       n_runs++;
       if (slept) n_slept++;
       if (src == WS_IRQ) begin
         wait_cycles(4);
       end
     end
+    k = (k + step > span - dense) ? k + 1 : k + step;
   end
   measure("pkg_wake_race_runs", n_runs);
   measure("pkg_wake_race_slept_runs", n_slept);
@@ -997,6 +1025,7 @@ task automatic t_pkg_apb_stop();
   for (int k = span - 40; k <= span + 12; k += step) begin
     for (int wr = 0; wr < 2; wr++) begin
       value = 32'hC0DE_0000 | 32'(k << 1) | 32'(wr);
+      prec_clear();
       from = prec_n;
       pkg_all_off($sformatf("pkg_apb_stop k=%0d", k), off_at);
       wait_free_until_fcyc(off_at + k);
@@ -1115,36 +1144,105 @@ endtask
 // =============================================================================
 // Test: pkg_timer_wrap
 // =============================================================================
-// Two timers armed across the wrap of the time base: with NOW at 0xFFFF_FF00
-// or later, deadlines NOW + 0xF0 and NOW + 0x200 (after the wrap). The
-// earlier one must wake the package. NOW must first be brought near the
-// wrap, and the ports give no way to do so in a simulation of practical
-// length (2^32 ticks), so the test fails when NOW is not there.
+// Two timers armed near the wrap of the time base, which the harness presets
+// because no port moves it. The model picks the timer with the least time
+// left, and that timer alone must wake the package, neither early nor late,
+// with the entry, exit, counters and log checked as for any timer wake. The
+// first run has the earliest deadline after the wrap, so the sleep spans it.
+// The second is the example of the specification, with the earliest deadline
+// before the wrap and the later one after it.
+task automatic pkg_timer_wrap_run(input logic [31:0] now_set, input int timer_a,
+                                  input logic [31:0] dl_a, input int timer_b,
+                                  input logic [31:0] dl_b, input string what);
+  logic [31:0]               status0;
+  logic [31:0]               res0;
+  logic [31:0]               now;
+  logic [31:0]               arm;
+  logic [N_CORE-1:0][31:0]   dl;
+  logic [N_DOM-1:0]          wmask;
+  logic [N_DOM-1:0]          saved;
+  int                        first;
+  int                        later;
+  int                        tick_at_now;
+  int                        dl_tick;
+  int                        from;
+  int                        entry_from;
+  int                        off_at;
+  int                        stop_at;
+  int                        spent;
+  int                        i_req1;
+  reg_rd(R_PKG_STATUS, status0);
+  reg_rd(R_PKG_RESIDENCY, res0);
+  reg_wr(R_LOG_CTRL, 32'h1);
+  reg_wr(R_IRQ_STATUS, 32'h3FF);
+
+  // Time base moved near the wrap, then the two timers armed
+  u_harness.preset_time_base(now_set);
+  reg_rd(R_NOW, now);
+  tick_at_now = model_ticks;
+  check(now - now_set <= 32'd2, $sformatf("%s: NOW reads 0x%08h after the preset to 0x%08h", what,
+                                          now, now_set));
+  dl            = '0;
+  dl[timer_a]   = dl_a;
+  dl[timer_b]   = dl_b;
+  reg_wr(R_TIMER_DL + 4 * timer_a, dl_a);
+  reg_wr(R_TIMER_DL + 4 * timer_b, dl_b);
+  reg_wr(R_TIMER_ARM, (32'h1 << timer_a) | (32'h1 << timer_b));
+  first = earliest_timer(N_CORE'((32'h1 << timer_a) | (32'h1 << timer_b)), dl, now);
+  later = (first == timer_a) ? timer_b : timer_a;
+  wmask = wake_mask(WS_TIMER, first);
+  // Harness tick at which NOW reaches the earliest deadline
+  dl_tick = tick_at_now + int'(dl[first] - now);
+  note($sformatf("%s: NOW 0x%08h, timer %0d at 0x%08h and timer %0d at 0x%08h, model picks %0d",
+                 what, now, timer_a, dl_a, timer_b, dl_b, first));
+
+  // Entry
+  from = prec_n;
+  pkg_all_off(what, off_at);
+  pkg_wait_stop(6000, stop_at);
+  check(stop_at > 0, $sformatf("%s: the package sleeps and the control clock stops", what));
+  if (stop_at < 0) return;
+  pkg_check_entry(from, what);
+  check(model_ticks < dl_tick - 1, $sformatf("%s: asleep before the earliest deadline", what));
+
+  // Wake by the earliest deadline, not before it
+  saved      = dom_saved;
+  entry_from = from;
+  rec_clear_all();
+  from = prec_n;
+  pkg_wait_target(WS_TIMER, first, 30000, spent);
+  check(ws_target_up(WS_TIMER, first), $sformatf("%s: timer %0d wakes core %0d", what, first,
+                                                  first));
+  @(posedge clk_free);
+  #2;
+  i_core_irq[first] = 1'b1;
+  i_req1 = prec_find(from, PS_CLK_REQ_1, -1);
+  check(i_req1 >= 0 && prec_tick[i_req1] >= dl_tick - 1 && prec_tick[i_req1] <= dl_tick + 1,
+        $sformatf(
+        "%s: the clock request rises at the deadline (tick %0d, deadline at tick %0d)",
+        what,
+        (i_req1 < 0) ? -1 : prec_tick[i_req1],
+        dl_tick
+        ));
+  pkg_check_exit(from, wmask, saved, what);
+  reg_expect(R_TIMER_ARM, 32'h1 << later, $sformatf(
+             "%s: timer %0d fired and timer %0d is still armed", what, first, later));
+  reg_rd(R_NOW, now);
+  check(now - dl[first] < 32'h8000_0000, $sformatf("%s: NOW 0x%08h has passed the deadline", what,
+                                                   now));
+  wait_cycles(8);
+  pkg_drop_wakes();
+  pkg_check_counters(entry_from, status0, res0, 1'b1, what);
+  pkg_log_check(1'b1, 1'b0, what);
+  reg_wr(R_TIMER_DISARM, 32'h1 << later);
+endtask
+
 task automatic t_pkg_timer_wrap();
-  logic [31:0] now;
-  int          off_at;
-  int          stop_at;
-  int          spent;
-  logic [31:0] dl_a;
-  logic [31:0] dl_b;
-  int          from;
   wait_boot("pkg_timer_wrap");
   pkg_setup();
-  reg_rd(R_NOW, now);
-  check(now >= 32'hFFFF_FF00, $sformatf(
-        "pkg_timer_wrap: NOW near the wrap of the time base (reads 0x%08h; no preset exists at the ports)",
-        now));
-  if (now < 32'hFFFF_FF00) return;
-  dl_a = now + 32'h0000_0200;
-  dl_b = now + 32'h0000_00F0;
-  reg_wr(R_TIMER_DL + 4 * 4, dl_a);
-  reg_wr(R_TIMER_DL + 4 * 9, dl_b);
-  reg_wr(R_TIMER_ARM, (32'h1 << 4) | (32'h1 << 9));
-  from = prec_n;
-  pkg_all_off("pkg_timer_wrap", off_at);
-  pkg_wait_stop(6000, stop_at);
-  check(stop_at > 0, "pkg_timer_wrap: the package sleeps");
-  pkg_wait_target(WS_TIMER, 9, 400000, spent);
-  check(dom_running(9), "pkg_timer_wrap: the earlier deadline wakes core 9");
-  check(!dom_running(4), "pkg_timer_wrap: core 4 not yet woken");
+  pkg_watchdog_runs(10);
+  pkg_timer_wrap_run(32'hFFFF_FF00, 4, 32'h0000_0200, 9, 32'h0000_0040,
+                     "pkg_timer_wrap deadline after the wrap");
+  pkg_timer_wrap_run(32'hFFFF_FF00, 4, 32'h0000_0100, 9, 32'hFFFF_FFF0,
+                     "pkg_timer_wrap deadline before the wrap");
 endtask
