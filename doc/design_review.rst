@@ -60,7 +60,7 @@ fix and its covering test.
      - Deadline arithmetic relative to now with a signed fire test, arming
        below 2^31 ticks, and every armed timer fires on an always-on reset.
      - ``rst_clk`` (wrap at a 10-bit time base), ``pkg_seq`` (earliest
-       deadline across the wrap), top ``reset_aon``
+       deadline across the wrap), top ``reset_aon`` and ``pkg_timer_wrap``
    * - DR5
      - A control reset alone while an L2 flushes and while a regulator
        handshake is open.

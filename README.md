@@ -139,12 +139,15 @@ equivalent ones are waived and 8 are known survivors.
 
 - Top-level tests listed in `dv/known_failures.txt` fail: `fault_child_parent`
   (L2 1 does not power off after core 5 is recovered and idle again), and in
-  Verilator `pkg_wake_race` (one entry offset counts one sleep more than the
-  package model), `pkg_apb_stop` (no transfer of the sweep spans the clock
-  stop, so the sweep misses its case), `rand_s1` and `rand_s2` (the checker
-  reports a quiesce or save acknowledge that does not follow its request
-  under random model delays). None is triaged yet. `pkg_timer_wrap` is
-  listed below.
+  Verilator `rand_s1` and `rand_s2` (the checker reports a quiesce or save
+  acknowledge that does not follow its request under random model delays).
+  None is triaged yet.
+- In Verilator, `pkg_wake_race` and `pkg_apb_stop` failed because the
+  testbench's package step recorder filled during their long sweeps and
+  dropped every later clock stop. The design counted each sleep correctly.
+  Each sweep run now starts on an empty recorder, and a full recorder fails
+  the test. Both tests pass in Icarus. The full Verilator sweeps have not
+  been rerun since, so both stay listed.
 - Decision quality misses "no worse than fixed-delay mode" on the bursty
   family by 0.15 % after two redesigns of table mode (the fixed-delay
   fallback with a per-context chooser, kept, and a storm-demotion veto,
@@ -153,10 +156,12 @@ equivalent ones are waived and 8 are known survivors.
   figures come from 40,000-tick prefixes at 120 cycles per tick; the whole
   traces at the nominal 480 cycles per tick have not been replayed to the
   end. The energy model and both attempts are in `doc/quality.rst`.
-- `pkg_timer_wrap` fails and is listed in `dv/known_failures.txt`. NOW has
-  no preset at the ports, so the time base reaches its wrap only after 2^32
-  ticks. The wrap of the earliest deadline is tested in the unit tests of
-  the package sleep sequence (`pkg_seq`) and of the time base (`rst_clk`).
+- No port presets NOW, so `pkg_timer_wrap` reaches the wrap of the time
+  base through a testbench force on the always-on Gray count, with the
+  one-step assertions of the time base off while the jump crosses. It
+  passes in Icarus. Its Verilator run has not been made, so it stays in
+  `dv/known_failures.txt`. The force and the assertion control were
+  checked in Verilator on a small example only.
 - Mutants M04 and M08 (reset values masked after reset) and M33, M34, M37
   and M38 (reset values and the result index of the estimation update
   pipeline) survive and are listed as known survivors. Their statuses give
@@ -175,7 +180,8 @@ equivalent ones are waived and 8 are known survivors.
   each wake by a flat 4,000 cycles rather than the specification's formula.
 - In the Icarus runs, the capping tests replay every loop step on the model
   over one limit step but leave the settling and overshoot targets to
-  Verilator, and the package race and APB sweeps take every sixth or fourth
-  offset; `dv/top/tests.list` states each reduction.
+  Verilator, the package race sweep takes every sixth offset up to 16 cycles
+  before the clock stop and every offset from there, and the APB sweep
+  every fourth offset; `dv/top/tests.list` states each reduction.
 - `make pnr` (routing, both corners, gate-level simulation) has not been
   run. No coverage or formal target exists yet.
