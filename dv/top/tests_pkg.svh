@@ -52,8 +52,6 @@ initial begin
   off_fcyc    = -1;
 end
 
-// A full recorder fails the test, because every later search would miss
-// the steps it drops.
 task automatic prec_push(input int kind, input int idx, input int val);
   if (prec_n < PREC_N) begin
     prec_kind[prec_n] = kind;
@@ -63,16 +61,22 @@ task automatic prec_push(input int kind, input int idx, input int val);
     prec_gcyc[prec_n] = cyc;
     prec_tick[prec_n] = model_ticks;
     prec_n            = prec_n + 1;
-  end else if (!prec_full) begin
+  end else begin
     prec_full = 1'b1;
-    check(1'b0, $sformatf("package step recorder full after %0d steps", PREC_N));
   end
 endtask
 
 // Sweeps start each run on an empty recorder, since no check looks back
 // past the start of its own run
 task automatic prec_clear();
-  prec_n = 0;
+  prec_n    = 0;
+  prec_full = 1'b0;
+endtask
+
+// Every check that searches the recorder fails once it has dropped a step.
+// Tests that never search it may fill it.
+task automatic prec_check_room(input string what);
+  check(!prec_full, $sformatf("%s: package step recorder holds every step (%0d)", what, PREC_N));
 endtask
 
 function automatic logic all_dom_off();
@@ -367,6 +371,7 @@ task automatic pkg_check_entry(input int from, input string what);
   logic [VID_W-1:0] vid_pre   [N_RAIL];
   logic             is_sleep;
   logic             ok;
+  prec_check_room(what);
   i_stop = prec_find(from, PS_CLK_STOP, -1);
   i_off  = prec_find_last(from, (i_stop < 0) ? prec_n : i_stop, PS_ALL_OFF, -1);
   i_creq = (i_off < 0) ? -1 : prec_find(i_off, PS_CLK_REQ_0, -1);
@@ -493,6 +498,7 @@ task automatic pkg_check_exit(input int from, input logic [N_DOM-1:0] wmask,
   logic [N_DOM-1:0] seen_on;
   logic             ok;
   logic             used;
+  prec_check_room(what);
   i_req1 = prec_find(from, PS_CLK_REQ_1, -1);
   i_run  = prec_find(from, PS_CLK_RUN, -1);
   i_rdy  = prec_find(from, PS_READY_1, -1);
@@ -583,6 +589,7 @@ task automatic pkg_check_counters(input int from, input logic [31:0] status0,
   int          i2;
   int          lo;
   int          hi;
+  prec_check_room(what);
   reg_rd(R_PKG_STATUS, status);
   reg_rd(R_PKG_RESIDENCY, res);
   check_eq($sformatf("%s: PKG_STATUS.ENTRIES counts the sleep", what),
@@ -817,6 +824,7 @@ task automatic pkg_race_run(input int k, input int phase, input int src, input i
   // at its sleep VID, neither of which happens outside package sleep) and
   // did not sleep must log PKG_REFUSED; one aborted before any port step may
   // log it or not.
+  prec_check_room(what);
   slept   = prec_find(from, PS_CLK_STOP, -1) >= 0;
   i_any   = prec_find_last(from, prec_n, PS_ALL_OFF, -1);
   started = 1'b0;
@@ -921,6 +929,7 @@ task automatic pkg_refuse_watch(input string what);
   logic        moved;
   from = prec_n;
   wait_cycles(3000);
+  prec_check_room(what);
   check(prec_find(from, PS_CLK_REQ_0, -1) < 0 && o_clk_req === 1'b1, $sformatf(
         "%s: the clock request stays high", what));
   moved = 1'b0;
@@ -1036,6 +1045,7 @@ task automatic t_pkg_apb_stop();
                             (wr != 0) ? "write" : "read"));
       if (wr == 0)
         check_eq($sformatf("pkg_apb_stop k=%0d read: returns ID", k), 32'h504E_0100, data);
+      prec_check_room($sformatf("pkg_apb_stop k=%0d", k));
       i_stop = prec_find(from, PS_CLK_STOP, -1);
       i_run  = (i_stop < 0) ? -1 : prec_find(i_stop, PS_CLK_RUN, -1);
       if (i_stop >= 0 && prec_fcyc[i_stop] <= done_at) begin
@@ -1216,6 +1226,7 @@ task automatic pkg_timer_wrap_run(input logic [31:0] now_set, input int timer_a,
   @(posedge clk_free);
   #2;
   i_core_irq[first] = 1'b1;
+  prec_check_room(what);
   i_req1 = prec_find(from, PS_CLK_REQ_1, -1);
   check(i_req1 >= 0 && prec_tick[i_req1] >= dl_tick - 1 && prec_tick[i_req1] <= dl_tick + 1,
         $sformatf(

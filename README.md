@@ -145,8 +145,8 @@ equivalent ones are waived and 8 are known survivors.
 - In Verilator, `pkg_wake_race` and `pkg_apb_stop` failed because the
   testbench's package step recorder filled during their long sweeps and
   dropped every later clock stop. The design counted each sleep correctly.
-  Each sweep run now starts on an empty recorder, and a full recorder fails
-  the test. Both tests pass in Icarus. The full Verilator sweeps have not
+  Each sweep run now starts on an empty recorder, and every check that
+  searches a recorder that has dropped a step fails. Both tests pass in Icarus. The full Verilator sweeps have not
   been rerun since, so both stay listed.
 - Decision quality misses "no worse than fixed-delay mode" on the bursty
   family by 0.15 % after two redesigns of table mode (the fixed-delay
