@@ -89,6 +89,14 @@ mutants:
 	python3 scripts/mutants.py run
 
 # -----------------------------------------------------------------------------
+# Coverage: RTL lines and branches over the suite in Verilator, outside CI
+# -----------------------------------------------------------------------------
+.PHONY: coverage
+
+coverage:
+	scripts/coverage.sh $(BUILD)/coverage
+
+# -----------------------------------------------------------------------------
 # Decision quality: idle-trace replay in Verilator against the energy oracle
 # -----------------------------------------------------------------------------
 quality:

@@ -1,0 +1,144 @@
+#!/usr/bin/env bash
+# =============================================================================
+# coverage.sh : RTL line and branch coverage over the test suite
+# =============================================================================
+# usage: coverage.sh BUILD_DIR
+# Every unit testbench and every top-level test runs once in Verilator with
+# line coverage. Only runs that pass are merged. A run that fails and is not
+# in dv/known_failures.txt, a passing run without coverage data or a total
+# below COV_MIN percent fails the target. COV_JOBS sets the parallel jobs and
+# COV_REUSE=1 keeps existing builds.
+set -u
+out=$1
+jobs=${COV_JOBS:-$(nproc)}
+min=${COV_MIN:-90}
+known=dv/known_failures.txt
+exclude=dv/coverage_exclude.vlt
+
+[ "${COV_REUSE:-0}" = 1 ] || rm -rf "$out"
+rm -rf "$out/data" "$out/annotated"
+mkdir -p "$out/data"
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+builds="$out/builds.txt"
+: >"$builds"
+echo "tb_top dv/top/files.f $out/top" >>"$builds"
+for dir in dv/unit/*/; do
+  [ -f "$dir/files.f" ] || continue
+  unit=$(basename "$dir")
+  echo "tb_$unit $dir/files.f $out/unit-$unit" >>"$builds"
+done
+
+build_one() {
+  top=$1 filelist=$2 build=$3
+  [ "${COV_REUSE:-0}" = 1 ] && [ -x "$build/obj/V$top" ] && { echo "BUILT $top"; return 0; }
+  mkdir -p "$build"
+  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -O2 --x-assign unique --x-initial unique -j 2 \
+    --coverage-line "$exclude" \
+    -Irtl --top-module "$top" -Mdir "$build/obj" -f "$filelist" \
+    >"$build/build.log" 2>&1; then
+    echo "BUILT $top"
+  else
+    tail -20 "$build/build.log"
+    echo "BUILD FAILED $top"
+  fi
+}
+export -f build_one
+export exclude
+
+xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _ <"$builds" >"$out/builds.log"
+grep -v '^BUILT ' "$out/builds.log"
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+runs="$out/runs.txt"
+: >"$runs"
+while read -r top filelist build; do
+  if [ "$top" = tb_top ]; then
+    for t in $(grep -v '^\s*#' dv/top/tests.list | grep -v '^\s*$'); do
+      echo "top/$t $filelist $top $build $t.log +TEST=$t" >>"$runs"
+    done
+  else
+    echo "unit/${top#tb_} $filelist $top $build run.log" >>"$runs"
+  fi
+done <"$builds"
+
+run_one() {
+  id=$1 filelist=$2 top=$3 build=$4 log=$5
+  shift 5
+  data="$COV_DATA/${id//\//-}.dat"
+  [ -x "$build/obj/V$top" ] || { echo "FAIL $top: no build"; return 1; }
+  SIM_REUSE=1 SIM_LOG="$log" scripts/sim.sh verilator "$filelist" "$top" "$build" \
+    "$@" "+verilator+coverage+file+$data"
+}
+export -f run_one
+export COV_DATA="$out/data"
+
+xargs -P "$jobs" -L 1 bash -c 'id=$0; res=$(run_one "$0" "$@" 2>&1); rc=$?; printf "%s\n" "$res" | sed "s|^|[$id] |"; echo "STATUS $id $rc"' \
+  <"$runs" >"$out/results.txt"
+
+# -----------------------------------------------------------------------------
+# Results and merge
+# -----------------------------------------------------------------------------
+bad=0 merged=()
+while read -r id filelist _; do
+  rc=$(sed -n "s|^STATUS $id ||p" "$out/results.txt")
+  data="$out/data/${id//\//-}.dat"
+  if [ "$rc" != 0 ]; then
+    if grep -qE "^$id( |$)" "$known"; then
+      echo "known failure, not merged: $id"
+    else
+      grep -F "[$id]" "$out/results.txt" | tail -5
+      echo "FAIL $id"
+      bad=1
+    fi
+  elif [ ! -s "$data" ]; then
+    echo "FAIL $id: no coverage data"
+    bad=1
+  else
+    merged+=("$data")
+  fi
+done <"$runs"
+[ ${#merged[@]} -gt 0 ] || { echo "coverage: no data to merge"; exit 1; }
+
+verilator_coverage --write "$out/merged.dat" "${merged[@]}" || exit 1
+verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" || exit 1
+verilator_coverage --annotate-min 1 --annotate "$out/annotated" "$out/merged.dat" >/dev/null || exit 1
+
+# -----------------------------------------------------------------------------
+# Per-file table
+# -----------------------------------------------------------------------------
+awk -v files="$(cat rtl/pnc.f)" -v runs="${#merged[@]}" '
+  function pct(h, n) { return n ? sprintf("%6.1f", 100 * h / n) : "     -" }
+  /^SF:/    { sf = substr($0, 4) }
+  /^DA:/    { split(substr($0, 4), f, ","); ln[sf]++; if (f[2] > 0) lh[sf]++ }
+  /^BRDA:/  { split(substr($0, 6), f, ","); bn[sf]++; if (f[4] > 0) bh[sf]++ }
+  END {
+    printf "RTL line and branch coverage over %d passing Verilator runs\n\n", runs
+    printf "%-26s %13s %7s %13s %7s\n", "File", "Lines", "%", "Branches", "%"
+    n = split(files, list, "\n")
+    for (i = 1; i <= n; i++) {
+      name = list[i]
+      printf "%-26s %6d/%-6d %7s %6d/%-6d %7s\n", name, lh[name], ln[name],
+        pct(lh[name], ln[name]), bh[name], bn[name], pct(bh[name], bn[name])
+      tlh += lh[name]; tln += ln[name]; tbh += bh[name]; tbn += bn[name]
+    }
+    printf "%-26s %6d/%-6d %7s %6d/%-6d %7s\n", "total", tlh, tln, pct(tlh, tln),
+      tbh, tbn, pct(tbh, tbn)
+  }' "$out/merged.info" >"$out/summary.txt"
+cat "$out/summary.txt"
+
+# -----------------------------------------------------------------------------
+# Verdict
+# -----------------------------------------------------------------------------
+read -r line_pct branch_pct < <(awk '$1 == "total" { print $3, $5 }' "$out/summary.txt")
+[ -n "${line_pct:-}" ] && [ "$line_pct" != - ] || { echo "coverage: no RTL data"; exit 1; }
+if awk -v l="$line_pct" -v b="$branch_pct" -v m="$min" 'BEGIN { exit !(l < m || b < m) }'; then
+  echo "coverage: below the target of $min % of lines and branches"
+  bad=1
+fi
+[ "$bad" -eq 0 ]
