@@ -106,30 +106,51 @@ done <"$runs"
 [ ${#merged[@]} -gt 0 ] || { echo "coverage: no data to merge"; exit 1; }
 
 verilator_coverage --write "$out/merged.dat" "${merged[@]}" || exit 1
-verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" || exit 1
 verilator_coverage --annotate-min 1 --annotate "$out/annotated" "$out/merged.dat" >/dev/null || exit 1
 
 # -----------------------------------------------------------------------------
 # Per-file table
 # -----------------------------------------------------------------------------
-awk -v files="$(cat rtl/pnc.f)" -v runs="${#merged[@]}" '
-  function pct(h, n) { return n ? sprintf("%6.1f", 100 * h / n) : "     -" }
-  /^SF:/    { sf = substr($0, 4) }
-  /^DA:/    { split(substr($0, 4), f, ","); ln[sf]++; if (f[2] > 0) lh[sf]++ }
-  /^BRDA:/  { split(substr($0, 6), f, ","); bn[sf]++; if (f[4] > 0) bh[sf]++ }
-  END {
-    printf "RTL line and branch coverage over %d passing Verilator runs\n\n", runs
-    printf "%-26s %13s %7s %13s %7s\n", "File", "Lines", "%", "Branches", "%"
-    n = split(files, list, "\n")
-    for (i = 1; i <= n; i++) {
-      name = list[i]
-      printf "%-26s %6d/%-6d %7s %6d/%-6d %7s\n", name, lh[name], ln[name],
-        pct(lh[name], ln[name]), bh[name], bn[name], pct(bh[name], bn[name])
-      tlh += lh[name]; tln += ln[name]; tbh += bh[name]; tbn += bn[name]
-    }
-    printf "%-26s %6d/%-6d %7s %6d/%-6d %7s\n", "total", tlh, tln, pct(tlh, tln),
-      tbh, tbn, pct(tbh, tbn)
-  }' "$out/merged.info" >"$out/summary.txt"
+# A source line or branch counts once over every instance of its module, and
+# is hit when any instance hit it.
+python3 - "$out/merged.dat" rtl/pnc.f ${#merged[@]} >"$out/summary.txt" <<'EOF' || exit 1
+import re, sys
+hits = {}
+for row in open(sys.argv[1], encoding="latin-1"):
+    m = re.match(r"C '(.*)' (\d+)$", row.strip())
+    if not m:
+        continue
+    key = dict(field.split("\x02", 1) for field in m.group(1).split("\x01")[1:])
+    if key.get("t") not in ("line", "branch"):
+        continue
+    if key["t"] == "line":
+        points = []
+        for span in key.get("S", key["l"]).split(","):
+            first, _, last = span.partition("-")
+            points += [(key["f"], "line", line) for line in range(int(first), int(last or first) + 1)]
+    else:
+        points = [(key["f"], "branch", key["l"], key.get("n"), key.get("o"))]
+    for point in points:
+        hits[point] = hits.get(point, 0) + int(m.group(2))
+table = {}
+for (name, kind, *_), count in hits.items():
+    row = table.setdefault(name, {"line": [0, 0], "branch": [0, 0]})
+    row[kind][0] += count > 0
+    row[kind][1] += 1
+def cell(hit, total):
+    pct = f"{100 * hit / total:.1f}" if total else "-"
+    return f"{hit:6d}/{total:<6d} {pct:>6}"
+print(f"RTL line and branch coverage over {sys.argv[3]} passing Verilator runs\n")
+print(f"{'File':<26} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6}")
+total = {"line": [0, 0], "branch": [0, 0]}
+for name in open(sys.argv[2]).read().split():
+    row = table.get(name, {"line": [0, 0], "branch": [0, 0]})
+    print(f"{name:<26} {cell(*row['line'])} {cell(*row['branch'])}")
+    for kind in total:
+        total[kind][0] += row[kind][0]
+        total[kind][1] += row[kind][1]
+print(f"{'total':<26} {cell(*total['line'])} {cell(*total['branch'])}")
+EOF
 cat "$out/summary.txt"
 
 # -----------------------------------------------------------------------------
