@@ -113,7 +113,8 @@ verilator_coverage --annotate-min 1 --annotate "$out/annotated" "$out/merged.dat
 # -----------------------------------------------------------------------------
 # A source line or branch counts once over every instance of its module, and
 # is hit when any instance hit it.
-python3 - "$out/merged.dat" rtl/pnc.f ${#merged[@]} >"$out/summary.txt" <<'EOF' || exit 1
+python3 - "$out/merged.dat" rtl/pnc.f ${#merged[@]} "$out/uncovered.txt" \
+  >"$out/summary.txt" <<'EOF' || exit 1
 import re, sys
 hits = {}
 for row in open(sys.argv[1], encoding="latin-1"):
@@ -129,7 +130,7 @@ for row in open(sys.argv[1], encoding="latin-1"):
             first, _, last = span.partition("-")
             points += [(key["f"], "line", line) for line in range(int(first), int(last or first) + 1)]
     else:
-        points = [(key["f"], "branch", key["l"], key.get("n"), key.get("o"))]
+        points = [(key["f"], "branch", int(key["l"]), key.get("n"), key.get("o"))]
     for point in points:
         hits[point] = hits.get(point, 0) + int(m.group(2))
 table = {}
@@ -150,6 +151,9 @@ for name in open(sys.argv[2]).read().split():
         total[kind][0] += row[kind][0]
         total[kind][1] += row[kind][1]
 print(f"{'total':<26} {cell(*total['line'])} {cell(*total['branch'])}")
+with open(sys.argv[4], "w") as missed:
+    for point in sorted((p for p, count in hits.items() if count == 0 and p[0].startswith("rtl/")), key=lambda p: (p[0], p[2], p[1])):
+        print(point[0], point[2], *point[1:2], *point[4:], file=missed)
 EOF
 cat "$out/summary.txt"
 

@@ -1138,6 +1138,54 @@ module tb_cap #(
     step(2000);
   endtask
 
+  // Disable at every cycle of one step, so that each loop state sees it
+  task automatic test_disable_sweep();
+    test_name = "disable_sweep";
+    quiet();
+    wait_idle_step();
+    cap_en = 1'b1;
+    cap_pll_mask = '1;
+    power_limit = 16'd3000;
+    pi_kp = 12'h040;
+    pi_ki = 12'h020;
+    pi_band = 8'h04;
+    cap_min_step = 12'd4;
+    for (int offset = 1; offset <= 48; offset++) begin
+      strobe(32'd3500 + 32'(offset * 40));
+      step(offset);
+      cap_en = 1'b0;
+      step(1);
+      while (m_step_on) step(1);
+      step(3);
+      cap_en = 1'b1;
+      step(4);
+    end
+    quiet();
+  endtask
+
+  // An interval of 0 ends at every tick, as an interval of 1 does
+  task automatic test_therm_interval_zero();
+    test_name = "therm_interval_zero";
+    quiet();
+    do_reset();
+    therm_hot = 10'd360;
+    therm_hyst = 10'd20;
+    therm_crit = 10'd420;
+    therm_interval = 16'd0;
+    tick_period = 5;
+    rail_temp_valid = '1;
+    for (int r = 0; r < N_RAIL; r++) rail_temp[r] = 10'd300;
+    step(50);
+    check_eq("rail 1 at P-state 7 while cool", 7, therm_pstate[1]);
+    rail_temp[1] = 10'd380;
+    step(5 * 12);
+    check_eq("rail 1 at P-state 0 after 12 hot ticks", 0, therm_pstate[1]);
+    rail_temp[1] = 10'd300;
+    step(5 * 12);
+    check_eq("rail 1 back at P-state 7 after 12 cool ticks", 7, therm_pstate[1]);
+    therm_interval = 16'd8;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = SEED_DEFAULT;
@@ -1208,6 +1256,8 @@ module tb_cap #(
     test_disable();
     test_reset_enabled();
     test_mixed(SHORT ? 8000 : 40000);
+    test_disable_sweep();
+    test_therm_interval_zero();
 
     $display("COVER steps %0d, held %0d, in band %0d, floor stops %0d, clamps %0d", cov_steps,
              cov_held, cov_inband, cov_floor_stop, cov_clamp);
