@@ -6,14 +6,15 @@
 # Every unit testbench and every top-level test runs once in Verilator with
 # line coverage. Only runs that pass are merged. A run that fails and is not
 # in dv/known_failures.txt, a passing run without coverage data or a total
-# below COV_MIN percent fails the target. COV_JOBS sets the parallel jobs and
-# COV_REUSE=1 keeps existing builds.
+# below COV_MIN percent fails the target. The lines of dv/coverage_exclude.txt
+# are left out of the table, each with its reason. COV_JOBS sets the parallel
+# jobs and COV_REUSE=1 keeps existing builds.
 set -u
 out=$1
 jobs=${COV_JOBS:-$(nproc)}
 min=${COV_MIN:-90}
 known=dv/known_failures.txt
-exclude=dv/coverage_exclude.vlt
+exclude=dv/coverage_exclude.txt
 
 [ "${COV_REUSE:-0}" = 1 ] || rm -rf "$out"
 rm -rf "$out/data" "$out/annotated"
@@ -37,7 +38,7 @@ build_one() {
   mkdir -p "$build"
   if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -O2 --x-assign unique --x-initial unique -j 2 \
-    --coverage-line "$exclude" \
+    --coverage-line \
     -Irtl --top-module "$top" -Mdir "$build/obj" -f "$filelist" \
     >"$build/build.log" 2>&1; then
     echo "BUILT $top"
@@ -47,7 +48,6 @@ build_one() {
   fi
 }
 export -f build_one
-export exclude
 
 xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _ <"$builds" >"$out/builds.log"
 grep -v '^BUILT ' "$out/builds.log"
@@ -113,9 +113,17 @@ verilator_coverage --annotate-min 1 --annotate "$out/annotated" "$out/merged.dat
 # -----------------------------------------------------------------------------
 # A source line or branch counts once over every instance of its module, and
 # is hit when any instance hit it.
-python3 - "$out/merged.dat" rtl/pnc.f ${#merged[@]} "$out/uncovered.txt" \
+python3 - "$out/merged.dat" rtl/pnc.f ${#merged[@]} "$out/uncovered.txt" "$exclude" \
   >"$out/summary.txt" <<'EOF' || exit 1
 import re, sys
+excluded = {}
+for row in open(sys.argv[5]):
+    if row.strip() and not row.startswith("#"):
+        name, lines, *reason = row.split()
+        if not reason:
+            sys.exit(f"exclusion without a reason: {row.strip()}")
+        first, _, last = lines.partition("-")
+        excluded.setdefault(name, set()).update(range(int(first), int(last or first) + 1))
 hits = {}
 for row in open(sys.argv[1], encoding="latin-1"):
     m = re.match(r"C '(.*)' (\d+)$", row.strip())
@@ -132,7 +140,8 @@ for row in open(sys.argv[1], encoding="latin-1"):
     else:
         points = [(key["f"], "branch", int(key["l"]), key.get("n"), key.get("o"))]
     for point in points:
-        hits[point] = hits.get(point, 0) + int(m.group(2))
+        if point[2] not in excluded.get(point[0], ()):
+            hits[point] = hits.get(point, 0) + int(m.group(2))
 table = {}
 for (name, kind, *_), count in hits.items():
     row = table.setdefault(name, {"line": [0, 0], "branch": [0, 0]})
@@ -141,7 +150,8 @@ for (name, kind, *_), count in hits.items():
 def cell(hit, total):
     pct = f"{100 * hit / total:.1f}" if total else "-"
     return f"{hit:6d}/{total:<6d} {pct:>6}"
-print(f"RTL line and branch coverage over {sys.argv[3]} passing Verilator runs\n")
+print(f"RTL line and branch coverage over {sys.argv[3]} passing Verilator runs,")
+print(f"without the {sum(map(len, excluded.values()))} lines of {sys.argv[5]}\n")
 print(f"{'File':<26} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6}")
 total = {"line": [0, 0], "branch": [0, 0]}
 for name in open(sys.argv[2]).read().split():

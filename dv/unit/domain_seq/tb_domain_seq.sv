@@ -1178,6 +1178,56 @@ module tb_domain_seq;
     expect_state("npu off again", NPU, SEQ_OFF, 200, at);
   endtask
 
+  // Wake of an L2 in its hold and in its flush
+  task automatic test_l2_wake_steps();
+    int at;
+    int n;
+    int first;
+    sw_on[LLC] = 1'b1;
+
+    // Hold: straight back to RUN, nothing to undo
+    first = evt_count[L2];
+    decide(L2, '0, at);
+    expect_state("L2 wake in hold reaches N_HOLD", L2, SEQ_N_HOLD, 10, at);
+    cycles(3);
+    own_wake[L2] = 1'b1;
+    @(negedge clk);
+    own_wake[L2] = 1'b0;
+    check("L2 wake in hold back in RUN", SEQ_RUN, state[L2]);
+    check("L2 wake in hold clock runs", 1, clk_pin[L2]);
+    check("L2 wake in hold no flush", 0, flush_go[L2]);
+    check_event("L2 wake in hold event", L2, EVT_ABORT);
+    check("L2 wake in hold one event", 1, evt_count[L2] - first);
+
+    // Flush: go dropped, unwind with the clock on, back to RUN
+    core_off();
+    dirty     = 17'd200;
+    flush_len = 40;
+    first     = evt_count[L2];
+    decide(L2, '0, at);
+    n = 0;
+    while (!(state[L2] == SEQ_N_FLUSH && flush_go[L2]) && n < 500) begin
+      @(negedge clk);
+      n++;
+    end
+    check("L2 wake in flush reaches N_FLUSH", SEQ_N_FLUSH, state[L2]);
+    cycles(5);
+    own_wake[L2] = 1'b1;
+    @(negedge clk);
+    own_wake[L2] = 1'b0;
+    check("L2 wake in flush unwinds", SEQ_A_UNWIND, state[L2]);
+    check("L2 wake in flush go dropped", 0, flush_go[L2]);
+    check("L2 wake in flush clock on", 1, clk_pin[L2]);
+    expect_state("L2 wake in flush back in RUN", L2, SEQ_RUN, 10, at);
+    check("L2 wake in flush not isolated", 0, iso[L2]);
+    check_event("L2 wake in flush event", L2, EVT_ABORT);
+    check("L2 wake in flush one event", 1, evt_count[L2] - first);
+    flush_len = 6;
+    dirty     = '0;
+    go_home();
+    sw_on[LLC] = 1'b0;
+  endtask
+
   // Control reset in mid-entry: isolation leads switch-off by two cycles
   task automatic test_reset_mid_entry();
     int at;
@@ -1259,6 +1309,7 @@ module tb_domain_seq;
     test_flush();
     test_event_rank();
     test_device();
+    test_l2_wake_steps();
     test_reset_mid_entry();
 
     $display("RESULT tb_domain_seq: %0d passed, %0d failed", passed, failed);

@@ -1,4 +1,0 @@
-// =============================================================================
-// coverage_exclude.vlt : RTL lines left out of make coverage
-// =============================================================================
-`verilator_config
