@@ -96,6 +96,7 @@ Verible and Python 3 with NumPy.
 | `make mutants` | The one-line faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its unit test |
 | `make quality` | Idle-trace replay through the whole block in Verilator, against the model's energy oracle |
 | `make soak` | More seeds of the random top-level regression in Verilator (outside CI) |
+| `make coverage` | Every unit testbench and top-level test once in Verilator with line coverage, merged, with RTL lines and branches per file in `build/coverage/summary.txt` (outside CI) |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and timing of the netlist at both corners |
 | `make place` | Synthesis and placement with the flow's repair steps, then slow-corner timing with placement parasitics |
 | `make pnr` | The whole flow to a routed block (not run for this release) |
@@ -121,6 +122,7 @@ the Verilator runs of the named tests.
 | Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.3 / +0.5 / +1.6 / +1.1 % | `make quality` |
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.3 / +2.0 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.3 / +0.15 / -0.4 / -2.8 %, missed on bursty | `make quality` |
+| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | partial, 98.5 / 97.9 % of the 603 lines and 376 branches of the 10 files that 7 unit testbenches reach, the rest not measured | `make coverage` (its builds and runs of 7 unit testbenches, see known issues) |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make test` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make test` (`cap_step`, `cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
@@ -178,4 +180,22 @@ equivalent ones are waived and 8 are known survivors.
   Verilator, and the package race and APB sweeps take every sixth or fourth
   offset; `dv/top/tests.list` states each reduction.
 - `make pnr` (routing, both corners, gate-level simulation) has not been
-  run. No coverage or formal target exists yet.
+  run. No formal target exists yet.
+- `make coverage` has not completed a run. Its Verilator build of `tb_top`
+  did not finish, so no top-level test has run with coverage, and only the
+  unit testbenches `breakeven`, `cap`, `cap_live`, `dep`, `domain_seq`,
+  `dvfs` and `flush_if` were built and run. The files they reach are
+  `pnc_datapath`, `pnc_breakeven`, `pnc_flush_if`, `pnc_rush_arb`, `pnc_dep`,
+  `pnc_dvfs_rail`, `pnc_dvfs` and `pnc_cap_therm`, `pnc_cap_throttle` and `pnc_cap` at
+  100 % of lines, `pnc_cap_pi` at 100 % of lines and 98.8 % of branches, and
+  `pnc_domain_seq` at 94.5 % of lines and 90.9 % of branches. The other 21
+  RTL files are not measured. Lines are those of Verilator's line points,
+  that is statements in procedural blocks (a continuous assignment has
+  none), and branches are its if, else, case and `?:` arms. A line or branch
+  counts once over every instance of its module. Only passing runs are
+  merged, so the known failures add nothing. The target leaves out the
+  lines of `dv/coverage_exclude.txt`, each with its reason: functions that
+  fold to constants or run only at elaboration, one unreachable default
+  arm, state decodes whose case arms Verilator does not count, and a
+  function called only by an assertion. The test plan's cover points are
+  not collected.
