@@ -1228,6 +1228,42 @@ module tb_domain_seq;
     sw_on[LLC] = 1'b0;
   endtask
 
+  // A core restored before its L2 waits in X_ISO for the L2's isolation
+  task automatic test_parent_iso_late();
+    int at;
+    int n;
+    int early;
+    logic [TIMEOUT_W-1:0] to_restore_q;
+    sw_on[LLC] = 1'b1;
+    core_off();
+    l2_off();
+    to_restore_q = to_restore;
+    to_restore = '0;
+    restore_mode[L2] = 1;
+    own_wake[CORE] = 1'b1;
+    expect_state("late parent core waits in X_ISO", CORE, SEQ_X_ISO, 500, at);
+    cycles(20);
+    check("late parent core still in X_ISO", SEQ_X_ISO, state[CORE]);
+    check("late parent core isolated", 1, iso[CORE]);
+    check("late parent L2 in X_RESTORE", SEQ_X_RESTORE, state[L2]);
+    check("late parent core restore dropped", 0, restore_req[CORE]);
+    restore_mode[L2] = 0;
+    early = 0;
+    n = 0;
+    while (state[CORE] != SEQ_RUN && n < 200) begin
+      @(negedge clk);
+      if (!iso[CORE] && iso[L2]) early++;
+      n++;
+    end
+    own_wake[CORE] = 1'b0;
+    check("late parent core reaches RUN", SEQ_RUN, state[CORE]);
+    check("late parent L2 running", SEQ_RUN, state[L2]);
+    check("late parent core isolation not released before the L2's", 0, early);
+    to_restore = to_restore_q;
+    cycles(8);
+    sw_on[LLC] = 1'b0;
+  endtask
+
   // Control reset in mid-entry: isolation leads switch-off by two cycles
   task automatic test_reset_mid_entry();
     int at;
@@ -1310,6 +1346,7 @@ module tb_domain_seq;
     test_event_rank();
     test_device();
     test_l2_wake_steps();
+    test_parent_iso_late();
     test_reset_mid_entry();
 
     $display("RESULT tb_domain_seq: %0d passed, %0d failed", passed, failed);
