@@ -1264,6 +1264,33 @@ module tb_domain_seq;
     sw_on[LLC] = 1'b0;
   endtask
 
+  // Quiesce acknowledge stuck high through an unwind: timeout, then RUN
+  task automatic test_unwind_timeout();
+    int at;
+    int unwind;
+    int first;
+    logic [TIMEOUT_W-1:0] to_quiesce_q;
+    to_quiesce_q = to_quiesce;
+    to_quiesce = 16'd1;
+    decide(CORE, WAIT_INF, at);
+    expect_state("unwind timeout core clock gated", CORE, SEQ_N_WAIT, 100, at);
+    cycles(4);
+    quiesce_mode = 2;
+    first = evt_count[CORE];
+    own_wake[CORE] = 1'b1;
+    expect_state("unwind timeout unwinds", CORE, SEQ_A_UNWIND, 4, unwind);
+    own_wake[CORE] = 1'b0;
+    expect_state("unwind timeout runs", CORE, SEQ_RUN, 40, at);
+    check("unwind timeout RUN 17 cycles after A_UNWIND", 17, at - unwind);
+    check("unwind timeout quiesce released", 0, quiesce_req[CORE]);
+    check("unwind timeout clock", 1, clk_pin[CORE]);
+    check_event("unwind timeout event", CORE, EVT_TO_QUIESCE);
+    check("unwind timeout events", 2, evt_count[CORE] - first);
+    quiesce_mode = 0;
+    to_quiesce = to_quiesce_q;
+    cycles(4);
+  endtask
+
   // Control reset in mid-entry: isolation leads switch-off by two cycles
   task automatic test_reset_mid_entry();
     int at;
@@ -1347,6 +1374,7 @@ module tb_domain_seq;
     test_device();
     test_l2_wake_steps();
     test_parent_iso_late();
+    test_unwind_timeout();
     test_reset_mid_entry();
 
     $display("RESULT tb_domain_seq: %0d passed, %0d failed", passed, failed);
