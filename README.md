@@ -220,5 +220,5 @@ unreachable default arm. The test plan's cover points are not collected.
   figures come from its testbench before the cases of an L2 wake in hold
   and flush, a core waiting in X_ISO and an unwind timeout were added, and
   those cases have not yet run with coverage. The saturation of the storm
-  counter in `pnc_idle_mon` (more than 254 entries of one context in one
-  storm interval) is not reached by any unit test.
+  counter in `pnc_idle_mon` (an entry that finds its 8-bit count at 255)
+  is not reached by any unit test.
