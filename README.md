@@ -122,7 +122,7 @@ the Verilator runs of the named tests.
 | Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.3 / +0.5 / +1.6 / +1.1 % | `make quality` |
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.3 / +2.0 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.3 / +0.15 / -0.4 / -2.8 %, missed on bursty | `make quality` |
-| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | partial, 99.2 / 99.3 % of the 1314 lines and 686 branches of the 25 files that 12 unit testbenches reach, the rest not measured | `make coverage` (its builds and runs of 12 unit testbenches, see below) |
+| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | partial, 99.2 / 99.0 % of the 1447 lines and 794 branches of the 27 files that 13 unit testbenches reach, `pnc_sensor` and `pnc_top` not measured | `make coverage` (its builds and runs of 13 unit testbenches, see below) |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make test` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make test` (`cap_step`, `cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
@@ -139,15 +139,15 @@ equivalent ones are waived and 8 are known survivors.
 
 Coverage per RTL file is given in the table below, from the `make coverage`
 builds and runs of the unit testbenches `breakeven`, `cap`, `cap_live`, `dep`,
-`domain_seq`, `dvfs`, `flush_if`, `idle_mon`, `pkg_seq`, `predict`, `regs` and
-`rst_clk`. Lines are those of Verilator's line points, that is statements in
-procedural blocks (a continuous assignment has none), and branches are its if,
-else, case and `?:` arms. A line or branch counts once over every instance of
-its module, and only passing runs are merged. The target leaves out the lines
-of `dv/coverage_exclude.txt`, each with its reason there: branches whose body
-is a function return, which Verilator 5.052 never counts, functions that only
-set localparams, and two unreachable default arms. The test plan's cover points
-are not collected.
+`domain_seq`, `dvfs`, `flush_if`, `idle_mon`, `pkg_seq`, `power_est`,
+`predict`, `regs` and `rst_clk`. Lines are those of Verilator's line points,
+that is statements in procedural blocks (a continuous assignment has none),
+and branches are its if, else, case and `?:` arms. A line or branch counts
+once over every instance of its module, and only passing runs are merged. The
+target leaves out the lines of `dv/coverage_exclude.txt`, each with its reason
+there: branches whose body is a function return, which Verilator 5.052 never
+counts, functions that only set localparams, and two unreachable default arms.
+The test plan's cover points are not collected.
 
 | File | Lines hit | Branches hit |
 |---|---|---|
@@ -171,12 +171,14 @@ are not collected.
 | `pnc_dep.sv` | 6 / 6 (100.0 %) | 2 / 2 (100.0 %) |
 | `pnc_dvfs_rail.sv` | 79 / 79 (100.0 %) | 44 / 44 (100.0 %) |
 | `pnc_dvfs.sv` | 63 / 63 (100.0 %) | 46 / 46 (100.0 %) |
+| `pnc_est_count.sv` | 57 / 57 (100.0 %) | 42 / 44 (95.5 %) |
+| `pnc_est_energy.sv` | 76 / 76 (100.0 %) | 63 / 64 (98.4 %) |
 | `pnc_cap_pi.sv` | 64 / 64 (100.0 %) | 80 / 80 (100.0 %) |
 | `pnc_cap_therm.sv` | 16 / 16 (100.0 %) | 12 / 12 (100.0 %) |
 | `pnc_cap_throttle.sv` | 17 / 17 (100.0 %) | 12 / 12 (100.0 %) |
 | `pnc_cap.sv` | 24 / 24 (100.0 %) | 14 / 14 (100.0 %) |
 | `pnc_pkg_seq.sv` | 40 / 40 (100.0 %) | 34 / 34 (100.0 %) |
-| total of these files | 1303 / 1314 (99.2 %) | 681 / 686 (99.3 %) |
+| total of these files | 1436 / 1447 (99.2 %) | 786 / 794 (99.0 %) |
 
 ## Known issues
 
@@ -223,12 +225,15 @@ are not collected.
 - `make pnr` (routing, both corners, gate-level simulation) has not been
   run. No formal target exists yet.
 - `make coverage` has not completed a run. Its Verilator build of `tb_top`
-  with coverage did not finish, so no top-level test has run with
-  coverage, and only 12 of the 17 unit testbenches were built and run
-  through it. The other 6 RTL files are not measured. The `domain_seq`
-  figures come from its testbench before the cases of an L2 wake in hold
-  and flush, a core waiting in X_ISO and an unwind timeout were added, and
-  those cases have not yet run with coverage. The saturation of the storm
-  counter in `pnc_idle_mon` (an entry that finds its 8-bit count at 255)
-  is not reached by any unit test, nor is a control reset that reaches
-  `pnc_aon` while it waits in its acknowledge state of the package wake.
+  with coverage did not finish, so no top-level test has run with coverage,
+  and only 13 of the 17 unit testbenches were built and run through it.
+  `pnc_sensor` and `pnc_top` are not measured, and `pnc_pkg` and
+  `pnc_power_est` hold no line points. The `domain_seq` figures come from
+  its testbench before the cases of an L2 wake in hold and flush, a core
+  waiting in X_ISO and an unwind timeout were added, and those cases have
+  not yet run with coverage. The saturation of the storm counter in
+  `pnc_idle_mon` (an entry that finds its 8-bit count at 255) is not reached
+  by any unit test, nor are a control reset that reaches `pnc_aon` while it
+  waits in its acknowledge state of the package wake, the saturation of the
+  activity and tick counts in `pnc_est_count` and the clamp of the window
+  power to its maximum in `pnc_est_energy`.
