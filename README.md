@@ -122,7 +122,7 @@ the Verilator runs of the named tests.
 | Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.3 / +0.5 / +1.6 / +1.1 % | `make quality` |
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.3 / +2.0 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.3 / +0.15 / -0.4 / -2.8 %, missed on bursty | `make quality` |
-| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | partial, 99.2 / 99.0 % of the 1447 lines and 794 branches of the 27 files that 13 unit testbenches reach, `pnc_sensor` and `pnc_top` not measured | `make coverage` (its builds and runs of 13 unit testbenches, see below) |
+| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | partial, 99.7 / 99.4 % of the 1447 lines and 794 branches of the 27 files that 13 unit testbenches reach, `pnc_sensor` and `pnc_top` not measured | `make coverage` (its builds and runs of 13 unit testbenches, see below) |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make test` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make test` (`cap_step`, `cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
@@ -166,7 +166,7 @@ The test plan's cover points are not collected.
 | `pnc_datapath.sv` | 14 / 14 (100.0 %) | 32 / 32 (100.0 %) |
 | `pnc_breakeven.sv` | 88 / 88 (100.0 %) | 36 / 36 (100.0 %) |
 | `pnc_flush_if.sv` | 27 / 27 (100.0 %) | 18 / 18 (100.0 %) |
-| `pnc_domain_seq.sv` | 158 / 167 (94.6 %) | 58 / 62 (93.5 %) |
+| `pnc_domain_seq.sv` | 165 / 167 (98.8 %) | 61 / 62 (98.4 %) |
 | `pnc_rush_arb.sv` | 50 / 50 (100.0 %) | 16 / 16 (100.0 %) |
 | `pnc_dep.sv` | 6 / 6 (100.0 %) | 2 / 2 (100.0 %) |
 | `pnc_dvfs_rail.sv` | 79 / 79 (100.0 %) | 44 / 44 (100.0 %) |
@@ -178,7 +178,7 @@ The test plan's cover points are not collected.
 | `pnc_cap_throttle.sv` | 17 / 17 (100.0 %) | 12 / 12 (100.0 %) |
 | `pnc_cap.sv` | 24 / 24 (100.0 %) | 14 / 14 (100.0 %) |
 | `pnc_pkg_seq.sv` | 40 / 40 (100.0 %) | 34 / 34 (100.0 %) |
-| total of these files | 1436 / 1447 (99.2 %) | 786 / 794 (99.0 %) |
+| total of these files | 1443 / 1447 (99.7 %) | 789 / 794 (99.4 %) |
 
 ## Known issues
 
@@ -228,12 +228,11 @@ The test plan's cover points are not collected.
   with coverage did not finish, so no top-level test has run with coverage,
   and only 13 of the 17 unit testbenches were built and run through it.
   `pnc_sensor` and `pnc_top` are not measured, and `pnc_pkg` and
-  `pnc_power_est` hold no line points. The `domain_seq` figures come from
-  its testbench before the cases of an L2 wake in hold and flush, a core
-  waiting in X_ISO and an unwind timeout were added, and those cases have
-  not yet run with coverage. The saturation of the storm counter in
-  `pnc_idle_mon` (an entry that finds its 8-bit count at 255) is not reached
-  by any unit test, nor are a control reset that reaches `pnc_aon` while it
-  waits in its acknowledge state of the package wake, the saturation of the
-  activity and tick counts in `pnc_est_count` and the clamp of the window
-  power to its maximum in `pnc_est_energy`.
+  `pnc_power_est` hold no line points. No unit test reaches the saturation
+  of the storm counter in `pnc_idle_mon` (an entry that finds its 8-bit
+  count at 255), a control reset that reaches `pnc_aon` while it waits in
+  its acknowledge state of the package wake, the saturation of the activity
+  and tick counts in `pnc_est_count`, the clamp of the window power to its
+  maximum in `pnc_est_energy`, or, in `pnc_domain_seq`, an X_SEG step that
+  ends with every segment on before the rail, the PLL or the parent clock is
+  ready, and an N_ISO step that waits for a child to turn off.
