@@ -1178,6 +1178,119 @@ module tb_domain_seq;
     expect_state("npu off again", NPU, SEQ_OFF, 200, at);
   endtask
 
+  // Wake of an L2 in its hold and in its flush
+  task automatic test_l2_wake_steps();
+    int at;
+    int n;
+    int first;
+    sw_on[LLC] = 1'b1;
+
+    // Hold: straight back to RUN, nothing to undo
+    first = evt_count[L2];
+    decide(L2, '0, at);
+    expect_state("L2 wake in hold reaches N_HOLD", L2, SEQ_N_HOLD, 10, at);
+    cycles(3);
+    own_wake[L2] = 1'b1;
+    @(negedge clk);
+    own_wake[L2] = 1'b0;
+    check("L2 wake in hold back in RUN", SEQ_RUN, state[L2]);
+    check("L2 wake in hold clock runs", 1, clk_pin[L2]);
+    check("L2 wake in hold no flush", 0, flush_go[L2]);
+    check_event("L2 wake in hold event", L2, EVT_ABORT);
+    check("L2 wake in hold one event", 1, evt_count[L2] - first);
+
+    // Flush: go dropped, unwind with the clock on, back to RUN
+    core_off();
+    dirty     = 17'd200;
+    flush_len = 40;
+    first     = evt_count[L2];
+    decide(L2, '0, at);
+    n = 0;
+    while (!(state[L2] == SEQ_N_FLUSH && flush_go[L2]) && n < 500) begin
+      @(negedge clk);
+      n++;
+    end
+    check("L2 wake in flush reaches N_FLUSH", SEQ_N_FLUSH, state[L2]);
+    cycles(5);
+    own_wake[L2] = 1'b1;
+    @(negedge clk);
+    own_wake[L2] = 1'b0;
+    check("L2 wake in flush unwinds", SEQ_A_UNWIND, state[L2]);
+    check("L2 wake in flush go dropped", 0, flush_go[L2]);
+    check("L2 wake in flush clock on", 1, clk_pin[L2]);
+    expect_state("L2 wake in flush back in RUN", L2, SEQ_RUN, 10, at);
+    check("L2 wake in flush not isolated", 0, iso[L2]);
+    check_event("L2 wake in flush event", L2, EVT_ABORT);
+    check("L2 wake in flush one event", 1, evt_count[L2] - first);
+    flush_len = 6;
+    dirty     = '0;
+    go_home();
+    sw_on[LLC] = 1'b0;
+  endtask
+
+  // A core restored before its L2 waits in X_ISO for the L2's isolation
+  task automatic test_parent_iso_late();
+    int at;
+    int n;
+    int early;
+    logic [TIMEOUT_W-1:0] to_restore_q;
+    sw_on[LLC] = 1'b1;
+    core_off();
+    l2_off();
+    to_restore_q = to_restore;
+    to_restore = '0;
+    restore_mode[L2] = 1;
+    own_wake[CORE] = 1'b1;
+    expect_state("late parent core waits in X_ISO", CORE, SEQ_X_ISO, 500, at);
+    cycles(20);
+    check("late parent core still in X_ISO", SEQ_X_ISO, state[CORE]);
+    check("late parent core isolated", 1, iso[CORE]);
+    check("late parent L2 in X_RESTORE", SEQ_X_RESTORE, state[L2]);
+    check("late parent core restore dropped", 0, restore_req[CORE]);
+    restore_mode[L2] = 0;
+    early = 0;
+    n = 0;
+    while (state[CORE] != SEQ_RUN && n < 200) begin
+      @(negedge clk);
+      if (!iso[CORE] && iso[L2]) early++;
+      n++;
+    end
+    own_wake[CORE] = 1'b0;
+    check("late parent core reaches RUN", SEQ_RUN, state[CORE]);
+    check("late parent L2 running", SEQ_RUN, state[L2]);
+    check("late parent core isolation not released before the L2's", 0, early);
+    to_restore = to_restore_q;
+    cycles(8);
+    sw_on[LLC] = 1'b0;
+  endtask
+
+  // Quiesce acknowledge stuck high through an unwind: timeout, then RUN
+  task automatic test_unwind_timeout();
+    int at;
+    int unwind;
+    int first;
+    logic [TIMEOUT_W-1:0] to_quiesce_q;
+    to_quiesce_q = to_quiesce;
+    to_quiesce = 16'd1;
+    decide(CORE, WAIT_INF, at);
+    expect_state("unwind timeout core clock gated", CORE, SEQ_N_WAIT, 100, at);
+    cycles(4);
+    quiesce_mode = 2;
+    first = evt_count[CORE];
+    own_wake[CORE] = 1'b1;
+    expect_state("unwind timeout unwinds", CORE, SEQ_A_UNWIND, 4, unwind);
+    own_wake[CORE] = 1'b0;
+    expect_state("unwind timeout runs", CORE, SEQ_RUN, 40, at);
+    check("unwind timeout RUN 17 cycles after A_UNWIND", 17, at - unwind);
+    check("unwind timeout quiesce released", 0, quiesce_req[CORE]);
+    check("unwind timeout clock", 1, clk_pin[CORE]);
+    check_event("unwind timeout event", CORE, EVT_TO_QUIESCE);
+    check("unwind timeout events", 2, evt_count[CORE] - first);
+    quiesce_mode = 0;
+    to_quiesce = to_quiesce_q;
+    cycles(4);
+  endtask
+
   // Control reset in mid-entry: isolation leads switch-off by two cycles
   task automatic test_reset_mid_entry();
     int at;
@@ -1259,6 +1372,9 @@ module tb_domain_seq;
     test_flush();
     test_event_rank();
     test_device();
+    test_l2_wake_steps();
+    test_parent_iso_late();
+    test_unwind_timeout();
     test_reset_mid_entry();
 
     $display("RESULT tb_domain_seq: %0d passed, %0d failed", passed, failed);

@@ -96,6 +96,7 @@ Verible and Python 3 with NumPy.
 | `make mutants` | The one-line faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its unit test |
 | `make quality` | Idle-trace replay through the whole block in Verilator, against the model's energy oracle |
 | `make soak` | More seeds of the random top-level regression in Verilator (outside CI) |
+| `make coverage` | Every unit testbench and top-level test once in Verilator with line coverage, merged, with RTL lines and branches per file in `build/coverage/summary.txt` (outside CI) |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and timing of the netlist at both corners |
 | `make place` | Synthesis and placement with the flow's repair steps, then slow-corner timing with placement parasitics |
 | `make pnr` | The whole flow to a routed block (not run for this release) |
@@ -121,6 +122,7 @@ the Verilator runs of the named tests.
 | Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.3 / +0.5 / +1.6 / +1.1 % | `make quality` |
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.3 / +2.0 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.3 / +0.15 / -0.4 / -2.8 %, missed on bursty | `make quality` |
+| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | partial, 99.7 / 99.4 % of the 1447 lines and 794 branches of the 27 files that 13 unit testbenches reach, `pnc_sensor` and `pnc_top` not measured | `make coverage` (its builds and runs of 13 unit testbenches, see below) |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make test` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make test` (`cap_step`, `cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
@@ -134,6 +136,49 @@ The suite runs 17 unit testbenches and 54 top-level tests in both
 simulators (`make test`: 134 runs passed, and the 8 runs of the known failures
 below failed). `make mutants` runs 58 one-line faults: 48 are killed, 2
 equivalent ones are waived and 8 are known survivors.
+
+Coverage per RTL file is given in the table below, from the `make coverage`
+builds and runs of the unit testbenches `breakeven`, `cap`, `cap_live`, `dep`,
+`domain_seq`, `dvfs`, `flush_if`, `idle_mon`, `pkg_seq`, `power_est`,
+`predict`, `regs` and `rst_clk`. Lines are those of Verilator's line points,
+that is statements in procedural blocks (a continuous assignment has none),
+and branches are its if, else, case and `?:` arms. A line or branch counts
+once over every instance of its module, and only passing runs are merged. The
+target leaves out the lines of `dv/coverage_exclude.txt`, each with its reason
+there: branches whose body is a function return, which Verilator 5.052 never
+counts, functions that only set localparams, and two unreachable default arms.
+The test plan's cover points are not collected.
+
+| File | Lines hit | Branches hit |
+|---|---|---|
+| `pnc_sync.sv` | 1 / 1 (100.0 %) | 2 / 2 (100.0 %) |
+| `pnc_rst_sync.sv` | 1 / 1 (100.0 %) | 2 / 2 (100.0 %) |
+| `pnc_ram_sp.sv` | 1 / 1 (100.0 %) | 4 / 4 (100.0 %) |
+| `pnc_rf_1r1w.sv` | 1 / 1 (100.0 %) | 4 / 4 (100.0 %) |
+| `pnc_aon.sv` | 41 / 43 (95.3 %) | 28 / 28 (100.0 %) |
+| `pnc_timers.sv` | 4 / 4 (100.0 %) | 8 / 8 (100.0 %) |
+| `pnc_rst_clk.sv` | 15 / 15 (100.0 %) | 12 / 12 (100.0 %) |
+| `pnc_regs_log.sv` | 13 / 13 (100.0 %) | 16 / 16 (100.0 %) |
+| `pnc_regs.sv` | 394 / 394 (100.0 %) | 42 / 42 (100.0 %) |
+| `pnc_idle_mon.sv` | 66 / 66 (100.0 %) | 83 / 84 (98.8 %) |
+| `pnc_pattern_table.sv` | 26 / 26 (100.0 %) | 26 / 26 (100.0 %) |
+| `pnc_predict.sv` | 94 / 94 (100.0 %) | 50 / 50 (100.0 %) |
+| `pnc_datapath.sv` | 14 / 14 (100.0 %) | 32 / 32 (100.0 %) |
+| `pnc_breakeven.sv` | 88 / 88 (100.0 %) | 36 / 36 (100.0 %) |
+| `pnc_flush_if.sv` | 27 / 27 (100.0 %) | 18 / 18 (100.0 %) |
+| `pnc_domain_seq.sv` | 165 / 167 (98.8 %) | 61 / 62 (98.4 %) |
+| `pnc_rush_arb.sv` | 50 / 50 (100.0 %) | 16 / 16 (100.0 %) |
+| `pnc_dep.sv` | 6 / 6 (100.0 %) | 2 / 2 (100.0 %) |
+| `pnc_dvfs_rail.sv` | 79 / 79 (100.0 %) | 44 / 44 (100.0 %) |
+| `pnc_dvfs.sv` | 63 / 63 (100.0 %) | 46 / 46 (100.0 %) |
+| `pnc_est_count.sv` | 57 / 57 (100.0 %) | 42 / 44 (95.5 %) |
+| `pnc_est_energy.sv` | 76 / 76 (100.0 %) | 63 / 64 (98.4 %) |
+| `pnc_cap_pi.sv` | 64 / 64 (100.0 %) | 80 / 80 (100.0 %) |
+| `pnc_cap_therm.sv` | 16 / 16 (100.0 %) | 12 / 12 (100.0 %) |
+| `pnc_cap_throttle.sv` | 17 / 17 (100.0 %) | 12 / 12 (100.0 %) |
+| `pnc_cap.sv` | 24 / 24 (100.0 %) | 14 / 14 (100.0 %) |
+| `pnc_pkg_seq.sv` | 40 / 40 (100.0 %) | 34 / 34 (100.0 %) |
+| total of these files | 1443 / 1447 (99.7 %) | 789 / 794 (99.4 %) |
 
 ## Known issues
 
@@ -184,4 +229,16 @@ equivalent ones are waived and 8 are known survivors.
   before the clock stop and every offset from there, and the APB sweep
   every fourth offset; `dv/top/tests.list` states each reduction.
 - `make pnr` (routing, both corners, gate-level simulation) has not been
-  run. No coverage or formal target exists yet.
+  run. No formal target exists yet.
+- `make coverage` has not completed a run. Its Verilator build of `tb_top`
+  with coverage did not finish, so no top-level test has run with coverage,
+  and only 13 of the 17 unit testbenches were built and run through it.
+  `pnc_sensor` and `pnc_top` are not measured, and `pnc_pkg` and
+  `pnc_power_est` hold no line points. No unit test reaches the saturation
+  of the storm counter in `pnc_idle_mon` (an entry that finds its 8-bit
+  count at 255), a control reset that reaches `pnc_aon` while it waits in
+  its acknowledge state of the package wake, the saturation of the activity
+  and tick counts in `pnc_est_count`, the clamp of the window power to its
+  maximum in `pnc_est_energy`, or, in `pnc_domain_seq`, an X_SEG step that
+  ends with every segment on before the rail, the PLL or the parent clock is
+  ready, and an N_ISO step that waits for a child to turn off.
