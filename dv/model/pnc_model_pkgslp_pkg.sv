@@ -295,6 +295,82 @@ package pnc_model_pkgslp_pkg;
   endfunction
 
   // ===========================================================================
+  // APB select around the handoff
+  // ===========================================================================
+  // Offsets count control cycles from F, the first free-running control edge
+  // at which the clock request reads low, to the setup phase of a transfer,
+  // whose PSEL rose half a cycle earlier. The request falls at the reference
+  // edge that decides the handoff, less than one control period before F.
+  // The decision takes a select through two reference flops, and a first
+  // stage that resolves late adds one edge. It is made at the 3rd reference
+  // edge after the handoff request rises (4th when late), and the request
+  // rises HOLD_LEAD_CYCLES after the first cycle of HOLD. Periods are in ps.
+  localparam int SEL_SYNC_EDGES = 2;
+  localparam int REQ_SEEN_EDGES = 3;
+
+  localparam int APB_SLEEPS = 1;
+  localparam int APB_REFUSES = 0;
+  localparam int APB_EITHER = -1;
+
+  // Cycles from the first cycle of the request to F
+  function automatic int req_to_fall_min(input int ctl_ps, input int ref_ps);
+    /* verilator no_inline_task */
+    return (REQ_SEEN_EDGES - 1) * ref_ps / ctl_ps + 1;
+  endfunction
+
+  function automatic int req_to_fall_max(input int ctl_ps, input int ref_ps);
+    /* verilator no_inline_task */
+    return ((REQ_SEEN_EDGES + 1) * ref_ps + ctl_ps - 1) / ctl_ps;
+  endfunction
+
+  // Latest offset at which the decision can still see a select. PSEL must
+  // rise two reference periods before the decision edge, which is at most F.
+  function automatic int sel_refuse_last(input int ctl_ps, input int ref_ps);
+    /* verilator no_inline_task */
+    int lim;
+    lim = ctl_ps / 2 - SEL_SYNC_EDGES * ref_ps;
+    return -((-lim) / ctl_ps) - 1;
+  endfunction
+
+  // Earliest offset of a select still pending at an accepted handoff. An
+  // earlier PSEL rose three reference periods before the decision edge,
+  // which lies less than one control period before F, so it was seen.
+  function automatic int sel_slept_first(input int ctl_ps, input int ref_ps);
+    /* verilator no_inline_task */
+    int lim;
+    lim = -ctl_ps / 2 - (SEL_SYNC_EDGES + 1) * ref_ps;
+    return -((-lim) / ctl_ps);
+  endfunction
+
+  // Earliest setup phase that can be accepted in the cycle before HOLD, so
+  // that the transfer is in flight when the hold starts
+  function automatic int hold_refuse_first(input int ctl_ps, input int ref_ps);
+    /* verilator no_inline_task */
+    return -(HOLD_LEAD_CYCLES + req_to_fall_max(ctl_ps, ref_ps) + 1);
+  endfunction
+
+  // Setup phases from this offset on meet HOLD for every request timing
+  function automatic int hold_refuse_sure(input int ctl_ps, input int ref_ps);
+    /* verilator no_inline_task */
+    return -(HOLD_LEAD_CYCLES + req_to_fall_min(ctl_ps, ref_ps) + 1);
+  endfunction
+
+  // Outcome of a handoff met by one transfer whose setup phase is at offset
+  // o from a predicted F that is off by at most jitter cycles. A transfer
+  // that completes before HOLD leaves the entry alone. One in flight when
+  // HOLD starts, one selected in HOLD or SCAN and one that the decision
+  // sees refuse the handoff. A later select waits for the sleep.
+  function automatic int apb_stop_outcome(input int o, input int jitter, input int ctl_ps,
+                                          input int ref_ps);
+    /* verilator no_inline_task */
+    if (o + jitter < hold_refuse_first(ctl_ps, ref_ps)) return APB_SLEEPS;
+    if (o - jitter > sel_refuse_last(ctl_ps, ref_ps)) return APB_SLEEPS;
+    if (o - jitter >= hold_refuse_sure(ctl_ps, ref_ps) && o + jitter < sel_slept_first(ctl_ps, ref_ps))
+      return APB_REFUSES;
+    return APB_EITHER;
+  endfunction
+
+  // ===========================================================================
   // Events and counters
   // ===========================================================================
   // Package event codes of one handoff: slept gives PKG_SLEEP then PKG_WAKE,

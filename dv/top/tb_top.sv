@@ -844,6 +844,7 @@ module tb_top;
   `PNC_TEST("pkg_wake_race", t_pkg_wake_race())
   `PNC_TEST("pkg_refuse", t_pkg_refuse())
   `PNC_TEST("pkg_apb_stop", t_pkg_apb_stop())
+  `PNC_TEST("pkg_reset_apb_first", t_pkg_reset_apb_first())
   `PNC_TEST("pkg_timer_wrap", t_pkg_timer_wrap())
   `PNC_TEST("pkg_trip_entry", t_pkg_trip_entry())
   `PNC_TEST("core_e2e", t_core_e2e())

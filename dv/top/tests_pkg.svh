@@ -953,83 +953,388 @@ endtask
 // =============================================================================
 // Test: pkg_apb_stop
 // =============================================================================
-// An APB read or write started in every cycle from 40 cycles before the
-// calibrated clock stop to 12 after it. PREADY must never be seen high while
-// the clock is stopped, a transfer that spans the stop must complete only
-// after the clock runs again, and its data must be right. The write goes to
-// TIMER_DL[15] (never armed here) and is read back after the wake.
-task automatic t_pkg_apb_stop();
-  int          off_at;
-  int          stop_at;
-  int          span;
-  int          from;
-  int          start_at;
-  int          done_at;
-  int          i_stop;
-  int          i_run;
-  int          n_span;
-  int          step;
-  int          dummy;
-  logic [31:0] data;
-  logic [31:0] value;
-  logic        err;
-  wait_boot("pkg_apb_stop");
-  pkg_setup();
+// A read of PKG_STATUS and a write of TIMER_DL[15] (never armed here) whose
+// setup phase starts at every offset of a window around the handoff: a
+// transfer done before the APB hold, one in flight when the hold starts, the
+// hold, the handoff decision, the fall of the clock request, the clock stop
+// and the first cycles after it. An offset counts free cycles from F, the
+// first free cycle with the clock request low, measured in the run when the
+// package slept and predicted from the calibration sleeps when it did not.
 
-  pkg_all_off("pkg_apb_stop calibration", off_at);
-  pkg_wait_stop(6000, stop_at);
-  check(stop_at > 0, "pkg_apb_stop: calibration sleep reached");
-  span = stop_at - off_at;
+// APB pins on the free clock: setup phases, completions, and completions in
+// a cycle without a control clock edge
+int apb_setup_fcyc;
+int apb_done_fcyc;
+int apb_done_n;
+int apb_early_n;
+
+initial begin
+  apb_setup_fcyc = -1;
+  apb_done_fcyc  = -1;
+  apb_done_n     = 0;
+  apb_early_n    = 0;
+end
+
+always @(posedge clk_free) begin
+  logic setup;
+  logic done;
+  logic ctl_edge;
+  setup    = i_psel === 1'b1 && i_penable === 1'b0;
+  done     = i_psel === 1'b1 && i_penable === 1'b1 && o_pready === 1'b1;
+  ctl_edge = clk_gate === 1'b1;
+  #1;
+  if (setup) apb_setup_fcyc = fcyc;
+  if (done) begin
+    apb_done_fcyc = fcyc;
+    apb_done_n    = apb_done_n + 1;
+    if (!ctl_edge) apb_early_n = apb_early_n + 1;
+  end
+end
+
+// The step recorder holds fewer steps than a sweep makes, so every run of
+// this test restarts it
+task automatic pkg_apb_wake_npu(input string what);
+  int spent;
   pkg_raise(WS_DEV, DOM_NPU - DEV_BASE);
-  pkg_wait_target(WS_DEV, DOM_NPU - DEV_BASE, 20000, dummy);
+  pkg_wait_target(WS_DEV, DOM_NPU - DEV_BASE, 20000, spent);
+  check(dom_running(DOM_NPU), $sformatf("%s: NPU wakes", what));
   wait_cycles(8);
   pkg_drop_wakes();
+endtask
 
-  // Icarus takes every fourth offset, Verilator every one
-`ifdef VERILATOR
-  step = 1;
-`else
-  step = 4;
-`endif
-  void'($value$plusargs("APB_STEP=%d", step));
-  pkg_watchdog_runs(2 * (52 / step + 1));
-  n_span = 0;
-  for (int k = span - 40; k <= span + 12; k += step) begin
-    for (int wr = 0; wr < 2; wr++) begin
-      value = 32'hC0DE_0000 | 32'(k << 1) | 32'(wr);
-      from = prec_n;
-      pkg_all_off($sformatf("pkg_apb_stop k=%0d", k), off_at);
-      wait_free_until_fcyc(off_at + k);
-      start_at = fcyc;
-      apb_do(wr[0], (wr != 0) ? R_TIMER_DL + 4 * 15 : R_ID, value, 4'hF, data, err);
-      done_at = fcyc;
-      check(!err, $sformatf("pkg_apb_stop k=%0d %s: completes without PSLVERR", k,
-                            (wr != 0) ? "write" : "read"));
-      if (wr == 0)
-        check_eq($sformatf("pkg_apb_stop k=%0d read: returns ID", k), 32'h504E_0100, data);
-      i_stop = prec_find(from, PS_CLK_STOP, -1);
-      i_run  = (i_stop < 0) ? -1 : prec_find(i_stop, PS_CLK_RUN, -1);
-      if (i_stop >= 0 && prec_fcyc[i_stop] <= done_at) begin
-        n_span++;
-        check(i_run >= 0 && prec_fcyc[i_run] < done_at, $sformatf(
-              "pkg_apb_stop k=%0d %s: a transfer that spans the stop completes after the clock runs",
-              k,
-              (wr != 0) ? "write" : "read"
-              ));
+// One sleep from every domain off: free cycles from all-off to F and from F
+// to the clock stop
+task automatic pkg_apb_calibrate(input string what, output int to_fall, output int to_stop);
+  int off_at;
+  int stop_at;
+  int i_fall;
+  int i_stop;
+  prec_n = 0;
+  pkg_all_off(what, off_at);
+  pkg_wait_stop(6000, stop_at);
+  i_fall = prec_find(0, PS_CLK_REQ_0, -1);
+  i_stop = prec_find(0, PS_CLK_STOP, -1);
+  check(i_fall >= 0 && i_stop > i_fall, $sformatf(
+        "%s: the clock request falls and the clock stops", what));
+  to_fall = (i_fall < 0) ? -1 : prec_fcyc[i_fall] - off_at;
+  to_stop = (i_fall < 0 || i_stop < 0) ? -1 : prec_fcyc[i_stop] - prec_fcyc[i_fall];
+  pkg_apb_wake_npu(what);
+endtask
+
+// One transfer at offset o from the predicted F. Returns the offset seen
+// (from the measured F when the package slept before the transfer ended)
+// and whether the transfer spanned the stop: 1 pending when the clock
+// stopped, 2 started while it was stopped.
+task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, input int jitter,
+                                input logic [31:0] value, input string what, output int o_seen,
+                                output int span);
+  logic [31:0] status0;
+  logic [31:0] res0;
+  logic [31:0] data;
+  logic        err;
+  logic        slept;
+  int          ctl_ps;
+  int          ref_ps;
+  int          off_at;
+  int          fall_pred;
+  int          setup_at;
+  int          done_at;
+  int          done0;
+  int          early0;
+  int          wait_n;
+  int          i_fall;
+  int          i_stop;
+  int          i_run;
+  int          fall_at;
+  int          stop_at;
+  int          run_at;
+  int          outcome;
+  int          state;
+  int          dummy;
+  ctl_ps = 2 * CLK_HALF;
+  ref_ps = 2 * ref_half;
+  reg_rd(R_PKG_STATUS, status0);
+  reg_rd(R_PKG_RESIDENCY, res0);
+  reg_wr(R_LOG_CTRL, 32'h1);
+  reg_wr(R_IRQ_STATUS, 32'h3FF);
+  prec_n = 0;
+  pkg_all_off(what, off_at);
+  fall_pred = off_at + to_fall;
+  check(fcyc < fall_pred + o - 1, $sformatf("%s: the offset lies after all-off", what));
+
+  // Setup phase in free cycle fall_pred + o
+  while (fcyc < fall_pred + o - 1) begin
+    @(posedge clk_free);
+    #1;
+  end
+  done0  = apb_done_n;
+  early0 = apb_early_n;
+  apb_do(wr, wr ? R_TIMER_DL + 4 * 15 : R_PKG_STATUS, value, 4'hF, data, err);
+  wait_n = u_apb.last_wait;
+  #2;
+  setup_at = apb_setup_fcyc;
+  done_at  = apb_done_fcyc;
+
+  // A transfer done before the hold leaves the entry to go on to the sleep
+  while (prec_find(0, PS_CLK_REQ_0, -1) < 0 && fcyc <= fall_pred + jitter + 2) begin
+    @(posedge clk_free);
+    #1;
+  end
+  if (prec_find(0, PS_CLK_REQ_0, -1) >= 0 && prec_find(0, PS_CLK_STOP, -1) < 0)
+    pkg_wait_stop(200, dummy);
+  pkg_apb_wake_npu(what);
+
+  i_fall  = prec_find(0, PS_CLK_REQ_0, -1);
+  i_stop  = prec_find(0, PS_CLK_STOP, -1);
+  i_run   = (i_stop < 0) ? -1 : prec_find(i_stop, PS_CLK_RUN, -1);
+  slept   = i_stop >= 0;
+  fall_at = (i_fall < 0) ? -1 : prec_fcyc[i_fall];
+  stop_at = (i_stop < 0) ? -1 : prec_fcyc[i_stop];
+  run_at  = (i_run < 0) ? -1 : prec_fcyc[i_run];
+  o_seen  = slept ? setup_at - fall_at : setup_at - fall_pred;
+  check((i_fall >= 0) == slept, $sformatf("%s: the clock stops exactly when its request falls",
+                                          what));
+  check_eq($sformatf("%s: setup phase in the intended free cycle", what), 64'(fall_pred + o),
+           64'(setup_at));
+
+  // Outcome against the specification
+  outcome = apb_stop_outcome(setup_at - fall_pred, jitter, ctl_ps, ref_ps);
+  if (outcome != APB_EITHER)
+    check(slept == (outcome == APB_SLEEPS), $sformatf(
+          "%s: the handoff %s (setup %0d cycles from the predicted fall)",
+          what,
+          (outcome == APB_SLEEPS) ? "sleeps" : "is refused",
+          setup_at - fall_pred
+          ));
+  if (slept && done_at > fall_at)
+    check(setup_at - fall_at >= sel_slept_first(ctl_ps, ref_ps), $sformatf(
+          "%s: a transfer pending at an accepted handoff was selected too late to be seen (%0d)",
+          what,
+          setup_at - fall_at
+          ));
+
+  // The transfer itself
+  check(!err, $sformatf("%s: completes without PSLVERR", what));
+  check_eq($sformatf("%s: exactly one completion on the bus", what), 64'd1, 64'(apb_done_n - done0));
+  check_eq($sformatf("%s: no PREADY in a cycle without a control clock edge", what), 64'd0,
+           64'(apb_early_n - early0));
+  span = 0;
+  if (slept && done_at > stop_at) begin
+    span = (setup_at <= stop_at) ? 1 : 2;
+    check(run_at >= 0 && run_at < done_at, $sformatf(
+          "%s: a transfer that spans the stop completes after the clock runs again", what));
+  end
+  if (slept && done_at <= stop_at)
+    check(wait_n == 0 && done_at <= fall_at + hold_refuse_sure(ctl_ps, ref_ps), $sformatf(
+          "%s: a transfer done before the stop was accepted before the hold (%0d waits, done %0d cycles from the fall)",
+          what,
+          wait_n,
+          done_at - fall_at
+          ));
+  if (!wr) begin
+    check_eq($sformatf("%s: the read returns ENTRIES as updated at its acceptance", what),
+             64'(status0[31:16] + ((slept && done_at > fall_at) ? 1 : 0)), 64'(data[31:16]));
+    check_eq($sformatf("%s: the read returns 0 in the reserved bits", what), 64'd0,
+             64'(data[15:4]));
+    state = int'(data[3:0]);
+    if (wait_n > 0)
+      check(state == PKG_RUN || state == PKG_RELEASE, $sformatf(
+            "%s: a held read returns the state after the hold (RUN or RELEASE, reads %0d)", what,
+            state));
+    else
+      check(state == PKG_RUN || state == PKG_PLL_OFF || state == PKG_RAIL || state == PKG_RELEASE,
+            $sformatf("%s: the read returns a state firmware can see (reads %0d)", what, state));
+  end else begin
+    reg_expect(R_TIMER_DL + 4 * 15, value, $sformatf("%s: the write landed", what));
+  end
+  pkg_check_counters(0, status0, res0, slept, what);
+  pkg_log_check(slept, 1'b0, what);
+endtask
+
+localparam int APB_COV_N = 64;
+
+task automatic t_pkg_apb_stop();
+  int          ctl_ps;
+  int          ref_ps;
+  int          to_fall;
+  int          to_stop;
+  int          fall_min;
+  int          fall_max;
+  int          stop_max;
+  int          jitter;
+  int          o_lo;
+  int          o_hi;
+  int          o_seen;
+  int          span;
+  int          n_runs;
+  int          n_span       [2];
+  int          n_stopped    [2];
+  int          cov          [2][APB_COV_N];
+  logic [31:0] value;
+  logic        missing;
+  wait_boot("pkg_apb_stop");
+  pkg_setup();
+  ctl_ps = 2 * CLK_HALF;
+  ref_ps = 2 * ref_half;
+
+  // The first sleep starts from the boot state, the calibration sleeps from
+  // the state every run starts from
+  pkg_apb_calibrate("pkg_apb_stop warm-up", to_fall, to_stop);
+  fall_min = 1 << 30;
+  fall_max = -1;
+  stop_max = -1;
+  for (int i = 0; i < 4; i++) begin
+    pkg_apb_calibrate($sformatf("pkg_apb_stop calibration %0d", i), to_fall, to_stop);
+    if (to_fall < fall_min) fall_min = to_fall;
+    if (to_fall > fall_max) fall_max = to_fall;
+    if (to_stop > stop_max) stop_max = to_stop;
+  end
+  check(fall_min > 0 && stop_max > 0, "pkg_apb_stop: calibration sleeps reached");
+  if (!(fall_min > 0 && stop_max > 0)) return;
+  jitter = fall_max - fall_min + 1;
+  o_lo   = hold_refuse_first(ctl_ps, ref_ps) - 1;
+  o_hi   = stop_max + 3;
+  measure("pkg_apb_stop_alloff_to_fall_min_cycles", fall_min);
+  measure("pkg_apb_stop_alloff_to_fall_max_cycles", fall_max);
+  measure("pkg_apb_stop_fall_to_stop_max_cycles", stop_max);
+  note($sformatf("offsets %0d to %0d from the fall, prediction jitter %0d", o_lo, o_hi, jitter));
+  check(o_hi - o_lo < APB_COV_N, "pkg_apb_stop: the window fits the coverage table");
+  if (o_hi - o_lo >= APB_COV_N) return;
+  pkg_watchdog_runs(4 * (o_hi - o_lo + 1));
+
+  for (int k = 0; k < 2; k++) begin
+    n_span[k]    = 0;
+    n_stopped[k] = 0;
+    for (int i = 0; i < APB_COV_N; i++) cov[k][i] = 0;
+  end
+  n_runs  = 0;
+
+  // Every offset of the window, then up to three passes over the offsets
+  // that a late or early fall left uncovered, aimed one cycle either side
+  for (int pass = 0; pass < 4; pass++) begin
+    for (int o = o_lo; o <= o_hi; o++) begin
+      for (int wr = 0; wr < 2; wr++) begin
+        if (pass > 0 && cov[wr][o-o_lo] > 0) continue;
+        value = 32'hC0DE_0000 | 32'(n_runs);
+        pkg_apb_stop_run(o + ((pass == 2) ? -1 : (pass == 3) ? 1 : 0), wr[0], fall_min, jitter,
+                         value, $sformatf("pkg_apb_stop %s at %0d pass %0d",
+                                          (wr != 0) ? "write" : "read", o, pass), o_seen, span);
+        n_runs++;
+        if (span == 1) n_span[wr]++;
+        if (span == 2) n_stopped[wr]++;
+        if (o_seen >= o_lo && o_seen <= o_hi) cov[wr][o_seen-o_lo]++;
       end
-      // Wake the package if it slept after the transfer
-      pkg_raise(WS_DEV, DOM_NPU - DEV_BASE);
-      pkg_wait_target(WS_DEV, DOM_NPU - DEV_BASE, 20000, dummy);
-      check(dom_running(DOM_NPU), $sformatf("pkg_apb_stop k=%0d: NPU wakes", k));
-      wait_cycles(8);
-      pkg_drop_wakes();
-      if (wr != 0)
-        reg_expect(R_TIMER_DL + 4 * 15, value, $sformatf(
-                   "pkg_apb_stop k=%0d: the write landed exactly once", k));
     end
   end
-  measure("pkg_apb_stop_transfers_spanning_the_stop", n_span);
-  check(n_span > 0, "pkg_apb_stop: some transfers spanned the clock stop");
+
+  // Coverage of the window
+  missing = 1'b0;
+  for (int wr = 0; wr < 2; wr++)
+  for (int o = o_lo; o <= o_hi; o++)
+  if (cov[wr][o-o_lo] == 0) begin
+    missing = 1'b1;
+    $display("  no %s with its setup phase %0d cycles from the fall", (wr != 0) ? "write" : "read",
+             o);
+  end
+  check(!missing, $sformatf(
+        "pkg_apb_stop: a read and a write start in every cycle from %0d to %0d around the fall",
+        o_lo,
+        o_hi
+        ));
+  measure("pkg_apb_stop_runs", n_runs);
+  measure("pkg_apb_stop_reads_pending_at_the_stop", n_span[0]);
+  measure("pkg_apb_stop_writes_pending_at_the_stop", n_span[1]);
+  measure("pkg_apb_stop_reads_started_while_stopped", n_stopped[0]);
+  measure("pkg_apb_stop_writes_started_while_stopped", n_stopped[1]);
+  check(n_span[0] > 0 && n_span[1] > 0, "pkg_apb_stop: a read and a write were pending when the clock stopped");
+  check(n_stopped[0] > 0 && n_stopped[1] > 0,
+        "pkg_apb_stop: a read and a write started while the clock was stopped");
+endtask
+
+// =============================================================================
+// Test: pkg_reset_apb_first
+// =============================================================================
+// A control reset alone while the package sleeps, with a transfer whose setup
+// phase is in the first free cycle after the reset pin rises: a read of
+// PKG_STATUS, then a write of RUSH_BUDGET. A third round asserts the reset
+// while a read that woke the package is still waiting for the clock. Each
+// transfer waits for the post-reset clearing and is carried out on the reset
+// state, and none completes in a cycle without a control clock edge.
+task automatic pkg_reset_asleep(input string what);
+  int off_at;
+  int stop_at;
+  pkg_setup();
+  reg_wr(R_RUSH_BUDGET, 32'h0000_0033);
+  pkg_all_off(what, off_at);
+  pkg_wait_stop(6000, stop_at);
+  check(stop_at > 0, $sformatf("%s: the package sleeps and the control clock stops", what));
+  wait_ref(4);
+endtask
+
+// Pin low for three reference cycles, released a little after a free edge
+task automatic pkg_reset_pulse();
+  #(ref_half / 2 + 113);
+  i_rst_n = 1'b0;
+  wait_ref(3);
+  @(posedge clk_free);
+  #(CLK_HALF / 2 + 71);
+  i_rst_n = 1'b1;
+endtask
+
+task automatic t_pkg_reset_apb_first();
+  logic [31:0] data;
+  logic        err;
+  int          done0;
+  int          early0;
+  int          rise_at;
+  int          wait_n;
+  string       what;
+  wait_boot("pkg_reset_apb_first");
+  for (int round = 0; round < 3; round++) begin
+    what = (round == 0) ? "pkg_reset_apb_first read" :
+        (round == 1) ? "pkg_reset_apb_first write" : "pkg_reset_apb_first read across the reset";
+    pkg_reset_asleep(what);
+    done0  = apb_done_n;
+    early0 = apb_early_n;
+    if (round < 2) begin
+      pkg_reset_pulse();
+      rise_at = fcyc;
+      apb_do(round == 1, (round == 1) ? R_RUSH_BUDGET : R_PKG_STATUS, 32'h0000_0021, 4'hF, data,
+             err);
+      wait_n = u_apb.last_wait;
+      #2;
+      check_eq($sformatf("%s: setup phase in the first free cycle after the reset pin rises", what),
+               64'(rise_at + 1), 64'(apb_setup_fcyc));
+    end else begin
+      // The read wakes the package, and the reset asserts before the clock
+      // can restart, so the read is accepted after the reset
+      fork
+        apb_do(1'b0, R_PKG_STATUS, 32'h0, 4'h0, data, err);
+        begin
+          wait_free(2);
+          pkg_reset_pulse();
+        end
+      join
+      wait_n = u_apb.last_wait;
+      #2;
+    end
+    check(!err, $sformatf("%s: completes without PSLVERR", what));
+    check(wait_n > 0, $sformatf("%s: PREADY held low until the clearing ends (%0d waits)", what,
+                                wait_n));
+    check_eq($sformatf("%s: exactly one completion on the bus", what), 64'd1,
+             64'(apb_done_n - done0));
+    check_eq($sformatf("%s: no PREADY in a cycle without a control clock edge", what), 64'd0,
+             64'(apb_early_n - early0));
+    if (round != 1)
+      check_eq($sformatf("%s: the read returns PKG_STATUS as reset (no entry, RUN)", what), 64'd0,
+               64'(data));
+    check_after_ctl_reset(what);
+    reg_expect(R_RUSH_BUDGET, (round == 1) ? 32'h0000_0021 : 32'h0000_0010, $sformatf(
+               "%s: RUSH_BUDGET holds %s", what, (round == 1) ? "the held write" : "its reset value"));
+    reg_expect(R_PKG_STATUS, 32'h0, $sformatf("%s: the reset cleared PKG_STATUS", what));
+    reg_expect(R_PKG_RESIDENCY, 32'h0, $sformatf("%s: the reset cleared PKG_RESIDENCY", what));
+    reg_expect(R_PKG_CTRL, 32'h0, $sformatf("%s: the reset cleared PKG_CTRL", what));
+  end
 endtask
 
 // =============================================================================
