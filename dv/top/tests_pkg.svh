@@ -1021,6 +1021,19 @@ task automatic pkg_apb_calibrate(input string what, output int to_fall, output i
   pkg_apb_wake_npu(what);
 endtask
 
+// A rail request at another VID after one at its sleep VID
+function automatic logic pkg_rails_back();
+  logic to_sleep;
+  to_sleep = 1'b0;
+  for (int i = 0; i < prec_n; i++) begin
+    if (prec_kind[i] == PS_RAIL_REQ) begin
+      if (prec_val[i] == int'(cfg_sleep(pk_cfg, prec_idx[i]))) to_sleep = 1'b1;
+      else if (to_sleep) return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
 // One transfer at offset o from the predicted F. Returns the offset seen
 // (from the measured F when the package slept before the transfer ended)
 // and whether the transfer spanned the stop: 1 pending when the clock
@@ -1075,8 +1088,11 @@ task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, 
   setup_at = apb_setup_fcyc;
   done_at  = apb_done_fcyc;
 
-  // A transfer done before the hold leaves the entry to go on to the sleep
-  while (prec_find(0, PS_CLK_REQ_0, -1) < 0 && fcyc <= fall_pred + jitter + 2) begin
+  // A transfer done before the hold leaves the entry to go on to the sleep.
+  // The NPU is woken once the request falls, or once a refusal sends a rail
+  // back from its sleep VID, before a second entry can start.
+  while (prec_find(0, PS_CLK_REQ_0, -1) < 0 && !pkg_rails_back() && fcyc <= fall_pred + jitter + 2)
+  begin
     @(posedge clk_free);
     #1;
   end
@@ -1194,6 +1210,8 @@ task automatic t_pkg_apb_stop();
   jitter = fall_max - fall_min + 1;
   o_lo   = hold_refuse_first(ctl_ps, ref_ps) - 1;
   o_hi   = stop_max + 3;
+  void'($value$plusargs("APB_LO=%d", o_lo));
+  void'($value$plusargs("APB_HI=%d", o_hi));
   measure("pkg_apb_stop_alloff_to_fall_min_cycles", fall_min);
   measure("pkg_apb_stop_alloff_to_fall_max_cycles", fall_max);
   measure("pkg_apb_stop_fall_to_stop_max_cycles", stop_max);
