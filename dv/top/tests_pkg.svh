@@ -991,8 +991,6 @@ always @(posedge clk_free) begin
   end
 end
 
-// The step recorder holds fewer steps than a sweep makes, so every run of
-// this test restarts it
 task automatic pkg_apb_wake_npu(input string what);
   int spent;
   pkg_raise(WS_DEV, DOM_NPU - DEV_BASE);
@@ -1035,7 +1033,7 @@ function automatic logic pkg_rails_back();
 endfunction
 
 // One transfer at offset o from the predicted F. Returns the offset seen
-// (from the measured F when the package slept before the transfer ended)
+// (from the measured F when the package slept)
 // and whether the transfer spanned the stop: 1 pending when the clock
 // stopped, 2 started while it was stopped.
 task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, input int jitter,
@@ -1070,6 +1068,9 @@ task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, 
   reg_rd(R_PKG_RESIDENCY, res0);
   reg_wr(R_LOG_CTRL, 32'h1);
   reg_wr(R_IRQ_STATUS, 32'h3FF);
+
+  // The step recorder holds fewer steps than a sweep makes, so every run
+  // restarts it
   prec_n = 0;
   pkg_all_off(what, off_at);
   fall_pred = off_at + to_fall;
@@ -1227,14 +1228,15 @@ task automatic t_pkg_apb_stop();
   end
   n_runs  = 0;
 
-  // Every offset of the window, then up to three passes over the offsets
-  // that a late or early fall left uncovered, aimed one cycle either side
-  for (int pass = 0; pass < 4; pass++) begin
+  // Every offset of the window, then passes over the offsets that a late
+  // fall left uncovered. The prediction takes the earliest fall, so a miss
+  // is retried aimed up to jitter cycles later.
+  for (int pass = 0; pass < 5; pass++) begin
     for (int o = o_lo; o <= o_hi; o++) begin
       for (int wr = 0; wr < 2; wr++) begin
         if (pass > 0 && cov[wr][o-o_lo] > 0) continue;
         value = 32'hC0DE_0000 | 32'(n_runs);
-        pkg_apb_stop_run(o + ((pass == 2) ? -1 : (pass == 3) ? 1 : 0), wr[0], fall_min, jitter,
+        pkg_apb_stop_run(o + ((pass == 0) ? 0 : (pass - 1) % (jitter + 1)), wr[0], fall_min, jitter,
                          value, $sformatf("pkg_apb_stop %s at %0d pass %0d",
                                           (wr != 0) ? "write" : "read", o, pass), o_seen, span);
         n_runs++;
