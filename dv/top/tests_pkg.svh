@@ -1209,7 +1209,7 @@ task automatic t_pkg_apb_stop();
   check(fall_min > 0 && stop_max > 0, "pkg_apb_stop: calibration sleeps reached");
   if (!(fall_min > 0 && stop_max > 0)) return;
   jitter = fall_max - fall_min + 1;
-  o_lo   = hold_refuse_first(ctl_ps, ref_ps) - 1;
+  o_lo   = hold_refuse_first(ctl_ps, ref_ps) - 1 - jitter;
   o_hi   = stop_max + 3;
   void'($value$plusargs("APB_LO=%d", o_lo));
   void'($value$plusargs("APB_HI=%d", o_hi));
