@@ -304,7 +304,7 @@ package pnc_model_pkgslp_pkg;
   // The decision takes a select through two reference flops, and a first
   // stage that resolves late adds one edge. It is made at the 3rd reference
   // edge after the handoff request rises (4th when late), and the request
-  // rises HOLD_LEAD_CYCLES after the first cycle of HOLD. Periods are in ps.
+  // rises HOLD_LEAD_CYCLES edges after the APB hold. Periods are in ps.
   localparam int SEL_SYNC_EDGES = 2;
   localparam int REQ_SEEN_EDGES = 3;
 
@@ -312,7 +312,7 @@ package pnc_model_pkgslp_pkg;
   localparam int APB_REFUSES = 0;
   localparam int APB_EITHER = -1;
 
-  // Cycles from the first cycle of the request to F
+  // Edges from the one at which the request rises to F
   function automatic int req_to_fall_min(input int ctl_ps, input int ref_ps);
     /* verilator no_inline_task */
     return (REQ_SEEN_EDGES - 1) * ref_ps / ctl_ps + 1;
@@ -342,17 +342,19 @@ package pnc_model_pkgslp_pkg;
     return -((-lim) / ctl_ps);
   endfunction
 
-  // Earliest setup phase that can be accepted in the cycle before HOLD, so
-  // that the transfer is in flight when the hold starts
+  // Earliest setup phase that can meet HOLD. The hold and the request rise
+  // at edges HOLD_LEAD_CYCLES apart, and a setup phase at the edge at which
+  // the hold rises is accepted in the cycle before HOLD and still in flight
+  // when it starts.
   function automatic int hold_refuse_first(input int ctl_ps, input int ref_ps);
     /* verilator no_inline_task */
-    return -(HOLD_LEAD_CYCLES + req_to_fall_max(ctl_ps, ref_ps) + 1);
+    return -(HOLD_LEAD_CYCLES + req_to_fall_max(ctl_ps, ref_ps));
   endfunction
 
   // Setup phases from this offset on meet HOLD for every request timing
   function automatic int hold_refuse_sure(input int ctl_ps, input int ref_ps);
     /* verilator no_inline_task */
-    return -(HOLD_LEAD_CYCLES + req_to_fall_min(ctl_ps, ref_ps) + 1);
+    return -(HOLD_LEAD_CYCLES + req_to_fall_min(ctl_ps, ref_ps));
   endfunction
 
   // Outcome of a handoff met by one transfer whose setup phase is at offset

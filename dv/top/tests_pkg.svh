@@ -1032,13 +1032,15 @@ function automatic logic pkg_rails_back();
   return 1'b0;
 endfunction
 
-// One transfer at offset o from the predicted F. Returns the offset seen
-// (from the measured F when the package slept)
-// and whether the transfer spanned the stop: 1 pending when the clock
-// stopped, 2 started while it was stopped.
+// One transfer at offset o from the predicted F. Returns the offsets of its
+// setup phase from the predicted F and, when the package slept, from the
+// measured one (else APB_NO_FALL), and whether the transfer spanned the
+// stop: 1 pending when the clock stopped, 2 started while it was stopped.
+localparam int APB_NO_FALL = -1000;
+
 task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, input int jitter,
-                                input logic [31:0] value, input string what, output int o_seen,
-                                output int span);
+                                input logic [31:0] value, input string what, output int o_nom,
+                                output int o_act, output int span);
   logic [31:0] status0;
   logic [31:0] res0;
   logic [31:0] data;
@@ -1108,7 +1110,8 @@ task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, 
   fall_at = (i_fall < 0) ? -1 : prec_fcyc[i_fall];
   stop_at = (i_stop < 0) ? -1 : prec_fcyc[i_stop];
   run_at  = (i_run < 0) ? -1 : prec_fcyc[i_run];
-  o_seen  = slept ? setup_at - fall_at : setup_at - fall_pred;
+  o_nom   = setup_at - fall_pred;
+  o_act   = slept ? setup_at - fall_at : APB_NO_FALL;
   check((i_fall >= 0) == slept, $sformatf("%s: the clock stops exactly when its request falls",
                                           what));
   check_eq($sformatf("%s: setup phase in the intended free cycle", what), 64'(fall_pred + o),
@@ -1181,12 +1184,15 @@ task automatic t_pkg_apb_stop();
   int          jitter;
   int          o_lo;
   int          o_hi;
-  int          o_seen;
+  int          o_nom;
+  int          o_act;
+  int          act_lo;
   int          span;
   int          n_runs;
   int          n_span       [2];
   int          n_stopped    [2];
-  int          cov          [2][APB_COV_N];
+  int          cov_nom      [2][APB_COV_N];
+  int          cov_act      [2][APB_COV_N];
   logic [31:0] value;
   logic        missing;
   wait_boot("pkg_apb_stop");
@@ -1224,37 +1230,53 @@ task automatic t_pkg_apb_stop();
   for (int k = 0; k < 2; k++) begin
     n_span[k]    = 0;
     n_stopped[k] = 0;
-    for (int i = 0; i < APB_COV_N; i++) cov[k][i] = 0;
+    for (int i = 0; i < APB_COV_N; i++) begin
+      cov_nom[k][i] = 0;
+      cov_act[k][i] = 0;
+    end
   end
   n_runs  = 0;
 
-  // Every offset of the window, then passes over the offsets that a late
-  // fall left uncovered. The prediction takes the earliest fall, so a miss
-  // is retried aimed up to jitter cycles later.
+  // Every offset of the window from the predicted fall, then passes over
+  // the offsets after the fall that no run reached from the measured one.
+  // The prediction takes the earliest fall, so a miss is retried aimed up to
+  // jitter cycles later.
+  act_lo = sel_refuse_last(ctl_ps, ref_ps) + 1;
   for (int pass = 0; pass < 5; pass++) begin
     for (int o = o_lo; o <= o_hi; o++) begin
       for (int wr = 0; wr < 2; wr++) begin
-        if (pass > 0 && cov[wr][o-o_lo] > 0) continue;
+        if (pass > 0 && cov_nom[wr][o-o_lo] > 0 && (o < act_lo || cov_act[wr][o-o_lo] > 0))
+          continue;
         value = 32'hC0DE_0000 | 32'(n_runs);
         pkg_apb_stop_run(o + ((pass == 0) ? 0 : (pass - 1) % (jitter + 1)), wr[0], fall_min, jitter,
                          value, $sformatf("pkg_apb_stop %s at %0d pass %0d",
-                                          (wr != 0) ? "write" : "read", o, pass), o_seen, span);
+                                          (wr != 0) ? "write" : "read", o, pass), o_nom, o_act,
+                         span);
         n_runs++;
         if (span == 1) n_span[wr]++;
         if (span == 2) n_stopped[wr]++;
-        if (o_seen >= o_lo && o_seen <= o_hi) cov[wr][o_seen-o_lo]++;
+        if (o_nom >= o_lo && o_nom <= o_hi) cov_nom[wr][o_nom-o_lo]++;
+        if (o_act >= o_lo && o_act <= o_hi) cov_act[wr][o_act-o_lo]++;
       end
     end
   end
 
-  // Coverage of the window
+  // Coverage of the window: every offset from the predicted fall, and every
+  // offset from the measured fall from the first at which a select can no
+  // longer refuse the handoff
   missing = 1'b0;
   for (int wr = 0; wr < 2; wr++)
-  for (int o = o_lo; o <= o_hi; o++)
-  if (cov[wr][o-o_lo] == 0) begin
-    missing = 1'b1;
-    $display("  no %s with its setup phase %0d cycles from the fall", (wr != 0) ? "write" : "read",
-             o);
+  for (int o = o_lo; o <= o_hi; o++) begin
+    if (cov_nom[wr][o-o_lo] == 0) begin
+      missing = 1'b1;
+      $display("  no %s with its setup phase %0d cycles from the predicted fall",
+               (wr != 0) ? "write" : "read", o);
+    end
+    if (o >= act_lo && cov_act[wr][o-o_lo] == 0) begin
+      missing = 1'b1;
+      $display("  no %s with its setup phase %0d cycles from the measured fall",
+               (wr != 0) ? "write" : "read", o);
+    end
   end
   check(!missing, $sformatf(
         "pkg_apb_stop: a read and a write start in every cycle from %0d to %0d around the fall",
