@@ -1039,8 +1039,8 @@ endfunction
 localparam int APB_NO_FALL = -1000;
 
 task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, input int jitter,
-                                input logic [31:0] value, input string what, output int o_nom,
-                                output int o_act, output int span);
+                                input int lead, input logic [31:0] value, input string what,
+                                output int o_nom, output int o_act, output int span);
   logic [31:0] status0;
   logic [31:0] res0;
   logic [31:0] data;
@@ -1074,6 +1074,7 @@ task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, 
   // The step recorder holds fewer steps than a sweep makes, so every run
   // restarts it
   prec_n = 0;
+  wait_free(lead);
   pkg_all_off(what, off_at);
   fall_pred = off_at + to_fall;
   check(fcyc < fall_pred + o - 1, $sformatf("%s: the offset lies after all-off", what));
@@ -1240,16 +1241,17 @@ task automatic t_pkg_apb_stop();
   // Every offset of the window from the predicted fall, then passes over
   // the offsets after the fall that no run reached from the measured one.
   // The prediction takes the earliest fall, so a miss is retried aimed up to
-  // jitter cycles later.
+  // jitter cycles later, each pass after a lead of its own number of cycles
+  // to move the reference clock phase.
   act_lo = sel_refuse_last(ctl_ps, ref_ps) + 1;
-  for (int pass = 0; pass < 5; pass++) begin
+  for (int pass = 0; pass < 1 + 4 * (jitter + 1); pass++) begin
     for (int o = o_lo; o <= o_hi; o++) begin
       for (int wr = 0; wr < 2; wr++) begin
         if (pass > 0 && cov_nom[wr][o-o_lo] > 0 && (o < act_lo || cov_act[wr][o-o_lo] > 0))
           continue;
         value = 32'hC0DE_0000 | 32'(n_runs);
         pkg_apb_stop_run(o + ((pass == 0) ? 0 : (pass - 1) % (jitter + 1)), wr[0], fall_min, jitter,
-                         value, $sformatf("pkg_apb_stop %s at %0d pass %0d",
+                         pass, value, $sformatf("pkg_apb_stop %s at %0d pass %0d",
                                           (wr != 0) ? "write" : "read", o, pass), o_nom, o_act,
                          span);
         n_runs++;
