@@ -8,10 +8,12 @@ draw: candidate lines are listed per unit, shuffled once with shuf from a
 fixed random source, and each drawn line gets the first operator of the fixed
 list that applies to it. Rows are only ever appended.
 
-run: each row is applied to a copy of rtl/ and its test is run on the copy.
-The mutant is killed when the test fails in simulation (a check, an
-assertion or the cycle watchdog). A build error or a wall-clock time-out is
-not a kill and fails the run. A row whose status starts with "waived" (at
+run: each row is applied to a copy of rtl/ and its test is run on the copy,
+first in Icarus and, only when Icarus does not kill it, in Verilator. The
+mutant is killed when the test fails in simulation in either simulator (a
+check, an assertion or the cycle watchdog). A build error or a wall-clock
+time-out is not a kill: in Icarus the row goes on to Verilator, and in
+Verilator it fails the run. A row whose status starts with "waived" (at
 most two, each with its reason) or "known survivor" is reported but does not
 fail the run.
 """
@@ -23,6 +25,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/table.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
@@ -152,15 +155,23 @@ def draw(args):
     print(f"{len(rows)} rows in {TABLE}")
 
 
-def run_test(root, test):
+def run_test(root, test, sim):
     kind, name = test.split("/")
     if kind != "unit":
         raise SystemExit(f"unsupported test {test}")
-    cmd = ["scripts/sim.sh", "verilator", f"dv/unit/{name}/files.f", f"tb_{name}", "build/sim"]
-    return subprocess.run(cmd, cwd=root, capture_output=True, text=True, timeout=900)
+    cmd = ["scripts/sim.sh", sim, f"dv/unit/{name}/files.f", f"tb_{name}", f"build/{sim}"]
+    env = dict(os.environ, SIM_JOBS="2")
+    return subprocess.run(cmd, cwd=root, env=env, capture_output=True, text=True, timeout=900)
 
 
 def run_row(row):
+    """Apply one row and time it; return (id, outcome, detail)."""
+    start = time.monotonic()
+    ident, outcome, detail = apply_and_run(row)
+    return ident, outcome, f"{detail}, {time.monotonic() - start:.0f} s"
+
+
+def apply_and_run(row):
     """Apply one row to a copy of rtl/ and run its test; return (id, outcome, detail)."""
     root = os.path.abspath(f"build/mutants/{row['id']}")
     shutil.rmtree(root, ignore_errors=True)
@@ -179,21 +190,31 @@ def run_row(row):
         index = found[0]
     lines[index] = lines[index].replace(row["old"], row["new"])
     open(f"{root}/{row['file']}", "w").write("\n".join(lines))
+
+    # Icarus builds in seconds, so it goes first
     try:
-        result = run_test(root, row["test"])
+        result = run_test(root, row["test"], "icarus")
+        if "BUILD FAILED" not in result.stdout and result.returncode != 0:
+            return row["id"], "killed", f"{row['test']} (icarus)"
+    except subprocess.TimeoutExpired:
+        pass
+    try:
+        result = run_test(root, row["test"], "verilator")
     except subprocess.TimeoutExpired:
         return row["id"], "broken", "wall-clock time-out (not a kill)"
     if "BUILD FAILED" in result.stdout:
         return row["id"], "broken", "build failed (not a kill)"
     if result.returncode != 0:
-        return row["id"], "killed", row["test"]
+        return row["id"], "killed", f"{row['test']} (verilator)"
     return row["id"], "survived", f"{row['file']}:{row['line']} {row['new']}"
 
 
 def run(args):
     rows = read_table()
     selected = [r for r in rows if r["test"] in args.tests or not args.tests]
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    # Rows that survived last time need both simulators, so they start first
+    selected.sort(key=lambda r: r["status"] == "killed")
+    workers = os.cpu_count() or 2
     outcomes = {"killed": 0, "survived": 0, "broken": 0, "waived": 0, "known": 0}
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         for ident, outcome, detail in pool.map(run_row, selected):

@@ -5,46 +5,81 @@
 # usage: run_tests.sh BUILD_DIR
 # Tests named in dv/known_failures.txt still run; their failure is reported
 # but does not fail the suite, and a listed test that passes is reported too.
+# Each job's wall and CPU seconds go to BUILD_DIR/times.txt.
 set -u
 out=$1
 rm -rf "$out"
-mkdir -p "$out"
-jobs=$(nproc)
+mkdir -p "$out/jobs"
+slots=$(nproc)
 known=dv/known_failures.txt
-list="$out/jobs.txt"
-: >"$list"
 
-for sim in icarus verilator; do
-  for dir in dv/unit/*/; do
-    [ -f "$dir/files.f" ] || continue
-    unit=$(basename "$dir")
-    echo "unit/$unit $sim $dir/files.f tb_$unit $out/unit-$unit-$sim" >>"$list"
-  done
-done
+# Longest top-level tests in Verilator, started first
+slow_first="rand_s1 rand_s2 rand_s3 rand_s4 pkg_wake_race pkg_apb_stop cap_step
+cap_step_reset_limit cap_relock_traffic est_energy dvfs_interleave lat_decision_est"
 
+# -----------------------------------------------------------------------------
+# Job lists
+# -----------------------------------------------------------------------------
 # Top-level tests share one build per simulator, which must hold the shipped
 # file list
 for f in $(cat rtl/pnc.f); do
   grep -qx "$f" dv/top/files.f || { echo "dv/top/files.f lacks $f"; exit 1; }
 done
 top_tests=$(grep -v '^\s*#' dv/top/tests.list 2>/dev/null | grep -v '^\s*$')
-if [ -n "$top_tests" ]; then
-  for sim in icarus verilator; do
-    SIM_BUILD_ONLY=1 scripts/sim.sh "$sim" dv/top/files.f tb_top "$out/top-$sim" \
-      >"$out/top-$sim.build" 2>&1
-    if grep -q "^BUILT " "$out/top-$sim.build"; then
-      touch "$out/top-$sim/.built"
-    else
-      tail -30 "$out/top-$sim.build"
-    fi
-    for t in $top_tests; do
-      echo "top/$t $sim dv/top/files.f tb_top $out/top-$sim +TEST=$t" >>"$list"
-    done
+top_ordered=$(for t in $slow_first; do echo "$top_tests" | grep -x "$t"; done
+  echo "$top_tests" | grep -vxF -f <(printf '%s\n' $slow_first))
+
+# Jobs that can start at once: unit tests, Verilator builds first, and the
+# Icarus top-level tests
+ready=()
+for sim in verilator icarus; do
+  for dir in dv/unit/*/; do
+    [ -f "$dir/files.f" ] || continue
+    unit=$(basename "$dir")
+    ready+=("unit/$unit $sim $dir/files.f tb_$unit $out/unit-$unit-$sim")
   done
+done
+for t in $top_ordered; do
+  ready+=("top/$t icarus dv/top/files.f tb_top $out/top-icarus +TEST=$t")
+done
+
+# Jobs that wait for the Verilator build of tb_top
+after_build=()
+for t in $top_ordered; do
+  after_build+=("top/$t verilator dv/top/files.f tb_top $out/top-verilator +TEST=$t")
+done
+
+# -----------------------------------------------------------------------------
+# Top-level builds
+# -----------------------------------------------------------------------------
+# The Verilator build is the longest job, so it starts first, uses every core
+# for its C++ compile, and the other jobs run beside it at a lower priority.
+build_top() {
+  local sim=$1
+  SIM_BUILD_ONLY=1 SIM_JOBS=$slots scripts/sim.sh "$sim" dv/top/files.f tb_top "$out/top-$sim" \
+    >"$out/top-$sim.build" 2>&1
+  if grep -q "^BUILT " "$out/top-$sim.build"; then
+    touch "$out/top-$sim/.built"
+  else
+    tail -30 "$out/top-$sim.build"
+  fi
+  touch "$out/top-$sim.done"
+}
+
+if [ -n "$top_tests" ]; then
+  TIMEFORMAT="build/tb_top verilator %R %U %S"
+  { time build_top verilator; } 2>"$out/jobs/build-verilator.time" &
+  TIMEFORMAT="build/tb_top icarus %R %U %S"
+  { time build_top icarus; } 2>"$out/jobs/build-icarus.time"
+else
+  touch "$out/top-verilator.done"
 fi
 
+# -----------------------------------------------------------------------------
+# Job pool
+# -----------------------------------------------------------------------------
 run_one() {
-  id=$1 sim=$2 filelist=$3 top=$4 build=$5
+  local id=$1 sim=$2 filelist=$3 top=$4 build=$5
   shift 5
   if [ "${id%%/*}" = top ]; then
     [ -f "$build/.built" ] || { echo "FAIL $id ($sim): top-level build failed"; return 1; }
@@ -55,9 +90,45 @@ run_one() {
 }
 export -f run_one
 
-xargs -P "$jobs" -L 1 bash -c 'id=$0; out=$(run_one "$0" "$@" 2>&1); rc=$?; printf "%s\n" "$out" | sed "s|^|[$id $1] |"; echo "STATUS $id $1 $rc"' \
-  <"$list" >"$out/results.txt"
+start_job() {
+  local number=$1 niceness=$2
+  shift 2
+  local id=$1 sim=$2 file="$out/jobs/$number"
+  (
+    TIMEFORMAT="$id $sim %R %U %S"
+    { time nice -n "$niceness" bash -c 'run_one "$@"' run_one "$@" >"$file.out" 2>&1; } 2>"$file.time"
+    rc=$?
+    sed "s|^|[$id $sim] |" "$file.out"
+    echo "STATUS $id $sim $rc"
+  ) >"$file.log" &
+}
 
+count=0
+while [ ${#ready[@]} -gt 0 ] || [ ${#after_build[@]} -gt 0 ]; do
+  while [ "$(jobs -rp | wc -l)" -ge "$slots" ]; do
+    wait -n
+  done
+  if [ -f "$out/top-verilator.done" ] && [ ${#after_build[@]} -gt 0 ]; then
+    start_job "$count" 0 ${after_build[0]}
+    after_build=("${after_build[@]:1}")
+  elif [ ${#ready[@]} -gt 0 ]; then
+    if [ -f "$out/top-verilator.done" ]; then niceness=0; else niceness=10; fi
+    start_job "$count" "$niceness" ${ready[0]}
+    ready=("${ready[@]:1}")
+  else
+    wait -n
+    continue
+  fi
+  count=$((count + 1))
+done
+wait
+
+cat "$out"/jobs/*.log >"$out/results.txt"
+cat "$out"/jobs/*.time | sort -k3 -rn >"$out/times.txt"
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
 pass=0 fail=0 known_fail=0
 while read -r _ id sim rc; do
   if grep -qE "^$id( |$)" "$known" 2>/dev/null; then
@@ -75,6 +146,8 @@ while read -r _ id sim rc; do
 done < <(grep '^STATUS ' "$out/results.txt")
 
 grep -h '^MEASURE ' "$out"/top-*/*.log "$out"/unit-*/run.log 2>/dev/null | sort -u >"$out/measures.txt"
+echo "longest jobs (wall, user and system seconds):"
+head -8 "$out/times.txt"
 echo "known failures that ran and failed as listed in $known: $known_fail"
 echo "test: $pass passed, $fail failed"
 [ "$fail" -eq 0 ] && [ $((pass + known_fail)) -gt 0 ]

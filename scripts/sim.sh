@@ -3,8 +3,8 @@
 # sim.sh : build and run one testbench in Icarus or Verilator
 # =============================================================================
 # usage: sim.sh SIM "FILELIST ..." TOP BUILD_DIR [PLUSARG ...]
-# SIM_BUILD_ONLY=1 stops after the build, SIM_REUSE=1 runs an existing build
-# and SIM_LOG names the run log. The run
+# SIM_BUILD_ONLY=1 stops after the build, SIM_REUSE=1 runs an existing build,
+# SIM_LOG names the run log and SIM_JOBS the C++ compile jobs. The run
 # passes only if the simulator exits 0 and its last RESULT line shows zero
 # failures.
 set -u
@@ -28,9 +28,13 @@ case "$sim" in
     rc=$?
     ;;
   verilator)
+    # Code run once (constructors, initial blocks) is compiled without
+    # optimization and the rest at -O1 rather than the default -Os, which
+    # shortens the C++ compile.
     if [ "${SIM_REUSE:-0}" != 1 ] || [ ! -x "$build/obj/V$top" ]; then
       verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        -O2 --x-assign unique --x-initial unique -j 4 \
+        -O2 --x-assign unique --x-initial unique -j "${SIM_JOBS:-4}" \
+        --output-split 10000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
         -Irtl --top-module "$top" -Mdir "$build/obj" "${fargs[@]}" \
         >"$build/build.log" 2>&1 \
         || { tail -50 "$build/build.log"; echo "BUILD FAILED $top ($sim)"; exit 1; }

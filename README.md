@@ -93,7 +93,7 @@ Verible and Python 3 with NumPy.
 | `make lint` | Verilator `-Wall` and slang on `rtl/pnc.f`, Verible format check |
 | `make test` | Every unit testbench in `dv/unit` and every top-level test in `dv/top/tests.list`, each in Icarus and Verilator |
 | `make elab` | Yosys `read_slang` of the whole design; fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make mutants` | The one-line faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its unit test |
+| `make mutants` | The one-line faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its unit test in Icarus, then in Verilator if Icarus did not kill it |
 | `make quality` | Idle-trace replay through the whole block in Verilator, against the model's energy oracle |
 | `make soak` | More seeds of the random top-level regression in Verilator (outside CI) |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and timing of the netlist at both corners |
@@ -102,6 +102,18 @@ Verible and Python 3 with NumPy.
 
 Tests named in `dv/known_failures.txt` still run in `make test`. Their
 failure is reported and does not fail the suite.
+
+`make test` starts the Verilator build of the top-level testbench first,
+because it is the longest job, and runs the unit tests and the Icarus
+top-level tests beside it at a lower priority. The Verilator top-level tests
+follow the build, the longest ones first. Verilator compiles the model's C++
+at `-O1` and its run-once code at `-O0`. Each job's wall and CPU seconds are
+written to `build/test/times.txt`.
+
+`make mutants` runs each row's test first in Icarus and, only when Icarus
+does not kill the mutant, in Verilator. A failing check, assertion or cycle
+watchdog in either simulator is a kill. A build error or a wall-clock
+time-out is never a kill, and in Verilator it fails the run.
 
 ## Measured results
 
