@@ -84,9 +84,9 @@ energy model and results).
 
 ## Building and testing
 
-The test command is `make lint test elab mutants`, which `.ci/run` also calls. It
-needs Verilator 5.052, Icarus Verilog 13, Yosys with `read_slang`, slang,
-Verible and Python 3 with NumPy.
+The test command is `make lint test elab mutants`, which `.ci/run` also runs,
+one target at a time with its wall time. It needs Verilator 5.052, Icarus
+Verilog 13, Yosys with `read_slang`, slang, Verible and Python 3 with NumPy.
 
 | Target | What it runs |
 |---|---|
