@@ -106,7 +106,7 @@ failure is reported and does not fail the suite.
 `make test` starts the Verilator build of the top-level testbench first,
 because it is the longest job, and runs the unit tests and the Icarus
 top-level tests beside it at a lower priority. The Verilator top-level tests
-follow the build, the longest ones first. Verilator compiles the model's C++
+follow the build, those with more rounds in Verilator first. Verilator compiles the model's C++
 at `-O1` and its run-once code at `-O0`. Each job's wall and CPU seconds are
 written to `build/test/times.txt`.
 
