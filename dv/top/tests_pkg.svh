@@ -858,7 +858,7 @@ task automatic t_pkg_wake_race();
   // Icarus runs about 250 cycles a second here, so it takes every sixth
   // offset until 16 cycles before the calibrated stop and every offset from
   // there, one phase each, rotating the phase and the source by run.
-  // Verilator takes every offset at 3 phases.
+  // The Verilator build takes every offset at 3 phases.
 `ifdef VERILATOR
   step    = 1;
   n_phase = 3;
