@@ -462,8 +462,13 @@ module tb_top;
   // The harness keeps its own copy of the tick count from the reference clock:
   // after the always-on reset pin rises, ticks land at reference edges
   // 2 + 24k (k >= 1). It is used to count ticks inside a window of cycles.
+  // tick_cyc keeps the control cycle of every tick, so that a window of
+  // cycles can be turned into the NOW values the control domain shows in it.
+  localparam int TICK_HIST = 65536;
+
   int ref_edges;
   int model_ticks;
+  int tick_cyc    [TICK_HIST];
 
   always @(posedge i_ref_clk) begin
     if (!por_n) begin
@@ -473,9 +478,22 @@ module tb_top;
       ref_edges <= 0;
     end else begin
       ref_edges <= ref_edges + 1;
-      if (ref_edges + 1 > 2 && ((ref_edges + 1 - 2) % 24) == 0) model_ticks <= model_ticks + 1;
+      if (ref_edges + 1 > 2 && ((ref_edges + 1 - 2) % 24) == 0) begin
+        model_ticks                         <= model_ticks + 1;
+        tick_cyc[(model_ticks+1)%TICK_HIST] <= cyc;
+      end
     end
   end
+
+  // Ticks counted by cycle c when a tick shows lag cycles after its
+  // reference edge. NOW takes a new count at the 3rd or 4th control edge
+  // after the reference edge, so lags 2 and 5 bracket it with a cycle spare.
+  function automatic int ticks_by(input int c, input int lag);
+    int n;
+    n = model_ticks;
+    while (n > 0 && model_ticks - n < TICK_HIST - 1 && tick_cyc[n%TICK_HIST] + lag > c) n--;
+    return n;
+  endfunction
 
   // ===========================================================================
   // Cycle counter and step recorder
@@ -623,8 +641,11 @@ module tb_top;
   logic [N_DOM-1:0] seg_from_off;
   int               seg_quiet    [      N_DOM];
   int               exp_evt      [      N_DOM] [EVQ_N];
+  int               exp_clo      [      N_DOM] [EVQ_N];
+  int               exp_chi      [      N_DOM] [EVQ_N];
   int               exp_evt_n    [      N_DOM];
   int               obs_evt      [      N_DOM] [EVQ_N];
+  int               obs_time     [      N_DOM] [EVQ_N];
   int               obs_evt_n    [      N_DOM];
   int               seq_segments;
   int               seq_bad;
@@ -725,9 +746,60 @@ module tb_top;
     found = 1'b0;
   endtask
 
+  // Cycles between which the log can take event code of chain k. The
+  // transition that raises it lies between the pin steps named below, the
+  // acknowledge it waits for is seen two synchronizer cycles late, and the
+  // log takes one of 29 sources per cycle.
+  localparam int LOG_ARB = 31;
+
+  task automatic evt_window(input int d, input int k, input int code, output int c_lo,
+                            output int c_hi);
+    int p0;
+    int p1;
+    int n_entry;
+    int off_max;
+    int st;
+    p0   = chain_pos[k];
+    p1   = chain_pos[k+1];
+    c_lo = seg_cyc[d][p0];
+    c_hi = seg_cyc[d][p1-1] + LOG_ARB;
+    case (code)
+      EVT_GATED: begin
+        off_max = 0;
+        for (int s = 0; s < dom_segs(d); s++)
+        if (int'(dom_off_delay[d][s]) > off_max) off_max = int'(dom_off_delay[d][s]);
+        for (int i = p0; i < p1; i++) begin
+          if (seg_step[d][i] == ST_SEG_OFF) begin
+            c_lo = seg_cyc[d][i];
+            c_hi = ((i + 1 < p1) ? seg_cyc[d][i+1] : seg_cyc[d][i] + off_max + 3) + LOG_ARB;
+          end
+        end
+      end
+      EVT_RUNNING: begin
+        c_lo = seg_cyc[d][p1-1] - 1;
+        c_hi = seg_cyc[d][p1-1] + LOG_ARB + ((d < N_CORE) ? int'(core_qdelay[d]) + 4 : 1);
+      end
+      EVT_ABORT: begin
+        n_entry = 0;
+        for (int i = 0; entry_state(dom_kind(d), i) >= 0; i++) begin
+          st = entry_state(dom_kind(d), i);
+          for (int j = 0; entry_do(dom_kind(d), st, j) != ST_END; j++) n_entry++;
+          if (st == chain_abort[k]) break;
+        end
+        if (n_entry > 0 && p0 + n_entry < p1) begin
+          c_lo = seg_cyc[d][p0+n_entry-1] - 1;
+          c_hi = seg_cyc[d][p0+n_entry] + 1 + LOG_ARB;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
   task automatic seg_close(input int d, input logic to_off);
     string s;
     logic  found;
+    int    c_lo;
+    int    c_hi;
     found = 1'b0;
     if (seg_n[d] <= SEG_N) seq_chain(d, seg_from_off[d], to_off, found);
     seq_segments++;
@@ -741,8 +813,12 @@ module tb_top;
     end else begin
       for (int k = 0; k < chain_len; k++) begin
         for (int i = 0; i < 3 && exp_event(chain_scen[k], chain_abort[k], i) != EVT_NONE; i++) begin
-          if (exp_evt_n[d] < EVQ_N)
+          if (exp_evt_n[d] < EVQ_N) begin
             exp_evt[d][exp_evt_n[d]] = exp_event(chain_scen[k], chain_abort[k], i);
+            evt_window(d, k, exp_evt[d][exp_evt_n[d]], c_lo, c_hi);
+            exp_clo[d][exp_evt_n[d]] = c_lo;
+            exp_chi[d][exp_evt_n[d]] = c_hi;
+          end
           exp_evt_n[d]++;
         end
         seg_hook(d, k);

@@ -411,7 +411,9 @@ endtask
 // =============================================================================
 int dec_checked;
 
-// Pops every log entry into the observed codes of its source
+localparam int TIME_MASK = 32'h3_FFFF;
+
+// Pops every log entry into the observed codes and times of its source
 task automatic seq_log_drain();
   logic [31:0] data;
   int          n;
@@ -422,7 +424,10 @@ task automatic seq_log_drain();
     if (data[31]) begin
       src = int'(data[22:18]);
       if (src < N_DOM) begin
-        if (obs_evt_n[src] < EVQ_N) obs_evt[src][obs_evt_n[src]] = int'(data[27:24]);
+        if (obs_evt_n[src] < EVQ_N) begin
+          obs_evt[src][obs_evt_n[src]]  = int'(data[28:24]);
+          obs_time[src][obs_evt_n[src]] = int'(data[17:0]);
+        end
         obs_evt_n[src]++;
       end else begin
         check(1'b0, $sformatf("package event %0d logged by source %0d", data[27:24], src));
@@ -473,7 +478,12 @@ task automatic seqmon_finish(input string what, input int max_cycles);
   logic        ok;
   string       s_exp;
   string       s_obs;
-  spent = 0;
+  int          t_lo;
+  int          t_late;
+  int          t_span;
+  int          n_timed;
+  spent   = 0;
+  n_timed = 0;
   do begin
     open = 1'b0;
     for (int d = 0; d < N_DOM; d++) if (seg_n[d] > 0) open = 1'b1;
@@ -497,6 +507,14 @@ task automatic seqmon_finish(input string what, input int max_cycles);
     ok = (exp_evt_n[d] <= EVQ_N) && (obs_evt_n[d] <= EVQ_N);
     while (ok && (i < exp_evt_n[d] || j < obs_evt_n[d])) begin
       if (i < exp_evt_n[d] && j < obs_evt_n[d] && exp_evt[d][i] == obs_evt[d][j]) begin
+        t_lo   = ticks_by(exp_clo[d][i], 5);
+        t_late = (obs_time[d][j] - t_lo) & TIME_MASK;
+        t_span = (ticks_by(exp_chi[d][i], 2) - t_lo) & TIME_MASK;
+        check(t_late <= t_span, $sformatf(
+              "%s: dom %0d log entry %0d (code %0d) TIME %0d, pins allow NOW %0d to %0d (cycles %0d to %0d)",
+              what, d, j, obs_evt[d][j], obs_time[d][j], t_lo & TIME_MASK,
+              (t_lo + t_span) & TIME_MASK, exp_clo[d][i], exp_chi[d][i]));
+        if (t_late <= t_span) n_timed++;
         i++;
         j++;
       end else if (j < obs_evt_n[d] && dom_kind(d) == KIND_L2 && obs_evt[d][j] == EVT_ABORT) begin
@@ -516,53 +534,10 @@ task automatic seqmon_finish(input string what, input int max_cycles);
     check(ok, $sformatf("%s: dom %0d event log (%0d entries) matches its pin sequences", what, d,
                         obs_evt_n[d]));
   end
+  note($sformatf("%s: %0d log entries matched in code, source and TIME", what, n_timed));
 endtask
 
-// Decision check of one matched scenario k of a core segment. With the
-// policy registers unchanged from 200 cycles before the decision until
-// the wait ended, the wait seen at the pins (clock stop to save request, in
-// ticks) must be the model's for modes never, always and fixed delay.
+// Decision check of one matched scenario k, in the random test's model
 task automatic seg_hook(input int d, input int k);
-  int    p0;
-  int    p1;
-  int    t_gate;
-  int    t_end;
-  int    c_dec;
-  int    mode;
-  int    w;
-  logic  ended;
-  logic  woke;
-  if (!dec_chk_en || d >= N_CORE) return;
-  p0     = chain_pos[k];
-  p1     = chain_pos[k+1];
-  t_gate = -1;
-  t_end  = -1;
-  c_dec  = -1;
-  ended  = 1'b0;
-  woke   = 1'b0;
-  for (int i = p0; i < p1; i++) begin
-    if (seg_step[d][i] == ST_QREQ_1 && c_dec < 0) c_dec = seg_cyc[d][i];
-    if (seg_step[d][i] == ST_CLK_0 && t_gate < 0) t_gate = seg_tick[d][i];
-    else if (t_gate >= 0 && t_end < 0 && seg_step[d][i] == ST_SAVE_1) begin
-      t_end = seg_tick[d][i];
-      ended = 1'b1;
-    end else if (t_gate >= 0 && t_end < 0 && seg_step[d][i] == ST_CLK_1) begin
-      t_end = seg_tick[d][i];
-      woke  = 1'b1;
-    end
-  end
-  if (c_dec < 0 || t_gate < 0 || t_end < 0 || pol_write_cyc > c_dec - 200) return;
-  if ((ended ? seg_cyc[d][p1-1] : c_dec) < pol_write_cyc) return;
-  mode = int'((pol_mode >> (4 * (d / CORES_PER_CLUSTER))) & 16'h7);
-  if (mode != MODE_NEVER && mode != MODE_ALWAYS && mode != MODE_FIXED) return;
-  w = int'(dec_wait(mode_e'(mode), pol_fixed, 1'b0, 1'b0, 16'h0, 16'h0, 16'h0));
-  dec_checked++;
-  if (ended)
-    check(w != int'(WAIT_INF) && t_end - t_gate >= w - 1 && t_end - t_gate <= w + 1, $sformatf(
-          "core %0d decision at cycle %0d in mode %0d: wait %0d ticks, model %0d", d, c_dec, mode,
-          t_end - t_gate, w));
-  else if (woke)
-    check(w == int'(WAIT_INF) || t_end - t_gate <= w + 1, $sformatf(
-          "core %0d decision at cycle %0d in mode %0d: woken after %0d ticks of a %0d-tick wait",
-          d, c_dec, mode, t_end - t_gate, w));
+  if (dec_chk_en) dec_check(d, k);
 endtask
