@@ -261,17 +261,25 @@ localparam int AW_N = 32;
 logic     aw_inf;
 int       aw_n;
 int       aw_val [AW_N];
+int       aw_top [AW_N];
 
-task automatic aw_add(input int w);
-  if (w == int'(WAIT_INF)) begin
+// Waits lo to hi, WAIT_INF kept apart
+task automatic aw_add_range(input int lo, input int hi);
+  if (hi == int'(WAIT_INF)) begin
     aw_inf = 1'b1;
-    return;
+    hi     = hi - 1;
+    if (lo > hi) return;
   end
-  for (int i = 0; i < aw_n; i++) if (aw_val[i] == w) return;
+  for (int i = 0; i < aw_n; i++) if (aw_val[i] == lo && aw_top[i] == hi) return;
   if (aw_n < AW_N) begin
-    aw_val[aw_n] = w;
+    aw_val[aw_n] = lo;
+    aw_top[aw_n] = hi;
     aw_n++;
   end
+endtask
+
+task automatic aw_add(input int w);
+  aw_add_range(w, w);
 endtask
 
 // Core c's wake timer in cycles c0 to c1 (the event's cycle e): whether it
@@ -385,23 +393,147 @@ task automatic core_allowed(input int c, input int c_q, output logic exact_only)
 endtask
 
 function automatic logic aw_match(input int ticks);
-  for (int i = 0; i < aw_n; i++) if (ticks >= aw_val[i] - 1 && ticks <= aw_val[i] + 1) return 1'b1;
+  for (int i = 0; i < aw_n; i++) if (ticks >= aw_val[i] - 1 && ticks <= aw_top[i] + 1) return 1'b1;
   return 1'b0;
 endfunction
 
 function automatic int aw_max();
   int m;
   m = -1;
-  for (int i = 0; i < aw_n; i++) if (aw_val[i] > m) m = aw_val[i];
+  for (int i = 0; i < aw_n; i++) if (aw_top[i] > m) m = aw_top[i];
   return m;
 endfunction
 
 function automatic string aw_text();
   string s;
   s = aw_inf ? " inf" : "";
-  for (int i = 0; i < aw_n; i++) s = {s, $sformatf(" %0d", aw_val[i])};
+  for (int i = 0; i < aw_n; i++) begin
+    if (aw_val[i] == aw_top[i]) s = {s, $sformatf(" %0d", aw_val[i])};
+    else s = {s, $sformatf(" %0d-%0d", aw_val[i], aw_top[i])};
+  end
   return s;
 endfunction
+
+// =============================================================================
+// Cluster decisions
+// =============================================================================
+// A cluster event begins when the last of its cores goes idle, which lies
+// at most DEC_WINDOW cycles before that core's quiesce request, and the L2
+// decides before it stops its clock. The live dirty count, which the
+// break-even pass reads, is kept per cycle for that window.
+localparam int QREQ_N = 64;
+localparam int DIRTY_HIST = 16384;
+
+int               qreq_cyc   [N_CORE] [QREQ_N];
+int               qreq_n     [N_CORE];
+logic [DIRTY_W-1:0] dirty_hist [N_CLUSTER] [DIRTY_HIST];
+
+initial for (int c = 0; c < N_CORE; c++) qreq_n[c] = 0;
+
+always @(posedge i_clk) begin
+  logic [N_CORE-1:0] qreq_q;
+  #2;
+  for (int c = 0; c < N_CORE; c++) begin
+    if (!qreq_q[c] && o_core_quiesce_req[c]) begin
+      qreq_cyc[c][qreq_n[c]%QREQ_N] = cyc;
+      qreq_n[c]++;
+    end
+  end
+  for (int l = 0; l < N_CLUSTER; l++) dirty_hist[l][cyc%DIRTY_HIST] = l2_dirty[l];
+  qreq_q = o_core_quiesce_req;
+end
+
+// Latest quiesce request of core c at or before cycle x, -1 if none kept
+function automatic int qreq_before(input int c, input int x);
+  int best;
+  best = -1;
+  for (int i = 0; i < QREQ_N && i < qreq_n[c]; i++)
+  if (qreq_cyc[c][i] <= x && qreq_cyc[c][i] > best) best = qreq_cyc[c][i];
+  return best;
+endfunction
+
+task automatic l2_allowed(input int l, input int c_gate, output logic exact_only,
+                          output logic known);
+  int                 c0;
+  int                 c1;
+  int                 q;
+  int                 m0;
+  int                 m1;
+  int                 f0;
+  int                 f1;
+  int                 k0;
+  int                 k1;
+  int                 mode;
+  logic               may_arm;
+  logic               may_unarm;
+  logic               any_arm;
+  int                 r_lo;
+  int                 r_hi;
+  logic [DIRTY_W-1:0] d_lo;
+  logic [DIRTY_W-1:0] d_hi;
+  logic [15:0]        tbe_lo;
+  logic [15:0]        tbe_hi;
+  logic [ 7:0]        factor;
+  aw_inf     = 1'b0;
+  aw_n       = 0;
+  exact_only = 1'b1;
+  known      = 1'b0;
+  q          = -1;
+  for (int c = l * CORES_PER_CLUSTER; c < (l + 1) * CORES_PER_CLUSTER; c++) begin
+    if (qreq_before(c, c_gate) < 0) return;
+    if (qreq_before(c, c_gate) > q) q = qreq_before(c, c_gate);
+  end
+  c0 = q - DEC_WINDOW;
+  c1 = c_gate - 1;
+  if (cyc - c0 >= DIRTY_HIST - 8) return;
+  known = 1'b1;
+  d_lo  = l2_dirty[l];
+  d_hi  = l2_dirty[l];
+  for (int x = c0 - 4; x <= c1; x++) begin
+    if (dirty_hist[l][x%DIRTY_HIST] < d_lo) d_lo = dirty_hist[l][x%DIRTY_HIST];
+    if (dirty_hist[l][x%DIRTY_HIST] > d_hi) d_hi = dirty_hist[l][x%DIRTY_HIST];
+  end
+  any_arm = 1'b0;
+  for (int c = l * CORES_PER_CLUSTER; c < (l + 1) * CORES_PER_CLUSTER; c++) begin
+    timer_state(c, c0, c1, may_arm, may_unarm, r_lo, r_hi);
+    if (may_arm) any_arm = 1'b1;
+  end
+  dh_span(DH_MODE, c0, c1, m0, m1);
+  dh_span(DH_DELAY, c0, c1, f0, f1);
+  dh_span(DH_CTRL, c0, c1, k0, k1);
+  for (int im = m0; im <= m1; im++) begin
+    mode = int'((dh_val[DH_MODE][im] >> (4 * l)) & 32'h7);
+    case (mode)
+      MODE_ALWAYS: aw_add(0);
+      MODE_FIXED:  for (int jf = f0; jf <= f1; jf++) aw_add(int'(dh_val[DH_DELAY][jf][15:0]));
+      MODE_STORM: begin
+        aw_add(0);
+        aw_add(int'(WAIT_INF));
+        exact_only = 1'b0;
+      end
+      MODE_MAVG, MODE_TABLE: begin
+        exact_only = 1'b0;
+        aw_add(0);
+        if (mode == MODE_TABLE) begin
+          for (int jf = f0; jf <= f1; jf++) aw_add(int'(dh_val[DH_DELAY][jf][15:0]));
+          if (any_arm) aw_add(int'(WAIT_INF));
+        end else begin
+          for (int b = 0; b < be_n; b++) begin
+            if (be_cyc[b] > c1) break;
+            if (b + 1 < be_n && be_cyc[b+1] + COMMIT_SPAN < c0) continue;
+            tbe_lo = be_tbe(be_l2[b], int'(d_lo));
+            tbe_hi = be_tbe(be_l2[b], int'(d_hi));
+            for (int kf = k0; kf <= k1; kf++) begin
+              factor = dh_val[DH_CTRL][kf][23:16];
+              aw_add_range(int'(be_fallback(tbe_lo, factor)), int'(be_fallback(tbe_hi, factor)));
+            end
+          end
+        end
+      end
+      default: aw_add(int'(WAIT_INF));
+    endcase
+  end
+endtask
 
 // Cluster promotion: the L2 of core c's cluster stopped its clock in a
 // cycle from which the core's wait ends one or two cycles later
@@ -448,9 +580,11 @@ task automatic dec_check(input int d, input int k);
   int   w;
   logic ended;
   logic exact_only;
+  logic known;
+  int   c_gate;
   logic ok;
   string what;
-  if (d >= N_CORE) return;
+  if (d >= N_CORE + N_CLUSTER) return;
   p0 = chain_pos[k];
   p1 = chain_pos[k+1];
   if (!(chain_scen[k] == SC_ENTRY || chain_scen[k] == SC_ENTRY_EXIT ||
@@ -469,15 +603,24 @@ task automatic dec_check(input int d, input int k);
       c_end = seg_cyc[d][i];
     end
   end
-  if (c_q < 0 || t_gate < 0 || t_end < 0) return;
-  core_allowed(d, c_q, exact_only);
+  if (t_gate < 0 || t_end < 0) return;
+  if (d < N_CORE) begin
+    if (c_q < 0) return;
+    core_allowed(d, c_q, exact_only);
+    what = $sformatf("core %0d decision (quiesce request in cycle %0d)", d, c_q);
+  end else begin
+    c_gate = -1;
+    for (int i = p0; i < p1 && c_gate < 0; i++) if (seg_step[d][i] == ST_CLK_0) c_gate = seg_cyc[d][i];
+    l2_allowed(d - N_CORE, c_gate, exact_only, known);
+    if (!known) return;
+    what = $sformatf("L2 %0d decision (clock stopped in cycle %0d)", d - N_CORE, c_gate);
+  end
   w = t_end - t_gate;
   dec_checked++;
   if (!exact_only) dec_unsure++;
   else dec_exact++;
-  what = $sformatf("core %0d decision (quiesce request in cycle %0d)", d, c_q);
   if (ended) begin
-    ok = aw_match(w) || promoted_at(d, c_end);
+    ok = aw_match(w) || (d < N_CORE && promoted_at(d, c_end));
     check(ok, $sformatf("%s: waited %0d ticks, model allows%s", what, w, aw_text()));
   end else begin
     ok = aw_inf || w <= aw_max() + 1;
@@ -670,7 +813,7 @@ task automatic t_random(input int seed_n);
   i_core_irq = '0;
   requests_complete(what, 12000);
   seqmon_finish(what, 8000);
-  note($sformatf("%s: %0d core decisions checked against the model, %0d with one outcome per mode and %0d against the outcome set of the mode", what, dec_checked, dec_exact, dec_unsure));
+  note($sformatf("%s: %0d core and L2 decisions checked against the model, %0d with one outcome per mode and %0d against the outcome set of the mode", what, dec_checked, dec_exact, dec_unsure));
   reg_rd(R_DOM_FAULT, data);
   check_eq($sformatf("%s: no domain faulted", what), 32'h0, data);
 endtask
