@@ -350,9 +350,13 @@ task automatic core_allowed(input int c, input int c_q, output logic exact_only)
         MODE_ALWAYS: aw_add(0);
         MODE_FIXED:  aw_add(int'(fixed));
         MODE_STORM: begin
-          aw_add(0);
-          aw_add(int'(WAIT_INF));
-          exact_only = 1'b0;
+          if (storm_known(c_q)) begin
+            storm_allowed(c, c_q);
+          end else begin
+            aw_add(0);
+            aw_add(int'(WAIT_INF));
+            exact_only = 1'b0;
+          end
         end
         MODE_MAVG, MODE_TABLE: begin
           for (int b = 0; b < be_n; b++) begin
@@ -391,6 +395,10 @@ task automatic core_allowed(input int c, input int c_q, output logic exact_only)
     end
   end
 endtask
+
+function automatic logic aw_single();
+  return (aw_inf ? 1 : 0) + aw_n == 1 && (aw_inf || aw_val[0] == aw_top[0]);
+endfunction
 
 function automatic logic aw_match(input int ticks);
   for (int i = 0; i < aw_n; i++) if (ticks >= aw_val[i] - 1 && ticks <= aw_top[i] + 1) return 1'b1;
@@ -535,6 +543,136 @@ task automatic l2_allowed(input int l, input int c_gate, output logic exact_only
   end
 endtask
 
+// =============================================================================
+// Storm demotion of the cores
+// =============================================================================
+// rand_storm() restarts the storm interval at a known tick: with INTERVAL 1
+// every tick ends an interval, so two ticks later every count and flag is 0,
+// and INTERVAL I written away from a tick edge makes the intervals end on
+// the ticks base + I, base + 2I and so on. An interval ending on tick n ends
+// in the cycle in which the control domain sees n, the 3rd or 4th cycle
+// after its reference edge, and entries issued up to two cycles later still
+// count in it. A core entry is issued 3 to 45 cycles after its idle pin
+// rises and 5 to DEC_WINDOW cycles before its quiesce request, so an
+// interval holds at least the quiesce requests whose whole issue window lies
+// inside it and at most the idle rises whose issue window meets it.
+localparam int IDLE_N = 64;
+
+int   st_base;
+int   st_len;
+int   st_thresh;
+int   st_from_cyc;
+int   idle_cyc    [N_CORE] [IDLE_N];
+int   idle_n      [N_CORE];
+
+initial begin
+  st_from_cyc = -1;
+  for (int c = 0; c < N_CORE; c++) idle_n[c] = 0;
+end
+
+always @(posedge i_clk) begin
+  logic [N_CORE-1:0] idle_q;
+  #2;
+  for (int c = 0; c < N_CORE; c++) begin
+    if (!idle_q[c] && i_core_idle[c]) begin
+      idle_cyc[c][idle_n[c]%IDLE_N] = cyc;
+      idle_n[c]++;
+    end
+  end
+  idle_q = i_core_idle;
+end
+
+task automatic rand_storm();
+  int k0;
+  st_from_cyc = -1;
+  reg_wr(R_STORM, {8'h0, 8'(1 + rnd(4)), 16'h1});
+  k0 = model_ticks;
+  while (model_ticks < k0 + 3) @(posedge i_clk);
+  wait_cycles(10);
+  st_len    = 24 + rnd(64);
+  st_thresh = 1 + rnd(4);
+  st_base   = model_ticks;
+  reg_wr(R_STORM, {8'h0, 8'(st_thresh), 16'(st_len)});
+  check(model_ticks == st_base, "storm interval written away from a tick edge");
+  st_from_cyc = cyc;
+endtask
+
+// Cycle range in which the interval ending on tick base + j * len ends;
+// -1 when that tick has not come yet
+task automatic st_end(input int j, output int e_lo, output int e_hi);
+  int n;
+  n = st_base + j * st_len;
+  if (j <= 0) begin
+    e_lo = st_from_cyc;
+    e_hi = st_from_cyc;
+  end else if (n > model_ticks) begin
+    e_lo = -1;
+    e_hi = -1;
+  end else begin
+    e_lo = tick_cyc[n%TICK_HIST] + 3;
+    e_hi = tick_cyc[n%TICK_HIST] + 4;
+  end
+endtask
+
+// Entries of core c that may and that must have been counted in interval j
+// (the one that ends on tick base + j * len)
+task automatic st_count(input int c, input int j, output int n_lo, output int n_hi);
+  int s_lo;
+  int s_hi;
+  int e_lo;
+  int e_hi;
+  int x;
+  st_end(j - 1, s_lo, s_hi);
+  st_end(j, e_lo, e_hi);
+  n_lo = 0;
+  n_hi = 0;
+  for (int i = 0; i < QREQ_N && i < qreq_n[c]; i++) begin
+    x = qreq_cyc[c][i];
+    if (x - DEC_WINDOW >= s_hi + 3 && x - 5 <= e_lo + 2) n_lo++;
+  end
+  for (int i = 0; i < IDLE_N && i < idle_n[c]; i++) begin
+    x = idle_cyc[c][i];
+    if (x + 45 >= s_lo + 3 && (e_hi < 0 || x + 3 <= e_hi + 2)) n_hi++;
+  end
+endtask
+
+// Storm outcomes of a core decision with its quiesce request in cycle c_q;
+// returns 0 when the window is outside the known intervals
+function automatic logic storm_known(input int c_q);
+  return st_from_cyc >= 0 && c_q - 34 > st_from_cyc + 8;
+endfunction
+
+task automatic storm_allowed(input int c, input int c_q);
+  int e_lo;
+  int e_hi;
+  int s_lo;
+  int s_hi;
+  int n_lo;
+  int n_hi;
+  int j;
+  // Intervals the entry may belong to
+  j = 0;
+  forever begin
+    st_end(j, e_lo, e_hi);
+    if (e_lo < 0 || e_hi + 2 >= c_q - 34) break;
+    j++;
+  end
+  forever begin
+    st_end(j - 1, s_lo, s_hi);
+    if (j > 0 && s_lo + 3 > c_q - 5) break;
+    if (j == 0) begin
+      aw_add(0);
+    end else begin
+      st_count(c, j - 1, n_lo, n_hi);
+      if (n_hi >= st_thresh) aw_add(int'(WAIT_INF));
+      if (n_lo < st_thresh) aw_add(0);
+    end
+    st_end(j, e_lo, e_hi);
+    if (e_lo < 0 || e_lo + 3 > c_q - 5) break;
+    j++;
+  end
+endtask
+
 // Cluster promotion: the L2 of core c's cluster stopped its clock in a
 // cycle from which the core's wait ends one or two cycles later
 localparam int PROMO_N = 64;
@@ -617,8 +755,8 @@ task automatic dec_check(input int d, input int k);
   end
   w = t_end - t_gate;
   dec_checked++;
-  if (!exact_only) dec_unsure++;
-  else dec_exact++;
+  if (exact_only && aw_single()) dec_exact++;
+  else dec_unsure++;
   if (ended) begin
     ok = aw_match(w) || (d < N_CORE && promoted_at(d, c_end));
     check(ok, $sformatf("%s: waited %0d ticks, model allows%s", what, w, aw_text()));
@@ -731,6 +869,7 @@ task automatic t_random(input int seed_n);
   wb_en     = 1'b1;
   reg_wr(R_TIMEOUT0, {16'h0400, 16'h0100});
   rand_policy();
+  rand_storm();
   for (int k = 0; k < N_PLL; k++) pst_req[k] = 3'(2 + rnd(6));
   pstate_write(what);
   wake_cores(16'hFFFE, what);
@@ -793,7 +932,10 @@ task automatic t_random(input int seed_n);
         for (int k = 0; k < N_PLL; k++) if (rnd(2) == 0) pst_req[k] = 3'(rnd(N_PSTATE));
         pstate_write(what);
       end
-      10: rand_policy();
+      10: begin
+        rand_policy();
+        if (rnd(2) == 0) rand_storm();
+      end
       default: rand_coef();
     endcase
     wait_drain(rnd(600));
@@ -813,7 +955,7 @@ task automatic t_random(input int seed_n);
   i_core_irq = '0;
   requests_complete(what, 12000);
   seqmon_finish(what, 8000);
-  note($sformatf("%s: %0d core and L2 decisions checked against the model, %0d with one outcome per mode and %0d against the outcome set of the mode", what, dec_checked, dec_exact, dec_unsure));
+  note($sformatf("%s: %0d core and L2 decisions checked against the model, %0d with a single allowed outcome", what, dec_checked, dec_exact));
   reg_rd(R_DOM_FAULT, data);
   check_eq($sformatf("%s: no domain faulted", what), 32'h0, data);
 endtask
