@@ -466,9 +466,17 @@ task automatic seqmon_start(input string what);
   seqmon_en    = 1'b1;
 endtask
 
+// An abort may leave no step at the pins: an L2 woken in its hold step, and
+// a core woken in N_QUIESCE while its request still waits for the previous
+// acknowledge to fall.
+function automatic logic abort_free(input int d, input int code);
+  return code == EVT_ABORT && (dom_kind(d) == KIND_L2 || dom_kind(d) == KIND_CORE);
+endfunction
+
 // Waits for every segment to close, then compares the event log of each
-// domain with the codes of its matched scenarios. An L2 may log ABORT with
-// no step at its pins, for a wake in its hold step.
+// domain with the codes and times of its matched scenarios. An ABORT of a
+// kind that may abort without a pin step, and whose time does not fit the
+// next expected ABORT, is taken for such an abort.
 task automatic seqmon_finish(input string what, input int max_cycles);
   logic        open;
   int          spent;
@@ -510,6 +518,9 @@ task automatic seqmon_finish(input string what, input int max_cycles);
         t_lo   = ticks_by(exp_clo[d][i], 5);
         t_late = (obs_time[d][j] - t_lo) & TIME_MASK;
         t_span = (ticks_by(exp_chi[d][i], 2) - t_lo) & TIME_MASK;
+      end
+      if (i < exp_evt_n[d] && j < obs_evt_n[d] && exp_evt[d][i] == obs_evt[d][j] &&
+          (t_late <= t_span || !abort_free(d, obs_evt[d][j]))) begin
         check(t_late <= t_span, $sformatf(
               "%s: dom %0d log entry %0d (code %0d) TIME %0d, pins allow NOW %0d to %0d (cycles %0d to %0d)",
               what, d, j, obs_evt[d][j], obs_time[d][j], t_lo & TIME_MASK,
@@ -517,7 +528,7 @@ task automatic seqmon_finish(input string what, input int max_cycles);
         if (t_late <= t_span) n_timed++;
         i++;
         j++;
-      end else if (j < obs_evt_n[d] && dom_kind(d) == KIND_L2 && obs_evt[d][j] == EVT_ABORT) begin
+      end else if (j < obs_evt_n[d] && abort_free(d, obs_evt[d][j])) begin
         j++;
       end else begin
         ok = 1'b0;

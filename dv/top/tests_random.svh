@@ -842,10 +842,10 @@ endtask
 // =============================================================================
 // Every round picks one action: idle or wake of random cores, all 16 cores
 // idle or woken in one cycle, wake timers, device and external wakes,
-// P-state requests, policy and coefficient changes, with random model
-// delays throughout. Invariant checkers, the wake bound, the sequence
-// monitor with its event log comparison, and the decision check of the
-// modes the model predicts exactly (never, always, fixed delay) are on.
+// P-state requests, policy, storm and coefficient changes, with random model
+// delays throughout. Invariant checkers, the per-wake bound, the sequence
+// monitor with its event log comparison in code, source and time, and the
+// decision check of every core and L2 decision are on.
 task automatic t_random(input int seed_n);
   string             what;
   int                rounds;
