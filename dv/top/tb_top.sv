@@ -790,6 +790,11 @@ module tb_top;
           c_lo = seg_cyc[d][p0+n_entry-1] - 1;
           c_hi = seg_cyc[d][p0+n_entry] + 1 + LOG_ARB;
         end
+        // A domain with children that has saved waits in N_ISO, with its
+        // pins as in RUN, until every child is off, and a wake there logs
+        // ABORT with no step at its pins. Its steps then read as an abort in
+        // N_SAVE, so the ABORT may come at any time before the next step.
+        if (chain_abort[k] == SEQ_N_SAVE && dom_kind(d) != KIND_CORE) c_hi = -1;
       end
       default: ;
     endcase

@@ -487,6 +487,7 @@ task automatic seqmon_finish(input string what, input int max_cycles);
   string       s_exp;
   string       s_obs;
   int          t_lo;
+  int          c_hi;
   int          t_late;
   int          t_span;
   int          n_timed;
@@ -515,16 +516,19 @@ task automatic seqmon_finish(input string what, input int max_cycles);
     ok = (exp_evt_n[d] <= EVQ_N) && (obs_evt_n[d] <= EVQ_N);
     while (ok && (i < exp_evt_n[d] || j < obs_evt_n[d])) begin
       if (i < exp_evt_n[d] && j < obs_evt_n[d] && exp_evt[d][i] == obs_evt[d][j]) begin
-        t_lo   = ticks_by(exp_clo[d][i], 5);
+        t_lo = ticks_by(exp_clo[d][i], 5);
+        if (exp_chi[d][i] >= 0) c_hi = exp_chi[d][i];
+        else if (i + 1 < exp_evt_n[d] && i + 1 < EVQ_N) c_hi = exp_clo[d][i+1] + LOG_ARB;
+        else c_hi = cyc;
         t_late = (obs_time[d][j] - t_lo) & TIME_MASK;
-        t_span = (ticks_by(exp_chi[d][i], 2) - t_lo) & TIME_MASK;
+        t_span = (ticks_by(c_hi, 2) - t_lo) & TIME_MASK;
       end
       if (i < exp_evt_n[d] && j < obs_evt_n[d] && exp_evt[d][i] == obs_evt[d][j] &&
           (t_late <= t_span || !abort_free(d, obs_evt[d][j]))) begin
         check(t_late <= t_span, $sformatf(
               "%s: dom %0d log entry %0d (code %0d) TIME %0d, pins allow NOW %0d to %0d (cycles %0d to %0d)",
               what, d, j, obs_evt[d][j], obs_time[d][j], t_lo & TIME_MASK,
-              (t_lo + t_span) & TIME_MASK, exp_clo[d][i], exp_chi[d][i]));
+              (t_lo + t_span) & TIME_MASK, exp_clo[d][i], c_hi));
         if (t_late <= t_span) n_timed++;
         i++;
         j++;

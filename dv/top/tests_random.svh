@@ -617,6 +617,7 @@ endtask
 // Entries of core c that may and that must have been counted in interval j
 // (the one that ends on tick base + j * len)
 task automatic st_count(input int c, input int j, output int n_lo, output int n_hi);
+  int n_q;
   int s_lo;
   int s_hi;
   int e_lo;
@@ -626,14 +627,19 @@ task automatic st_count(input int c, input int j, output int n_lo, output int n_
   st_end(j, e_lo, e_hi);
   n_lo = 0;
   n_hi = 0;
+  n_q = 0;
   for (int i = 0; i < QREQ_N && i < qreq_n[c]; i++) begin
     x = qreq_cyc[c][i];
     if (x - DEC_WINDOW >= s_hi + 3 && x - 5 <= e_lo + 2) n_lo++;
+    if (x - 5 >= s_lo + 3 && (e_hi < 0 || x - DEC_WINDOW <= e_hi + 2)) n_q++;
   end
   for (int i = 0; i < IDLE_N && i < idle_n[c]; i++) begin
     x = idle_cyc[c][i];
     if (x + 45 >= s_lo + 3 && (e_hi < 0 || x + 3 <= e_hi + 2)) n_hi++;
   end
+  // A core whose wake went away before it left WFI enters again with no
+  // idle rise at its pin, so its quiesce requests also bound the count
+  if (n_q > n_hi) n_hi = n_q;
 endtask
 
 // Storm outcomes of a core decision with its quiesce request in cycle c_q;
