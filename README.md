@@ -125,6 +125,7 @@ the Verilator runs of the named tests.
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make test` (`cap_step`, `cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
 | Package exit overhead beyond model delays, per wake source: interrupt / device / external / timer / APB / control reset | none | 39 / 32 / 39 / 48 / 13 / 53 cycles | `make test` (`pkg_wake_*`) |
+| Random top-level regression, seeds 100 to 159 of 60 rounds, on the tree before the last two fixes of the random test's model | none | 16 of the 45 seeds finished by the time of writing passed | `make soak` |
 
 The capping figures use windows of 256 ticks with the testbench's regulator
 slew and PLL lock times, and the package exit overhead is taken as twice the
@@ -169,10 +170,38 @@ equivalent ones are waived and 8 are known survivors.
   those fixes). Placement was not rerun on the final tree. Before placement
   the slow corner shows -718 ps of setup slack on unbuffered high-fanout
   nets, which the flow's repair steps buffer.
-- The top-level random regression checks decisions only in the modes the
-  decision model predicts exactly (never, always, fixed delay), compares
-  the event log per domain in order but not its time stamps, and bounds
-  each wake by a flat 4,000 cycles rather than the specification's formula.
+- The top-level random regression checks every core and L2 decision in
+  every policy mode, but it does not follow the moving averages, bin
+  histories, pattern tables and choosers of the idle monitor and predictor,
+  nor the storm flags of the cluster contexts. Where a decision depends on
+  them (moving-average and table mode without an armed timer, storm mode of
+  an L2), the wait is checked against the waits the mode can give: 0 or the
+  fallback wait, 0 or the fixed delay, 0 or infinite. Timer events in
+  moving-average and table mode, storm demotion of the cores and the other
+  modes are checked against one outcome, or against the outcomes of both
+  values where a policy, storm or coefficient write lands in the decision's
+  window. The per-wake bound allows 6 controller cycles for each regulator
+  or PLL handshake that a wake waits on, a figure the specification does
+  not give.
+- `make soak SOAK_SEEDS=60` ran on the tree before the last commit of the
+  random test and had not finished all seeds when the table was written.
+  The failing seeds fall in four cases. Seeds 100, 103, 106, 122, 123, 126,
+  137, 139, 140 and 143 show the acknowledge-follows-request report of `rand_s1` and
+  `rand_s2` (a quiesce or save acknowledge under random model delays), not
+  yet triaged. Seeds 100, 105, 107, 110, 111, 112, 116, 118, 119, 120, 122,
+  126, 130, 132, 133, 134, 137, 139, 141 and 145 show an L2 ABORT log entry outside its time window: an L2 that
+  has saved waits in N_ISO with its pins as in RUN until its cores are off,
+  and a wake there logs ABORT with no pin step, which the test read as an
+  abort in N_SAVE. The test's model now allows that ABORT up to the next
+  step. Seeds 108, 117 and 131 show a core storm-mode decision for which
+  the model allowed no outcome: a core whose wake went away before it left
+  WFI enters again with no idle rise at its pin, and the storm count's upper
+  bound now also counts quiesce requests. These two model fixes were run in
+  Icarus only. Seeds 112, 115, 118 and 139 show an L2 step segment that matches
+  no scenario of the sequence model (for example `iso+ rst_n- clk_en-
+  seg_off` from running), because the sequence monitor closes a segment
+  while an L2 waits in N_ISO with its pins as in RUN. That monitor
+  limitation is not fixed.
 - In the Icarus runs, the capping tests replay every loop step on the model
   over one limit step but leave the settling and overshoot targets to
   Verilator, and the package race and APB sweeps take every sixth or fourth
