@@ -125,7 +125,7 @@ the Verilator runs of the named tests.
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make test` (`cap_step`, `cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
 | Package exit overhead beyond model delays, per wake source: interrupt / device / external / timer / APB / control reset | none | 39 / 32 / 39 / 48 / 13 / 53 cycles | `make test` (`pkg_wake_*`) |
-| Random top-level regression, seeds 100 to 159 of 60 rounds, on the tree before the last two fixes of the random test's model | none | 16 of the 45 seeds finished by the time of writing passed | `make soak` |
+| Random top-level regression, seeds 100 to 159 of 60 rounds, on the tree before the last two fixes of the random test's model | none | 23 of 60 seeds passed | `make soak` |
 
 The capping figures use windows of 256 ticks with the testbench's regulator
 slew and PLL lock times, and the package exit overhead is taken as twice the
@@ -184,20 +184,19 @@ equivalent ones are waived and 8 are known survivors.
   or PLL handshake that a wake waits on, a figure the specification does
   not give.
 - `make soak SOAK_SEEDS=60` ran on the tree before the last commit of the
-  random test and had not finished all seeds when the table was written.
-  The failing seeds fall in four cases. Seeds 100, 103, 106, 122, 123, 126,
-  137, 139, 140 and 143 show the acknowledge-follows-request report of `rand_s1` and
+  random test. The failing seeds fall in four cases. Seeds 100, 103, 106, 122, 123, 126,
+  137, 139, 140, 143, 146, 148 and 153 show the acknowledge-follows-request report of `rand_s1` and
   `rand_s2` (a quiesce or save acknowledge under random model delays), not
   yet triaged. Seeds 100, 105, 107, 110, 111, 112, 116, 118, 119, 120, 122,
-  126, 130, 132, 133, 134, 137, 139, 141 and 145 show an L2 ABORT log entry outside its time window: an L2 that
+  126, 130, 132, 133, 134, 137, 139, 141, 145, 149, 153, 154 and 156 show an L2 ABORT log entry outside its time window: an L2 that
   has saved waits in N_ISO with its pins as in RUN until its cores are off,
   and a wake there logs ABORT with no pin step, which the test read as an
   abort in N_SAVE. The test's model now allows that ABORT up to the next
-  step. Seeds 108, 117 and 131 show a core storm-mode decision for which
+  step. Seeds 108, 117, 131 and 151 show a core storm-mode decision for which
   the model allowed no outcome: a core whose wake went away before it left
   WFI enters again with no idle rise at its pin, and the storm count's upper
   bound now also counts quiesce requests. These two model fixes were run in
-  Icarus only. Seeds 112, 115, 118 and 139 show an L2 step segment that matches
+  Icarus only. Seeds 112, 115, 118, 139 and 144 show an L2 step segment that matches
   no scenario of the sequence model (for example `iso+ rst_n- clk_en-
   seg_off` from running), because the sequence monitor closes a segment
   while an L2 waits in N_ISO with its pins as in RUN. That monitor
