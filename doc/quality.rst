@@ -240,11 +240,8 @@ The figures below were obtained with ``make quality`` on the 40,000-tick
 prefixes at 120 cycles per tick, with the policy settings above, on the
 predictor with the fixed-delay fallback and the chooser. Every run passed its
 checks (section Checks). Energies are in eu, and the ratios are to the
-oracle. The whole traces at the nominal 480 cycles per tick
-(``dv/quality/run_quality.sh build/qual-nominal 480 0``) were started for
-this design but did not finish on the shared build machine, and were not
-started again, so no figure here comes from them. Each whole trace takes
-between 38 and 144 million control cycles at that rate.
+oracle. Figures from the whole traces at the nominal rate are given in
+section Whole traces at the nominal rate.
 
 ========  ===========  ===========  ===========  =======  =======  ===========  ===========
 Family    Table        Fixed delay  Oracle       Table    Fixed    Within 10%   Table not
@@ -299,6 +296,35 @@ loss only decrements its chooser counter, and a few short events in a storm
 are gated before the counter vetoes them. On the timer family the exact
 deadlines keep every short timer event clock gated, so the L2s switched off
 71 times and flushed 706,890 lines, against 105 and 2,351,017 in fixed-delay
+mode.
+
+Whole traces at the nominal rate
+--------------------------------
+
+The whole bursty and timer traces were replayed at the nominal 480 control
+cycles per tick with ``dv/quality/run_quality.sh build/qual-nominal 480 0``,
+with the policy settings above, on the same design. Each whole trace takes
+between 38 and 144 million control cycles at that rate. The bimodal and
+uniform runs were stopped unfinished after about 70 minutes of processor
+time each on the shared build machine, so those two families have no
+figure at the nominal rate. The measurement window runs from trace tick 1000
+to the end of the trace. Both finished runs passed their checks.
+
+The results are given in the table below, with energies in eu.
+
+========  =============  =============  ===========  =======  =======  ===========  ===========
+Family    Table          Fixed delay    Oracle       Table    Fixed    Within 10%   Table not
+                                                     ratio    ratio                 above fixed
+========  =============  =============  ===========  =======  =======  ===========  ===========
+bursty    454,277,934    454,112,214    453,450,509  1.0018   1.0015   met          missed
+timer     970,840,871    1,012,583,997  961,361,633  1.0099   1.0533   met          met
+========  =============  =============  ===========  =======  =======  ===========  ===========
+
+At the nominal rate table mode uses 0.036% more energy than fixed-delay mode
+on the bursty family, against 0.15% on the prefix at 120 cycles per tick, so
+the bursty miss stands at both rates. Again the loss is on the cores, which
+switched off 107 times against 84 in fixed-delay mode, while the L2s spent
+the same. On the timer family table mode uses 4.1% less than fixed-delay
 mode.
 
 Storm-demotion veto

@@ -134,6 +134,8 @@ the Verilator runs of the named tests.
 | Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.3 / +0.5 / +1.6 / +1.1 % | `make quality` |
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.3 / +2.0 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.3 / +0.15 / -0.4 / -2.8 %, missed on bursty | `make quality` |
+| Decision quality on whole traces at 480 cycles per tick, table mode energy over the oracle's: bursty / timer | within 10 % on every family | +0.18 / +0.99 % (bimodal and uniform not finished) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
+| Decision quality on whole traces at 480 cycles per tick, table mode energy over fixed-delay mode's: bursty / timer | no worse on any family | +0.036 / -4.1 %, missed on bursty | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
 | RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | partial, 99.7 / 99.4 % of the 1447 lines and 794 branches of the 27 files that 13 unit testbenches reach, `pnc_sensor` and `pnc_top` not measured | `make coverage` (its builds and runs of 13 unit testbenches, see below) |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make test` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make test` (`cap_step`, `cap_step_reset_limit`) |
@@ -145,9 +147,9 @@ The capping figures use windows of 256 ticks with the testbench's regulator
 slew and PLL lock times, and the package exit overhead is taken as twice the
 elapsed time at one model delay less the time at twice that delay.
 
-The suite runs 17 unit testbenches and 54 top-level tests in both
-simulators (`make test`: 134 runs passed, and the 8 runs of the known failures
-below failed). `make mutants` runs 58 one-line faults: 48 are killed, 2
+The suite runs 17 unit testbenches and 55 top-level tests in both
+simulators (`make test`: 144 runs passed, none failed, and
+`dv/known_failures.txt` lists no test). `make mutants` runs 58 one-line faults: 48 are killed, 2
 equivalent ones are waived and 8 are known survivors.
 
 Coverage per RTL file is given in the table below, from the `make coverage`
@@ -195,31 +197,19 @@ The test plan's cover points are not collected.
 
 ## Known issues
 
-- In Verilator, `rand_s1` and `rand_s2` failed on a checker rule stricter
-  than the interface: a model may raise the acknowledge of a withdrawn quiesce
-  or save request in the first cycle in which the request reads low. The
-  interface now states this and the checker accepts that cycle. Both pass in
-  Icarus and stay listed until they have run again in Verilator.
-- In Verilator, `pkg_wake_race` and `pkg_apb_stop` failed because the
-  testbench's package step recorder filled during their long sweeps and
-  dropped every later clock stop. The design counted each sleep correctly.
-  Each sweep run now starts on an empty recorder, and every check that
-  searches a recorder that has dropped a step fails. Both tests pass in
-  Icarus and stay listed until the full Verilator sweeps have run again.
 - Decision quality misses "no worse than fixed-delay mode" on the bursty
-  family by 0.15 % after two redesigns of table mode (the fixed-delay
-  fallback with a per-context chooser, kept, and a storm-demotion veto,
-  which changed no figure and was reverted). The loss is on core events
-  gated at once at the start of a storm, before demotion takes effect. The
-  figures come from 40,000-tick prefixes at 120 cycles per tick; the whole
-  traces at the nominal 480 cycles per tick have not been replayed to the
-  end. The energy model and both attempts are in `doc/quality.rst`.
+  family after two redesigns of table mode (the fixed-delay fallback with a
+  per-context chooser, kept, and a storm-demotion veto, which changed no
+  figure and was reverted): by 0.15 % on the 40,000-tick prefix at 120
+  cycles per tick and by 0.036 % on the whole trace at the nominal 480
+  cycles per tick. The loss is on core events gated at once at the start of
+  a storm, before demotion takes effect. Of the whole traces at the nominal
+  rate only bursty and timer were replayed to the end; the bimodal and
+  uniform runs were stopped unfinished. The energy model, both attempts and
+  the runs are in `doc/quality.rst`.
 - No port presets NOW, so `pkg_timer_wrap` reaches the wrap of the time
   base through a testbench force on the always-on Gray count, with the
-  one-step assertions of the time base off while the jump crosses. It
-  passes in Icarus. Its Verilator run has not been made, so it stays in
-  `dv/known_failures.txt`. The force and the assertion control were
-  checked in Verilator on a small example only.
+  one-step assertions of the time base off while the jump crosses.
 - Mutants M04 and M08 (reset values masked after reset) and M33, M34, M37
   and M38 (reset values and the result index of the estimation update
   pipeline) survive and are listed as known survivors. Their statuses give
