@@ -56,7 +56,7 @@ elab:
 # Synthesis for area (ASAP7)
 # -----------------------------------------------------------------------------
 ORFS       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-             WORK_HOME=$(CURDIR)/$(BUILD)/orfs NUM_CORES=$(shell nproc)
+             WORK_HOME=$(CURDIR)/$(BUILD)/orfs NUM_CORES=4
 ORFS_OUT   = $(BUILD)/orfs/results/asap7/pnc_top/base
 
 synth:

@@ -31,3 +31,4 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION    = 45
 export PLACE_DENSITY       = 0.55
+export PDN_TCL             = $(SYN_ROOT)/pdn.tcl
