@@ -78,9 +78,16 @@ place: synth
 	STA_LIBS="$$(sed -n 's/^WC_NLDM_LIB_FILES: //p' $(BUILD)/orfs/libs.txt) $$(sed -n 's/^ADDITIONAL_LIBS: //p' $(BUILD)/orfs/libs.txt)" \
 	RESULTS_DIR=$(ORFS_OUT) openroad -exit syn/place_sta.tcl | tee $(BUILD)/orfs/place_sta.txt | grep -E "^worst|^tns"
 
-# The whole stock flow to a routed block
+# The whole flow to a routed block, then timing of each corner with the
+# extracted parasitics
+ORFS_LOGS  = $(BUILD)/orfs/logs/asap7/pnc_top/base
+
 pnr:
 	$(ORFS) finish
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/route_sta.tcl RUN_LOG_NAME_STEM=route_sta >/dev/null
+	grep "DRT-0199" $(ORFS_LOGS)/5_2_route.log | tail -1
+	grep -E "^(unrouted|corner|setup|hold|Design area)" $(ORFS_LOGS)/route_sta.log
+	grep -q "^Design area" $(ORFS_LOGS)/route_sta.log
 
 # -----------------------------------------------------------------------------
 # Mutants: one-line faults of dv/mutants/table.tsv against their tests
