@@ -98,7 +98,7 @@ Verible and Python 3 with NumPy.
 | `make soak` | More seeds of the random top-level regression in Verilator (outside CI) |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and timing of the netlist at both corners |
 | `make place` | Synthesis and placement with the flow's repair steps, then slow-corner timing with placement parasitics |
-| `make pnr` | The whole flow to a routed block (not run for this release) |
+| `make pnr` | The whole flow to a routed block, then setup and hold timing at both corners with the extracted parasitics, unrouted nets and router DRC count |
 
 Tests named in `dv/known_failures.txt` still run in `make test`. Their
 failure is reported and does not fail the suite.
@@ -112,6 +112,8 @@ the Verilator runs of the named tests.
 |---|---|---|---|
 | Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 15,894 um^2 | `make synth` |
 | Worst slack at 480 MHz, slow corner, placed, ideal clocks: setup / hold | not negative | +33 / +34 ps (see known issues) | `make place` |
+| Worst slack at 480 MHz after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | -150 / +47 ps, +897 / -0.9 ps (see known issues) | `make pnr`, stopped after clock-tree synthesis (`STA_STAGE=4_cts`) |
+| Block after clock-tree synthesis: standard cells and macros, cell count | none | 17,457 um^2 at 49 % utilization, 116,385 cells and 12 macros | `make pnr`, stopped after clock-tree synthesis |
 | Wake from clock gate to clock enable, L2 running and L2 clock gated | at most 6 cycles | 3 and 3 cycles | `make test` (`lat_clkgate`) |
 | Wake from clock gate to clock enable with the idle P-state enabled | at most 6 cycles | 3 cycles, no relock | `make test` (`dvfs_dr1`) |
 | Controller overhead of a power-gated core exit beyond model delays, L2 running / L2 off / L2 and LLC off / L2, LLC and fabric off, rails at the top VID | at most 40 cycles | 14 / 22 / 30 / 38 cycles | `make test` (`lat_exit`) |
@@ -177,5 +179,20 @@ equivalent ones are waived and 8 are known survivors.
   over one limit step but leave the settling and overshoot targets to
   Verilator, and the package race and APB sweeps take every sixth or fourth
   offset; `dv/top/tests.list` states each reduction.
-- `make pnr` (routing, both corners, gate-level simulation) has not been
-  run. No coverage or formal target exists yet.
+- `make pnr` was stopped in global routing, so no routed figure exists.
+  The whole block is about 116,000 cells, too large to route in the time
+  available. Past 40,000 cells the layout may run at reduced sizes or unit
+  by unit, and neither has been run.
+  The power grid reaches every macro (`check_power_grid` on the placed
+  block). After clock-tree synthesis the clock insertion delay reaches
+  about 520 ps at the slow corner. The inputs carry a minimum delay of 0, so
+  hold repair inserts delay buffers on input paths (17,599 hold buffers in
+  the block), and those chains cost setup at the slow corner. The worst
+  path runs from `i_sensor_valid[15]` to `u_sensor.o_sensor_stale[15]`
+  (-150 ps) through 32 hold buffers and a carry chain, and paths from
+  `i_paddr[8]` to the `u_regs.o_cfg` registers follow (-89 ps). Both start
+  at an input port that feeds logic directly. The worst fast-corner hold path
+  runs from `u_idle_mon.o_evt_hist[1]` to the address of
+  `u_predict.u_table.g_ram[3]` (-0.9 ps).
+  Gate-level simulation has not been run. No coverage or formal target
+  exists yet.
