@@ -81,11 +81,13 @@ place: synth
 # The whole flow to a routed block, then timing of each corner with the
 # extracted parasitics
 ORFS_LOGS  = $(BUILD)/orfs/logs/asap7/pnc_top/base
+ORFS_RPT   = $(BUILD)/orfs/reports/asap7/pnc_top/base
 
 pnr:
 	$(ORFS) finish
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/route_sta.tcl RUN_LOG_NAME_STEM=route_sta >/dev/null
-	grep "DRT-0199" $(ORFS_LOGS)/5_2_route.log | tail -1
+	test -f $(ORFS_RPT)/5_route_drc.rpt
+	echo "router DRC violations $$(grep -c 'violation type' $(ORFS_RPT)/5_route_drc.rpt)"
 	grep -E "^(unrouted|corner|setup|hold|Design area)" $(ORFS_LOGS)/route_sta.log
 	grep -q "^Design area" $(ORFS_LOGS)/route_sta.log
 
