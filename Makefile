@@ -56,7 +56,7 @@ elab:
 # Synthesis for area (ASAP7)
 # -----------------------------------------------------------------------------
 ORFS       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-             WORK_HOME=$(CURDIR)/$(BUILD)/orfs NUM_CORES=$(shell nproc)
+             WORK_HOME=$(CURDIR)/$(BUILD)/orfs NUM_CORES=4
 ORFS_OUT   = $(BUILD)/orfs/results/asap7/pnc_top/base
 
 synth:
@@ -78,9 +78,18 @@ place: synth
 	STA_LIBS="$$(sed -n 's/^WC_NLDM_LIB_FILES: //p' $(BUILD)/orfs/libs.txt) $$(sed -n 's/^ADDITIONAL_LIBS: //p' $(BUILD)/orfs/libs.txt)" \
 	RESULTS_DIR=$(ORFS_OUT) openroad -exit syn/place_sta.tcl | tee $(BUILD)/orfs/place_sta.txt | grep -E "^worst|^tns"
 
-# The whole stock flow to a routed block
+# The whole flow to a routed block, then timing of each corner with the
+# extracted parasitics
+ORFS_LOGS  = $(BUILD)/orfs/logs/asap7/pnc_top/base
+ORFS_RPT   = $(BUILD)/orfs/reports/asap7/pnc_top/base
+
 pnr:
 	$(ORFS) finish
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/route_sta.tcl RUN_LOG_NAME_STEM=route_sta >/dev/null
+	test -f $(ORFS_RPT)/5_route_drc.rpt
+	echo "router DRC violations $$(grep -c 'violation type' $(ORFS_RPT)/5_route_drc.rpt)"
+	grep -E "^(unrouted|corner|setup|hold|Design area)" $(ORFS_LOGS)/route_sta.log
+	grep -q "^Design area" $(ORFS_LOGS)/route_sta.log
 
 # -----------------------------------------------------------------------------
 # Mutants: one-line faults of dv/mutants/table.tsv against their tests
