@@ -967,6 +967,8 @@ module tb_top;
   `PNC_TEST("rand_s4", t_random(4))
   `PNC_TEST("rand_s5", t_random(5))
   `PNC_TEST("rand_s6", t_random(6))
+  `PNC_TEST("rand_soak112", t_random(112))
+  `PNC_TEST("rand_soak115", t_random(115))
 
 `undef PNC_TEST
 
@@ -996,6 +998,9 @@ module tb_top;
     if (test_name == "por_assert") assert_from_zero = 1;
     if (!$value$plusargs("WATCHDOG=%d", wd_limit)) wd_limit = 40000;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    // Failing seeds of make soak keep their model seed as named tests
+    if (test_name == "rand_soak112") seed = 112;
+    if (test_name == "rand_soak115") seed = 115;
     bfm_seed = 32'(seed);
     void'($urandom(seed));
     if (!$value$plusargs("CLK_STOP=%d", clk_stop_arg)) clk_stop_arg = 1;

@@ -143,15 +143,15 @@ the Verilator runs of the named tests.
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make test` (`cap_step`, `cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
 | Package exit overhead beyond model delays, per wake source: interrupt / device / external / timer / APB / control reset | none | 39 / 32 / 39 / 48 / 13 / 53 cycles | `make test` (`pkg_wake_*`) |
-| Random top-level regression, seeds 100 to 159 of 60 rounds, on the tree before the last two fixes of the random test's model | none | 23 of 60 seeds passed | `make soak` |
+| Random top-level regression in Verilator, seeds 100 to 159 of 60 rounds | none | 55 of 60 seeds passed | `make soak SOAK_SEEDS=60` |
 
 The capping figures use windows of 256 ticks with the testbench's regulator
 slew and PLL lock times, and the package exit overhead is taken as twice the
 elapsed time at one model delay less the time at twice that delay.
 
-The suite runs 17 unit testbenches and 55 top-level tests in both
-simulators (`make test`: 144 runs passed, none failed, and
-`dv/known_failures.txt` lists no test). `make mutants` runs 58 one-line faults: 48 are killed, 2
+The suite runs 17 unit testbenches and 57 top-level tests in both
+simulators. `make test` on the tree before the two soak seeds were added
+passed all 144 runs; the two soak seeds are known failures in Verilator. `make mutants` runs 58 one-line faults: 48 are killed, 2
 equivalent ones are waived and 8 are known survivors.
 
 Coverage per RTL file is given in the table below, from the `make coverage`
@@ -237,24 +237,17 @@ The test plan's cover points are not collected.
   window. The per-wake bound allows 6 controller cycles for each regulator
   or PLL handshake that a wake waits on, a figure the specification does
   not give.
-- `make soak SOAK_SEEDS=60` ran on the tree before the last commit of the
-  random test. The failing seeds fall in four cases. Seeds 100, 103, 106, 122, 123, 126,
-  137, 139, 140, 143, 146, 148 and 153 show the acknowledge-follows-request report of `rand_s1` and
-  `rand_s2` (a quiesce or save acknowledge under random model delays), not
-  yet triaged. Seeds 100, 105, 107, 110, 111, 112, 116, 118, 119, 120, 122,
-  126, 130, 132, 133, 134, 137, 139, 141, 145, 149, 153, 154 and 156 show an L2 ABORT log entry outside its time window: an L2 that
-  has saved waits in N_ISO with its pins as in RUN until its cores are off,
-  and a wake there logs ABORT with no pin step, which the test read as an
-  abort in N_SAVE. The test's model now allows that ABORT up to the next
-  step. Seeds 108, 117, 131 and 151 show a core storm-mode decision for which
-  the model allowed no outcome: a core whose wake went away before it left
-  WFI enters again with no idle rise at its pin, and the storm count's upper
-  bound now also counts quiesce requests. These two model fixes were run in
-  Icarus only. Seeds 112, 115, 118, 139 and 144 show an L2 step segment that matches
-  no scenario of the sequence model (for example `iso+ rst_n- clk_en-
-  seg_off` from running), because the sequence monitor closes a segment
-  while an L2 waits in N_ISO with its pins as in RUN. That monitor
-  limitation is not fixed.
+- `make soak SOAK_SEEDS=60` passes 55 of 60 seeds. Seeds 112, 118 and 139
+  show an L2 going from running to off with the pin steps `iso+ rst_n-
+  clk_en- seg_off`, which no chain of the sequence model's scenarios
+  matches. The sequence monitor closes a segment while an L2 that has saved
+  waits in N_ISO with its pins as in RUN, which is the likely cause. Seeds
+  115 and 144 show an L2 going from running to running with `clk_en-
+  clk_en+ flush_req+ flush_req-`, which matches no scenario either (a flush
+  abort shows its abort pulse, and an abort in the save step a save
+  request). Neither case is triaged between the test and the design. Seeds
+  112 and 115 run in `make test` as `rand_soak112` and `rand_soak115` and
+  are listed in `dv/known_failures.txt`.
 - In the Icarus runs, the capping tests replay every loop step on the model
   over one limit step but leave the settling and overshoot targets to
   Verilator, and the package race sweep takes every sixth offset up to 16
