@@ -1070,10 +1070,8 @@ module tb_cap #(
     end
   endtask
 
-  // Disable in the middle of steps, with and without break-even load
-  task automatic test_disable();
-    test_name = "disable";
-    quiet();
+  // Loop settings of the disable cases, applied between steps
+  task automatic disable_setup();
     wait_idle_step();
     cap_en = 1'b1;
     cap_pll_mask = '1;
@@ -1082,6 +1080,13 @@ module tb_cap #(
     pi_ki = 12'h020;
     pi_band = 8'h04;
     cap_min_step = 12'd4;
+  endtask
+
+  // Disable in the middle of steps, with and without break-even load
+  task automatic test_disable();
+    test_name = "disable";
+    quiet();
+    disable_setup();
     for (int i = 0; i < 16; i++) begin
       be_load = (i % 2 == 1) ? 600 : 0;
       strobe(32'd3000 + 32'($urandom_range(3000, 0)));
@@ -1142,14 +1147,7 @@ module tb_cap #(
   task automatic test_disable_sweep();
     test_name = "disable_sweep";
     quiet();
-    wait_idle_step();
-    cap_en = 1'b1;
-    cap_pll_mask = '1;
-    power_limit = 16'd3000;
-    pi_kp = 12'h040;
-    pi_ki = 12'h020;
-    pi_band = 8'h04;
-    cap_min_step = 12'd4;
+    disable_setup();
     for (int offset = 1; offset <= 48; offset++) begin
       strobe(32'd3500 + 32'(offset * 40));
       step(offset);
