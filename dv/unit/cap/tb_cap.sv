@@ -955,17 +955,22 @@ module tb_cap #(
     end
   endtask
 
+  // Thermal limits of the thermal cases, every rail cool
+  task automatic therm_setup(input logic [DUR_W-1:0] interval);
+    therm_hot = 10'd360;
+    therm_hyst = 10'd20;
+    therm_crit = 10'd420;
+    therm_interval = interval;
+    tick_period = 5;
+    rail_temp_valid = '1;
+    for (int r = 0; r < N_RAIL; r++) rail_temp[r] = 10'd300;
+  endtask
+
   // Rails step down while hot, up below hot minus hysteresis, then a trip
   task automatic test_thermal();
     test_name = "thermal";
     quiet();
-    therm_hot = 10'd360;
-    therm_hyst = 10'd20;
-    therm_crit = 10'd420;
-    therm_interval = 16'd4;
-    tick_period = 5;
-    rail_temp_valid = '1;
-    for (int r = 0; r < N_RAIL; r++) rail_temp[r] = 10'd300;
+    therm_setup(16'd4);
     step(200);
     rail_temp[2] = 10'd360;
     rail_temp[4] = 10'd400;
@@ -1166,13 +1171,7 @@ module tb_cap #(
     test_name = "therm_interval_zero";
     quiet();
     do_reset();
-    therm_hot = 10'd360;
-    therm_hyst = 10'd20;
-    therm_crit = 10'd420;
-    therm_interval = 16'd0;
-    tick_period = 5;
-    rail_temp_valid = '1;
-    for (int r = 0; r < N_RAIL; r++) rail_temp[r] = 10'd300;
+    therm_setup(16'd0);
     step(50);
     check_eq("rail 1 at P-state 7 while cool", 7, therm_pstate[1]);
     rail_temp[1] = 10'd380;
