@@ -8,13 +8,14 @@
 # table. Fails when a run cannot build, run or report; a missed target is
 # printed in the table and does not fail the run. The defaults are 120
 # control cycles per tick and a 40,000-tick prefix; a prefix of 0 replays
-# the whole trace.
+# the whole trace. QUAL_FAMILIES (a space-separated list) runs only those
+# families.
 set -u
 out=${1:-build/qual}
 clk_per_tick=${2:-120}
 prefix=${3:-40000}
 cases=dv/tests/cases
-families="bimodal bursty uniform timer"
+families=${QUAL_FAMILIES:-"bimodal bursty uniform timer"}
 modes="table fixed"
 
 # Prefix of each trace in ticks, 0 for the whole trace
