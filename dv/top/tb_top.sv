@@ -833,6 +833,28 @@ module tb_top;
     seg_from_off[d] = to_off;
   endtask
 
+  // A domain with children that has saved waits in N_ISO until every child
+  // is off, with its pins as in RUN. Its steps up to the fall of the save
+  // request then read either as an abort in N_SAVE or as the first part of an
+  // entry that goes on with isolation, so the segment is kept open until the
+  // next step or until a child runs. A running child ends any such wait,
+  // because the child's wake also wakes its parent.
+  function automatic logic seg_iso_wait(input int d);
+    logic has_child;
+    logic child_run;
+    if (dom_kind(d) == KIND_CORE || seg_n[d] == 0 || seg_n[d] > SEG_N) return 1'b0;
+    if (seg_step[d][seg_n[d]-1] != ST_SAVE_0) return 1'b0;
+    has_child = 1'b0;
+    child_run = 1'b0;
+    for (int c = 0; c < N_DOM; c++) begin
+      if (dom_parent(c) == d) begin
+        has_child = 1'b1;
+        if (dom_running(c)) child_run = 1'b1;
+      end
+    end
+    return has_child && !child_run;
+  endfunction
+
   always @(posedge i_clk) begin
     logic run_q;
     logic off_q;
@@ -844,7 +866,8 @@ module tb_top;
         off_q = dom_is_off(d);
         if (run_q || off_q) seg_quiet[d]++;
         else seg_quiet[d] = 0;
-        if (seg_quiet[d] >= SEG_QUIET && seg_n[d] > 0) seg_close(d, off_q);
+        if (seg_quiet[d] >= SEG_QUIET && seg_n[d] > 0 && !(run_q && seg_iso_wait(d)))
+          seg_close(d, off_q);
       end
     end
   end
@@ -937,6 +960,7 @@ module tb_top;
   `PNC_TEST("cluster_slow_quiesce", t_cluster_slow_quiesce())
   `PNC_TEST("cluster_rush16", t_cluster_rush16())
   `PNC_TEST("cluster_stale_decision", t_cluster_stale_decision())
+  `PNC_TEST("l2_iso_wait", t_l2_iso_wait())
   `PNC_TEST("lat_clkgate", t_lat_clkgate())
   `PNC_TEST("lat_exit", t_lat_exit())
   `PNC_TEST("lat_decision", t_lat_decision())

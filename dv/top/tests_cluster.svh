@@ -655,3 +655,138 @@ task automatic t_cluster_stale_decision();
   read_dom_state(7, st);
   check_eq("core 7 clock gated with an infinite wait (N_WAIT)", SEQ_N_WAIT, st);
 endtask
+
+// =============================================================================
+// Test: l2_iso_wait
+// =============================================================================
+// L2 1 saves while core 7 is still in a slow save, so it waits in N_ISO with
+// its pins as in RUN until core 7 is off. The online monitor must take the
+// wait as part of one entry, both when the entry goes on to off and when a
+// wake of core 7 ends the wait with a silent abort. The chain search is then
+// fed pin orders that the sequencer specification forbids.
+localparam int L2W_DOM = DOM_L2_0 + 1;
+
+// Waits until L2 1 reads N_ISO with isolation still low and checks that it
+// stays so for longer than the monitor's quiet span
+task automatic l2w_hold_check(input string what);
+  int st;
+  int n;
+  n = 0;
+  do begin
+    read_dom_state(L2W_DOM, st);
+    n++;
+  end while (st != SEQ_N_ISO && n < 400);
+  check_eq($sformatf("%s: L2 1 saved and waits in N_ISO", what), SEQ_N_ISO, st);
+  check(dom_running(L2W_DOM) && !o_dom_save_req[L2W_DOM] && !o_l2_flush_req[1], $sformatf(
+        "%s: L2 1 pins read as running in N_ISO", what));
+  wait_cycles(SEG_QUIET + 4);
+  read_dom_state(L2W_DOM, st);
+  check_eq($sformatf("%s: L2 1 still in N_ISO after the quiet span", what), SEQ_N_ISO, st);
+  check(!o_dom_iso[L2W_DOM] && !dom_is_off(7), $sformatf(
+        "%s: isolation low while core 7 is not off", what));
+endtask
+
+// Loads a segment of n order steps (8 bits each, first in the low byte) for
+// domain d and runs the monitor's chain search on it
+task automatic l2w_chain(input int d, input logic from_off, input logic to_off,
+                         input logic [127:0] steps, input int n, input logic accept,
+                         input string what);
+  logic found;
+  for (int i = 0; i < n; i++) seg_step[d][i] = int'(steps[8*i+:8]);
+  seg_n[d] = n;
+  found    = 1'b0;
+  seq_chain(d, from_off, to_off, found);
+  seg_n[d] = 0;
+  check(found == accept, $sformatf(
+        "%s: chain search %s the order", what, accept ? "accepts" : "rejects"));
+endtask
+
+task automatic t_l2_iso_wait();
+  int spent;
+  int idle_at;
+  int r0;
+  wait_boot("l2_iso_wait");
+  reg_wr(R_POLICY_DELAY, 32'h0080_0004);
+  set_modes(MODE_FIXED, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  cluster_up(1, "l2_iso_wait");
+  dom_save_delay[7] = 16'd300;
+  seqmon_start("l2_iso_wait");
+
+  // Wait ended by the last core switching off
+  rec_clear_all();
+  core_enter_wfi(16'h00F0, idle_at);
+  l2w_hold_check("entry to off");
+  wait_off(L2W_DOM, 3000, spent);
+  check(dom_is_off(L2W_DOM), "entry to off: L2 1 reaches off");
+  compare_steps(L2W_DOM, 0, KIND_L2, SC_ENTRY, 0, 1'b0, "entry to off: L2 1");
+  compare_steps(7, 0, KIND_CORE, SC_ENTRY, 0, 1'b0, "entry to off: core 7");
+  wait_cycles(SEG_QUIET + 8);
+  wake_cores(16'h00F0, "l2_iso_wait");
+  wait_cycles(SEG_QUIET + 8);
+
+  // Wait ended by a wake of core 7 in its save
+  rec_clear_all();
+  core_enter_wfi(16'h00F0, idle_at);
+  l2w_hold_check("wake in the wait");
+  raise_irq(7, r0);
+  wait_running_mask((N_DOM'(1) << 7) | (N_DOM'(1) << L2W_DOM), 2000, spent);
+  check(spent < 2000, "wake in the wait: core 7 and L2 1 back to running");
+  i_core_irq[7] = 1'b0;
+  compare_steps(L2W_DOM, 0, KIND_L2, SC_ABORT, SEQ_N_SAVE, 1'b1, "wake in the wait: L2 1");
+  check(!dom_running(4) && !dom_running(5) && !dom_running(6),
+        "wake in the wait: cores 4 to 6 stay down");
+  dom_save_delay[7] = 16'd5;
+  wake_cores(16'h0070, "l2_iso_wait");
+  seqmon_finish("l2_iso_wait", 4000);
+
+  // The tail alone, and isolation late or missing
+  l2w_chain(L2W_DOM, 1'b0, 1'b1, {8'(ST_SEG_OFF), 8'(ST_CLK_0), 8'(ST_RST_0), 8'(ST_ISO_1)}, 4,
+            1'b0, "tail after the save alone");
+  l2w_chain(L2W_DOM, 1'b0, 1'b1, {
+            8'(ST_SEG_OFF),
+            8'(ST_CLK_0),
+            8'(ST_RST_0),
+            8'(ST_ISO_1),
+            8'(ST_SAVE_0),
+            8'(ST_SAVE_1),
+            8'(ST_FLUSH_0),
+            8'(ST_FLUSH_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0)
+            }, 10, 1'b1, "whole entry");
+  l2w_chain(L2W_DOM, 1'b0, 1'b1, {
+            8'(ST_SEG_OFF),
+            8'(ST_CLK_0),
+            8'(ST_ISO_1),
+            8'(ST_RST_0),
+            8'(ST_SAVE_0),
+            8'(ST_SAVE_1),
+            8'(ST_FLUSH_0),
+            8'(ST_FLUSH_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0)
+            }, 10, 1'b0, "reset before isolation");
+  l2w_chain(L2W_DOM, 1'b0, 1'b1, {
+            8'(ST_SEG_OFF),
+            8'(ST_RST_0),
+            8'(ST_ISO_1),
+            8'(ST_CLK_0),
+            8'(ST_SAVE_0),
+            8'(ST_SAVE_1),
+            8'(ST_FLUSH_0),
+            8'(ST_FLUSH_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0)
+            }, 10, 1'b0, "clock stop before isolation");
+  l2w_chain(L2W_DOM, 1'b0, 1'b1, {
+            8'(ST_SEG_OFF),
+            8'(ST_CLK_0),
+            8'(ST_RST_0),
+            8'(ST_SAVE_0),
+            8'(ST_SAVE_1),
+            8'(ST_FLUSH_0),
+            8'(ST_FLUSH_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0)
+            }, 9, 1'b0, "switch-off without isolation");
+endtask
