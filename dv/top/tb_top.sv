@@ -833,26 +833,19 @@ module tb_top;
     seg_from_off[d] = to_off;
   endtask
 
-  // A domain with children that has saved waits in N_ISO until every child
-  // is off, with its pins as in RUN. Its steps up to the fall of the save
-  // request then read either as an abort in N_SAVE or as the first part of an
-  // entry that goes on with isolation, so the segment is kept open until the
-  // next step or until a child runs. A running child ends any such wait,
-  // because the child's wake also wakes its parent.
+  // An L2 that has saved waits in N_ISO until its four cores are dark, with
+  // its pins as in RUN. Its steps up to the fall of the save request then
+  // read either as an abort in N_SAVE or as the first part of an entry that
+  // goes on with isolation, so the segment is kept open until the next step
+  // or until a core runs. A running core ends any such wait, because the
+  // core's wake also wakes its L2.
   function automatic logic seg_iso_wait(input int d);
-    logic has_child;
-    logic child_run;
-    if (dom_kind(d) == KIND_CORE || seg_n[d] == 0 || seg_n[d] > SEG_N) return 1'b0;
+    logic core_run;
+    if (dom_kind(d) != KIND_L2 || seg_n[d] == 0 || seg_n[d] > SEG_N) return 1'b0;
     if (seg_step[d][seg_n[d]-1] != ST_SAVE_0) return 1'b0;
-    has_child = 1'b0;
-    child_run = 1'b0;
-    for (int c = 0; c < N_DOM; c++) begin
-      if (dom_parent(c) == d) begin
-        has_child = 1'b1;
-        if (dom_running(c)) child_run = 1'b1;
-      end
-    end
-    return has_child && !child_run;
+    core_run = 1'b0;
+    for (int c = 0; c < N_CORE; c++) if (dom_parent(c) == d && dom_running(c)) core_run = 1'b1;
+    return !core_run;
   endfunction
 
   always @(posedge i_clk) begin
