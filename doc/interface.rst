@@ -199,7 +199,11 @@ own. The flush handshake is four-phase: the request rises, the L2 writes back
 every dirty line and raises done, the request falls and done falls. To abort,
 the PMU raises ``o_l2_flush_abort`` while the request is still high. The L2
 then stops at a line boundary and raises done, the PMU drops request and abort
-together, and the L2 drops done.
+together, and the L2 drops done. An abort and the L2's done can meet. When
+the PMU has seen done before it raises the abort, the flush ends normally and
+the abort stays low, even when a wake has ended the domain's entry. The
+request then falls with done high as after a completed flush, and the domain
+returns to running with its lines written back.
 
 Power domains
 -------------

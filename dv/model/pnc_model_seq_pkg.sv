@@ -108,6 +108,7 @@ package pnc_model_seq_pkg;
   localparam int SC_ABORT = 5;  // RUN, entry aborted in state abort_at
   localparam int SC_TO_SAVE = 6;  // RUN, save timeout, left clock gated
   localparam int SC_FAULT = 7;  // RUN, switch-off timeout, FAULT
+  localparam int SC_ABORT_FLUSHED = 8;  // RUN, L2 entry aborted after its flush ended
 
   localparam int MAX_STEPS = 40;
 
@@ -225,7 +226,7 @@ package pnc_model_seq_pkg;
         end
       end
 
-      SC_ENTRY, SC_ENTRY_EXIT, SC_ABORT, SC_TO_SAVE, SC_FAULT: begin
+      SC_ENTRY, SC_ENTRY_EXIT, SC_ABORT, SC_TO_SAVE, SC_FAULT, SC_ABORT_FLUSHED: begin
         for (int i = 0; entry_state(kind, i) >= 0; i++) begin
           st = entry_state(kind, i);
           for (int j = 0; entry_do(kind, st, j) != ST_END; j++) begin
@@ -233,6 +234,7 @@ package pnc_model_seq_pkg;
             n++;
           end
           if (scen == SC_ABORT && st == abort_at) break;
+          if (scen == SC_ABORT_FLUSHED && st == SEQ_N_FLUSH) break;
           if (scen == SC_TO_SAVE && st == SEQ_N_SAVE) break;
         end
         if (scen == SC_TO_SAVE) begin
@@ -269,6 +271,14 @@ package pnc_model_seq_pkg;
         end
         default: ;
       endcase
+    end
+
+    // The flush interface saw done before go fell, so the flush ended
+    // without an abort. The wake came late in N_FLUSH or in the first cycle
+    // of N_SAVE, before the save request rose.
+    if (scen == SC_ABORT_FLUSHED) begin
+      l[n] = ST_FLUSH_0;
+      n++;
     end
 
     // Exit, or the exit tail after a reset already asserted
@@ -359,6 +369,10 @@ package pnc_model_seq_pkg;
         l[n] = EVT_GATED;
         n++;
         l[n] = EVT_RUNNING;
+        n++;
+      end
+      SC_ABORT_FLUSHED: begin
+        l[n] = EVT_ABORT;
         n++;
       end
       SC_ABORT: begin

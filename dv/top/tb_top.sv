@@ -272,6 +272,38 @@ module tb_top;
   end
 
   // ===========================================================================
+  // Step trace
+  // ===========================================================================
+  // +SEQ_TRACE=d prints every pin step of domain d and of its children, and
+  // every change of d's state and wake and of its cluster's flush signals.
+  int         seq_trace;
+  logic [9:0] seq_trace_sig;
+  logic [9:0] seq_trace_sig_q;
+
+  initial if (!$value$plusargs("SEQ_TRACE=%d", seq_trace)) seq_trace = -1;
+
+  always @(posedge i_clk) begin
+    int cluster;
+    #1;
+    if (seq_trace >= 0) begin
+      cluster = dom_cluster(seq_trace);
+      seq_trace_sig = {
+        5'(u_harness.u_dut.dom_state[seq_trace]),
+        u_harness.u_dut.dom_wake[seq_trace],
+        u_harness.u_dut.flush_go[cluster],
+        u_harness.u_dut.flush_busy[cluster],
+        u_harness.u_dut.flush_done[cluster],
+        u_harness.u_dut.l2_flush_done_s[cluster]
+      };
+      if (seq_trace_sig !== seq_trace_sig_q)
+        $display("%0t STATE [cycle %0d] dom %0d state %0d wake %b go %b busy %b done %b done_s %b",
+                 $time, cyc, seq_trace, seq_trace_sig[9:5], seq_trace_sig[4], seq_trace_sig[3],
+                 seq_trace_sig[2], seq_trace_sig[1], seq_trace_sig[0]);
+      seq_trace_sig_q = seq_trace_sig;
+    end
+  end
+
+  // ===========================================================================
   // SoC clock controller
   // ===========================================================================
   // Ready follows the request after a few reference cycles. When ready has
@@ -527,6 +559,8 @@ module tb_top;
   always @(posedge i_clk) cyc <= cyc + 1;
 
   task automatic rec_push(input int d, input int step);
+    if (seq_trace >= 0 && (d == seq_trace || dom_parent(d) == seq_trace))
+      $display("%0t STEP [cycle %0d] dom %0d %s", $time, cyc, d, step_name(step));
     if (seqmon_en && is_order_step(step)) seg_push(d, step);
     if (rec_n[d] < REC_N) begin
       rec_step[d][rec_n[d]] = step;
@@ -687,6 +721,12 @@ module tb_top;
       scen     = SC_ABORT;
       abort_at = entry_state(dom_kind(d), o - 2);
       valid    = (abort_at >= 0);
+      // Past the last entry step, an L2 abort after its flush ended
+      if (!valid && dom_kind(d) == KIND_L2 && entry_state(dom_kind(d), o - 3) >= 0) begin
+        scen     = SC_ABORT_FLUSHED;
+        abort_at = SEQ_N_FLUSH;
+        valid    = 1'b1;
+      end
     end
   endtask
 
@@ -933,6 +973,7 @@ module tb_top;
   `PNC_TEST("cluster_abort_core", t_cluster_abort_core())
   `PNC_TEST("cluster_abort_l2", t_cluster_abort_l2(1'b0))
   `PNC_TEST("cluster_abort_l2_late", t_cluster_abort_l2(1'b1))
+  `PNC_TEST("cluster_abort_l2_done", t_cluster_abort_l2_done())
   `PNC_TEST("cluster_stuck", t_cluster_stuck())
   `PNC_TEST("cluster_slow_quiesce", t_cluster_slow_quiesce())
   `PNC_TEST("cluster_rush16", t_cluster_rush16())

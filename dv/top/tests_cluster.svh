@@ -326,6 +326,159 @@ task automatic t_cluster_abort_l2(input logic late);
 endtask
 
 // =============================================================================
+// Test: cluster_abort_l2_done
+// =============================================================================
+// A wake of L2 1 swept one cycle at a time across the end of its flush. The
+// sequencer takes a wake in N_FLUSH ahead of a done, and the flush interface
+// takes done ahead of a fall of go, so a wake that reaches the sequencer
+// from the cycle before the interface sees done (t - 1) to the first N_SAVE
+// cycle (t + 3) ends the flush normally, with no abort at the pins, and
+// returns to RUN before the save request rises. Earlier wakes abort the
+// flush and later ones abort the save.
+localparam int ABORT_DONE_WINDOW = 5;
+
+// Outcome of one run: flush aborted, flush ended before the wake took
+// effect, or save request raised
+localparam int OUT_FLUSH_ABORT = 0;
+localparam int OUT_FLUSHED = 1;
+localparam int OUT_SAVE = 2;
+
+// Loads a step list into domain d's monitor segment and asks the chain
+// search whether it leads from running to running
+task automatic chain_try(input int d, input int n, input int s0, input int s1, input int s2,
+                         input int s3, input int s4, input int s5, output logic found);
+  int l[6];
+  l = '{s0, s1, s2, s3, s4, s5};
+  for (int i = 0; i < n; i++) seg_step[d][i] = l[i];
+  seg_n[d]        = n;
+  seg_from_off[d] = 1'b0;
+  seq_chain(d, 1'b0, 1'b0, found);
+  seg_n[d] = 0;
+endtask
+
+// Same with the order steps recorded at domain d's pins
+task automatic chain_rec(input int d, output logic found);
+  int n;
+  n = 0;
+  for (int i = 0; i < rec_n[d] && n < SEG_N; i++) begin
+    if (is_order_step(rec_step[d][i])) begin
+      seg_step[d][n] = rec_step[d][i];
+      n++;
+    end
+  end
+  seg_n[d]        = n;
+  seg_from_off[d] = 1'b0;
+  seq_chain(d, 1'b0, 1'b0, found);
+  seg_n[d] = 0;
+endtask
+
+task automatic t_cluster_abort_l2_done();
+  int    spent;
+  int    idle_at;
+  int    r_at;
+  int    outcome;
+  int    last;
+  int    n_out    [3];
+  int    first_out[3];
+  int    l2;
+  logic  found;
+  string what;
+  l2 = DOM_L2_0 + 1;
+  wait_boot("cluster_abort_l2_done");
+  cluster_up(1, "cluster_abort_l2_done");
+  harness_defaults();
+  set_modes(MODE_FIXED, MODE_ALWAYS, MODE_FIXED, MODE_FIXED);
+  reg_wr(R_LOG_CTRL, 32'h1);
+  l2_dirty_max[1]    = DIRTY_W'(8);
+  l2_flush_cycles[1] = 16'd2;
+  last               = OUT_FLUSH_ABORT;
+  for (int i = 0; i < 3; i++) begin
+    n_out[i]     = 0;
+    first_out[i] = -1;
+  end
+
+  for (int k = 0; k < 30; k++) begin
+    what           = $sformatf("L2 1 woken %0d cycles after its flush request", k);
+    l2_dirty_en[1] = 1'b1;
+    wait_cycles(60);
+    l2_dirty_en[1] = 1'b0;
+    seq_log_drain();
+    rec_clear_all();
+    core_enter_wfi(16'h00F0, idle_at);
+    wait_probe(P_FLUSH, l2, 1'b1, 3000, r_at);
+    check(r_at > 0, $sformatf("%s: flush request seen", what));
+    irq_after(4, k);
+    wait_running_mask((N_DOM'(1) << 4) | (N_DOM'(1) << l2), 3000, spent);
+    check(spent < 3000, $sformatf("%s: L2 1 and core 4 back to running", what));
+    wait_cycles(10);
+    i_core_irq[4] = 1'b0;
+    wait_cycles(30);
+
+    // Outcome from the pins, then its model path
+    if (rec_find(l2, 0, ST_ABORT_1, 0) >= 0) outcome = OUT_FLUSH_ABORT;
+    else if (rec_find(l2, 0, ST_SAVE_1, 0) >= 0) outcome = OUT_SAVE;
+    else outcome = OUT_FLUSHED;
+    note($sformatf("%s: outcome %0d", what, outcome));
+    n_out[outcome]++;
+    if (first_out[outcome] < 0) first_out[outcome] = k;
+    check(outcome >= last, $sformatf(
+          "%s: outcome %0d follows outcome %0d of the earlier wake", what, outcome, last));
+    last = outcome;
+    chain_rec(l2, found);
+    check(found, $sformatf("%s: the monitor matches the steps with a chain of scenarios", what));
+    case (outcome)
+      OUT_FLUSH_ABORT: begin
+        compare_steps(l2, 0, KIND_L2, SC_ABORT, SEQ_N_FLUSH, 1'b1, what);
+        log_check(l2, SC_ABORT, SEQ_N_FLUSH, what);
+      end
+      OUT_FLUSHED: begin
+        compare_steps(l2, 0, KIND_L2, SC_ABORT_FLUSHED, SEQ_N_FLUSH, 1'b1, what);
+        log_check(l2, SC_ABORT_FLUSHED, SEQ_N_FLUSH, what);
+        check_eq($sformatf("%s: every dirty line flushed", what), 0, l2_dirty[1]);
+      end
+      default: begin
+        compare_steps(l2, 0, KIND_L2, SC_ABORT, SEQ_N_SAVE, 1'b1, what);
+        log_check(l2, SC_ABORT, SEQ_N_SAVE, what);
+      end
+    endcase
+
+    // Bring the other three cores back for the next run
+    for (int c = 5; c < 8; c++) i_core_irq[c] = 1'b1;
+    wait_running_mask(N_DOM'(16'h00E0), 3000, spent);
+    check(spent < 3000, $sformatf("%s: cores 5-7 back to running", what));
+    wait_cycles(10);
+    for (int c = 5; c < 8; c++) i_core_irq[c] = 1'b0;
+    wait_cycles(10);
+    if (outcome == OUT_SAVE && n_out[OUT_SAVE] >= 2) break;
+  end
+  check(n_out[OUT_FLUSH_ABORT] > 0, "a wake before the window aborts the flush at the pins");
+  check_eq("wake cycles that end the flush normally and return to RUN", ABORT_DONE_WINDOW,
+           n_out[OUT_FLUSHED]);
+  check(n_out[OUT_SAVE] > 0, "a wake after the window aborts the save");
+
+  // The monitor's chain search accepts the order for an L2 only, and only
+  // from running to running
+  chain_try(l2, 4, ST_CLK_0, ST_CLK_1, ST_FLUSH_1, ST_FLUSH_0, 0, 0, found);
+  check(found && chain_len == 1 && chain_scen[0] == SC_ABORT_FLUSHED,
+        "monitor: L2 flush ended before the abort, read as one such scenario");
+  chain_try(l2, 5, ST_CLK_0, ST_CLK_1, ST_FLUSH_1, ST_ABORT_1, ST_FLUSH_0, 0, found);
+  check(found && chain_scen[0] == SC_ABORT && chain_abort[0] == SEQ_N_FLUSH,
+        "monitor: L2 flush abort read as an abort in N_FLUSH");
+  chain_try(l2, 4, ST_CLK_0, ST_FLUSH_1, ST_CLK_1, ST_FLUSH_0, 0, 0, found);
+  check(!found, "monitor: flush request before the clock restarts is rejected");
+  chain_try(l2, 3, ST_CLK_0, ST_CLK_1, ST_FLUSH_1, 0, 0, 0, found);
+  check(!found, "monitor: flush request left high on the return to RUN is rejected");
+  chain_try(l2, 5, ST_CLK_0, ST_CLK_1, ST_FLUSH_1, ST_FLUSH_0, ST_SAVE_1, 0, found);
+  check(!found, "monitor: save request left high on the return to RUN is rejected");
+  chain_try(l2, 4, ST_CLK_0, ST_CLK_1, ST_FLUSH_0, ST_FLUSH_1, 0, 0, found);
+  check(!found, "monitor: flush request falling before it rose is rejected");
+  chain_try(4, 6, ST_QREQ_1, ST_CLK_0, ST_CLK_1, ST_FLUSH_1, ST_FLUSH_0, ST_QREQ_0, found);
+  check(!found, "monitor: a flush in a core's steps is rejected");
+  chain_try(DOM_LLC, 4, ST_CLK_0, ST_CLK_1, ST_FLUSH_1, ST_FLUSH_0, 0, 0, found);
+  check(!found, "monitor: a flush in the LLC's steps is rejected");
+endtask
+
+// =============================================================================
 // Test: cluster_stuck
 // =============================================================================
 // Stuck acknowledges before and after the commit point and at switch-on.

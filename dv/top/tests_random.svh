@@ -732,6 +732,7 @@ task automatic dec_check(input int d, input int k);
   p0 = chain_pos[k];
   p1 = chain_pos[k+1];
   if (!(chain_scen[k] == SC_ENTRY || chain_scen[k] == SC_ENTRY_EXIT ||
+        chain_scen[k] == SC_ABORT_FLUSHED ||
         (chain_scen[k] == SC_ABORT && chain_abort[k] != SEQ_N_QUIESCE))) return;
   ended = !(chain_scen[k] == SC_ABORT &&
             (chain_abort[k] == SEQ_N_CLKGATE || chain_abort[k] == SEQ_N_WAIT));
