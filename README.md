@@ -143,15 +143,15 @@ the Verilator runs of the named tests.
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make test` (`cap_step`, `cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
 | Package exit overhead beyond model delays, per wake source: interrupt / device / external / timer / APB / control reset | none | 39 / 32 / 39 / 48 / 13 / 53 cycles | `make test` (`pkg_wake_*`) |
-| Random top-level regression in Verilator, seeds 100 to 159 of 60 rounds | none | 55 of 60 seeds passed | `make soak SOAK_SEEDS=60` |
+| Random top-level regression in Verilator, seeds 100 to 159 of 60 rounds | none | 58 of 60 seeds passed | `make soak SOAK_SEEDS=60` |
 
 The capping figures use windows of 256 ticks with the testbench's regulator
 slew and PLL lock times, and the package exit overhead is taken as twice the
 elapsed time at one model delay less the time at twice that delay.
 
-The suite runs 17 unit testbenches and 57 top-level tests in both
+The suite runs 17 unit testbenches and 58 top-level tests in both
 simulators. `make test` on the tree before the two soak seeds were added
-passed all 144 runs; the two soak seeds are known failures in Verilator. `make mutants` runs 58 one-line faults: 48 are killed, 2
+passed all 144 runs; of the two soak seeds, `rand_soak115` is a known failure in Verilator. `make mutants` runs 58 one-line faults: 48 are killed, 2
 equivalent ones are waived and 8 are known survivors.
 
 Coverage per RTL file is given in the table below, from the `make coverage`
@@ -237,17 +237,13 @@ The test plan's cover points are not collected.
   window. The per-wake bound allows 6 controller cycles for each regulator
   or PLL handshake that a wake waits on, a figure the specification does
   not give.
-- `make soak SOAK_SEEDS=60` passes 55 of 60 seeds. Seeds 112, 118 and 139
-  show an L2 going from running to off with the pin steps `iso+ rst_n-
-  clk_en- seg_off`, which no chain of the sequence model's scenarios
-  matches. The sequence monitor closes a segment while an L2 that has saved
-  waits in N_ISO with its pins as in RUN, which is the likely cause. Seeds
-  115 and 144 show an L2 going from running to running with `clk_en-
-  clk_en+ flush_req+ flush_req-`, which matches no scenario either (a flush
+- `make soak SOAK_SEEDS=60` passes 58 of 60 seeds. Seeds 115 and 144 show
+  an L2 going from running to running with `clk_en- clk_en+ flush_req+
+  flush_req-`, which matches no scenario of the sequence model (a flush
   abort shows its abort pulse, and an abort in the save step a save
-  request). Neither case is triaged between the test and the design. Seeds
-  112 and 115 run in `make test` as `rand_soak112` and `rand_soak115` and
-  are listed in `dv/known_failures.txt`.
+  request). The case is not triaged between the test and the design. Seed
+  115 runs in `make test` as `rand_soak115` and is listed in
+  `dv/known_failures.txt`. Seed 112 runs as `rand_soak112` and passes.
 - In the Icarus runs, the capping tests replay every loop step on the model
   over one limit step but leave the settling and overshoot targets to
   Verilator, and the package race sweep takes every sixth offset up to 16
