@@ -3,22 +3,35 @@
 # coverage.sh : RTL line and branch coverage over the test suite
 # =============================================================================
 # usage: coverage.sh BUILD_DIR
-# Every unit testbench and every top-level test runs once in Verilator with
-# line coverage. Only runs that pass are merged. A run that fails and is not
-# in dv/known_failures.txt, a passing run without coverage data or a total
-# below COV_MIN percent fails the target. The lines of dv/coverage_exclude.txt
-# are left out of the table, each with its reason. COV_JOBS sets the parallel
-# jobs and COV_REUSE=1 keeps existing builds.
+# Every unit testbench and the top-level tests of dv/top/tests.list, less
+# those of top_skip below, run once in Verilator with line and branch
+# coverage of the RTL. A run that fails and is not in dv/known_failures.txt,
+# a build that fails, a passing run without coverage data or a total below
+# COV_MIN percent fails the target. The lines of dv/coverage_exclude.txt are
+# left out of the table, each with its reason. COV_JOBS sets the parallel
+# runs and COV_REUSE=1 keeps existing builds.
 set -u
 out=$1
-jobs=${COV_JOBS:-$(nproc)}
+jobs=${COV_JOBS:-4}
 min=${COV_MIN:-90}
 known=dv/known_failures.txt
 exclude=dv/coverage_exclude.txt
 
+# Top-level tests left out: the two long capping runs take over 8 minutes
+# each without coverage, and cap_step_reset_limit runs the same loop; the
+# soak seeds are known failures.
+top_skip="cap_step cap_relock_traffic rand_soak112 rand_soak115"
+
 [ "${COV_REUSE:-0}" = 1 ] || rm -rf "$out"
 rm -rf "$out/data" "$out/annotated"
 mkdir -p "$out/data"
+
+# Only the RTL is instrumented, which keeps the testbench code out of the
+# build
+cat >"$out/rtl_only.vlt" <<'VLT'
+`verilator_config
+coverage_off -file "dv/*"
+VLT
 
 # -----------------------------------------------------------------------------
 # Builds
@@ -32,25 +45,34 @@ for dir in dv/unit/*/; do
   echo "tb_$unit $dir/files.f $out/unit-$unit" >>"$builds"
 done
 
+# The top-level build uses the C++ settings of scripts/sim.sh and reports
+# its peak memory in its log.
 build_one() {
   top=$1 filelist=$2 build=$3
   [ "${COV_REUSE:-0}" = 1 ] && [ -x "$build/obj/V$top" ] && { echo "BUILT $top"; return 0; }
   mkdir -p "$build"
-  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -O2 --x-assign unique --x-initial unique -j 2 \
-    --coverage-line \
-    -Irtl --top-module "$top" -Mdir "$build/obj" -f "$filelist" \
+  if /usr/bin/time -v verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -O2 --x-assign unique --x-initial unique -j 4 --coverage-line \
+    --output-split 10000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    -Irtl --top-module "$top" -Mdir "$build/obj" "$COV_VLT" -f "$filelist" \
     >"$build/build.log" 2>&1; then
-    echo "BUILT $top"
+    echo "BUILT $top $(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/build.log") kB"
   else
     tail -20 "$build/build.log"
     echo "BUILD FAILED $top"
   fi
 }
 export -f build_one
+export COV_VLT="$out/rtl_only.vlt"
 
-xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _ <"$builds" >"$out/builds.log"
+# The top-level build is the longest, so it starts first, and the unit
+# builds share the remaining jobs
+build_one tb_top dv/top/files.f "$out/top" >"$out/builds-top.log" &
+grep -v '^tb_top ' "$builds" | xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _ >"$out/builds-unit.log"
+wait
+cat "$out/builds-top.log" "$out/builds-unit.log" >"$out/builds.log"
 grep -v '^BUILT ' "$out/builds.log"
+grep '^BUILT tb_top ' "$out/builds.log"
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -59,7 +81,8 @@ runs="$out/runs.txt"
 : >"$runs"
 while read -r top filelist build; do
   if [ "$top" = tb_top ]; then
-    for t in $(grep -v '^\s*#' dv/top/tests.list | grep -v '^\s*$'); do
+    for t in $(grep -v '^\s*#' dv/top/tests.list | grep -v '^\s*$' \
+      | grep -vxF -f <(printf '%s\n' $top_skip)); do
       echo "top/$t $filelist $top $build $t.log +TEST=$t" >>"$runs"
     done
   else

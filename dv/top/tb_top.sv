@@ -888,6 +888,7 @@ module tb_top;
   `include "tests_est.svh"
   `include "tests_dvfs.svh"
   `include "tests_random.svh"
+  `include "tests_cov.svh"
 
   // ===========================================================================
   // Test dispatch
@@ -960,6 +961,10 @@ module tb_top;
   `PNC_TEST("dvfs_interleave", t_dvfs_interleave())
   `PNC_TEST("lat_exit_floor", t_lat_exit_floor())
   `PNC_TEST("fault_child_parent", t_fault_child_parent())
+  `PNC_TEST("cov_storm_saturate", t_cov_storm_saturate())
+  `PNC_TEST("cov_regs_status", t_cov_regs_status())
+  `PNC_TEST("cov_pll_timeout", t_cov_pll_timeout())
+  `PNC_TEST("cov_reset_in_ack", t_cov_reset_in_ack())
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))
   `PNC_TEST("rand_s2", t_random(2))
