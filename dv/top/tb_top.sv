@@ -965,6 +965,8 @@ module tb_top;
   `PNC_TEST("cov_regs_status", t_cov_regs_status())
   `PNC_TEST("cov_pll_timeout", t_cov_pll_timeout())
   `PNC_TEST("cov_reset_in_ack", t_cov_reset_in_ack())
+  `PNC_TEST("cov_flush_timeout", t_cov_flush_timeout())
+  `PNC_TEST("cov_restore_timeout", t_cov_restore_timeout())
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))
   `PNC_TEST("rand_s2", t_random(2))

@@ -302,3 +302,169 @@ task automatic t_cov_reset_in_ack();
   i_core_irq[0] = 1'b0;
   wait_cycles(10);
 endtask
+
+// =============================================================================
+// Test: cov_flush_timeout
+// =============================================================================
+// L2 1 holds 200 dirty lines and stops flushing, so its flush makes no
+// progress. The watchdog aborts the flush 16 x TIMEOUT0.FLUSH cycles after
+// the request rose, the sequencer logs TO_FLUSH and leaves the L2 clock
+// gated (N_WAIT with an infinite wait), powered and with its lines. A wake
+// of a core brings the cluster back to running.
+task automatic t_cov_flush_timeout();
+  localparam int DOM = DOM_L2_0 + 1;
+  localparam int FLUSH_LIMIT = 4;
+  int   spent;
+  int   req_at;
+  int   abort_at;
+  int   idle_at;
+  int   found;
+  int   unused;
+  int   st;
+
+  wait_boot("cov_flush_timeout");
+  be_commit(coef(32'h800, 32'h100, 32'h200, 32'h10, 32'h8889, 4), coef(
+            32'h4000, 32'h100, 32'h100, 32'h40, 32'h8889, 16));
+  set_modes(MODE_FIXED, MODE_ALWAYS, MODE_FIXED, MODE_FIXED);
+  reg_wr(R_TIMEOUT0, {16'(FLUSH_LIMIT), 16'h0100});
+  cluster_up(1, "cov_flush_timeout");
+
+  l2_dirty_lines[1]  = 16'd1;
+  l2_dirty_cycles[1] = 16'd2;
+  l2_dirty_max[1]    = DIRTY_W'(200);
+  l2_dirty_en[1]     = 1'b1;
+  wait_cycles(500);
+  check_eq("L2 1 holds 200 dirty lines", 200, l2_dirty[1]);
+  l2_dirty_en[1]     = 1'b0;
+  l2_flush_cycles[1] = 16'd0;
+  reg_wr(R_LOG_CTRL, 32'h1);
+
+  // Entry, then a flush without progress
+  core_enter_wfi(16'h00F0, idle_at);
+  spent = 0;
+  while (!o_l2_flush_req[1] && spent < 3000) begin
+    @(posedge i_clk);
+    #1;
+    spent++;
+  end
+  check(o_l2_flush_req[1] === 1'b1, "L2 1 requests its flush after its cores power down");
+  req_at = cyc;
+  spent  = 0;
+  while (!o_l2_flush_abort[1] && spent < 16 * FLUSH_LIMIT + 100) begin
+    @(posedge i_clk);
+    #1;
+    spent++;
+  end
+  abort_at = cyc;
+  check(o_l2_flush_abort[1] === 1'b1, "flush watchdog aborts the flush of L2 1");
+  check_eq("abort rises 16 x TIMEOUT0.FLUSH cycles after the request", 16 * FLUSH_LIMIT,
+           abort_at - req_at);
+  spent = 0;
+  while ((o_l2_flush_req[1] || o_l2_flush_abort[1]) && spent < 200) begin
+    @(posedge i_clk);
+    #1;
+    spent++;
+  end
+  check(!o_l2_flush_req[1] && !o_l2_flush_abort[1], "flush handshake of L2 1 ends as an abort");
+  wait_cycles(20);
+
+  // Clock gated with its lines, and TO_FLUSH logged
+  read_dom_state(DOM, st);
+  check_eq("L2 1 left in N_WAIT", SEQ_N_WAIT, st);
+  check(dom_pg[DOM] && !o_dom_iso[DOM] && o_dom_rst_n[DOM] && !o_dom_clk_en[DOM],
+        "L2 1 powered, out of reset and not isolated, with its clock stopped");
+  check_eq("L2 1 keeps its 200 dirty lines", 200, l2_dirty[1]);
+  wait_cycles(16 * FLUSH_LIMIT * 3);
+  check(!o_l2_flush_req[1], "no second flush while the L2 waits");
+  cov_log_count(EVT_TO_FLUSH, DOM, EVT_GATED, DOM, found, unused);
+  check_eq("one TO_FLUSH logged by L2 1", 1, found);
+  check_eq("L2 1 not logged as gated", 0, unused);
+
+  // A wake of core 5 brings the L2 and the core back
+  l2_flush_cycles[1] = 16'd2;
+  i_core_irq[5] = 1'b1;
+  wait_running_mask((N_DOM'(1) << DOM) | (N_DOM'(1) << 5), 3000, spent);
+  check(spent < 3000, "L2 1 and core 5 run again after a wake");
+  i_core_irq[5] = 1'b0;
+  wait_cycles(10);
+  check_eq("no state lost on L2 1", 0, dom_err_lost[DOM]);
+  reg_expect(R_DOM_FAULT, 32'h0, "no domain faulted");
+endtask
+
+// =============================================================================
+// Test: cov_restore_timeout
+// =============================================================================
+// Core 5 powers down with its state saved, and its retention never
+// acknowledges the restore of the exit. The restore times out after
+// 16 x TIMEOUT1.RESTORE cycles: TO_RESTORE is logged and the core holds in
+// X_HOLD, isolated, in reset and with its clock stopped. After a retry the
+// restore runs again from a fresh domain reset and the core runs with its
+// state, restored once.
+task automatic t_cov_restore_timeout();
+  localparam int DOM = 5;
+  localparam int RESTORE_LIMIT = 4;
+  logic [31:0] data;
+  logic [15:0] restores;
+  int          spent;
+  int          idle_at;
+  int          found;
+  int          unused;
+  int          req_at;
+  int          st;
+
+  wait_boot("cov_restore_timeout");
+  set_modes(MODE_FIXED, MODE_ALWAYS, MODE_FIXED, MODE_FIXED);
+  reg_wr(R_TIMEOUT1, {16'(RESTORE_LIMIT), 16'h0100});
+  cluster_up(1, "cov_restore_timeout");
+  core_enter_wfi(N_CORE'(1) << DOM, idle_at);
+  wait_off(DOM, 3000, spent);
+  check(dom_is_off(DOM), "core 5 powers down");
+  restores                = dom_restores[DOM];
+  dom_restore_stuck[DOM] = 1'b1;
+  reg_wr(R_LOG_CTRL, 32'h1);
+
+  // Exit with a restore that is never acknowledged
+  i_core_irq[DOM] = 1'b1;
+  spent = 0;
+  while (!o_dom_restore_req[DOM] && spent < 3000) begin
+    @(posedge i_clk);
+    #1;
+    spent++;
+  end
+  check(o_dom_restore_req[DOM] === 1'b1, "core 5 requests its restore");
+  req_at = cyc;
+  spent  = 0;
+  while (o_dom_restore_req[DOM] && spent < 16 * RESTORE_LIMIT + 100) begin
+    @(posedge i_clk);
+    #1;
+    check(o_dom_iso[DOM], "core 5 isolated while its restore is owed");
+    spent++;
+  end
+  check(!o_dom_restore_req[DOM], "restore request of core 5 withdrawn at its timeout");
+  check_le("restore request withdrawn within 16 x TIMEOUT1.RESTORE cycles and 2",
+           16 * RESTORE_LIMIT + 2, cyc - req_at);
+  wait_cycles(4);
+  read_dom_state(DOM, st);
+  check_eq("core 5 holds in X_HOLD", SEQ_X_HOLD, st);
+  check(o_dom_iso[DOM] && !o_dom_rst_n[DOM] && !o_dom_clk_en[DOM],
+        "core 5 isolated, in reset and with its clock stopped in X_HOLD");
+  reg_rd(R_DOM_FAULT, data);
+  check(data[DOM], "core 5 reported faulted");
+  cov_log_count(EVT_TO_RESTORE, DOM, EVT_RUNNING, DOM, found, unused);
+  check_eq("one TO_RESTORE logged by core 5", 1, found);
+  check_eq("core 5 not logged as running", 0, unused);
+  wait_cycles(100);
+  check(!o_dom_restore_req[DOM] && !o_dom_clk_en[DOM], "core 5 stays held without a retry");
+
+  // Retry with a working retention
+  dom_restore_stuck[DOM] = 1'b0;
+  reg_wr(R_DOM_RETRY, 32'h1 << DOM);
+  wait_running_mask(N_DOM'(1) << DOM, 3000, spent);
+  check(dom_running(DOM), "core 5 runs after the retry");
+  i_core_irq[DOM] = 1'b0;
+  wait_cycles(10);
+  check_eq("core 5 restored once", restores + 16'd1, dom_restores[DOM]);
+  check_eq("no state lost on core 5", 0, dom_err_lost[DOM]);
+  check_eq("no reset state of core 5 seen outside isolation", 0, dom_err_exposed[DOM]);
+  reg_expect(R_DOM_FAULT, 32'h0, "no domain faulted after the retry");
+endtask
