@@ -967,6 +967,7 @@ module tb_top;
   `PNC_TEST("cov_reset_in_ack", t_cov_reset_in_ack())
   `PNC_TEST("cov_flush_timeout", t_cov_flush_timeout())
   `PNC_TEST("cov_restore_timeout", t_cov_restore_timeout())
+  `PNC_TEST("cov_unwind_quiesce_timeout", t_cov_unwind_quiesce_timeout())
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))
   `PNC_TEST("rand_s2", t_random(2))

@@ -468,3 +468,66 @@ task automatic t_cov_restore_timeout();
   check_eq("no reset state of core 5 seen outside isolation", 0, dom_err_exposed[DOM]);
   reg_expect(R_DOM_FAULT, 32'h0, "no domain faulted after the retry");
 endtask
+
+// =============================================================================
+// Test: cov_unwind_quiesce_timeout
+// =============================================================================
+// Core 0 waits clock gated in never mode and is woken while its quiesce
+// acknowledge takes 300 cycles to fall. The unwind withdraws the quiesce
+// request, times out after 16 x TIMEOUT0.QUIESCE cycles with TO_QUIESCE and
+// leaves the core running with its clock on. The core then idles and wakes
+// as before.
+task automatic t_cov_unwind_quiesce_timeout();
+  localparam int DOM = 0;
+  localparam int QUIESCE_LIMIT = 4;
+  int spent;
+  int idle_at;
+  int drop_at;
+  int found;
+  int unused;
+  int st;
+
+  wait_boot("cov_unwind_quiesce_timeout");
+  set_modes(MODE_NEVER, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  reg_wr(R_TIMEOUT0, {16'h0400, 16'(QUIESCE_LIMIT)});
+  core_enter_wfi(N_CORE'(1) << DOM, idle_at);
+  wait_core_gated(DOM, 400, spent);
+  check(core_is_gated(DOM), "core 0 clock gated in never mode");
+  wait_cycles(100);
+  core_qdelay[DOM] = 16'd300;
+  reg_wr(R_LOG_CTRL, 32'h1);
+
+  // Wake with a slow acknowledge
+  i_core_irq[DOM] = 1'b1;
+  spent = 0;
+  while (o_core_quiesce_req[DOM] && spent < 200) begin
+    @(posedge i_clk);
+    #1;
+    spent++;
+  end
+  check(!o_core_quiesce_req[DOM], "quiesce request of core 0 withdrawn on the wake");
+  check(o_dom_clk_en[DOM], "core 0 clock on when its quiesce request falls");
+  drop_at = cyc;
+  wait_cycles(16 * QUIESCE_LIMIT + 8);
+  check(i_core_quiesce_ack[DOM], "quiesce acknowledge of core 0 still high");
+  read_dom_state(DOM, st);
+  check_eq("core 0 in RUN after the unwind timeout", SEQ_RUN, st);
+  check(o_dom_clk_en[DOM] && !o_core_quiesce_req[DOM], "core 0 clock on, quiesce released");
+  i_core_irq[DOM] = 1'b0;
+  spent = 0;
+  while (i_core_quiesce_ack[DOM] && spent < 400) begin
+    @(posedge i_clk);
+    #1;
+    check(!o_core_quiesce_req[DOM], "no quiesce request while the old acknowledge is high");
+    spent++;
+  end
+  measure("cov_unwind_ack_fall_cycles", cyc - drop_at);
+  cov_log_count(EVT_TO_QUIESCE, DOM, EVT_ABORT, DOM, found, unused);
+  check_eq("one TO_QUIESCE logged by core 0", 1, found);
+
+  // The next idle event runs as usual
+  core_qdelay[DOM] = 16'd4;
+  wait_cycles(20);
+  md_short_event(DOM, "idle event after the unwind timeout");
+  check_eq("no state lost on core 0", 0, dom_err_lost[DOM]);
+endtask
