@@ -128,16 +128,23 @@ while read -r id filelist _; do
 done <"$runs"
 [ ${#merged[@]} -gt 0 ] || { echo "coverage: no data to merge"; exit 1; }
 
+tops=()
+for data in "${merged[@]}"; do
+  case "$data" in */top-*) tops+=("$data") ;; esac
+done
+[ ${#tops[@]} -gt 0 ] || { echo "coverage: no top-level data"; exit 1; }
 verilator_coverage --write "$out/merged.dat" "${merged[@]}" || exit 1
+verilator_coverage --write "$out/merged_top.dat" "${tops[@]}" || exit 1
 verilator_coverage --annotate-min 1 --annotate "$out/annotated" "$out/merged.dat" >/dev/null || exit 1
 
 # -----------------------------------------------------------------------------
-# Per-file table
+# Per-file tables
 # -----------------------------------------------------------------------------
 # A source line or branch counts once over every instance of its module, and
-# is hit when any instance hit it.
-python3 - "$out/merged.dat" rtl/pnc.f ${#merged[@]} "$out/uncovered.txt" "$exclude" \
-  >"$out/summary.txt" <<'EOF' || exit 1
+# is hit when any instance hit it. The second table takes the top-level runs
+# alone.
+per_file() {
+  python3 - "$1" rtl/pnc.f "$2" "$3" "$exclude" "$5" >"$4" <<'EOF'
 import re, sys
 excluded = {}
 for row in open(sys.argv[5]):
@@ -173,7 +180,7 @@ for (name, kind, *_), count in hits.items():
 def cell(hit, total):
     pct = f"{100 * hit / total:.1f}" if total else "-"
     return f"{hit:6d}/{total:<6d} {pct:>6}"
-print(f"RTL line and branch coverage over {sys.argv[3]} passing Verilator runs,")
+print(f"RTL line and branch coverage over {sys.argv[3]} passing Verilator runs{sys.argv[6]},")
 print(f"without the {sum(map(len, excluded.values()))} lines of {sys.argv[5]}\n")
 print(f"{'File':<26} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6}")
 total = {"line": [0, 0], "branch": [0, 0]}
@@ -188,7 +195,13 @@ with open(sys.argv[4], "w") as missed:
     for point in sorted((p for p, count in hits.items() if count == 0 and p[0].startswith("rtl/")), key=lambda p: (p[0], p[2], p[1])):
         print(point[0], point[2], *point[1:2], *point[4:], file=missed)
 EOF
+}
+per_file "$out/merged.dat" ${#merged[@]} "$out/uncovered.txt" "$out/summary.txt" "" || exit 1
+per_file "$out/merged_top.dat" ${#tops[@]} "$out/uncovered_top.txt" "$out/summary_top.txt" \
+  " of top-level tests" || exit 1
 cat "$out/summary.txt"
+echo
+cat "$out/summary_top.txt"
 
 # -----------------------------------------------------------------------------
 # Verdict

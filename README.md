@@ -96,7 +96,7 @@ Verilog 13, Yosys with `read_slang`, slang, Verible and Python 3 with NumPy.
 | `make mutants` | The one-line faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its unit test in Icarus, then in Verilator if Icarus did not kill it |
 | `make quality` | Idle-trace replay through the whole block in Verilator, against the model's energy oracle |
 | `make soak` | More seeds of the random top-level regression in Verilator (outside CI) |
-| `make coverage` | Every unit testbench and top-level test once in Verilator with line coverage, merged, with RTL lines and branches per file in `build/coverage/summary.txt` (outside CI) |
+| `make coverage` | Every unit testbench and the top-level tests of `dv/top/tests.list` but the two long capping runs, once in Verilator with line and branch coverage of the RTL, merged, with lines and branches per file in `build/coverage/summary.txt`, and for the top-level tests alone in `build/coverage/summary_top.txt` (outside CI) |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and timing of the netlist at both corners |
 | `make place` | Synthesis and placement with the flow's repair steps, then slow-corner timing with placement parasitics |
 | `make pnr` | The whole flow to a routed block, then setup and hold timing at both corners with the extracted parasitics, unrouted nets and router DRC count |
@@ -138,7 +138,7 @@ the Verilator runs of the named tests.
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.3 / +0.15 / -0.4 / -2.8 %, missed on bursty | `make quality` |
 | Decision quality on whole traces at 480 cycles per tick, table mode energy over the oracle's: bursty / timer | within 10 % on every family | +0.18 / +0.99 % (bimodal and uniform not finished) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
 | Decision quality on whole traces at 480 cycles per tick, table mode energy over fixed-delay mode's: bursty / timer | no worse on any family | +0.036 / -4.1 %, missed on bursty | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
-| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | partial, 99.7 / 99.4 % of the 1447 lines and 794 branches of the 27 files that 13 unit testbenches reach, `pnc_sensor` and `pnc_top` not measured | `make coverage` (its builds and runs of 13 unit testbenches, see below) |
+| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 100.0 / 100.0 % of the 1506 lines and 808 branches of all 31 files (98.7 / 97.6 % from the top-level tests alone) | `make coverage` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make test` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make test` (`cap_step`, `cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
@@ -149,53 +149,75 @@ The capping figures use windows of 256 ticks with the testbench's regulator
 slew and PLL lock times, and the package exit overhead is taken as twice the
 elapsed time at one model delay less the time at twice that delay.
 
-The suite runs 17 unit testbenches and 57 top-level tests in both
+The suite runs 17 unit testbenches and 64 top-level tests in both
 simulators. `make test` on the tree before the two soak seeds were added
 passed all 144 runs; the two soak seeds are known failures in Verilator. `make mutants` runs 58 one-line faults: 48 are killed, 2
 equivalent ones are waived and 8 are known survivors.
 
-Coverage per RTL file is given in the table below, from the `make coverage`
-builds and runs of the unit testbenches `breakeven`, `cap`, `cap_live`, `dep`,
-`domain_seq`, `dvfs`, `flush_if`, `idle_mon`, `pkg_seq`, `power_est`,
-`predict`, `regs` and `rst_clk`. Lines are those of Verilator's line points,
-that is statements in procedural blocks (a continuous assignment has none),
-and branches are its if, else, case and `?:` arms. A line or branch counts
-once over every instance of its module, and only passing runs are merged. The
-target leaves out the lines of `dv/coverage_exclude.txt`, each with its reason
-there: branches whose body is a function return, which Verilator 5.052 never
-counts, functions that only set localparams, and two unreachable default arms.
-The test plan's cover points are not collected.
+Coverage per RTL file is given in the table below, from one `make coverage`
+run of 17 unit testbenches and 60 top-level tests, all of which passed. The
+top-level tests `cap_step` and `cap_relock_traffic` are left out, because each
+runs for over 8 minutes without coverage and `cap_step_reset_limit` runs the
+same loop, and so are the two soak seeds, which are known failures. Lines are
+those of Verilator's line points, that is statements in procedural blocks (a
+continuous assignment has none), and branches are its if, else, case and `?:`
+arms. A line or branch counts once over every instance of its module, and only
+passing runs are merged. The target leaves out the lines of
+`dv/coverage_exclude.txt`, each with its reason there: branches whose body is a
+function return, which Verilator 5.052 never counts, functions that only set
+localparams, two unreachable default arms, and two saturations of the power
+estimate that cannot occur at the specification's clocks. The test plan's
+cover points are not collected. Only the RTL is instrumented. The Verilator
+build of `tb_top` with line and branch coverage took 11 minutes on a lightly
+loaded machine and 30 on a loaded one, with at most 2.1 GB in one process
+(`/usr/bin/time -v`), and its runs took 13 minutes with two jobs.
 
-| File | Lines hit | Branches hit |
-|---|---|---|
-| `pnc_sync.sv` | 1 / 1 (100.0 %) | 2 / 2 (100.0 %) |
-| `pnc_rst_sync.sv` | 1 / 1 (100.0 %) | 2 / 2 (100.0 %) |
-| `pnc_ram_sp.sv` | 1 / 1 (100.0 %) | 4 / 4 (100.0 %) |
-| `pnc_rf_1r1w.sv` | 1 / 1 (100.0 %) | 4 / 4 (100.0 %) |
-| `pnc_aon.sv` | 41 / 43 (95.3 %) | 28 / 28 (100.0 %) |
-| `pnc_timers.sv` | 4 / 4 (100.0 %) | 8 / 8 (100.0 %) |
-| `pnc_rst_clk.sv` | 15 / 15 (100.0 %) | 12 / 12 (100.0 %) |
-| `pnc_regs_log.sv` | 13 / 13 (100.0 %) | 16 / 16 (100.0 %) |
-| `pnc_regs.sv` | 394 / 394 (100.0 %) | 42 / 42 (100.0 %) |
-| `pnc_idle_mon.sv` | 66 / 66 (100.0 %) | 83 / 84 (98.8 %) |
-| `pnc_pattern_table.sv` | 26 / 26 (100.0 %) | 26 / 26 (100.0 %) |
-| `pnc_predict.sv` | 94 / 94 (100.0 %) | 50 / 50 (100.0 %) |
-| `pnc_datapath.sv` | 14 / 14 (100.0 %) | 32 / 32 (100.0 %) |
-| `pnc_breakeven.sv` | 88 / 88 (100.0 %) | 36 / 36 (100.0 %) |
-| `pnc_flush_if.sv` | 27 / 27 (100.0 %) | 18 / 18 (100.0 %) |
-| `pnc_domain_seq.sv` | 165 / 167 (98.8 %) | 61 / 62 (98.4 %) |
-| `pnc_rush_arb.sv` | 50 / 50 (100.0 %) | 16 / 16 (100.0 %) |
-| `pnc_dep.sv` | 6 / 6 (100.0 %) | 2 / 2 (100.0 %) |
-| `pnc_dvfs_rail.sv` | 79 / 79 (100.0 %) | 44 / 44 (100.0 %) |
-| `pnc_dvfs.sv` | 63 / 63 (100.0 %) | 46 / 46 (100.0 %) |
-| `pnc_est_count.sv` | 57 / 57 (100.0 %) | 42 / 44 (95.5 %) |
-| `pnc_est_energy.sv` | 76 / 76 (100.0 %) | 63 / 64 (98.4 %) |
-| `pnc_cap_pi.sv` | 64 / 64 (100.0 %) | 80 / 80 (100.0 %) |
-| `pnc_cap_therm.sv` | 16 / 16 (100.0 %) | 12 / 12 (100.0 %) |
-| `pnc_cap_throttle.sv` | 17 / 17 (100.0 %) | 12 / 12 (100.0 %) |
-| `pnc_cap.sv` | 24 / 24 (100.0 %) | 14 / 14 (100.0 %) |
-| `pnc_pkg_seq.sv` | 40 / 40 (100.0 %) | 34 / 34 (100.0 %) |
-| total of these files | 1443 / 1447 (99.7 %) | 789 / 794 (99.4 %) |
+The last two columns count the top-level tests alone. The tests of
+`dv/top/tests_cov.svh` were written for logic that only unit tests reached:
+storm counter saturation, the status and configuration registers that no other
+top-level test touched, a PLL whose enable times out while a domain waits for
+it (TO_READY and a retry with every segment on), a control reset during the
+acknowledge of a package wake, a flush watchdog abort (TO_FLUSH), a restore
+timeout with retry (TO_RESTORE) and a quiesce timeout in the unwind of a
+clock-gated core (TO_QUIESCE). Each of them passed in Icarus and in the
+Verilator coverage build, and `make test` has not been run with them. What
+the top-level tests still leave to the unit tests is listed in
+`build/coverage/uncovered_top.txt`.
+
+| File | Lines hit | Branches hit | Lines hit, top-level tests alone | Branches hit, top-level tests alone |
+|---|---|---|---|---|
+| `pnc_pkg.sv` | none | none | none | none |
+| `pnc_sync.sv` | 1 / 1 (100.0 %) | 2 / 2 (100.0 %) | 1 / 1 (100.0 %) | 2 / 2 (100.0 %) |
+| `pnc_rst_sync.sv` | 1 / 1 (100.0 %) | 2 / 2 (100.0 %) | 1 / 1 (100.0 %) | 2 / 2 (100.0 %) |
+| `pnc_ram_sp.sv` | 1 / 1 (100.0 %) | 4 / 4 (100.0 %) | 1 / 1 (100.0 %) | 4 / 4 (100.0 %) |
+| `pnc_rf_1r1w.sv` | 7 / 7 (100.0 %) | 8 / 8 (100.0 %) | 1 / 1 (100.0 %) | 4 / 4 (100.0 %) |
+| `pnc_aon.sv` | 43 / 43 (100.0 %) | 28 / 28 (100.0 %) | 42 / 43 (97.7 %) | 28 / 28 (100.0 %) |
+| `pnc_timers.sv` | 4 / 4 (100.0 %) | 8 / 8 (100.0 %) | 4 / 4 (100.0 %) | 8 / 8 (100.0 %) |
+| `pnc_rst_clk.sv` | 15 / 15 (100.0 %) | 12 / 12 (100.0 %) | 15 / 15 (100.0 %) | 12 / 12 (100.0 %) |
+| `pnc_regs_log.sv` | 13 / 13 (100.0 %) | 16 / 16 (100.0 %) | 13 / 13 (100.0 %) | 16 / 16 (100.0 %) |
+| `pnc_regs.sv` | 394 / 394 (100.0 %) | 42 / 42 (100.0 %) | 391 / 394 (99.2 %) | 42 / 42 (100.0 %) |
+| `pnc_idle_mon.sv` | 66 / 66 (100.0 %) | 84 / 84 (100.0 %) | 66 / 66 (100.0 %) | 84 / 84 (100.0 %) |
+| `pnc_pattern_table.sv` | 26 / 26 (100.0 %) | 26 / 26 (100.0 %) | 26 / 26 (100.0 %) | 26 / 26 (100.0 %) |
+| `pnc_predict.sv` | 94 / 94 (100.0 %) | 50 / 50 (100.0 %) | 92 / 94 (97.9 %) | 49 / 50 (98.0 %) |
+| `pnc_datapath.sv` | 14 / 14 (100.0 %) | 32 / 32 (100.0 %) | 14 / 14 (100.0 %) | 31 / 32 (96.9 %) |
+| `pnc_breakeven.sv` | 88 / 88 (100.0 %) | 36 / 36 (100.0 %) | 88 / 88 (100.0 %) | 36 / 36 (100.0 %) |
+| `pnc_flush_if.sv` | 27 / 27 (100.0 %) | 18 / 18 (100.0 %) | 27 / 27 (100.0 %) | 18 / 18 (100.0 %) |
+| `pnc_domain_seq.sv` | 167 / 167 (100.0 %) | 62 / 62 (100.0 %) | 165 / 167 (98.8 %) | 62 / 62 (100.0 %) |
+| `pnc_rush_arb.sv` | 50 / 50 (100.0 %) | 16 / 16 (100.0 %) | 50 / 50 (100.0 %) | 16 / 16 (100.0 %) |
+| `pnc_dep.sv` | 6 / 6 (100.0 %) | 2 / 2 (100.0 %) | 6 / 6 (100.0 %) | 2 / 2 (100.0 %) |
+| `pnc_dvfs_rail.sv` | 79 / 79 (100.0 %) | 44 / 44 (100.0 %) | 77 / 79 (97.5 %) | 41 / 44 (93.2 %) |
+| `pnc_dvfs.sv` | 63 / 63 (100.0 %) | 46 / 46 (100.0 %) | 61 / 63 (96.8 %) | 45 / 46 (97.8 %) |
+| `pnc_sensor.sv` | 21 / 21 (100.0 %) | 14 / 14 (100.0 %) | 21 / 21 (100.0 %) | 14 / 14 (100.0 %) |
+| `pnc_est_count.sv` | 56 / 56 (100.0 %) | 42 / 42 (100.0 %) | 53 / 56 (94.6 %) | 41 / 42 (97.6 %) |
+| `pnc_est_energy.sv` | 76 / 76 (100.0 %) | 62 / 62 (100.0 %) | 76 / 76 (100.0 %) | 61 / 62 (98.4 %) |
+| `pnc_power_est.sv` | none | none | none | none |
+| `pnc_cap_pi.sv` | 64 / 64 (100.0 %) | 80 / 80 (100.0 %) | 62 / 64 (96.9 %) | 71 / 80 (88.8 %) |
+| `pnc_cap_therm.sv` | 16 / 16 (100.0 %) | 12 / 12 (100.0 %) | 16 / 16 (100.0 %) | 11 / 12 (91.7 %) |
+| `pnc_cap_throttle.sv` | 17 / 17 (100.0 %) | 12 / 12 (100.0 %) | 17 / 17 (100.0 %) | 12 / 12 (100.0 %) |
+| `pnc_cap.sv` | 24 / 24 (100.0 %) | 14 / 14 (100.0 %) | 21 / 24 (87.5 %) | 13 / 14 (92.9 %) |
+| `pnc_pkg_seq.sv` | 40 / 40 (100.0 %) | 34 / 34 (100.0 %) | 40 / 40 (100.0 %) | 34 / 34 (100.0 %) |
+| `pnc_top.sv` | 33 / 33 (100.0 %) | none | 33 / 33 (100.0 %) | none |
+| total | 1506 / 1506 (100.0 %) | 808 / 808 (100.0 %) | 1480 / 1500 (98.7 %) | 785 / 804 (97.6 %) |
 
 ## Known issues
 
@@ -269,15 +291,12 @@ The test plan's cover points are not collected.
   runs from `u_idle_mon.o_evt_hist[1]` to the address of
   `u_predict.u_table.g_ram[3]` (-0.9 ps).
   Gate-level simulation has not been run. No formal target exists yet.
-- `make coverage` has not completed a run. Its Verilator build of `tb_top`
-  with coverage did not finish, so no top-level test has run with coverage,
-  and only 13 of the 17 unit testbenches were built and run through it.
-  `pnc_sensor` and `pnc_top` are not measured, and `pnc_pkg` and
-  `pnc_power_est` hold no line points. No unit test reaches the saturation
-  of the storm counter in `pnc_idle_mon` (an entry that finds its 8-bit
-  count at 255), a control reset that reaches `pnc_aon` while it waits in
-  its acknowledge state of the package wake, the saturation of the activity
-  and tick counts in `pnc_est_count`, the clamp of the window power to its
-  maximum in `pnc_est_energy`, or, in `pnc_domain_seq`, an X_SEG step that
-  ends with every segment on before the rail, the PLL or the parent clock is
-  ready, and an N_ISO step that waits for a child to turn off.
+- `make coverage` runs outside CI and leaves `cap_step` and
+  `cap_relock_traffic` out. No top-level test reaches a regulator timeout
+  (TO_RAIL) or a PLL update whose lock falls and never rises again, because
+  the testbench's handshake checker requires a rail request to be
+  acknowledged, and a PLL update to see its lock fall and rise, before the
+  request falls, which those timeouts of the specification break. The unit
+  tests of `pnc_dvfs` reach both. The capping loop's saturation (CAP_SAT) and
+  its disable in mid-step are reached by unit tests only, because a top-level
+  capping run takes about ten minutes in Icarus.
