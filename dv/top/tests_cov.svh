@@ -319,7 +319,7 @@ task automatic t_cov_flush_timeout();
   int   abort_at;
   int   idle_at;
   int   found;
-  int   unused;
+  int   gated;
   int   st;
 
   wait_boot("cov_flush_timeout");
@@ -376,9 +376,9 @@ task automatic t_cov_flush_timeout();
   check_eq("L2 1 keeps its 200 dirty lines", 200, l2_dirty[1]);
   wait_cycles(16 * FLUSH_LIMIT * 3);
   check(!o_l2_flush_req[1], "no second flush while the L2 waits");
-  cov_log_count(EVT_TO_FLUSH, DOM, EVT_GATED, DOM, found, unused);
+  cov_log_count(EVT_TO_FLUSH, DOM, EVT_GATED, DOM, found, gated);
   check_eq("one TO_FLUSH logged by L2 1", 1, found);
-  check_eq("L2 1 not logged as gated", 0, unused);
+  check_eq("L2 1 not logged as gated", 0, gated);
 
   // A wake of core 5 brings the L2 and the core back
   l2_flush_cycles[1] = 16'd2;
@@ -408,7 +408,7 @@ task automatic t_cov_restore_timeout();
   int          spent;
   int          idle_at;
   int          found;
-  int          unused;
+  int          running;
   int          req_at;
   int          st;
 
@@ -450,9 +450,9 @@ task automatic t_cov_restore_timeout();
         "core 5 isolated, in reset and with its clock stopped in X_HOLD");
   reg_rd(R_DOM_FAULT, data);
   check(data[DOM], "core 5 reported faulted");
-  cov_log_count(EVT_TO_RESTORE, DOM, EVT_RUNNING, DOM, found, unused);
+  cov_log_count(EVT_TO_RESTORE, DOM, EVT_RUNNING, DOM, found, running);
   check_eq("one TO_RESTORE logged by core 5", 1, found);
-  check_eq("core 5 not logged as running", 0, unused);
+  check_eq("core 5 not logged as running", 0, running);
   wait_cycles(100);
   check(!o_dom_restore_req[DOM] && !o_dom_clk_en[DOM], "core 5 stays held without a retry");
 
@@ -484,7 +484,7 @@ task automatic t_cov_unwind_quiesce_timeout();
   int idle_at;
   int drop_at;
   int found;
-  int unused;
+  int aborts;
   int st;
 
   wait_boot("cov_unwind_quiesce_timeout");
@@ -522,7 +522,7 @@ task automatic t_cov_unwind_quiesce_timeout();
     spent++;
   end
   measure("cov_unwind_ack_fall_cycles", cyc - drop_at);
-  cov_log_count(EVT_TO_QUIESCE, DOM, EVT_ABORT, DOM, found, unused);
+  cov_log_count(EVT_TO_QUIESCE, DOM, EVT_ABORT, DOM, found, aborts);
   check_eq("one TO_QUIESCE logged by core 0", 1, found);
 
   // The next idle event runs as usual
