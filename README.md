@@ -237,17 +237,15 @@ The test plan's cover points are not collected.
   window. The per-wake bound allows 6 controller cycles for each regulator
   or PLL handshake that a wake waits on, a figure the specification does
   not give.
-- `make soak SOAK_SEEDS=60` passes 55 of 60 seeds. Seeds 112, 118 and 139
+- `make soak SOAK_SEEDS=60` passes 57 of 60 seeds. Seeds 112, 118 and 139
   show an L2 going from running to off with the pin steps `iso+ rst_n-
   clk_en- seg_off`, which no chain of the sequence model's scenarios
   matches. The sequence monitor closes a segment while an L2 that has saved
-  waits in N_ISO with its pins as in RUN, which is the likely cause. Seeds
-  115 and 144 show an L2 going from running to running with `clk_en-
-  clk_en+ flush_req+ flush_req-`, which matches no scenario either (a flush
-  abort shows its abort pulse, and an abort in the save step a save
-  request). Neither case is triaged between the test and the design. Seeds
-  112 and 115 run in `make test` as `rand_soak112` and `rand_soak115` and
-  are listed in `dv/known_failures.txt`.
+  waits in N_ISO with its pins as in RUN, which is the likely cause. This
+  case is not triaged between the test and the design. Seed 112 runs in
+  `make test` as `rand_soak112` and is listed in `dv/known_failures.txt`.
+  Seed 115 runs as `rand_soak115`. It and seed 144 wake an L2 as its flush
+  ends, so the flush completes with no abort at the pins.
 - In the Icarus runs, the capping tests replay every loop step on the model
   over one limit step but leave the settling and overshoot targets to
   Verilator, and the package race sweep takes every sixth offset up to 16
