@@ -336,17 +336,19 @@ waits for ``i_flush_busy`` low. An abort never changes isolation and the
 clock at the same edge, because the entry raises isolation only while the
 clock runs.
 
-A wake can meet the end of an L2 flush. Let t be the first cycle in which
-``pnc_flush_if`` sees done. A wake in N_FLUSH up to cycle t - 2 drops go
-while the interface still waits for done, so ``o_l2_flush_abort`` rises. A
-wake from cycle t - 1 drops go no earlier than cycle t, and the interface,
-which takes done ahead of a dropped go, ends the flush normally without an
-abort. The same holds for a wake in the first cycle of N_SAVE (t + 3), which
-comes before the save request rises. For a wake in cycles t - 1 to t + 3 the
-L2 pins therefore show the clock stop, the clock restart, the rise of the
-flush request and its fall with no abort, and the domain returns to RUN with
-ABORT logged. The L2 has written back its lines, and the entry starts again
-from RUN through its trigger.
+A wake can meet the start or the end of an L2 flush. A wake in the first
+cycle of N_FLUSH comes before go rises and leaves no flush step at the pins.
+Let t be the first cycle in which ``pnc_flush_if`` sees done. A later wake
+in N_FLUSH up to cycle t - 2 drops go while the interface still waits for
+done, so ``o_l2_flush_abort`` rises. A wake from cycle t - 1 drops go no
+earlier than cycle t, and the interface, which takes done ahead of a dropped
+go, ends the flush normally without an abort. The same holds for a wake in
+the first cycle of N_SAVE (t + 3), which comes before the save request
+rises. For a wake in cycles t - 1 to t + 3 the L2 pins therefore show the
+clock stop, the clock restart, the rise of the flush request and its fall
+with no abort, and the domain returns to RUN with ABORT logged. The L2 has
+written back its lines, and the entry starts again from RUN through its
+trigger.
 
 A wake in the commit cycle, after the domain reset has been asserted, runs
 the end of the normal exit instead, because the domain's state is gone. The
