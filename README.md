@@ -259,13 +259,6 @@ the top-level tests still leave to the unit tests is listed in
   window. The per-wake bound allows 6 controller cycles for each regulator
   or PLL handshake that a wake waits on, a figure the specification does
   not give.
-- `make soak SOAK_SEEDS=60` passes 58 of 60 seeds. Seeds 115 and 144 show
-  an L2 going from running to running with `clk_en- clk_en+ flush_req+
-  flush_req-`, which matches no scenario of the sequence model (a flush
-  abort shows its abort pulse, and an abort in the save step a save
-  request). The case is not triaged between the test and the design. Seed
-  115 runs in `make test` as `rand_soak115` and is listed in
-  `dv/known_failures.txt`. Seed 112 runs as `rand_soak112` and passes.
 - In the Icarus runs, the capping tests replay every loop step on the model
   over one limit step but leave the settling and overshoot targets to
   Verilator, and the package race sweep takes every sixth offset up to 16
