@@ -578,6 +578,20 @@ package pnc_model_dec_pkg;
     return choose;
   endfunction
 
+  // Chooser values that a scored exit leads to from each value of a set,
+  // both as masks over the values 0 to 3
+  function automatic logic [3:0] mdl_choose_mask_next(input logic [3:0] mask,
+                                                      input logic [DUR_W-1:0] dur,
+                                                      input logic [DUR_W-1:0] tbe,
+                                                      input logic [DUR_W-1:0] fixed_delay);
+    logic [3:0] next;
+    next = '0;
+    for (int s = 0; s < 4; s++) begin
+      if (mask[s]) next[mdl_choose_next(2'(s), dur, tbe, fixed_delay)] = 1'b1;
+    end
+    return next;
+  endfunction
+
   // Example coefficient sets shared by the unit testbenches
   function automatic be_coef_t mdl_example_core_set();
     be_coef_t c;

@@ -33,6 +33,7 @@ rtl/pnc_top.sv
 dv/model/pnc_model_seq_pkg.sv
 dv/model/pnc_model_cap_pkg.sv
 dv/model/pnc_model_est_pkg.sv
+dv/model/pnc_model_dec_pkg.sv
 dv/bfm/pnc_bfm_pkg.sv
 dv/model/pnc_model_pkgslp_pkg.sv
 dv/bfm/pnc_core_bfm.sv

@@ -5,6 +5,7 @@
 module tb_top;
   import pnc_pkg::*;
   import pnc_model_seq_pkg::*;
+  import pnc_model_dec_pkg::*;
 
   // ===========================================================================
   // Clocks

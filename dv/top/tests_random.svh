@@ -114,28 +114,18 @@ always @(posedge i_clk) begin
 end
 
 // =============================================================================
-// Decision check
+// Firmware writes
 // =============================================================================
 // Firmware writes that steer a decision are kept with the cycle from which
-// they drive the block (the PREADY cycle of the write). A decision reads
-// them in a window of cycles before its quiesce request, so a write that
-// lands in that window leaves both the old and the new value possible, and
-// the check accepts the outcome of either.
+// they drive the block (the PREADY cycle of the write). A write that lands
+// within two cycles of the cycle in which an event samples the register
+// leaves both the old and the new value possible, and the check accepts the
+// outcome of either.
 localparam int DH_N = 256;
 localparam int DH_MODE = 0;
 localparam int DH_CTRL = 1;
 localparam int DH_DELAY = 2;
 localparam int DH_REGS = 3;
-
-// A decision reads the policy between its event's entry and its issue.
-// Modes 0 to 3 issue within 30 cycles of the pins and modes 4 and 5 within
-// 71 (the decision budget of the predictor specification), so the window
-// reaches 100 cycles back from the quiesce request.
-localparam int DEC_WINDOW = 100;
-
-// A commit copies the shadow sets once no break-even request is in flight,
-// which the test sees as BE_COMMIT reading 0 within a few polls.
-localparam int COMMIT_SPAN = 40;
 
 int          dh_cyc     [DH_REGS] [DH_N];
 logic [31:0] dh_val     [DH_REGS] [DH_N];
@@ -149,8 +139,6 @@ be_coef_t    sh_l2;
 int          tm_arm_cyc [N_CORE];
 logic [31:0] tm_dl      [N_CORE];
 logic [31:0] tm_arm_dl  [N_CORE];
-int          dec_unsure;
-int          dec_exact;
 
 function automatic be_coef_t be_reset_set(input int k);
   return (k == 0) ? coef(32'h800, 32'h100, 32'h200, 32'h10, 32'h8889, 4) :
@@ -282,119 +270,6 @@ task automatic aw_add(input int w);
   aw_add_range(w, w);
 endtask
 
-// Core c's wake timer in cycles c0 to c1 (the event's cycle e): whether it
-// may be armed, whether it may be disarmed, and the remaining time range.
-// The timer fires 1 to 16 cycles after it is due, and it is due from the
-// 3rd or 4th cycle after the tick that reaches its deadline.
-task automatic timer_state(input int c, input int c0, input int c1, output logic may_arm,
-                           output logic may_unarm, output int r_lo, output int r_hi);
-  int due_lo;
-  int n_lo;
-  int n_hi;
-  int dl;
-  may_arm   = 1'b0;
-  may_unarm = 1'b1;
-  r_lo      = 0;
-  r_hi      = 0;
-  if (tm_arm_cyc[c] < 0 || tm_arm_cyc[c] > c1) return;
-  dl     = int'(tm_arm_dl[c]);
-  due_lo = (dl <= model_ticks) ? tick_cyc[dl%TICK_HIST] + 3 : c1 + 1000;
-  may_arm   = (due_lo + 16 >= c0);
-  may_unarm = (tm_arm_cyc[c] > c0) || (due_lo + 1 <= c1);
-  n_lo      = ticks_by(c0, 5);
-  n_hi      = ticks_by(c1, 2);
-  r_lo      = dl - n_hi;
-  r_hi      = dl - n_lo;
-  if (r_lo < 0) r_lo = 0;
-  if (r_hi < 0) r_hi = 0;
-endtask
-
-// Every wait the specification allows for a core decision whose quiesce
-// request rose in cycle c_q. The mode, the fixed delay and the fallback
-// factor come from the window before it, the break-even time from any
-// active core set of that window, and the timer override from the timer
-// state of the window. The moving average, the pattern table, the chooser
-// and the storm flags are not followed at this level, so where the outcome
-// depends on them both outcomes of the mode are allowed.
-task automatic core_allowed(input int c, input int c_q, output logic exact_only);
-  int          c0;
-  int          c1;
-  int          m0;
-  int          m1;
-  int          f0;
-  int          f1;
-  int          k0;
-  int          k1;
-  int          mode;
-  logic        may_arm;
-  logic        may_unarm;
-  int          r_lo;
-  int          r_hi;
-  logic [15:0] tbe;
-  logic [15:0] fixed;
-  logic [ 7:0] factor;
-  aw_inf     = 1'b0;
-  aw_n       = 0;
-  exact_only = 1'b1;
-  c0         = c_q - DEC_WINDOW;
-  c1         = c_q - 1;
-  dh_span(DH_MODE, c0, c1, m0, m1);
-  dh_span(DH_DELAY, c0, c1, f0, f1);
-  dh_span(DH_CTRL, c0, c1, k0, k1);
-  timer_state(c, c0, c1, may_arm, may_unarm, r_lo, r_hi);
-  for (int im = m0; im <= m1; im++) begin
-    mode = int'((dh_val[DH_MODE][im] >> (4 * (c / CORES_PER_CLUSTER))) & 32'h7);
-    for (int jf = f0; jf <= f1; jf++) begin
-      fixed = dh_val[DH_DELAY][jf][15:0];
-      case (mode)
-        MODE_ALWAYS: aw_add(0);
-        MODE_FIXED:  aw_add(int'(fixed));
-        MODE_STORM: begin
-          if (storm_known(c_q)) begin
-            storm_allowed(c, c_q);
-          end else begin
-            aw_add(0);
-            aw_add(int'(WAIT_INF));
-            exact_only = 1'b0;
-          end
-        end
-        MODE_MAVG, MODE_TABLE: begin
-          for (int b = 0; b < be_n; b++) begin
-            if (be_cyc[b] > c1) break;
-            if (b + 1 < be_n && be_cyc[b+1] + COMMIT_SPAN < c0) continue;
-            tbe = be_tbe(be_core[b], 0);
-            for (int kf = k0; kf <= k1; kf++) begin
-              factor = dh_val[DH_CTRL][kf][15:8];
-              if (mode == MODE_MAVG) begin
-                if (may_arm) begin
-                  if (r_hi >= int'(tbe)) aw_add(0);
-                  if (r_lo < int'(tbe)) aw_add(int'(be_fallback(tbe, factor)));
-                end
-                if (may_unarm) begin
-                  aw_add(0);
-                  aw_add(int'(be_fallback(tbe, factor)));
-                  exact_only = 1'b0;
-                end
-              end else begin
-                if (may_arm) begin
-                  if (r_hi >= int'(tbe)) aw_add(0);
-                  if (r_lo < int'(tbe)) aw_add(int'(WAIT_INF));
-                end
-                if (may_unarm) begin
-                  aw_add(0);
-                  exact_only = 1'b0;
-                  // The fixed-delay wait of table mode is read at issue
-                  for (int jg = f0; jg <= f1; jg++) aw_add(int'(dh_val[DH_DELAY][jg][15:0]));
-                end
-              end
-            end
-          end
-        end
-        default: aw_add(int'(WAIT_INF));
-      endcase
-    end
-  end
-endtask
 
 function automatic logic aw_single();
   return (aw_inf ? 1 : 0) + aw_n == 1 && (aw_inf || aw_val[0] == aw_top[0]);
@@ -423,12 +298,10 @@ function automatic string aw_text();
 endfunction
 
 // =============================================================================
-// Cluster decisions
+// Quiesce requests and dirty counts
 // =============================================================================
-// A cluster event begins when the last of its cores goes idle, which lies
-// at most DEC_WINDOW cycles before that core's quiesce request, and the L2
-// decides before it stops its clock. The live dirty count, which the
-// break-even pass reads, is kept per cycle for that window.
+// The quiesce requests of every core, and the live dirty count of every L2,
+// which the break-even chain of a cluster event reads, kept per cycle.
 localparam int QREQ_N = 64;
 localparam int DIRTY_HIST = 16384;
 
@@ -460,131 +333,666 @@ function automatic int qreq_before(input int c, input int x);
   return best;
 endfunction
 
-task automatic l2_allowed(input int l, input int c_gate, output logic exact_only,
-                          output logic known);
-  int                 c0;
-  int                 c1;
-  int                 q;
-  int                 m0;
-  int                 m1;
-  int                 f0;
-  int                 f1;
-  int                 k0;
-  int                 k1;
-  int                 mode;
-  logic               may_arm;
-  logic               may_unarm;
-  logic               any_arm;
-  int                 r_lo;
-  int                 r_hi;
-  logic [DIRTY_W-1:0] d_lo;
-  logic [DIRTY_W-1:0] d_hi;
-  logic [15:0]        tbe_lo;
-  logic [15:0]        tbe_hi;
-  logic [ 7:0]        factor;
-  aw_inf     = 1'b0;
-  aw_n       = 0;
-  exact_only = 1'b1;
-  known      = 1'b0;
-  q          = -1;
-  for (int c = l * CORES_PER_CLUSTER; c < (l + 1) * CORES_PER_CLUSTER; c++) begin
-    if (qreq_before(c, c_gate) < 0) return;
-    if (qreq_before(c, c_gate) > q) q = qreq_before(c, c_gate);
+// =============================================================================
+// Predictor state followed from the pins
+// =============================================================================
+// The idle monitor is replayed from the pins. The idle, interrupt and
+// external wake pins reach it through two synchronizer flops, a core counts
+// as awake while its domain runs with the quiesce acknowledge low, and the
+// idle flags, tags, pending bits and round robin follow the idle monitor
+// specification. Each served event is applied to the reference model
+// PF_LAG cycles later, once the NOW it was stamped with is known: the
+// duration rings and their averages, the bin histories, the pattern table of
+// each cluster, the storm counts and flags, and the chooser of each context.
+//
+// The stimulus keeps every stamp away from a tick edge. Idle, interrupt and
+// external wake pins change only PF_PHASE cycles after a tick's reference
+// edge, so every event of a burst of up to PF_BURST is stamped before NOW
+// moves on. A core with an armed wake timer gets its interrupt one tick
+// before the deadline, so no timer fire ends an event or starts one, and
+// policy and coefficient writes wait until no event or break-even request is
+// under way. An event whose stamp could still fall on either side of a tick
+// marks its context as unknown, and the decisions of that context then
+// accept every outcome of their mode.
+localparam int PF_PHASE = 3;
+localparam int PF_BURST = 24;
+localparam int PF_SLACK = 2;
+localparam int PF_LAG = 10;
+localparam int PF_EVN = 16;
+localparam int PF_QN = 512;
+localparam int PF_SETTLE = 8;
+localparam int PF_FW = 28;
+
+// Break-even results arrive 8 to 62 cycles after the request (a core chain
+// of two passes at the least, the burst bound of the predictor at the most)
+localparam int PF_BE_MIN = 8;
+localparam int PF_BE_MAX = 62;
+
+// Bin edges at their reset values; the random test never writes them
+function automatic logic [N_BIN-2:0][DUR_W-1:0] pf_edges();
+  return {16'd1024, 16'd512, 16'd256, 16'd128, 16'd64, 16'd32, 16'd16};
+endfunction
+
+logic                pf_on;
+logic [N_CORE-1:0]   pf_idle_d1;
+logic [N_CORE-1:0]   pf_idle_d2;
+logic [N_CORE-1:0]   pf_irq_d1;
+logic [N_CORE-1:0]   pf_irq_d2;
+logic                pf_ext_d1;
+logic                pf_ext_d2;
+int                  pf_run_cnt [N_CORE];
+
+// Idle monitor replay
+logic [N_CTX-1:0]    pf_flag;
+logic [1:0]          pf_tag     [N_CTX];
+logic [N_CTX-1:0]    pf_pend_in;
+logic [N_CTX-1:0]    pf_pend_out;
+int                  pf_pend_in_n  [N_CTX];
+int                  pf_pend_out_n [N_CTX];
+int                  pf_ptr;
+int                  pf_last_g;
+int                  pf_last_req;
+
+// Served events waiting for their stamp
+int                  pf_q_g     [PF_QN];
+int                  pf_q_ctx   [PF_QN];
+int                  pf_q_ev    [PF_QN];
+logic                pf_q_entry [PF_QN];
+int                  pf_qh;
+int                  pf_qt;
+
+// Idle events of each context, PF_EVN kept
+int                  pf_ev_n    [N_CTX];
+int                  pf_rise    [N_CTX] [PF_EVN];
+int                  pf_fall    [N_CTX] [PF_EVN];
+int                  pf_e       [N_CTX] [PF_EVN];
+int                  pf_xe      [N_CTX] [PF_EVN];
+logic                pf_live    [N_CTX] [PF_EVN];
+int                  pf_t_in    [N_CTX] [PF_EVN];
+int                  pf_now_lo  [N_CTX] [PF_EVN];
+int                  pf_now_hi  [N_CTX] [PF_EVN];
+logic [DUR_W-1:0]    pf_ma      [N_CTX] [PF_EVN];
+logic                pf_ma_ok   [N_CTX] [PF_EVN];
+logic [4:0]          pf_rec     [N_CTX] [PF_EVN];
+logic                pf_dem     [N_CTX] [PF_EVN];
+logic [3:0]          pf_ch_in   [N_CTX] [PF_EVN];
+logic                pf_unk_ev  [N_CTX] [PF_EVN];
+logic [DUR_W-1:0]    pf_dur     [N_CTX] [PF_EVN];
+
+// Followed state beside the model's own: record, chooser mask, unknown marks
+logic [4:0]          pf_rec_cur [N_CTX];
+logic [N_CTX-1:0]    pf_rec_ok;
+logic [N_CTX-1:0]    pf_rec_unk;
+logic [3:0]          pf_ch      [N_CTX];
+int                  pf_ch_ev   [N_CTX];
+logic [N_CTX-1:0]    pf_unk;
+logic                pt_unk     [N_CLUSTER] [512];
+int                  pf_ctrl_i;
+int                  pf_st_next;
+int                  pf_amb;
+int                  pf_events;
+
+// Storm interval of the test, and wake timers it follows with an interrupt
+int                  st_base;
+int                  st_len;
+int                  st_thresh;
+logic [N_CORE-1:0]   tm_wait;
+int                  tm_due     [N_CORE];
+int                  tm_clear   [N_CORE];
+
+initial begin
+  pf_on   = 1'b0;
+  tm_wait = '0;
+  for (int c = 0; c < N_CORE; c++) tm_clear[c] = 0;
+end
+
+function automatic int pf_slot(input int n);
+  return n % PF_EVN;
+endfunction
+
+function automatic int pf_cluster(input int x);
+  return (x >= N_CORE) ? x - N_CORE : x / CORES_PER_CLUSTER;
+endfunction
+
+// Awake as the sequencer reports it: running, quiesce request and
+// acknowledge both low
+function automatic logic pf_awake(input int c);
+  return dom_running(c) && !i_core_quiesce_ack[c];
+endfunction
+
+// NOW stamped in cycle c, and whether a tick edge may lie within PF_SLACK
+task automatic pf_now(input int c, output int t, output logic amb);
+  int hi;
+  t   = ticks_by(c - PF_SLACK, 5);
+  hi  = ticks_by(c + PF_SLACK, 2);
+  amb = (t != hi);
+endtask
+
+task automatic pf_reset();
+  pf_flag     = '0;
+  pf_pend_in  = '0;
+  pf_pend_out = '0;
+  pf_ptr      = 0;
+  pf_qh       = 0;
+  pf_qt       = 0;
+  pf_last_g   = cyc;
+  pf_last_req = cyc;
+  pf_rec_ok   = '0;
+  pf_rec_unk  = '0;
+  pf_unk      = '0;
+  pf_ctrl_i   = 0;
+  pf_st_next  = -1;
+  pf_amb      = 0;
+  pf_events   = 0;
+  for (int x = 0; x < N_CTX; x++) begin
+    pf_tag[x]   = '0;
+    pf_ev_n[x]  = 0;
+    pf_ch[x]    = 4'b0100;
+    pf_ch_ev[x] = -1;
   end
-  c0 = q - DEC_WINDOW;
-  c1 = c_gate - 1;
-  if (cyc - c0 >= DIRTY_HIST - 8) return;
-  known = 1'b1;
-  d_lo  = l2_dirty[l];
-  d_hi  = l2_dirty[l];
-  for (int x = c0 - 4; x <= c1; x++) begin
-    if (dirty_hist[l][x%DIRTY_HIST] < d_lo) d_lo = dirty_hist[l][x%DIRTY_HIST];
-    if (dirty_hist[l][x%DIRTY_HIST] > d_hi) d_hi = dirty_hist[l][x%DIRTY_HIST];
+  for (int k = 0; k < N_CLUSTER; k++) for (int h = 0; h < 512; h++) pt_unk[k][h] = 1'b0;
+  im_reset(2'd0);
+  pt_clear();
+  pf_idle_d1 = i_core_idle;
+  pf_idle_d2 = i_core_idle;
+  pf_irq_d1  = i_core_irq;
+  pf_irq_d2  = i_core_irq;
+  pf_ext_d1  = i_ext_wake;
+  pf_ext_d2  = i_ext_wake;
+endtask
+
+// Cores that run settled, with no interrupt and no timer still to fire
+function automatic logic [N_CORE-1:0] pf_ready_cores();
+  logic [N_CORE-1:0] m;
+  for (int c = 0; c < N_CORE; c++) begin
+    m[c] = core_executing[c] && pf_run_cnt[c] >= PF_SETTLE && !i_core_irq[c] && !tm_wait[c] &&
+        model_ticks >= tm_clear[c];
   end
-  any_arm = 1'b0;
-  for (int c = l * CORES_PER_CLUSTER; c < (l + 1) * CORES_PER_CLUSTER; c++) begin
-    timer_state(c, c0, c1, may_arm, may_unarm, r_lo, r_hi);
-    if (may_arm) any_arm = 1'b1;
-  end
-  dh_span(DH_MODE, c0, c1, m0, m1);
-  dh_span(DH_DELAY, c0, c1, f0, f1);
-  dh_span(DH_CTRL, c0, c1, k0, k1);
-  for (int im = m0; im <= m1; im++) begin
-    mode = int'((dh_val[DH_MODE][im] >> (4 * l)) & 32'h7);
-    case (mode)
-      MODE_ALWAYS: aw_add(0);
-      MODE_FIXED:  for (int jf = f0; jf <= f1; jf++) aw_add(int'(dh_val[DH_DELAY][jf][15:0]));
-      MODE_STORM: begin
-        aw_add(0);
-        aw_add(int'(WAIT_INF));
-        exact_only = 1'b0;
-      end
-      MODE_MAVG, MODE_TABLE: begin
-        exact_only = 1'b0;
-        aw_add(0);
-        if (mode == MODE_TABLE) begin
-          for (int jf = f0; jf <= f1; jf++) aw_add(int'(dh_val[DH_DELAY][jf][15:0]));
-          if (any_arm) aw_add(int'(WAIT_INF));
-        end else begin
-          for (int b = 0; b < be_n; b++) begin
-            if (be_cyc[b] > c1) break;
-            if (b + 1 < be_n && be_cyc[b+1] + COMMIT_SPAN < c0) continue;
-            tbe_lo = be_tbe(be_l2[b], int'(d_lo));
-            tbe_hi = be_tbe(be_l2[b], int'(d_hi));
-            for (int kf = k0; kf <= k1; kf++) begin
-              factor = dh_val[DH_CTRL][kf][23:16];
-              aw_add_range(int'(be_fallback(tbe_lo, factor)), int'(be_fallback(tbe_hi, factor)));
-            end
-          end
-        end
-      end
-      default: aw_add(int'(WAIT_INF));
-    endcase
+  return m;
+endfunction
+
+// Returns in the cycle from which a pin change lead cycles later lands at
+// the tick phase
+task automatic pf_align(input int lead);
+  do begin
+    @(posedge i_clk);
+    #1;
+  end while (cyc + lead - tick_cyc[model_ticks%TICK_HIST] != PF_PHASE);
+endtask
+
+// Waits until no event is pending and the last entry's break-even result is
+// out, then to the quiet end of a tick
+task automatic pf_fw_slot();
+  forever begin
+    while (pf_pend_in != '0 || pf_pend_out != '0 || pf_qh != pf_qt ||
+           cyc < pf_last_req + PF_BE_MAX + 8 || cyc < pf_last_g + 8)
+      @(posedge i_clk);
+    pf_align(PF_PHASE - PF_FW);
+    if (pf_pend_in == '0 && pf_pend_out == '0 && cyc >= pf_last_g + 3) break;
   end
 endtask
 
 // =============================================================================
-// Storm demotion of the cores
+// Replay of the idle monitor, one cycle
+// =============================================================================
+task automatic pf_step();
+  logic [N_CTX-1:0] nxt;
+  logic             idle_s;
+  logic             wake_s;
+  logic             awake;
+  int               x;
+  int               s;
+
+  // Idle flags from the synchronized pins
+  for (int c = 0; c < N_CORE; c++) begin
+    idle_s = pf_idle_d2[c];
+    awake  = pf_awake(c);
+    wake_s = pf_irq_d2[c] || (c == 0 && pf_ext_d2) || (!idle_s && awake);
+    nxt[c] = pf_flag[c] ? !wake_s : (idle_s && awake && !wake_s);
+  end
+  for (int k = 0; k < N_CLUSTER; k++) nxt[N_CORE+k] = &nxt[CORES_PER_CLUSTER*k+:CORES_PER_CLUSTER];
+
+  // Service, exit before entry
+  for (int i = 0; i < N_CTX; i++) begin
+    x = (pf_ptr + i) % N_CTX;
+    if (pf_pend_in[x] || pf_pend_out[x]) begin
+      pf_q_g[pf_qt%PF_QN]     = cyc;
+      pf_q_ctx[pf_qt%PF_QN]   = x;
+      pf_q_entry[pf_qt%PF_QN] = !pf_pend_out[x];
+      pf_q_ev[pf_qt%PF_QN]    = pf_pend_out[x] ? pf_pend_out_n[x] : pf_pend_in_n[x];
+      pf_qt++;
+      if (pf_pend_out[x]) pf_pend_out[x] = 1'b0;
+      else pf_pend_in[x] = 1'b0;
+      pf_ptr    = (x + 1) % N_CTX;
+      pf_last_g = cyc;
+      break;
+    end
+  end
+
+  // Starts and ends of events
+  for (x = 0; x < N_CTX; x++) begin
+    if (!pf_flag[x] && nxt[x]) begin
+      s = pf_slot(pf_ev_n[x]);
+      pf_rise[x][s]    = cyc + 1;
+      pf_fall[x][s]    = -1;
+      pf_e[x][s]       = -1;
+      pf_xe[x][s]      = -1;
+      pf_live[x][s]    = 1'b0;
+      pf_tag[x]        = pf_tag[x] + 2'd1;
+      pf_pend_in[x]    = 1'b1;
+      pf_pend_in_n[x]  = pf_ev_n[x];
+      pf_ev_n[x]++;
+    end else if (pf_flag[x] && !nxt[x]) begin
+      pf_fall[x][pf_slot(pf_ev_n[x]-1)] = cyc + 1;
+      if (pf_pend_in[x]) begin
+        pf_pend_in[x] = 1'b0;
+      end else begin
+        pf_pend_out[x]   = 1'b1;
+        pf_pend_out_n[x] = pf_ev_n[x] - 1;
+      end
+    end
+  end
+  pf_flag = nxt;
+
+  // Pin history and settled-running counts
+  pf_idle_d2 = pf_idle_d1;
+  pf_idle_d1 = i_core_idle;
+  pf_irq_d2  = pf_irq_d1;
+  pf_irq_d1  = i_core_irq;
+  pf_ext_d2  = pf_ext_d1;
+  pf_ext_d1  = i_ext_wake;
+  for (int c = 0; c < N_CORE; c++) pf_run_cnt[c] = pf_awake(c) ? pf_run_cnt[c] + 1 : 0;
+
+  // Events old enough to know their stamp
+  while (pf_qh != pf_qt && pf_q_g[pf_qh%PF_QN] + PF_LAG <= cyc) begin
+    if (pf_q_entry[pf_qh%PF_QN]) pf_entry(pf_q_ctx[pf_qh%PF_QN], pf_q_ev[pf_qh%PF_QN], pf_q_g[pf_qh%PF_QN]);
+    else pf_exit(pf_q_ctx[pf_qh%PF_QN], pf_q_ev[pf_qh%PF_QN], pf_q_g[pf_qh%PF_QN]);
+    pf_qh++;
+  end
+endtask
+
+always @(posedge i_clk) begin
+  #3;
+  if (pf_on) pf_step();
+end
+
+// Interrupt of a core one tick before its timer's deadline, at the phase of
+// every other pin change
+always @(posedge i_clk) begin
+  #1;
+  if (pf_on && cyc - tick_cyc[model_ticks%TICK_HIST] == PF_PHASE) begin
+    for (int c = 0; c < N_CORE; c++) begin
+      if (tm_wait[c] && model_ticks >= tm_due[c] - 1) begin
+        tm_wait[c] = 1'b0;
+        if (i_core_idle[c] && !i_core_irq[c]) i_core_irq[c] = 1'b1;
+      end
+    end
+  end
+end
+
+// =============================================================================
+// Model updates at entry and exit
+// =============================================================================
+// A ring length written in cycle w restarts the rings for the events issued
+// from w + 3; an event issued within two cycles of that is marked unknown
+task automatic pf_ma_len(input int e);
+  int w;
+  while (pf_ctrl_i + 1 < dh_n[DH_CTRL] && dh_cyc[DH_CTRL][pf_ctrl_i+1] + 3 <= e) begin
+    pf_ctrl_i++;
+    im_set_len(dh_val[DH_CTRL][pf_ctrl_i][1:0]);
+  end
+  if (pf_ctrl_i + 1 < dh_n[DH_CTRL]) begin
+    w = dh_cyc[DH_CTRL][pf_ctrl_i+1];
+    if (e >= w && e < w + 3 &&
+        im_ring_len(dh_val[DH_CTRL][pf_ctrl_i+1][1:0]) !=
+        im_len) begin
+      pf_amb++;
+      pf_unk = '1;
+    end
+  end
+endtask
+
+// Storm intervals that end up to tick t, with the threshold of the test
+task automatic pf_storm(input int t);
+  if (pf_st_next < 0) return;
+  while (pf_st_next <= t) begin
+    im_interval_end(8'(st_thresh));
+    pf_st_next += st_len;
+  end
+endtask
+
+task automatic pf_entry(input int x, input int n, input int g);
+  int          s;
+  int          t;
+  logic        amb;
+  logic [8:0]  hist;
+  s = pf_slot(n);
+  pf_events++;
+  pf_now(g + 1, t, amb);
+  if (amb) begin
+    pf_amb++;
+    pf_unk[x] = 1'b1;
+  end
+  pf_e[x][s]    = g + 3;
+  pf_t_in[x][s] = t;
+  pf_now(g + 3, t, amb);
+  pf_now_lo[x][s] = t;
+  pf_now_hi[x][s] = ticks_by(g + 3 + PF_SLACK, 2);
+  t               = pf_t_in[x][s];
+  pf_live[x][s] = pf_fall[x][s] < 0 || pf_fall[x][s] > g + 5;
+  if (pf_live[x][s]) pf_last_req = g + 6;
+  pf_ma_len(g + 3);
+  pf_storm(t);
+  pf_dem[x][s] = im_demoted[x];
+  im_entry(x);
+  pf_ma[x][s]    = im_ma(x);
+  pf_ma_ok[x][s] = im_full[x];
+  hist           = im_hist[x];
+  pf_rec[x][s]   = pt_read(x, hist);
+  pf_rec_cur[x]  = pf_rec[x][s];
+  pf_rec_ok[x]   = 1'b1;
+  pf_rec_unk[x]  = pt_unk[pf_cluster(x)][hist] || pf_unk[x];
+  pf_ch_in[x][s] = pf_ch[x];
+  pf_unk_ev[x][s] = pf_rec_unk[x];
+endtask
+
+task automatic pf_exit(input int x, input int n, input int g);
+  int          s;
+  int          t;
+  logic        amb;
+  logic [8:0]  hist;
+  logic [2:0]  bin;
+  logic [3:0]  ch_next;
+  s = pf_slot(n);
+  pf_events++;
+  pf_now(g + 1, t, amb);
+  if (amb) begin
+    pf_amb++;
+    pf_unk[x] = 1'b1;
+  end
+  pf_ma_len(g + 3);
+  pf_xe[x][s]  = g + 3;
+  pf_dur[x][s] = im_duration(32'(pf_t_in[x][s]), 32'(t));
+  hist         = im_hist[x];
+  bin          = im_exit(x, pf_dur[x][s], pf_edges());
+  if (pf_rec_ok[x]) begin
+    pt_train(x, hist, pf_rec_cur[x], bin);
+    pt_unk[pf_cluster(x)][hist] = pf_rec_unk[x] || pf_unk[x];
+    pf_rec_ok[x] = 1'b0;
+  end
+  if (pf_e[x][s] >= 0) begin
+    pf_ch_ev[x]   = n;
+    pf_walk(x, s, -1, 1'b1, pf_ch[x], ch_next);
+    pf_ch[x] = ch_next;
+  end
+endtask
+
+// =============================================================================
+// Outcomes of one followed event
+// =============================================================================
+// Wake timer of core c as the entry issued in cycle e samples it: whether it
+// may be armed, whether it may not be, and its deadline. A timer fires 1 to
+// 16 cycles after it is due, and it is due from the 3rd or 4th cycle after
+// the reference edge of its deadline tick.
+task automatic pf_timer(input int c, input int e, output logic may_arm, output logic may_unarm,
+                        output logic [31:0] dl);
+  int   fire_lo;
+  int   fire_hi;
+  logic armed;
+  dl        = tm_arm_dl[c];
+  armed     = tm_arm_cyc[c] >= 0 && tm_arm_cyc[c] + 2 < e;
+  may_arm   = armed;
+  may_unarm = !armed || (tm_arm_cyc[c] + 2 >= e - 4 && tm_arm_cyc[c] < e);
+  if (armed && int'(dl) <= model_ticks) begin
+    fire_lo = tick_cyc[int'(dl)%TICK_HIST] + 4;
+    fire_hi = tick_cyc[int'(dl)%TICK_HIST] + 4 + 16;
+    if (e > fire_hi + 2) may_arm = 1'b0;
+    if (e >= fire_lo - 2) may_unarm = 1'b1;
+  end
+endtask
+
+logic pf_w_m345;
+logic pf_w_state;
+
+// With score 0, adds every wait the specification allows for the decision
+// of event slot s of context x, observed in cycle c_obs, to the allowed
+// waits. With score 1, returns in mask_out the chooser values that the exit
+// of that event can leave from mask_in. Every register value that a
+// firmware write may have left in the event's sampling cycles is taken.
+task automatic pf_walk(input int x, input int s, input int c_obs, input logic score,
+                       input logic [3:0] mask_in, output logic [3:0] mask_out);
+  int                            e;
+  int                            l;
+  int                            f;
+  int                            m0;
+  int                            m1;
+  int                            k0;
+  int                            k1;
+  int                            j0;
+  int                            j1;
+  int                            f0;
+  int                            f1;
+  int                            g0;
+  int                            g1;
+  int                            b0;
+  int                            b1;
+  int                            c_first;
+  int                            n_cores;
+  int                            mode;
+  int                            d_lo;
+  int                            d_hi;
+  int                            span_hi;
+  logic                          may;
+  logic                          must;
+  logic                          unk;
+  logic [1:0]                    conf;
+  logic [7:0]                    factor;
+  logic [15:0]                   dly;
+  logic [15:0]                   tbe      [2];
+  logic [16:0]                   pred;
+  logic                          exact;
+  logic                          gate_may;
+  logic                          gate_must;
+  logic [CORES_PER_CLUSTER-1:0]  t_may_arm;
+  logic [CORES_PER_CLUSTER-1:0]  t_may_unarm;
+  logic [31:0]                   t_dl     [CORES_PER_CLUSTER];
+  logic [N_CORE-1:0]             arm;
+  logic [N_CORE-1:0][31:0]       deadline;
+  logic                          skip;
+  logic                          arm_may;
+  logic                          unarm_may;
+  logic [31:0]                   dl_one;
+  int                            now;
+
+  e         = pf_e[x][s];
+  l         = pf_cluster(x);
+  unk       = pf_unk_ev[x][s];
+  mask_out  = mask_in;
+  pf_w_m345 = 1'b0;
+  pf_w_state = 1'b0;
+
+  // A score needs the break-even result while the event was live; a core
+  // whose quiesce request rose in the event had its decision, so its result
+  if (score) begin
+    f    = pf_fall[x][s];
+    may  = pf_live[x][s] && f > e + 3 + PF_BE_MIN + 1;
+    must = pf_live[x][s] && f > e + 3 + PF_BE_MAX + 2;
+    if (x < N_CORE && may && qreq_before(x, f + 2) > e) must = 1'b1;
+    if (!may) return;
+    if (must) mask_out = '0;
+  end
+
+  // Register values in force in the sampling cycles
+  dh_span(DH_MODE, e - 1, e + 3, m0, m1);
+  dh_span(DH_CTRL, e - 1, e + 3, k0, k1);
+  dh_span(DH_CTRL, e + 3, e + 3 + PF_BE_MAX, j0, j1);
+  dh_span(DH_DELAY, e - 1, e + 3, f0, f1);
+  if (score) begin
+    dh_span(DH_DELAY, pf_xe[x][s] - 2, pf_xe[x][s] + 2, g0, g1);
+  end else begin
+    span_hi = (c_obs < e + PF_BE_MAX + 8) ? c_obs : e + PF_BE_MAX + 8;
+    dh_span(DH_DELAY, e + 3, span_hi, g0, g1);
+  end
+  b0 = 0;
+  while (b0 + 1 < be_n && be_cyc[b0+1] <= e + 1) b0++;
+  b1 = b0;
+  while (b1 + 1 < be_n && be_cyc[b1+1] <= e + 5) b1++;
+
+  // Live dirty count of a cluster while its chain may start
+  d_lo = 0;
+  d_hi = 0;
+  if (x >= N_CORE) begin
+    span_hi = (cyc - 1 < e + 3 + PF_BE_MAX) ? cyc - 1 : e + 3 + PF_BE_MAX;
+    d_lo    = int'(dirty_hist[l][(e-4)%DIRTY_HIST]);
+    d_hi    = d_lo;
+    for (int c = e - 4; c <= span_hi; c++) begin
+      if (int'(dirty_hist[l][c%DIRTY_HIST]) < d_lo) d_lo = int'(dirty_hist[l][c%DIRTY_HIST]);
+      if (int'(dirty_hist[l][c%DIRTY_HIST]) > d_hi) d_hi = int'(dirty_hist[l][c%DIRTY_HIST]);
+    end
+  end
+
+  // Wake timers of the context's cores
+  c_first = (x < N_CORE) ? x : l * CORES_PER_CLUSTER;
+  n_cores = (x < N_CORE) ? 1 : CORES_PER_CLUSTER;
+  for (int i = 0; i < CORES_PER_CLUSTER; i++) begin
+    t_may_arm[i]   = 1'b0;
+    t_may_unarm[i] = 1'b1;
+    t_dl[i]        = '0;
+    if (i < n_cores) begin
+      pf_timer(c_first + i, e, arm_may, unarm_may, dl_one);
+      t_may_arm[i]   = arm_may;
+      t_may_unarm[i] = unarm_may;
+      t_dl[i]        = dl_one;
+    end
+  end
+
+  for (int im = m0; im <= m1; im++) begin
+    mode = int'((dh_val[DH_MODE][im] >> (4 * l)) & 32'h7);
+    if (mode >= MODE_STORM && mode <= MODE_TABLE) pf_w_m345 = 1'b1;
+    if (score && mode != MODE_TABLE) begin
+      mask_out |= mask_in;
+      continue;
+    end
+    if (!score) begin
+      case (mode)
+        MODE_ALWAYS: aw_add(0);
+        MODE_FIXED:  for (int jf = f0; jf <= f1; jf++) aw_add(int'(dh_val[DH_DELAY][jf][15:0]));
+        MODE_STORM: begin
+          aw_add(pf_dem[x][s] ? int'(WAIT_INF) : 0);
+          if (pf_dem[x][s]) pf_w_state = 1'b1;
+        end
+        MODE_MAVG, MODE_TABLE: ;
+        default:     aw_add(int'(WAIT_INF));
+      endcase
+      if (mode != MODE_MAVG && mode != MODE_TABLE) continue;
+    end
+
+    // A context whose history or ring is not known takes every outcome
+    if (unk) begin
+      if (score) begin
+        mask_out = 4'b1111;
+        continue;
+      end
+      aw_add(0);
+      aw_add(int'(WAIT_INF));
+      for (int b = b0; b <= b1; b++) begin
+        for (int kj = j0; kj <= j1; kj++) begin
+          factor = (x < N_CORE) ? dh_val[DH_CTRL][kj][15:8] : dh_val[DH_CTRL][kj][23:16];
+          if (x < N_CORE) aw_add(int'(be_fallback(be_tbe(be_core[b], 0), factor)));
+          else
+            aw_add_range(int'(be_fallback(be_tbe(be_l2[b], d_lo), factor)),
+                         int'(be_fallback(be_tbe(be_l2[b], d_hi), factor)));
+        end
+      end
+      for (int jg = g0; jg <= g1; jg++) aw_add(int'(dh_val[DH_DELAY][jg][15:0]));
+      continue;
+    end
+
+    for (int kc = k0; kc <= k1; kc++) begin
+      conf = dh_val[DH_CTRL][kc][5:4];
+      if (pf_ma_ok[x][s] || (mode == MODE_TABLE && (pf_rec[x][s][1:0] >= conf || pf_ch_in[x][s] != 4'b0100)))
+        pf_w_state = 1'b1;
+      for (int b = b0; b <= b1; b++) begin
+        if (x < N_CORE) begin
+          tbe[0] = be_tbe(be_core[b], 0);
+          tbe[1] = tbe[0];
+        end else begin
+          tbe[0] = be_tbe(be_l2[b], d_lo);
+          tbe[1] = be_tbe(be_l2[b], d_hi);
+        end
+        // Every combination of the timers that may or may not be armed
+        for (int combo = 0; combo < (1 << n_cores); combo++) begin
+          skip     = 1'b0;
+          arm      = '0;
+          deadline = '0;
+          for (int i = 0; i < n_cores; i++) begin
+            arm[c_first+i]      = combo[i];
+            deadline[c_first+i] = t_dl[i];
+            if (combo[i] ? !t_may_arm[i] : !t_may_unarm[i]) skip = 1'b1;
+          end
+          if (skip) continue;
+          exact = (x < N_CORE) ? arm[x] : (arm[c_first+:CORES_PER_CLUSTER] == '1);
+          for (now = pf_now_lo[x][s]; now <= pf_now_hi[x][s]; now++) begin
+            pred = mdl_predict(
+                MODE_W'(mode), x, pf_ma[x][s], pf_ma_ok[x][s], pf_rec[x][s], conf, pf_edges(), arm,
+                deadline, 32'(now));
+            gate_may  = pred[16] && pred[15:0] >= tbe[0];
+            gate_must = pred[16] && pred[15:0] >= tbe[1];
+            if (score) begin
+              if (exact || !gate_must) mask_out |= mask_in;
+              if (!exact && gate_may) begin
+                for (int jg = g0; jg <= g1; jg++) begin
+                  dly = dh_val[DH_DELAY][jg][15:0];
+                  for (int i = 0; i < 2; i++) begin
+                    if (pred[15:0] >= tbe[i])
+                      mask_out |= mdl_choose_mask_next(mask_in, pf_dur[x][s],
+                                                                          tbe[i], dly);
+                  end
+                end
+              end
+            end else if (mode == MODE_MAVG) begin
+              if (gate_may) aw_add(0);
+              if (!gate_must) begin
+                for (int kj = j0; kj <= j1; kj++) begin
+                  factor = (x < N_CORE) ? dh_val[DH_CTRL][kj][15:8] : dh_val[DH_CTRL][kj][23:16];
+                  aw_add_range(int'(be_fallback(tbe[0], factor)), int'(be_fallback(tbe[1], factor)));
+                end
+              end
+            end else if (exact) begin
+              if (gate_may) aw_add(0);
+              if (!gate_must) aw_add(int'(WAIT_INF));
+            end else begin
+              if (gate_may && (mask_in & 4'b1100) != '0) aw_add(0);
+              if (!gate_must || (mask_in & 4'b0011) != '0)
+                for (int jg = g0; jg <= g1; jg++) aw_add(int'(dh_val[DH_DELAY][jg][15:0]));
+            end
+          end
+        end
+      end
+    end
+  end
+endtask
+
+// Latest event of context x whose entry was issued before cycle c, -1 if none
+function automatic int pf_find(input int x, input int c);
+  for (int n = pf_ev_n[x] - 1; n >= 0 && n > pf_ev_n[x] - PF_EVN; n--) begin
+    if (pf_e[x][pf_slot(n)] >= 0 && pf_e[x][pf_slot(n)] < c) return n;
+  end
+  return -1;
+endfunction
+// =============================================================================
+// Storm demotion
 // =============================================================================
 // rand_storm() restarts the storm interval at a known tick: with INTERVAL 1
 // every tick ends an interval, so two ticks later every count and flag is 0,
 // and INTERVAL I written away from a tick edge makes the intervals end on
-// the ticks base + I, base + 2I and so on. An interval ending on tick n ends
-// in the cycle in which the control domain sees n, the 3rd or 4th cycle
-// after its reference edge, and entries issued up to two cycles later still
-// count in it. A core entry is issued 3 to 45 cycles after its idle pin
-// rises and 5 to DEC_WINDOW cycles before its quiesce request, so an
-// interval holds at least the quiesce requests whose whole issue window lies
-// inside it and at most the idle rises whose issue window meets it.
-localparam int IDLE_N = 64;
-
-int   st_base;
-int   st_len;
-int   st_thresh;
-int   st_from_cyc;
-int   idle_cyc    [N_CORE] [IDLE_N];
-int   idle_n      [N_CORE];
-
-initial begin
-  st_from_cyc = -1;
-  for (int c = 0; c < N_CORE; c++) idle_n[c] = 0;
-end
-
-always @(posedge i_clk) begin
-  logic [N_CORE-1:0] idle_q;
-  #2;
-  for (int c = 0; c < N_CORE; c++) begin
-    if (!idle_q[c] && i_core_idle[c]) begin
-      idle_cyc[c][idle_n[c]%IDLE_N] = cyc;
-      idle_n[c]++;
-    end
-  end
-  idle_q = i_core_idle;
-end
-
+// the ticks base + I, base + 2I and so on. The test makes no entry in that
+// time, and every later entry is stamped well after the interval end of its
+// tick, so the model counts it in the interval that ends on the first end
+// tick after its stamp.
 task automatic rand_storm();
   int k0;
-  st_from_cyc = -1;
+  pf_fw_slot();
   reg_wr(R_STORM, {8'h0, 8'(1 + rnd(4)), 16'h1});
   k0 = model_ticks;
   while (model_ticks < k0 + 3) @(posedge i_clk);
@@ -594,93 +1002,14 @@ task automatic rand_storm();
   st_base   = model_ticks;
   reg_wr(R_STORM, {8'h0, 8'(st_thresh), 16'(st_len)});
   check(model_ticks == st_base, "storm interval written away from a tick edge");
-  st_from_cyc = cyc;
+  check(pf_qh == pf_qt, "no idle event between the storm interval writes");
+  for (int x = 0; x < N_CTX; x++) begin
+    im_count[x]   = '0;
+    im_demoted[x] = 1'b0;
+  end
+  pf_st_next = st_base + st_len;
 endtask
 
-// Cycle range in which the interval ending on tick base + j * len ends;
-// -1 when that tick has not come yet
-task automatic st_end(input int j, output int e_lo, output int e_hi);
-  int n;
-  n = st_base + j * st_len;
-  if (j <= 0) begin
-    e_lo = st_from_cyc;
-    e_hi = st_from_cyc;
-  end else if (n > model_ticks) begin
-    e_lo = -1;
-    e_hi = -1;
-  end else begin
-    e_lo = tick_cyc[n%TICK_HIST] + 3;
-    e_hi = tick_cyc[n%TICK_HIST] + 4;
-  end
-endtask
-
-// Entries of core c that may and that must have been counted in interval j
-// (the one that ends on tick base + j * len)
-task automatic st_count(input int c, input int j, output int n_lo, output int n_hi);
-  int n_q;
-  int s_lo;
-  int s_hi;
-  int e_lo;
-  int e_hi;
-  int x;
-  st_end(j - 1, s_lo, s_hi);
-  st_end(j, e_lo, e_hi);
-  n_lo = 0;
-  n_hi = 0;
-  n_q = 0;
-  for (int i = 0; i < QREQ_N && i < qreq_n[c]; i++) begin
-    x = qreq_cyc[c][i];
-    if (x - DEC_WINDOW >= s_hi + 3 && x - 5 <= e_lo + 2) n_lo++;
-    if (x - 5 >= s_lo + 3 && (e_hi < 0 || x - DEC_WINDOW <= e_hi + 2)) n_q++;
-  end
-  for (int i = 0; i < IDLE_N && i < idle_n[c]; i++) begin
-    x = idle_cyc[c][i];
-    if (x + 45 >= s_lo + 3 && (e_hi < 0 || x + 3 <= e_hi + 2)) n_hi++;
-  end
-  // A core whose wake went away before it left WFI enters again with no
-  // idle rise at its pin, so its quiesce requests also bound the count
-  if (n_q > n_hi) n_hi = n_q;
-endtask
-
-// Storm outcomes of a core decision with its quiesce request in cycle c_q;
-// returns 0 when the window is outside the known intervals
-function automatic logic storm_known(input int c_q);
-  return st_from_cyc >= 0 && c_q - 34 > st_from_cyc + 8;
-endfunction
-
-task automatic storm_allowed(input int c, input int c_q);
-  int e_lo;
-  int e_hi;
-  int s_lo;
-  int s_hi;
-  int n_lo;
-  int n_hi;
-  int j;
-  // Intervals the entry may belong to
-  j = 0;
-  forever begin
-    st_end(j, e_lo, e_hi);
-    if (e_lo < 0 || e_hi + 2 >= c_q - 34) break;
-    j++;
-  end
-  forever begin
-    st_end(j - 1, s_lo, s_hi);
-    if (j > 0 && s_lo + 3 > c_q - 5) break;
-    if (j == 0) begin
-      aw_add(0);
-    end else begin
-      st_count(c, j - 1, n_lo, n_hi);
-      if (n_hi >= st_thresh) aw_add(int'(WAIT_INF));
-      if (n_lo < st_thresh) aw_add(0);
-    end
-    st_end(j, e_lo, e_hi);
-    if (e_lo < 0 || e_lo + 3 > c_q - 5) break;
-    j++;
-  end
-endtask
-
-// Cluster promotion: the L2 of core c's cluster stopped its clock in a
-// cycle from which the core's wait ends one or two cycles later
 localparam int PROMO_N = 64;
 
 int l2_gate_cyc [N_CLUSTER] [PROMO_N];
@@ -714,20 +1043,38 @@ endfunction
 // that goes on to the save must have waited one of the allowed waits (one
 // tick either way for the tick phase), or have been cut by a promotion; an
 // entry woken in its wait must not have outlasted the longest allowed wait.
+
+// =============================================================================
+// Decision check
+// =============================================================================
+// Decision check of matched scenario k of domain d's segment. The wait at
+// the pins runs from the clock stop to the clock restart, in ticks. The
+// decision belongs to the latest followed entry of the context issued before
+// the quiesce request (core) or the clock stop (L2). An entry that goes on
+// to the save must have waited one of the model's waits (one tick either way
+// for the tick phase), or have been cut by a promotion; an entry woken in
+// its wait must not have outlasted the longest of them.
+int dec_exact;
+int dec_unsure;
+int dec_m345;
+int dec_m345_multi;
+int dec_state;
+
 task automatic dec_check(input int d, input int k);
-  int   p0;
-  int   p1;
-  int   c_q;
-  int   t_gate;
-  int   t_end;
-  int   c_end;
-  int   w;
-  logic ended;
-  logic exact_only;
-  logic known;
-  int   c_gate;
-  logic ok;
-  string what;
+  int         p0;
+  int         p1;
+  int         c_obs;
+  int         t_gate;
+  int         t_end;
+  int         c_end;
+  int         w;
+  int         n;
+  int         s;
+  logic       ended;
+  logic       ok;
+  logic [3:0] keep;
+  logic [3:0] unused;
+  string      what;
   if (d >= N_CORE + N_CLUSTER) return;
   p0 = chain_pos[k];
   p1 = chain_pos[k+1];
@@ -735,34 +1082,43 @@ task automatic dec_check(input int d, input int k);
         (chain_scen[k] == SC_ABORT && chain_abort[k] != SEQ_N_QUIESCE))) return;
   ended = !(chain_scen[k] == SC_ABORT &&
             (chain_abort[k] == SEQ_N_CLKGATE || chain_abort[k] == SEQ_N_WAIT));
-  c_q    = -1;
+  c_obs  = -1;
   t_gate = -1;
   t_end  = -1;
   c_end  = -1;
   for (int i = p0; i < p1; i++) begin
-    if (seg_step[d][i] == ST_QREQ_1 && c_q < 0) c_q = seg_cyc[d][i];
-    if (seg_step[d][i] == ST_CLK_0 && t_gate < 0) t_gate = seg_tick[d][i];
-    else if (seg_step[d][i] == ST_CLK_1 && t_gate >= 0 && t_end < 0) begin
+    if (d < N_CORE && seg_step[d][i] == ST_QREQ_1 && c_obs < 0) c_obs = seg_cyc[d][i];
+    if (seg_step[d][i] == ST_CLK_0 && t_gate < 0) begin
+      t_gate = seg_tick[d][i];
+      if (d >= N_CORE) c_obs = seg_cyc[d][i];
+    end else if (seg_step[d][i] == ST_CLK_1 && t_gate >= 0 && t_end < 0) begin
       t_end = seg_tick[d][i];
       c_end = seg_cyc[d][i];
     end
   end
-  if (t_gate < 0 || t_end < 0) return;
-  if (d < N_CORE) begin
-    if (c_q < 0) return;
-    core_allowed(d, c_q, exact_only);
-    what = $sformatf("core %0d decision (quiesce request in cycle %0d)", d, c_q);
-  end else begin
-    c_gate = -1;
-    for (int i = p0; i < p1 && c_gate < 0; i++) if (seg_step[d][i] == ST_CLK_0) c_gate = seg_cyc[d][i];
-    l2_allowed(d - N_CORE, c_gate, exact_only, known);
-    if (!known) return;
-    what = $sformatf("L2 %0d decision (clock stopped in cycle %0d)", d - N_CORE, c_gate);
+  if (t_gate < 0 || t_end < 0 || c_obs < 0) return;
+  what = (d < N_CORE) ? $sformatf("core %0d decision (quiesce request in cycle %0d)", d, c_obs) :
+      $sformatf("L2 %0d decision (clock stopped in cycle %0d)", d - N_CORE, c_obs);
+  n = pf_find(d, c_obs);
+  if (n < 0) begin
+    check(1'b0, $sformatf("%s: the model has no entry of the context before it", what));
+    return;
   end
+  s = pf_slot(n);
+  check(pf_live[d][s], $sformatf("%s: the model drops the entry issued in cycle %0d", what,
+                                 pf_e[d][s]));
+  aw_inf = 1'b0;
+  aw_n   = 0;
+  pf_walk(d, s, c_obs, 1'b0, pf_ch_in[d][s], unused);
   w = t_end - t_gate;
   dec_checked++;
-  if (exact_only && aw_single()) dec_exact++;
+  if (aw_single()) dec_exact++;
   else dec_unsure++;
+  if (pf_w_state) dec_state++;
+  if (pf_w_m345) begin
+    dec_m345++;
+    if (!aw_single()) dec_m345_multi++;
+  end
   if (ended) begin
     ok = aw_match(w) || (d < N_CORE && promoted_at(d, c_end));
     check(ok, $sformatf("%s: waited %0d ticks, model allows%s", what, w, aw_text()));
@@ -770,6 +1126,26 @@ task automatic dec_check(input int d, input int k);
     ok = aw_inf || w <= aw_max() + 1;
     check(ok, $sformatf("%s: woken after %0d ticks of its wait, model allows%s", what, w,
                         aw_text()));
+  end
+
+  // A chooser that the model holds as a set of values keeps those that give
+  // the wait seen at the pins, and the exit of the event is scored again
+  if (!ended || (d < N_CORE && promoted_at(d, c_end))) return;
+  if ((pf_ch_in[d][s] & 4'b1100) == '0 || (pf_ch_in[d][s] & 4'b0011) == '0) return;
+  keep = '0;
+  for (int v = 0; v < 4; v++) begin
+    if (!pf_ch_in[d][s][v]) continue;
+    aw_inf = 1'b0;
+    aw_n   = 0;
+    pf_walk(d, s, c_obs, 1'b0, 4'(1 << v), unused);
+    if (aw_match(w)) keep[v] = 1'b1;
+  end
+  if (keep == '0 || keep == pf_ch_in[d][s]) return;
+  pf_ch_in[d][s] = keep;
+  if (pf_xe[d][s] < 0 && pf_ch_ev[d] < n) pf_ch[d] = keep;
+  else if (pf_ch_ev[d] == n) begin
+    pf_walk(d, s, -1, 1'b1, keep, keep);
+    pf_ch[d] = keep;
   end
 endtask
 
@@ -782,18 +1158,22 @@ endfunction
 
 // Random policy of every cluster (reserved codes included), fixed delay of 2
 // to 9 ticks, fallback factors of 0 (infinite) to 3 in Q4.4, any threshold
-// and ring length
+// and ring length. The fixed delay and the ring length are written at the
+// quiet end of a tick, apart from the exits of any burst.
 task automatic rand_policy();
   logic [31:0] data;
   data = '0;
   for (int k = 0; k < N_CLUSTER; k++) data[4*k+:MODE_W] = MODE_W'(rnd(8));
+  pf_fw_slot();
   reg_wr(R_POLICY_DELAY, {16'(2 + rnd(8)), 16'(2 + rnd(8))});
+  pf_fw_slot();
   reg_wr(R_POLICY_CTRL, {8'h0, 8'(rnd(48)), 8'(rnd(48)), 2'b0, 2'(rnd(4)), 2'b0, 2'(rnd(4))});
   reg_wr(R_POLICY_MODE, data);
 endtask
 
-// Random coefficients, committed as one set
+// Random coefficients, committed as one set once no request is in flight
 task automatic rand_coef();
+  pf_fw_slot();
   be_commit(coef(32'h800 + rnd(32'h2000), 32'h100, 32'h100 + rnd(32'h400), 32'h10, 32'h8889,
                  1 + rnd(8)), coef(32'h1000 + rnd(32'h4000), 32'h80 + rnd(32'h100),
                                    32'h80 + rnd(32'h200), 32'h40, 32'h8889, 4 + rnd(16)));
@@ -835,23 +1215,33 @@ function automatic logic [N_CORE-1:0] running_cores();
   return m;
 endfunction
 
-// Arms core c's wake timer 2 to 9 ticks ahead
+// Arms core c's wake timer 2 to 9 ticks ahead; the core gets its interrupt
+// one tick before the deadline
 task automatic rand_timer(input int c);
   logic [31:0] now;
+  logic [31:0] deadline;
   reg_rd(R_NOW, now);
-  reg_wr(R_TIMER_DL + 4 * c, now + 32'(2 + rnd(8)));
+  deadline = now + 32'(2 + rnd(8));
+  reg_wr(R_TIMER_DL + 4 * c, deadline);
   reg_wr(R_TIMER_ARM, 32'h1 << c);
+  tm_due[c]   = int'(deadline);
+  tm_clear[c] = int'(deadline) + 2;
+  tm_wait[c]  = 1'b1;
 endtask
 
 // =============================================================================
 // Test: rand_sN, and rand with +SEED=n
 // =============================================================================
-// Every round picks one action: idle or wake of random cores, all 16 cores
-// idle or woken in one cycle, wake timers, device and external wakes,
+// Every round picks one action: idle or wake of random cores, every running
+// core idle or woken in one cycle, wake timers, device and external wakes,
 // P-state requests, policy, storm and coefficient changes, with random model
 // delays throughout. Invariant checkers, the per-wake bound, the sequence
 // monitor with its event log comparison in code, source and time, and the
-// decision check of every core and L2 decision are on.
+// decision check of every core and L2 decision against the followed
+// predictor state are on. Idle, interrupt and external wake pins change at
+// the tick phase of the predictor follower. A seed fails when more than 5 %
+// of its decisions in modes 3 to 5 leave more than one outcome; that limit
+// is this test's own.
 task automatic t_random(input int seed_n);
   string             what;
   int                rounds;
@@ -869,6 +1259,8 @@ task automatic t_random(input int seed_n);
   rounds = 10;
 `endif
   if ($value$plusargs("ROUNDS=%d", rounds)) note($sformatf("%s: %0d rounds", what, rounds));
+  pf_reset();
+  pf_on = 1'b1;
   wait_boot(what);
   rand_model_ranges();
   wb_active = '0;
@@ -882,35 +1274,44 @@ task automatic t_random(input int seed_n);
   wait_cycles(50);
   dec_chk_en = 1'b1;
   seqmon_start(what);
-  dec_exact  = 0;
-  dec_unsure = 0;
+  dec_exact      = 0;
+  dec_unsure     = 0;
+  dec_m345       = 0;
+  dec_m345_multi = 0;
+  dec_state      = 0;
 
   for (int round = 0; round < rounds; round++) begin
     act = rnd(12);
     case (act)
       0, 1, 2: begin
-        m = running_cores() & 16'($urandom);
+        m = pf_ready_cores() & 16'($urandom);
+        pf_align(2);
         core_enter_wfi(m, idle_at);
       end
       3, 4: begin
         m = ~running_cores() & 16'($urandom);
+        pf_align(0);
         for (int c = 0; c < N_CORE; c++) if (m[c]) i_core_irq[c] = 1'b1;
         wait_cycles(20 + rnd(200));
         for (int c = 0; c < N_CORE; c++) if (m[c] && core_executing[c]) i_core_irq[c] = 1'b0;
       end
       5: begin
         seq_log_drain();
-        core_enter_wfi(16'hFFFF, idle_at);
+        pf_align(2);
+        core_enter_wfi(pf_ready_cores(), idle_at);
         wait_drain(rnd(3) == 0 ? rnd(100) : 400 + rnd(2000));
+        pf_align(0);
         i_core_irq = '1;
         wait_running_mask(N_DOM'(16'hFFFF), 6000, spent);
         seq_log_drain();
         check(spent < 6000, $sformatf("%s round %0d: all 16 cores woken at once run", what, round));
+        pf_align(0);
         i_core_irq = '0;
       end
       6: begin
-        m = running_cores() & 16'($urandom) & 16'hFFFE;
+        m = pf_ready_cores() & 16'($urandom) & 16'hFFFE;
         for (int c = 0; c < N_CORE; c++) if (m[c]) rand_timer(c);
+        pf_align(2);
         core_enter_wfi(m, idle_at);
       end
       7: begin
@@ -926,11 +1327,20 @@ task automatic t_random(input int seed_n);
         end
       end
       8: begin
+        // Core 0 stays in WFI, so it enters again when the wake falls, which
+        // waits until the core has run settled
         if (!core_executing[0]) begin
+          pf_align(0);
           i_ext_wake = 1'b1;
           wait_running_mask(N_DOM'(1), 6000, spent);
           check(dom_running(0), $sformatf("%s round %0d: external wake runs core 0", what, round
                 ));
+          spent = 0;
+          while (pf_run_cnt[0] < PF_SETTLE && spent < 1000) begin
+            @(posedge i_clk);
+            spent++;
+          end
+          pf_align(0);
           i_ext_wake = 1'b0;
         end
       end
@@ -952,6 +1362,7 @@ task automatic t_random(input int seed_n);
   // Everything back to running, then the sequence and log comparison
   dec_chk_en = 1'b0;
   seq_log_drain();
+  pf_align(0);
   i_core_irq = '1;
   reg_wr(R_DOM_ON, 32'h07C0_0000);
   wait_drain(300);
@@ -961,7 +1372,17 @@ task automatic t_random(input int seed_n);
   i_core_irq = '0;
   requests_complete(what, 12000);
   seqmon_finish(what, 8000);
-  note($sformatf("%s: %0d core and L2 decisions checked against the model, %0d with a single allowed outcome", what, dec_checked, dec_exact));
+  pf_on = 1'b0;
+  note($sformatf("%s: %0d idle events followed, %0d stamped within %0d cycles of a tick edge", what,
+                 pf_events, pf_amb, PF_SLACK));
+  note($sformatf("%s: %0d core and L2 decisions checked against the model, %0d with one outcome, %0d with more", what, dec_checked, dec_exact, dec_unsure));
+  note($sformatf("%s: %0d of them in modes 3 to 5, %0d with more than one outcome", what,
+                 dec_m345, dec_m345_multi));
+  note($sformatf(
+       "%s: %0d decisions read a followed state other than its reset value (a full ring, a demotion, a confident table entry or a chooser off its reset value)",
+       what, dec_state));
+  check(dec_m345_multi * 20 <= dec_m345, $sformatf(
+        "%s: at most 5 %% of the decisions in modes 3 to 5 have more than one outcome", what));
   reg_rd(R_DOM_FAULT, data);
   check_eq($sformatf("%s: no domain faulted", what), 32'h0, data);
 endtask
