@@ -1232,8 +1232,9 @@ endtask
 // =============================================================================
 // Test: rand_sN, and rand with +SEED=n
 // =============================================================================
-// Every round picks one action: idle or wake of random cores, every running
-// core idle or woken in one cycle, wake timers, device and external wakes,
+// Every round picks one action: idle or wake of random cores, a row of
+// short idle events of random cores, every running core idle or woken in
+// one cycle, wake timers, device and external wakes,
 // P-state requests, policy, storm and coefficient changes, with random model
 // delays throughout. Invariant checkers, the per-wake bound, the sequence
 // monitor with its event log comparison in code, source and time, and the
@@ -1283,10 +1284,29 @@ task automatic t_random(input int seed_n);
   for (int round = 0; round < rounds; round++) begin
     act = rnd(12);
     case (act)
-      0, 1, 2: begin
+      0, 1: begin
         m = pf_ready_cores() & 16'($urandom);
         pf_align(2);
         core_enter_wfi(m, idle_at);
+      end
+      2: begin
+        // Two to six short idle events of the same cores in a row, 1 to 12
+        // ticks each, so that the rings fill and the choosers score events
+        // shorter than the fixed delay
+        m = pf_ready_cores() & 16'($urandom);
+        for (int rep = 2 + rnd(5); rep > 0 && m != '0; rep--) begin
+          pf_align(2);
+          core_enter_wfi(m, idle_at);
+          wait_drain(tick_cycles() * (1 + rnd(12)));
+          pf_align(0);
+          for (int c = 0; c < N_CORE; c++) if (m[c]) i_core_irq[c] = 1'b1;
+          wait_running_mask(N_DOM'(m), 6000, spent);
+          check(spent < 6000, $sformatf("%s round %0d: cores 0x%04h woken run", what, round, m));
+          wait_cycles(8);
+          for (int c = 0; c < N_CORE; c++) if (m[c] && core_executing[c]) i_core_irq[c] = 1'b0;
+          wait_cycles(PF_SETTLE + 4);
+          m = m & pf_ready_cores();
+        end
       end
       3, 4: begin
         m = ~running_cores() & 16'($urandom);
