@@ -1097,8 +1097,8 @@ task automatic dec_check(input int d, input int k);
     end
   end
   if (t_gate < 0 || t_end < 0 || c_obs < 0) return;
-  what = (d < N_CORE) ? $sformatf("core %0d decision (quiesce request in cycle %0d)", d, c_obs) :
-      $sformatf("L2 %0d decision (clock stopped in cycle %0d)", d - N_CORE, c_obs);
+  if (d < N_CORE) what = $sformatf("core %0d decision (quiesce request in cycle %0d)", d, c_obs);
+  else what = $sformatf("L2 %0d decision (clock stopped in cycle %0d)", d - N_CORE, c_obs);
   n = pf_find(d, c_obs);
   if (n < 0) begin
     check(1'b0, $sformatf("%s: the model has no entry of the context before it", what));
