@@ -224,17 +224,33 @@ The test plan's cover points are not collected.
   those fixes). Placement was not rerun on the final tree. Before placement
   the slow corner shows -718 ps of setup slack on unbuffered high-fanout
   nets, which the flow's repair steps buffer.
-- The top-level random regression checks every core and L2 decision in
-  every policy mode, but it does not follow the moving averages, bin
-  histories, pattern tables and choosers of the idle monitor and predictor,
-  nor the storm flags of the cluster contexts. Where a decision depends on
-  them (moving-average and table mode without an armed timer, storm mode of
-  an L2), the wait is checked against the waits the mode can give: 0 or the
-  fallback wait, 0 or the fixed delay, 0 or infinite. Timer events in
-  moving-average and table mode, storm demotion of the cores and the other
-  modes are checked against one outcome, or against the outcomes of both
-  values where a policy, storm or coefficient write lands in the decision's
-  window. The per-wake bound allows 6 controller cycles for each regulator
+- The top-level random regression follows the predictor state from the
+  pins. It replays the idle flags, pending bits and round robin of the idle
+  monitor from the idle, interrupt and external wake pins, and applies every
+  served entry and exit of the 20 contexts to the decision reference model,
+  which keeps the duration rings and their averages, the bin histories, the
+  pattern table of each cluster, the storm counts and flags and the chooser
+  of each context. Every core and L2 decision seen at the pins, in every
+  policy mode, is checked against the waits of that state. The stimulus
+  makes every event stamp exact: idle, interrupt and external wake pins
+  change three cycles after a tick's reference edge, a wake timer is
+  followed by the core's interrupt one tick before its deadline, and policy
+  and coefficient writes wait until no event or break-even request is under
+  way. Where a write still lands in a decision's sampling cycles, or the
+  break-even result of a short event may come after its exit, the check
+  takes the outcomes of every possible value, and a chooser is then kept as
+  a set of values that later decisions narrow. The test prints per seed how
+  many decisions had one allowed outcome and how many more, and a seed fails
+  when more than 5 % of its decisions in modes 3 to 5 have more than one.
+  In `make test` (60 rounds in Verilator) seeds 1 to 4 check 190, 244, 241
+  and 218 decisions, 45, 98, 63 and 94 of them in modes 3 to 5, and one
+  decision of seed 4 has more than one allowed outcome. Only 4, 41, 3 and
+  47 of them read a followed state other than its reset value (a full
+  ring, a demotion, a confident table entry or a moved chooser), so a fault
+  that shows only in a full ring or a moved chooser can go unseen. A model
+  copy whose storm flags are never set fails seed 4 in Icarus, while copies
+  whose chooser never moves or whose durations are one tick long passed
+  seed 4 (10 rounds) and seed 3 (20 rounds) in Icarus. The per-wake bound allows 6 controller cycles for each regulator
   or PLL handshake that a wake waits on, a figure the specification does
   not give.
 - `make soak SOAK_SEEDS=60` passes 55 of 60 seeds. Seeds 112, 118 and 139
@@ -247,7 +263,9 @@ The test plan's cover points are not collected.
   abort shows its abort pulse, and an abort in the save step a save
   request). Neither case is triaged between the test and the design. Seeds
   112 and 115 run in `make test` as `rand_soak112` and `rand_soak115` and
-  are listed in `dv/known_failures.txt`.
+  are listed in `dv/known_failures.txt`. Since its pin changes moved to
+  the tick phase, `rand_s1` shows the first signature in Verilator and is
+  listed there too.
 - In the Icarus runs, the capping tests replay every loop step on the model
   over one limit step but leave the settling and overshoot targets to
   Verilator, and the package race sweep takes every sixth offset up to 16
