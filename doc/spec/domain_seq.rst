@@ -650,6 +650,38 @@ many domains wake together, the arbiter staggers their grants as given there.
 Each domain then reads RUN 13 cycles (core) or 9 cycles (other kinds) after
 its last grant, plus its delays.
 
+Exit waiting on DVFS
+~~~~~~~~~~~~~~~~~~~~
+
+An exit whose rail must be raised, or whose PLL is enabled or updated, waits
+in X_CLK until ``i_ready`` rises. Every regulator handshake and PLL lock on
+that path then adds the response times of the regulator or PLL and a fixed
+number of controller cycles. The controller cycles are given in the table
+below, each from a change at the pins to the next step at the pins. Each is
+the two synchronizer cycles of ``pnc_rst_clk``, then the ``pnc_dvfs`` count
+of the latency table in its chapter, then, where the count ends at a clock
+enable, the X_CLK cycle whose edge registers the enable. ``pnc_dep`` adds no
+cycle, because the wake reaches every ancestor in the cycle it arrives and
+the parent status is combinational.
+
+======================================================== ======
+Interval at the pins                                     Cycles
+======================================================== ======
+Regulator acknowledge rise to request fall               3
+Regulator acknowledge fall to the PLL update or enable   4
+Regulator acknowledge rise to clock enable, no PLL step  5
+Lock rise after an enable to clock enable                4
+Lock rise after an update to clock enable                5
+======================================================== ======
+
+The clock enable is that of the highest domain of the chain on the PLL. A
+core that waits on the same PLL as its L2 reads its own clock enable one
+cycle later, because X_CLK also waits for ``i_parent_clk``. A regulator
+handshake followed by a PLL step therefore adds 7 controller cycles to the
+exit, one without a PLL step at most 6, and a PLL lock at most 6. Every
+regulator handshake or PLL lock on the path of a wake adds at most 7 cycles
+beyond the regulator and PLL delays.
+
 Entry timing
 ~~~~~~~~~~~~
 

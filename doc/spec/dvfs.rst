@@ -467,12 +467,20 @@ an idle engine. A count after a handshake is given from the cycle in which
 the DUT first sees the acknowledge or lock change.
 
 ============================================ =========================================
-Case                                         Request at the flop
+Case                                         Output at the flop
 ============================================ =========================================
 Raise (target above vid)                     ``o_rail_req`` high in t + 4
 PLL step when the rail already supports it   ``o_pll_update`` or ``o_pll_en`` in t + 3
+Request fall after a raise                   ``o_rail_req`` low one cycle after the
+                                             acknowledge is first seen high
 PLL step after a raise                       two cycles after the acknowledge is
                                              first seen low (RAIL_REL, IDLE)
+Readiness after a raise, no PLL step         ``o_dom_ready`` two cycles after the
+                                             acknowledge is first seen high
+Readiness after an enable                    ``o_dom_ready`` one cycle after the lock
+                                             is first seen high (EN_LOCK)
+Readiness after an update                    ``o_dom_ready`` two cycles after the
+                                             lock is first seen high (PLL_LOCK)
 Lowering after the last PLL step             two cycles after the lock is seen high
 ============================================ =========================================
 

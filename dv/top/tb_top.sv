@@ -959,6 +959,7 @@ module tb_top;
   `PNC_TEST("dvfs_dr1", t_dvfs_dr1())
   `PNC_TEST("dvfs_interleave", t_dvfs_interleave())
   `PNC_TEST("lat_exit_floor", t_lat_exit_floor())
+  `PNC_TEST("lat_dvfs_hs", t_lat_dvfs_hs())
   `PNC_TEST("fault_child_parent", t_fault_child_parent())
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))

@@ -584,3 +584,215 @@ task automatic t_fault_child_parent();
   check(dom_is_off(5), $sformatf("%s: core 5 enters again from WFI once released", what));
   check(dom_is_off(DOM_L2_0 + 1), $sformatf("%s: cluster 1 powers off once core 5 is off", what));
 endtask
+
+// =============================================================================
+// Test: lat_dvfs_hs
+// =============================================================================
+// Controller cycles of the regulator and PLL handshakes that a power-gated
+// exit waits on, pin to pin, with fixed model delays. The four cores of
+// cluster 2 wake it three times, each time with L2 2 and core 8 powered and
+// waiting in X_CLK when the handshake ends:
+//   1. first wake since reset: rail CL2 raised from its floor, then PLL 2
+//      enabled and locked;
+//   2. PLL 2 left at P-state 6 above the floor and lowered to P-state 4
+//      while the cluster is off: rail raised, then PLL 2 updated and
+//      relocked;
+//   3. PLL 2 left at P-state 4 above the floor: rail raised, no PLL step.
+// Expected values are the sequencer specification's, section Exit waiting
+// on DVFS.
+localparam int HS_ACK_TO_REQ_FALL = 3;
+localparam int HS_ACK_FALL_TO_STEP = 4;
+localparam int HS_ACK_TO_CLK = 5;
+localparam int HS_ENABLE_LOCK_TO_CLK = 4;
+localparam int HS_UPDATE_LOCK_TO_CLK = 5;
+localparam int HS_CHILD_CLK = 1;
+
+// Pin cycles of one wake, -1 where the change was not seen
+int   hs_ack_rise;
+int   hs_req_fall;
+int   hs_ack_fall;
+int   hs_step;
+int   hs_lock_rise;
+int   hs_parent_clk;
+int   hs_child_clk;
+logic hs_step_enable;
+logic hs_ack_waiting;
+logic hs_lock_waiting;
+
+function automatic int hs_after(input int at, input int start);
+  return (at < 0) ? -1 : at - start;
+endfunction
+
+function automatic logic hs_waiting(input int d);
+  return dom_pg[d] && !o_dom_clk_en[d];
+endfunction
+
+// Raises the interrupts of core c and the other cores of its cluster and
+// follows the handshakes of its rail and PLL until core c's clock enable
+// reads high, then waits for the cluster's cores to run.
+task automatic hs_wake(input int c, input string what);
+  int   r;
+  int   p;
+  int   l2;
+  int   at;
+  int   spent;
+  logic lock_low;
+  logic [N_CORE-1:0] cores;
+  r               = dom_rail(c);
+  p               = dom_pll(c);
+  l2              = dom_parent(c);
+  hs_ack_rise     = -1;
+  hs_req_fall     = -1;
+  hs_ack_fall     = -1;
+  hs_step         = -1;
+  hs_lock_rise    = -1;
+  hs_parent_clk   = -1;
+  hs_child_clk    = -1;
+  hs_step_enable  = !o_pll_en[p];
+  hs_ack_waiting  = 1'b0;
+  hs_lock_waiting = 1'b0;
+  lock_low        = 1'b0;
+  cores = N_CORE'(16'hF) << (4 * (c / 4));
+  check(dom_is_off(c) && dom_is_off(l2), $sformatf("%s: core and L2 off before the wake", what));
+  check(!o_rail_req[r] && !i_rail_ack[r] && !o_pll_update[p],
+        $sformatf("%s: rail and PLL at rest before the wake", what));
+  raise_irq(c, at);
+  i_core_irq = i_core_irq | cores;
+  while (!o_dom_clk_en[c] && cyc - at < 2000) begin
+    @(posedge i_clk);
+    #1;
+
+    // Regulator
+    if (hs_ack_rise < 0 && i_rail_ack[r]) begin
+      hs_ack_rise    = cyc;
+      hs_ack_waiting = hs_waiting(l2) && hs_waiting(c);
+    end
+    if (hs_ack_rise >= 0 && hs_req_fall < 0 && !o_rail_req[r]) hs_req_fall = cyc;
+    if (hs_req_fall >= 0 && hs_ack_fall < 0 && !i_rail_ack[r]) hs_ack_fall = cyc;
+
+    // PLL
+    if (hs_step < 0 && (o_pll_update[p] || (hs_step_enable && o_pll_en[p]))) hs_step = cyc;
+    if (hs_step >= 0 && !i_pll_lock[p]) lock_low = 1'b1;
+    if (lock_low && hs_lock_rise < 0 && i_pll_lock[p]) begin
+      hs_lock_rise    = cyc;
+      hs_lock_waiting = hs_waiting(l2) && hs_waiting(c);
+    end
+
+    // Clock enables
+    if (hs_parent_clk < 0 && o_dom_clk_en[l2]) hs_parent_clk = cyc;
+    if (hs_child_clk < 0 && o_dom_clk_en[c]) hs_child_clk = cyc;
+  end
+  check(o_dom_clk_en[c], $sformatf("%s: core %0d clock enabled", what, c));
+  wait_running_mask(N_DOM'(cores), 2000, spent);
+  check(spent < 2000, $sformatf("%s: cores 0x%04h running", what, cores));
+  note($sformatf(
+       "%s: acknowledge %0d, request fall %0d, acknowledge fall %0d, PLL step %0d, lock %0d, clock enables %0d and %0d (cycles after the interrupt, -1 not seen)",
+       what, hs_after(hs_ack_rise, at), hs_after(hs_req_fall, at), hs_after(hs_ack_fall, at),
+       hs_after(hs_step, at), hs_after(hs_lock_rise, at), hs_after(hs_parent_clk, at),
+       hs_after(hs_child_clk, at)));
+endtask
+
+// Cluster 2 off with its cores in WFI; PLL 2 stays at its word
+task automatic hs_cluster_off(input string what);
+  int spent;
+  i_core_irq = i_core_irq & ~N_CORE'(16'h0F00);
+  wait_cycles(4);
+  core_enter_wfi(16'h0F00, spent);
+  wait_off(DOM_L2_0 + 2, 6000, spent);
+  check(dom_is_off(DOM_L2_0 + 2) && dom_is_off(8), $sformatf("%s: cluster 2 off", what));
+  spent = 0;
+  while ((rail_vout[RAIL_CL0+2] != 8'h30 || rail_busy[RAIL_CL0+2] || o_rail_req[RAIL_CL0+2]
+          || i_rail_ack[RAIL_CL0+2]) && spent < 4000) begin
+    @(posedge i_clk);
+    #1;
+    spent++;
+  end
+  check_eq($sformatf("%s: rail CL2 at its floor", what), 8'h30, rail_vout[RAIL_CL0+2]);
+  wait_cycles(20);
+endtask
+
+task automatic t_lat_dvfs_hs();
+  string what;
+  int    spent;
+  int    step;
+  what = "lat_dvfs_hs";
+  wait_boot(what);
+  set_modes(MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS);
+  for (int k = 0; k < N_RAIL; k++) begin
+    rail_slew[k]   = 16'd2;
+    rail_settle[k] = 16'd4;
+  end
+  for (int k = 0; k < N_PLL; k++) pll_lock_cycles[k] = 16'd40;
+  for (int k = 0; k < N_PLL; k++) pst_req[k] = 3'd4;
+  pstate_write(what);
+  check(!o_pll_en[2], $sformatf("%s: PLL 2 disabled since reset", what));
+  check_eq($sformatf("%s: rail CL2 at its floor", what), 8'h30, rail_vout[RAIL_CL0+2]);
+
+  // Raise, then enable and lock
+  step = 1;
+  hs_wake(8, $sformatf("%s step %0d", what, step));
+  check(hs_step_enable && hs_step > hs_ack_fall,
+        $sformatf("%s step %0d: PLL 2 enabled after the raise", what, step));
+  check(hs_ack_waiting && hs_lock_waiting, $sformatf(
+        "%s step %0d: L2 2 and core 8 powered and waiting at the acknowledge and at the lock",
+        what, step));
+  check_eq($sformatf("%s step %0d: acknowledge rise to request fall", what, step),
+           HS_ACK_TO_REQ_FALL, hs_req_fall - hs_ack_rise);
+  check_eq($sformatf("%s step %0d: acknowledge fall to PLL enable", what, step),
+           HS_ACK_FALL_TO_STEP, hs_step - hs_ack_fall);
+  check_eq($sformatf("%s step %0d: lock rise to L2 2 clock enable", what, step),
+           HS_ENABLE_LOCK_TO_CLK, hs_parent_clk - hs_lock_rise);
+  check_eq($sformatf("%s step %0d: core 8 clock enable after L2 2", what, step), HS_CHILD_CLK,
+           hs_child_clk - hs_parent_clk);
+  measure("lat_dvfs_hs_ack_to_req_fall_cycles", hs_req_fall - hs_ack_rise);
+  measure("lat_dvfs_hs_ack_fall_to_enable_cycles", hs_step - hs_ack_fall);
+  measure("lat_dvfs_hs_enable_lock_to_clk_cycles", hs_parent_clk - hs_lock_rise);
+
+  // Raise, then update and relock
+  step = 2;
+  pst_req[2] = 3'd6;
+  pstate_write(what);
+  wait_pll_word(2, pst_word(2, 6), 4000, spent);
+  check_eq($sformatf("%s step %0d: PLL 2 at P-state 6", what, step), pst_word(2, 6),
+           o_pll_freq[2]);
+  hs_cluster_off($sformatf("%s step %0d", what, step));
+  pst_req[2] = 3'd4;
+  pstate_write(what);
+  wait_cycles(20);
+  check_eq($sformatf("%s step %0d: PLL 2 left at P-state 6 while the cluster is off", what, step),
+           pst_word(2, 6), o_pll_freq[2]);
+  hs_wake(8, $sformatf("%s step %0d", what, step));
+  check(!hs_step_enable && hs_step > hs_ack_fall,
+        $sformatf("%s step %0d: PLL 2 updated after the raise", what, step));
+  check(hs_ack_waiting && hs_lock_waiting, $sformatf(
+        "%s step %0d: L2 2 and core 8 powered and waiting at the acknowledge and at the lock",
+        what, step));
+  check_eq($sformatf("%s step %0d: acknowledge rise to request fall", what, step),
+           HS_ACK_TO_REQ_FALL, hs_req_fall - hs_ack_rise);
+  check_eq($sformatf("%s step %0d: acknowledge fall to PLL update", what, step),
+           HS_ACK_FALL_TO_STEP, hs_step - hs_ack_fall);
+  check_eq($sformatf("%s step %0d: lock rise to L2 2 clock enable", what, step),
+           HS_UPDATE_LOCK_TO_CLK, hs_parent_clk - hs_lock_rise);
+  check_eq($sformatf("%s step %0d: core 8 clock enable after L2 2", what, step), HS_CHILD_CLK,
+           hs_child_clk - hs_parent_clk);
+  check_eq($sformatf("%s step %0d: PLL 2 at P-state 4", what, step), pst_word(2, 4),
+           o_pll_freq[2]);
+  measure("lat_dvfs_hs_ack_fall_to_update_cycles", hs_step - hs_ack_fall);
+  measure("lat_dvfs_hs_update_lock_to_clk_cycles", hs_parent_clk - hs_lock_rise);
+
+  // Raise only
+  step = 3;
+  hs_cluster_off($sformatf("%s step %0d", what, step));
+  hs_wake(8, $sformatf("%s step %0d", what, step));
+  check(hs_step < 0, $sformatf("%s step %0d: no PLL step", what, step));
+  check(hs_ack_waiting, $sformatf("%s step %0d: L2 2 and core 8 powered and waiting at the acknowledge",
+                                  what, step));
+  check_eq($sformatf("%s step %0d: acknowledge rise to request fall", what, step),
+           HS_ACK_TO_REQ_FALL, hs_req_fall - hs_ack_rise);
+  check_eq($sformatf("%s step %0d: acknowledge rise to L2 2 clock enable", what, step),
+           HS_ACK_TO_CLK, hs_parent_clk - hs_ack_rise);
+  check_eq($sformatf("%s step %0d: core 8 clock enable after L2 2", what, step), HS_CHILD_CLK,
+           hs_child_clk - hs_parent_clk);
+  measure("lat_dvfs_hs_ack_to_clk_cycles", hs_parent_clk - hs_ack_rise);
+  i_core_irq = '0;
+endtask

@@ -13,13 +13,13 @@
 // the domain and its ancestors, regulator climbs and PLL locks of their rails
 // and PLLs, and rush staging, that is cycles in which a level of the chain
 // is not yet powered while other domains' segments are switching on, plus one
-// cycle for every grant to another domain in that time. The specification
-// gives no controller figure for a DVFS handshake, so each regulator or PLL
-// handshake the chain waits on adds WB_DVFS_HS cycles, the two synchronizer
-// cycles of its acknowledge and of the acknowledge's fall plus the step.
+// cycle for every grant to another domain in that time. Each regulator or
+// PLL handshake the chain waits on adds WB_DVFS_HS controller cycles, the
+// most that the sequencer specification gives per handshake in section Exit
+// waiting on DVFS (a regulator handshake followed by a PLL step).
 localparam int WB_LEVEL = 17;
 localparam int WB_EXTRA = 8;
-localparam int WB_DVFS_HS = 6;
+localparam int WB_DVFS_HS = 7;
 localparam int WB_SLACK = 2;
 
 logic             wb_en;
