@@ -221,6 +221,22 @@ module pnc_checkers
     return 1'b0;
   endfunction
 
+  // Wake bound: counts the cycles in which a domain with a wake source is not
+  // running, and flags each wake once when its count passes the bound
+  task automatic wake_bound_step(input int d);
+    if (i_chk_en && !i_wake_chk_mask[d] && dom_wake_src(d) && !dom_running(d)) begin
+      wake_wait[d] = wake_wait[d] + 1;
+      if (wake_wait[d] > i_wake_bound[d] && !wake_flagged[d]) begin
+        wake_flagged[d] = 1'b1;
+        fail(C_WAKE_BOUND, $sformatf(
+             "dom %0d not running %0d cycles after its wake", d, wake_wait[d]));
+      end
+    end else begin
+      wake_wait[d]    = 0;
+      wake_flagged[d] = 1'b0;
+    end
+  endtask
+
   // Request/acknowledge pair: returns the violation kind or -1. With
   // may_withdraw set, a request may fall before its acknowledge, as the
   // sequencer does on an abort or a timeout of quiesce, save and restore.
@@ -244,7 +260,6 @@ module pnc_checkers
   // The wake bound counts every cycle while a wake source is high.
   logic [2047:0] snap;
   logic [2047:0] snap_q;
-  logic          wake_any;
 
   always_comb begin
     snap = 2048'({
@@ -286,7 +301,6 @@ module pnc_checkers
       i_pll_freq_out,
       i_io_vid
     });
-    wake_any = (i_core_irq != '0) || (i_dev_wake != '0) || i_ext_wake;
   end
 
   always @(posedge i_clk) begin
@@ -306,23 +320,7 @@ module pnc_checkers
       for (int l = 0; l < N_PLL; l++) pll_phase[l] = 2'd0;
     end else if (!full) begin
       n_eval++;
-      if (wake_any) begin
-        for (int d = 0; d < N_DOM; d++) begin
-          if (i_chk_en && !i_wake_chk_mask[d] && dom_wake_src(d) && !dom_running(d)) begin
-            wake_wait[d] = wake_wait[d] + 1;
-            if (wake_wait[d] > i_wake_bound[d] && !wake_flagged[d]) begin
-              wake_flagged[d] = 1'b1;
-              fail(C_WAKE_BOUND, $sformatf(
-                   "dom %0d not running %0d cycles after its wake", d, wake_wait[d]));
-            end
-          end else begin
-            wake_wait[d]    = 0;
-            wake_flagged[d] = 1'b0;
-          end
-        end
-      end else begin
-        for (int d = 0; d < N_DOM; d++) wake_wait[d] = 0;
-      end
+      for (int d = 0; d < N_DOM; d++) wake_bound_step(d);
     end else begin
       n_eval++;
 
@@ -398,18 +396,7 @@ module pnc_checkers
         );
         if (k >= 0) fail(k, $sformatf("dom %0d restore handshake", d));
 
-        // Wake bound
-        if (i_chk_en && !i_wake_chk_mask[d] && dom_wake_src(d) && !dom_running(d)) begin
-          wake_wait[d] = wake_wait[d] + 1;
-          if (wake_wait[d] > i_wake_bound[d] && !wake_flagged[d]) begin
-            wake_flagged[d] = 1'b1;
-            fail(C_WAKE_BOUND, $sformatf(
-                 "dom %0d not running %0d cycles after its wake", d, wake_wait[d]));
-          end
-        end else begin
-          wake_wait[d]    = 0;
-          wake_flagged[d] = 1'b0;
-        end
+        wake_bound_step(d);
       end
 
       // L2 switch-off with dirty lines

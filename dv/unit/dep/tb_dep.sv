@@ -45,6 +45,11 @@ module tb_dep;
     if (failed <= MAX_REPORT) $display("FAIL cycle %0d: %s", cycle, what);
   endtask
 
+  task automatic check(input logic ok, input string what);
+    if (ok === 1'b1) passed = passed + 1;
+    else note_fail(what);
+  endtask
+
   // ===========================================================================
   // Stimulus generator (xorshift, identical in every simulator)
   // ===========================================================================
@@ -376,8 +381,8 @@ module tb_dep;
       #1;
       chain = '0;
       for (int a = d; a != NONE; a = tb_parent(a)) chain[a] = 1'b1;
-      if (wake === chain) passed = passed + 1;
-      else note_fail($sformatf("sw_on of domain %0d: wake expected %h seen %h", d, chain, wake));
+      check(wake === chain, $sformatf(
+            "sw_on of domain %0d: wake expected %h seen %h", d, chain, wake));
       tree_compare("sw_on alone");
     end
 
@@ -386,8 +391,7 @@ module tb_dep;
     clear_tree_inputs();
     core_idle[9] = 1'b0;
     #1;
-    if (wake === '0) passed = passed + 1;
-    else note_fail($sformatf("core 9 not idle but asleep: wake expected 0 seen %h", wake));
+    check(wake === '0, $sformatf("core 9 not idle but asleep: wake expected 0 seen %h", wake));
     st_awake[9] = 1'b1;
     #1;
     chain = '0;
@@ -395,8 +399,7 @@ module tb_dep;
     chain[18] = 1'b1;
     chain[20] = 1'b1;
     chain[21] = 1'b1;
-    if (wake === chain) passed = passed + 1;
-    else note_fail($sformatf("core 9 awake: wake expected %h seen %h", chain, wake));
+    check(wake === chain, $sformatf("core 9 awake: wake expected %h seen %h", chain, wake));
 
     // External wake reaches core 0 and the package
     @(negedge clk);
@@ -408,8 +411,7 @@ module tb_dep;
     chain[16] = 1'b1;
     chain[20] = 1'b1;
     chain[21] = 1'b1;
-    if (wake === chain) passed = passed + 1;
-    else note_fail($sformatf("external wake: expected %h seen %h", chain, wake));
+    check(wake === chain, $sformatf("external wake: expected %h seen %h", chain, wake));
 
     // GPU slice 1 wake reaches GPU common and the fabric only
     @(negedge clk);
@@ -420,8 +422,7 @@ module tb_dep;
     chain[24] = 1'b1;
     chain[22] = 1'b1;
     chain[21] = 1'b1;
-    if (wake === chain) passed = passed + 1;
-    else note_fail($sformatf("GPU slice 1 wake: expected %h seen %h", chain, wake));
+    check(wake === chain, $sformatf("GPU slice 1 wake: expected %h seen %h", chain, wake));
 
     // L2 entry waits for all four cores to gate, isolation for all off
     @(negedge clk);
@@ -429,33 +430,32 @@ module tb_dep;
     st_gated[11:8] = 4'b0111;
     st_off[11:8]   = 4'b0011;
     #1;
-    if (!entry_ok[18] && !iso_ok[18]) passed = passed + 1;
-    else note_fail("L2 2 with core 11 running: entry_ok and iso_ok must be low");
+    check(!entry_ok[18] && !iso_ok[18],
+          "L2 2 with core 11 running: entry_ok and iso_ok must be low");
     st_gated[11] = 1'b1;
     #1;
-    if (entry_ok[18] && !iso_ok[18]) passed = passed + 1;
-    else note_fail("L2 2 with all cores gated, two on: entry_ok high and iso_ok low expected");
+    check(entry_ok[18] && !iso_ok[18],
+          "L2 2 with all cores gated, two on: entry_ok high and iso_ok low expected");
     st_off[11:8] = 4'b1111;
     #1;
-    if (entry_ok[18] && iso_ok[18]) passed = passed + 1;
-    else note_fail("L2 2 with all cores off: entry_ok and iso_ok high expected");
+    check(entry_ok[18] && iso_ok[18], "L2 2 with all cores off: entry_ok and iso_ok high expected");
     tree_compare("L2 2 entry");
 
     // Faulted core with a switch acknowledge still high keeps its L2 powered
     @(negedge clk);
     clear_tree_inputs();
     st_gated[7:4] = 4'hF;
-    st_off[7:4]   = 4'hF;
+    st_off[7:4] = 4'hF;
     ack_bits[5*N_SEG+1] = 1'b1;
     #1;
-    if (entry_ok[17] && !iso_ok[17]) passed = passed + 1;
-    else note_fail("L2 1 with core 5 faulted and its segment 1 on: entry_ok high, iso_ok low expected");
+    check(entry_ok[17] && !iso_ok[17],
+          "L2 1 with core 5 faulted and its segment 1 on: entry_ok high, iso_ok low expected");
     tree_compare("faulted core");
     ack_bits[5*N_SEG+1] = 1'b0;
     ack_bits[5*N_SEG+3] = 1'b1;
     #1;
-    if (entry_ok[17] && iso_ok[17]) passed = passed + 1;
-    else note_fail("L2 1 with an unused core segment acknowledge high: iso_ok high expected");
+    check(entry_ok[17] && iso_ok[17],
+          "L2 1 with an unused core segment acknowledge high: iso_ok high expected");
     tree_compare("unused acknowledge");
     ack_bits = '0;
 
@@ -465,18 +465,18 @@ module tb_dep;
     ack_bits[18*N_SEG+3] = 1'b1;
     ack_bits[24*N_SEG+0] = 1'b1;
     #1;
-    if (!entry_ok[20] && !iso_ok[20]) passed = passed + 1;
-    else note_fail("LLC with L2 2 faulted and a switch on: entry_ok and iso_ok low expected");
-    if (!entry_ok[22] && !iso_ok[22]) passed = passed + 1;
-    else note_fail("GPU common with slice 1 faulted and a switch on: entry_ok and iso_ok low expected");
-    if (entry_ok[21] && iso_ok[21]) passed = passed + 1;
-    else note_fail("fabric with its children off and dark: entry_ok and iso_ok high expected");
+    check(!entry_ok[20] && !iso_ok[20],
+          "LLC with L2 2 faulted and a switch on: entry_ok and iso_ok low expected");
+    check(!entry_ok[22] && !iso_ok[22],
+          "GPU common with slice 1 faulted and a switch on: entry_ok and iso_ok low expected");
+    check(entry_ok[21] && iso_ok[21],
+          "fabric with its children off and dark: entry_ok and iso_ok high expected");
     tree_compare("faulted L2 and slice");
     ack_bits[18*N_SEG+3] = 1'b0;
     ack_bits[24*N_SEG+0] = 1'b0;
     #1;
-    if (entry_ok[20] && iso_ok[20] && entry_ok[22] && iso_ok[22]) passed = passed + 1;
-    else note_fail("LLC and GPU common once the switches read off: entry_ok and iso_ok high expected");
+    check(entry_ok[20] && iso_ok[20] && entry_ok[22] && iso_ok[22],
+          "LLC and GPU common once the switches read off: entry_ok and iso_ok high expected");
     tree_compare("switches off");
     ack_bits = '0;
   endtask
@@ -499,10 +499,7 @@ module tb_dep;
         constant_bits[5*N_DOM+d] = 1'b1;
       end
     end
-    if (((seen_zero & seen_one) | constant_bits) === '1) passed = passed + 1;
-    else
-      note_fail(
-          $sformatf(
+    check(((seen_zero & seen_one) | constant_bits) === '1, $sformatf(
           "tree outputs not covered at both values: %h", ~((seen_zero & seen_one) | constant_bits)
           ));
   endtask
@@ -655,14 +652,12 @@ module tb_dep;
         end
       end
     end
-    if (total_cost <= int'(budget_d2) || total_count <= 1) passed = passed + 1;
-    else
-      note_fail($sformatf(
-                "over budget after a grant: %0d units in %0d segments, budget %0d",
-                total_cost,
-                total_count,
-                budget_d2
-                ));
+    check(total_cost <= int'(budget_d2) || total_count <= 1, $sformatf(
+          "over budget after a grant: %0d units in %0d segments, budget %0d",
+          total_cost,
+          total_count,
+          budget_d2
+          ));
   endtask
 
   // ===========================================================================
@@ -850,8 +845,7 @@ module tb_dep;
     end
     repeat (100) @(posedge clk);
     @(negedge clk);
-    if (seg_en == '0 && seg_ack == '0) passed = passed + 1;
-    else note_fail("traffic did not drain");
+    check(seg_en == '0 && seg_ack == '0, "traffic did not drain");
   endtask
 
   // No charge may remain: with a zero budget only the idle rule can grant
@@ -866,8 +860,8 @@ module tb_dep;
     wake_allow = '0;
     domain_force_wake(d);
     repeat (2) @(negedge clk);
-    if (grant_count == start + 1) passed = passed + 1;
-    else note_fail($sformatf("domain %0d not granted from idle: charge leaked", d));
+    check(grant_count == start + 1, $sformatf("domain %0d not granted from idle: charge leaked", d
+          ));
     drain();
   endtask
 
@@ -939,8 +933,7 @@ module tb_dep;
       end
     end
     for (int i = 0; i < N_CORE; i++) begin
-      if (dstate[i] == S_ON) passed = passed + 1;
-      else note_fail($sformatf("wake bound: core %0d not on", i));
+      check(dstate[i] == S_ON, $sformatf("wake bound: core %0d not on", i));
     end
     drain();
   endtask
@@ -969,10 +962,7 @@ module tb_dep;
     repeat (1500) @(negedge clk);
     on_count = 0;
     for (int i = 0; i < N_CORE; i++) if (dstate[i] == S_ON) on_count = on_count + 1;
-    if (on_count == N_CORE - 1 && timeouts_seen == 1) passed = passed + 1;
-    else
-      note_fail(
-          $sformatf(
+    check(on_count == N_CORE - 1 && timeouts_seen == 1, $sformatf(
           "stuck segment: %0d cores on and %0d timeouts, expected 15 and 1", on_count, timeouts_seen
           ));
 
@@ -980,8 +970,7 @@ module tb_dep;
     for (int n = 0; n < 1000 && dstate[5] != S_OFF; n++) @(negedge clk);
     domain_force_wake(5);
     repeat (100) @(negedge clk);
-    if (dstate[5] == S_ON) passed = passed + 1;
-    else note_fail("stuck segment: core 5 not on after retry");
+    check(dstate[5] == S_ON, "stuck segment: core 5 not on after retry");
     drain();
   endtask
 

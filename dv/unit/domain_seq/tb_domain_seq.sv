@@ -527,12 +527,34 @@ module tb_domain_seq;
     repeat (n) @(negedge clk);
   endtask
 
+  // Wake pulse: own wake of domain i raised now, dropped at the first later
+  // negedge at which the domain shows state last, or at the next negedge
+  // for WAKE_ONE_CYCLE. Like an interrupt, the wake stays high until it is
+  // served, and the caller observes the exit meanwhile. w is the raise cycle.
+  localparam logic [4:0] WAKE_ONE_CYCLE = 5'h1F;
+  logic [4:0] wake_last[NI];
+  int wake_from[NI];
+
+  task automatic wake_pulse(input int i, input logic [4:0] last, output int w);
+    wake_last[i] = last;
+    wake_from[i] = cyc;
+    own_wake[i]  = 1'b1;
+    w            = cyc;
+  endtask
+
+  always @(negedge clk) begin
+    for (int i = 0; i < NI; i++) begin
+      if (own_wake[i] && cyc > wake_from[i] &&
+          (wake_last[i] == WAKE_ONE_CYCLE || state[i] == wake_last[i]))
+        own_wake[i] = 1'b0;
+    end
+  end
+
   // Bring the chain to fabric, LLC, L2 and core running, NPU off
   task automatic go_home();
     int at;
-    own_wake[CORE] = 1'b1;
+    wake_pulse(CORE, SEQ_RUN, at);
     expect_state("home core", CORE, SEQ_RUN, 5000, at);
-    own_wake[CORE] = 1'b0;
     cycles(8);
   endtask
 
@@ -602,9 +624,8 @@ module tb_domain_seq;
     t_qrel = -1;
     t_run  = -1;
     @(negedge clk);
-    own_wake[CORE] = 1'b1;
-    w              = cyc;
-    n              = 0;
+    wake_pulse(CORE, SEQ_RUN, w);
+    n = 0;
     while (t_run < 0 && n < 400) begin
       @(negedge clk);
       if (t_pg < 0 && pwr_good[CORE]) t_pg = cyc - w;
@@ -613,7 +634,6 @@ module tb_domain_seq;
       if (t_run < 0 && state[CORE] == SEQ_RUN) t_run = cyc - w;
       n++;
     end
-    own_wake[CORE] = 1'b0;
     check({name, " power good"}, pg_exp, t_pg);
     check({name, " clock at pin"}, pg_exp + 1, t_clk);
     check({name, " quiesce release at pin"}, run_exp - 3, t_qrel);
@@ -747,8 +767,7 @@ module tb_domain_seq;
     cycles(30);
     check("cg infinite wait holds", SEQ_N_WAIT, state[CORE]);
     @(negedge clk);
-    own_wake[CORE] = 1'b1;
-    w              = cyc;
+    wake_pulse(CORE, SEQ_RUN, w);
     #1;
     check("cg clock next comb", 1, clk_en_nxt[CORE]);
     @(negedge clk);
@@ -757,7 +776,6 @@ module tb_domain_seq;
     check("cg unwind state", SEQ_A_UNWIND, state[CORE]);
     expect_state("cg core back", CORE, SEQ_RUN, 50, at);
     check("cg core RUN at w+5", 5, at - w);
-    own_wake[CORE] = 1'b0;
     cycles(3);
     check("cg L2 back", SEQ_RUN, state[L2]);
     check_event("cg core event", CORE, EVT_ABORT);
@@ -840,12 +858,11 @@ module tb_domain_seq;
       @(negedge clk);
       n++;
     end
-    own_wake[CORE] = 1'b1;
-    w              = cyc;
-    restores       = 0;
-    falls          = 0;
-    ok_order       = 1;
-    en_prev        = seg_en[CORE];
+    wake_pulse(CORE, SEQ_RUN, w);
+    restores = 0;
+    falls    = 0;
+    ok_order = 1;
+    en_prev  = seg_en[CORE];
     if (en_prev[1:0] != 2'b11) falls++;
     n = 0;
     while (state[CORE] != SEQ_RUN && n < 400) begin
@@ -858,7 +875,6 @@ module tb_domain_seq;
       end
       n++;
     end
-    own_wake[CORE] = 1'b0;
     check({name, " reaches RUN"}, SEQ_RUN, state[CORE]);
     check({name, " restore ran"}, expect_restore, restores > 0);
     check({name, " switched off"}, expect_gated, falls > 0);
@@ -892,9 +908,8 @@ module tb_domain_seq;
     // The after-commit wake goes straight from N_SWOFF to X_SEG
     decide(CORE, '0, at);
     expect_state("after commit reaches N_SWOFF", CORE, SEQ_N_SWOFF, 200, at);
-    own_wake[CORE] = 1'b1;
+    wake_pulse(CORE, WAKE_ONE_CYCLE, at);
     @(negedge clk);
-    own_wake[CORE] = 1'b0;
     n_swoff_direct();
     expect_state("after commit pulse wake runs", CORE, SEQ_RUN, 200, at);
     cycles(4);
@@ -920,8 +935,7 @@ module tb_domain_seq;
     int a;
     decide(CORE, '0, at);
     expect_state("commit order reaches N_RST", CORE, SEQ_N_RST, 200, at);
-    own_wake[CORE] = 1'b1;
-    a              = cyc;
+    wake_pulse(CORE, SEQ_RUN, a);
     check("commit reset asserted at pin", 0, rst_n_pin[CORE]);
     @(negedge clk);
     check("commit X_RST", SEQ_X_RST, state[CORE]);
@@ -939,7 +953,6 @@ module tb_domain_seq;
     check("commit iso released a+6", 6, at - a);
     check("commit iso off", 0, iso[CORE]);
     expect_state("commit runs", CORE, SEQ_RUN, 50, at);
-    own_wake[CORE] = 1'b0;
     cycles(4);
   endtask
 
@@ -982,12 +995,10 @@ module tb_domain_seq;
     cycles(100);
     check("save timeout stays gated", SEQ_N_WAIT, state[CORE]);
     @(negedge clk);
-    own_wake[CORE] = 1'b1;
-    w              = cyc;
+    wake_pulse(CORE, SEQ_RUN, w);
     @(negedge clk);
     check("save timeout wake clock w+1", 1, clk_pin[CORE]);
     expect_state("save timeout wakes", CORE, SEQ_RUN, 50, at);
-    own_wake[CORE] = 1'b0;
     check_event("save timeout wake event", CORE, EVT_ABORT);
     cycles(4);
   endtask
@@ -1012,15 +1023,14 @@ module tb_domain_seq;
     cycles(20);
     check("swoff fault holds", SEQ_FAULT, state[CORE]);
     seg_stuck_high[CORE] = '0;
-    own_wake[CORE]       = 1'b1;
-    restores             = 0;
-    at                   = 0;
+    wake_pulse(CORE, SEQ_RUN, at);
+    restores = 0;
+    at       = 0;
     while (state[CORE] != SEQ_RUN && at < 200) begin
       @(negedge clk);
       if (restore_req[CORE]) restores++;
       at++;
     end
-    own_wake[CORE] = 1'b0;
     check("swoff fault exit runs", SEQ_RUN, state[CORE]);
     check_true("swoff fault exit restores", restores > 0);
     check("swoff fault cleared", 0, faulted[CORE]);
@@ -1036,8 +1046,7 @@ module tb_domain_seq;
     core_off();
     seg_stuck_low[CORE] = 4'b0010;
     @(negedge clk);
-    own_wake[CORE] = 1'b1;
-    w              = cyc;
+    wake_pulse(CORE, SEQ_RUN, w);
     expect_state("swon timeout holds", CORE, SEQ_X_HOLD, 100, at);
     check("swon timeout cycle w+20", 20, at - w);
     check("swon timeout drops segment 1", 2'b01, seg_en[CORE][1:0]);
@@ -1050,8 +1059,7 @@ module tb_domain_seq;
     pulse_retry(CORE);
     expect_state("swon retry runs", CORE, SEQ_RUN, 100, at);
     check("swon retry enables", 2'b11, seg_en[CORE][1:0]);
-    own_wake[CORE] = 1'b0;
-    sw_on[L2]      = 1'b0;
+    sw_on[L2] = 1'b0;
     cycles(4);
   endtask
 
@@ -1063,7 +1071,7 @@ module tb_domain_seq;
     sw_on[L2]  = 1'b1;
     core_off();
     restore_mode[CORE] = 1;
-    own_wake[CORE]     = 1'b1;
+    wake_pulse(CORE, SEQ_RUN, at);
     expect_state("restore timeout holds", CORE, SEQ_X_HOLD, 200, at);
     check_event("restore timeout event", CORE, EVT_TO_RESTORE);
     check("restore timeout clock stopped", 0, clk_pin[CORE]);
@@ -1079,8 +1087,7 @@ module tb_domain_seq;
     ready[CORE] = 1'b1;
     pulse_retry(CORE);
     expect_state("exit retried runs", CORE, SEQ_RUN, 100, at);
-    own_wake[CORE] = 1'b0;
-    sw_on[L2]      = 1'b0;
+    sw_on[L2] = 1'b0;
     cycles(4);
   endtask
 
@@ -1135,9 +1142,8 @@ module tb_domain_seq;
     evt_auto_ack[CORE] = 1'b0;
     decide(CORE, '0, at);
     expect_state("rank commit", CORE, SEQ_N_RST, 200, at);
-    own_wake[CORE] = 1'b1;
+    wake_pulse(CORE, SEQ_RUN, at);
     expect_state("rank runs", CORE, SEQ_RUN, 200, at);
-    own_wake[CORE] = 1'b0;
     check("rank ABORT kept over RUNNING", EVT_ABORT, evt_code[CORE]);
 
     // A timeout replaces a pending abort
@@ -1151,9 +1157,8 @@ module tb_domain_seq;
     // A pending timeout survives an abort
     decide(CORE, '0, at);
     expect_state("rank save", CORE, SEQ_N_SAVE, 200, at);
-    own_wake[CORE] = 1'b1;
+    wake_pulse(CORE, SEQ_RUN, at);
     expect_state("rank abort runs", CORE, SEQ_RUN, 200, at);
-    own_wake[CORE] = 1'b0;
     check("rank timeout kept over abort", EVT_TO_QUIESCE, evt_code[CORE]);
     check("rank still pending", 1, evt_valid[CORE]);
     evt_auto_ack[CORE] = 1'b1;
@@ -1171,9 +1176,8 @@ module tb_domain_seq;
     sw_on[NPU] = 1'b0;
     expect_state("npu off", NPU, SEQ_OFF, 200, at);
     check_event("npu gated event", NPU, EVT_GATED);
-    own_wake[NPU] = 1'b1;
+    wake_pulse(NPU, SEQ_X_RESTORE, at);
     expect_state("npu wake", NPU, SEQ_X_RESTORE, 200, at);
-    own_wake[NPU] = 1'b0;
     expect_state("npu wake runs", NPU, SEQ_RUN, 200, at);
     expect_state("npu off again", NPU, SEQ_OFF, 200, at);
   endtask
@@ -1190,9 +1194,8 @@ module tb_domain_seq;
     decide(L2, '0, at);
     expect_state("L2 wake in hold reaches N_HOLD", L2, SEQ_N_HOLD, 10, at);
     cycles(3);
-    own_wake[L2] = 1'b1;
+    wake_pulse(L2, WAKE_ONE_CYCLE, at);
     @(negedge clk);
-    own_wake[L2] = 1'b0;
     check("L2 wake in hold back in RUN", SEQ_RUN, state[L2]);
     check("L2 wake in hold clock runs", 1, clk_pin[L2]);
     check("L2 wake in hold no flush", 0, flush_go[L2]);
@@ -1212,9 +1215,8 @@ module tb_domain_seq;
     end
     check("L2 wake in flush reaches N_FLUSH", SEQ_N_FLUSH, state[L2]);
     cycles(5);
-    own_wake[L2] = 1'b1;
+    wake_pulse(L2, WAKE_ONE_CYCLE, at);
     @(negedge clk);
-    own_wake[L2] = 1'b0;
     check("L2 wake in flush unwinds", SEQ_A_UNWIND, state[L2]);
     check("L2 wake in flush go dropped", 0, flush_go[L2]);
     check("L2 wake in flush clock on", 1, clk_pin[L2]);
@@ -1240,7 +1242,7 @@ module tb_domain_seq;
     to_restore_q = to_restore;
     to_restore = '0;
     restore_mode[L2] = 1;
-    own_wake[CORE] = 1'b1;
+    wake_pulse(CORE, SEQ_RUN, at);
     expect_state("late parent core waits in X_ISO", CORE, SEQ_X_ISO, 500, at);
     cycles(20);
     check("late parent core still in X_ISO", SEQ_X_ISO, state[CORE]);
@@ -1255,7 +1257,6 @@ module tb_domain_seq;
       if (!iso[CORE] && iso[L2]) early++;
       n++;
     end
-    own_wake[CORE] = 1'b0;
     check("late parent core reaches RUN", SEQ_RUN, state[CORE]);
     check("late parent L2 running", SEQ_RUN, state[L2]);
     check("late parent core isolation not released before the L2's", 0, early);
@@ -1277,9 +1278,8 @@ module tb_domain_seq;
     cycles(4);
     quiesce_mode = 2;
     first = evt_count[CORE];
-    own_wake[CORE] = 1'b1;
+    wake_pulse(CORE, SEQ_A_UNWIND, at);
     expect_state("unwind timeout unwinds", CORE, SEQ_A_UNWIND, 4, unwind);
-    own_wake[CORE] = 1'b0;
     expect_state("unwind timeout runs", CORE, SEQ_RUN, 40, at);
     check("unwind timeout RUN 17 cycles after A_UNWIND", 17, at - unwind);
     check("unwind timeout quiesce released", 0, quiesce_req[CORE]);
