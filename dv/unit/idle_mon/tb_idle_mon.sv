@@ -208,6 +208,20 @@ module tb_idle_mon;
     return N_BIN - 1;
   endfunction
 
+  // Model event outputs of a cycle without an event
+  task automatic clear_event();
+    e_valid = 0;
+    e_entry = 0;
+    e_tag = 0;
+    e_ma_valid = 0;
+    e_demoted = 0;
+    e_ctx = 0;
+    e_dur = 0;
+    e_bin = 0;
+    e_hist = 0;
+    e_ma = 0;
+  endtask
+
   task automatic model_reset();
     for (int c = 0; c < N_CTX; c++) begin
       m_idle[c] = 0;
@@ -229,16 +243,7 @@ module tb_idle_mon;
     m_interval = 0;
     p1_valid = 0;
     p2_valid = 0;
-    e_valid = 0;
-    e_entry = 0;
-    e_tag = 0;
-    e_ma_valid = 0;
-    e_demoted = 0;
-    e_ctx = 0;
-    e_dur = 0;
-    e_bin = 0;
-    e_hist = 0;
-    e_ma = 0;
+    clear_event();
     e_init = 0;
   endtask
 
@@ -252,16 +257,7 @@ module tb_idle_mon;
     longint diff;
 
     // Stage 2: rings, bins, history and the event outputs
-    e_valid = 0;
-    e_entry = 0;
-    e_tag = 0;
-    e_ma_valid = 0;
-    e_demoted = 0;
-    e_ctx = 0;
-    e_dur = 0;
-    e_bin = 0;
-    e_hist = 0;
-    e_ma = 0;
+    clear_event();
     n = 8 << m_len;
     if (p2_valid) begin
       e_valid = 1;
