@@ -785,8 +785,8 @@ task automatic t_lat_dvfs_hs();
   hs_cluster_off($sformatf("%s step %0d", what, step));
   hs_wake(8, $sformatf("%s step %0d", what, step));
   check(hs_step < 0, $sformatf("%s step %0d: no PLL step", what, step));
-  check(hs_ack_waiting, $sformatf("%s step %0d: L2 2 and core 8 powered and waiting at the acknowledge",
-                                  what, step));
+  check(hs_ack_waiting, $sformatf(
+        "%s step %0d: L2 2 and core 8 powered and waiting at the acknowledge", what, step));
   check_eq($sformatf("%s step %0d: acknowledge rise to request fall", what, step),
            HS_ACK_TO_REQ_FALL, hs_req_fall - hs_ack_rise);
   check_eq($sformatf("%s step %0d: acknowledge rise to L2 2 clock enable", what, step),
