@@ -662,7 +662,8 @@ the two synchronizer cycles of ``pnc_rst_clk``, then the ``pnc_dvfs`` count
 of the latency table in its chapter, then, where the count ends at a clock
 enable, the X_CLK cycle whose edge registers the enable. ``pnc_dep`` adds no
 cycle, because the wake reaches every ancestor in the cycle it arrives and
-the parent status is combinational.
+the parent status is combinational. A first synchronizer stage that resolves
+late adds one cycle to a count.
 
 ======================================================== ======
 Interval at the pins                                     Cycles
