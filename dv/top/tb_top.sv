@@ -1019,6 +1019,7 @@ module tb_top;
   `PNC_TEST("dvfs_dr1", t_dvfs_dr1())
   `PNC_TEST("dvfs_interleave", t_dvfs_interleave())
   `PNC_TEST("lat_exit_floor", t_lat_exit_floor())
+  `PNC_TEST("lat_dvfs_hs", t_lat_dvfs_hs())
   `PNC_TEST("fault_child_parent", t_fault_child_parent())
   `PNC_TEST("cov_storm_saturate", t_cov_storm_saturate())
   `PNC_TEST("cov_regs_status", t_cov_regs_status())
