@@ -273,9 +273,7 @@ the top-level tests still leave to the unit tests is listed in
   that shows only in a full ring or a moved chooser can go unseen. A model
   copy whose storm flags are never set fails seed 4 in Icarus, while copies
   whose chooser never moves or whose durations are one tick long passed
-  seed 4 (10 rounds) and seed 3 (20 rounds) in Icarus. The per-wake bound allows 6 controller cycles for each regulator
-  or PLL handshake that a wake waits on, a figure the specification does
-  not give.
+  seed 4 (10 rounds) and seed 3 (20 rounds) in Icarus.
 - In the Icarus runs, the capping tests replay every loop step on the model
   over one limit step but leave the settling and overshoot targets to
   Verilator, and the package race sweep takes every sixth offset up to 16
