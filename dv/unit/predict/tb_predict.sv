@@ -212,6 +212,7 @@ module tb_predict;
   // service order and latency of the idle monitor
   // ===========================================================================
   logic     [N_CORE-1:0] want_idle;
+  logic                  src_keep;
   logic                  now_run;
   int                    now_div;
   int                    now_count;
@@ -758,7 +759,9 @@ module tb_predict;
     end
     if (!rst_n) begin
       mirror_reset();
-      source_reset();
+      // A reset of the predictor alone leaves the idle source running
+      if (src_keep) source_step();
+      else source_reset();
       for (int i = 0; i < QUEUE_DEPTH; i++) q_valid[i] = 1'b0;
       resp_valid <= 1'b0;
     end else begin
@@ -804,7 +807,7 @@ module tb_predict;
       if (now_count >= now_div) begin
         now_count = 0;
         now = now + 1;
-        if (rst_n) void'(im_tick(storm_interval, storm_thresh));
+        if (rst_n || src_keep) void'(im_tick(storm_interval, storm_thresh));
       end
     end
   end
@@ -1810,6 +1813,81 @@ module tb_predict;
     settle();
   endtask
 
+  // Reset of the predictor alone, with the idle flags, tags and events of the
+  // source running through it. Core 0 stays idle across the reset in its fourth
+  // event, whose tag equals the reset value, and must get no decision until
+  // its next entry. Cores 1 to 6 rise one per reset cycle, so their entries
+  // reach the predictor during the reset and in the cycles after it.
+  task automatic test_reset_alone();
+    int release_cyc;
+    logic first_cycle_entry;
+    test_name = "reset_alone";
+    do_reset();
+    set_mode_all(MODE_FIXED);
+    resp_mode = RESP_FIXED;
+    for (int i = 0; i < 3; i++) idle_core(0, 30);
+    clear_observations();
+    want_idle[0] = 1'b1;
+    expect_decision(0, fixed_delay, "fourth event of core 0 before the reset");
+    check_eq("tag of the fourth event of core 0", 0, ctx_tag[0]);
+
+    src_keep = 1'b1;
+    rst_n = 1'b0;
+    for (int j = 0; j < 6; j++) begin
+      want_idle[1+j] = 1'b1;
+      tick();
+    end
+    rst_n = 1'b1;
+    release_cyc = cyc;
+    clear_observations();
+    ticks(60);
+    check(ctx_idle[0] === 1'b1 && ctx_tag[0] == 2'd0, "core 0 idle with tag 0 after the reset");
+    check_eq("decisions of core 0 with no entry since the reset", 0, dec_count[0]);
+    first_cycle_entry = 1'b0;
+    for (int x = 1; x <= 6; x++) if (entry_cycle[x] == release_cyc) first_cycle_entry = 1'b1;
+    check(first_cycle_entry, "an entry in the first cycle after the reset");
+    for (int x = 1; x <= 6; x++)
+    if (entry_cycle[x] >= release_cyc)
+      check_eq($sformatf("decisions of core %0d entered after the reset", x), 1, dec_count[x]);
+
+    // The next event of core 0 is decided again
+    want_idle[0] = 1'b0;
+    ticks(6);
+    clear_observations();
+    want_idle[0] = 1'b1;
+    expect_decision(0, fixed_delay, "first entry of core 0 after the reset");
+    settle();
+
+    // Resets of the predictor alone in random traffic
+    resp_mode = RESP_RANDOM;
+    resp_min  = 2;
+    resp_max  = 40;
+    set_mode_all(MODE_MAVG);
+    for (int r = 0; r < 4; r++) begin
+      for (int i = 0; i < 700; i++) begin
+        if (rand_below(6) == 0) want_idle[rand_below(N_CORE)] = logic'(rand_below(2));
+        if (rand_below(200) == 0) mode[rand_below(N_CLUSTER)] = MODE_W'(rand_below(6));
+        tick();
+      end
+      rst_n = 1'b0;
+      for (int j = 0; j < 1 + r; j++) begin
+        if (rand_below(2) == 0) want_idle[rand_below(N_CORE)] = logic'(rand_below(2));
+        tick();
+      end
+      rst_n = 1'b1;
+    end
+    clear_observations();
+    for (int i = 0; i < 1500; i++) begin
+      if (rand_below(6) == 0) want_idle[rand_below(N_CORE)] = logic'(rand_below(2));
+      tick();
+    end
+    check(entry_count > 20, $sformatf("entries after resets of the predictor alone: %0d",
+                                      entry_count));
+    resp_mode = RESP_FIXED;
+    settle();
+    src_keep = 1'b0;
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1831,6 +1909,7 @@ module tb_predict;
     now_div = 4;
     now_count = 0;
     want_idle = '0;
+    src_keep = 1'b0;
     ma_len = 2'd0;
     storm_interval = 16'd1024;
     storm_thresh = 8'd16;
@@ -1895,6 +1974,7 @@ module tb_predict;
     test_random(20000);
     test_reset_traffic();
     test_random(10000);
+    test_reset_alone();
 
     $display("COVER decisions by mode: %0d %0d %0d %0d %0d %0d %0d %0d", cov_dec_mode[0],
              cov_dec_mode[1], cov_dec_mode[2], cov_dec_mode[3], cov_dec_mode[4], cov_dec_mode[5],
