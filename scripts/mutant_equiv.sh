@@ -2,9 +2,14 @@
 # =============================================================================
 # mutant_equiv.sh : prove one mutant row equivalent in Yosys
 # =============================================================================
-# usage: mutant_equiv.sh ID
+# usage: mutant_equiv.sh ID [SIGNAL ...]
+# Each SIGNAL is left unmatched, for a register whose value the mutant
+# changes and for the nets computed from it. Every other signal, outputs
+# included, must then be proved equal. EQUIV_SEQ (default 2) sets the time
+# steps of each proof.
 set -eu
 id=$1
+shift
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/table.tsv)
 [ -n "$row" ] || { echo "no row $id"; exit 2; }
 unit=$(cut -f2 <<<"$row")
@@ -24,7 +29,8 @@ lines[found[0]] = lines[found[0]].replace(old, new)
 open(sys.argv[2], "w").write("\n".join(lines))
 PY
 
+printf '%s\n' "$@" >"$out/unmatched.txt"
 export TMPDIR=/tmp
-EQUIV_TOP=$unit EQUIV_ORIG=$file EQUIV_GATE=$out/$(basename "$file") \
+EQUIV_SEQ=${EQUIV_SEQ:-2} EQUIV_OUT=$out EQUIV_UNMATCHED=$out/unmatched.txt EQUIV_TOP=$unit EQUIV_ORIG=$file EQUIV_GATE=$out/$(basename "$file") \
   yosys -q -l "$out/yosys.log" -c syn/mutant_equiv.tcl
 echo "EQUIVALENT $id"

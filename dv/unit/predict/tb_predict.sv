@@ -1819,7 +1819,7 @@ module tb_predict;
   // its next entry. Cores 1 to 6 rise one per reset cycle, so their entries
   // reach the predictor during the reset and in the cycles after it.
   task automatic test_reset_alone();
-    int release_cyc;
+    int   release_cyc;
     logic first_cycle_entry;
     test_name = "reset_alone";
     do_reset();
@@ -1847,8 +1847,8 @@ module tb_predict;
     for (int x = 1; x <= 6; x++) if (entry_cycle[x] == release_cyc) first_cycle_entry = 1'b1;
     check(first_cycle_entry, "an entry in the first cycle after the reset");
     for (int x = 1; x <= 6; x++)
-    if (entry_cycle[x] >= release_cyc)
-      check_eq($sformatf("decisions of core %0d entered after the reset", x), 1, dec_count[x]);
+      if (entry_cycle[x] >= release_cyc)
+        check_eq($sformatf("decisions of core %0d entered after the reset", x), 1, dec_count[x]);
 
     // The next event of core 0 is decided again
     want_idle[0] = 1'b0;
@@ -1881,8 +1881,8 @@ module tb_predict;
       if (rand_below(6) == 0) want_idle[rand_below(N_CORE)] = logic'(rand_below(2));
       tick();
     end
-    check(entry_count > 20, $sformatf("entries after resets of the predictor alone: %0d",
-                                      entry_count));
+    check(entry_count > 20, $sformatf(
+          "entries after resets of the predictor alone: %0d", entry_count));
     resp_mode = RESP_FIXED;
     settle();
     src_keep = 1'b0;

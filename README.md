@@ -151,8 +151,10 @@ elapsed time at one model delay less the time at twice that delay.
 
 The suite runs 17 unit testbenches and 57 top-level tests in both
 simulators. `make test` on the tree before the two soak seeds were added
-passed all 144 runs; the two soak seeds are known failures in Verilator. `make mutants` runs 58 one-line faults: 48 are killed, 2
-equivalent ones are waived and 8 are known survivors.
+passed all 144 runs; the two soak seeds are known failures in Verilator. `make mutants` runs 58 one-line faults: 49 are killed and 9
+equivalent ones are waived. Seven of the nine are proved equivalent in Yosys by
+`scripts/mutant_equiv.sh`, whose command line is given in each row, and M04 and
+M34 by the argument written in their rows.
 
 Coverage per RTL file is given in the table below, from the `make coverage`
 builds and runs of the unit testbenches `breakeven`, `cap`, `cap_live`, `dep`,
