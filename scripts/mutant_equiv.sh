@@ -31,6 +31,7 @@ PY
 
 printf '%s\n' "$@" >"$out/unmatched.txt"
 export TMPDIR=/tmp
-EQUIV_SEQ=${EQUIV_SEQ:-2} EQUIV_OUT=$out EQUIV_UNMATCHED=$out/unmatched.txt EQUIV_TOP=$unit EQUIV_ORIG=$file EQUIV_GATE=$out/$(basename "$file") \
-  yosys -q -l "$out/yosys.log" -c syn/mutant_equiv.tcl
+export EQUIV_SEQ=${EQUIV_SEQ:-2} EQUIV_OUT=$out EQUIV_UNMATCHED=$out/unmatched.txt
+export EQUIV_TOP=$unit EQUIV_ORIG=$file EQUIV_GATE=$out/$(basename "$file")
+yosys -q -l "$out/yosys.log" -c syn/mutant_equiv.tcl
 echo "EQUIVALENT $id"
