@@ -1,13 +1,22 @@
 #!/usr/bin/env bash
 # =============================================================================
-# mutant_equiv.sh : prove one mutant row equivalent in Yosys
+# mutant_equiv.sh : prove one mutant row equivalent in eqy
 # =============================================================================
-# usage: mutant_equiv.sh ID [SIGNAL ...]
+# usage: mutant_equiv.sh [--yosys] ID [SIGNAL ...]
 # Each SIGNAL is left unmatched, for a register whose value the mutant
 # changes and for the nets computed from it. Every other signal, outputs
-# included, must then be proved equal. EQUIV_SEQ (default 2) sets the time
-# steps of each proof.
+# included, must then be proved equal by eqy. Each partition is tried first
+# by induction over EQUIV_DEPTH steps (default 2) in Yosys's own solver, then
+# in SymbiYosys, where a memory keeps it from the first, and last by
+# property-directed reachability, which finds its own invariant. With --yosys the row is proved instead by a direct Yosys
+# equivalence run over the whole module (syn/mutant_equiv.tcl), with
+# EQUIV_SEQ time steps, for rows that eqy does not decide.
 set -eu
+tool=eqy
+if [ "$1" = --yosys ]; then
+  tool=yosys
+  shift
+fi
 id=$1
 shift
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/table.tsv)
@@ -15,10 +24,12 @@ row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/table.tsv)
 unit=$(cut -f2 <<<"$row")
 file=$(cut -f3 <<<"$row")
 out=build/equiv/$id
+gate=$out/$(basename "$file")
+rm -rf "$out"
 mkdir -p "$out"
 
 # The row's old text is replaced on its one line, as scripts/mutants.py does
-python3 - "$row" "$out/$(basename "$file")" <<'PY'
+python3 - "$row" "$gate" <<'PY'
 import sys
 _, _, path, _, _, old, new, _, _ = sys.argv[1].split("\t")
 lines = open(path).read().split("\n")
@@ -29,9 +40,63 @@ lines[found[0]] = lines[found[0]].replace(old, new)
 open(sys.argv[2], "w").write("\n".join(lines))
 PY
 
-printf '%s\n' "$@" >"$out/unmatched.txt"
+# Direct Yosys run
 export TMPDIR=/tmp
-export EQUIV_SEQ=${EQUIV_SEQ:-2} EQUIV_OUT=$out EQUIV_UNMATCHED=$out/unmatched.txt
-export EQUIV_TOP=$unit EQUIV_ORIG=$file EQUIV_GATE=$out/$(basename "$file")
-yosys -q -l "$out/yosys.log" -c syn/mutant_equiv.tcl
+if [ $tool = yosys ]; then
+  printf '%s\n' "$@" >"$out/unmatched.txt"
+  export EQUIV_SEQ=${EQUIV_SEQ:-2} EQUIV_OUT=$out EQUIV_UNMATCHED=$out/unmatched.txt
+  export EQUIV_TOP=$unit EQUIV_ORIG=$file EQUIV_GATE=$gate
+  yosys -q -l "$out/yosys.log" -c syn/mutant_equiv.tcl
+  echo "EQUIVALENT $id (Yosys)"
+  exit 0
+fi
+
+# Design read. Memories are mapped to registers, because eqy leaves the read
+# data of a memory cell as a cut point that no partition proves.
+read_design() {
+  echo "read_slang -D SYNTHESIS -I rtl --top $unit $*"
+  echo "hierarchy -check -top $unit"
+  echo "proc"
+  echo "flatten"
+  echo "memory -nomap"
+  echo "memory_map"
+  echo "opt_clean"
+}
+files=$(tr '\n' ' ' <rtl/pnc.f)
+{
+  echo "[gold]"
+  read_design $files
+  echo
+  echo "[gate]"
+  read_design ${files/$file/$gate}
+  echo
+  echo "[match *]"
+  for signal in "$@"; do
+    echo "gold-nomatch $signal"
+    echo "gate-nomatch $signal"
+  done
+  echo
+  echo "[strategy sat]"
+  echo "use sat"
+  echo "depth ${EQUIV_DEPTH:-2}"
+  echo
+  echo "[strategy induct]"
+  echo "use sby"
+  echo "depth ${EQUIV_DEPTH:-2}"
+  echo "engine smtbmc yices"
+  echo
+  echo "[strategy pdr]"
+  echo "use sby"
+  echo "engine abc pdr"
+} >"$out/$id.eqy"
+
+eqy -j 2 -d "$out/eqy" "$out/$id.eqy" >"$out/eqy.log" 2>&1 || true
+grep -E "Failed to prove|Cannot find" "$out/eqy.log" || true
+tail -n 1 "$out/eqy.log"
+
+# A signal name that matches nothing would leave the row's claim unchecked
+if grep -q "Cannot find" "$out/eqy.log" || [ ! -f "$out/eqy/PASS" ]; then
+  echo "NOT PROVED $id"
+  exit 1
+fi
 echo "EQUIVALENT $id"

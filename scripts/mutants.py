@@ -13,9 +13,11 @@ first in Icarus and, only when Icarus does not kill it, in Verilator. The
 mutant is killed when the test fails in simulation in either simulator (a
 check, an assertion or the cycle watchdog). A build error or a wall-clock
 time-out is not a kill: in Icarus the row goes on to Verilator, and in
-Verilator it fails the run. A row whose status starts with "waived" (at
-most two, each with its reason) or "known survivor" is reported but does not
-fail the run.
+Verilator it fails the run. A survivor whose status starts with
+"equivalent: proved" (an eqy proof by scripts/mutant_equiv.sh) is resolved.
+A survivor whose status starts with "waived" (at most two, each with its
+reason) or "known survivor" is reported but does not fail the run. A killed
+row counts as killed whatever its status says.
 """
 import argparse
 import concurrent.futures
@@ -29,6 +31,7 @@ import time
 
 TABLE = "dv/mutants/table.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
+MAX_WAIVED = 2
 
 # Fixed operator list: (name, pattern, replacement, kind)
 OPERATORS = [
@@ -215,20 +218,30 @@ def run(args):
     # Rows that survived last time need both simulators, so they start first
     selected.sort(key=lambda r: r["status"] == "killed")
     workers = os.cpu_count() or 2
-    outcomes = {"killed": 0, "survived": 0, "broken": 0, "waived": 0, "known": 0}
+    outcomes = {"killed": 0, "survived": 0, "broken": 0, "equivalent": 0, "waived": 0,
+                "known": 0}
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         for ident, outcome, detail in pool.map(run_row, selected):
             row = next(r for r in selected if r["id"] == ident)
-            if outcome == "survived" and row["status"].startswith("waived"):
+            if outcome == "survived" and row["status"].startswith("equivalent: proved"):
+                outcome = "equivalent"
+            elif outcome == "survived" and row["status"].startswith("waived"):
                 outcome = "waived"
             elif outcome == "survived" and row["status"].startswith("known survivor"):
                 outcome = "known"
             outcomes[outcome] += 1
             print(f"{ident} {outcome}: {detail}")
-    print(f"waived survivors: {outcomes['waived']}, known survivors: {outcomes['known']}")
+    print(f"proved equivalent: {outcomes['equivalent']}, waived survivors: "
+          f"{outcomes['waived']}, known survivors: {outcomes['known']}")
+
+    # The waiver limit holds over the whole table, whichever rows ran
+    waived = [r["id"] for r in rows if r["status"].startswith("waived")]
+    if len(waived) > MAX_WAIVED:
+        print(f"more than {MAX_WAIVED} waived rows: {' '.join(waived)}")
     failed = outcomes["survived"] + outcomes["broken"]
-    print(f"mutants: {outcomes['killed'] + outcomes['waived']} passed, {failed} failed")
-    return 1 if failed else 0
+    passed = outcomes["killed"] + outcomes["equivalent"] + outcomes["waived"]
+    print(f"mutants: {passed} passed, {failed} failed")
+    return 1 if failed or len(waived) > MAX_WAIVED else 0
 
 
 def main():
