@@ -2,21 +2,14 @@
 # =============================================================================
 # mutant_equiv.sh : prove one mutant row equivalent in eqy
 # =============================================================================
-# usage: mutant_equiv.sh [--yosys] ID [SIGNAL ...]
+# usage: mutant_equiv.sh ID [SIGNAL ...]
 # Each SIGNAL is left unmatched, for a register whose value the mutant
 # changes and for the nets computed from it. Every other signal, outputs
 # included, must then be proved equal by eqy. Each partition is tried first
 # by induction over EQUIV_DEPTH steps (default 2) in Yosys's own solver, then
-# in SymbiYosys, where a memory keeps it from the first, and last by
-# property-directed reachability, which finds its own invariant. With --yosys the row is proved instead by a direct Yosys
-# equivalence run over the whole module (syn/mutant_equiv.tcl), with
-# EQUIV_SEQ time steps, for rows that eqy does not decide.
+# in SymbiYosys where that does not decide it, and last by property-directed
+# reachability, which finds its own invariant.
 set -eu
-tool=eqy
-if [ "$1" = --yosys ]; then
-  tool=yosys
-  shift
-fi
 id=$1
 shift
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/table.tsv)
@@ -40,16 +33,7 @@ lines[found[0]] = lines[found[0]].replace(old, new)
 open(sys.argv[2], "w").write("\n".join(lines))
 PY
 
-# Direct Yosys run
 export TMPDIR=/tmp
-if [ $tool = yosys ]; then
-  printf '%s\n' "$@" >"$out/unmatched.txt"
-  export EQUIV_SEQ=${EQUIV_SEQ:-2} EQUIV_OUT=$out EQUIV_UNMATCHED=$out/unmatched.txt
-  export EQUIV_TOP=$unit EQUIV_ORIG=$file EQUIV_GATE=$gate
-  yosys -q -l "$out/yosys.log" -c syn/mutant_equiv.tcl
-  echo "EQUIVALENT $id (Yosys)"
-  exit 0
-fi
 
 # Design read. Memories are mapped to registers, because eqy leaves the read
 # data of a memory cell as a cut point that no partition proves.
@@ -79,6 +63,7 @@ files=$(tr '\n' ' ' <rtl/pnc.f)
   echo "[strategy sat]"
   echo "use sat"
   echo "depth ${EQUIV_DEPTH:-2}"
+  echo "timeout 120"
   echo
   echo "[strategy induct]"
   echo "use sby"

@@ -151,10 +151,11 @@ elapsed time at one model delay less the time at twice that delay.
 
 The suite runs 17 unit testbenches and 57 top-level tests in both
 simulators. `make test` on the tree before the two soak seeds were added
-passed all 144 runs; the two soak seeds are known failures in Verilator. `make mutants` runs 58 one-line faults: 49 are killed and 9
-equivalent ones are waived. Seven of the nine are proved equivalent in Yosys by
-`scripts/mutant_equiv.sh`, whose command line is given in each row, and M04 and
-M34 by the argument written in their rows.
+passed all 144 runs; the two soak seeds are known failures in Verilator. `make mutants` runs 58 one-line faults: 49 are killed, 8 survivors are proved
+equivalent and 1 is waived. `scripts/mutant_equiv.sh` proves M02, M18, M33,
+M34, M37, M38, M40 and M43 equivalent in eqy, with the command line given in
+each row, and fails on the killed rows M20 and M32. M04 is waived with the
+argument written in its row.
 
 Coverage per RTL file is given in the table below, from the `make coverage`
 builds and runs of the unit testbenches `breakeven`, `cap`, `cap_live`, `dep`,
@@ -214,12 +215,10 @@ The test plan's cover points are not collected.
 - No port presets NOW, so `pkg_timer_wrap` reaches the wrap of the time
   base through a testbench force on the always-on Gray count, with the
   one-step assertions of the time base off while the jump crosses.
-- Mutants M04 and M08 (reset values masked after reset) and M33, M34, M37
-  and M38 (reset values and the result index of the estimation update
-  pipeline) survive and are listed as known survivors. Their statuses give
-  the argument for equivalence, but none is proved (the formal attempts on
-  M33, M34, M37 and M38 timed out). M40 and M43 are equivalent by inspection but stay unwaived,
-  because the two waivers are used by M02 and M18.
+- Mutant M04 (a reset value of the idle monitor masked after reset)
+  survives and is the one waived row. Its row gives the argument for
+  equivalence, but no tool proves it. In eqy, `scripts/mutant_equiv.sh`
+  fails on its epoch counts, which do differ until each context enters.
 - The placed slack comes from `make place` on the tree before the last
   fixes of the capping loop, the DVFS sleep order and table mode. `make
   synth` on the final tree gives the area in the table (15,613 um^2 before
