@@ -150,16 +150,18 @@ The capping figures use windows of 256 ticks with the testbench's regulator
 slew and PLL lock times, and the package exit overhead is taken as twice the
 elapsed time at one model delay less the time at twice that delay.
 
-The suite runs 17 unit testbenches and 64 top-level tests in both
-simulators. `make test` on the tree before the two soak seeds were added
-passed all 144 runs; of the two soak seeds, `rand_soak115` is a known failure in Verilator. `make mutants` runs 58 one-line faults: 48 are killed, 2
-equivalent ones are waived and 8 are known survivors.
+The suite runs 17 unit testbenches and 67 top-level tests in both
+simulators. `make mutants` runs 58 one-line faults: 49 are killed, 8 survivors are proved
+equivalent and 1 is waived. `scripts/mutant_equiv.sh` proves M02, M18, M33,
+M34, M37, M38, M40 and M43 equivalent in eqy, with the command line given in
+each row, and fails on the killed rows M20 and M32. M04 is waived with the
+argument written in its row.
 
 Coverage per RTL file is given in the table below, from one `make coverage`
 run of 17 unit testbenches and 60 top-level tests, all of which passed. The
 top-level tests `cap_step` and `cap_relock_traffic` are left out, because each
 runs for over 8 minutes without coverage and `cap_step_reset_limit` runs the
-same loop, and so are the two soak seeds, which are known failures. Lines are
+same loop, and so are the two soak seeds, which failed on the measured tree. Lines are
 those of Verilator's line points, that is statements in procedural blocks (a
 continuous assignment has none), and branches are its if, else, case and `?:`
 arms. A line or branch counts once over every instance of its module, and only
@@ -235,12 +237,10 @@ the top-level tests still leave to the unit tests is listed in
 - No port presets NOW, so `pkg_timer_wrap` reaches the wrap of the time
   base through a testbench force on the always-on Gray count, with the
   one-step assertions of the time base off while the jump crosses.
-- Mutants M04 and M08 (reset values masked after reset) and M33, M34, M37
-  and M38 (reset values and the result index of the estimation update
-  pipeline) survive and are listed as known survivors. Their statuses give
-  the argument for equivalence, but none is proved (the formal attempts on
-  M33, M34, M37 and M38 timed out). M40 and M43 are equivalent by inspection but stay unwaived,
-  because the two waivers are used by M02 and M18.
+- Mutant M04 (a reset value of the idle monitor masked after reset)
+  survives and is the one waived row. Its row gives the argument for
+  equivalence, but no tool proves it. In eqy, `scripts/mutant_equiv.sh`
+  fails on its epoch counts, which do differ until each context enters.
 - The placed slack comes from `make place` on the tree before the last
   fixes of the capping loop, the DVFS sleep order and table mode. `make
   synth` on the final tree gives the area in the table (15,613 um^2 before
