@@ -301,31 +301,34 @@ mode.
 Whole traces at the nominal rate
 --------------------------------
 
-The whole bursty and timer traces were replayed at the nominal 480 control
-cycles per tick with ``dv/quality/run_quality.sh build/qual-nominal 480 0``,
-with the policy settings above, on the same design. Each whole trace takes
-between 38 and 144 million control cycles at that rate. The bimodal and
-uniform runs were stopped unfinished after about 70 minutes of processor
-time each on the shared build machine, so those two families have no
-figure at the nominal rate. The measurement window runs from trace tick 1000
-to the end of the trace. Both finished runs passed their checks.
+Every whole trace was replayed at the nominal 480 control cycles per tick,
+with the policy settings above, on the same design. The bursty and timer
+traces come from ``dv/quality/run_quality.sh build/qual-nominal 480 0`` and
+the bimodal and uniform traces from ``QUAL_FAMILIES="bimodal uniform"
+dv/quality/run_quality.sh build/qual-nominal2 480 0``, which replays only
+those two. Each whole trace takes between 38 and 144 million control cycles
+at that rate, and the longest runs took about two hours of processor time.
+The measurement window runs from trace tick 1000 to the end of the trace.
+Every run passed its checks.
 
 The results are given in the table below, with energies in eu.
 
-========  =============  =============  ===========  =======  =======  ===========  ===========
-Family    Table          Fixed delay    Oracle       Table    Fixed    Within 10%   Table not
-                                                     ratio    ratio                 above fixed
-========  =============  =============  ===========  =======  =======  ===========  ===========
-bursty    454,277,934    454,112,214    453,450,509  1.0018   1.0015   met          missed
-timer     970,840,871    1,012,583,997  961,361,633  1.0099   1.0533   met          met
-========  =============  =============  ===========  =======  =======  ===========  ===========
+========  =============  =============  =============  =======  =======  ===========  ===========
+Family    Table          Fixed delay    Oracle         Table    Fixed    Within 10%   Table not
+                                                       ratio    ratio                 above fixed
+========  =============  =============  =============  =======  =======  ===========  ===========
+bimodal   1,030,932,615  1,034,881,724  1,019,396,204  1.0113   1.0152   met          met
+bursty    454,277,934    454,112,214    453,450,509    1.0018   1.0015   met          missed
+uniform   1,518,703,962  1,527,631,687  1,498,251,304  1.0137   1.0196   met          met
+timer     970,840,871    1,012,583,997  961,361,633    1.0099   1.0533   met          met
+========  =============  =============  =============  =======  =======  ===========  ===========
 
-At the nominal rate table mode uses 0.036% more energy than fixed-delay mode
-on the bursty family, against 0.15% on the prefix at 120 cycles per tick, so
-the bursty miss stands at both rates. Again the loss is on the cores, which
-switched off 107 times against 84 in fixed-delay mode, while the L2s spent
-the same. On the timer family table mode uses 4.1% less than fixed-delay
-mode.
+At the nominal rate table mode uses less energy than fixed-delay mode on the
+bimodal (by 0.38%), uniform (0.58%) and timer (4.1%) families, and 0.036%
+more on the bursty family, against 0.15% on the prefix at 120 cycles per
+tick, so the bursty miss stands at both rates. Again the loss is on the
+cores, which switched off 107 times against 84 in fixed-delay mode, while
+the L2s spent the same.
 
 Storm-demotion veto
 -------------------

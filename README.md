@@ -137,8 +137,8 @@ the Verilator runs of the named tests.
 | Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.3 / +0.5 / +1.6 / +1.1 % | `make quality` |
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.3 / +2.0 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.3 / +0.15 / -0.4 / -2.8 %, missed on bursty | `make quality` |
-| Decision quality on whole traces at 480 cycles per tick, table mode energy over the oracle's: bursty / timer | within 10 % on every family | +0.18 / +0.99 % (bimodal and uniform not finished) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
-| Decision quality on whole traces at 480 cycles per tick, table mode energy over fixed-delay mode's: bursty / timer | no worse on any family | +0.036 / -4.1 %, missed on bursty | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
+| Decision quality on whole traces at 480 cycles per tick, table mode energy over the oracle's: bimodal / bursty / uniform / timer | within 10 % on every family | +1.1 / +0.18 / +1.4 / +0.99 % | `dv/quality/run_quality.sh build/qual-nominal 480 0` (bursty, timer) and the same with `QUAL_FAMILIES="bimodal uniform"` (bimodal, uniform) |
+| Decision quality on whole traces at 480 cycles per tick, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer | no worse on any family | -0.38 / +0.036 / -0.58 / -4.1 %, missed on bursty | the same runs |
 | RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 100.0 / 100.0 % of the 1506 lines and 808 branches of all 31 files (98.7 / 97.6 % from the top-level tests alone) | `make coverage` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make test` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make test` (`cap_step`, `cap_step_reset_limit`) |
@@ -230,10 +230,9 @@ the top-level tests still leave to the unit tests is listed in
   figure and was reverted): by 0.15 % on the 40,000-tick prefix at 120
   cycles per tick and by 0.036 % on the whole trace at the nominal 480
   cycles per tick. The loss is on core events gated at once at the start of
-  a storm, before demotion takes effect. Of the whole traces at the nominal
-  rate only bursty and timer were replayed to the end; the bimodal and
-  uniform runs were stopped unfinished. The energy model, both attempts and
-  the runs are in `doc/quality.rst`.
+  a storm, before demotion takes effect. The other three families meet both
+  targets at both rates. The energy model, both attempts and the runs are
+  in `doc/quality.rst`.
 - No port presets NOW, so `pkg_timer_wrap` reaches the wrap of the time
   base through a testbench force on the always-on Gray count, with the
   one-step assertions of the time base off while the jump crosses.
