@@ -1036,6 +1036,8 @@ module tb_top;
   `PNC_TEST("rand_s6", t_random(6))
   `PNC_TEST("rand_soak112", t_random(112))
   `PNC_TEST("rand_soak115", t_random(115))
+  `PNC_TEST("rand_pred1", t_random_pred(201))
+  `PNC_TEST("rand_pred2", t_random_pred(202))
 
 `undef PNC_TEST
 

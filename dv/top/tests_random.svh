@@ -753,6 +753,10 @@ endtask
 
 logic pf_w_m345;
 logic pf_w_state;
+logic pf_w_full;
+logic pf_w_conf;
+logic pf_w_moved;
+logic pf_w_dem;
 
 // With score 0, adds every wait the specification allows for the decision
 // of event slot s of context x, observed in cycle c_obs, to the allowed
@@ -808,8 +812,12 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
   l         = pf_cluster(x);
   unk       = pf_unk_ev[x][s];
   mask_out  = mask_in;
-  pf_w_m345 = 1'b0;
+  pf_w_m345  = 1'b0;
   pf_w_state = 1'b0;
+  pf_w_full  = 1'b0;
+  pf_w_conf  = 1'b0;
+  pf_w_moved = 1'b0;
+  pf_w_dem   = 1'b0;
 
   // A score needs the break-even result while the event was live; a core
   // whose quiesce request rose in the event had its decision, so its result
@@ -879,7 +887,10 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
         MODE_FIXED:  for (int jf = f0; jf <= f1; jf++) aw_add(int'(dh_val[DH_DELAY][jf][15:0]));
         MODE_STORM: begin
           aw_add(pf_dem[x][s] ? int'(WAIT_INF) : 0);
-          if (pf_dem[x][s]) pf_w_state = 1'b1;
+          if (pf_dem[x][s]) begin
+            pf_w_state = 1'b1;
+            pf_w_dem   = 1'b1;
+          end
         end
         MODE_MAVG, MODE_TABLE: ;
         default:     aw_add(int'(WAIT_INF));
@@ -912,6 +923,9 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
       conf = dh_val[DH_CTRL][kc][5:4];
       if (pf_ma_ok[x][s] || (mode == MODE_TABLE && (pf_rec[x][s][1:0] >= conf || pf_ch_in[x][s] != 4'b0100)))
         pf_w_state = 1'b1;
+      if (pf_ma_ok[x][s]) pf_w_full = 1'b1;
+      if (mode == MODE_TABLE && conf != '0 && pf_rec[x][s][1:0] >= conf) pf_w_conf = 1'b1;
+      if (mode == MODE_TABLE && !mask_in[CHOOSE_INIT]) pf_w_moved = 1'b1;
       for (int b = b0; b <= b1; b++) begin
         if (x < N_CORE) begin
           tbe[0] = be_tbe(be_core[b], 0);
@@ -1059,6 +1073,10 @@ int dec_unsure;
 int dec_m345;
 int dec_m345_multi;
 int dec_state;
+int dec_full;
+int dec_conf;
+int dec_moved;
+int dec_dem;
 
 task automatic dec_check(input int d, input int k);
   int         p0;
@@ -1116,6 +1134,10 @@ task automatic dec_check(input int d, input int k);
   if (aw_single()) dec_exact++;
   else dec_unsure++;
   if (pf_w_state) dec_state++;
+  if (pf_w_full) dec_full++;
+  if (pf_w_conf) dec_conf++;
+  if (pf_w_moved) dec_moved++;
+  if (pf_w_dem) dec_dem++;
   if (pf_w_m345) begin
     dec_m345++;
     if (!aw_single()) dec_m345_multi++;
@@ -1230,6 +1252,37 @@ task automatic rand_timer(input int c);
   tm_wait[c]  = 1'b1;
 endtask
 
+// One idle event of the cores in m, ticks long, woken by their interrupts.
+// With settle set it returns once every core of m is ready again, else 12
+// cycles after the interrupts of the executing cores fall.
+task automatic idle_event(input logic [N_CORE-1:0] m, input int ticks, input logic settle,
+                          input string what);
+  int idle_at;
+  int spent;
+  pf_align(2);
+  core_enter_wfi(m, idle_at);
+  wait_drain(tick_cycles() * ticks);
+  pf_align(0);
+  for (int c = 0; c < N_CORE; c++) if (m[c]) i_core_irq[c] = 1'b1;
+  wait_running_mask(N_DOM'(m), 6000, spent);
+  check(spent < 6000, $sformatf("%s: cores 0x%04h woken run", what, m));
+  wait_cycles(8);
+
+  // Interrupts fall as the cores execute, then the cores settle
+  if (!settle) begin
+    for (int c = 0; c < N_CORE; c++) if (m[c] && core_executing[c]) i_core_irq[c] = 1'b0;
+    wait_cycles(PF_SETTLE + 4);
+    return;
+  end
+  spent = 0;
+  while ((pf_ready_cores() & m) != m && spent < 400) begin
+    for (int c = 0; c < N_CORE; c++) if (m[c] && core_executing[c]) i_core_irq[c] = 1'b0;
+    @(posedge i_clk);
+    #1;
+    spent++;
+  end
+endtask
+
 // =============================================================================
 // Test: rand_sN, and rand with +SEED=n
 // =============================================================================
@@ -1244,6 +1297,79 @@ endtask
 // the tick phase of the predictor follower. A seed fails when more than 5 %
 // of its decisions in modes 3 to 5 leave more than one outcome; that limit
 // is this test's own.
+// Ring length code of a rand_predN seed
+logic [1:0] pred_ma_len;
+
+// Boot, model delays, first policy, storm interval and P-states, then the
+// checks on
+task automatic rand_start(input string what, input logic depth);
+  pf_reset();
+  pf_on = 1'b1;
+  wait_boot(what);
+  rand_model_ranges();
+  wb_active = '0;
+  wb_en     = 1'b1;
+  reg_wr(R_TIMEOUT0, {16'h0400, 16'h0100});
+  if (depth) begin
+    pred_ma_len = 2'd0;
+    pred_coef();
+    pred_policy();
+  end else begin
+    rand_policy();
+  end
+  rand_storm();
+  for (int k = 0; k < N_PLL; k++) pst_req[k] = 3'(2 + rnd(6));
+  pstate_write(what);
+  wake_cores(16'hFFFE, what);
+  wait_cycles(50);
+  dec_chk_en = 1'b1;
+  seqmon_start(what);
+  dec_exact      = 0;
+  dec_unsure     = 0;
+  dec_m345       = 0;
+  dec_m345_multi = 0;
+  dec_state      = 0;
+  dec_full       = 0;
+  dec_conf       = 0;
+  dec_moved      = 0;
+  dec_dem        = 0;
+endtask
+
+// Everything back to running, the sequence and log comparison, and the
+// decision counts
+task automatic rand_finish(input string what);
+  int          spent;
+  logic [31:0] data;
+  dec_chk_en = 1'b0;
+  seq_log_drain();
+  pf_align(0);
+  i_core_irq = '1;
+  reg_wr(R_DOM_ON, 32'h07C0_0000);
+  wait_drain(300);
+  wait_running_mask(N_DOM'(32'h07FF_FFFF), 12000, spent);
+  check(spent < 12000, $sformatf("%s: every domain running at the end", what));
+  wait_cycles(8);
+  i_core_irq = '0;
+  requests_complete(what, 12000);
+  seqmon_finish(what, 8000);
+  pf_on = 1'b0;
+  note($sformatf("%s: %0d idle events followed, %0d stamped within %0d cycles of a tick edge", what,
+                 pf_events, pf_amb, PF_SLACK));
+  note($sformatf("%s: %0d core and L2 decisions checked against the model, %0d with one outcome, %0d with more", what, dec_checked, dec_exact, dec_unsure));
+  note($sformatf("%s: %0d of them in modes 3 to 5, %0d with more than one outcome", what,
+                 dec_m345, dec_m345_multi));
+  note($sformatf(
+       "%s: %0d decisions read a followed state other than its reset value (a full ring, a demotion, a confident table entry or a chooser off its reset value)",
+       what, dec_state));
+  note($sformatf(
+       "%s: decisions that read a full ring %0d, a confident table entry %0d, a chooser off its reset value %0d, a storm demotion %0d",
+       what, dec_full, dec_conf, dec_moved, dec_dem));
+  check(dec_m345_multi * 20 <= dec_m345, $sformatf(
+        "%s: at most 5 %% of the decisions in modes 3 to 5 have more than one outcome", what));
+  reg_rd(R_DOM_FAULT, data);
+  check_eq($sformatf("%s: no domain faulted", what), 32'h0, data);
+endtask
+
 task automatic t_random(input int seed_n);
   string             what;
   int                rounds;
@@ -1261,26 +1387,7 @@ task automatic t_random(input int seed_n);
   rounds = 10;
 `endif
   if ($value$plusargs("ROUNDS=%d", rounds)) note($sformatf("%s: %0d rounds", what, rounds));
-  pf_reset();
-  pf_on = 1'b1;
-  wait_boot(what);
-  rand_model_ranges();
-  wb_active = '0;
-  wb_en     = 1'b1;
-  reg_wr(R_TIMEOUT0, {16'h0400, 16'h0100});
-  rand_policy();
-  rand_storm();
-  for (int k = 0; k < N_PLL; k++) pst_req[k] = 3'(2 + rnd(6));
-  pstate_write(what);
-  wake_cores(16'hFFFE, what);
-  wait_cycles(50);
-  dec_chk_en = 1'b1;
-  seqmon_start(what);
-  dec_exact      = 0;
-  dec_unsure     = 0;
-  dec_m345       = 0;
-  dec_m345_multi = 0;
-  dec_state      = 0;
+  rand_start(what, 1'b0);
 
   for (int round = 0; round < rounds; round++) begin
     act = rnd(12);
@@ -1296,16 +1403,7 @@ task automatic t_random(input int seed_n);
         // shorter than the fixed delay
         m = pf_ready_cores() & 16'($urandom);
         for (int rep = 2 + rnd(5); rep > 0 && m != '0; rep--) begin
-          pf_align(2);
-          core_enter_wfi(m, idle_at);
-          wait_drain(tick_cycles() * (1 + rnd(12)));
-          pf_align(0);
-          for (int c = 0; c < N_CORE; c++) if (m[c]) i_core_irq[c] = 1'b1;
-          wait_running_mask(N_DOM'(m), 6000, spent);
-          check(spent < 6000, $sformatf("%s round %0d: cores 0x%04h woken run", what, round, m));
-          wait_cycles(8);
-          for (int c = 0; c < N_CORE; c++) if (m[c] && core_executing[c]) i_core_irq[c] = 1'b0;
-          wait_cycles(PF_SETTLE + 4);
+          idle_event(m, 1 + rnd(12), 1'b0, $sformatf("%s round %0d", what, round));
           m = m & pf_ready_cores();
         end
       end
@@ -1380,30 +1478,146 @@ task automatic t_random(input int seed_n);
     seq_log_drain();
   end
 
-  // Everything back to running, then the sequence and log comparison
-  dec_chk_en = 1'b0;
-  seq_log_drain();
-  pf_align(0);
-  i_core_irq = '1;
-  reg_wr(R_DOM_ON, 32'h07C0_0000);
-  wait_drain(300);
-  wait_running_mask(N_DOM'(32'h07FF_FFFF), 12000, spent);
-  check(spent < 12000, $sformatf("%s: every domain running at the end", what));
-  wait_cycles(8);
-  i_core_irq = '0;
-  requests_complete(what, 12000);
-  seqmon_finish(what, 8000);
-  pf_on = 1'b0;
-  note($sformatf("%s: %0d idle events followed, %0d stamped within %0d cycles of a tick edge", what,
-                 pf_events, pf_amb, PF_SLACK));
-  note($sformatf("%s: %0d core and L2 decisions checked against the model, %0d with one outcome, %0d with more", what, dec_checked, dec_exact, dec_unsure));
-  note($sformatf("%s: %0d of them in modes 3 to 5, %0d with more than one outcome", what,
-                 dec_m345, dec_m345_multi));
-  note($sformatf(
-       "%s: %0d decisions read a followed state other than its reset value (a full ring, a demotion, a confident table entry or a chooser off its reset value)",
-       what, dec_state));
-  check(dec_m345_multi * 20 <= dec_m345, $sformatf(
-        "%s: at most 5 %% of the decisions in modes 3 to 5 have more than one outcome", what));
-  reg_rd(R_DOM_FAULT, data);
-  check_eq($sformatf("%s: no domain faulted", what), 32'h0, data);
+  rand_finish(what);
+endtask
+
+// =============================================================================
+// Test: rand_predN, predictor depth
+// =============================================================================
+// Modes 5 and 4 on three clusters, and mode 3 or any other code on the
+// fourth; a fixed delay of 2 to 9 ticks, a confidence threshold of 1 or 2,
+// and the ring length of the seed, which no write changes
+task automatic pred_policy();
+  logic [31:0] data;
+  int          first;
+  int          k;
+  data  = '0;
+  first = rnd(N_CLUSTER);
+  for (int i = 0; i < N_CLUSTER; i++) begin
+    k = (first + i) % N_CLUSTER;
+    case (i)
+      0: data[4*k+:MODE_W] = MODE_TABLE;
+      1: data[4*k+:MODE_W] = MODE_MAVG;
+      2: data[4*k+:MODE_W] = (rnd(2) == 0) ? MODE_TABLE : MODE_MAVG;
+      default: data[4*k+:MODE_W] = (rnd(3) != 0) ? MODE_STORM : MODE_W'(rnd(8));
+    endcase
+  end
+  pf_fw_slot();
+  reg_wr(R_POLICY_DELAY, {16'(2 + rnd(8)), 16'(2 + rnd(8))});
+  pf_fw_slot();
+  reg_wr(R_POLICY_CTRL, {8'h0, 8'(rnd(48)), 8'(rnd(48)), 2'b0, 2'(1 + rnd(2)), 2'b0, pred_ma_len});
+  reg_wr(R_POLICY_MODE, data);
+endtask
+
+// Core break-even of 10 ticks and L2 break-even of 12 to 16 ticks, below
+// the lower edge of bin 1, so that events of 16 ticks or more can gate
+task automatic pred_coef();
+  pf_fw_slot();
+  be_commit(coef(32'h800, 32'h100, 32'h100, 32'h10, 32'h8889, 2),
+            coef(32'h800, 32'h80, 32'h100, 32'h40, 32'h8889, 4));
+endtask
+
+// Cores for a run: whole clusters of ready cores half of the time, so that
+// the L2 contexts see events too
+function automatic logic [N_CORE-1:0] pred_cores();
+  logic [N_CORE-1:0] ready;
+  logic [N_CORE-1:0] m;
+  ready = pf_ready_cores();
+  m     = ready & 16'($urandom);
+  for (int k = 0; k < N_CLUSTER; k++) begin
+    if (rnd(2) == 0) m[CORES_PER_CLUSTER*k+:CORES_PER_CLUSTER] =
+        ready[CORES_PER_CLUSTER*k+:CORES_PER_CLUSTER];
+  end
+  return m;
+endfunction
+
+// Most rounds run 12 to 24 idle events of the same cores whose durations
+// follow a pattern of period 2 to 4 over a short (1 to 10 ticks, around the
+// fixed delay) and a long duration (12 to 30 ticks, around the break-even
+// time and the lower edge of bin 1). The ring holds 8 durations. The rings fill, repeated histories make their table entries
+// confident, and the chooser of a context in mode 5 wins on the long events
+// and loses on short ones that the table or the average took for long. The
+// other rounds wake cores, idle every core, change P-states, and rarely
+// rewrite the policy or the storm interval. The checks and the 5 % limit
+// are those of rand_sN. A seed also fails when its decisions read no full
+// ring, no confident table entry, no chooser off its reset value or no
+// storm demotion; one decision of each kind is this test's threshold.
+task automatic t_random_pred(input int seed_n);
+  string             what;
+  int                rounds;
+  int                act;
+  int                spent;
+  int                idle_at;
+  int                period;
+  int                runs;
+  int                short_ticks;
+  int                long_ticks;
+  logic [3:0]        pattern;
+  logic [N_CORE-1:0] m;
+  what = $sformatf("rand_pred seed %0d", seed_n);
+  void'($urandom(seed_n));
+  bfm_seed = 32'(seed_n);
+  wd_limit = 4000000;
+`ifdef VERILATOR
+  rounds = 40;
+`else
+  rounds = 2;
+`endif
+  if ($value$plusargs("ROUNDS=%d", rounds)) note($sformatf("%s: %0d rounds", what, rounds));
+  rand_start(what, 1'b1);
+  note($sformatf("%s: ring of %0d durations", what, im_ring_len(pred_ma_len)));
+
+  for (int round = 0; round < rounds; round++) begin
+    act = rnd(20);
+    case (act)
+      15: begin
+        m = ~running_cores() & 16'($urandom);
+        pf_align(0);
+        for (int c = 0; c < N_CORE; c++) if (m[c]) i_core_irq[c] = 1'b1;
+        wait_cycles(20 + rnd(200));
+        for (int c = 0; c < N_CORE; c++) if (m[c] && core_executing[c]) i_core_irq[c] = 1'b0;
+      end
+      16: begin
+        seq_log_drain();
+        pf_align(2);
+        core_enter_wfi(pf_ready_cores(), idle_at);
+        wait_drain(400 + rnd(2000));
+        pf_align(0);
+        i_core_irq = '1;
+        wait_running_mask(N_DOM'(16'hFFFF), 6000, spent);
+        seq_log_drain();
+        check(spent < 6000, $sformatf("%s round %0d: all 16 cores woken at once run", what, round));
+        pf_align(0);
+        i_core_irq = '0;
+      end
+      17: begin
+        for (int k = 0; k < N_PLL; k++) if (rnd(2) == 0) pst_req[k] = 3'(rnd(N_PSTATE));
+        pstate_write(what);
+      end
+      18: pred_policy();
+      19: rand_storm();
+      default: begin
+        period      = 2 + rnd(3);
+        pattern     = 4'(1 + rnd((1 << period) - 2));
+        short_ticks = 1 + rnd(10);
+        long_ticks  = 12 + rnd(19);
+        runs        = 12 + rnd(13);
+        m           = pred_cores();
+        for (int i = 0; i < runs && m != '0; i++) begin
+          idle_event(m, pattern[i%period] ? long_ticks : short_ticks, 1'b1, $sformatf(
+                     "%s round %0d", what, round));
+          m = m & pf_ready_cores();
+        end
+      end
+    endcase
+    wait_drain(rnd(300));
+    for (int c = 0; c < N_CORE; c++) if (i_core_irq[c] && core_executing[c]) i_core_irq[c] = 1'b0;
+    seq_log_drain();
+  end
+
+  rand_finish(what);
+  check(dec_full > 0, $sformatf("%s: some decision reads a full ring", what));
+  check(dec_conf > 0, $sformatf("%s: some decision reads a confident table entry", what));
+  check(dec_moved > 0, $sformatf("%s: some decision reads a chooser off its reset value", what));
+  check(dec_dem > 0, $sformatf("%s: some decision reads a storm demotion", what));
 endtask
