@@ -1252,19 +1252,48 @@ task automatic rand_timer(input int c);
   tm_wait[c]  = 1'b1;
 endtask
 
+// Waits n cycles or until every domain of mask runs, popping the log every
+// 24 cycles, because a row of events of whole clusters can log more than its
+// 32 entries within 100 cycles
+task automatic wait_log_short(input int n, input logic [N_DOM-1:0] mask, output int spent);
+  int   start;
+  int   mark;
+  logic all_up;
+  start = cyc;
+  mark  = cyc;
+  forever begin
+    all_up = mask != '0;
+    for (int d = 0; d < N_DOM; d++) if (mask[d] && !dom_running(d)) all_up = 1'b0;
+    if (all_up || cyc - start >= n) break;
+    if (cyc - mark >= 24) begin
+      seq_log_drain();
+      mark = cyc;
+    end
+    @(posedge i_clk);
+    #1;
+  end
+  spent = cyc - start;
+endtask
+
 // One idle event of the cores in m, ticks long, woken by their interrupts.
-// With settle set it returns once every core of m is ready again, else 12
-// cycles after the interrupts of the executing cores fall.
+// With settle set it pops the log often and returns once every core of m is
+// ready again, else it returns 12 cycles after the interrupts of the
+// executing cores fall.
 task automatic idle_event(input logic [N_CORE-1:0] m, input int ticks, input logic settle,
                           input string what);
   int idle_at;
   int spent;
   pf_align(2);
   core_enter_wfi(m, idle_at);
-  wait_drain(tick_cycles() * ticks);
+  if (settle) wait_log_short(tick_cycles() * ticks, '0, spent);
+  else wait_drain(tick_cycles() * ticks);
   pf_align(0);
   for (int c = 0; c < N_CORE; c++) if (m[c]) i_core_irq[c] = 1'b1;
-  wait_running_mask(N_DOM'(m), 6000, spent);
+  if (settle) begin
+    wait_log_short(6000, N_DOM'(m), spent);
+  end else begin
+    wait_running_mask(N_DOM'(m), 6000, spent);
+  end
   check(spent < 6000, $sformatf("%s: cores 0x%04h woken run", what, m));
   wait_cycles(8);
 
@@ -1313,7 +1342,7 @@ task automatic rand_start(input string what, input logic depth);
   if (depth) begin
     pred_ma_len = 2'd0;
     pred_coef();
-    pred_policy();
+    pred_policy(1'b1);
   end else begin
     rand_policy();
   end
@@ -1484,10 +1513,10 @@ endtask
 // =============================================================================
 // Test: rand_predN, predictor depth
 // =============================================================================
-// Modes 5 and 4 on three clusters, and mode 3 or any other code on the
-// fourth; a fixed delay of 2 to 9 ticks, a confidence threshold of 1 or 2,
+// Modes 5 and 4 on three clusters and mode 3 on the fourth, and on a
+// rewrite any code on the third a quarter of the time; a fixed delay of 2 to 9 ticks, a confidence threshold of 1 or 2,
 // and the ring length of the seed, which no write changes
-task automatic pred_policy();
+task automatic pred_policy(input logic first_write);
   logic [31:0] data;
   int          first;
   int          k;
@@ -1498,8 +1527,11 @@ task automatic pred_policy();
     case (i)
       0: data[4*k+:MODE_W] = MODE_TABLE;
       1: data[4*k+:MODE_W] = MODE_MAVG;
-      2: data[4*k+:MODE_W] = (rnd(2) == 0) ? MODE_TABLE : MODE_MAVG;
-      default: data[4*k+:MODE_W] = (rnd(3) != 0) ? MODE_STORM : MODE_W'(rnd(8));
+      2: begin
+        if (!first_write && rnd(4) == 0) data[4*k+:MODE_W] = MODE_W'(rnd(8));
+        else data[4*k+:MODE_W] = (rnd(2) == 0) ? MODE_TABLE : MODE_MAVG;
+      end
+      default: data[4*k+:MODE_W] = MODE_STORM;
     endcase
   end
   pf_fw_slot();
@@ -1531,12 +1563,14 @@ function automatic logic [N_CORE-1:0] pred_cores();
   return m;
 endfunction
 
-// Most rounds run 12 to 24 idle events of the same cores whose durations
-// follow a pattern of period 2 to 4 over a short (1 to 10 ticks, around the
-// fixed delay) and a long duration (12 to 30 ticks, around the break-even
-// time and the lower edge of bin 1). The ring holds 8 durations. The rings fill, repeated histories make their table entries
-// confident, and the chooser of a context in mode 5 wins on the long events
-// and loses on short ones that the table or the average took for long. The
+// The first round and most others run 12 to 24 idle events of the same
+// cores whose durations follow a pattern of period 2 to 4 over a short (1
+// tick up to the fixed delay) and a long duration (12 to 30 ticks, around
+// the break-even time and the lower edge of bin 1). Two thirds into the run
+// the pattern is inverted. The rings of 8 durations fill, repeated
+// histories make their table entries confident, and the chooser of a
+// context in mode 5 wins on the long events and loses on the short ones
+// that the table or the average took for long after the inversion. The
 // other rounds wake cores, idle every core, change P-states, and rarely
 // rewrite the policy or the storm interval. The checks and the 5 % limit
 // are those of rand_sN. A seed also fails when its decisions read no full
@@ -1568,7 +1602,7 @@ task automatic t_random_pred(input int seed_n);
   note($sformatf("%s: ring of %0d durations", what, im_ring_len(pred_ma_len)));
 
   for (int round = 0; round < rounds; round++) begin
-    act = rnd(20);
+    act = (round == 0) ? 0 : rnd(20);
     case (act)
       15: begin
         m = ~running_cores() & 16'($urandom);
@@ -1594,18 +1628,18 @@ task automatic t_random_pred(input int seed_n);
         for (int k = 0; k < N_PLL; k++) if (rnd(2) == 0) pst_req[k] = 3'(rnd(N_PSTATE));
         pstate_write(what);
       end
-      18: pred_policy();
+      18: pred_policy(1'b0);
       19: rand_storm();
       default: begin
         period      = 2 + rnd(3);
         pattern     = 4'(1 + rnd((1 << period) - 2));
-        short_ticks = 1 + rnd(10);
+        short_ticks = 1 + rnd(int'(dh_val[DH_DELAY][dh_n[DH_DELAY]-1][15:0]));
         long_ticks  = 12 + rnd(19);
         runs        = 12 + rnd(13);
         m           = pred_cores();
         for (int i = 0; i < runs && m != '0; i++) begin
-          idle_event(m, pattern[i%period] ? long_ticks : short_ticks, 1'b1, $sformatf(
-                     "%s round %0d", what, round));
+          idle_event(m, (pattern[i%period] ^ (3 * i >= 2 * runs)) ? long_ticks : short_ticks, 1'b1,
+                     $sformatf("%s round %0d", what, round));
           m = m & pf_ready_cores();
         end
       end
