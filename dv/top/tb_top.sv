@@ -664,9 +664,11 @@ module tb_top;
   // cycles). Each segment must be a chain of the sequence model's scenarios
   // leading from the state at its start to the state at its end, and the
   // chain's event codes are queued for comparison with the event log.
+  // The event queues hold every log entry of a run; the 40 rounds of
+  // rand_predN log up to about 750 per domain
   localparam int SEG_N = 96;
   localparam int SEG_QUIET = 16;
-  localparam int EVQ_N = 128;
+  localparam int EVQ_N = 1024;
   localparam int CHAIN_N = 12;
 
   int               seg_step     [      N_DOM] [SEG_N];

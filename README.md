@@ -274,6 +274,19 @@ the top-level tests still leave to the unit tests is listed in
   copy whose storm flags are never set fails seed 4 in Icarus, while copies
   whose chooser never moves or whose durations are one tick long passed
   seed 4 (10 rounds) and seed 3 (20 rounds) in Icarus.
+  The predictor-depth seeds `rand_pred1` and `rand_pred2` keep the ring
+  at 8 durations, run modes 5 and 4 on three clusters and mode 3 on the
+  fourth, and drive rows of 12 to 24 idle events of the same cores whose
+  durations follow a short and long pattern that is inverted two thirds
+  into the row. A seed fails when its decisions read no full ring, no
+  confident table entry, no chooser off its reset value or no storm
+  demotion. In Icarus (2 rounds) seed 202 checks 413 decisions in modes 3
+  to 5, of which 155 read a full ring, 130 a confident entry, 130 a moved
+  chooser and 165 a demotion, while seed 201 reads no moved chooser in its
+  2 rounds and fails. Model copies whose chooser never moves (seed 202),
+  whose durations are one tick too long (seed 201) or whose table
+  confidence is not raised on a match (seed 201) each fail decision checks
+  in Icarus (2 rounds).
 - In the Icarus runs, the capping tests replay every loop step on the model
   over one limit step but leave the settling and overshoot targets to
   Verilator, and the package race sweep takes every sixth offset up to 16
