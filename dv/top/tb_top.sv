@@ -665,7 +665,7 @@ module tb_top;
   // leading from the state at its start to the state at its end, and the
   // chain's event codes are queued for comparison with the event log.
   // The event queues hold every log entry of a run; the 40 rounds of
-  // rand_predN log up to about 750 per domain
+  // rand_predN log up to about 800 per domain
   localparam int SEG_N = 96;
   localparam int SEG_QUIET = 16;
   localparam int EVQ_N = 1024;

@@ -280,10 +280,17 @@ the top-level tests still leave to the unit tests is listed in
   durations follow a short and long pattern that is inverted two thirds
   into the row. A seed fails when its decisions read no full ring, no
   confident table entry, no chooser off its reset value or no storm
-  demotion. In Icarus (2 rounds) seed 202 checks 413 decisions in modes 3
-  to 5, of which 155 read a full ring, 130 a confident entry, 130 a moved
-  chooser and 165 a demotion, while seed 201 reads no moved chooser in its
-  2 rounds and fails. Model copies whose chooser never moves (seed 202),
+  demotion. In Verilator (40 rounds) seeds 201 and 202 check 6892 and
+  7335 decisions, all in modes 3 to 5 and 18 of each with more than one
+  outcome. Of them 5186 and 5377 read a full ring, 2059 and 3157 a
+  confident entry, 3004 and 3384 a moved chooser and 1493 and 1462 a
+  demotion, and every decision matched. Those runs failed only the event
+  log comparison, whose queues then held 128 entries per domain against
+  up to 805 logged; the queues were enlarged after them and the two seeds
+  were not run again in Verilator. In Icarus (2 rounds) seed 202 checks 413
+  decisions, of which 155 read a full ring, 130 a confident entry, 130 a
+  moved chooser and 165 a demotion, while seed 201 reads no moved chooser
+  in its 2 rounds and fails. Model copies whose chooser never moves (seed 202),
   whose durations are one tick too long (seed 201) or whose table
   confidence is not raised on a match (seed 201) each fail decision checks
   in Icarus (2 rounds).
