@@ -664,9 +664,11 @@ module tb_top;
   // cycles). Each segment must be a chain of the sequence model's scenarios
   // leading from the state at its start to the state at its end, and the
   // chain's event codes are queued for comparison with the event log.
+  // The event queues hold every log entry of a run; the 40 rounds of
+  // rand_predN log up to about 800 per domain
   localparam int SEG_N = 96;
   localparam int SEG_QUIET = 16;
-  localparam int EVQ_N = 128;
+  localparam int EVQ_N = 1024;
   localparam int CHAIN_N = 12;
 
   int               seg_step     [      N_DOM] [SEG_N];
@@ -1037,6 +1039,8 @@ module tb_top;
   `PNC_TEST("rand_s6", t_random(6))
   `PNC_TEST("rand_soak112", t_random(112))
   `PNC_TEST("rand_soak115", t_random(115))
+  `PNC_TEST("rand_pred1", t_random_pred(201))
+  `PNC_TEST("rand_pred2", t_random_pred(202))
 
 `undef PNC_TEST
 
