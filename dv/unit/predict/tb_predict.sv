@@ -1709,16 +1709,21 @@ module tb_predict;
   endtask
 
   // Reset with events, requests and decisions in flight, then traffic at once
+  // Random idle traffic for n cycles, with random mode changes if asked
+  task automatic random_idle(input int n, input logic with_modes);
+    for (int i = 0; i < n; i++) begin
+      if (rand_below(6) == 0) want_idle[rand_below(N_CORE)] = logic'(rand_below(2));
+      if (with_modes && rand_below(200) == 0) mode[rand_below(N_CLUSTER)] = MODE_W'(rand_below(6));
+      tick();
+    end
+  endtask
+
   task automatic test_reset_traffic();
     test_name = "reset_in_traffic";
     resp_mode = RESP_RANDOM;
     resp_min  = 2;
     resp_max  = 40;
-    for (int i = 0; i < 3000; i++) begin
-      if (rand_below(6) == 0) want_idle[rand_below(N_CORE)] = logic'(rand_below(2));
-      if (rand_below(200) == 0) mode[rand_below(N_CLUSTER)] = MODE_W'(rand_below(6));
-      tick();
-    end
+    random_idle(3000, 1'b1);
     rst_n = 1'b0;
     ticks(3);
     rst_n = 1'b1;
@@ -1729,10 +1734,7 @@ module tb_predict;
     ticks(2);
     rst_n = 1'b1;
     clear_observations();
-    for (int i = 0; i < 2000; i++) begin
-      if (rand_below(6) == 0) want_idle[rand_below(N_CORE)] = logic'(rand_below(2));
-      tick();
-    end
+    random_idle(2000, 1'b0);
     check(entry_count > 20, $sformatf("entries after reset in traffic: %0d", entry_count));
     resp_mode = RESP_FIXED;
     settle();
@@ -1864,11 +1866,7 @@ module tb_predict;
     resp_max  = 40;
     set_mode_all(MODE_MAVG);
     for (int r = 0; r < 4; r++) begin
-      for (int i = 0; i < 700; i++) begin
-        if (rand_below(6) == 0) want_idle[rand_below(N_CORE)] = logic'(rand_below(2));
-        if (rand_below(200) == 0) mode[rand_below(N_CLUSTER)] = MODE_W'(rand_below(6));
-        tick();
-      end
+      random_idle(700, 1'b1);
       rst_n = 1'b0;
       for (int j = 0; j < 1 + r; j++) begin
         if (rand_below(2) == 0) want_idle[rand_below(N_CORE)] = logic'(rand_below(2));
@@ -1877,10 +1875,7 @@ module tb_predict;
       rst_n = 1'b1;
     end
     clear_observations();
-    for (int i = 0; i < 1500; i++) begin
-      if (rand_below(6) == 0) want_idle[rand_below(N_CORE)] = logic'(rand_below(2));
-      tick();
-    end
+    random_idle(1500, 1'b0);
     check(entry_count > 20, $sformatf(
           "entries after resets of the predictor alone: %0d", entry_count));
     resp_mode = RESP_FIXED;
