@@ -158,14 +158,16 @@ the Verilator runs of the named tests.
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make test` (`cap_step`, `cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
 | Package exit overhead beyond model delays, per wake source: interrupt / device / external / timer / APB / control reset | none | 39 / 32 / 39 / 48 / 13 / 53 cycles | `make test` (`pkg_wake_*`) |
-| Random top-level regression in Verilator, seeds 100 to 159 of 60 rounds | none | 58 of 60 seeds passed | `make soak SOAK_SEEDS=60` |
+| Random top-level regression in Verilator, seeds 100 to 159 of 60 rounds | none | 60 of 60 seeds passed | `make soak SOAK_SEEDS=60` |
 
 The capping figures use windows of 256 ticks with the testbench's regulator
 slew and PLL lock times, and the package exit overhead is taken as twice the
 elapsed time at one model delay less the time at twice that delay.
 
 The suite runs 17 unit testbenches and 69 top-level tests in both
-simulators. `make mutants` runs 58 one-line faults: 49 are killed, 8 survivors are proved
+simulators. `make test` passes 171 of its 172 runs, and the one failing run
+is the known failure of `dv/known_failures.txt` (`rand_pred1` in Icarus).
+`make mutants` runs 58 one-line faults: 49 are killed, 8 survivors are proved
 equivalent and 1 is waived. `scripts/mutant_equiv.sh` proves M02, M18, M33,
 M34, M37, M38, M40 and M43 equivalent in eqy, with the command line given in
 each row, and fails on the killed rows M20 and M32. M04 is waived with the
