@@ -21,17 +21,7 @@ gate=$out/$(basename "$file")
 rm -rf "$out"
 mkdir -p "$out"
 
-# The row's old text is replaced on its one line, as scripts/mutants.py does
-python3 - "$row" "$gate" <<'PY'
-import sys
-_, _, path, _, _, old, new, _, _ = sys.argv[1].split("\t")
-lines = open(path).read().split("\n")
-found = [i for i, text in enumerate(lines) if text.strip() == old]
-if len(found) != 1:
-    sys.exit(f"line not found once: {old}")
-lines[found[0]] = lines[found[0]].replace(old, new)
-open(sys.argv[2], "w").write("\n".join(lines))
-PY
+python3 scripts/mutants.py apply "$id" "$gate"
 
 export TMPDIR=/tmp
 

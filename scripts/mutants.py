@@ -174,6 +174,31 @@ def run_row(row):
     return ident, outcome, f"{detail}, {time.monotonic() - start:.0f} s"
 
 
+def write_mutant(row, path):
+    """Write the row's file with its one line changed to path; False if the line is gone."""
+    lines = open(row["file"]).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # A line that moved is found by its text; a line that is gone or
+        # no longer unique breaks the row.
+        found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(found) != 1:
+            return False
+        index = found[0]
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    open(path, "w").write("\n".join(lines))
+    return True
+
+
+def apply(args):
+    """Write the mutated file of one row, for scripts/mutant_equiv.sh."""
+    row = next((r for r in read_table() if r["id"] == args.id), None)
+    if row is None or not write_mutant(row, args.out):
+        print(f"row {args.id} not found or its line is gone")
+        return 1
+    return 0
+
+
 def apply_and_run(row):
     """Apply one row to a copy of rtl/ and run its test; return (id, outcome, detail)."""
     root = os.path.abspath(f"build/mutants/{row['id']}")
@@ -182,17 +207,8 @@ def apply_and_run(row):
     shutil.copytree("rtl", f"{root}/rtl")
     for link in ("dv", "scripts"):
         os.symlink(os.path.abspath(link), f"{root}/{link}")
-    lines = open(f"{root}/{row['file']}").read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # A line that moved is found by its text; a line that is gone or
-        # no longer unique breaks the row.
-        found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(found) != 1:
-            return row["id"], "broken", f"line gone: {row['file']}:{row['line']}"
-        index = found[0]
-    lines[index] = lines[index].replace(row["old"], row["new"])
-    open(f"{root}/{row['file']}", "w").write("\n".join(lines))
+    if not write_mutant(row, f"{root}/{row['file']}"):
+        return row["id"], "broken", f"line gone: {row['file']}:{row['line']}"
 
     # Icarus builds in seconds, so it goes first
     try:
@@ -253,8 +269,11 @@ def main():
     p_draw.add_argument("units", nargs="+")
     p_run = sub.add_parser("run")
     p_run.add_argument("tests", nargs="*")
+    p_apply = sub.add_parser("apply")
+    p_apply.add_argument("id")
+    p_apply.add_argument("out")
     args = parser.parse_args()
-    sys.exit(draw(args) if args.command == "draw" else run(args))
+    sys.exit({"draw": draw, "run": run, "apply": apply}[args.command](args))
 
 
 if __name__ == "__main__":
