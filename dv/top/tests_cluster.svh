@@ -343,6 +343,15 @@ localparam int OUT_FLUSH_ABORT = 0;
 localparam int OUT_FLUSHED = 1;
 localparam int OUT_SAVE = 2;
 
+// Runs the monitor's chain search on the first n steps loaded into domain
+// d's segment, then empties the segment
+task automatic chain_loaded(input int d, input int n, input logic from_off, input logic to_off,
+                            output logic found);
+  seg_n[d] = n;
+  seq_chain(d, from_off, to_off, found);
+  seg_n[d] = 0;
+endtask
+
 // Loads a step list into domain d's monitor segment and asks the chain
 // search whether it leads from running to running
 task automatic chain_try(input int d, input int n, input int s0, input int s1, input int s2,
@@ -350,10 +359,8 @@ task automatic chain_try(input int d, input int n, input int s0, input int s1, i
   int l[6];
   l = '{s0, s1, s2, s3, s4, s5};
   for (int i = 0; i < n; i++) seg_step[d][i] = l[i];
-  seg_n[d]        = n;
   seg_from_off[d] = 1'b0;
-  seq_chain(d, 1'b0, 1'b0, found);
-  seg_n[d] = 0;
+  chain_loaded(d, n, 1'b0, 1'b0, found);
 endtask
 
 // Same with the order steps recorded at domain d's pins
@@ -366,10 +373,8 @@ task automatic chain_rec(input int d, output logic found);
       n++;
     end
   end
-  seg_n[d]        = n;
   seg_from_off[d] = 1'b0;
-  seq_chain(d, 1'b0, 1'b0, found);
-  seg_n[d] = 0;
+  chain_loaded(d, n, 1'b0, 1'b0, found);
 endtask
 
 task automatic t_cluster_abort_l2_done();
@@ -846,10 +851,8 @@ task automatic l2w_chain(input int d, input logic from_off, input logic to_off,
                          input string what);
   logic found;
   for (int i = 0; i < n; i++) seg_step[d][i] = int'(steps[8*i+:8]);
-  seg_n[d] = n;
-  found    = 1'b0;
-  seq_chain(d, from_off, to_off, found);
-  seg_n[d] = 0;
+  found = 1'b0;
+  chain_loaded(d, n, from_off, to_off, found);
   check(found == accept, $sformatf(
         "%s: chain search %s the order", what, accept ? "accepts" : "rejects"));
 endtask
