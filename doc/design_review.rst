@@ -36,15 +36,15 @@ fix and its covering test.
        pre-flush domains count as running. A PLL takes its idle P-state only
        when each of its domains is off or past its pre-flush wait.
      - ``dvfs`` (idle vote and rail target with clock-gated, pre-flush and
-       flushing domains, a wake from clock gate without relock). A top-level
-       6-cycle wake with the idle P-state enabled is not yet a test.
+       flushing domains, a wake from clock gate without relock), top
+       ``dvfs_dr1`` (wake within 6 cycles with the idle P-state enabled)
    * - DR2
      - Budget of one segment and a segment acknowledge that never rises.
        The cost stayed in flight and no later power-up was granted.
      - high
      - A segment timeout drops the enable, waits for the acknowledge to fall
        and releases the cost.
-     - ``dep`` (stuck acknowledge), top ``cluster_stuck``
+     - ``dep`` (stuck acknowledge), top ``cluster_stuck``, ``cluster_rush16``
    * - DR3
      - A switch-off acknowledge stuck after commit. The timed-out entry
        released isolation and reset on an unpowered domain, and the next
@@ -68,33 +68,34 @@ fix and its covering test.
      - The control reset is the cold reset of every controlled domain.
        Isolation leads switch-off, and every handshake starts its next
        request only after its acknowledge reads low.
-     - top ``reset_ctl_flush``, ``reset_ctl_handshake``, ``apb_regs``
+     - top ``reset_ctl_flush``, ``reset_ctl_handshake``, ``apb_regs``,
+       ``cov_reset_in_ack``
    * - DR6
      - Four cores idle together with a slow quiesce. The L2 flushed while the
        cores were still draining.
      - high
      - An L2 holds at its first entry step until all four cores are clock
        gated or off, and promotion is applied then.
-     - top ``cluster_slow_quiesce``
+     - top ``cluster_slow_quiesce``, ``cluster_abort_l2`` (wake in the hold)
    * - DR7
      - A core wakes inside its cluster's decision latency, and the late
        decision moved a running L2 into entry.
      - high
      - Each context has an event tag, and a result for an ended event is
        discarded.
-     - ``predict``, top ``cluster_stale_decision``
+     - ``predict``, top ``cluster_stale_decision``, ``tag_three_events``
    * - DR8
      - A coefficient write between two passes of one decision.
      - medium
      - Shadow coefficient sets with a commit that applies only when no
        break-even chain is in flight.
-     - ``breakeven`` (commits inside bursts)
+     - ``breakeven`` (commits inside bursts), top ``commit_burst``
    * - DR9
      - A core whose L2 is off paid two full exits in series.
      - high
      - A child's switch-on starts at its parent's power good, and its clock
        and isolation release wait for the parent's.
-     - top ``lat_exit``
+     - top ``lat_exit``, ``lat_exit_floor``
    * - DR10
      - The capping loop reacted to the power dips of its own relocks.
      - high
@@ -109,8 +110,8 @@ fix and its covering test.
      - high
      - An 8-cycle sliding sum compared against 8 times the limit. The
        throttle output is high within 11 cycles of a sustained step.
-     - ``cap`` (sustained step just above the limit and release). A
-       top-level throttle latency test is not yet part of the suite.
+     - ``cap`` (sustained step just above the limit and release), top
+       ``throttle_lat``
    * - S1
      - An abort after the domain reset released reset and isolation before
        any restore, so the domain restarted with its state lost.
@@ -126,7 +127,8 @@ fix and its covering test.
      - high
      - The always-on part captures the control reset, raises the clock
        request and holds the control reset until the clock has run.
-     - ``rst_clk`` (control reset during sleep), top ``pkg_sleep_reset``
+     - ``rst_clk`` (control reset during sleep), top ``pkg_sleep_reset``,
+       ``pkg_wake_reset``, ``pkg_reset_apb_first``, ``cov_reset_in_ack``
    * - S3
      - A cluster that gates and wakes every window relocks its PLL in every
        window, so a loop that holds on any relock never moves the ceiling.
@@ -144,7 +146,8 @@ fix and its covering test.
        handoff. PREADY is held low from the sleep request until the clock
        runs again.
      - ``rst_clk`` (refusal on APB select), ``pkg_seq`` (hold interval and
-       refusal on a select in HOLD or SCAN), top ``pkg_sleep_apb``
+       refusal on a select in HOLD or SCAN), top ``pkg_sleep_apb``,
+       ``pkg_wake_apb``, ``pkg_apb_stop``
    * - S5
      - A core exit with the L2, the LLC and the fabric also off added the
        ancestors' serial segment times to the exit overhead.
@@ -153,7 +156,7 @@ fix and its covering test.
        budget, and waits for all acknowledges together. A segment's cost is
        released in the cycle its acknowledge is seen, so each level costs 8
        cycles at the reset rush budget and 6 with a budget of four segments.
-     - top ``lat_exit`` (rails held at the top VID)
+     - top ``lat_exit`` (rails held at the top VID), ``cluster_rush16``
    * - L1
      - A switch-off that timed out left a child faulted with a switch
        acknowledge still high. The child counted as off, so its parent
@@ -165,7 +168,8 @@ fix and its covering test.
        reports off or firmware recovers the child. Package sleep also needs
        every domain in OFF, not faulted.
      - ``dep`` (faulted core, L2 and GPU slice with a switch on), ``pkg_seq``
-       (faulted domain blocks entry), top ``fault_child_parent``
+       (faulted domain blocks entry), top ``fault_child_parent``,
+       ``l2_iso_wait``
    * - C1
      - The capping loop was enabled at the reset limit, far above the power,
        and the limit was then stepped to 3500. The proportional term acted on
