@@ -1,0 +1,371 @@
+=========================
+Panacade-PMU Verification
+=========================
+
+.. sectnum::
+
+Panacade-PMU is verified in simulation at two levels. The units and small
+groups of units have testbenches of their own in ``dv/unit``, and the whole
+block runs in one top-level testbench, ``tb_top`` in ``dv/top``, where a test
+is selected with ``+TEST``. Every testbench checks itself and runs in Icarus
+Verilog and in Verilator with the design's assertions on. Expected values
+come from the reference models in ``dv/model`` or from a calculation written
+into the testbench, and never from the design. Decision quality is measured
+by a separate idle-trace replay, which the decision quality document
+describes.
+
+Testbenches
+===========
+
+Unit testbenches
+----------------
+
+Each unit testbench drives the ports of its unit and checks the outputs
+cycle by cycle or per transaction. The testbenches and the RTL that each one
+loads are listed below.
+
+==================  ================================================================
+Testbench           RTL under test
+==================  ================================================================
+``breakeven``       ``pnc_breakeven`` with the shared datapath
+``cap``             ``pnc_cap`` (PI loop, thermal limits, throttle) on the datapath
+``cap_live``        ``pnc_cap`` with P-state writes while requests are open
+``dep``             ``pnc_dep`` and ``pnc_rush_arb``
+``domain_seq``      ``pnc_domain_seq`` in chains with domain models
+``dvfs``            ``pnc_dvfs`` and ``pnc_dvfs_rail``
+``flush_if``        ``pnc_flush_if``
+``idle_mon``        ``pnc_idle_mon`` against a behavioural model
+``pkg_seq``         ``pnc_pkg_seq``
+``power_est``       ``pnc_power_est`` on the datapath
+``power_est_big``   ``pnc_power_est`` with a long window driven into saturation
+``power_est_live``  ``pnc_power_est`` with settings written while windows run
+``predict``         ``pnc_predict`` with an idle source and a break-even responder
+``ram``             ``pnc_ram_sp`` and ``pnc_rf_1r1w`` on the RAM macro models
+``regs``            ``pnc_regs`` and ``pnc_regs_log``
+``rst_clk``         ``pnc_rst_clk`` with ``pnc_aon``, ``pnc_timers`` and the synchronizers
+``sensor``          ``pnc_sensor``
+==================  ================================================================
+
+Port models
+-----------
+
+The top-level harness (``pnc_harness``) places ``pnc_top`` among models of
+every interface it controls. Each model takes its delays from the test, and
+the random tests draw them per run. The models are listed below.
+
+=====================  =========================================================
+Model                  Behaviour
+=====================  =========================================================
+``pnc_core_bfm``       Core with WFI, wake, quiesce acknowledge and activity
+``pnc_l2_bfm``         Cluster L2 with a dirty count and a flush of set bandwidth
+``pnc_domain_bfm``     Power domain with staged switch segments and retention
+``pnc_rail_bfm``       Voltage regulator with slew delay
+``pnc_pll_bfm``        PLL with update handshake and lock time
+``pnc_sensor_bfm``     Digital thermal sensor
+``pnc_apb_bfm``        APB4 master with read and write tasks
+``pnc_cap_plant``      Activity that follows each PLL's frequency
+=====================  =========================================================
+
+The domain model flags a domain that loses unsaved state and a domain that
+leaves isolation before its restore, and the checkers turn both flags into
+failures.
+
+Reference models
+----------------
+
+The reference models are SystemVerilog packages written from the
+specification. Each test gives them the stimulus it drives at the pins and
+compares their predictions with what the design does. They are listed below.
+
+========================  =======================================================================
+Package                   Predicts
+========================  =======================================================================
+``pnc_model_dec_pkg``     Break-even times and every gating decision
+``pnc_model_seq_pkg``     The order of the domain steps at the pins, and rush-current staging
+``pnc_model_pkgslp_pkg``  Package sleep steps, rail and PLL targets, refusal windows and counters
+``pnc_model_est_pkg``     Window energy per domain and the package power
+``pnc_model_cap_pkg``     PI steps, scaled ceilings, thermal steps and cluster throttle sums
+========================  =======================================================================
+
+Checkers
+--------
+
+``pnc_checkers`` watches the pins in every cycle of every top-level test and
+counts each violation by kind. A test with any violation fails. The rules
+are listed below.
+
+=======================================  =====================================================================
+Rule                                     Failure
+=======================================  =====================================================================
+``iso_before_switch_off``                Isolation low while the domain is not powered
+``reset_before_switch_off``              Domain reset released while the domain is not powered
+``no_power_loss_with_dirty_lines``       An L2 segment enable falls while the L2 holds dirty lines
+``no_power_loss_with_unsaved_state``     The domain model reports state lost
+``iso_held_until_restore``               The domain model reports isolation released before the restore
+``parent_powered_while_child_on``        A child segment is on while its parent is not powered
+``child_clock_not_before_parent``        A child's exit clock is enabled while its parent's clock is off
+``child_iso_release_not_before_parent``  A child leaves isolation while its parent is isolated
+``wake_reaches_running_in_bound``        A wake exceeds its bound (random tests)
+``request_rises_with_ack_low``           A request rises while its acknowledge is high
+``request_falls_with_ack_high``          A request falls before its acknowledge has risen
+``ack_follows_request``                  An acknowledge rises without a request or falls while it is requested
+``segment_enable_rises_with_ack_low``    A segment enable rises while its acknowledge is high
+``flush_abort_rules``                    A flush abort without a request, or dropped while requested
+``rail_vid_stable_in_request``           A rail VID changes during its request
+``pll_update_sequence``                  A PLL word changes in an update, or the update ends before relock
+``clock_request_handshake``              The control clock request handshake breaks
+``outputs_known``                        An output to the SoC is X or Z
+``rail_at_or_above_clocked_need``        A clocked domain's rail is below the need of its PLL word
+=======================================  =====================================================================
+
+Save, restore and quiesce requests may fall before their acknowledge,
+because the sequencer withdraws them on an abort or a timeout. Flush and
+regulator requests must wait for the acknowledge.
+
+Test runs
+=========
+
+``make test`` runs every unit testbench and every test of
+``dv/top/tests.list``, each in both simulators. A run passes only when the
+simulator exits normally and its last result line reports no failure. The
+Verilator runs start every variable at a random value, and the Icarus runs
+start them at X.
+
+The Verilator build of ``tb_top`` is the longest job, so it starts first and
+uses every core for its C++ compile. The unit tests and the Icarus top-level
+tests run beside it at a lower priority. The Verilator top-level tests
+follow the build, those with more rounds in Verilator first. Verilator
+compiles the model's C++ at ``-O1`` and its run-once code at ``-O0``. The
+wall and processor seconds of every job are written to
+``build/test/times.txt``.
+
+Several top-level tests run a shorter form in Icarus to keep the suite
+short. The reductions are listed below, and ``dv/top/tests.list`` repeats
+them beside the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Test
+     - Verilator
+     - Icarus
+   * - ``pkg_wake_race``
+     - Every wake offset at three clock phases
+     - Every sixth offset up to 16 cycles before the clock stop and every
+       offset from there, at one rotating phase
+   * - ``est_energy``
+     - 40 windows
+     - 16 windows
+   * - ``lat_decision_est``
+     - 12 idle instants
+     - 4 idle instants
+   * - ``cap_step``, ``cap_step_reset_limit``, ``cap_relock_traffic``
+     - Every limit step, 24 windows of code 4 per step
+     - The first limit step over 8 windows of code 1, with every loop step
+       replayed on the model and the settling and overshoot targets left to
+       Verilator
+   * - ``dvfs_interleave``
+     - 6 rounds
+     - 2 rounds
+   * - ``rand_s1`` to ``rand_s4``, ``rand_soak112``, ``rand_soak115``
+     - 60 rounds
+     - 10 rounds
+   * - ``rand_pred1``, ``rand_pred2``
+     - 40 rounds
+     - 2 rounds
+
+A test named in ``dv/known_failures.txt`` with its reason still runs in
+``make test``. Its failure is reported and does not fail the suite, and a
+listed test that passes is reported as well.
+
+The suite holds 17 unit testbenches and 69 top-level tests. On the tree
+measured for the README, ``make test`` passed 171 of its 172 runs. The
+failing run is ``rand_pred1`` in Icarus, which is listed as a known failure.
+
+Random regression
+=================
+
+The random top-level tests drive random idle and wake traffic on every core,
+timers, device and external wakes, P-state requests, policy and coefficient
+writes, and random model delays. The decision reference model follows the
+predictor state from the pins (idle monitor arbitration, moving-average
+rings, bin histories, pattern tables, choosers and storm flags) and checks
+every gating decision. The sequence model checks every pin sequence, every
+event-log entry is checked with its time stamp, and every wake is held to a
+bound built from the specification's exit figures and the model delays
+drawn.
+
+Pin changes land three cycles after the reference edge of a tick, so the
+tick of every event is exact. A firmware write can land inside the sampling
+window of a decision, and then the outcome of every possible register value
+is allowed. A seed fails when more than 5 % of its decisions in modes 3 to 5
+have more than one allowed outcome.
+
+The named seeds are listed below. ``make soak`` runs further seeds of the
+general test in Verilator, outside CI, from seed ``SOAK_FROM`` (100 by
+default) for ``SOAK_SEEDS`` seeds.
+
+================  =====  ============================================
+Test              Seed   Purpose
+================  =====  ============================================
+``rand_s1``       1      General traffic
+``rand_s2``       2      General traffic
+``rand_s3``       3      General traffic
+``rand_s4``       4      General traffic
+``rand_soak112``  112    Soak seed kept as a regression case
+``rand_soak115``  115    Soak seed kept as a regression case
+``rand_pred1``    201    Predictor depth
+``rand_pred2``    202    Predictor depth
+================  =====  ============================================
+
+The general seeds reach little predictor state. In Verilator, only 3 to 47
+of the 190 to 244 decisions per seed read a full moving-average ring, a
+confident table entry, a moved chooser or a storm demotion, and model copies
+whose chooser never moves or whose durations are one tick long pass them.
+
+The predictor-depth tests exist for that state. Most of their rounds run 12
+to 24 idle events of the same cores, with durations that follow a pattern of
+period 2 to 4 over a short and a long duration, and the pattern is inverted
+two thirds into the run. A seed also fails when none of its decisions reads
+a full ring, a confident table entry, a chooser off its reset value or a
+storm demotion. Their reach in Verilator is given below.
+
+=====================================  ==============  ==============
+Decisions                              ``rand_pred1``  ``rand_pred2``
+=====================================  ==============  ==============
+Checked                                6892            7335
+Reading a full ring                    5186            5377
+Reading a confident table entry        2059            3157
+Reading a moved chooser                3004            3384
+Reading a storm demotion               1493            1462
+With more than one allowed outcome     18              18
+=====================================  ==============  ==============
+
+Model copies whose chooser never moves, whose durations are one tick too
+long, or whose table confidence is not raised on a match each fail one of
+the two tests in Icarus. In Icarus, ``rand_pred1`` reads no moved chooser in
+its 2 rounds and fails its own reach check, although its decision checks
+pass.
+
+Mutants
+=======
+
+The mutant table, ``dv/mutants/table.tsv``, holds one-line faults of the RTL
+as the old text, the new text and the unit test that runs against it.
+``scripts/mutants.py draw`` lists the candidate lines of the named units,
+shuffles them once with ``shuf`` from a fixed random source, and gives each
+drawn line the first operator of a fixed list that applies to it. Half of
+each draw is control logic and half is datapath, and rows are only
+appended. The 58 rows come from four draws of 24, 6, 20 and 8 rows, and 29
+of them are control faults.
+
+``make mutants`` applies each row to a copy of ``rtl/`` under
+``build/mutants`` and runs its test there, first in Icarus and, only when
+Icarus does not kill the mutant, in Verilator. A failing check, assertion or
+cycle watchdog in either simulator is a kill. A build error or a wall-clock
+time-out is never a kill, and in Verilator it fails the run. A survivor must
+be proved equivalent with ``scripts/mutant_equiv.sh``, which runs eqy on the
+unit with the signals named in the row left unmatched, or be waived with its
+reason. At most two rows may be waived.
+
+The outcome of the last run is given below.
+
+===================  =====  =====================================================
+Outcome              Rows   Ids
+===================  =====  =====================================================
+Killed               49     Every row not named below
+Proved equivalent    8      M02, M18, M33, M34, M37, M38, M40, M43
+Waived               1      M04
+===================  =====  =====================================================
+
+Each proved row gives its eqy command line in its status. The equivalence
+script fails, as it must, on the killed rows M20 and M32. M04 sets the reset
+value of a time-base bit in the idle monitor that is reloaded in every cycle
+after reset. Its row argues equivalence over every input, but no tool has
+proved it, because eqy fails on the epoch counts, which differ between
+design and mutant until each context enters.
+
+Coverage
+========
+
+``make coverage`` runs every unit testbench and the top-level tests once in
+Verilator with line and branch coverage of the RTL, merges the passing runs,
+and writes lines and branches per file to ``build/coverage/summary.txt``,
+and for the top-level tests alone to ``build/coverage/summary_top.txt``. It
+runs outside CI. The target fails on a failed build, a failed run that is
+not a known failure, a passing run without coverage data, or a total below
+90 %.
+
+Lines are Verilator's line points, which are the statements in procedural
+blocks, so a continuous assignment has none. Branches are its ``if``,
+``else``, ``case`` and ``?:`` arms. A line or branch counts once over every
+instance of its module. Only the RTL is instrumented.
+
+The lines of ``dv/coverage_exclude.txt`` are left out, each with its reason
+there. They are branches whose body is a function return, which Verilator
+5.052 never counts, functions that only set localparams, two unreachable
+default arms, and two saturations of the power estimate that cannot occur at
+the specification's clocks.
+
+The top-level tests ``cap_step`` and ``cap_relock_traffic`` are left out,
+because each runs for over 8 minutes without coverage and
+``cap_step_reset_limit`` runs the same loop. The two soak seeds were left out
+too, because they failed on the measured tree. The test plan's cover points
+are not collected by this target.
+
+The result of one ``make coverage`` run of 17 unit testbenches and 60
+top-level tests, all of which passed, is given below. The last two columns
+count the top-level tests alone.
+
+====================  =====================  ===================  ====================  ===================
+File                  Lines                  Branches             Lines, top level      Branches, top level
+====================  =====================  ===================  ====================  ===================
+pnc_pkg.sv            none                   none                 none                  none
+pnc_sync.sv           1 / 1 (100.0 %)        2 / 2 (100.0 %)      1 / 1 (100.0 %)       2 / 2 (100.0 %)
+pnc_rst_sync.sv       1 / 1 (100.0 %)        2 / 2 (100.0 %)      1 / 1 (100.0 %)       2 / 2 (100.0 %)
+pnc_ram_sp.sv         1 / 1 (100.0 %)        4 / 4 (100.0 %)      1 / 1 (100.0 %)       4 / 4 (100.0 %)
+pnc_rf_1r1w.sv        7 / 7 (100.0 %)        8 / 8 (100.0 %)      1 / 1 (100.0 %)       4 / 4 (100.0 %)
+pnc_aon.sv            43 / 43 (100.0 %)      28 / 28 (100.0 %)    42 / 43 (97.7 %)      28 / 28 (100.0 %)
+pnc_timers.sv         4 / 4 (100.0 %)        8 / 8 (100.0 %)      4 / 4 (100.0 %)       8 / 8 (100.0 %)
+pnc_rst_clk.sv        15 / 15 (100.0 %)      12 / 12 (100.0 %)    15 / 15 (100.0 %)     12 / 12 (100.0 %)
+pnc_regs_log.sv       13 / 13 (100.0 %)      16 / 16 (100.0 %)    13 / 13 (100.0 %)     16 / 16 (100.0 %)
+pnc_regs.sv           394 / 394 (100.0 %)    42 / 42 (100.0 %)    391 / 394 (99.2 %)    42 / 42 (100.0 %)
+pnc_idle_mon.sv       66 / 66 (100.0 %)      84 / 84 (100.0 %)    66 / 66 (100.0 %)     84 / 84 (100.0 %)
+pnc_pattern_table.sv  26 / 26 (100.0 %)      26 / 26 (100.0 %)    26 / 26 (100.0 %)     26 / 26 (100.0 %)
+pnc_predict.sv        94 / 94 (100.0 %)      50 / 50 (100.0 %)    92 / 94 (97.9 %)      49 / 50 (98.0 %)
+pnc_datapath.sv       14 / 14 (100.0 %)      32 / 32 (100.0 %)    14 / 14 (100.0 %)     31 / 32 (96.9 %)
+pnc_breakeven.sv      88 / 88 (100.0 %)      36 / 36 (100.0 %)    88 / 88 (100.0 %)     36 / 36 (100.0 %)
+pnc_flush_if.sv       27 / 27 (100.0 %)      18 / 18 (100.0 %)    27 / 27 (100.0 %)     18 / 18 (100.0 %)
+pnc_domain_seq.sv     167 / 167 (100.0 %)    62 / 62 (100.0 %)    165 / 167 (98.8 %)    62 / 62 (100.0 %)
+pnc_rush_arb.sv       50 / 50 (100.0 %)      16 / 16 (100.0 %)    50 / 50 (100.0 %)     16 / 16 (100.0 %)
+pnc_dep.sv            6 / 6 (100.0 %)        2 / 2 (100.0 %)      6 / 6 (100.0 %)       2 / 2 (100.0 %)
+pnc_dvfs_rail.sv      79 / 79 (100.0 %)      44 / 44 (100.0 %)    77 / 79 (97.5 %)      41 / 44 (93.2 %)
+pnc_dvfs.sv           63 / 63 (100.0 %)      46 / 46 (100.0 %)    61 / 63 (96.8 %)      45 / 46 (97.8 %)
+pnc_sensor.sv         21 / 21 (100.0 %)      14 / 14 (100.0 %)    21 / 21 (100.0 %)     14 / 14 (100.0 %)
+pnc_est_count.sv      56 / 56 (100.0 %)      42 / 42 (100.0 %)    53 / 56 (94.6 %)      41 / 42 (97.6 %)
+pnc_est_energy.sv     76 / 76 (100.0 %)      62 / 62 (100.0 %)    76 / 76 (100.0 %)     61 / 62 (98.4 %)
+pnc_power_est.sv      none                   none                 none                  none
+pnc_cap_pi.sv         64 / 64 (100.0 %)      80 / 80 (100.0 %)    62 / 64 (96.9 %)      71 / 80 (88.8 %)
+pnc_cap_therm.sv      16 / 16 (100.0 %)      12 / 12 (100.0 %)    16 / 16 (100.0 %)     11 / 12 (91.7 %)
+pnc_cap_throttle.sv   17 / 17 (100.0 %)      12 / 12 (100.0 %)    17 / 17 (100.0 %)     12 / 12 (100.0 %)
+pnc_cap.sv            24 / 24 (100.0 %)      14 / 14 (100.0 %)    21 / 24 (87.5 %)      13 / 14 (92.9 %)
+pnc_pkg_seq.sv        40 / 40 (100.0 %)      34 / 34 (100.0 %)    40 / 40 (100.0 %)     34 / 34 (100.0 %)
+pnc_top.sv            33 / 33 (100.0 %)      none                 33 / 33 (100.0 %)     none
+total                 1506 / 1506 (100.0 %)  808 / 808 (100.0 %)  1480 / 1500 (98.7 %)  785 / 804 (97.6 %)
+====================  =====================  ===================  ====================  ===================
+
+The top-level tests of ``dv/top/tests_cov.svh`` were written for logic that
+only unit tests reached. They cover storm counter saturation, the status and
+configuration registers that no other top-level test touched, a PLL whose
+enable times out while a domain waits for it (TO_READY, then a retry with
+every segment on), a control reset during the acknowledge of a package wake,
+a flush watchdog abort (TO_FLUSH), a restore timeout with retry (TO_RESTORE)
+and a quiesce timeout in the unwind of a clock-gated core (TO_QUIESCE). What
+the top-level tests still leave to the unit tests is listed in
+``build/coverage/uncovered_top.txt``.
+
+The Verilator build of ``tb_top`` with line and branch coverage took 11
+minutes on a lightly loaded machine and 30 minutes on a loaded one, with at
+most 2.1 GB in one process (measured with ``/usr/bin/time -v``). Its runs
+took 13 minutes with two jobs.

@@ -77,58 +77,53 @@ and the package wake.
 - APB4 register file with the full register map, an event log of 32 entries
   and a level interrupt. The register header is `sw/pnc_regs.h`.
 
-The datasheets are `doc/interface.rst` (ports and registers),
-`doc/specification.rst` (behaviour of every unit), `doc/design_review.rst`
-(review findings and their tests) and `doc/quality.rst` (decision-quality
-energy model and results).
+## Documents
+
+The datasheets are in `doc/`:
+
+| Document | Contents |
+|---|---|
+| `doc/interface.rst` | Ports, protocols and the register map |
+| `doc/specification.rst` | Behaviour of every unit, with its chapters in `doc/spec/` |
+| `doc/design_review.rst` | Review findings, their fixes and the tests that cover them |
+| `doc/quality.rst` | Decision-quality energy model, trace families and results |
+| `doc/verification.rst` | Testbenches, models, checkers, random regression, mutants and coverage |
+| `doc/testplan.rst` | Test plan and cover points |
+| `doc/layout.rst` | Synthesis and layout results |
 
 ## Building and testing
 
-The test command is `make lint test elab mutants`, which `.ci/run` also runs,
-one target at a time with its wall time. It needs Verilator 5.052, Icarus
-Verilog 13, Yosys with `read_slang`, slang, Verible and Python 3 with NumPy.
+The tools are Verilator 5.052, Icarus Verilog 13, Yosys with `read_slang`,
+slang, Verible and Python 3 with NumPy. `make synth`, `make place` and
+`make pnr` also need the OpenROAD flow scripts with the ASAP7 platform in
+`$FLOW_HOME`.
+
+The test command, which `.ci/run` also runs one target at a time with its
+wall time, is:
+
+```
+make lint test elab mutants
+```
+
+The make targets are listed below.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `rtl/pnc.f`, Verible format check |
+| `make lint` | Verilator `-Wall` and slang on `rtl/pnc.f`, and the Verible format check |
 | `make test` | Every unit testbench in `dv/unit` and every top-level test in `dv/top/tests.list`, each in Icarus and Verilator |
-| `make elab` | Yosys `read_slang` of the whole design; fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make mutants` | The one-line faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its unit test in Icarus, then in Verilator if Icarus did not kill it |
-| `make quality` | Idle-trace replay through the whole block in Verilator, against the model's energy oracle |
-| `make soak` | More seeds of the random top-level regression in Verilator (outside CI) |
-| `make coverage` | Every unit testbench and the top-level tests of `dv/top/tests.list` but the two long capping runs, once in Verilator with line and branch coverage of the RTL, merged, with lines and branches per file in `build/coverage/summary.txt`, and for the top-level tests alone in `build/coverage/summary_top.txt` (outside CI) |
-| `make synth` | OpenROAD flow synthesis on ASAP7 and timing of the netlist at both corners |
-| `make place` | Synthesis and placement with the flow's repair steps, then slow-corner timing with placement parasitics |
-| `make pnr` | The whole flow to a routed block, then setup and hold timing at both corners with the extracted parasitics, unrouted nets and router DRC count |
+| `make elab` | Yosys `read_slang` of the whole design, failing on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make mutants` | Each one-line fault of `dv/mutants/table.tsv` on a copy of `rtl/`, against its unit test |
+| `make coverage` | RTL line and branch coverage over the unit and top-level tests in Verilator (outside CI) |
+| `make soak` | More seeds of the random top-level test in Verilator (outside CI) |
+| `make quality` | Idle-trace replay through the whole block in Verilator, against the energy oracle |
+| `make synth` | Synthesis on ASAP7 and timing of the netlist at both corners |
+| `make place` | Synthesis and placement with the flow's repair steps, then slow-corner timing |
+| `make pnr` | The whole flow to a routed block, then timing at both corners, unrouted nets and router DRC count |
 
-Tests named in `dv/known_failures.txt` still run in `make test`. Their
-failure is reported and does not fail the suite.
-
-The random top-level tests (`rand_*`) drive random idle and wake traffic on
-every core, timers, device and external wakes, P-state requests, policy and
-coefficient writes and random model delays. They follow the predictor state
-from the pins (idle monitor arbitration, moving-average rings, bin
-histories, pattern tables, choosers and storm flags) in the decision
-reference model and check every gating decision against it, every pin
-sequence against the sequence model, every event-log entry with its time
-stamp, and every wake against a bound built from the specification's exit
-figures and the model delays drawn. Pin changes land three cycles after a
-tick's reference edge so that every event's tick is exact. Where a firmware
-write lands inside a decision's sampling window, the outcomes of every
-possible register value are allowed, and a seed fails when more than 5 % of
-its decisions in modes 3 to 5 have more than one allowed outcome.
-
-`make test` starts the Verilator build of the top-level testbench first,
-because it is the longest job, and runs the unit tests and the Icarus
-top-level tests beside it at a lower priority. The Verilator top-level tests
-follow the build, those with more rounds in Verilator first. Verilator compiles the model's C++
-at `-O1` and its run-once code at `-O0`. Each job's wall and CPU seconds are
-written to `build/test/times.txt`.
-
-`make mutants` runs each row's test first in Icarus and, only when Icarus
-does not kill the mutant, in Verilator. A failing check, assertion or cycle
-watchdog in either simulator is a kill. A build error or a wall-clock
-time-out is never a kill, and in Verilator it fails the run.
+A test listed in `dv/known_failures.txt` still runs in `make test`, and its
+failure is reported without failing the suite. Test scheduling, the random
+regression, the mutant rules and the coverage method are described in
+`doc/verification.rst`.
 
 ## Measured results
 
@@ -166,77 +161,10 @@ elapsed time at one model delay less the time at twice that delay.
 
 The suite runs 17 unit testbenches and 69 top-level tests in both
 simulators. `make test` passes 171 of its 172 runs, and the one failing run
-is the known failure of `dv/known_failures.txt` (`rand_pred1` in Icarus).
-`make mutants` runs 58 one-line faults: 49 are killed, 8 survivors are proved
-equivalent and 1 is waived. `scripts/mutant_equiv.sh` proves M02, M18, M33,
-M34, M37, M38, M40 and M43 equivalent in eqy, with the command line given in
-each row, and fails on the killed rows M20 and M32. M04 is waived with the
-argument written in its row.
-
-Coverage per RTL file is given in the table below, from one `make coverage`
-run of 17 unit testbenches and 60 top-level tests, all of which passed. The
-top-level tests `cap_step` and `cap_relock_traffic` are left out, because each
-runs for over 8 minutes without coverage and `cap_step_reset_limit` runs the
-same loop, and so are the two soak seeds, which failed on the measured tree. Lines are
-those of Verilator's line points, that is statements in procedural blocks (a
-continuous assignment has none), and branches are its if, else, case and `?:`
-arms. A line or branch counts once over every instance of its module, and only
-passing runs are merged. The target leaves out the lines of
-`dv/coverage_exclude.txt`, each with its reason there: branches whose body is a
-function return, which Verilator 5.052 never counts, functions that only set
-localparams, two unreachable default arms, and two saturations of the power
-estimate that cannot occur at the specification's clocks. The test plan's
-cover points are not collected. Only the RTL is instrumented. The Verilator
-build of `tb_top` with line and branch coverage took 11 minutes on a lightly
-loaded machine and 30 on a loaded one, with at most 2.1 GB in one process
-(`/usr/bin/time -v`), and its runs took 13 minutes with two jobs.
-
-The last two columns count the top-level tests alone. The tests of
-`dv/top/tests_cov.svh` were written for logic that only unit tests reached:
-storm counter saturation, the status and configuration registers that no other
-top-level test touched, a PLL whose enable times out while a domain waits for
-it (TO_READY and a retry with every segment on), a control reset during the
-acknowledge of a package wake, a flush watchdog abort (TO_FLUSH), a restore
-timeout with retry (TO_RESTORE) and a quiesce timeout in the unwind of a
-clock-gated core (TO_QUIESCE). Each of them passed in Icarus and in the
-Verilator coverage build, and `make test` has not been run with them. What
-the top-level tests still leave to the unit tests is listed in
-`build/coverage/uncovered_top.txt`.
-
-| File | Lines hit | Branches hit | Lines hit, top-level tests alone | Branches hit, top-level tests alone |
-|---|---|---|---|---|
-| `pnc_pkg.sv` | none | none | none | none |
-| `pnc_sync.sv` | 1 / 1 (100.0 %) | 2 / 2 (100.0 %) | 1 / 1 (100.0 %) | 2 / 2 (100.0 %) |
-| `pnc_rst_sync.sv` | 1 / 1 (100.0 %) | 2 / 2 (100.0 %) | 1 / 1 (100.0 %) | 2 / 2 (100.0 %) |
-| `pnc_ram_sp.sv` | 1 / 1 (100.0 %) | 4 / 4 (100.0 %) | 1 / 1 (100.0 %) | 4 / 4 (100.0 %) |
-| `pnc_rf_1r1w.sv` | 7 / 7 (100.0 %) | 8 / 8 (100.0 %) | 1 / 1 (100.0 %) | 4 / 4 (100.0 %) |
-| `pnc_aon.sv` | 43 / 43 (100.0 %) | 28 / 28 (100.0 %) | 42 / 43 (97.7 %) | 28 / 28 (100.0 %) |
-| `pnc_timers.sv` | 4 / 4 (100.0 %) | 8 / 8 (100.0 %) | 4 / 4 (100.0 %) | 8 / 8 (100.0 %) |
-| `pnc_rst_clk.sv` | 15 / 15 (100.0 %) | 12 / 12 (100.0 %) | 15 / 15 (100.0 %) | 12 / 12 (100.0 %) |
-| `pnc_regs_log.sv` | 13 / 13 (100.0 %) | 16 / 16 (100.0 %) | 13 / 13 (100.0 %) | 16 / 16 (100.0 %) |
-| `pnc_regs.sv` | 394 / 394 (100.0 %) | 42 / 42 (100.0 %) | 391 / 394 (99.2 %) | 42 / 42 (100.0 %) |
-| `pnc_idle_mon.sv` | 66 / 66 (100.0 %) | 84 / 84 (100.0 %) | 66 / 66 (100.0 %) | 84 / 84 (100.0 %) |
-| `pnc_pattern_table.sv` | 26 / 26 (100.0 %) | 26 / 26 (100.0 %) | 26 / 26 (100.0 %) | 26 / 26 (100.0 %) |
-| `pnc_predict.sv` | 94 / 94 (100.0 %) | 50 / 50 (100.0 %) | 92 / 94 (97.9 %) | 49 / 50 (98.0 %) |
-| `pnc_datapath.sv` | 14 / 14 (100.0 %) | 32 / 32 (100.0 %) | 14 / 14 (100.0 %) | 31 / 32 (96.9 %) |
-| `pnc_breakeven.sv` | 88 / 88 (100.0 %) | 36 / 36 (100.0 %) | 88 / 88 (100.0 %) | 36 / 36 (100.0 %) |
-| `pnc_flush_if.sv` | 27 / 27 (100.0 %) | 18 / 18 (100.0 %) | 27 / 27 (100.0 %) | 18 / 18 (100.0 %) |
-| `pnc_domain_seq.sv` | 167 / 167 (100.0 %) | 62 / 62 (100.0 %) | 165 / 167 (98.8 %) | 62 / 62 (100.0 %) |
-| `pnc_rush_arb.sv` | 50 / 50 (100.0 %) | 16 / 16 (100.0 %) | 50 / 50 (100.0 %) | 16 / 16 (100.0 %) |
-| `pnc_dep.sv` | 6 / 6 (100.0 %) | 2 / 2 (100.0 %) | 6 / 6 (100.0 %) | 2 / 2 (100.0 %) |
-| `pnc_dvfs_rail.sv` | 79 / 79 (100.0 %) | 44 / 44 (100.0 %) | 77 / 79 (97.5 %) | 41 / 44 (93.2 %) |
-| `pnc_dvfs.sv` | 63 / 63 (100.0 %) | 46 / 46 (100.0 %) | 61 / 63 (96.8 %) | 45 / 46 (97.8 %) |
-| `pnc_sensor.sv` | 21 / 21 (100.0 %) | 14 / 14 (100.0 %) | 21 / 21 (100.0 %) | 14 / 14 (100.0 %) |
-| `pnc_est_count.sv` | 56 / 56 (100.0 %) | 42 / 42 (100.0 %) | 53 / 56 (94.6 %) | 41 / 42 (97.6 %) |
-| `pnc_est_energy.sv` | 76 / 76 (100.0 %) | 62 / 62 (100.0 %) | 76 / 76 (100.0 %) | 61 / 62 (98.4 %) |
-| `pnc_power_est.sv` | none | none | none | none |
-| `pnc_cap_pi.sv` | 64 / 64 (100.0 %) | 80 / 80 (100.0 %) | 62 / 64 (96.9 %) | 71 / 80 (88.8 %) |
-| `pnc_cap_therm.sv` | 16 / 16 (100.0 %) | 12 / 12 (100.0 %) | 16 / 16 (100.0 %) | 11 / 12 (91.7 %) |
-| `pnc_cap_throttle.sv` | 17 / 17 (100.0 %) | 12 / 12 (100.0 %) | 17 / 17 (100.0 %) | 12 / 12 (100.0 %) |
-| `pnc_cap.sv` | 24 / 24 (100.0 %) | 14 / 14 (100.0 %) | 21 / 24 (87.5 %) | 13 / 14 (92.9 %) |
-| `pnc_pkg_seq.sv` | 40 / 40 (100.0 %) | 34 / 34 (100.0 %) | 40 / 40 (100.0 %) | 34 / 34 (100.0 %) |
-| `pnc_top.sv` | 33 / 33 (100.0 %) | none | 33 / 33 (100.0 %) | none |
-| total | 1506 / 1506 (100.0 %) | 808 / 808 (100.0 %) | 1480 / 1500 (98.7 %) | 785 / 804 (97.6 %) |
+is the known failure `rand_pred1` in Icarus. `make mutants` runs 58
+one-line faults, of which 49 are killed, 8 survivors are proved equivalent
+in eqy and 1 (M04) is waived with the argument written in its row. RTL
+coverage per file is given in `doc/verification.rst`.
 
 ## Known issues
 
@@ -262,25 +190,18 @@ the top-level tests still leave to the unit tests is listed in
   those fixes). Placement was not rerun on the final tree. Before placement
   the slow corner shows -718 ps of setup slack on unbuffered high-fanout
   nets, which the flow's repair steps buffer.
-- The random seeds `rand_s1` to `rand_s4` reach little predictor state:
-  of their 190 to 244 decisions per seed in Verilator, only 3 to 47 read a
-  full moving-average ring, a confident table entry, a moved chooser or a
-  storm demotion, and model copies whose chooser never moves or whose
-  durations are one tick long pass them. The predictor-depth seeds
-  `rand_pred1` and `rand_pred2` exist for that state. In Verilator (40
-  rounds) they check 6892 and 7335 decisions, of which 5186 and 5377 read
-  a full ring, 2059 and 3157 a confident entry, 3004 and 3384 a moved
-  chooser and 1493 and 1462 a demotion, and 18 of each have more than one
-  allowed outcome. Model copies whose chooser never moves, whose durations
-  are one tick too long or whose table confidence is not raised on a match
-  each fail one of them in Icarus. In Icarus (2 rounds) `rand_pred1`
-  reads no moved chooser and fails its own reach check, so it is listed in
-  `dv/known_failures.txt`; its decision checks pass.
+- The general random seeds `rand_s1` to `rand_s4` reach little predictor
+  state, and model copies whose chooser never moves or whose durations are
+  one tick long pass them. The predictor-depth seeds `rand_pred1` and
+  `rand_pred2` exist for that state, and their reach is given in
+  `doc/verification.rst`. In Icarus (2 rounds) `rand_pred1` reads no moved
+  chooser and fails its own reach check, so it is listed in
+  `dv/known_failures.txt`. Its decision checks pass.
 - In the Icarus runs, the capping tests replay every loop step on the model
   over one limit step but leave the settling and overshoot targets to
   Verilator, and the package race sweep takes every sixth offset up to 16
-  cycles before the clock stop and every offset from there;
-  `dv/top/tests.list` states each reduction.
+  cycles before the clock stop and every offset from there. Every reduction
+  is stated in `dv/top/tests.list` and listed in `doc/verification.rst`.
 - `make pnr` was stopped in global routing, so no routed figure exists.
   The whole block is about 116,000 cells, too large to route in the time
   available. Past 40,000 cells the layout may run at reduced sizes or unit
@@ -296,7 +217,8 @@ the top-level tests still leave to the unit tests is listed in
   at an input port that feeds logic directly. The worst fast-corner hold path
   runs from `u_idle_mon.o_evt_hist[1]` to the address of
   `u_predict.u_table.g_ram[3]` (-0.9 ps).
-  Gate-level simulation has not been run. No formal target exists yet.
+- Gate-level simulation has not been run.
+- No formal target exists yet.
 - `make coverage` runs outside CI and leaves `cap_step` and
   `cap_relock_traffic` out. No top-level test reaches a regulator timeout
   (TO_RAIL) or a PLL update whose lock falls and never rises again, because
@@ -306,3 +228,5 @@ the top-level tests still leave to the unit tests is listed in
   tests of `pnc_dvfs` reach both. The capping loop's saturation (CAP_SAT) and
   its disable in mid-step are reached by unit tests only, because a top-level
   capping run takes about ten minutes in Icarus.
+- The test plan's cover points are not collected. `make coverage` measures
+  RTL lines and branches only.
