@@ -215,7 +215,7 @@ of the previous pass of the same chain.
      - ``T_be``
      - factor
      - 4
-     - 0
+     - 0, or 2^16 for a zero factor
      - ``sat16`` gives ``fallback`` (65535 for a zero factor)
      - below 2^20
 
