@@ -85,7 +85,7 @@ o_prewait          out   1      In the pre-flush wait
 o_faulted          out   1      In FAULT or X_HOLD
 o_promote          out   1      L2 promotes its cores (one-cycle pulse)
 o_evt_valid        out   1      An event is pending
-o_evt_code         out   4      Code of the pending event (``evt_code_e``)
+o_evt_code         out   5      Code of the pending event (``evt_code_e``)
 i_evt_ack          in    1      The log has taken the pending event
 ================== ===== ====== ==============================================
 
@@ -121,7 +121,7 @@ to_count       16      0              Timeout count, units of 16 cycles
 saved          1       0              A save has completed since reset
 wake_pend      1       boot           Wake to serve once power-down ends
 evt_valid      1       0              Event pending
-evt_code       4       0              Pending event code
+evt_code       5       0              Pending event code
 ============== ======= ============== =======================================
 
 ``seg_en`` is reset by ``i_rst_sw_n``, which asserts two cycles after
@@ -760,4 +760,5 @@ are disabled while ``i_rst_n`` is low.
 - A segment enable rises only after a grant in X_SEG, and at most one per
   cycle.
 - The domain clock is on whenever the save, restore or flush request is high.
+- Isolation and the domain clock never change at the same edge.
 - The state is legal for the domain's kind.
