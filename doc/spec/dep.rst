@@ -103,8 +103,7 @@ Entry and isolation permission
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``o_entry_ok`` lets a sequencer start or continue its entry, and ``o_iso_ok``
-lets it assert isolation. The values are given in the table below. A domain
-without children gets 1 on both.
+lets it assert isolation.
 
 A child is dark when ``i_off`` is high and every one of its used segment
 acknowledges ``i_seg_ack`` is low. The values are given in the table below.
