@@ -146,7 +146,8 @@ At the end of cycle t + 2, stage 3 registers the target of each rail r from
 the stage-2 registers and the inputs of that cycle, by the first rule below
 that applies.
 
-1. With ``i_pkg_sleep`` high, the target is ``i_rail_sleep[r]``.
+1. With ``i_pkg_sleep`` high and every ``o_pll_en`` of the die low, the
+   target is ``i_rail_sleep[r]``.
 2. When any PLL of the rail has its stage-2 on bit set, or for SOC the
    stage-2 I/O bit is set, the target is the largest need among those PLLs,
    together with ``i_io_vid`` when the I/O bit is set.
