@@ -68,12 +68,13 @@ and the package wake.
   the package, and the package power of the last window. A sensor front end
   gives each rail the highest usable reading of its sensors and flags stale
   sensors.
-- Capping: a PI loop per estimation window on package power (proportional
-  term on the power, integral on the error, anti-windup, a band narrower
-  than 3 %), ceilings scaled on the shared datapath with a minimum step and
-  a hold only after the loop's own relocks; thermal ceilings per rail with
-  hysteresis and a sticky critical trip; and a per-cluster current throttle
-  on an 8-cycle sliding sum that asserts within 11 cycles.
+- Power capping by a PI loop per estimation window on package power
+  (proportional term on the power, integral on the error, anti-windup, a
+  band narrower than 3 %), with ceilings scaled on the shared datapath, a
+  minimum step and a hold only after the loop's own relocks.
+- Thermal ceilings per rail with hysteresis and a sticky critical trip.
+- A per-cluster current throttle on an 8-cycle sliding sum that asserts
+  within 11 cycles.
 - APB4 register file with the full register map, an event log of 32 entries
   and a level interrupt. The register header is `sw/pnc_regs.h`.
 
