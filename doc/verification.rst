@@ -8,9 +8,10 @@ Panacade-PMU is verified in simulation at two levels. The units and small
 groups of units have testbenches of their own in ``dv/unit``, and the whole
 block runs in one top-level testbench, ``tb_top`` in ``dv/top``, where a test
 is selected with ``+TEST``. Every testbench checks itself and runs in Icarus
-Verilog and in Verilator with the design's assertions on. Expected values
-come from the reference models in ``dv/model`` or from a calculation written
-into the testbench, and never from the design. Decision quality is measured
+Verilog and in Verilator. The design's concurrent assertions are compiled in
+the Verilator runs only. Expected values come from the reference models in
+``dv/model`` or from calculations written into the testbenches from the
+specification. Decision quality is measured
 by a separate idle-trace replay, which the decision quality document
 describes.
 
