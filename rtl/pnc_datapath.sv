@@ -206,6 +206,29 @@ module pnc_datapath
   a_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_ok)
   else $error("result tag does not match its issue");
+
+  // Reference result of the operation issued five cycles before
+  localparam logic [DP_R_W:0] RES_MAX = {1'b0, {DP_R_W{1'b1}}};
+
+  dp_op_t [LATENCY-1:0] op_hist_r;
+  logic   [       63:0] ref_product;
+  logic   [       64:0] ref_sum;
+  logic   [ DP_R_W-1:0] ref_res;
+  logic                 res_ok;
+
+  always_ff @(posedge i_clk) begin
+    op_hist_r <= {op_hist_r[LATENCY-2:0], i_op};
+  end
+
+  assign ref_product = (64'(op_hist_r[LATENCY-1].a) * 64'(op_hist_r[LATENCY-1].b))
+                       >> op_hist_r[LATENCY-1].shift;
+  assign ref_sum = 65'(ref_product) + 65'(op_hist_r[LATENCY-1].c);
+  assign ref_res = (ref_sum > 65'(RES_MAX)) ? '1 : ref_sum[DP_R_W-1:0];
+  assign res_ok = !run_long || !o_valid || (o_res == ref_res);
+
+  a_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_ok)
+  else $error("result %0h, expected %0h", o_res, ref_res);
 `endif
 `endif
 

@@ -180,6 +180,48 @@ module pnc_dep
     end
   end
 
+  // A wake reaches the parent, and so every ancestor, in the same cycle
+  for (genvar d = 0; d < N_DOM; d++) begin : g_assert_wake
+    localparam int PARENT = dom_parent(d);
+
+    a_own_wake :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) own_wake[d] |-> o_wake[d])
+    else $error("dep: own wake of domain %0d lost", d);
+
+    if (PARENT != DOM_NONE) begin : g_child
+      a_wake_parent :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wake[d] |-> o_wake[PARENT])
+      else $error("dep: wake of domain %0d did not reach parent %0d", d, PARENT);
+
+      a_parent_status :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_parent_pg[d] == i_pwr_good[PARENT] && o_parent_clk[d] == i_clk_on[PARENT]
+          && o_parent_iso_off[d] == !i_iso[PARENT])
+      else $error("dep: domain %0d sees a wrong status of parent %0d", d, PARENT);
+    end
+  end
+
+  for (genvar p = 0; p < N_DOM; p++) begin : g_assert_permit
+    localparam logic [N_DOM-1:0] CHILDREN = children_of(p);
+
+    logic children_dark;
+
+    always_comb begin
+      children_dark = 1'b1;
+      for (int c = 0; c < N_DOM; c++) begin
+        if (CHILDREN[c] && (!i_off[c] || (i_seg_ack[c] & N_SEG'((1 << dom_segs(
+                c
+            )) - 1)) != '0)) begin
+          children_dark = 1'b0;
+        end
+      end
+    end
+
+    a_iso_ok_dark :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iso_ok[p] |-> children_dark)
+    else $error("dep: domain %0d may isolate while a child is powered", p);
+  end
+
   for (genvar p = 0; p < N_DOM; p++) begin : g_assert_dark
     localparam logic [N_DOM-1:0] CHILDREN = children_of(p);
 

@@ -183,6 +183,88 @@ module pnc_regs_log
   a_rw_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push_ok && pop_ok |-> wr_ptr_r != rd_ptr_r);
+
+  // Reference queue and round-robin order
+  logic [  SRC_W-1:0]              last_src_r;
+  logic [  DEPTH-1:0][ENTRY_W-1:0] ref_queue_r;
+  logic [  DEPTH-1:0][ENTRY_W-1:0] ref_queue_nxt;
+  logic [COUNT_W-1:0]              ref_size_r;
+  logic [COUNT_W-1:0]              ref_size_nxt;
+  logic [ENTRY_W-1:0]              ref_head_r;
+  logic [  N_SRC-1:0]              ref_ack;
+  logic [  SRC_W-1:0]              ref_src;
+  logic                            ref_lose;
+  logic                            ref_store;
+  logic                            ref_remove;
+
+  always_comb begin
+    ref_ack = '0;
+    ref_src = '0;
+    for (int step = N_SRC; step >= 1; step--) begin
+      if (i_evt_valid[(int'(last_src_r)+step)%N_SRC]) begin
+        ref_ack = N_SRC'(1) << ((int'(last_src_r) + step) % N_SRC);
+        ref_src = SRC_W'((int'(last_src_r) + step) % N_SRC);
+      end
+    end
+  end
+
+  assign ref_lose   = push && (ref_size_r == COUNT_W'(DEPTH)) && !i_clear;
+  assign ref_store  = push && !ref_lose;
+  assign ref_remove = i_pop && (ref_size_r != '0) && !i_clear;
+
+  always_comb begin
+    ref_queue_nxt = ref_queue_r;
+    ref_size_nxt  = i_clear ? '0 : ref_size_r;
+    if (ref_remove) begin
+      for (int i = 0; i < DEPTH - 1; i++) ref_queue_nxt[i] = ref_queue_r[i+1];
+      ref_size_nxt = ref_size_r - COUNT_W'(1);
+    end
+    if (ref_store) begin
+      ref_queue_nxt[ref_size_nxt[PTR_W-1:0]] = {i_evt_code[ref_src], ref_src, i_time};
+      ref_size_nxt = ref_size_nxt + COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_src_r <= SRC_W'(N_SRC - 1);
+      ref_size_r <= '0;
+    end else begin
+      if (push) last_src_r <= ref_src;
+      ref_size_r <= ref_size_nxt;
+    end
+    ref_queue_r <= ref_queue_nxt;
+    if (ref_remove) ref_head_r <= ref_queue_r[0];
+  end
+
+  a_ack_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_ack == ref_ack)
+  else $error("event log: source taken out of round-robin order");
+
+  a_count_ref :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == ref_size_r)
+  else $error("event log: count %0d, expected %0d", count_r, ref_size_r);
+
+  a_drop_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dropped == ref_lose)
+  else $error("event log: drop does not match a full log");
+
+  a_drops_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drops_r != '1 && !i_clear |=> drops_r == $past(
+      drops_r
+  ) + DROPS_W'($past(
+      ref_lose
+  )))
+  else $error("event log: DROPS did not count a dropped event");
+
+  a_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_remove |=> o_entry_valid)
+  else $error("event log: read of a filled log returned no entry");
+
+  a_read_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_remove |=> o_entry == ref_head_r)
+  else $error("event log: entry lost, duplicated or out of order");
 `endif
 `endif
 

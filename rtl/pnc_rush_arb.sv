@@ -77,6 +77,12 @@ module pnc_rush_arb
   // ===========================================================================
   logic        [     N_DOM-1:0][ N_SEG-1:0] in_flight;
 
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  logic [N_KIND-1:0][5:0] charged_count;
+`endif
+`endif
+
   for (genvar d = 0; d < N_DOM; d++) begin : g_flight
     assign in_flight[d] = i_seg_en[d] & ~i_seg_ack[d] & used_segments(d);
   end
@@ -126,6 +132,12 @@ module pnc_rush_arb
     a_charged_max :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(charged_r) <= SEGS)
     else $error("rush arbiter: charged count of kind %0d above %0d", k, SEGS);
+
+    assign charged_count[k] = 6'(charged_r);
+
+    a_charged_flight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) charged_r >= flight_count)
+    else $error("rush arbiter: kind %0d has more segments in flight than charged", k);
 `endif
 `endif
   end
@@ -303,6 +315,32 @@ module pnc_rush_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r >= release_cost)
   else $error("rush arbiter: release of %0d above charged %0d", release_cost, inflight_r);
 
+  // Charged cost of the register table and the headroom derived from it
+  logic [COST_W+5:0] charged_cost;
+
+  always_comb begin
+    charged_cost = '0;
+    for (int k = 0; k < N_KIND; k++) begin
+      charged_cost = charged_cost + (COST_W + 6)'(charged_count[k]) * (COST_W + 6)'(kind_cost[k]);
+    end
+  end
+
+  a_inflight_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(inflight_r) == 32'(charged_cost))
+  else $error("rush arbiter: charged cost %0d, counts give %0d", inflight_r, charged_cost);
+
+  a_headroom :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_prev_r) headroom_r == $signed(
+      {1'b0, budget_d1_r}
+  ) - $signed(
+      {1'b0, inflight_r}
+  ))
+  else $error("rush arbiter: headroom does not follow the budget");
+
+  a_idle_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) idle && i_req != '0 |-> grant != '0)
+  else $error("rush arbiter: idle with a request and no grant");
+
   for (genvar d = 0; d < N_DOM; d++) begin : g_assert_dom
     localparam logic [N_SEG-1:0] USED = used_segments(d);
 
@@ -318,6 +356,19 @@ module pnc_rush_arb
     a_unused_low :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_seg_en[d] & ~USED) == '0)
     else $error("rush arbiter: domain %0d enabled an unused segment", d);
+
+    // An eligible request waits at most N_DOM - 1 cycles
+    logic [DOM_IDX_W-1:0] waited_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !eligible[d] || grant[d]) waited_r <= '0;
+      else if (waited_r != '1) waited_r <= waited_r + DOM_IDX_W'(1);
+    end
+
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eligible[d] && 32'(waited_r) >= N_DOM - 1 |-> grant[d])
+    else $error("rush arbiter: domain %0d waited %0d cycles while eligible", d, waited_r);
   end
 `endif
 `endif
