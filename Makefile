@@ -12,7 +12,7 @@ TOP_TESTS  := $(shell grep -v '^\s*\#' dv/top/tests.list 2>/dev/null)
 SIMS       := icarus verilator
 export TMPDIR := /tmp
 
-.PHONY: all lint test soak elab synth place pnr mutants quality clean
+.PHONY: all lint test soak elab synth place pnr mutants formal quality clean
 
 all: lint test elab
 
@@ -96,6 +96,12 @@ pnr:
 # -----------------------------------------------------------------------------
 mutants:
 	python3 scripts/mutants.py run
+
+# -----------------------------------------------------------------------------
+# Formal: every SymbiYosys proof of formal/, in parallel
+# -----------------------------------------------------------------------------
+formal:
+	scripts/formal.sh $(BUILD)/formal
 
 # -----------------------------------------------------------------------------
 # Coverage: RTL lines and branches over the suite in Verilator, outside CI

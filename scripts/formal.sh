@@ -1,0 +1,40 @@
+#!/usr/bin/env bash
+# =============================================================================
+# formal.sh : run every SymbiYosys proof under formal/
+# =============================================================================
+# usage: formal.sh BUILD_DIR
+# Proofs run in parallel, up to FORMAL_JOBS (default nproc) at once, each
+# under a limit of FORMAL_TIMEOUT seconds. Only a PASS from sby counts; a
+# failure, error, missing status or time-out fails the target.
+set -u
+out=$1
+jobs=${FORMAL_JOBS:-$(nproc)}
+limit=${FORMAL_TIMEOUT:-600}
+export TMPDIR=/tmp
+mkdir -p "$out"
+
+proofs=$(ls formal/*/*.sby 2>/dev/null)
+[ -n "$proofs" ] || { echo "formal: no proofs found"; echo "formal: 0 passed, 1 failed"; exit 1; }
+
+run_one() {
+  local sby=$1 out=$2 limit=$3
+  local name start status
+  name=$(basename "$sby" .sby)
+  start=$(date +%s)
+  timeout "$limit" sby -f -d "$out/$name" "$sby" >"$out/$name.log" 2>&1
+  status=$(cat "$out/$name/status" 2>/dev/null | awk '{print $1}')
+  [ -n "$status" ] || status="NO_STATUS"
+  grep -q "Keyboard interrupt or external termination" "$out/$name.log" && status="TIMEOUT"
+  echo "$name $status $(($(date +%s) - start))s"
+  [ "$status" = PASS ] || grep -o "failed assertion .*" "$out/$name.log" | sed 's/^/  /'
+}
+export -f run_one
+
+printf '%s\n' $proofs | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} "$out" "$limit" \
+  | tee "$out/results.txt"
+
+passed=$(awk '$2 == "PASS"' "$out/results.txt" | wc -l)
+total=$(printf '%s\n' $proofs | wc -l)
+failed=$((total - passed))
+echo "formal: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]
