@@ -23,3 +23,4 @@ given in the interface specification (``interface.rst``).
 .. include:: spec/dvfs.rst
 .. include:: spec/est.rst
 .. include:: spec/cap.rst
+.. include:: spec/formal.rst

@@ -1,0 +1,255 @@
+Formal proofs
+=============
+
+The units whose faults simulation finds least easily are proved with
+SymbiYosys: the rush-current arbiter, the shared datapath with its issue
+order, the event log FIFO and the domain tree. Each proof is a harness in
+``formal/<name>/`` that instantiates the unit, drives its inputs freely
+within the assumptions given below, and holds the properties as immediate
+assertions. Every property is taken from the chapter that specifies the unit.
+The same properties are also written as concurrent assertions at the end of
+the unit's RTL, so they run in Verilator under the unit and top-level tests.
+
+A proof is unbounded unless its table says otherwise. An unbounded proof is
+either a k-induction (``smtbmc``, depth k) or a property-directed
+reachability run (``abc pdr``). A bounded proof holds for every input
+sequence of the stated number of cycles from reset and says nothing about
+later cycles.
+
+Running the proofs
+------------------
+
+``make formal`` runs ``scripts/formal.sh``, which runs every
+``formal/*/*.sby`` in parallel, up to one proof per core (``FORMAL_JOBS``),
+each under a time limit of 600 s (``FORMAL_TIMEOUT``). It prints one line per
+proof with its name, the sby status and its run time, and then
+``formal: N passed, N failed``. Only a PASS counts. A failed property, an
+undecided induction, an elaboration error, a missing status or a time-out
+fails the proof, and any failed proof fails the target. Run directories and
+logs are placed in ``build/formal/``.
+
+The proofs are summarized in the table below.
+
+=================== ================== =========================== ===============================
+Proof               Unit               Size                        Method
+=================== ================== =========================== ===============================
+regs_log            ``pnc_regs_log``   3 sources, 4 entries        Unbounded, abc pdr
+dep                 ``pnc_dep``        27 domains                  Unbounded, abc pdr
+rush_arb_wait       ``pnc_rush_arb``   27 domains                  Unbounded, k-induction depth 1
+rush_arb_budget     ``pnc_rush_arb``   2 domains, 2 kinds          Bounded, 20 cycles, abc bmc3
+datapath            ``pnc_breakeven``  20 contexts, 2 clients      Unbounded, k-induction depth 6
+=================== ================== =========================== ===============================
+
+Every harness starts in reset. Unless stated otherwise, inputs are free in
+every cycle and the reset is not asserted again.
+
+Event log
+---------
+
+The harness instantiates ``pnc_regs_log`` with 3 sources, a depth of 4
+entries and a 2-bit time field, which is the smallest log in which a full log,
+a wrap of both pointers and a round-robin wrap occur. Source valid bits, codes,
+the time, reads and clears are free, and the reset is free after the first
+cycle. A LOG_DATA read and a LOG_CTRL write are never accepted in one cycle,
+because the register file accepts one transfer per cycle. The harness keeps a
+reference log built from section Event log of the register file chapter: a
+queue of entries, the count, DROPS and the source taken last. The properties
+are given in the table below and hold in every cycle out of reset.
+
+================= ===============================================================
+Property          Statement
+================= ===============================================================
+p_ack_order       The acknowledge goes to the first valid source after the one
+                  taken last, and to none when no source is valid
+p_count           COUNT equals the reference count
+p_drops           DROPS equals the reference count of dropped events, saturated
+                  at 255 and cleared by CLEAR
+p_read_valid      An entry is returned exactly in the cycle after a read of a
+                  non-empty log
+p_read_entry      The entry returned is the oldest stored entry, so no entry is
+                  lost, duplicated or reordered
+p_first           IRQ_LOG is set exactly when an event is stored in an empty log
+                  or in the cycle of a clear
+p_dropped         IRQ_LOG_OVF is set exactly when an event is taken while the log
+                  holds its depth at the start of the cycle without a clear
+p_timeout         IRQ_TIMEOUT is set exactly when the event taken has code 4 to 11
+================= ===============================================================
+
+Domain tree
+-----------
+
+The harness instantiates ``pnc_dep`` at its full size, because the tree is
+fixed by the domain table. Each of the 27 sequencers is replaced by an
+abstract one that follows only the power rules of the sequencer chapter:
+
+- a domain in OFF starts its exit only on ``o_wake`` and while
+  ``o_parent_pg`` is high;
+- a running domain raises isolation only when ``o_iso_ok`` is high and its
+  wake is low;
+- a domain with isolation raised aborts on its wake, otherwise it is either
+  switched off or faults with any set of its acknowledges stuck high, which
+  can then only fall;
+- a faulted domain restarts its exit on a wake while its parent has power
+  good.
+
+Power good is high while the domain is running or isolating, ``i_off`` is
+high when the domain is off or faulted, and every wake source and sequencer
+status that the rules above do not drive is free. The properties are given in
+the table below.
+
+================= ===============================================================
+Property          Statement
+================= ===============================================================
+p_parent_powered  A domain that is powered, that is not off or with a used
+                  acknowledge high, has a parent with power good
+p_wake_tree       ``o_wake`` of a domain is the OR of the own wakes of the domain
+                  and all its descendants, so a wake reaches every ancestor in
+                  the same cycle
+p_iso_ok          ``o_iso_ok`` is high exactly when every child is off with all
+                  its used acknowledges low
+p_entry_ok        ``o_entry_ok`` of an L2 is high exactly when its four cores are
+                  gated, and of every other domain it equals ``o_iso_ok``
+p_parent_status   ``o_parent_pg``, ``o_parent_clk`` and ``o_parent_iso_off``
+                  follow the parent, and are 1 for the fabric
+p_promote         ``o_core_promote`` of a core follows the promotion of its L2
+================= ===============================================================
+
+The own wake of each domain is computed in the harness from the table of
+section Wake propagation, and the descendants from ``dom_parent()``.
+
+Rush-current arbiter
+--------------------
+
+Both arbiter proofs replace the sequencers and switches with a model of the
+rules of section Rush-current arbiter. A grant raises the lowest used
+segment enable of the domain that is low, at the next clock edge. Any enable
+can fall in any cycle, as at the commit or after a switch-on timeout. An
+acknowledge rises only while its enable is high and falls only while it is
+low. A domain requests only while it has a used segment off whose
+acknowledge reads low. The budget and the four segment costs are free in
+every cycle.
+
+The waiting-time proof runs all 27 domains. A domain is eligible when it
+requests and its kind fits, as defined by rules 2 and 3 of section
+Accounting. Because every grant moves the pointer to a domain strictly
+between the old pointer and a waiting domain, a domain that stays eligible is
+granted within 27 cycles. Two lemmas make the induction close: the grant
+pointer is below 27, and a domain that has waited w cycles has at most
+26 - w domains between the pointer and itself.
+
+The budget proof runs core 0 and GPU common, so two kinds with two segments
+each, and the other domains never request. It is bounded at 20 cycles from
+reset. An unbounded proof of the same properties did not finish within 10
+minutes with any engine, because the budget rests on sums of costs that
+the solvers do not relate to one another. The properties of both proofs are
+given in the table below.
+
+================= ===============================================================
+Property          Statement
+================= ===============================================================
+p_one_grant       At most one grant per cycle (both proofs)
+p_grant_requested A grant goes only to a requesting domain (both proofs)
+p_idle_progress   With nothing charged and a request present, a grant is made, so
+                  a budget below one segment cost cannot hang the die (both
+                  proofs)
+p_wait_bound      A domain that is eligible for 27 consecutive cycles is granted
+                  in one of them (waiting time)
+p_within_budget   In the cycle after a grant, the cost in flight at the charged
+                  kind costs is within the budget of the cycle before the grant,
+                  or one segment is in flight (budget)
+l_inflight_sum    ``inflight`` equals the sum over kinds of ``charged[k]`` times
+                  ``cost[k]`` (budget)
+l_charged_*       ``charged[k]`` is at least the number of kind-k segments in
+                  flight (budget)
+l_headroom        ``headroom`` equals the budget of the last cycle minus
+                  ``inflight`` (budget)
+================= ===============================================================
+
+The concurrent assertion ``a_charged_max`` (``charged[k]`` never above the
+segment count of its kind) is checked in simulation only. The switch model
+above may lower and raise an enable every cycle, faster than a sequencer
+does, and then one segment can be charged twice before its first release.
+
+Shared datapath
+---------------
+
+The harness instantiates ``pnc_breakeven`` with its datapath at full size:
+20 contexts and two clients. Requests, contexts, client requests and
+operations, commits, coefficients and dirty counts are free in every cycle,
+and the reset is free after the first cycle. The harness observes the
+datapath issue and result ports and keeps the pending and in-flight bits of
+section Scheduling of the break-even chapter. A chain starts when a core
+context issues its pass T or a cluster context its pass F. The properties are
+given in the table below. Result values are not part of the proof, because
+the multiplier is too large for the solvers. The concurrent assertion
+``a_result`` checks them against the definition in simulation.
+
+================= ===============================================================
+Property          Statement
+================= ===============================================================
+p_result_follows  Every issue gives exactly one datapath result five cycles later
+p_result_tag      A result carries the tag of its issue, so results leave in
+                  issue order
+p_no_early_result No result leaves within five cycles of reset
+p_gnt_one         At most one client grant per cycle
+p_gnt_requested   A grant goes only to a requesting client
+p_gnt_issue       A grant issues that client's operation in the same cycle
+p_client_result   A client's result strobe is high exactly five cycles after its
+                  grant, so every grant returns one result, to that client, in
+                  grant order
+p_chain_next      A pass result of a chain that is not finished issues the next
+                  pass of the same chain in the same cycle
+p_start_eligible  A chain starts only for a context that is pending and not in
+                  flight
+p_start_commit    No chain starts while a commit is waiting
+p_start_taken     When no chain goes on, no commit is waiting and a context is
+                  eligible, a chain starts
+p_cluster_first   A core chain does not start while a cluster context is eligible
+p_gnt_priority    A client is granted only when no chain goes on, no chain starts
+                  and no context is eligible without a waiting commit
+p_res_in_flight   A break-even result is for a context in flight
+p_chain_time      A core chain delivers its result 10 cycles and a cluster chain
+                  25 cycles after its start, and in no other cycle
+p_chain_bound     No chain stays in flight longer than that
+================= ===============================================================
+
+The induction uses lemmas over the unit's own pending and in-flight
+registers and its pipeline stages: both bit vectors equal the reference, each
+valid pipeline stage that holds a chain pass belongs to a context in flight
+with a pass of its kind, no context has two passes in the pipeline, and a
+chain in flight holds the pipeline stage and pass given by its age.
+
+Assertions in simulation
+------------------------
+
+The concurrent assertions below were added to the RTL for these properties.
+They are checked in Verilator, and Icarus builds the units without them.
+
+================= ================== ==========================================
+Unit              Assertion          Property
+================= ================== ==========================================
+pnc_regs_log      a_ack_order        Round-robin acknowledge order
+pnc_regs_log      a_count_ref        COUNT against a reference queue
+pnc_regs_log      a_drop_full        An event is dropped exactly when the log
+                                     is full without a clear
+pnc_regs_log      a_drops_count      DROPS counts every dropped event
+pnc_regs_log      a_read_valid       A read of a non-empty log returns an entry
+pnc_regs_log      a_read_order       The entry returned is the oldest stored
+pnc_datapath      a_result           Result equals the saturated
+                                     ``((a * b) >> shift) + c`` of its issue
+pnc_rush_arb      a_inflight_sum     Charged cost equals the charged counts
+                                     times the kind costs
+pnc_rush_arb      a_headroom         Headroom follows the budget
+pnc_rush_arb      a_idle_grant       An idle arbiter grants a request
+pnc_rush_arb      a_charged_flight   Charged count covers the segments in
+                                     flight
+pnc_rush_arb      a_wait_bound       An eligible domain is granted within 27
+                                     cycles
+pnc_dep           a_own_wake         An own wake raises the domain's wake
+pnc_dep           a_wake_parent      A wake raises the parent's wake
+pnc_dep           a_parent_status    Parent status follows the parent
+pnc_dep           a_iso_ok_dark      Isolation is allowed only with every child
+                                     off and its acknowledges low
+================= ================== ==========================================
+
+.. include:: formal_seq.rst
