@@ -168,7 +168,13 @@ l_headroom        ``headroom`` equals the budget of the last cycle minus
 The concurrent assertion ``a_charged_max`` (``charged[k]`` never above the
 segment count of its kind) is checked in simulation only. The switch model
 above may lower and raise an enable every cycle, faster than a sequencer
-does, and then one segment can be charged twice before its first release.
+does. A segment can then be charged again before its first charge is
+released, while the release turn is held by other kinds, so ``charged[k]``
+can pass the segment count (a cover of the harness reaches 5 charged core
+segments with 4 switched in 8 cycles). Each charged counter holds up to
+twice its segment count less one. No proof covers whether a count can pass
+the segment count under the sequencer's own timing, so ``a_charged_max``
+remains a simulation check.
 
 Shared datapath
 ---------------
