@@ -26,7 +26,8 @@ proof with its name, the sby status and its run time, and then
 ``formal: N passed, N failed``. Only a PASS counts. A failed property, an
 undecided induction, an elaboration error, a missing status or a time-out
 fails the proof, and any failed proof fails the target. Run directories and
-logs are placed in ``build/formal/``.
+logs are placed in ``build/formal/``. sby is started in the repository root,
+so the ``[files]`` paths of every proof are given from there.
 
 The proofs are summarized in the table below.
 
