@@ -4,14 +4,16 @@
 # =============================================================================
 # usage: formal.sh BUILD_DIR
 # Proofs run in parallel, up to FORMAL_JOBS (default nproc) at once, each
-# under a limit of FORMAL_TIMEOUT seconds. Only a PASS from sby counts; a
-# failure, error, missing status or time-out fails the target.
+# from its own folder and under a limit of FORMAL_TIMEOUT seconds. Only a
+# PASS from sby counts; a failure, error, missing status or time-out fails
+# the target.
 set -u
 out=$1
 jobs=${FORMAL_JOBS:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-600}
 export TMPDIR=/tmp
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
 
 proofs=$(ls formal/*/*.sby 2>/dev/null)
 [ -n "$proofs" ] || { echo "formal: no proofs found"; echo "formal: 0 passed, 1 failed"; exit 1; }
@@ -21,7 +23,8 @@ run_one() {
   local name start status
   name=$(basename "$sby" .sby)
   start=$(date +%s)
-  timeout "$limit" sby -f -d "$out/$name" "$sby" >"$out/$name.log" 2>&1
+  (cd "$(dirname "$sby")" && timeout "$limit" sby -f -d "$out/$name" "$(basename "$sby")") \
+    >"$out/$name.log" 2>&1
   status=$(cat "$out/$name/status" 2>/dev/null | awk '{print $1}')
   [ -n "$status" ] || status="NO_STATUS"
   grep -q "Keyboard interrupt or external termination" "$out/$name.log" && status="TIMEOUT"

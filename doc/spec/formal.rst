@@ -26,8 +26,8 @@ proof with its name, the sby status and its run time, and then
 ``formal: N passed, N failed``. Only a PASS counts. A failed property, an
 undecided induction, an elaboration error, a missing status or a time-out
 fails the proof, and any failed proof fails the target. Run directories and
-logs are placed in ``build/formal/``. sby is started in the repository root,
-so the ``[files]`` paths of every proof are given from there.
+logs are placed in ``build/formal/``. sby is started in the folder of each
+proof, so the ``[files]`` paths of a proof are given from that folder.
 
 The proofs are summarized in the table below.
 

@@ -14,7 +14,7 @@ read_slang -DFORMAL pnc_pkg.sv pnc_datapath.sv pnc_breakeven.sv formal_datapath.
 prep -top pnc_formal_datapath
 
 [files]
-rtl/pnc_pkg.sv
-rtl/pnc_datapath.sv
-rtl/pnc_breakeven.sv
-formal/datapath/formal_datapath.sv
+../../rtl/pnc_pkg.sv
+../../rtl/pnc_datapath.sv
+../../rtl/pnc_breakeven.sv
+formal_datapath.sv

@@ -13,7 +13,7 @@ read_slang -DFORMAL pnc_pkg.sv pnc_rush_arb.sv pnc_dep.sv formal_dep.sv --top pn
 prep -top pnc_formal_dep
 
 [files]
-rtl/pnc_pkg.sv
-rtl/pnc_rush_arb.sv
-rtl/pnc_dep.sv
-formal/dep/formal_dep.sv
+../../rtl/pnc_pkg.sv
+../../rtl/pnc_rush_arb.sv
+../../rtl/pnc_dep.sv
+formal_dep.sv

@@ -13,7 +13,7 @@ read_slang -DFORMAL pnc_pkg.sv pnc_rf_1r1w.sv pnc_regs_log.sv formal_regs_log.sv
 prep -top pnc_formal_regs_log
 
 [files]
-rtl/pnc_pkg.sv
-rtl/pnc_rf_1r1w.sv
-rtl/pnc_regs_log.sv
-formal/regs_log/formal_regs_log.sv
+../../rtl/pnc_pkg.sv
+../../rtl/pnc_rf_1r1w.sv
+../../rtl/pnc_regs_log.sv
+formal_regs_log.sv

@@ -14,6 +14,6 @@ read_slang -DFORMAL -DCHECK_BUDGET -G ACTIVE=27'h0400001 pnc_pkg.sv pnc_rush_arb
 prep -top pnc_formal_rush_arb
 
 [files]
-rtl/pnc_pkg.sv
-rtl/pnc_rush_arb.sv
-formal/rush_arb/formal_rush_arb.sv
+../../rtl/pnc_pkg.sv
+../../rtl/pnc_rush_arb.sv
+formal_rush_arb.sv

@@ -14,6 +14,6 @@ read_slang -DFORMAL -DCHECK_WAIT pnc_pkg.sv pnc_rush_arb.sv formal_rush_arb.sv -
 prep -top pnc_formal_rush_arb
 
 [files]
-rtl/pnc_pkg.sv
-rtl/pnc_rush_arb.sv
-formal/rush_arb/formal_rush_arb.sv
+../../rtl/pnc_pkg.sv
+../../rtl/pnc_rush_arb.sv
+formal_rush_arb.sv
