@@ -41,17 +41,15 @@ rush_arb_budget     ``pnc_rush_arb``   2 domains, 2 kinds          Bounded, 20 c
 datapath            ``pnc_breakeven``  20 contexts, 2 clients      Unbounded, k-induction depth 6
 =================== ================== =========================== ===============================
 
-Every harness starts in reset. Unless stated otherwise, inputs are free in
-every cycle and the reset is not asserted again.
+Every harness starts in reset. Unless stated otherwise, every input is free
+in every cycle, and so is the reset after the first cycle.
 
 Event log
 ---------
 
 The harness instantiates ``pnc_regs_log`` with 3 sources, a depth of 4
 entries and a 2-bit time field, which is the smallest log in which a full log,
-a wrap of both pointers and a round-robin wrap occur. Source valid bits, codes,
-the time, reads and clears are free, and the reset is free after the first
-cycle. A LOG_DATA read and a LOG_CTRL write are never accepted in one cycle,
+a wrap of both pointers and a round-robin wrap occur. A LOG_DATA read and a LOG_CTRL write are never accepted in one cycle,
 because the register file accepts one transfer per cycle. The harness keeps a
 reference log built from section Event log of the register file chapter: a
 queue of entries, the count, DROPS and the source taken last. The properties
@@ -128,7 +126,7 @@ can fall in any cycle, as at the commit or after a switch-on timeout. An
 acknowledge rises only while its enable is high and falls only while it is
 low. A domain requests only while it has a used segment off whose
 acknowledge reads low. The budget and the four segment costs are free in
-every cycle.
+every cycle, and the reset is not asserted again after the first cycle.
 
 The waiting-time proof runs all 27 domains. A domain is eligible when it
 requests and its kind fits, as defined by rules 2 and 3 of section
@@ -182,8 +180,7 @@ Shared datapath
 
 The harness instantiates ``pnc_breakeven`` with its datapath at full size:
 20 contexts and two clients. Requests, contexts, client requests and
-operations, commits, coefficients and dirty counts are free in every cycle,
-and the reset is free after the first cycle. The harness observes the
+operations, commits, coefficients and dirty counts are free. The harness observes the
 datapath issue and result ports and keeps the pending and in-flight bits of
 section Scheduling of the break-even chapter. A chain starts when a core
 context issues its pass T or a cluster context its pass F. The properties are
