@@ -48,9 +48,10 @@ Event log
 ---------
 
 The harness instantiates ``pnc_regs_log`` with 3 sources, a depth of 4
-entries and a 2-bit time field, which is the smallest log in which a full log,
-a wrap of both pointers and a round-robin wrap occur. A LOG_DATA read and a LOG_CTRL write are never accepted in one cycle,
-because the register file accepts one transfer per cycle. The harness keeps a
+entries and a 2-bit time field. A full log, a wrap of both pointers and a
+round-robin wrap all occur at this size. A LOG_DATA read and a LOG_CTRL write
+are never accepted in one cycle, because the register file accepts one
+transfer per cycle. The harness keeps a
 reference log built from section Event log of the register file chapter: a
 queue of entries, the count, DROPS and the source taken last. The properties
 are given in the table below and hold in every cycle out of reset.
@@ -180,8 +181,8 @@ Shared datapath
 
 The harness instantiates ``pnc_breakeven`` with its datapath at full size:
 20 contexts and two clients. Requests, contexts, client requests and
-operations, commits, coefficients and dirty counts are free. The harness observes the
-datapath issue and result ports and keeps the pending and in-flight bits of
+operations, commits, coefficients and dirty counts are free. The harness
+observes the datapath issue and result ports and keeps the pending and in-flight bits of
 section Scheduling of the break-even chapter. A chain starts when a core
 context issues its pass T or a cluster context its pass F. The properties are
 given in the table below. Result values are not part of the proof, because
