@@ -5,16 +5,16 @@
 module pnc_formal_datapath
   import pnc_pkg::*;
 (
-    input logic                                   i_clk,
-    input logic                                   i_rst_n,
-    input be_coef_t [N_BE_KIND-1:0]               i_be_shadow,
-    input logic                                   i_be_commit,
-    input logic     [N_BE_KIND-1:0][FACTOR_W-1:0] i_fallback_factor,
-    input logic     [N_CLUSTER-1:0][ DIRTY_W-1:0] i_l2_dirty,
-    input logic                                   i_req,
-    input logic     [    CTX_W-1:0]               i_req_ctx,
-    input logic     [N_DP_CLIENT-1:0]             i_dp_req,
-    input dp_op_t   [N_DP_CLIENT-1:0]             i_dp_op
+    input logic                                     i_clk,
+    input logic                                     i_rst_n,
+    input be_coef_t [  N_BE_KIND-1:0]               i_be_shadow,
+    input logic                                     i_be_commit,
+    input logic     [  N_BE_KIND-1:0][FACTOR_W-1:0] i_fallback_factor,
+    input logic     [  N_CLUSTER-1:0][ DIRTY_W-1:0] i_l2_dirty,
+    input logic                                     i_req,
+    input logic     [      CTX_W-1:0]               i_req_ctx,
+    input logic     [N_DP_CLIENT-1:0]               i_dp_req,
+    input dp_op_t   [N_DP_CLIENT-1:0]               i_dp_op
 );
 
   localparam int LATENCY = 5;
@@ -99,19 +99,19 @@ module pnc_formal_datapath
     if (init_r) assume (!i_rst_n);
   end
 
-  logic [  N_CTX-1:0]                     pending_r;
-  logic [  N_CTX-1:0]                     busy_r;
-  logic [LATENCY-1:0]                     issue_hist_r;
-  logic [LATENCY-1:0][TAG_W-1:0]          tag_hist_r;
-  logic [LATENCY-1:0][N_DP_CLIENT-1:0]    gnt_hist_r;
-  logic [LATENCY-1:0]                     run_hist_r;
+  logic [  N_CTX-1:0]                  pending_r;
+  logic [  N_CTX-1:0]                  busy_r;
+  logic [LATENCY-1:0]                  issue_hist_r;
+  logic [LATENCY-1:0][      TAG_W-1:0] tag_hist_r;
+  logic [LATENCY-1:0][N_DP_CLIENT-1:0] gnt_hist_r;
+  logic [LATENCY-1:0]                  run_hist_r;
 
-  logic [  N_CTX-1:0]                     request;
-  logic [  N_CTX-1:0]                     start;
-  logic [  N_CTX-1:0]                     done;
-  logic                                   chain_next;
-  logic                                   commit_wait;
-  logic                                   run_long;
+  logic [  N_CTX-1:0]                  request;
+  logic [  N_CTX-1:0]                  start;
+  logic [  N_CTX-1:0]                  done;
+  logic                                chain_next;
+  logic                                commit_wait;
+  logic                                run_long;
 
   always_comb begin
     request = '0;
@@ -187,20 +187,21 @@ module pnc_formal_datapath
       p_gnt_one : assert ((dp_gnt & (dp_gnt - N_DP_CLIENT'(1))) == '0);
       p_gnt_requested : assert ((dp_gnt & ~i_dp_req) == '0);
       p_client_result : assert (dp_res_valid == (run_long ? gnt_hist_r[LATENCY-1] : '0));
-      p_gnt_issue : assert (dp_gnt == '0 || (issue && issue_client
-                                             && issue_id == CTX_W'(dp_gnt[1])));
+      p_gnt_issue :
+      assert (dp_gnt == '0 || (issue && issue_client && issue_id == CTX_W'(dp_gnt[1])));
 
       // Break-even priority: a chain goes on at once, then eligible starts,
       // clusters first, and clients only in slots left free
-      p_chain_next : assert (!chain_next || (issue && !issue_client
+      p_chain_next :
+      assert (!chain_next || (issue && !issue_client
                                               && issue_id == result_id
                                               && issue_step == result_step + 3'd1));
       p_start_eligible : assert ((start & ~eligible) == '0);
       p_start_commit : assert (start == '0 || !commit_wait);
       p_start_taken : assert (chain_next || commit_wait || eligible == '0 || start != '0);
       p_cluster_first : assert (eligible[N_CTX-1:N_CORE] == '0 || start[N_CORE-1:0] == '0);
-      p_gnt_priority : assert (dp_gnt == '0 || (!chain_next && start == '0
-                                                && (eligible == '0 || commit_wait)));
+      p_gnt_priority :
+      assert (dp_gnt == '0 || (!chain_next && start == '0 && (eligible == '0 || commit_wait)));
 
       // Chains: a result only for a chain in flight, at its chain length
       p_res_in_flight : assert (!res_valid || (res_ctx < CTX_W'(N_CTX) && busy_r[res_ctx]));
@@ -215,12 +216,20 @@ module pnc_formal_datapath
   logic [LATENCY-1:0][CTX_W-1:0] stage_id;
   logic [LATENCY-1:0][      2:0] stage_step;
 
-  assign stage_valid = {u_be.u_datapath.res_valid_r, u_be.u_datapath.add_valid_r,
-                        u_be.u_datapath.mul2_valid_r, u_be.u_datapath.mul1_valid_r,
-                        u_be.u_datapath.op_valid_r};
-  assign stage_tag   = {u_be.u_datapath.res_tag_r, u_be.u_datapath.add_tag_r,
-                        u_be.u_datapath.mul2_tag_r, u_be.u_datapath.mul1_tag_r,
-                        u_be.u_datapath.op_tag_r};
+  assign stage_valid = {
+    u_be.u_datapath.res_valid_r,
+    u_be.u_datapath.add_valid_r,
+    u_be.u_datapath.mul2_valid_r,
+    u_be.u_datapath.mul1_valid_r,
+    u_be.u_datapath.op_valid_r
+  };
+  assign stage_tag = {
+    u_be.u_datapath.res_tag_r,
+    u_be.u_datapath.add_tag_r,
+    u_be.u_datapath.mul2_tag_r,
+    u_be.u_datapath.mul1_tag_r,
+    u_be.u_datapath.op_tag_r
+  };
 
   for (genvar i = 0; i < LATENCY; i++) begin : g_stage
     assign stage_chain[i] = stage_valid[i] && !stage_tag[i][TAG_W-1];
@@ -239,9 +248,10 @@ module pnc_formal_datapath
   for (genvar i = 0; i < LATENCY; i++) begin : g_check_stage
     always_comb begin
       if (check) begin
-        l_stage_busy : assert (!stage_chain[i]
-                               || (stage_id[i] < CTX_W'(N_CTX) && busy_r[stage_id[i]]));
-        l_stage_step : assert (!stage_chain[i] || (stage_id[i] < CTX_W'(N_CORE)
+        l_stage_busy :
+        assert (!stage_chain[i] || (stage_id[i] < CTX_W'(N_CTX) && busy_r[stage_id[i]]));
+        l_stage_step :
+        assert (!stage_chain[i] || (stage_id[i] < CTX_W'(N_CORE)
                                ? stage_step[i] == STEP_T || stage_step[i] == STEP_FB
                                : stage_step[i] <= STEP_FB));
       end
@@ -250,8 +260,7 @@ module pnc_formal_datapath
     for (genvar j = i + 1; j < LATENCY; j++) begin : g_pair
       always_comb begin
         if (check) begin
-          l_stage_once : assert (!(stage_chain[i] && stage_chain[j]
-                                   && stage_id[i] == stage_id[j]));
+          l_stage_once : assert (!(stage_chain[i] && stage_chain[j] && stage_id[i] == stage_id[j]));
         end
       end
     end
@@ -264,11 +273,13 @@ module pnc_formal_datapath
 
     always_comb begin
       if (check) begin
-        p_chain_time : assert (!busy_r[x]
+        p_chain_time :
+        assert (!busy_r[x]
                                || done[x] == (pass_r[x] == PASSES - 3'd1
                                               && stage_r[x] == 3'(LATENCY - 1)));
         p_chain_bound : assert (!busy_r[x] || (pass_r[x] < PASSES && stage_r[x] < 3'(LATENCY)));
-        l_chain_stage : assert (!busy_r[x]
+        l_chain_stage :
+        assert (!busy_r[x]
                                 || (stage_chain[stage_r[x]] && stage_id[stage_r[x]] == CTX_W'(x)
                                     && stage_step[stage_r[x]] == FIRST + pass_r[x]));
       end

@@ -9,27 +9,27 @@ module pnc_formal_dep
     input logic i_rst_n,
 
     // Free inputs of the tree
-    input logic [ COST_W-1:0]             i_rush_budget,
-    input logic [ N_KIND-1:0][COST_W-1:0] i_seg_cost,
-    input logic [  N_DOM-1:0]             i_sw_on,
-    input logic [ N_CORE-1:0]             i_core_idle,
-    input logic [ N_CORE-1:0]             i_core_irq,
-    input logic [ N_CORE-1:0]             i_timer_fire,
-    input logic [  N_DEV-1:0]             i_dev_wake,
-    input logic                           i_ext_wake,
-    input logic [  N_DOM-1:0]             i_gated,
-    input logic [  N_DOM-1:0]             i_clk_on,
-    input logic [  N_DOM-1:0]             i_iso,
-    input logic [  N_DOM-1:0]             i_awake,
-    input logic [  N_DOM-1:0]             i_promote,
-    input logic [  N_DOM-1:0]             i_seg_req,
-    input logic [  N_DOM-1:0][ N_SEG-1:0] i_seg_en,
-    input logic [  N_DOM-1:0][ N_SEG-1:0] i_up_ack,
+    input logic [COST_W-1:0]             i_rush_budget,
+    input logic [N_KIND-1:0][COST_W-1:0] i_seg_cost,
+    input logic [ N_DOM-1:0]             i_sw_on,
+    input logic [N_CORE-1:0]             i_core_idle,
+    input logic [N_CORE-1:0]             i_core_irq,
+    input logic [N_CORE-1:0]             i_timer_fire,
+    input logic [ N_DEV-1:0]             i_dev_wake,
+    input logic                          i_ext_wake,
+    input logic [ N_DOM-1:0]             i_gated,
+    input logic [ N_DOM-1:0]             i_clk_on,
+    input logic [ N_DOM-1:0]             i_iso,
+    input logic [ N_DOM-1:0]             i_awake,
+    input logic [ N_DOM-1:0]             i_promote,
+    input logic [ N_DOM-1:0]             i_seg_req,
+    input logic [ N_DOM-1:0][ N_SEG-1:0] i_seg_en,
+    input logic [ N_DOM-1:0][ N_SEG-1:0] i_up_ack,
 
     // Choices of the abstract sequencers
-    input logic [  N_DOM-1:0]             i_step,
-    input logic [  N_DOM-1:0]             i_fail,
-    input logic [  N_DOM-1:0][ N_SEG-1:0] i_stuck
+    input logic [N_DOM-1:0]            i_step,
+    input logic [N_DOM-1:0]            i_fail,
+    input logic [N_DOM-1:0][N_SEG-1:0] i_stuck
 );
 
   // ===========================================================================
@@ -48,21 +48,21 @@ module pnc_formal_dep
     ABS_FAULT = 3'd4
   } abs_state_e;
 
-  abs_state_e [N_DOM-1:0]            state_r;
-  logic       [N_DOM-1:0][N_SEG-1:0] stuck_r;
-  logic       [N_DOM-1:0]            off;
-  logic       [N_DOM-1:0]            pwr_good;
-  logic       [N_DOM-1:0][N_SEG-1:0] seg_ack;
-  logic       [N_DOM-1:0]            powered;
+  abs_state_e [ N_DOM-1:0]            state_r;
+  logic       [ N_DOM-1:0][N_SEG-1:0] stuck_r;
+  logic       [ N_DOM-1:0]            off;
+  logic       [ N_DOM-1:0]            pwr_good;
+  logic       [ N_DOM-1:0][N_SEG-1:0] seg_ack;
+  logic       [ N_DOM-1:0]            powered;
 
-  logic       [N_DOM-1:0]            wake;
-  logic       [N_DOM-1:0]            entry_ok;
-  logic       [N_DOM-1:0]            iso_ok;
-  logic       [N_DOM-1:0]            parent_pg;
-  logic       [N_DOM-1:0]            parent_clk;
-  logic       [N_DOM-1:0]            parent_iso_off;
-  logic       [N_CORE-1:0]           core_promote;
-  logic       [N_DOM-1:0]            seg_grant;
+  logic       [ N_DOM-1:0]            wake;
+  logic       [ N_DOM-1:0]            entry_ok;
+  logic       [ N_DOM-1:0]            iso_ok;
+  logic       [ N_DOM-1:0]            parent_pg;
+  logic       [ N_DOM-1:0]            parent_clk;
+  logic       [ N_DOM-1:0]            parent_iso_off;
+  logic       [N_CORE-1:0]            core_promote;
+  logic       [ N_DOM-1:0]            seg_grant;
 
   for (genvar d = 0; d < N_DOM; d++) begin : g_abs
     always_comb begin
@@ -210,7 +210,8 @@ module pnc_formal_dep
           p_root_status : assert (parent_pg[d] && parent_clk[d] && parent_iso_off[d]);
         end else begin
           p_parent_powered : assert (!powered[d] || pwr_good[PARENT]);
-          p_parent_status : assert (parent_pg[d] == pwr_good[PARENT]
+          p_parent_status :
+          assert (parent_pg[d] == pwr_good[PARENT]
                                     && parent_clk[d] == i_clk_on[PARENT]
                                     && parent_iso_off[d] == !i_iso[PARENT]);
         end

@@ -9,13 +9,13 @@ module pnc_formal_regs_log
     parameter int DEPTH  = 4,
     parameter int TIME_W = 2
 ) (
-    input logic                                 i_clk,
-    input logic                                 i_rst_n,
-    input logic [N_SRC-1:0]                     i_evt_valid,
-    input logic [N_SRC-1:0][EVT_CODE_W-1:0]     i_evt_code,
-    input logic [TIME_W-1:0]                    i_time,
-    input logic                                 i_pop,
-    input logic                                 i_clear
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input logic [ N_SRC-1:0]                 i_evt_valid,
+    input logic [ N_SRC-1:0][EVT_CODE_W-1:0] i_evt_code,
+    input logic [TIME_W-1:0]                 i_time,
+    input logic                              i_pop,
+    input logic                              i_clear
 );
 
   localparam int SRC_W = $clog2(N_SRC);
@@ -74,24 +74,24 @@ module pnc_formal_regs_log
   // ===========================================================================
   // Reference log
   // ===========================================================================
-  logic [  SRC_W-1:0]              last_r;
-  logic [  DEPTH-1:0][ENTRY_W-1:0] queue_r;
-  logic [COUNT_W-1:0]              size_r;
-  logic [DROPS_W-1:0]              lost_r;
-  logic                            read_valid_r;
-  logic [ENTRY_W-1:0]              read_entry_r;
+  logic [     SRC_W-1:0]              last_r;
+  logic [     DEPTH-1:0][ENTRY_W-1:0] queue_r;
+  logic [   COUNT_W-1:0]              size_r;
+  logic [   DROPS_W-1:0]              lost_r;
+  logic                               read_valid_r;
+  logic [   ENTRY_W-1:0]              read_entry_r;
 
-  logic [  N_SRC-1:0]              expect_ack;
-  logic [  SRC_W-1:0]              taken_src;
-  logic                            taken;
-  logic [ENTRY_W-1:0]              taken_entry;
-  logic                            full;
-  logic                            lose;
-  logic                            store;
-  logic                            remove;
-  logic [  DEPTH-1:0][ENTRY_W-1:0] queue_nxt;
-  logic [COUNT_W-1:0]              size_nxt;
-  logic [EVT_CODE_W-1:0]           taken_code;
+  logic [     N_SRC-1:0]              expect_ack;
+  logic [     SRC_W-1:0]              taken_src;
+  logic                               taken;
+  logic [   ENTRY_W-1:0]              taken_entry;
+  logic                               full;
+  logic                               lose;
+  logic                               store;
+  logic                               remove;
+  logic [     DEPTH-1:0][ENTRY_W-1:0] queue_nxt;
+  logic [   COUNT_W-1:0]              size_nxt;
+  logic [EVT_CODE_W-1:0]              taken_code;
 
   // First valid source after the one taken last
   always_comb begin
@@ -167,8 +167,8 @@ module pnc_formal_regs_log
       p_read_entry : assert (!entry_valid || entry == read_entry_r);
       p_first : assert (first == (store && (size_r == '0 || i_clear)));
       p_dropped : assert (dropped == lose);
-      p_timeout : assert (timeout == (taken && taken_code >= EVT_CODE_W'(4)
-                                      && taken_code <= EVT_CODE_W'(11)));
+      p_timeout :
+      assert (timeout == (taken && taken_code >= EVT_CODE_W'(4) && taken_code <= EVT_CODE_W'(11)));
     end
   end
 

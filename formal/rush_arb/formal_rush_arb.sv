@@ -40,7 +40,7 @@ module pnc_formal_rush_arb
     always_comb begin
       next_seg[d] = '0;
       for (int s = N_SEG - 1; s >= 0; s--) begin
-        if (used_mask(d)[s] && !seg_en_r[d][s]) next_seg[d] = N_SEG'(1) << s;
+        if (used_mask(d) [s] && !seg_en_r[d][s]) next_seg[d] = N_SEG'(1) << s;
       end
     end
 
@@ -49,9 +49,11 @@ module pnc_formal_rush_arb
         seg_en_r[d]  <= '0;
         seg_ack_r[d] <= '0;
       end else begin
-        seg_en_r[d]  <= ((seg_en_r[d] & ~i_drop[d]) | (grant[d] ? next_seg[d] : '0)) & used_mask(d);
+        seg_en_r[d] <= ((seg_en_r[d] & ~i_drop[d]) | (grant[d] ? next_seg[d] : '0)) & used_mask(d);
         seg_ack_r[d] <= (seg_ack_r[d] | (seg_en_r[d] & i_ack_rise[d]))
-                      & ~(~seg_en_r[d] & i_ack_fall[d]) & used_mask(d);
+                      & ~(~seg_en_r[d] & i_ack_fall[d]) & used_mask(
+            d
+        );
       end
     end
   end
@@ -90,22 +92,22 @@ module pnc_formal_rush_arb
   // ===========================================================================
   // Reference counts
   // ===========================================================================
-  logic [ N_DOM-1:0][N_SEG-1:0] in_flight;
-  logic [N_KIND-1:0][FLIGHT_W-1:0] kind_flight;
-  logic [FLIGHT_W-1:0]             flight_total;
-  logic [FLIGHT_W-1:0]             flight_cost;
-  logic [COST_W-1:0]               budget_d1_r;
-  logic [COST_W-1:0]               budget_d2_r;
-  logic                            granted_r;
-  logic                            run_d1_r;
-  logic                            run_d2_r;
+  logic [   N_DOM-1:0][   N_SEG-1:0] in_flight;
+  logic [  N_KIND-1:0][FLIGHT_W-1:0] kind_flight;
+  logic [FLIGHT_W-1:0]               flight_total;
+  logic [FLIGHT_W-1:0]               flight_cost;
+  logic [  COST_W-1:0]               budget_d1_r;
+  logic [  COST_W-1:0]               budget_d2_r;
+  logic                              granted_r;
+  logic                              run_d1_r;
+  logic                              run_d2_r;
 
   always_comb begin
     for (int d = 0; d < N_DOM; d++) in_flight[d] = seg_en_r[d] & ~seg_ack_r[d] & used_mask(d);
   end
 
   function automatic logic [FLIGHT_W-1:0] times(input logic [5:0] count,
-                                                 input logic [COST_W-1:0] cost);
+                                                input logic [COST_W-1:0] cost);
     logic [FLIGHT_W-1:0] total;
     total = '0;
     for (int b = 0; b < 6; b++) if (count[b]) total = total + (FLIGHT_W'(cost) << b);
@@ -180,8 +182,10 @@ module pnc_formal_rush_arb
   for (genvar d = 0; d < N_DOM; d++) begin : g_check_dom
     always_comb begin
       if (check) begin
-        p_wait_bound : assert (!(u_arb.eligible[d] && waited_r[d] >= WAIT_W'(N_DOM - 1)) || grant[d]);
-        l_wait_pointer : assert (waited_r[d] == '0
+        p_wait_bound :
+        assert (!(u_arb.eligible[d] && waited_r[d] >= WAIT_W'(N_DOM - 1)) || grant[d]);
+        l_wait_pointer :
+        assert (waited_r[d] == '0
           || 32'(waited_r[d]) + (32'(d) + 32'(N_DOM) - 32'(u_arb.grant_ptr_r) - 1) % N_DOM
              <= N_DOM - 1);
       end
@@ -194,10 +198,10 @@ module pnc_formal_rush_arb
   logic [FLIGHT_W-1:0] charged_cost;
 
   always_comb begin
-    charged_cost = times(6'(u_arb.g_kind[0].charged_r), u_arb.kind_cost[0])
-                 + times(6'(u_arb.g_kind[1].charged_r), u_arb.kind_cost[1])
-                 + times(6'(u_arb.g_kind[2].charged_r), u_arb.kind_cost[2])
-                 + times(6'(u_arb.g_kind[3].charged_r), u_arb.kind_cost[3]);
+    charged_cost = times(6'(u_arb.g_kind[0].charged_r), u_arb.kind_cost[0]) +
+        times(6'(u_arb.g_kind[1].charged_r), u_arb.kind_cost[1]) +
+        times(6'(u_arb.g_kind[2].charged_r), u_arb.kind_cost[2]) +
+        times(6'(u_arb.g_kind[3].charged_r), u_arb.kind_cost[3]);
     if (check) begin
       l_inflight_sum : assert (FLIGHT_W'(u_arb.inflight_r) == charged_cost);
       l_charged_core : assert (FLIGHT_W'(u_arb.g_kind[0].charged_r) >= kind_flight[0]);
@@ -206,8 +210,8 @@ module pnc_formal_rush_arb
       l_charged_device : assert (FLIGHT_W'(u_arb.g_kind[3].charged_r) >= kind_flight[3]);
     end
     if (check && run_d1_r) begin
-      l_headroom : assert (u_arb.headroom_r
-                           == $signed({1'b0, budget_d1_r}) - $signed({1'b0, u_arb.inflight_r}));
+      l_headroom :
+      assert (u_arb.headroom_r == $signed({1'b0, budget_d1_r}) - $signed({1'b0, u_arb.inflight_r}));
     end
   end
 `endif
