@@ -1,4 +1,5 @@
 rtl/pnc_pkg.sv
+rtl/pnc_regs_pkg.sv
 rtl/pnc_sync.sv
 rtl/pnc_rst_sync.sv
 rtl/pnc_ram_sp.sv
@@ -7,6 +8,8 @@ rtl/pnc_aon.sv
 rtl/pnc_timers.sv
 rtl/pnc_rst_clk.sv
 rtl/pnc_regs_log.sv
+rtl/pnc_regs_rd.sv
+rtl/pnc_regs_cfg.sv
 rtl/pnc_regs.sv
 rtl/pnc_idle_mon.sv
 rtl/pnc_pattern_table.sv

@@ -1,5 +1,6 @@
 +incdir+dv/top
 rtl/pnc_pkg.sv
+rtl/pnc_regs_pkg.sv
 rtl/pnc_sync.sv
 rtl/pnc_rst_sync.sv
 rtl/pnc_ram_sp.sv
@@ -8,6 +9,8 @@ rtl/pnc_aon.sv
 rtl/pnc_timers.sv
 rtl/pnc_rst_clk.sv
 rtl/pnc_regs_log.sv
+rtl/pnc_regs_rd.sv
+rtl/pnc_regs_cfg.sv
 rtl/pnc_regs.sv
 rtl/pnc_idle_mon.sv
 rtl/pnc_pattern_table.sv
