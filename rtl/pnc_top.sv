@@ -89,14 +89,13 @@ module pnc_top
   logic                                      aon_reset;
   logic       [     N_CORE-1:0]              timer_fire;
 
-  // The estimation, capping and thermal fields of cfg, the datapath client
-  // results and the pre-flush status are read by units that are not part of
-  // this release.
-  // verilator lint_off UNUSEDSIGNAL
   cfg_t                                      cfg;
   logic       [N_DP_CLIENT-1:0]              dp_gnt;
   logic       [N_DP_CLIENT-1:0]              dp_res_valid;
   logic       [     DP_R_W-1:0]              dp_res;
+  // The DVFS idle vote decodes the sequencer state itself, so the pre-flush
+  // flag of the sequencers is not read
+  // verilator lint_off UNUSEDSIGNAL
   logic       [      N_DOM-1:0]              dom_prewait;
   // verilator lint_on UNUSEDSIGNAL
   sts_t                                      sts;
@@ -159,10 +158,7 @@ module pnc_top
   logic       [  N_CLUSTER-1:0]              flush_pause;
 
   // Voltage and frequency scaling
-  // Only the cluster PLLs pause a flush watchdog
-  // verilator lint_off UNUSEDSIGNAL
   logic       [      N_PLL-1:0]              pll_relock;
-  // verilator lint_on UNUSEDSIGNAL
   logic       [     N_RAIL-1:0][  VID_W-1:0] rail_vid_now;
   logic       [      N_PLL-1:0][ FREQ_W-1:0] pll_freq_now;
 
