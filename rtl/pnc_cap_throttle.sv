@@ -30,19 +30,6 @@ module pnc_cap_throttle
   localparam int THRESH_W = CUR_LIMIT_W + WIN_LOG2;
 
   // ===========================================================================
-  // Activity register
-  // ===========================================================================
-  logic [N_CORE-1:0][N_CLASS-1:0] activity_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      activity_r <= '0;
-    end else begin
-      activity_r <= i_core_activity;
-    end
-  end
-
-  // ===========================================================================
   // Weighted sum per cluster: a four-level adder tree
   // ===========================================================================
   logic [   N_CORE-1:0][    N_CLASS-1:0][CUR_WEIGHT_W-1:0] gated;
@@ -52,7 +39,7 @@ module pnc_cap_throttle
 
   for (genvar k = 0; k < N_CORE; k++) begin : g_core
     for (genvar j = 0; j < N_CLASS; j++) begin : g_class
-      assign gated[k][j] = activity_r[k][j] ? i_cur_weight[j] : '0;
+      assign gated[k][j] = i_core_activity[k][j] ? i_cur_weight[j] : '0;
     end
     assign core_sum[k] = (CORE_SUM_W'(gated[k][0]) + CORE_SUM_W'(gated[k][1]))
                        + (CORE_SUM_W'(gated[k][2]) + CORE_SUM_W'(gated[k][3]));

@@ -28,13 +28,16 @@ module pnc_sensor
   // ===========================================================================
   logic [N_SENSOR-1:0][TEMP_W-1:0] reading_r;
   logic [N_SENSOR-1:0]             seen_r;
+  logic [N_SENSOR-1:0]             valid_r;
   logic [N_SENSOR-1:0][ DUR_W-1:0] age_r;
   logic [N_SENSOR-1:0][ DUR_W-1:0] age_nxt;
   logic [N_SENSOR-1:0]             stale_r;
 
+  // The age restarts from the registered strobe, which keeps the strobe pin
+  // off the age increment and the stale compare.
   always_comb begin
     for (int s = 0; s < N_SENSOR; s++) begin
-      if (i_sensor_valid[s]) begin
+      if (valid_r[s]) begin
         age_nxt[s] = '0;
       end else if (i_tick && (age_r[s] != '1)) begin
         age_nxt[s] = age_r[s] + DUR_W'(1);
@@ -48,9 +51,11 @@ module pnc_sensor
     if (!i_rst_n) begin
       reading_r <= '0;
       seen_r    <= '0;
+      valid_r   <= '0;
       age_r     <= '0;
       stale_r   <= '0;
     end else begin
+      valid_r <= i_sensor_valid;
       for (int s = 0; s < N_SENSOR; s++) begin
         if (i_sensor_valid[s]) begin
           reading_r[s] <= i_sensor_temp[s];
@@ -138,7 +143,7 @@ module pnc_sensor
 
   for (genvar s = 0; s < N_SENSOR; s++) begin : g_sva
     a_stale_clears :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sensor_valid[s] |=> !stale_r[s])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[s] |=> !stale_r[s])
     else $error("sensor %0d stale after a valid reading", s);
 
     a_stale_off :

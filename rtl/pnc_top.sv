@@ -629,6 +629,21 @@ module pnc_top
   );
 
   // ===========================================================================
+  // Activity register
+  // ===========================================================================
+  // The pulses are registered here once for the estimate and the throttle,
+  // so that no pin drives a counter or an adder tree.
+  logic [N_DOM-1:0][N_CLASS-1:0] dom_activity_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      dom_activity_r <= '0;
+    end else begin
+      dom_activity_r <= i_dom_activity;
+    end
+  end
+
+  // ===========================================================================
   // Sensor front end and power estimation
   // ===========================================================================
   pnc_sensor u_sensor (
@@ -653,7 +668,7 @@ module pnc_top
       .i_energy_clear     (cfg.energy_clear),
       .i_energy_sel       (cfg.energy_sel),
       .i_energy_sel_wr    (cfg.energy_sel_wr),
-      .i_dom_activity     (i_dom_activity),
+      .i_dom_activity     (dom_activity_r),
       .i_dom_state        (dom_state),
       .i_rail_vid         (rail_vid_now),
       .i_rail_temp        (rail_temp),
@@ -700,7 +715,7 @@ module pnc_top
       .i_rail_temp       (rail_temp),
       .i_rail_temp_valid (rail_temp_valid),
       .i_sensor_stale    (sensor_stale),
-      .i_core_activity   (i_dom_activity[DOM_CORE0+:N_CORE]),
+      .i_core_activity   (dom_activity_r[DOM_CORE0+:N_CORE]),
       .i_pll_relock      (pll_relock),
       .i_rail_vid        (rail_vid_now),
       .o_ceiling         (ceiling),

@@ -52,7 +52,7 @@ i_pkg_power_valid     in    1                     Pulse when ``i_pkg_power`` is 
 i_rail_temp           in    6 x 10                Rail temperature
 i_rail_temp_valid     in    6                     Rail temperature is valid
 i_sensor_stale        in    16                    Sensor is stale
-i_core_activity       in    16 x 4                Core activity pulses, by class
+i_core_activity       in    16 x 4                Registered core activity pulses, by class
 i_pll_relock          in    7                     PLL update in progress (``pnc_dvfs``)
 i_rail_vid            in    6 x 8                 Settled rail VID (``pnc_dvfs``)
 o_ceiling             out   7 x 12                Frequency ceiling per PLL
@@ -353,26 +353,32 @@ follows.
   ``HYST >= LIM``.
 - Otherwise it keeps its value.
 
-The throttle runs through the four register stages in the table below.
+``i_core_activity`` must come straight from a flop, because the adder tree
+takes the whole first stage. In the block it is the activity register of
+``pnc_top``, which registers the ``i_dom_activity`` pins at the end of every
+cycle. The throttle runs through the three register stages in the table
+below, where cycle t is the cycle in which the activity is on
+``i_core_activity``.
 
 ====== ============================== ==============================================
 Cycle  Work                           Registered at the end of the cycle
 ====== ============================== ==============================================
-t      Activity pins                  ``i_core_activity``
-t + 1  Weighted sum (adder tree)      ``S[c]``
-t + 2  Sliding sum                    ``S8[c]`` including the activity of cycle t
-t + 3  Compare with the thresholds    Throttle flop, ``o_cluster_throttle[c]``
+t      Weighted sum (adder tree)      ``S[c]``
+t + 1  Sliding sum                    ``S8[c]`` including the activity of cycle t
+t + 2  Compare with the thresholds    Throttle flop, ``o_cluster_throttle[c]``
 ====== ============================== ==============================================
 
 The activity of cycle ``t`` can therefore change ``o_cluster_throttle`` in
-cycle ``t + 4`` at the earliest. A sustained step is a run of cycles from
+cycle ``t + 3`` at the earliest. A sustained step is a run of cycles from
 cycle ``t`` on in which ``S[c] > LIM`` in every cycle. Whatever the activity
 before it, ``S8[c]`` exceeds ``8 * LIM`` once it covers 8 cycles of the run,
-so ``o_cluster_throttle[c]`` is high no later than cycle ``t + 11``, inside
-the 16-cycle bound. In the same way, after a run of 8 cycles with
-``S[c] < LIM - HYST`` from cycle ``t``, the throttle is low no later than
-cycle ``t + 11``. The limit and hysteresis are read live in the compare
-stage.
+so ``o_cluster_throttle[c]`` is high no later than cycle ``t + 10``. In the
+same way, after a run of 8 cycles with ``S[c] < LIM - HYST`` from cycle
+``t``, the throttle is low no later than cycle ``t + 10``. Counted from the
+pins of the block, with the activity register in front, a sustained step
+that starts at the pins in cycle ``t`` raises the throttle no later than
+cycle ``t + 11``, inside the 16-cycle bound. The limit and hysteresis are
+read live in the compare stage.
 
 Events and interrupts
 ---------------------

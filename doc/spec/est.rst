@@ -69,7 +69,7 @@ The estimation unit has the following ports. All are synchronous to
    * - ``i_dom_activity``
      - in
      - 27 x 4
-     - One-cycle event pulses of each domain and class
+     - One-cycle event pulses of each domain and class, from a flop
    * - ``i_dom_state``
      - in
      - 27 x 5
@@ -264,6 +264,10 @@ Counters
 
 Each domain has four class counters and one leak counter, 7 bits each. A
 class counter counts the cycles in which ``i_dom_activity[d][c]`` is high.
+The input must come straight from a flop, because it feeds the counter's
+increment. In the block it is the activity register of ``pnc_top``, so a
+pulse on the ``i_dom_activity`` pins in cycle t is an event of cycle t + 1
+for every rule of this section.
 The leak counter counts the cycles in which ``i_tick`` is high and the
 domain is leaking. The counters are cleared by reset and count from cycle 0.
 
@@ -479,18 +483,22 @@ Sensor front end
 Per-sensor state
 ~~~~~~~~~~~~~~~~
 
-Each sensor s keeps its last valid reading, a seen flag, an age in ticks
-(16 bits, saturating at 65535) and a stale flag. Reset clears all four. In a
-cycle with ``i_sensor_valid[s]`` high, the reading is taken, the seen flag is
-set and the age restarts at 0. Otherwise the age counts every cycle with
-``i_tick`` high.
+Each sensor s keeps its last valid reading, a seen flag, a registered copy
+of its valid strobe, an age in ticks (16 bits, saturating at 65535) and a
+stale flag. Reset clears all five. At the end of a cycle t with
+``i_sensor_valid[s]`` high, the reading of cycle t is taken and the seen flag
+is set. The strobe is registered at the end of every cycle, and the age
+follows the registered strobe, so that the strobe pin feeds no counter or
+compare. In cycle t + 1, with the registered strobe high, the age restarts at
+0. In every other cycle the age counts when ``i_tick`` is high.
 
 ``o_sensor_stale[s]`` is a flop. In every cycle it takes the value
 ``(T != 0) && (age' >= T)``, where ``T`` is ``i_stale_ticks`` of that cycle
 and ``age'`` is the age after the cycle's update. A sensor that has never
-reported becomes stale T ticks after reset, and a stale sensor clears in the
-cycle after its next valid reading. A sensor is usable when it has been seen
-and is not stale.
+reported becomes stale T ticks after reset. A valid reading in cycle t clears
+the stale flag from cycle t + 2, while the new reading is in the sensor's
+state from cycle t + 1. A sensor is usable when it has been seen and is not
+stale.
 
 Rail temperature
 ~~~~~~~~~~~~~~~~

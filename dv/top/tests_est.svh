@@ -7,8 +7,9 @@ import pnc_model_est_pkg::*;
 // =============================================================================
 // Window bookkeeping
 // =============================================================================
-// Events are taken at the pins (activity) and at the estimation unit's tick
-// and domain-state inputs, counted in the sweep that drains them, and grouped
+// Events are taken at the pins (activity, one cycle late for the block's
+// activity register) and at the estimation unit's tick and domain-state
+// inputs, counted in the sweep that drains them, and grouped
 // into windows by the boundary and flip rules of the specification. Window
 // energies come from the reference model's arithmetic with the weights and
 // leakage entries that the test wrote. Cycle 0 is the first cycle with the
@@ -116,6 +117,8 @@ task automatic em_window(input int n);
   em_flip_power[w] = em_power;
 endtask
 
+logic [N_DOM*N_CLASS-1:0] em_act_q;
+
 always @(posedge i_clk) begin
   logic [N_DOM*N_CLASS-1:0] act;
   logic                     tick_now;
@@ -124,7 +127,8 @@ always @(posedge i_clk) begin
   int                       close;
   int                       w;
   if (u_harness.u_dut.u_power_est.i_rst_n !== 1'b1) begin
-    em_cyc = -1;
+    em_cyc   = -1;
+    em_act_q = '0;
   end else begin
     em_cyc = em_cyc + 1;
     if (em_cyc == 0) em_reset();
@@ -156,7 +160,8 @@ always @(posedge i_clk) begin
     end
 
     // Events of this cycle
-    act      = i_dom_activity;
+    act      = em_act_q;
+    em_act_q = i_dom_activity;
     tick_now = u_harness.u_dut.u_power_est.i_tick;
     for (int d = 0; d < N_DOM; d++) begin
       for (int c = 0; c < N_CLASS; c++)

@@ -644,11 +644,11 @@ module tb_cap #(
     hot_rise   = |(hot_now & ~m_hot_prev);
     stale_rise = |(sensor_stale & ~m_stale_prev);
 
-    // Throttle: the compare of this cycle sees the activity of cycles mc-10 .. mc-3
+    // Throttle: the compare of this cycle sees the activity of cycles mc-9 .. mc-2
     for (int c = 0; c < N_CLUSTER; c++) begin
       m_sum_hist[c*HIST+(mc%HIST)] = mdl_cluster_sum(core_activity, cur_weight, c);
       s8 = 0;
-      for (int i = 3; i <= 10; i++) if (mc - i >= 0) s8 = s8 + m_sum_hist[c*HIST+((mc-i)%HIST)];
+      for (int i = 2; i <= 9; i++) if (mc - i >= 0) s8 = s8 + m_sum_hist[c*HIST+((mc-i)%HIST)];
       lim  = int'(cur_limit[c]);
       hyst = int'(cur_hyst);
       if (s8 > THROTTLE_SPAN * lim) begin

@@ -86,6 +86,7 @@ module tb_sensor;
   logic              m_seen          [N_SENSOR];
   int                m_age           [N_SENSOR];
   logic              m_stale         [N_SENSOR];
+  logic              m_valid_q       [N_SENSOR];
   int                m_max           [  N_RAIL];
   logic              m_any           [  N_RAIL];
   int                m_out_temp      [  N_RAIL];
@@ -100,6 +101,7 @@ module tb_sensor;
       m_seen[s] = 1'b0;
       m_age[s] = 0;
       m_stale[s] = 1'b0;
+      m_valid_q[s] = 1'b0;
     end
     for (int r = 0; r < N_RAIL; r++) begin
       m_max[r] = 0;
@@ -159,10 +161,14 @@ module tb_sensor;
       if (sensor_valid[q]) begin
         m_reading[q] = temp_flat[q*TEMP_W+:TEMP_W];
         m_seen[q] = 1'b1;
+      end
+      // The age follows the strobe of the cycle before
+      if (m_valid_q[q]) begin
         m_age[q] = 0;
       end else if (tick && m_age[q] < AGE_MAX) begin
         m_age[q] = m_age[q] + 1;
       end
+      m_valid_q[q] = sensor_valid[q];
       if (!m_stale[q] && stale_ticks != 0 && m_age[q] >= int'(stale_ticks))
         cov_stale = cov_stale + 1;
       m_stale[q] = (stale_ticks != 0) && (m_age[q] >= int'(stale_ticks));
