@@ -173,8 +173,6 @@ package pnc_pkg;
   } evt_code_e;
 
   // Interrupt status bits
-  // Some bits and client indices belong to units not part of this release
-  // verilator lint_off UNUSEDPARAM
   localparam int IRQ_LOG = 0;
   localparam int IRQ_LOG_OVF = 1;
   localparam int IRQ_TIMEOUT = 2;
@@ -191,7 +189,6 @@ package pnc_pkg;
   localparam int EVT_SRC_PKG = N_DOM;
   localparam int EVT_SRC_LIMIT = N_DOM + 1;
   localparam int N_LOG_SRC = N_DOM + 2;
-  // verilator lint_on UNUSEDPARAM
 
   // ===========================================================================
   // Domain table
@@ -389,11 +386,9 @@ package pnc_pkg;
   localparam int DP_R_W = 32;
   localparam int DP_SHIFT_W = 5;
   localparam int N_DP_CLIENT = 2;
-  // The client indices belong to units not part of this build yet
-  // verilator lint_off UNUSEDPARAM
+  // Client indices
   localparam int DP_EST = 0;
   localparam int DP_CAP = 1;
-  // verilator lint_on UNUSEDPARAM
 
   typedef struct packed {
     logic [DP_A_W-1:0]     a;

@@ -1,5 +1,5 @@
 Power capping, thermal limits and current throttle (pnc_cap)
-===========================================================
+============================================================
 
 ``pnc_cap`` sets a frequency ceiling for each of the seven PLLs and drives
 the two limit outputs of the block. Three functions share the unit. A PI loop
@@ -395,7 +395,7 @@ Cause                                          Interrupt    Event
 ============================================== ============ ================
 The trip flop is set                           TRIP         THERM_TRIP (12)
 A rail's hot condition holds after it did not  HOT          none
-Rule 2 or 3 changes some ``tps``              none         THERM_LIMIT (16)
+Rule 2 or 3 changes some ``tps``               none         THERM_LIMIT (16)
 sat is set by a step after it was clear        CAP_SAT      CAP_SAT (17)
 A bit of ``i_sensor_stale`` rises              STALE        SENSOR_STALE (18)
 ============================================== ============ ================
