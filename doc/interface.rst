@@ -6,8 +6,11 @@ Panacade-PMU Interface Specification
 
 Panacade-PMU is seen by the SoC through the ports of ``pnc_top`` and by
 firmware through a 4 KB register window on an APB4 slave. Every output to the
-SoC comes from a flop, every asynchronous input passes a two-flop synchronizer,
-and every request to the SoC is a four-phase handshake. The behaviour of each
+SoC comes from a flop, apart from the APB response, which is decoded from
+flops in its own cycle. Every asynchronous input passes a two-flop
+synchronizer, every synchronous input is registered before it reaches a
+counter, an adder or a wide decode, and every request to the SoC is a
+four-phase handshake. The behaviour of each
 unit behind the registers is given in its own section of the functional
 specification.
 
@@ -92,6 +95,11 @@ The slave follows the AMBA APB4 protocol with these properties:
   A transfer started in that time is held in its access phase and is carried
   out once clearing ends. No transfer is accepted while the control logic is
   in reset.
+* PADDR, PWRITE, PPROT and PSTRB are registered in the setup phase and
+  PWDATA is used in the access phase, so all five must be valid from the
+  setup phase, as APB4 requires. ``o_pready``, ``o_pslverr`` and
+  ``o_prdata`` are decoded in the access phase from flops and from no input
+  pin, and are 0 outside a response.
 * Writes, register reads and error responses complete with no wait state.
   Reads of the event log data register and of the leakage table window take
   one wait state. An access of the leakage table window waits one more cycle
@@ -176,7 +184,10 @@ i_dom_activity   27 x 4  in   i_clk  -      One-cycle pulse per event, by class
 Each cycle in which ``i_dom_activity[d][c]`` is high counts one event of class
 c in domain d. Every event is counted, at any rate up to one per cycle on
 every input, from the first cycle after a control reset. The energy of an
-event is the ACT_WEIGHT of its domain's kind and class.
+event is the ACT_WEIGHT of its domain's kind and class. The pins are
+registered at the block boundary, so an event at the pins in cycle t reaches
+the estimate and the current throttle in cycle t + 1, and the functional
+specification counts it there.
 
 L2 caches
 ---------
@@ -288,8 +299,10 @@ i_sensor_valid   16       in   i_clk  -      Reading valid in this cycle
 ===============  =======  ===  =====  =====  ==================================
 
 A reading is used only in a cycle in which its valid is high, and it is held
-until the next one. A sensor with no valid reading for SENSOR_CTRL.STALE
-ticks is stale (SENSOR_STATUS) until its next valid reading. Each rail's
+from the next cycle until the next valid reading. A sensor with no valid
+reading for SENSOR_CTRL.STALE ticks is stale (SENSOR_STATUS). A valid reading
+in cycle t clears the stale flag from cycle t + 2, because the valid strobe is
+registered before it restarts the sensor's age. Each rail's
 temperature (RAIL_TEMP) is the highest held reading of the sensors mapped to
 it that have reported since the control reset and are not stale, refreshed
 every 16 cycles. Thresholds in the thermal registers are in the same
@@ -403,20 +416,20 @@ Offset  Register      Field        Bits   Access  Reset       Description
 The interrupt status bits are set by the events below. ``o_irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 
-===  ========  ===============================================================
-Bit  Name      Set when
-===  ========  ===============================================================
-0    LOG       An event is written into an empty log
-1    LOG_OVF   An event is dropped because the log is full
-2    TIMEOUT   An event with a timeout code (4 to 11) is logged or dropped
-3    TRIP      The critical thermal trip is reached
-4    AON_RST   The control domain sees an always-on reset alone
-5    HOT       A rail temperature crosses the hot threshold
-6    PKG_WAKE  The package wakes from package sleep
-7    PKG_SLEEP The package enters package sleep (seen after the wake)
-8    CAP_SAT   The power cap reaches its lowest ceiling with power above the limit
-9    STALE     A thermal sensor becomes stale
-===  ========  ===============================================================
+===  =========  ===============================================================
+Bit  Name       Set when
+===  =========  ===============================================================
+0    LOG        An event is written into an empty log
+1    LOG_OVF    An event is dropped because the log is full
+2    TIMEOUT    An event with a timeout code (4 to 11) is logged or dropped
+3    TRIP       The critical thermal trip is reached
+4    AON_RST    The control domain sees an always-on reset alone
+5    HOT        A rail temperature crosses the hot threshold
+6    PKG_WAKE   The package wakes from package sleep
+7    PKG_SLEEP  The package enters package sleep (seen after the wake)
+8    CAP_SAT    The power cap reaches its lowest ceiling with power above the limit
+9    STALE      A thermal sensor becomes stale
+===  =========  ===============================================================
 
 The event log holds 32 entries. Each domain, the package sequence and the
 limits (capping, thermal and sensor events) hold at most one pending event,
@@ -536,38 +549,38 @@ These registers request and release device domains, retry failed exits,
 report sequencer state and set handshake timeouts and the rush-current budget.
 Bit d of DOM_ON, DOM_OFF, DOM_RETRY and DOM_FAULT belongs to domain d.
 
-======  ============  ============  =====  ======  ============  ==============================================
-Offset  Register      Field         Bits   Access  Reset         Description
-======  ============  ============  =====  ======  ============  ==============================================
-0x180   DOM_ON        ON            26:0   W1S     0x4000000     Keep domain d on (software on request)
-0x184   DOM_OFF       ON            26:0   W1C     0x4000000     Release domain d (reads as DOM_ON)
-0x188   DOM_RETRY     RETRY         26:0   W1P     0             Retry a timed-out exit step of domain d
-0x18C   DOM_FAULT     FAULT         26:0   RO      0             Domain d is faulted
-0x1A0   DOM_STATE0    STATE3..0     see    RO      0             State of domains 0 to 3
-0x1A4   DOM_STATE1    STATE7..4     below  RO      0             State of domains 4 to 7
-0x1A8   DOM_STATE2    STATE11..8           RO      0             State of domains 8 to 11
-0x1AC   DOM_STATE3    STATE15..12          RO      0             State of domains 12 to 15
-0x1B0   DOM_STATE4    STATE19..16          RO      0             State of domains 16 to 19
-0x1B4   DOM_STATE5    STATE23..20          RO      0             State of domains 20 to 23
-0x1B8   DOM_STATE6    STATE26..24          RO      0             State of domains 24 to 26
-0x1C0   TIMEOUT0      FLUSH         31:16  RW      0x0400        Flush progress timeout
-\                     QUIESCE       15:0   RW      0x0100        Quiesce acknowledge timeout
-0x1C4   TIMEOUT1      RESTORE       31:16  RW      0x0100        Restore acknowledge timeout
-\                     SAVE          15:0   RW      0x0100        Save acknowledge timeout
-0x1C8   TIMEOUT2      READY         31:16  RW      0x1000        Rail and PLL readiness timeout
-\                     SWITCH        15:0   RW      0x0100        Switch segment acknowledge timeout
-0x1CC   TIMEOUT3      PLL           31:16  RW      0x0800        PLL lock timeout
-\                     RAIL          15:0   RW      0x1000        Regulator acknowledge timeout
-0x1D0   RUSH_BUDGET   BUDGET        7:0    RW      0x10          Rush-current budget, cost units
-0x1D4   SEG_COST      DEVICE        31:24  RW      0x08          Segment cost of a device domain
-\                     UNCORE        23:16  RW      0x08          Segment cost of an uncore domain
-\                     L2            15:8   RW      0x08          Segment cost of an L2 domain
-\                     CORE          7:0    RW      0x04          Segment cost of a core domain
-0x1E0   PKG_CTRL      EN            0      RW      0             Permit package sleep
-0x1E4   PKG_STATUS    ENTRIES       31:16  RO      0             Package sleep entries, wraps
-\                     STATE         3:0    RO      0             Package sequence state
-0x1E8   PKG_RESIDENCY TICKS         31:0   RO      0             Time spent in package sleep, ticks, wraps
-======  ============  ============  =====  ======  ============  ==============================================
+======  =============  ============  =====  ======  ============  ==============================================
+Offset  Register       Field         Bits   Access  Reset         Description
+======  =============  ============  =====  ======  ============  ==============================================
+0x180   DOM_ON         ON            26:0   W1S     0x4000000     Keep domain d on (software on request)
+0x184   DOM_OFF        ON            26:0   W1C     0x4000000     Release domain d (reads as DOM_ON)
+0x188   DOM_RETRY      RETRY         26:0   W1P     0             Retry a timed-out exit step of domain d
+0x18C   DOM_FAULT      FAULT         26:0   RO      0             Domain d is faulted
+0x1A0   DOM_STATE0     STATE3..0     see    RO      0             State of domains 0 to 3
+0x1A4   DOM_STATE1     STATE7..4     below  RO      0             State of domains 4 to 7
+0x1A8   DOM_STATE2     STATE11..8           RO      0             State of domains 8 to 11
+0x1AC   DOM_STATE3     STATE15..12          RO      0             State of domains 12 to 15
+0x1B0   DOM_STATE4     STATE19..16          RO      0             State of domains 16 to 19
+0x1B4   DOM_STATE5     STATE23..20          RO      0             State of domains 20 to 23
+0x1B8   DOM_STATE6     STATE26..24          RO      0             State of domains 24 to 26
+0x1C0   TIMEOUT0       FLUSH         31:16  RW      0x0400        Flush progress timeout
+\                      QUIESCE       15:0   RW      0x0100        Quiesce acknowledge timeout
+0x1C4   TIMEOUT1       RESTORE       31:16  RW      0x0100        Restore acknowledge timeout
+\                      SAVE          15:0   RW      0x0100        Save acknowledge timeout
+0x1C8   TIMEOUT2       READY         31:16  RW      0x1000        Rail and PLL readiness timeout
+\                      SWITCH        15:0   RW      0x0100        Switch segment acknowledge timeout
+0x1CC   TIMEOUT3       PLL           31:16  RW      0x0800        PLL lock timeout
+\                      RAIL          15:0   RW      0x1000        Regulator acknowledge timeout
+0x1D0   RUSH_BUDGET    BUDGET        7:0    RW      0x10          Rush-current budget, cost units
+0x1D4   SEG_COST       DEVICE        31:24  RW      0x08          Segment cost of a device domain
+\                      UNCORE        23:16  RW      0x08          Segment cost of an uncore domain
+\                      L2            15:8   RW      0x08          Segment cost of an L2 domain
+\                      CORE          7:0    RW      0x04          Segment cost of a core domain
+0x1E0   PKG_CTRL       EN            0      RW      0             Permit package sleep
+0x1E4   PKG_STATUS     ENTRIES       31:16  RO      0             Package sleep entries, wraps
+\                      STATE         3:0    RO      0             Package sequence state
+0x1E8   PKG_RESIDENCY  TICKS         31:0   RO      0             Time spent in package sleep, ticks, wraps
+======  =============  ============  =====  ======  ============  ==============================================
 
 The reset value of DOM_ON has only the I/O domain bit set. Timeouts count in
 units of 16 control cycles, and a value of 0 disables the timeout. PKG_STATUS.ENTRIES

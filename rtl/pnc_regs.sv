@@ -20,10 +20,10 @@ module pnc_regs
     input  logic                  i_pwrite,
     /* verilator lint_off UNUSEDSIGNAL */  // byte offset and PPROT[2:1] are ignored
     input  logic [APB_ADDR_W-1:0] i_paddr,
-    input  logic [APB_DATA_W-1:0] i_pwdata,
-    input  logic [           3:0] i_pstrb,
     input  logic [           2:0] i_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
     output logic [APB_DATA_W-1:0] o_prdata,
     output logic                  o_pready,
     output logic                  o_pslverr,
@@ -55,16 +55,45 @@ module pnc_regs
   localparam int N_LEAK_LANE = LEAK_W / 8;
 
   // ===========================================================================
+  // Request register
+  // ===========================================================================
+  // The address, direction, protection and strobes are registered in every
+  // cycle. From the access phase on they hold the values of the setup phase,
+  // so no address decode starts at a pin. PWDATA is used at the pins in the
+  // access phase, because it only passes the byte mask on its way to a
+  // register.
+  logic              req_r;
+  logic [ADDR_W-1:2] addr_r;
+  logic              write_r;
+  logic              priv_r;
+  logic [       3:0] strb_r;
+  logic              pready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_r   <= 1'b0;
+      addr_r  <= '0;
+      write_r <= 1'b0;
+      priv_r  <= 1'b0;
+      strb_r  <= '0;
+    end else begin
+      req_r   <= i_psel && !pready;
+      addr_r  <= i_paddr[ADDR_W-1:2];
+      write_r <= i_pwrite;
+      priv_r  <= i_pprot[0];
+      strb_r  <= i_pstrb;
+    end
+  end
+
+  // ===========================================================================
   // Transfer acceptance
   // ===========================================================================
-  // A transfer is accepted in its first cycle with PSEL high once the slave is
-  // ready and not held, normally its setup phase. Its response flops are
-  // loaded at the end of that cycle, or one cycle later for a RAM read. An
-  // estimation read of the leakage table holds off an access of its window.
+  // A transfer is accepted in its first cycle with the request register set
+  // once the slave is ready and not held, normally its access phase. It is
+  // answered in that cycle, or one cycle later for a RAM read. An estimation
+  // read of the leakage table holds off an access of its window. No transfer
+  // is accepted or answered in a cycle with the reset asserted.
   logic              clear_done_r;
-  logic              pready_r;
-  logic              pslverr_r;
-  logic [DATA_W-1:0] prdata_r;
   logic              slow_r;
   logic              slow_log_r;
   logic              ready;
@@ -84,19 +113,19 @@ module pnc_regs
   logic [DATA_W-1:0] wbits;
   logic [DATA_W-1:0] merged;
 
-  assign ready    = i_init_done && clear_done_r && !i_apb_hold;
-  assign busy     = pready_r || slow_r || (is_leak && i_leak_rd_en);
-  assign accept   = i_psel && ready && !busy;
-  assign addr     = {i_paddr[ADDR_W-1:2], 2'b00};
+  assign ready    = i_rst_n && i_init_done && clear_done_r && !i_apb_hold;
+  assign busy     = slow_r || (is_leak && i_leak_rd_en);
+  assign accept   = req_r && ready && !busy;
+  assign addr     = {addr_r, 2'b00};
 
-  assign error    = !i_pprot[0] || !hit || (i_pwrite && !writable);
-  assign wr_en    = accept && i_pwrite && !error;
-  assign rd_en    = accept && !i_pwrite && !error;
+  assign error    = !priv_r || !hit || (write_r && !writable);
+  assign wr_en    = accept && write_r && !error;
+  assign rd_en    = accept && !write_r && !error;
   assign log_read = rd_en && is_log;
 
   always_comb begin
     for (int b = 0; b < DATA_W / 8; b++) begin
-      wmask[8*b+:8] = {8{i_pstrb[b]}};
+      wmask[8*b+:8] = {8{strb_r[b]}};
     end
   end
 
@@ -151,7 +180,7 @@ module pnc_regs
       .i_addr  (addr),
       .i_merged(merged),
       .i_wbits (wbits),
-      .i_strb0 (i_pstrb[0]),
+      .i_strb0 (strb_r[0]),
       .i_hw    (i_hw),
       .o_cfg   (cfg_r)
   );
@@ -242,7 +271,7 @@ module pnc_regs
   logic                        leak_read_r;
 
   assign leak_go = accept && !error && is_leak;
-  assign leak_we = !clear_done_r || (leak_go && i_pwrite);
+  assign leak_we = !clear_done_r || (leak_go && write_r);
 
   always_comb begin
     if (!clear_done_r) begin
@@ -255,7 +284,7 @@ module pnc_regs
   end
 
   for (genvar l = 0; l < N_LEAK_LANE; l++) begin : g_leak
-    assign leak_en[l] = !clear_done_r || i_leak_rd_en || (leak_go && (!i_pwrite || i_pstrb[l]));
+    assign leak_en[l] = !clear_done_r || i_leak_rd_en || (leak_go && (!write_r || strb_r[l]));
     assign leak_wdata[l] = clear_done_r ? i_pwdata[8*l+:8] : 8'h00;
 
     pnc_ram_sp #(
@@ -295,35 +324,38 @@ module pnc_regs
   // ===========================================================================
   // APB response
   // ===========================================================================
-  // Register accesses and error responses have no wait state
-  logic fast_done;
+  // The response is decoded in the accept cycle, so register accesses and
+  // error responses have no wait state. A RAM read answers from the RAM or
+  // log output one cycle later.
+  logic slow_start;
+  logic slow_done;
 
-  assign fast_done = accept && !log_read && (error || !is_leak);
+  assign slow_start = log_read || (leak_go && !write_r);
+  assign slow_done  = i_rst_n && slow_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pready_r   <= 1'b0;
-      pslverr_r  <= 1'b0;
-      prdata_r   <= '0;
       slow_r     <= 1'b0;
       slow_log_r <= 1'b0;
     end else begin
-      pready_r   <= fast_done || (leak_go && i_pwrite) || slow_r;
-      pslverr_r  <= accept && error;
-      slow_r     <= log_read || (leak_go && !i_pwrite);
+      slow_r     <= slow_start;
       slow_log_r <= log_read;
-
-      if (slow_r) begin
-        prdata_r <= slow_log_r ? log_word : DATA_W'(leak_rdata);
-      end else if (accept) begin
-        prdata_r <= rd_en ? rd_word : '0;
-      end
     end
   end
 
-  assign o_pready  = pready_r;
-  assign o_pslverr = pslverr_r;
-  assign o_prdata  = prdata_r;
+  always_comb begin
+    if (slow_done) begin
+      o_prdata = slow_log_r ? log_word : DATA_W'(leak_rdata);
+    end else if (rd_en) begin
+      o_prdata = rd_word;
+    end else begin
+      o_prdata = '0;
+    end
+  end
+
+  assign pready    = (accept && !slow_start) || slow_done;
+  assign o_pready  = pready;
+  assign o_pslverr = accept && error;
 
   // ===========================================================================
   // Interrupts
@@ -372,24 +404,22 @@ module pnc_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
 
   a_pready_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done && !$past(
       i_init_done
-  ) && !$past(
-      i_init_done, 2
   ) |-> !o_pready);
 
   a_pready_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !clear_done_r |-> !o_pready);
 
   a_log_one_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_read |=> !o_pready ##1 o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_read |-> !o_pready ##1 o_pready);
 
   a_leak_read_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    leak_go && !i_pwrite |=> !o_pready ##1 o_pready);
+    leak_go && !write_r |-> !o_pready ##1 o_pready);
 
   a_leak_write_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) leak_go && i_pwrite |=> o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leak_go && write_r |-> o_pready);
 
   a_leak_priority :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_leak_rd_en |-> !leak_go);
@@ -400,13 +430,13 @@ module pnc_regs
 
   a_leak_deferred :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && is_leak && i_leak_rd_en |-> !accept);
+    req_r && is_leak && i_leak_rd_en |-> !accept);
 
   a_hold_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_hold |-> !accept);
 
   a_hold_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_hold && !slow_r |=> !o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_hold && !slow_r |-> !o_pready);
 
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(

@@ -6,7 +6,20 @@ map in the interface specification, drives the configuration of all units
 straight from those registers, and contains the event log and the interrupt
 controller. It also holds the leakage table RAM, which firmware writes through
 the register window and the power estimation unit reads through a read port
-of its own. The event log storage is split into ``pnc_regs_log``.
+of its own. The register map is held in the package ``pnc_regs_pkg``, and
+the unit is split into the modules below.
+
+=================== ==========================================================
+Module              Contents
+=================== ==========================================================
+``pnc_regs``        Request register, acceptance, APB response, leakage table
+                    RAM, PKG_ENERGY_HI snapshot, PKG_STATUS.ENTRIES, interrupts
+``pnc_regs_rd``     Read decode of every register and status word
+``pnc_regs_cfg``    Configuration registers, their reset values, writes and
+                    hardware updates
+``pnc_regs_log``    Event log storage and arbitration
+=================== ==========================================================
+
 
 Ports
 -----
@@ -48,17 +61,25 @@ build without those units ``pnc_top`` ties them low.
 Transfer timing
 ---------------
 
-A transfer is accepted in the first cycle in which PSEL is high, the slave is
-ready and no earlier transfer is still waiting for its response. In normal
-operation this is the setup phase. The slave is ready once its own RAM clearing
-has ended and ``i_init_done`` is high. Everything the transfer does is decided
-in the accept cycle (t) from the address, PWRITE, PWDATA, PSTRB and PPROT of
-that cycle, so the master must hold them through the access phase as APB4
-requires. No transfer is accepted in a cycle in which ``i_init_done`` is low
-or ``i_apb_hold`` is high, whenever that is, while a transfer accepted earlier
-completes. A transfer to the leakage table window (0xC00 to 0xFFC) is also not
-accepted in a cycle in which ``i_leak_rd_en`` is high. The table below gives
-the cycle of each effect.
+The address, PWRITE, PPROT[0] and PSTRB are registered at the end of every
+cycle, together with a request flag that is set when PSEL is high and
+PREADY is low. In the access phase the request register therefore holds the
+values of the setup phase, and every decode, register write and RAM access
+starts from it. PWDATA is taken from the pins in the accept cycle, where it
+only passes the byte-lane mask.
+
+A transfer is accepted in the first cycle in which the request flag is set,
+the slave is ready and no RAM read of an earlier transfer is still waiting
+for its response. In normal operation this is the access phase, the cycle
+after the setup phase. The slave is ready once its own RAM clearing has
+ended, ``i_init_done`` is high and ``i_rst_n`` is high. The master must hold
+the address, PWRITE, PWDATA, PSTRB and PPROT from the setup phase through the
+access phase as APB4 requires. No transfer is accepted in a cycle in which
+``i_init_done`` is low or ``i_apb_hold`` is high, whenever that is, while a
+RAM read accepted earlier completes. A transfer to the leakage table window
+(0xC00 to 0xFFC) is also not accepted in a cycle in which ``i_leak_rd_en``
+is high. The table below gives the cycle of each effect, where t is the
+accept cycle.
 
 ========================================================= ============
 Effect                                                    Cycle
@@ -66,18 +87,21 @@ Effect                                                    Cycle
 Register written, PSLVERR decided, log entry removed      end of t
 New register value on ``o_cfg``                           t + 1
 DOM_RETRY pulse on ``o_cfg.retry``                        t + 1 only
-PREADY high for a register access or an error response    t + 1
-PREADY high for a read of LOG_DATA or of the leakage RAM  t + 2
+PREADY high for a register access or an error response    t
+PREADY high for a read of LOG_DATA or of the leakage RAM  t + 1
 ========================================================= ============
 
-PREADY, PSLVERR and PRDATA are flops and PREADY is high for exactly one cycle
-per transfer. Because acceptance is a single-cycle decision, a transfer posted
-while acceptance is blocked simply waits. It is accepted in the first cycle in
-which every condition above holds and then follows the table from that cycle. A register read returns the value the register held in cycle t,
+PREADY, PSLVERR and PRDATA are decoded from flops in the cycle of the
+response, and no input pin reaches them through logic. PREADY is high for
+exactly one cycle per transfer, and PSLVERR and PRDATA are 0 in every other
+cycle. Because acceptance is a single-cycle decision, a transfer posted
+while acceptance is blocked simply waits. It is accepted in the first cycle
+in which every condition above holds and then follows the table from that
+cycle. A register read returns the value the register held in cycle t,
 before any update at the end of that cycle. PRDATA is 0 with PSLVERR and on
-writes. A new setup phase in the cycle after a transfer completes is accepted
-at once, so n back-to-back register transfers take 2n cycles and each RAM read
-adds one.
+writes. A setup phase in the cycle after a transfer completes is followed by
+its access phase, in which it is accepted at once, so n back-to-back register
+transfers take 2n cycles and each RAM read adds one.
 
 An error response is decided in the accept cycle and has no wait state, also
 in the two RAM windows. A transfer with an error changes no register, removes
@@ -89,13 +113,13 @@ Hold
 The package sleep sequence raises ``i_apb_hold`` before it stops the control
 clock and lowers it once the clock runs again. Let h be the first cycle with
 the hold high. A transfer accepted in cycle h - 1 still completes, with PREADY
-in cycle h for a register access or an error and in cycle h + 1 for a LOG_DATA
-or leakage table read. No transfer is accepted from cycle h on, so PREADY is
-low from cycle h + 2 until one cycle after the first accept that follows the
-fall of the hold. A transfer posted while the hold is high is accepted in the
+in cycle h - 1 for a register access or an error and in cycle h for a
+LOG_DATA or leakage table read. No transfer is accepted from cycle h on, so
+PREADY is low from cycle h + 1 until the first accept that follows the fall
+of the hold. A transfer posted while the hold is high is accepted in the
 first cycle with the hold low, and a write held this way changes nothing
 until then. The package sleep sequence must therefore keep the clock running
-for at least two cycles after it raises the hold.
+for at least one cycle after it raises the hold.
 
 Reset
 -----
@@ -108,18 +132,19 @@ follow their units.
 
 Cycle 0 is the first cycle with ``i_rst_n`` high. In cycles 0 to 255 the unit
 writes 0 into the 256 leakage table entries and accepts no transfer. An
-estimation read in these cycles returns 0. A
-transfer is accepted from cycle 256 on, in the first cycle in which
-``i_init_done`` is also high. A register read whose setup phase is in cycle 0
-therefore completes in cycle 257 with 256 wait states when ``i_init_done`` is
-already high.
+estimation read in these cycles returns 0. The request flag is clear in
+cycle 0. A transfer is accepted from cycle 256 on, in the first cycle in
+which ``i_init_done`` is also high. A register read whose setup phase is in
+cycle 0 therefore completes in cycle 256 with 255 wait states when
+``i_init_done`` is already high.
 
-A transfer in progress when the reset is sampled ends in one of two ways. If
-its PREADY is already high in that cycle, the transfer completes and the reset
-then discards its write. Otherwise its response is lost, the master keeps the
-access phase with PREADY low, and the slave accepts the transfer again once it
-is ready after the reset, so it is carried out on the reset state (a LOG_DATA
-read then returns 0).
+No transfer is accepted and no response is given in a cycle with ``i_rst_n``
+low, so PREADY, PSLVERR and PRDATA are 0 from the first cycle of a reset. A
+transfer in progress when the reset asserts loses its response, or the RAM
+read it waits for, and is never partly carried out. The master keeps the
+access phase with PREADY low, and the slave accepts the transfer again once
+it is ready after the reset, so it is carried out on the reset state (a
+LOG_DATA read then returns 0).
 
 Event log
 ---------
@@ -233,8 +258,8 @@ Leakage table RAM
 The table is held in two single-port RAMs of 256 x 8 bits (``pnc_ram_sp``),
 one for each byte lane of the 16-bit entry, so a write enables only the lanes
 whose PSTRB bit is set and needs no read-modify-write. The entry index is the
-word offset from 0xC00. An APB read is issued in the accept cycle and its data
-is registered in the following cycle, which is the wait state.
+word offset from 0xC00. An APB read is issued in the accept cycle, and the RAM output is returned on
+PRDATA in the following cycle, which is the wait state.
 
 The RAM port has three users, in this order of priority: the post-reset
 clearing, the estimation read port and the APB. An estimation read with
@@ -253,12 +278,12 @@ Assertions
 The unit checks the properties below when simulated with assertions on.
 
 * PREADY is a one-cycle pulse and is high only in an access phase.
-* PREADY is low while RAM clearing runs and when ``i_init_done`` was low in
-  the two previous cycles.
+* PREADY is low while RAM clearing runs and when ``i_init_done`` is low in
+  its own cycle and in the cycle before.
 * PSLVERR is high only with PREADY, and a RAM read has exactly one wait state
-  after it is accepted. A leakage table write completes in the next cycle.
+  after it is accepted. A leakage table write completes in its accept cycle.
 * No transfer is accepted while ``i_apb_hold`` is high, and PREADY is low in
-  the cycle after a held cycle with no RAM read in flight.
+  a held cycle with no RAM read in flight.
 * An estimation read owns the RAM port: it writes nothing, reads the entry it
   names, and no APB access of the window is accepted or issued beside it.
 * ``o_irq`` equals the OR of IRQ_STATUS and IRQ_ENABLE of the previous cycle,

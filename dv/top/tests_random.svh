@@ -117,7 +117,9 @@ end
 // Firmware writes
 // =============================================================================
 // Firmware writes that steer a decision are kept with the cycle from which
-// they drive the block (the PREADY cycle of the write). A write that lands
+// they drive the block, the cycle after the PREADY of the write, because
+// the register file writes at the end of its accept cycle, which is the
+// PREADY cycle of a register write. A write that lands
 // within two cycles of the cycle in which an event samples the register
 // leaves both the old and the new value possible, and the check accepts the
 // outcome of either.
@@ -172,7 +174,7 @@ initial dh_clear();
 
 task automatic dh_push(input int r, input logic [31:0] v);
   if (dh_n[r] < DH_N) begin
-    dh_cyc[r][dh_n[r]] = cyc;
+    dh_cyc[r][dh_n[r]] = cyc + 1;
     dh_val[r][dh_n[r]] = v;
     dh_n[r]++;
   end
@@ -214,7 +216,7 @@ always @(posedge clk_free) begin
       R_BE_RESTORE + 16: sh_l2.t_restore = w[15:0];
       R_BE_COMMIT:
       if (w[0] && be_n < DH_N) begin
-        be_cyc[be_n]  = cyc;
+        be_cyc[be_n]  = cyc + 1;
         be_core[be_n] = sh_core;
         be_l2[be_n]   = sh_l2;
         be_n++;
@@ -222,7 +224,7 @@ always @(posedge clk_free) begin
       R_TIMER_ARM:
       for (int c = 0; c < N_CORE; c++) begin
         if (w[c]) begin
-          tm_arm_cyc[c] = cyc;
+          tm_arm_cyc[c] = cyc + 1;
           tm_arm_dl[c]  = tm_dl[c];
         end
       end

@@ -134,6 +134,7 @@ module tb_regs;
   logic                    m_sleep_set;
   logic [      31:0]       m_energy_high;
   logic                    m_taken;
+  logic                    m_req;
 
   always_comb begin
     hw.timer_fired  = hw_fire;
@@ -591,6 +592,7 @@ module tb_regs;
 
     // Package sleep entries: rising edges of the PKG_SLEEP interrupt cause
     if (!rst_n) begin
+      m_req       = 1'b0;
       m_entries   = 0;
       m_sleep_set = 1'b0;
     end else begin
@@ -613,13 +615,14 @@ module tb_regs;
       chk(irq == m_irq, $sformatf(
           "o_irq expected %b seen %b (status %h enable %h)", m_irq, irq, m_status, m_enable));
 
-      // Register side events, accepted in the first cycle with PSEL high and
-      // the hold low
+      // Register side events, accepted in the first cycle with the request
+      // register set (PSEL high in the cycle before without PREADY) and the
+      // hold low, normally the access phase
       wmask = strb_mask(pstrb);
-      acc   = psel && !m_taken && !apb_hold && pprot[0];
+      acc   = m_req && !m_taken && !apb_hold && pprot[0];
       if (pready) begin
         m_taken = 1'b0;
-      end else if (psel && !apb_hold) begin
+      end else if (m_req && !apb_hold) begin
         m_taken = 1'b1;
       end
       if (acc && !pwrite && paddr[11:2] == 10'(12'h608 >> 2)) m_energy_high = s_energy[63:32];
@@ -667,13 +670,16 @@ module tb_regs;
       m_status = (m_status & ~w1c) | set;
       if (en_wr) m_enable = (m_enable & ~10'(wmask)) | 10'(pwdata & wmask);
     end
+    m_req = rst_n && psel && !pready;
   end
 
   // ===========================================================================
   // APB master
   // ===========================================================================
-  // Hooks applied in the setup cycle of the next transfer
+  // Hooks applied for one cycle in the access phase of the next transfer,
+  // which is its accept cycle when nothing holds it
   logic        hook_en;
+  logic        hook_live;
   logic [15:0] hook_fire;
   logic        hook_committed;
   logic [ 4:0] hook_dev_wake;
@@ -693,13 +699,6 @@ module tb_regs;
     pwdata  = wd;
     pstrb   = write ? strb : 4'h0;
     pprot   = prot;
-    if (hook_en) begin
-      hw_fire      = hook_fire;
-      hw_committed = hook_committed;
-      hw_dev_wake  = hook_dev_wake;
-      irq_set      = hook_irq_set;
-      if (hook_src >= 0) src_pend[hook_src] = src_pend[hook_src] + 1;
-    end
     if (hook_rst_setup > 0) begin
       rst_n          = 1'b0;
       rst_hold       = hook_rst_setup;
@@ -710,12 +709,14 @@ module tb_regs;
     #1;
     penable = 1'b1;
     if (hook_en) begin
-      hw_fire      = '0;
-      hw_committed = 1'b0;
-      hw_dev_wake  = '0;
-      irq_set      = '0;
-      hook_en      = 1'b0;
-      hook_src     = -1;
+      hw_fire      = hook_fire;
+      hw_committed = hook_committed;
+      hw_dev_wake  = hook_dev_wake;
+      irq_set      = hook_irq_set;
+      if (hook_src >= 0) src_pend[hook_src] = src_pend[hook_src] + 1;
+      hook_en   = 1'b0;
+      hook_src  = -1;
+      hook_live = 1'b1;
     end
     if (hook_rst_access > 0) begin
       rst_n           = 1'b0;
@@ -736,6 +737,17 @@ module tb_regs;
     psel    = 1'b0;
     penable = 1'b0;
   endtask
+
+  always @(posedge clk) begin
+    if (hook_live) begin
+      #1;
+      hw_fire      = '0;
+      hw_committed = 1'b0;
+      hw_dev_wake  = '0;
+      irq_set      = '0;
+      hook_live    = 1'b0;
+    end
+  end
 
   task automatic idle(input int n);
     repeat (n) begin
@@ -850,10 +862,11 @@ module tb_regs;
     idle(3);
     rst_n = 1'b1;
     apb_xfer(1'b0, R_ID, 32'h0, 4'h0, 3'b001, r, e, w);
-    chk(w == CLEAR_CYCLES && r == 32'h504E_0100 && !e, $sformatf(
-        "first access after reset: waits %0d expected %0d, data %h err %b", w, CLEAR_CYCLES, r, e));
+    chk(w == CLEAR_CYCLES - 1 && r == 32'h504E_0100 && !e, $sformatf(
+        "first access after reset: waits %0d expected %0d, data %h err %b", w, CLEAR_CYCLES - 1, r,
+        e));
 
-    // Init done late: accepted in the cycle init done rises
+    // Init done late: accepted and answered in the cycle init done rises
     reset_dut(3);
     fork
       apb_xfer(1'b1, 12'h108, 32'h1234_5678, 4'hF, 3'b001, r, e, w);
@@ -863,7 +876,7 @@ module tb_regs;
         init_done = 1'b1;
       end
     join
-    chk(w == 300 && !e, $sformatf("access held by init done: waits %0d expected 300, err %b", w, e
+    chk(w == 299 && !e, $sformatf("access held by init done: waits %0d expected 299, err %b", w, e
         ));
     idle(1);
     chk(cfg.fixed_delay == 16'h5678 && cfg.uncore_delay == 16'h1234, $sformatf(
@@ -1121,6 +1134,8 @@ module tb_regs;
         @(negedge clk);
         chk(cfg.retry == '0, "retry low in the setup cycle");
         @(negedge clk);
+        chk(cfg.retry == '0, "retry low in the accept cycle");
+        @(negedge clk);
         seen_access = cfg.retry;
         @(negedge clk);
         seen_after = cfg.retry;
@@ -1165,6 +1180,8 @@ module tb_regs;
     fork
       apb_xfer(1'b1, R_TIMER_ARM, 32'h0000_0002, 4'hF, 3'b001, r, e, w);
       begin
+        // Accept cycle, then the two cycles after it
+        @(negedge clk);
         @(negedge clk);
         arm_seen[0] = cfg.timer_arm;
         @(negedge clk);
@@ -1472,7 +1489,8 @@ module tb_regs;
   // ===========================================================================
   // Estimation controls: EST_CTRL.CLEAR and ENERGY_SEL
   // ===========================================================================
-  // Samples a cfg pulse in the setup cycle of a write and the two cycles after
+  // Samples a cfg pulse in the setup cycle of a write, its accept cycle (the
+  // access phase) and the cycle after
   task automatic write_watch(input logic [11:0] a, input logic [31:0] d, input logic [3:0] strb,
                              input int which, output logic [2:0] seen);
     logic [31:0] r;
@@ -1497,7 +1515,7 @@ module tb_regs;
 
     // CLEAR gives one pulse in the cycle after the accept, WINDOW is written
     write_watch(12'h600, 32'h0000_0103, 4'hF, 0, seen);
-    chk(seen == 3'b010, $sformatf("EST_CTRL.CLEAR pulse: seen %b expected 010", seen));
+    chk(seen == 3'b100, $sformatf("EST_CTRL.CLEAR pulse: seen %b expected 100", seen));
     chk(cfg.window_log2 == 4'd3, $sformatf("EST_CTRL.WINDOW with CLEAR: %h", cfg.window_log2));
     rd_chk(12'h600, 32'h0000_0003, "EST_CTRL reads CLEAR as 0");
     write_watch(12'h600, 32'h0000_0006, 4'hF, 0, seen);
@@ -1510,7 +1528,7 @@ module tb_regs;
 
     // ENERGY_SEL: DOM written, one write pulse, VALID follows the unit
     write_watch(12'h610, 32'h8000_0013, 4'hF, 1, seen);
-    chk(seen == 3'b010, $sformatf("ENERGY_SEL write pulse: seen %b expected 010", seen));
+    chk(seen == 3'b100, $sformatf("ENERGY_SEL write pulse: seen %b expected 100", seen));
     chk(cfg.energy_sel == 5'h13, $sformatf("ENERGY_SEL.DOM in o_cfg: %h", cfg.energy_sel));
     rd_chk(12'h610, 32'h0000_0013, "ENERGY_SEL with VALID low");
     s_snap_valid = 1'b1;
@@ -1522,7 +1540,7 @@ module tb_regs;
     chk(seen == 3'b000 && cfg.energy_sel == 5'h13, $sformatf(
         "ENERGY_SEL write without lane 0: pulse %b DOM %h", seen, cfg.energy_sel));
     write_watch(12'h610, 32'h0000_0000, 4'b0001, 1, seen);
-    chk(seen == 3'b010 && cfg.energy_sel == 5'h00, $sformatf(
+    chk(seen == 3'b100 && cfg.energy_sel == 5'h00, $sformatf(
         "ENERGY_SEL write of lane 0: pulse %b DOM %h", seen, cfg.energy_sel));
     s_snap_valid = 1'b0;
     check_image("estimation controls");
@@ -1549,6 +1567,7 @@ module tb_regs;
     fork
       apb_xfer(1'b0, 12'h608, 32'h0, 4'h0, 3'b001, r, e, w);
       begin
+        @(posedge clk);
         @(posedge clk);
         #1 s_energy = 64'h0000_000A_0000_0000;
       end
@@ -1630,10 +1649,11 @@ module tb_regs;
     int          n;
     logic [15:0] delay_mid;
 
-    // Held from its setup cycle: accepted in the first cycle with the hold low
+    // Held from its setup cycle: accepted and answered in the first cycle with
+    // the hold low
     for (int k = 1; k <= 4; k++) begin
       xfer_held(1'b1, 12'h108, 32'h0100_0000 * k + 32'h33, k, r, w, seen);
-      chk(w == k && seen == 0, $sformatf(
+      chk(w == k - 1 && seen == 0, $sformatf(
           "write held %0d cycles: waits %0d, PREADY seen %0d times while held", k, w, seen));
       rd_chk(12'h108, 32'h0100_0000 * k + 32'h33, "write carried out after the hold");
     end
@@ -1648,19 +1668,21 @@ module tb_regs;
         apb_hold  = 1'b0;
       end
     join
-    chk(delay_mid == 16'h0033 && cfg.fixed_delay == 16'h0066 && w == 6, $sformatf(
+    chk(delay_mid == 16'h0033 && cfg.fixed_delay == 16'h0066 && w == 5, $sformatf(
         "held write: POLICY_DELAY low half %h while held, %h after, waits %0d",
         delay_mid,
         cfg.fixed_delay,
         w
         ));
 
-    // Hold rising in the access phase: the accepted transfer completes
+    // Hold rising in the cycle after the accept (the access phase): the
+    // accepted transfer completes
     for (int k = 0; k < 3; k++) begin
       fork
         apb_xfer(1'b0, (k == 0) ? 12'h108 : (k == 1) ? R_LOG_DATA : R_LEAK + 12'h040, 32'h0, 4'h0,
                  3'b001, r, e, w);
         begin
+          @(posedge clk);
           @(posedge clk);
           #1 apb_hold = 1'b1;
         end
@@ -1679,7 +1701,7 @@ module tb_regs;
           apb_hold = 1'b0;
         end
       join
-      chk(!e && w == n && r == 32'h504E_0100, $sformatf(
+      chk(!e && w == n - 1 && r == 32'h504E_0100, $sformatf(
           "read posted under hold %0d cycles: waits %0d data %h", n, w, r));
     end
 
@@ -1695,7 +1717,7 @@ module tb_regs;
         apb_hold = 1'b0;
       end
     join
-    chk(r[31] && r == exp_log_word && w == 6, $sformatf(
+    chk(r[31] && r == exp_log_word && w == 5, $sformatf(
         "held log read: %h expected %h waits %0d", r, exp_log_word, w));
 
     // Back-to-back writes under a hold that toggles every cycle
@@ -1741,13 +1763,16 @@ module tb_regs;
   endtask
 
   // An APB access of the leakage window with estimation reads in the n cycles
-  // from its setup cycle
+  // from its access phase, where it would be accepted
   task automatic leak_meet(input logic write, input int entry, input logic [15:0] d,
                            input int est_entry, input int n, output logic [31:0] r, output int w);
     logic e;
     fork
       apb_xfer(write, R_LEAK + 12'(4 * entry), {16'hFFFF, d}, 4'hF, 3'b001, r, e, w);
-      est_burst(est_entry, n, 1);
+      begin
+        @(posedge clk);
+        #1 est_burst(est_entry, n, 1);
+      end
     join
     chk(!e, "leakage access meeting an estimation read: PSLVERR");
   endtask
@@ -1807,6 +1832,7 @@ module tb_regs;
     fork
       apb_xfer(1'b0, R_LEAK + 12'h100, 32'h0, 4'h0, 3'b001, r, e_unused, w);
       begin
+        @(posedge clk);
         @(posedge clk);
         #1 est_burst(70, 2, 1);
       end
@@ -1893,8 +1919,8 @@ module tb_regs;
     // clearing, on reset state
     hook_rst_setup = 3;
     apb_xfer(1'b1, 12'h108, 32'h0909_0707, 4'hF, 3'b001, r, e, w);
-    chk(w == 2 + CLEAR_CYCLES && !e, $sformatf(
-        "write with reset in setup: waits %0d expected %0d", w, 2 + CLEAR_CYCLES));
+    chk(w == 1 + CLEAR_CYCLES && !e, $sformatf(
+        "write with reset in setup: waits %0d expected %0d", w, 1 + CLEAR_CYCLES));
     idle(1);
     image_reset();
     exp_img[12'h108>>2] = 32'h0909_0707;
@@ -1904,25 +1930,34 @@ module tb_regs;
     rd_chk(R_TIMER_ARM, 32'h0, "TIMER_ARM reset");
     test_leak_reset();
 
-    // Reset in the wait state of a log read: the read is repeated on the
-    // empty log after clearing
+    // Reset in the wait state of a log read, the cycle after its accept: the
+    // read is repeated on the empty log after clearing
     model_reset();
     model_on    = 1'b1;
     src_pend[7] = 2;
     idle(4);
-    model_on        = 1'b0;
-    hook_rst_access = 3;
-    apb_xfer(1'b0, R_LOG_DATA, 32'h0, 4'h0, 3'b001, r, e, w);
+    model_on = 1'b0;
+    fork
+      apb_xfer(1'b0, R_LOG_DATA, 32'h0, 4'h0, 3'b001, r, e, w);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        #1;
+        rst_n    = 1'b0;
+        rst_hold = 3;
+      end
+    join
     chk(r == 32'h0 && !e && w == 2 + CLEAR_CYCLES + 2, $sformatf(
         "log read with reset in wait: data %h waits %0d expected %0d", r, w, 2 + CLEAR_CYCLES + 2));
 
-    // Reset in the access cycle of a completing write: the transfer ends and
-    // the reset discards the write
+    // Reset in the access cycle of a write: no response while the reset is
+    // low, and the write is carried out on reset state after clearing
     hook_rst_access = 3;
     apb_xfer(1'b1, 12'h108, 32'h5555_AAAA, 4'hF, 3'b001, r, e, w);
-    chk(w == 0 && !e, $sformatf("write completing as reset asserts: waits %0d", w));
-    idle(CLEAR_CYCLES + 4);
-    rd_chk(12'h108, 32'h0080_0040, "write discarded by reset in its access cycle");
+    chk(w == 2 + CLEAR_CYCLES && !e, $sformatf(
+        "write with reset in its access cycle: waits %0d expected %0d", w, 2 + CLEAR_CYCLES));
+    rd_chk(12'h108, 32'h5555_AAAA, "write carried out after a reset in its access cycle");
+    wr(12'h108, 32'h0080_0040);
     image_reset();
     model_reset();
     model_on = 1'b1;
@@ -1956,6 +1991,7 @@ module tb_regs;
     rst_hold        = 0;
     model_on        = 1'b0;
     hook_en         = 1'b0;
+    hook_live       = 1'b0;
     hook_src        = -1;
     hook_rst_setup  = 0;
     hook_rst_access = 0;
