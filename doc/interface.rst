@@ -6,8 +6,11 @@ Panacade-PMU Interface Specification
 
 Panacade-PMU is seen by the SoC through the ports of ``pnc_top`` and by
 firmware through a 4 KB register window on an APB4 slave. Every output to the
-SoC comes from a flop, every asynchronous input passes a two-flop synchronizer,
-and every request to the SoC is a four-phase handshake. The behaviour of each
+SoC comes from a flop, apart from the APB response, which is decoded from
+flops in its own cycle. Every asynchronous input passes a two-flop
+synchronizer, every synchronous input is registered before it reaches a
+counter, an adder or a wide decode, and every request to the SoC is a
+four-phase handshake. The behaviour of each
 unit behind the registers is given in its own section of the functional
 specification.
 
@@ -92,6 +95,11 @@ The slave follows the AMBA APB4 protocol with these properties:
   A transfer started in that time is held in its access phase and is carried
   out once clearing ends. No transfer is accepted while the control logic is
   in reset.
+* PADDR, PWRITE, PPROT and PSTRB are registered in the setup phase and
+  PWDATA is used in the access phase, so all five must be valid from the
+  setup phase, as APB4 requires. ``o_pready``, ``o_pslverr`` and
+  ``o_prdata`` are decoded in the access phase from flops and from no input
+  pin, and are 0 outside a response.
 * Writes, register reads and error responses complete with no wait state.
   Reads of the event log data register and of the leakage table window take
   one wait state. An access of the leakage table window waits one more cycle
@@ -176,7 +184,10 @@ i_dom_activity   27 x 4  in   i_clk  -      One-cycle pulse per event, by class
 Each cycle in which ``i_dom_activity[d][c]`` is high counts one event of class
 c in domain d. Every event is counted, at any rate up to one per cycle on
 every input, from the first cycle after a control reset. The energy of an
-event is the ACT_WEIGHT of its domain's kind and class.
+event is the ACT_WEIGHT of its domain's kind and class. The pins are
+registered at the block boundary, so an event at the pins in cycle t reaches
+the estimate and the current throttle in cycle t + 1, and the functional
+specification counts it there.
 
 L2 caches
 ---------
@@ -288,8 +299,10 @@ i_sensor_valid   16       in   i_clk  -      Reading valid in this cycle
 ===============  =======  ===  =====  =====  ==================================
 
 A reading is used only in a cycle in which its valid is high, and it is held
-until the next one. A sensor with no valid reading for SENSOR_CTRL.STALE
-ticks is stale (SENSOR_STATUS) until its next valid reading. Each rail's
+from the next cycle until the next valid reading. A sensor with no valid
+reading for SENSOR_CTRL.STALE ticks is stale (SENSOR_STATUS). A valid reading
+in cycle t clears the stale flag from cycle t + 2, because the valid strobe is
+registered before it restarts the sensor's age. Each rail's
 temperature (RAIL_TEMP) is the highest held reading of the sensors mapped to
 it that have reported since the control reset and are not stale, refreshed
 every 16 cycles. Thresholds in the thermal registers are in the same

@@ -89,14 +89,13 @@ module pnc_top
   logic                                      aon_reset;
   logic       [     N_CORE-1:0]              timer_fire;
 
-  // The estimation, capping and thermal fields of cfg, the datapath client
-  // results and the pre-flush status are read by units that are not part of
-  // this release.
-  // verilator lint_off UNUSEDSIGNAL
   cfg_t                                      cfg;
   logic       [N_DP_CLIENT-1:0]              dp_gnt;
   logic       [N_DP_CLIENT-1:0]              dp_res_valid;
   logic       [     DP_R_W-1:0]              dp_res;
+  // The DVFS idle vote decodes the sequencer state itself, so the pre-flush
+  // flag of the sequencers is not read
+  // verilator lint_off UNUSEDSIGNAL
   logic       [      N_DOM-1:0]              dom_prewait;
   // verilator lint_on UNUSEDSIGNAL
   sts_t                                      sts;
@@ -159,10 +158,7 @@ module pnc_top
   logic       [  N_CLUSTER-1:0]              flush_pause;
 
   // Voltage and frequency scaling
-  // Only the cluster PLLs pause a flush watchdog
-  // verilator lint_off UNUSEDSIGNAL
   logic       [      N_PLL-1:0]              pll_relock;
-  // verilator lint_on UNUSEDSIGNAL
   logic       [     N_RAIL-1:0][  VID_W-1:0] rail_vid_now;
   logic       [      N_PLL-1:0][ FREQ_W-1:0] pll_freq_now;
 
@@ -633,6 +629,21 @@ module pnc_top
   );
 
   // ===========================================================================
+  // Activity register
+  // ===========================================================================
+  // The pulses are registered here once for the estimate and the throttle,
+  // so that no pin drives a counter or an adder tree.
+  logic [N_DOM-1:0][N_CLASS-1:0] dom_activity_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      dom_activity_r <= '0;
+    end else begin
+      dom_activity_r <= i_dom_activity;
+    end
+  end
+
+  // ===========================================================================
   // Sensor front end and power estimation
   // ===========================================================================
   pnc_sensor u_sensor (
@@ -657,7 +668,7 @@ module pnc_top
       .i_energy_clear     (cfg.energy_clear),
       .i_energy_sel       (cfg.energy_sel),
       .i_energy_sel_wr    (cfg.energy_sel_wr),
-      .i_dom_activity     (i_dom_activity),
+      .i_dom_activity     (dom_activity_r),
       .i_dom_state        (dom_state),
       .i_rail_vid         (rail_vid_now),
       .i_rail_temp        (rail_temp),
@@ -704,7 +715,7 @@ module pnc_top
       .i_rail_temp       (rail_temp),
       .i_rail_temp_valid (rail_temp_valid),
       .i_sensor_stale    (sensor_stale),
-      .i_core_activity   (i_dom_activity[DOM_CORE0+:N_CORE]),
+      .i_core_activity   (dom_activity_r[DOM_CORE0+:N_CORE]),
       .i_pll_relock      (pll_relock),
       .i_rail_vid        (rail_vid_now),
       .o_ceiling         (ceiling),
