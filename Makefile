@@ -12,7 +12,7 @@ TOP_TESTS  := $(shell grep -v '^\s*\#' dv/top/tests.list 2>/dev/null)
 SIMS       := icarus verilator
 export TMPDIR := /tmp
 
-.PHONY: all lint test soak elab synth place pnr mutants quality clean
+.PHONY: all lint test long soak elab synth place pnr mutants quality clean
 
 all: lint test elab
 
@@ -30,8 +30,13 @@ lint:
 # -----------------------------------------------------------------------------
 # Tests: unit testbenches and top-level tests, each in both simulators
 # -----------------------------------------------------------------------------
+# The Verilator builds carry coverage, which make coverage then merges.
 test:
 	@scripts/run_tests.sh $(BUILD)/test
+
+# Top-level tests too long for CI, in both simulators
+long:
+	@SIM_COVERAGE=0 scripts/run_tests.sh $(BUILD)/long dv/top/tests_long.list
 
 # Random top-level test on many more seeds, in Verilator, outside CI
 SOAK_SEEDS ?= 200
@@ -98,12 +103,13 @@ mutants:
 	python3 scripts/mutants.py run
 
 # -----------------------------------------------------------------------------
-# Coverage: RTL lines and branches over the suite in Verilator, outside CI
+# Coverage: RTL lines and branches and the test plan's cover points, from the
+# Verilator runs of make test (run first when missing or older than the tree)
 # -----------------------------------------------------------------------------
 .PHONY: coverage
 
 coverage:
-	scripts/coverage.sh $(BUILD)/coverage
+	scripts/coverage.sh $(BUILD)/coverage $(BUILD)/test
 
 # -----------------------------------------------------------------------------
 # Decision quality: idle-trace replay in Verilator against the energy oracle

@@ -1,138 +1,66 @@
 #!/usr/bin/env bash
 # =============================================================================
-# coverage.sh : RTL line and branch coverage over the test suite
+# coverage.sh : RTL coverage and test plan cover points of the test suite
 # =============================================================================
-# usage: coverage.sh BUILD_DIR
-# Every unit testbench and the top-level tests of dv/top/tests.list, less
-# those of top_skip below, run once in Verilator with line and branch
-# coverage of the RTL. A run that fails and is not in dv/known_failures.txt,
-# a build that fails, a passing run without coverage data or a total below
-# COV_MIN percent fails the target. The lines of dv/coverage_exclude.txt are
-# left out of the table, each with its reason. COV_JOBS sets the parallel
-# runs and COV_REUSE=1 keeps existing builds.
+# usage: coverage.sh BUILD_DIR TEST_DIR
+# The data are those of the Verilator runs of scripts/run_tests.sh in
+# TEST_DIR, whose builds carry line, branch and cover-point coverage. When
+# TEST_DIR holds no passing suite newer than every source file, the
+# Verilator half of the suite is run there first. Every passing Verilator
+# run must have left its data; a failing run is merged only if it is not in
+# dv/known_failures.txt, and then fails the target. The lines of
+# dv/coverage_exclude.txt are left out of the tables, each with its reason.
+# The target fails below COV_MIN percent of lines or branches, or when a
+# cover point of dv/top/pnc_cover.sv is not hit and not listed as
+# cover/LABEL in dv/known_failures.txt.
 set -u
 out=$1
-jobs=${COV_JOBS:-4}
+test=$2
 min=${COV_MIN:-90}
 known=dv/known_failures.txt
 exclude=dv/coverage_exclude.txt
 
-# Top-level tests left out: the two long capping runs take over 8 minutes
-# each without coverage, and cap_step_reset_limit runs the same loop; the
-# soak seeds are known failures.
-top_skip="cap_step cap_relock_traffic rand_soak112 rand_soak115"
-
-[ "${COV_REUSE:-0}" = 1 ] || rm -rf "$out"
-rm -rf "$out/data" "$out/annotated"
-mkdir -p "$out/data"
-
-# Only the RTL is instrumented, which keeps the testbench code out of the
-# build
-cat >"$out/rtl_only.vlt" <<'VLT'
-`verilator_config
-coverage_off -file "dv/*"
-VLT
+rm -rf "$out"
+mkdir -p "$out"
 
 # -----------------------------------------------------------------------------
-# Builds
+# Test runs
 # -----------------------------------------------------------------------------
-builds="$out/builds.txt"
-: >"$builds"
-echo "tb_top dv/top/files.f $out/top" >>"$builds"
-for dir in dv/unit/*/; do
-  [ -f "$dir/files.f" ] || continue
-  unit=$(basename "$dir")
-  echo "tb_$unit $dir/files.f $out/unit-$unit" >>"$builds"
-done
-
-# The top-level build uses the C++ settings of scripts/sim.sh and reports
-# its peak memory in its log.
-build_one() {
-  top=$1 filelist=$2 build=$3
-  [ "${COV_REUSE:-0}" = 1 ] && [ -x "$build/obj/V$top" ] && { echo "BUILT $top"; return 0; }
-  mkdir -p "$build"
-  if /usr/bin/time -v verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -O2 --x-assign unique --x-initial unique -j 4 --coverage-line \
-    --output-split 10000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-    -Irtl --top-module "$top" -Mdir "$build/obj" "$COV_VLT" -f "$filelist" \
-    >"$build/build.log" 2>&1; then
-    echo "BUILT $top $(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/build.log") kB"
-  else
-    tail -20 "$build/build.log"
-    echo "BUILD FAILED $top"
-  fi
-}
-export -f build_one
-export COV_VLT="$out/rtl_only.vlt"
-
-# The top-level build is the longest, so it starts first, and the unit
-# builds share the remaining jobs
-build_one tb_top dv/top/files.f "$out/top" >"$out/builds-top.log" &
-grep -v '^tb_top ' "$builds" | xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _ >"$out/builds-unit.log"
-wait
-cat "$out/builds-top.log" "$out/builds-unit.log" >"$out/builds.log"
-grep -v '^BUILT ' "$out/builds.log"
-grep '^BUILT tb_top ' "$out/builds.log"
+stale=1
+if [ -f "$test/passed" ] && [ -f "$test/results.txt" ]; then
+  stale=$(find rtl dv scripts Makefile -newer "$test/passed" -type f | head -1 | wc -l)
+fi
+if [ "$stale" != 0 ]; then
+  echo "coverage: no passing suite in $test newer than the sources, running the Verilator tests"
+  TEST_SIMS=verilator SIM_COVERAGE=1 scripts/run_tests.sh "$test" || exit 1
+fi
 
 # -----------------------------------------------------------------------------
-# Runs
+# Data of the Verilator runs
 # -----------------------------------------------------------------------------
-runs="$out/runs.txt"
-: >"$runs"
-while read -r top filelist build; do
-  if [ "$top" = tb_top ]; then
-    for t in $(grep -v '^\s*#' dv/top/tests.list | grep -v '^\s*$' \
-      | grep -vxF -f <(printf '%s\n' $top_skip)); do
-      echo "top/$t $filelist $top $build $t.log +TEST=$t" >>"$runs"
-    done
-  else
-    echo "unit/${top#tb_} $filelist $top $build run.log" >>"$runs"
-  fi
-done <"$builds"
-
-run_one() {
-  id=$1 filelist=$2 top=$3 build=$4 log=$5
-  shift 5
-  data="$COV_DATA/${id//\//-}.dat"
-  [ -x "$build/obj/V$top" ] || { echo "FAIL $top: no build"; return 1; }
-  SIM_REUSE=1 SIM_LOG="$log" scripts/sim.sh verilator "$filelist" "$top" "$build" \
-    "$@" "+verilator+coverage+file+$data"
-}
-export -f run_one
-export COV_DATA="$out/data"
-
-xargs -P "$jobs" -L 1 bash -c 'id=$0; res=$(run_one "$0" "$@" 2>&1); rc=$?; printf "%s\n" "$res" | sed "s|^|[$id] |"; echo "STATUS $id $rc"' \
-  <"$runs" >"$out/results.txt"
-
-# -----------------------------------------------------------------------------
-# Results and merge
-# -----------------------------------------------------------------------------
-bad=0 merged=()
-while read -r id filelist _; do
-  rc=$(sed -n "s|^STATUS $id ||p" "$out/results.txt")
-  data="$out/data/${id//\//-}.dat"
+bad=0 merged=() tops=()
+while read -r _ id sim rc; do
+  [ "$sim" = verilator ] || continue
+  case "$id" in
+    top/*) data="$test/top-verilator/${id#top/}.dat" ;;
+    unit/*) data="$test/unit-${id#unit/}-verilator/run.dat" ;;
+    *) echo "coverage: unknown run $id"; exit 1 ;;
+  esac
   if [ "$rc" != 0 ]; then
     if grep -qE "^$id( |$)" "$known"; then
       echo "known failure, not merged: $id"
-    else
-      grep -F "[$id]" "$out/results.txt" | tail -5
-      echo "FAIL $id"
-      bad=1
+      continue
     fi
-  elif [ ! -s "$data" ]; then
-    echo "FAIL $id: no coverage data"
+    echo "FAIL $id"
     bad=1
-  else
-    merged+=("$data")
+    continue
   fi
-done <"$runs"
-[ ${#merged[@]} -gt 0 ] || { echo "coverage: no data to merge"; exit 1; }
-
-tops=()
-for data in "${merged[@]}"; do
-  case "$data" in */top-*) tops+=("$data") ;; esac
-done
+  [ -s "$data" ] || { echo "FAIL $id: no coverage data"; bad=1; continue; }
+  merged+=("$data")
+  case "$id" in top/*) tops+=("$data") ;; esac
+done < <(grep '^STATUS ' "$test/results.txt")
 [ ${#tops[@]} -gt 0 ] || { echo "coverage: no top-level data"; exit 1; }
+[ ${#merged[@]} -gt ${#tops[@]} ] || { echo "coverage: no unit data"; exit 1; }
 verilator_coverage --write "$out/merged.dat" "${merged[@]}" || exit 1
 verilator_coverage --write "$out/merged_top.dat" "${tops[@]}" || exit 1
 verilator_coverage --annotate-min 1 --annotate "$out/annotated" "$out/merged.dat" >/dev/null || exit 1
@@ -160,7 +88,7 @@ for row in open(sys.argv[1], encoding="latin-1"):
     if not m:
         continue
     key = dict(field.split("\x02", 1) for field in m.group(1).split("\x01")[1:])
-    if key.get("t") not in ("line", "branch"):
+    if key.get("t") not in ("line", "branch") or not key["f"].startswith("rtl/"):
         continue
     if key["t"] == "line":
         points = []
@@ -192,7 +120,7 @@ for name in open(sys.argv[2]).read().split():
         total[kind][1] += row[kind][1]
 print(f"{'total':<26} {cell(*total['line'])} {cell(*total['branch'])}")
 with open(sys.argv[4], "w") as missed:
-    for point in sorted((p for p, count in hits.items() if count == 0 and p[0].startswith("rtl/")), key=lambda p: (p[0], p[2], p[1])):
+    for point in sorted((p for p, count in hits.items() if count == 0), key=lambda p: (p[0], p[2], p[1])):
         print(point[0], point[2], *point[1:2], *point[4:], file=missed)
 EOF
 }
@@ -202,6 +130,55 @@ per_file "$out/merged_top.dat" ${#tops[@]} "$out/uncovered_top.txt" "$out/summar
 cat "$out/summary.txt"
 echo
 cat "$out/summary_top.txt"
+echo
+
+# -----------------------------------------------------------------------------
+# Cover points
+# -----------------------------------------------------------------------------
+# Every cover property of dv/top/pnc_cover.sv with its hit count over the
+# top-level runs, by label and generate index
+python3 - "$out/merged_top.dat" dv/top/pnc_cover.sv "$known" >"$out/cover_points.txt" <<'EOF'
+import re, sys
+counts = {}
+for row in open(sys.argv[1], encoding="latin-1"):
+    m = re.match(r"C '(.*)' (\d+)$", row.strip())
+    if not m:
+        continue
+    key = dict(field.split("\x02", 1) for field in m.group(1).split("\x01")[1:])
+    if key.get("t") != "user" or not key.get("f", "").endswith(sys.argv[2]):
+        continue
+    scope = [part for part in key.get("h", "").split(".") if part.startswith("g_")]
+    label = ".".join(scope + [key.get("o", "?")])
+    counts[label] = counts.get(label, 0) + int(m.group(2))
+known = {}
+for row in open(sys.argv[3]):
+    if row.startswith("cover/"):
+        name, *reason = row.split(None, 1)
+        known[name[len("cover/"):]] = " ".join(reason).strip()
+if not counts:
+    print("no cover points in the data")
+    sys.exit(1)
+width = max(map(len, counts))
+print(f"{'Cover point':<{width}} {'Hits':>8}  Status")
+failed = 0
+for label in sorted(counts, key=lambda l: [int(x) if x.isdigit() else x for x in re.split(r"(\d+)", l)]):
+    hits = counts[label]
+    if hits:
+        status = "hit" if label not in known else "hit, listed as a known miss"
+    elif label in known:
+        status = "known miss: " + known[label]
+    else:
+        status = "NOT HIT"
+        failed += 1
+    print(f"{label:<{width}} {hits:>8}  {status}")
+for label in sorted(set(known) - set(counts)):
+    print(f"{label:<{width}} {'-':>8}  listed in {sys.argv[3]} but not a cover point")
+    failed += 1
+print(f"\n{len(counts)} cover points, {sum(1 for c in counts.values() if c)} hit, {failed} failed")
+sys.exit(1 if failed else 0)
+EOF
+cover_rc=$?
+cat "$out/cover_points.txt"
 
 # -----------------------------------------------------------------------------
 # Verdict
@@ -212,4 +189,5 @@ if awk -v l="$line_pct" -v b="$branch_pct" -v m="$min" 'BEGIN { exit !(l < m || 
   echo "coverage: below the target of $min % of lines and branches"
   bad=1
 fi
+[ "$cover_rc" -eq 0 ] || { echo "coverage: a cover point is not hit"; bad=1; }
 [ "$bad" -eq 0 ]

@@ -2,16 +2,23 @@
 # =============================================================================
 # run_tests.sh : run every unit and top-level test in both simulators
 # =============================================================================
-# usage: run_tests.sh BUILD_DIR
-# Tests named in dv/known_failures.txt still run; their failure is reported
-# but does not fail the suite, and a listed test that passes is reported too.
-# Each job's wall and CPU seconds go to BUILD_DIR/times.txt.
+# usage: run_tests.sh BUILD_DIR [TEST_LIST]
+# With TEST_LIST only the top-level tests it names run, and no unit tests.
+# TEST_SIMS picks the simulators (default both). Tests named in
+# dv/known_failures.txt still run; their failure is reported but does not
+# fail the suite, and a listed test that passes is reported too. Verilator
+# builds carry coverage unless SIM_COVERAGE=0, so make coverage can merge
+# the data of this run. Each job's wall and CPU seconds go to
+# BUILD_DIR/times.txt, and BUILD_DIR/passed is written when the suite passes.
 set -u
 out=$1
+list=${2:-dv/top/tests.list}
+sims=${TEST_SIMS:-verilator icarus}
 rm -rf "$out"
 mkdir -p "$out/jobs"
 slots=$(nproc)
 known=dv/known_failures.txt
+export SIM_COVERAGE=${SIM_COVERAGE:-1}
 
 # Top-level tests that run more rounds or offsets in Verilator, started first
 slow_first="rand_pred1 rand_pred2 rand_s1 rand_s2 rand_s3 rand_s4 pkg_wake_race pkg_apb_stop cap_step
@@ -25,29 +32,34 @@ cap_step_reset_limit cap_relock_traffic est_energy dvfs_interleave lat_decision_
 for f in $(cat rtl/pnc.f); do
   grep -qx "$f" dv/top/files.f || { echo "dv/top/files.f lacks $f"; exit 1; }
 done
-top_tests=$(grep -v '^\s*#' dv/top/tests.list 2>/dev/null | grep -v '^\s*$')
+top_tests=$(grep -v '^\s*#' "$list" 2>/dev/null | grep -v '^\s*$')
 top_ordered=$(for t in $slow_first; do echo "$top_tests" | grep -x "$t"; done
   echo "$top_tests" | grep -vxF -f <(printf '%s\n' $slow_first))
 
 # Jobs that can start at once: unit tests, Verilator builds first, and the
 # Icarus top-level tests
 ready=()
-for sim in verilator icarus; do
+for sim in $sims; do
+  [ $# -ge 2 ] && break
   for dir in dv/unit/*/; do
     [ -f "$dir/files.f" ] || continue
     unit=$(basename "$dir")
     ready+=("unit/$unit $sim $dir/files.f tb_$unit $out/unit-$unit-$sim")
   done
 done
-for t in $top_ordered; do
-  ready+=("top/$t icarus dv/top/files.f tb_top $out/top-icarus +TEST=$t")
-done
+if [[ " $sims " == *" icarus "* ]]; then
+  for t in $top_ordered; do
+    ready+=("top/$t icarus dv/top/files.f tb_top $out/top-icarus +TEST=$t")
+  done
+fi
 
 # Jobs that wait for the Verilator build of tb_top
 after_build=()
-for t in $top_ordered; do
-  after_build+=("top/$t verilator dv/top/files.f tb_top $out/top-verilator +TEST=$t")
-done
+if [[ " $sims " == *" verilator "* ]]; then
+  for t in $top_ordered; do
+    after_build+=("top/$t verilator dv/top/files.f tb_top $out/top-verilator +TEST=$t")
+  done
+fi
 
 # -----------------------------------------------------------------------------
 # Top-level builds
@@ -66,13 +78,14 @@ build_top() {
   touch "$out/top-$sim.done"
 }
 
+touch "$out/top-verilator.done"
 if [ -n "$top_tests" ]; then
-  TIMEFORMAT="build/tb_top verilator %R %U %S"
-  { time build_top verilator; } 2>"$out/jobs/build-verilator.time" &
-  TIMEFORMAT="build/tb_top icarus %R %U %S"
-  { time build_top icarus; } 2>"$out/jobs/build-icarus.time"
-else
-  touch "$out/top-verilator.done"
+  for sim in $sims; do
+    [ "$sim" = verilator ] && rm "$out/top-verilator.done"
+    TIMEFORMAT="build/tb_top $sim %R %U %S"
+    { time build_top "$sim"; } 2>"$out/jobs/build-$sim.time" &
+  done
+  [[ " $sims " == *" icarus "* ]] && while [ ! -f "$out/top-icarus.done" ]; do sleep 1; done
 fi
 
 # -----------------------------------------------------------------------------
@@ -150,4 +163,5 @@ echo "longest jobs (wall, user and system seconds):"
 head -8 "$out/times.txt"
 echo "known failures that ran and failed as listed in $known: $known_fail"
 echo "test: $pass passed, $fail failed"
-[ "$fail" -eq 0 ] && [ $((pass + known_fail)) -gt 0 ]
+[ "$fail" -eq 0 ] && [ $((pass + known_fail)) -gt 0 ] || exit 1
+touch "$out/passed"

@@ -4,9 +4,11 @@
 # =============================================================================
 # usage: sim.sh SIM "FILELIST ..." TOP BUILD_DIR [PLUSARG ...]
 # SIM_BUILD_ONLY=1 stops after the build, SIM_REUSE=1 runs an existing build,
-# SIM_LOG names the run log and SIM_JOBS the C++ compile jobs. The run
-# passes only if the simulator exits 0 and its last RESULT line shows zero
-# failures.
+# SIM_LOG names the run log and SIM_JOBS the C++ compile jobs. SIM_COVERAGE=1
+# builds Verilator with line, branch and cover-point coverage of the RTL and
+# of dv/top/pnc_cover.sv, and each run writes its data next to its log. The
+# run passes only if the simulator exits 0 and its last RESULT line shows
+# zero failures.
 set -u
 sim=$1 filelist=$2 top=$3 build=$4
 shift 4
@@ -31,16 +33,25 @@ case "$sim" in
     # Code run once (constructors, initial blocks) is compiled without
     # optimization and the rest at -O1 rather than the default -Os, which
     # shortens the C++ compile.
+    cov=()
+    if [ "${SIM_COVERAGE:-0}" = 1 ]; then
+      # Testbench code other than the cover points stays uninstrumented
+      printf '%s\n' '`verilator_config' 'coverage_off -file "dv/*"' \
+        'coverage_on -file "dv/top/pnc_cover.sv"' >"$build/coverage.vlt"
+      cov=(--coverage-line --coverage-user "$build/coverage.vlt")
+    fi
     if [ "${SIM_REUSE:-0}" != 1 ] || [ ! -x "$build/obj/V$top" ]; then
       verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        -O2 --x-assign unique --x-initial unique -j "${SIM_JOBS:-4}" \
+        -O2 --x-assign unique --x-initial unique -j "${SIM_JOBS:-4}" "${cov[@]}" \
         --output-split 10000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
         -Irtl --top-module "$top" -Mdir "$build/obj" "${fargs[@]}" \
         >"$build/build.log" 2>&1 \
         || { tail -50 "$build/build.log"; echo "BUILD FAILED $top ($sim)"; exit 1; }
     fi
     [ "${SIM_BUILD_ONLY:-0}" = 1 ] && { echo "BUILT $top ($sim)"; exit 0; }
-    "$build/obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 "$@" >"$log" 2>&1
+    covfile=()
+    [ ${#cov[@]} -gt 0 ] && covfile=("+verilator+coverage+file+${log%.log}.dat")
+    "$build/obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 "${covfile[@]}" "$@" >"$log" 2>&1
     rc=$?
     ;;
   *)
