@@ -45,5 +45,6 @@ dv/bfm/pnc_sensor_bfm.sv
 dv/top/pnc_cap_plant.sv
 dv/bfm/pnc_apb_bfm.sv
 dv/top/pnc_checkers.sv
+dv/top/pnc_cover.sv
 dv/top/pnc_harness.sv
 dv/top/tb_top.sv

@@ -256,6 +256,51 @@ module tb_top;
   );
 
   // ===========================================================================
+  // Test plan cover points
+  // ===========================================================================
+  // Collected by make coverage, so built in Verilator only
+`ifdef VERILATOR
+  pnc_cover u_cover (
+      .i_clk             (clk_free),
+      .i_por_n           (por_n),
+      .i_rst_n           (i_rst_n),
+      .i_ref_rst_n       (i_ref_rst_n),
+      .i_psel            (i_psel),
+      .i_penable         (i_penable),
+      .i_pwrite          (i_pwrite),
+      .i_paddr           (i_paddr),
+      .i_pwdata          (i_pwdata),
+      .i_pstrb           (i_pstrb),
+      .i_prdata          (o_prdata),
+      .i_pready          (o_pready),
+      .i_pslverr         (o_pslverr),
+      .i_core_idle       (i_core_idle),
+      .i_core_quiesce_req(o_core_quiesce_req),
+      .i_core_quiesce_ack(i_core_quiesce_ack),
+      .i_l2_flush_req    (o_l2_flush_req),
+      .i_l2_flush_abort  (o_l2_flush_abort),
+      .i_l2_flush_done   (i_l2_flush_done),
+      .i_dom_clk_en      (o_dom_clk_en),
+      .i_dom_iso         (o_dom_iso),
+      .i_dom_rst_n       (o_dom_rst_n),
+      .i_dom_save_req    (o_dom_save_req),
+      .i_dom_save_ack    (i_dom_save_ack),
+      .i_dom_restore_req (o_dom_restore_req),
+      .i_dom_restore_ack (i_dom_restore_ack),
+      .i_dom_seg_en      (o_dom_seg_en),
+      .i_dom_seg_ack     (i_dom_seg_ack),
+      .i_rail_req        (o_rail_req),
+      .i_pll_update      (o_pll_update),
+      .i_pll_en          (o_pll_en),
+      .i_thermal_trip    (o_thermal_trip),
+      .i_clk_req         (o_clk_req),
+      .i_core_irq        (i_core_irq),
+      .i_dev_wake        (i_dev_wake),
+      .i_ext_wake        (i_ext_wake)
+  );
+`endif
+
+  // ===========================================================================
   // APB trace
   // ===========================================================================
   // +APB_TRACE=n prints the APB pins in every cycle with PSEL high, n lines.

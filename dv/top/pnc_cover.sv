@@ -1,0 +1,592 @@
+// =============================================================================
+// pnc_cover.sv : test plan cover points seen at the pins
+// =============================================================================
+
+module pnc_cover
+  import pnc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_por_n,
+    input logic i_rst_n,
+    input logic i_ref_rst_n,
+
+    // APB
+    input logic                  i_psel,
+    input logic                  i_penable,
+    input logic                  i_pwrite,
+    input logic [APB_ADDR_W-1:0] i_paddr,
+    input logic [APB_DATA_W-1:0] i_pwdata,
+    input logic [           3:0] i_pstrb,
+    input logic [APB_DATA_W-1:0] i_prdata,
+    input logic                  i_pready,
+    input logic                  i_pslverr,
+
+    // Cores and L2s
+    input logic [   N_CORE-1:0] i_core_idle,
+    input logic [   N_CORE-1:0] i_core_quiesce_req,
+    input logic [   N_CORE-1:0] i_core_quiesce_ack,
+    input logic [N_CLUSTER-1:0] i_l2_flush_req,
+    input logic [N_CLUSTER-1:0] i_l2_flush_abort,
+    input logic [N_CLUSTER-1:0] i_l2_flush_done,
+
+    // Domains
+    input logic [N_DOM-1:0]            i_dom_clk_en,
+    input logic [N_DOM-1:0]            i_dom_iso,
+    input logic [N_DOM-1:0]            i_dom_rst_n,
+    input logic [N_DOM-1:0]            i_dom_save_req,
+    input logic [N_DOM-1:0]            i_dom_save_ack,
+    input logic [N_DOM-1:0]            i_dom_restore_req,
+    input logic [N_DOM-1:0]            i_dom_restore_ack,
+    input logic [N_DOM-1:0][N_SEG-1:0] i_dom_seg_en,
+    input logic [N_DOM-1:0][N_SEG-1:0] i_dom_seg_ack,
+
+    // Rails, PLLs, limits and clock request
+    input logic [N_RAIL-1:0] i_rail_req,
+    input logic [ N_PLL-1:0] i_pll_update,
+    input logic [ N_PLL-1:0] i_pll_en,
+    input logic              i_thermal_trip,
+    input logic              i_clk_req,
+
+    // Wake sources
+    input logic [N_CORE-1:0] i_core_irq,
+    input logic [ N_DEV-1:0] i_dev_wake,
+    input logic              i_ext_wake
+);
+
+  // ===========================================================================
+  // Names
+  // ===========================================================================
+  localparam int N_CTX_DOM = DOM_LLC;
+  localparam int QUIET_CYCLES = 64;
+
+  // Deepest entry edge seen at a domain's pins
+  localparam logic [2:0] DEPTH_NONE = 3'd0;
+  localparam logic [2:0] DEPTH_QUIESCE = 3'd1;
+  localparam logic [2:0] DEPTH_CLKGATE = 3'd2;
+  localparam logic [2:0] DEPTH_FLUSH = 3'd3;
+  localparam logic [2:0] DEPTH_SAVE = 3'd4;
+  localparam logic [2:0] DEPTH_ISO = 3'd5;
+  localparam logic [2:0] DEPTH_RST = 3'd6;
+
+  // Entry step in which a wake landed
+  localparam int STEP_QUIESCE = 0;
+  localparam int STEP_CLKGATE = 1;
+  localparam int STEP_WAIT = 2;
+  localparam int STEP_FLUSH = 3;
+  localparam int STEP_FLUSH_LATE = 4;
+  localparam int STEP_SAVE = 5;
+  localparam int STEP_ISO = 6;
+  localparam int STEP_COMMIT = 7;
+  localparam int STEP_SWOFF = 8;
+  localparam int N_STEP = 9;
+
+  localparam logic [APB_ADDR_W-1:0] A_LOG_DATA = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] A_POLICY_MODE = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] A_POLICY_LAST = 12'h11C;
+  localparam logic [APB_ADDR_W-1:0] A_DOM_STATE4 = 12'h1B0;
+  localparam logic [APB_ADDR_W-1:0] A_PSTATE_REQ = 12'h400;
+  localparam int SEQ_HOLD_CODE = 8;
+  localparam int N_CODE = 20;
+
+  // ===========================================================================
+  // APB transfers
+  // ===========================================================================
+  logic                  apb_done;
+  logic                  apb_wr;
+  logic                  apb_rd;
+  logic [APB_ADDR_W-1:0] apb_addr;
+  logic [APB_DATA_W-1:0] apb_mask;
+  logic [APB_DATA_W-1:0] wr_mode;
+  logic [APB_DATA_W-1:0] wr_pstate;
+  logic [APB_DATA_W-1:0] mode_r;
+  logic [APB_DATA_W-1:0] pstate_r;
+  logic                  log_valid;
+  logic [EVT_CODE_W-1:0] log_code;
+
+  assign apb_done = i_psel && i_penable && i_pready && !i_pslverr && i_rst_n;
+  assign apb_wr = apb_done && i_pwrite;
+  assign apb_rd = apb_done && !i_pwrite;
+  assign apb_addr = {i_paddr[APB_ADDR_W-1:2], 2'b00};
+  for (genvar b = 0; b < 4; b++) begin : g_mask
+    assign apb_mask[8*b+:8] = {8{i_pstrb[b]}};
+  end
+  assign wr_mode = (mode_r & ~apb_mask) | (i_pwdata & apb_mask);
+  assign wr_pstate = (pstate_r & ~apb_mask) | (i_pwdata & apb_mask);
+  assign log_valid = apb_rd && apb_addr == A_LOG_DATA && i_prdata[31];
+  assign log_code = i_prdata[28:24];
+
+  // Copies of the registers that the points depend on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r   <= 32'h0000_2222;
+      pstate_r <= 32'h0444_4444;
+    end else begin
+      if (apb_wr && apb_addr == A_POLICY_MODE) mode_r <= wr_mode;
+      if (apb_wr && apb_addr == A_PSTATE_REQ) pstate_r <= wr_pstate;
+    end
+  end
+
+  // ===========================================================================
+  // Domain views
+  // ===========================================================================
+  logic [N_DOM-1:0] segs_on;
+  logic [N_DOM-1:0] segs_off;
+  logic [N_DOM-1:0] run_pins;
+  logic [N_DOM-1:0] wake_pin;
+  logic [N_DOM-1:0] clk_q;
+  logic [N_DOM-1:0] iso_q;
+  logic [N_DOM-1:0] rst_q;
+  logic [N_DOM-1:0] save_q;
+  logic [N_DOM-1:0] segs_off_q;
+  logic [N_DOM-1:0] run_q;
+  logic [N_CORE-1:0] qreq_q;
+  logic [N_CLUSTER-1:0] freq_q;
+  logic [N_CLUSTER-1:0] fabort_q;
+  logic [N_CORE-1:0] idle_q;
+
+  for (genvar d = 0; d < N_DOM; d++) begin : g_view
+    localparam int SEGS = dom_segs(d);
+    assign segs_on[d]  = &i_dom_seg_en[d][SEGS-1:0];
+    assign segs_off[d] = ~|i_dom_seg_en[d][SEGS-1:0];
+    if (d < DOM_L2_0) begin : g_core
+      assign run_pins[d] = segs_on[d] && i_dom_clk_en[d] && !i_dom_iso[d] && i_dom_rst_n[d]
+          && !i_dom_save_req[d] && !i_dom_restore_req[d] && !i_core_quiesce_req[d];
+      assign wake_pin[d] = i_core_irq[d] || (d == DOM_CORE0 && i_ext_wake);
+    end else if (d < DOM_LLC) begin : g_l2
+      assign run_pins[d] = segs_on[d] && i_dom_clk_en[d] && !i_dom_iso[d] && i_dom_rst_n[d]
+          && !i_dom_save_req[d] && !i_dom_restore_req[d] && !i_l2_flush_req[d-DOM_L2_0];
+      assign wake_pin[d] = |i_core_irq[CORES_PER_CLUSTER*(d-DOM_L2_0)+:CORES_PER_CLUSTER]
+          || (d == DOM_L2_0 && i_ext_wake);
+    end else begin : g_other
+      assign run_pins[d] = segs_on[d] && i_dom_clk_en[d] && !i_dom_iso[d] && i_dom_rst_n[d];
+      assign wake_pin[d] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    clk_q      <= i_dom_clk_en;
+    iso_q      <= i_dom_iso;
+    rst_q      <= i_dom_rst_n;
+    save_q     <= i_dom_save_req;
+    segs_off_q <= segs_off;
+    run_q      <= run_pins;
+    qreq_q     <= i_core_quiesce_req;
+    freq_q     <= i_l2_flush_req;
+    fabort_q   <= i_l2_flush_abort;
+    idle_q     <= i_core_idle;
+  end
+
+  // ===========================================================================
+  // Entry tracking per core and L2
+  // ===========================================================================
+  // An entry opens at its first pin edge (quiesce request of a core, clock
+  // stop of an L2) and closes when the segments switch off, when the reset
+  // released after the commit cycle, when a core's quiesce request falls, or
+  // when the pins have shown a running domain for QUIET_CYCLES cycles. An
+  // entry that closes without a switch-off and saw its wake pin is a wake
+  // in the step after its deepest edge. An L2's hold for its cores shows at
+  // no pin of its own, so it is taken from a DOM_STATE read.
+  logic [N_CTX_DOM-1:0][N_STEP-1:0] wake_step;
+  logic [N_CLUSTER-1:0]             l2_hold_wake;
+
+  for (genvar d = 0; d < N_CTX_DOM; d++) begin : g_entry
+    localparam bit IS_CORE = d < DOM_L2_0;
+    localparam int CLUSTER = IS_CORE ? d / CORES_PER_CLUSTER : d - DOM_L2_0;
+    logic        open_r;
+    logic [ 2:0] depth_r;
+    logic [ 7:0] gap_r;
+    logic        gap_done_r;
+    logic        fabort_r;
+    logic        wake_r;
+    logic [ 7:0] quiet_r;
+    logic        start;
+    logic        close_gated;
+    logic        close_abort;
+    logic        quiesce_fall;
+    logic [ 2:0] depth_nxt;
+    logic        flush_rise;
+    logic        flush_abort;
+    logic        seen_wake;
+
+    if (IS_CORE) begin : g_core
+      assign start        = run_q[d] && !qreq_q[d] && i_core_quiesce_req[d];
+      assign quiesce_fall = qreq_q[d] && !i_core_quiesce_req[d];
+      assign flush_rise   = 1'b0;
+      assign flush_abort  = 1'b0;
+    end else begin : g_l2
+      assign start        = run_q[d] && clk_q[d] && !i_dom_clk_en[d];
+      assign quiesce_fall = 1'b0;
+      assign flush_rise   = !freq_q[CLUSTER] && i_l2_flush_req[CLUSTER];
+      assign flush_abort  = !fabort_q[CLUSTER] && i_l2_flush_abort[CLUSTER];
+    end
+
+    always_comb begin
+      depth_nxt = depth_r;
+      if (IS_CORE && depth_nxt < DEPTH_QUIESCE) depth_nxt = DEPTH_QUIESCE;
+      if (clk_q[d] && !i_dom_clk_en[d] && depth_nxt < DEPTH_CLKGATE) depth_nxt = DEPTH_CLKGATE;
+      if (flush_rise && depth_nxt < DEPTH_FLUSH) depth_nxt = DEPTH_FLUSH;
+      if (!save_q[d] && i_dom_save_req[d] && depth_nxt < DEPTH_SAVE) depth_nxt = DEPTH_SAVE;
+      if (!iso_q[d] && i_dom_iso[d] && depth_nxt < DEPTH_ISO) depth_nxt = DEPTH_ISO;
+      if (rst_q[d] && !i_dom_rst_n[d]) depth_nxt = DEPTH_RST;
+    end
+
+    assign seen_wake = wake_r || wake_pin[d];
+    assign close_gated = open_r && !segs_off_q[d] && segs_off[d];
+    assign close_abort = open_r && !close_gated && seen_wake
+        && ((depth_r == DEPTH_RST && i_dom_rst_n[d] && segs_on[d])
+            || (depth_r != DEPTH_RST && (quiesce_fall || quiet_r == 8'(QUIET_CYCLES))));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        open_r     <= 1'b0;
+        depth_r    <= DEPTH_NONE;
+        gap_r      <= '0;
+        gap_done_r <= 1'b0;
+        fabort_r   <= 1'b0;
+        wake_r     <= 1'b0;
+        quiet_r    <= '0;
+      end else if (!open_r) begin
+        open_r     <= start;
+        depth_r    <= IS_CORE ? DEPTH_QUIESCE : DEPTH_CLKGATE;
+        gap_r      <= IS_CORE ? 8'd0 : 8'd1;
+        gap_done_r <= 1'b0;
+        fabort_r   <= 1'b0;
+        wake_r     <= wake_pin[d];
+        quiet_r    <= '0;
+      end else begin
+        depth_r  <= depth_nxt;
+        fabort_r <= fabort_r || flush_abort;
+        wake_r   <= seen_wake;
+        if (!i_dom_clk_en[d] && !gap_done_r) gap_r <= gap_r + 8'd1;
+        if (i_dom_clk_en[d] && gap_r != 0) gap_done_r <= 1'b1;
+        quiet_r <= run_pins[d] ? ((quiet_r == 8'(QUIET_CYCLES)) ? quiet_r : quiet_r + 8'd1) : '0;
+        if (close_gated || quiesce_fall || (depth_r == DEPTH_RST && i_dom_rst_n[d])
+            || (run_pins[d] && quiet_r == 8'(QUIET_CYCLES)))
+          open_r <= 1'b0;
+      end
+    end
+
+    always_comb begin
+      wake_step[d] = '0;
+      if (close_gated && wake_pin[d]) wake_step[d][STEP_SWOFF] = 1'b1;
+      if (close_abort) begin
+        case (depth_r)
+          DEPTH_QUIESCE: wake_step[d][STEP_QUIESCE] = 1'b1;
+          DEPTH_CLKGATE: wake_step[d][(gap_r == 8'd1) ? STEP_CLKGATE : STEP_WAIT] = 1'b1;
+          DEPTH_FLUSH:   wake_step[d][fabort_r ? STEP_FLUSH : STEP_FLUSH_LATE] = 1'b1;
+          DEPTH_SAVE:    wake_step[d][STEP_SAVE] = 1'b1;
+          DEPTH_ISO:     wake_step[d][STEP_ISO] = 1'b1;
+          DEPTH_RST:     wake_step[d][STEP_COMMIT] = 1'b1;
+          default:       ;
+        endcase
+      end
+    end
+  end
+
+  // L2 hold: a DOM_STATE read shows the L2 in N_HOLD, and then one of its
+  // cores returns to running by a wake while the L2 clock never stopped.
+  for (genvar c = 0; c < N_CLUSTER; c++) begin : g_hold
+    localparam int D = DOM_L2_0 + c;
+    logic hold_r;
+    logic core_back;
+    assign core_back = |(qreq_q[CORES_PER_CLUSTER*c+:CORES_PER_CLUSTER]
+        & ~i_core_quiesce_req[CORES_PER_CLUSTER*c+:CORES_PER_CLUSTER]);
+    assign l2_hold_wake[c] = hold_r && core_back && wake_pin[D];
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !i_dom_clk_en[D] || l2_hold_wake[c]) hold_r <= 1'b0;
+      else if (apb_rd && apb_addr == A_DOM_STATE4 && i_prdata[8*c+:5] == 5'(SEQ_HOLD_CODE))
+        hold_r <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Policy, modes and P-states
+  // ===========================================================================
+  logic [N_CLUSTER-1:0] cluster_idle;
+  logic [N_CLUSTER-1:0] mode_change;
+  logic [N_CLUSTER-1:0] pstate_change;
+  logic [N_PLL-1:0]     pll_change;
+  logic [      5:0]     mode_idle_end;
+  logic [      5:0]     mode_gated;
+
+  for (genvar c = 0; c < N_CLUSTER; c++) begin : g_cluster
+    assign cluster_idle[c] = |(i_core_idle[CORES_PER_CLUSTER*c+:CORES_PER_CLUSTER]
+        & ~segs_off[CORES_PER_CLUSTER*c+:CORES_PER_CLUSTER]);
+    assign mode_change[c] = apb_wr && apb_addr == A_POLICY_MODE
+        && wr_mode[4*c+:MODE_W] != mode_r[4*c+:MODE_W];
+  end
+  for (genvar p = 0; p < N_PLL; p++) begin : g_pll
+    assign pll_change[p] = apb_wr && apb_addr == A_PSTATE_REQ
+        && wr_pstate[4*p+:PSTATE_W] != pstate_r[4*p+:PSTATE_W];
+  end
+  assign pstate_change = pll_change[N_CLUSTER-1:0] & i_l2_flush_req;
+
+  always_comb begin
+    int mode;
+    mode_idle_end = '0;
+    mode_gated    = '0;
+    for (int d = 0; d < N_CORE; d++) begin
+      mode = int'(mode_r[4*(d/CORES_PER_CLUSTER)+:MODE_W]);
+      if (mode < 6 && idle_q[d] && !i_core_idle[d]) mode_idle_end[mode] = 1'b1;
+      if (mode < 6 && !segs_off_q[d] && segs_off[d]) mode_gated[mode] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Package sleep
+  // ===========================================================================
+  // The entry is taken to start when a PLL is disabled while every domain
+  // is off, which happens only in package sleep, and to end when the clock
+  // request falls (the handoff was accepted) or when a PLL or a segment is
+  // enabled again before that (refused).
+  logic       all_off;
+  logic [N_PLL-1:0] pll_en_q;
+  logic       clk_req_q;
+  logic       thermal_trip_q;
+  logic       pkg_open_r;
+  logic       pkg_wake_seen_r;
+  logic       pkg_psel_seen_r;
+  logic       pkg_aon_seen_r;
+  logic       pkg_refused;
+  logic       pkg_trip;
+  logic       wake_pins;
+  logic       asleep_r;
+  logic [5:0] sleep_src_r;
+  logic [5:0] sleep_src;
+  logic       sleep_wake;
+
+  assign all_off = ~|i_dom_seg_en;
+  assign wake_pins = |i_core_irq || |i_dev_wake || i_ext_wake;
+  assign pkg_refused = pkg_open_r && i_clk_req && i_rst_n
+      && (|(~pll_en_q & i_pll_en) || !all_off);
+  assign pkg_trip = pkg_open_r && i_clk_req && !thermal_trip_q && i_thermal_trip;
+  assign sleep_src = sleep_src_r | {
+    !i_ref_rst_n, !i_rst_n, i_psel, i_ext_wake, |i_dev_wake, |i_core_irq
+  };
+  assign sleep_wake = asleep_r && !clk_req_q && i_clk_req;
+
+  always_ff @(posedge i_clk) begin
+    pll_en_q       <= i_pll_en;
+    clk_req_q      <= i_clk_req;
+    thermal_trip_q <= i_thermal_trip;
+    if (!i_por_n || !i_rst_n || !i_clk_req || pkg_refused) begin
+      pkg_open_r <= 1'b0;
+    end else if (!pkg_open_r && all_off && |(pll_en_q & ~i_pll_en)) begin
+      pkg_open_r      <= 1'b1;
+      pkg_wake_seen_r <= wake_pins;
+      pkg_psel_seen_r <= i_psel;
+      pkg_aon_seen_r  <= !i_ref_rst_n;
+    end else if (pkg_open_r) begin
+      pkg_wake_seen_r <= pkg_wake_seen_r || wake_pins;
+      pkg_psel_seen_r <= pkg_psel_seen_r || i_psel;
+      pkg_aon_seen_r  <= pkg_aon_seen_r || !i_ref_rst_n;
+    end
+    if (!i_por_n) begin
+      asleep_r <= 1'b0;
+    end else if (clk_req_q && !i_clk_req) begin
+      asleep_r    <= 1'b1;
+      sleep_src_r <= '0;
+    end else if (asleep_r) begin
+      asleep_r    <= !sleep_wake;
+      sleep_src_r <= sleep_src;
+    end
+  end
+
+  // ===========================================================================
+  // Resets
+  // ===========================================================================
+  logic ctl_rst_q;
+  logic ctl_rst_qq;
+  logic aon_rst_q;
+  logic aon_rst_qq;
+  logic ctl_fall;
+  logic aon_fall;
+  logic seq_busy;
+  logic dvfs_busy;
+
+  assign ctl_fall = ctl_rst_q && !i_rst_n;
+  assign aon_fall = aon_rst_q && !i_ref_rst_n;
+  assign seq_busy = |(i_core_quiesce_req ^ i_core_quiesce_ack) || |(i_dom_save_req ^ i_dom_save_ack)
+      || |(i_dom_restore_req ^ i_dom_restore_ack) || |(i_l2_flush_req ^ i_l2_flush_done)
+      || (i_dom_seg_en != i_dom_seg_ack);
+  assign dvfs_busy = |i_rail_req || |i_pll_update;
+
+  always_ff @(posedge i_clk) begin
+    ctl_rst_q  <= i_rst_n;
+    ctl_rst_qq <= ctl_rst_q;
+    aon_rst_q  <= i_ref_rst_n;
+    aon_rst_qq <= aon_rst_q;
+  end
+
+  // ===========================================================================
+  // All cores woken at once
+  // ===========================================================================
+  logic [N_CORE-1:0] irq_q;
+  logic [N_CORE-1:0] core_seg_rise;
+  logic              wake16_start;
+  logic              wake16_r;
+  logic [       7:0] wake16_cycles_r;
+  logic              wake16_done;
+
+  assign wake16_start = ~|i_dom_seg_en[N_CORE-1:0] && irq_q == '0 && &i_core_irq;
+  for (genvar d = 0; d < N_CORE; d++) begin : g_rise
+    assign core_seg_rise[d] = segs_off_q[d] && !segs_off[d];
+  end
+  assign wake16_done = wake16_r && &run_pins[N_CORE-1:0];
+
+  always_ff @(posedge i_clk) begin
+    irq_q <= i_core_irq;
+    if (!i_por_n || !i_rst_n || wake16_done) begin
+      wake16_r <= 1'b0;
+    end else if (wake16_start) begin
+      wake16_r        <= 1'b1;
+      wake16_cycles_r <= '0;
+    end else if (wake16_r && |core_seg_rise && wake16_cycles_r != '1) begin
+      wake16_cycles_r <= wake16_cycles_r + 8'd1;
+    end
+  end
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+  // Each point below is one row of the test plan. make coverage reports the
+  // hit count of every label from the coverage data.
+`ifdef VERILATOR
+  logic [N_STEP-1:0] core_step;
+  logic [N_STEP-1:0] l2_step;
+  always_comb begin
+    core_step = '0;
+    l2_step   = '0;
+    for (int d = 0; d < N_CORE; d++) core_step |= wake_step[d];
+    for (int d = DOM_L2_0; d < DOM_LLC; d++) l2_step |= wake_step[d];
+  end
+
+  // Wake in every entry step
+  cp_core_wake_quiesce :
+  cover property (@(posedge i_clk) core_step[STEP_QUIESCE]);
+  cp_core_wake_clkgate :
+  cover property (@(posedge i_clk) core_step[STEP_CLKGATE]);
+  cp_core_wake_wait :
+  cover property (@(posedge i_clk) core_step[STEP_WAIT]);
+  cp_core_wake_save :
+  cover property (@(posedge i_clk) core_step[STEP_SAVE]);
+  cp_core_wake_iso :
+  cover property (@(posedge i_clk) core_step[STEP_ISO]);
+  cp_core_wake_commit :
+  cover property (@(posedge i_clk) core_step[STEP_COMMIT]);
+  cp_core_wake_swoff :
+  cover property (@(posedge i_clk) core_step[STEP_SWOFF]);
+  cp_l2_wake_hold :
+  cover property (@(posedge i_clk) |l2_hold_wake);
+  cp_l2_wake_clkgate :
+  cover property (@(posedge i_clk) l2_step[STEP_CLKGATE]);
+  cp_l2_wake_wait :
+  cover property (@(posedge i_clk) l2_step[STEP_WAIT]);
+  cp_l2_wake_flush :
+  cover property (@(posedge i_clk) l2_step[STEP_FLUSH]);
+  cp_l2_wake_flush_late :
+  cover property (@(posedge i_clk) l2_step[STEP_FLUSH_LATE]);
+  cp_l2_wake_save :
+  cover property (@(posedge i_clk) l2_step[STEP_SAVE]);
+  cp_l2_wake_iso :
+  cover property (@(posedge i_clk) l2_step[STEP_ISO]);
+  cp_l2_wake_commit :
+  cover property (@(posedge i_clk) l2_step[STEP_COMMIT]);
+  cp_l2_wake_swoff :
+  cover property (@(posedge i_clk) l2_step[STEP_SWOFF]);
+
+  // All 16 cores woken in one cycle, staged by the rush budget
+  cp_wake16_start :
+  cover property (@(posedge i_clk) wake16_start);
+  cp_wake16_staged_done :
+  cover property (@(posedge i_clk) wake16_done && wake16_cycles_r > 8'd1);
+
+  // P-state request in the middle of a flush
+  cp_pstate_own_cluster_flush :
+  cover property (@(posedge i_clk) |pstate_change);
+  cp_pstate_uncore_flush :
+  cover property (@(posedge i_clk) pll_change[PLL_UNCORE] && |i_l2_flush_req);
+
+  // Thermal trip during package entry
+  cp_trip_pkg_entry :
+  cover property (@(posedge i_clk) pkg_trip);
+
+  // Policy change during an idle event
+  cp_policy_mode_idle :
+  cover property (@(posedge i_clk) |(mode_change & cluster_idle));
+  cp_policy_param_idle :
+  cover property (@(posedge i_clk) apb_wr && apb_addr > A_POLICY_MODE && apb_addr <= A_POLICY_LAST
+                  && |cluster_idle);
+
+  // Predictor modes
+  for (genvar m = 0; m < 6; m++) begin : g_mode
+    cp_mode_idle_end :
+    cover property (@(posedge i_clk) mode_idle_end[m]);
+    if (m > 0) begin : g_gate
+      cp_mode_core_gated :
+      cover property (@(posedge i_clk) mode_gated[m]);
+    end
+  end
+
+  // Event codes read from the log, timeouts among them
+  for (genvar k = 1; k < N_CODE; k++) begin : g_code
+    cp_log_code :
+    cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(k));
+  end
+
+  // Package wake sources
+  cp_pkg_wake_irq :
+  cover property (@(posedge i_clk) sleep_wake && sleep_src[0]);
+  cp_pkg_wake_dev :
+  cover property (@(posedge i_clk) sleep_wake && sleep_src[1]);
+  cp_pkg_wake_ext :
+  cover property (@(posedge i_clk) sleep_wake && sleep_src[2]);
+  cp_pkg_wake_apb :
+  cover property (@(posedge i_clk) sleep_wake && sleep_src[3]);
+  cp_pkg_wake_ctl_reset :
+  cover property (@(posedge i_clk) sleep_wake && sleep_src[4]);
+  cp_pkg_wake_aon_reset :
+  cover property (@(posedge i_clk) sleep_wake && sleep_src[5]);
+  cp_pkg_wake_deadline :
+  cover property (@(posedge i_clk) sleep_wake && sleep_src == '0);
+
+  // Package refusals
+  cp_pkg_refuse_wake :
+  cover property (@(posedge i_clk) pkg_refused && pkg_wake_seen_r);
+  cp_pkg_refuse_apb :
+  cover property (@(posedge i_clk) pkg_refused && !pkg_wake_seen_r && pkg_psel_seen_r);
+  cp_pkg_refuse_aon_reset :
+  cover property (@(posedge i_clk) pkg_refused && pkg_aon_seen_r);
+  cp_pkg_refuse_no_pin :
+  cover property (@(posedge i_clk) pkg_refused && !pkg_wake_seen_r && !pkg_psel_seen_r
+                  && !pkg_aon_seen_r);
+
+  // Resets alone, in mid-traffic, and an access in the first cycles after
+  cp_rst_ctl_alone :
+  cover property (@(posedge i_clk) ctl_fall && i_ref_rst_n);
+  cp_rst_aon_alone :
+  cover property (@(posedge i_clk) aon_fall && i_rst_n);
+  cp_rst_both :
+  cover property (@(posedge i_clk) (ctl_fall || aon_fall) && !i_rst_n && !i_ref_rst_n);
+  cp_rst_ctl_apb :
+  cover property (@(posedge i_clk) ctl_fall && i_ref_rst_n && i_psel);
+  cp_rst_ctl_seq_handshake :
+  cover property (@(posedge i_clk) ctl_fall && i_ref_rst_n && seq_busy);
+  cp_rst_ctl_dvfs_handshake :
+  cover property (@(posedge i_clk) ctl_fall && i_ref_rst_n && dvfs_busy);
+  cp_rst_ctl_pkg_sleep :
+  cover property (@(posedge i_clk) ctl_fall && i_ref_rst_n && !i_clk_req);
+  cp_rst_aon_pkg_sleep :
+  cover property (@(posedge i_clk) aon_fall && i_rst_n && !i_clk_req);
+  cp_rst_aon_pkg_entry :
+  cover property (@(posedge i_clk) aon_fall && i_rst_n && pkg_open_r);
+  cp_rst_aon_traffic :
+  cover property (@(posedge i_clk) aon_fall && i_rst_n && (i_psel || seq_busy || dvfs_busy));
+  cp_rst_ctl_first_access :
+  cover property (@(posedge i_clk) i_psel && i_rst_n && (!ctl_rst_q || !ctl_rst_qq));
+  cp_rst_aon_first_access :
+  cover property (@(posedge i_clk) i_psel && i_ref_rst_n && i_rst_n
+                  && (!aon_rst_q || !aon_rst_qq));
+`endif
+
+endmodule
