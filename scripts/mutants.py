@@ -15,6 +15,10 @@ check, an assertion or the cycle watchdog). A build error or a wall-clock
 time-out is not a kill: in Icarus the row goes on to Verilator, and in
 Verilator it fails the run. A survivor whose status starts with
 "equivalent: proved" (an eqy proof by scripts/mutant_equiv.sh) is resolved.
+Such a row is not rebuilt in Verilator when it survives Icarus and no file
+that its proof read (its module, the modules below it and the package) has
+changed since the commit that recorded the proof; otherwise it runs in
+Verilator like any other row.
 A survivor whose status starts with "waived" (at most two, each with its
 reason) or "known survivor" is reported but does not fail the run. A killed
 row counts as killed whatever its status says.
@@ -167,6 +171,32 @@ def run_test(root, test, sim):
     return subprocess.run(cmd, cwd=root, env=env, capture_output=True, text=True, timeout=900)
 
 
+def proof_files(path, seen=None):
+    """The file of a proved module, the files of the modules it instantiates, and the package."""
+    seen = seen if seen is not None else {"rtl/pnc_pkg.sv"}
+    seen.add(path)
+    for name in re.findall(r"^\s*(pnc_\w+)\s*(?:#|u_)", open(path).read(), re.M):
+        child = f"rtl/{name}.sv"
+        if os.path.exists(child) and child not in seen:
+            proof_files(child, seen)
+    return sorted(seen)
+
+
+def proof_stands(row):
+    """True when no file that an equivalent row's eqy proof read has changed since the
+    commit that recorded the proof in the row's status."""
+    found = subprocess.run(["git", "log", "-1", "--format=%H", "-S", row["status"], "--", TABLE],
+                           capture_output=True, text=True)
+    commit = found.stdout.strip()
+    if found.returncode != 0 or not commit:
+        return False, "commit of the proof not found"
+    files = proof_files(row["file"])
+    same = subprocess.run(["git", "diff", "--quiet", commit, "--"] + files)
+    if same.returncode != 0:
+        return False, f"changed since the proof in {commit[:8]}"
+    return True, f"proof of {commit[:8]} stands, {' '.join(files)} unchanged, not rebuilt in Verilator"
+
+
 def run_row(row):
     """Apply one row and time it; return (id, outcome, detail)."""
     start = time.monotonic()
@@ -217,6 +247,10 @@ def apply_and_run(row):
             return row["id"], "killed", f"{row['test']} (icarus)"
     except subprocess.TimeoutExpired:
         pass
+    if row["status"].startswith("equivalent: proved"):
+        stands, detail = proof_stands(row)
+        if stands:
+            return row["id"], "equivalent", detail
     try:
         result = run_test(root, row["test"], "verilator")
     except subprocess.TimeoutExpired:
