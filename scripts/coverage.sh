@@ -5,10 +5,10 @@
 # usage: coverage.sh BUILD_DIR TEST_DIR
 # The data are those of the Verilator runs of scripts/run_tests.sh in
 # TEST_DIR, whose builds carry line, branch and cover-point coverage. When
-# TEST_DIR holds no passing suite newer than every source file, the
-# Verilator half of the suite is run there first. Every passing Verilator
-# run must have left its data; a failing run is merged only if it is not in
-# dv/known_failures.txt, and then fails the target. The lines of
+# TEST_DIR holds no finished suite with Verilator runs, newer than every
+# source file, the Verilator half of the suite is run there first. Every
+# passing Verilator run must have left its data, and a failing run that is
+# not in dv/known_failures.txt fails the target. The lines of
 # dv/coverage_exclude.txt are left out of the tables, each with its reason.
 # The target fails below COV_MIN percent of lines or branches, or when a
 # cover point of dv/top/pnc_cover.sv is not hit and not listed as
@@ -27,13 +27,14 @@ mkdir -p "$out"
 # Test runs
 # -----------------------------------------------------------------------------
 stale=1
-if [ -f "$test/passed" ] && [ -f "$test/results.txt" ]; then
-  stale=$(find rtl dv scripts Makefile -newer "$test/passed" -type f | head -1 | wc -l)
+if grep -q '^STATUS [^ ]* verilator ' "$test/results.txt" 2>/dev/null; then
+  stale=$(find rtl dv scripts Makefile -newer "$test/results.txt" -type f | head -1 | wc -l)
 fi
 if [ "$stale" != 0 ]; then
-  echo "coverage: no passing suite in $test newer than the sources, running the Verilator tests"
-  TEST_SIMS=verilator SIM_COVERAGE=1 scripts/run_tests.sh "$test" || exit 1
+  echo "coverage: no suite in $test newer than the sources, running the Verilator tests"
+  TEST_SIMS=verilator SIM_COVERAGE=1 scripts/run_tests.sh "$test"
 fi
+[ -f "$test/results.txt" ] || { echo "coverage: no test results"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Data of the Verilator runs

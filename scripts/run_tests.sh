@@ -9,7 +9,7 @@
 # fail the suite, and a listed test that passes is reported too. Verilator
 # builds carry coverage unless SIM_COVERAGE=0, so make coverage can merge
 # the data of this run. Each job's wall and CPU seconds go to
-# BUILD_DIR/times.txt, and BUILD_DIR/passed is written when the suite passes.
+# BUILD_DIR/times.txt.
 set -u
 out=$1
 list=${2:-dv/top/tests.list}
@@ -163,5 +163,4 @@ echo "longest jobs (wall, user and system seconds):"
 head -8 "$out/times.txt"
 echo "known failures that ran and failed as listed in $known: $known_fail"
 echo "test: $pass passed, $fail failed"
-[ "$fail" -eq 0 ] && [ $((pass + known_fail)) -gt 0 ] || exit 1
-touch "$out/passed"
+[ "$fail" -eq 0 ] && [ $((pass + known_fail)) -gt 0 ]
