@@ -1595,7 +1595,7 @@ task automatic t_random_pred(input int seed_n);
 `ifdef VERILATOR
   rounds = 40;
 `else
-  rounds = 2;
+  rounds = 4;
 `endif
   if ($value$plusargs("ROUNDS=%d", rounds)) note($sformatf("%s: %0d rounds", what, rounds));
   rand_start(what, 1'b1);
