@@ -84,9 +84,9 @@ module pnc_cover
   localparam logic [APB_ADDR_W-1:0] A_POLICY_MODE = 12'h100;
   localparam logic [APB_ADDR_W-1:0] A_POLICY_LAST = 12'h11C;
   localparam logic [APB_ADDR_W-1:0] A_DOM_STATE4 = 12'h1B0;
+  localparam logic [APB_ADDR_W-1:0] A_PKG_CTRL = 12'h1E0;
   localparam logic [APB_ADDR_W-1:0] A_PSTATE_REQ = 12'h400;
   localparam int SEQ_HOLD_CODE = 8;
-  localparam int N_CODE = 20;
 
   // ===========================================================================
   // APB transfers
@@ -335,10 +335,12 @@ module pnc_cover
   // ===========================================================================
   // Package sleep
   // ===========================================================================
-  // The entry is taken to start when a PLL is disabled while every domain
-  // is off, which happens only in package sleep, and to end when the clock
-  // request falls (the handoff was accepted) or when a PLL or a segment is
-  // enabled again before that (refused).
+  // The entry steps are taken to start when a PLL is disabled while every
+  // domain is off, which happens only in package sleep, and to end when the
+  // clock request falls (the handoff was accepted) or when a PLL or a
+  // segment is enabled again before that (refused). A trip counts from the
+  // start of the dwell, the first cycle with every domain off while
+  // PKG_CTRL.EN is set.
   logic       all_off;
   logic [N_PLL-1:0] pll_en_q;
   logic       clk_req_q;
@@ -349,6 +351,7 @@ module pnc_cover
   logic       pkg_aon_seen_r;
   logic       pkg_refused;
   logic       pkg_trip;
+  logic       pkg_en_r;
   logic       wake_pins;
   logic       asleep_r;
   logic [5:0] sleep_src_r;
@@ -359,13 +362,15 @@ module pnc_cover
   assign wake_pins = |i_core_irq || |i_dev_wake || i_ext_wake;
   assign pkg_refused = pkg_open_r && i_clk_req && i_rst_n
       && (|(~pll_en_q & i_pll_en) || !all_off);
-  assign pkg_trip = pkg_open_r && i_clk_req && !thermal_trip_q && i_thermal_trip;
+  assign pkg_trip = pkg_en_r && all_off && i_clk_req && !thermal_trip_q && i_thermal_trip;
   assign sleep_src = sleep_src_r | {
     !i_ref_rst_n, !i_rst_n, i_psel, i_ext_wake, |i_dev_wake, |i_core_irq
   };
   assign sleep_wake = asleep_r && !clk_req_q && i_clk_req;
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pkg_en_r <= 1'b0;
+    else if (apb_wr && apb_addr == A_PKG_CTRL && i_pstrb[0]) pkg_en_r <= i_pwdata[0];
     pll_en_q       <= i_pll_en;
     clk_req_q      <= i_clk_req;
     thermal_trip_q <= i_thermal_trip;
@@ -519,20 +524,69 @@ module pnc_cover
                   && |cluster_idle);
 
   // Predictor modes
-  for (genvar m = 0; m < 6; m++) begin : g_mode
-    cp_mode_idle_end :
-    cover property (@(posedge i_clk) mode_idle_end[m]);
-    if (m > 0) begin : g_gate
-      cp_mode_core_gated :
-      cover property (@(posedge i_clk) mode_gated[m]);
-    end
-  end
+  cp_mode0_idle_end :
+  cover property (@(posedge i_clk) mode_idle_end[0]);
+  cp_mode1_idle_end :
+  cover property (@(posedge i_clk) mode_idle_end[1]);
+  cp_mode2_idle_end :
+  cover property (@(posedge i_clk) mode_idle_end[2]);
+  cp_mode3_idle_end :
+  cover property (@(posedge i_clk) mode_idle_end[3]);
+  cp_mode4_idle_end :
+  cover property (@(posedge i_clk) mode_idle_end[4]);
+  cp_mode5_idle_end :
+  cover property (@(posedge i_clk) mode_idle_end[5]);
+  cp_mode1_core_gated :
+  cover property (@(posedge i_clk) mode_gated[1]);
+  cp_mode2_core_gated :
+  cover property (@(posedge i_clk) mode_gated[2]);
+  cp_mode3_core_gated :
+  cover property (@(posedge i_clk) mode_gated[3]);
+  cp_mode4_core_gated :
+  cover property (@(posedge i_clk) mode_gated[4]);
+  cp_mode5_core_gated :
+  cover property (@(posedge i_clk) mode_gated[5]);
 
-  // Event codes read from the log, timeouts among them
-  for (genvar k = 1; k < N_CODE; k++) begin : g_code
-    cp_log_code :
-    cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(k));
-  end
+  // Event codes read from the log, timeouts among them. Generate loops are
+  // not used here, because Verilator merges the points of every iteration.
+  cp_log_gated :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(1));
+  cp_log_running :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(2));
+  cp_log_abort :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(3));
+  cp_log_to_quiesce :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(4));
+  cp_log_to_flush :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(5));
+  cp_log_to_save :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(6));
+  cp_log_to_switch :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(7));
+  cp_log_to_restore :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(8));
+  cp_log_to_ready :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(9));
+  cp_log_to_rail :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(10));
+  cp_log_to_pll :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(11));
+  cp_log_therm_trip :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(12));
+  cp_log_aon_reset :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(13));
+  cp_log_pkg_sleep :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(14));
+  cp_log_pkg_wake :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(15));
+  cp_log_therm_limit :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(16));
+  cp_log_cap_sat :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(17));
+  cp_log_sensor_stale :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(18));
+  cp_log_pkg_refused :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(19));
 
   // Package wake sources
   cp_pkg_wake_irq :
