@@ -1,0 +1,414 @@
+==============================
+Panacade-PMU Verification Plan
+==============================
+
+.. sectnum::
+
+Panacade-PMU is verified in a module-based SystemVerilog testbench that runs
+in Verilator and in Icarus Verilog. Unit testbenches in ``dv/unit`` take the
+hardest units alone, and the top-level testbench in ``dv/top`` drives
+``pnc_top`` through models of the cores, L2s, domains, regulators, PLLs,
+sensors and the SoC clock controller. Every decision, sequence and energy
+total is checked against the transaction-level reference model in
+``dv/model``, and invariant and handshake checkers watch the pins in every
+cycle of every top-level test.
+
+Targets
+=======
+
+The make targets that verify the block are listed in the table below.
+``.ci/run`` runs the first six in the order given, times each, and fails when
+any of them fails.
+
+==========  ===  ==============================================================
+Target      CI   What it runs
+==========  ===  ==============================================================
+lint        yes  Verilator ``-Wall`` and slang on ``rtl/pnc.f``, Verible format
+                 check
+test        yes  Every unit testbench and every test of ``dv/top/tests.list``,
+                 each in Icarus and in Verilator, with the Verilator builds
+                 instrumented for coverage
+elab        yes  Yosys reads the whole design and finds no latch, loop,
+                 undriven or multiply driven net
+coverage    yes  Line and branch coverage of the RTL and the cover points
+                 below, merged from the Verilator runs of ``make test``
+formal      yes  The SymbiYosys proofs of ``scripts/formal.sh``
+mutants     yes  The one-line faults of ``dv/mutants/table.tsv`` against their
+                 tests
+long        no   The tests of ``dv/top/tests_long.list`` in both simulators
+soak        no   More seeds of the random top-level test in Verilator
+quality     no   Idle-trace replay against the energy oracle
+==========  ===  ==============================================================
+
+``make test`` and ``make coverage`` share one Verilator build of each
+testbench. The build carries line, branch and user coverage, and each
+Verilator run writes its own data file beside its log. ``make coverage``
+merges the data of the last ``make test`` and runs the Verilator half of the
+suite first when no passing run is newer than the tree. Tests named in
+``dv/known_failures.txt`` still run, and their failure is reported without
+failing the target.
+
+Tests outside CI
+----------------
+
+Three kinds of run are kept out of CI because of their length, and each still
+runs in its own make target. ``make long`` runs ``cap_step`` (settling and
+overshoot of four limit steps) and ``cap_relock_traffic`` in both simulators,
+each of which takes over 8 minutes in Verilator. ``cap_step_reset_limit``
+stays in ``make test`` and runs the same loop from the reset limit.
+``make soak`` runs more seeds of the random test, and ``make quality`` replays
+the idle traces.
+
+Icarus reductions
+-----------------
+
+Some top-level tests run fewer rounds, windows or offsets in Icarus than in
+Verilator, and ``dv/top/tests.list`` gives each reduction beside the test.
+The checks of every round that runs are the same in both simulators.
+
+Mutants
+-------
+
+Each row of ``dv/mutants/table.tsv`` is applied to a copy of ``rtl/`` and run
+against its unit test, first in Icarus. A row that Icarus does not kill is
+rebuilt in Verilator, except a row whose status records an eqy proof of
+equivalence and whose proof still stands. The proof stands when no file that
+it read (the module, the modules it instantiates and ``pnc_pkg.sv``) differs
+from the commit that recorded the proof in the row. Otherwise the row runs in
+Verilator like any other. The proofs themselves are not run again in CI.
+``scripts/mutant_equiv.sh M02`` splits ``pnc_predict`` into 2,456
+partitions, and a rerun proved 139 of them in 26 minutes on a loaded machine
+before it was stopped, against a few minutes for the Verilator build and run
+that the skip saves.
+
+Coverage
+========
+
+``make coverage`` fails below 90 % of the RTL lines or branches, counted
+without the lines of ``dv/coverage_exclude.txt``, each of which carries its
+reason there. It also fails when a cover point below is not hit and is not
+listed as ``cover/LABEL`` in ``dv/known_failures.txt``. The per-file tables
+are written to ``build/coverage/summary.txt`` (every run) and
+``build/coverage/summary_top.txt`` (top-level runs alone), and the cover
+points with their hit counts to ``build/coverage/cover_points.txt``.
+
+Cover points
+============
+
+The cover points are cover properties of ``dv/top/pnc_cover.sv``, which the
+top-level testbench instantiates in its Verilator build only. They observe the pins
+of ``pnc_top`` on the ungated control clock, so no point reads a signal
+inside the design. Register values that a point depends on (POLICY_MODE,
+PSTATE_REQ) are copied from the APB writes at the pins, and event codes and
+sequencer states from the APB reads of LOG_DATA and DOM_STATE4. Hits are
+counted over the top-level runs only.
+
+Wake during entry
+-----------------
+
+An entry of a core or L2 opens at its first pin edge, which is the rise of
+the quiesce request for a core and the clock stop for an L2. It closes when
+its segments switch off, when the domain reset is released again after the
+commit cycle, when a core's quiesce request falls, or when the pins have
+shown a running domain for 64 cycles. An entry that closes without a
+switch-off while the domain's wake pin (its interrupt line, for an L2 that of
+any of its cores, and the external wake for core 0 and L2 0) was high at
+some time during the entry is a wake in the step that follows its deepest
+pin edge. The steps are told apart by the edges of the model's abort paths
+in the domain sequencer specification, as listed in the table below.
+
+=======================  ======================================================
+Step                     Pin trace of the entry
+=======================  ======================================================
+N_QUIESCE                Quiesce request, no clock stop
+N_CLKGATE                Clock stopped for exactly one cycle, no later step
+N_WAIT                   Clock stopped for two cycles or more, no later step
+N_FLUSH                  Flush request and flush abort, no save request
+N_FLUSH, late            Flush request without abort, no save request
+N_SAVE                   Save request, no isolation
+N_ISO                    Isolation, no domain reset
+N_RST (commit cycle)     Domain reset asserted and released with every segment
+                         on
+N_SWOFF                  Segments switched off while the wake pin is high
+N_HOLD                   A DOM_STATE4 read shows the L2 in N_HOLD, and one of
+                         its cores then leaves entry with the L2 clock running
+=======================  ======================================================
+
+A wake in the first cycle of a step that raises no pin in that cycle shows
+the trace of the step before it. A wake in the first cycle of N_SAVE of a
+core whose pre-flush wait is 0, for example, counts as N_CLKGATE.
+
+Points
+------
+
+Each point, the rule it stands for and the tests that aim at it are given in
+the table below. The hit counts are those of one ``make coverage`` run
+(section `Results`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Label
+     - Rule
+     - Tests
+   * - ``cp_core_wake_quiesce`` ``cp_core_wake_clkgate`` ``cp_core_wake_wait``
+       ``cp_core_wake_save`` ``cp_core_wake_iso`` ``cp_core_wake_commit``
+       ``cp_core_wake_swoff``
+     - A core wake in every entry step, the commit cycle included
+     - ``cluster_abort_core``
+   * - ``cp_l2_wake_hold`` ``cp_l2_wake_clkgate`` ``cp_l2_wake_wait``
+       ``cp_l2_wake_flush`` ``cp_l2_wake_flush_late`` ``cp_l2_wake_save``
+       ``cp_l2_wake_iso`` ``cp_l2_wake_commit`` ``cp_l2_wake_swoff``
+     - An L2 wake in every entry step, and a wake that meets the end of a
+       flush
+     - ``cluster_abort_l2``, ``cluster_abort_l2_late``,
+       ``cluster_abort_l2_done``
+   * - ``cp_wake16_start``
+     - All 16 interrupt lines rise in one cycle while every core is off
+     - ``cluster_rush16``, ``rand_*``
+   * - ``cp_wake16_staged_done``
+     - After that wake every core runs, and the core segments were switched
+       on in more than one cycle, as the rush budget requires
+     - ``cluster_rush16``
+   * - ``cp_pstate_own_cluster_flush``
+     - A PSTATE_REQ write changes the P-state of a cluster PLL while that
+       cluster's L2 flushes
+     - ``dvfs_flush_cl_up``, ``dvfs_flush_cl_down``
+   * - ``cp_pstate_uncore_flush``
+     - A PSTATE_REQ write changes the uncore P-state while an L2 flushes
+     - ``dvfs_flush_unc_up``, ``dvfs_flush_unc_down``
+   * - ``cp_trip_pkg_entry``
+     - The thermal trip rises during a package entry, after a PLL has been
+       disabled with every domain off and before the clock request falls
+     - ``pkg_trip_entry``
+   * - ``cp_policy_mode_idle``
+     - A POLICY_MODE write changes the mode of a cluster while one of its
+       cores is idle and not off
+     - ``policy_change``
+   * - ``cp_policy_param_idle``
+     - A write of another idle policy register (0x104 to 0x11C) while a core
+       is idle and not off
+     - ``policy_change``, ``rand_*``
+   * - ``g_mode[m].cp_mode_idle_end``, m = 0 to 5
+     - An idle event of a core ends while its cluster is in mode m
+     - ``modes_all``
+   * - ``g_mode[m].g_gate.cp_mode_core_gated``, m = 1 to 5
+     - A core is switched off while its cluster is in mode m
+     - ``modes_all``
+   * - ``g_code[k].cp_log_code``, k = 1 to 19
+     - Event code k is read from LOG_DATA, the timeout codes 4 to 11 among
+       them
+     - ``cov_*``, ``cluster_stuck``, ``pkg_*``, ``therm_hyst``
+   * - ``cp_pkg_wake_irq`` ``cp_pkg_wake_dev`` ``cp_pkg_wake_ext``
+       ``cp_pkg_wake_apb`` ``cp_pkg_wake_ctl_reset``
+       ``cp_pkg_wake_aon_reset`` ``cp_pkg_wake_deadline``
+     - The clock request rises after a package sleep while the named source
+       was high during the sleep (the deadline: no wake pin, select or reset)
+     - ``pkg_wake_*``, ``pkg_sleep_reset``
+   * - ``cp_pkg_refuse_wake`` ``cp_pkg_refuse_apb``
+       ``cp_pkg_refuse_aon_reset`` ``cp_pkg_refuse_no_pin``
+     - A package entry ends with a PLL or segment enabled again before the
+       clock request falls, after a wake pin, an APB select, an always-on
+       reset, or none of them (a timer due or a firmware change)
+     - ``pkg_wake_race``, ``pkg_apb_stop``, ``pkg_refuse``
+   * - ``cp_rst_ctl_alone`` ``cp_rst_aon_alone`` ``cp_rst_both``
+     - Each reset asserted alone, and both together
+     - ``por_assert``, ``reset_*``
+   * - ``cp_rst_ctl_apb`` ``cp_rst_ctl_seq_handshake``
+       ``cp_rst_ctl_dvfs_handshake`` ``cp_rst_ctl_pkg_sleep``
+     - The control reset alone during an APB transfer, a domain handshake, a
+       rail or PLL handshake, and a package sleep
+     - ``reset_ctl_flush``, ``reset_ctl_handshake``, ``pkg_wake_reset``
+   * - ``cp_rst_aon_pkg_sleep`` ``cp_rst_aon_pkg_entry``
+       ``cp_rst_aon_traffic``
+     - The always-on reset alone during a package sleep, a package entry, and
+       control-domain traffic
+     - ``reset_aon``, ``pkg_sleep_reset``
+   * - ``cp_rst_ctl_first_access`` ``cp_rst_aon_first_access``
+     - An APB select in the first or second cycle after each reset ends
+     - ``pkg_reset_apb_first``, ``reset_aon``
+
+Results
+=======
+
+Cover point hits
+----------------
+
+The hit counts below come from the Verilator build of the top-level
+testbench with coverage (``SIM_COVERAGE=1``) and all 67 tests of
+``dv/top/tests.list`` run on it through ``scripts/sim.sh``, all of which
+passed, merged with ``verilator_coverage``. Over the same runs the RTL lines
+and branches of the top-level tests alone reach 98.8 % (1482 of 1500) and
+97.8 % (786 of 804). That build holds the cover module as it
+was before the mode and event-code points were written out one by one, when
+those points were still generate loops whose iterations Verilator merges
+into one point, so their counts are given per group. The unit testbenches
+were not run with coverage, and ``make coverage`` as a whole has not been
+run, so no line and branch figure of the merged suite is given here.
+
+The hit count of every point in that run is given in the table below.
+
+==================================  ========  ==============
+Cover point                             Hits  Status
+==================================  ========  ==============
+``cp_core_wake_clkgate``                  35  hit
+``cp_core_wake_commit``                   12  hit
+``cp_core_wake_iso``                      18  hit
+``cp_core_wake_quiesce``                  59  hit
+``cp_core_wake_save``                     62  hit
+``cp_core_wake_swoff``                    39  hit
+``cp_core_wake_wait``                   1509  hit
+``cp_l2_wake_clkgate``                     8  hit
+``cp_l2_wake_commit``                      3  hit
+``cp_l2_wake_flush``                     248  hit
+``cp_l2_wake_flush_late``                 12  hit
+``cp_l2_wake_hold``                        1  hit
+``cp_l2_wake_iso``                         2  hit
+``cp_l2_wake_save``                       42  hit
+``cp_l2_wake_swoff``                       7  hit
+``cp_l2_wake_wait``                      848  hit
+``cp_log_* (19 points)``               30341  hit
+``cp_mode*_core_gated (5 points)``      8116  hit
+``cp_mode*_idle_end (6 points)``        9725  hit
+``cp_pkg_refuse_aon_reset``                0  known miss
+``cp_pkg_refuse_apb``                      0  known miss
+``cp_pkg_refuse_no_pin``                   0  known miss
+``cp_pkg_refuse_wake``                   343  hit
+``cp_pkg_wake_aon_reset``                  0  known miss
+``cp_pkg_wake_apb``                       37  hit
+``cp_pkg_wake_ctl_reset``                  6  hit
+``cp_pkg_wake_deadline``                   4  hit
+``cp_pkg_wake_dev``                       47  hit
+``cp_pkg_wake_ext``                        2  hit
+``cp_pkg_wake_irq``                       28  hit
+``cp_policy_mode_idle``                   21  hit
+``cp_policy_param_idle``                  58  hit
+``cp_pstate_own_cluster_flush``            2  hit
+``cp_pstate_uncore_flush``                 3  hit
+``cp_rst_aon_alone``                       1  hit
+``cp_rst_aon_first_access``                2  hit
+``cp_rst_aon_pkg_entry``                   0  known miss
+``cp_rst_aon_pkg_sleep``                   0  known miss
+``cp_rst_aon_traffic``                     1  hit
+``cp_rst_both``                            1  hit
+``cp_rst_ctl_alone``                      11  hit
+``cp_rst_ctl_apb``                         1  hit
+``cp_rst_ctl_dvfs_handshake``              0  known miss
+``cp_rst_ctl_first_access``              150  hit
+``cp_rst_ctl_pkg_sleep``                   6  hit
+``cp_rst_ctl_seq_handshake``              11  hit
+``cp_trip_pkg_entry``                      0  not hit
+``cp_wake16_staged_done``                 13  hit
+``cp_wake16_start``                       13  hit
+==================================  ========  ==============
+
+``cp_trip_pkg_entry`` was counted in that build only from the first PLL
+disable. ``pkg_trip_entry`` raises its one trip during the dwell, before
+that, so the point now counts from the first cycle with every domain off and
+PKG_CTRL.EN set, and the changed point has not been run.
+
+Known misses
+------------
+
+The points below are listed with their reasons as ``cover/LABEL`` in
+``dv/known_failures.txt``, so ``make coverage`` reports them without failing.
+``cp_log_to_rail`` and ``cp_log_cap_sat`` are listed from the reach of the
+tests, because the run above counted the event codes as one group.
+
+The missed points and their reasons are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``cp_log_cap_sat``
+     - The capping loop saturates only in the unit tests of pnc_cap, because a top-level capping run long enough to reach it takes about ten minutes in Icarus
+   * - ``cp_log_to_rail``
+     - No top-level test reaches a regulator timeout, because the testbench's handshake checker requires every rail request to be acknowledged; the unit tests of pnc_dvfs reach it
+   * - ``cp_pkg_refuse_aon_reset``
+     - No top-level test asserts the always-on reset during a package entry, so no refusal follows one
+   * - ``cp_pkg_refuse_apb``
+     - The point sees a refusal only when a domain or PLL is enabled again, and a refusal by an APB select (pkg_apb_stop) leaves every domain off; such refusals are counted by cp_log_pkg_refused
+   * - ``cp_pkg_refuse_no_pin``
+     - The point sees a refusal only when a domain or PLL is enabled again, and a refusal by a due timer or a firmware change leaves every domain off; such refusals are counted by cp_log_pkg_refused
+   * - ``cp_pkg_wake_aon_reset``
+     - No top-level test wakes the package by an always-on reset
+   * - ``cp_rst_aon_pkg_entry``
+     - No top-level test asserts the always-on reset during a package entry
+   * - ``cp_rst_aon_pkg_sleep``
+     - No top-level test asserts the always-on reset while the package sleeps
+   * - ``cp_rst_ctl_dvfs_handshake``
+     - No top-level test asserts the control reset while a rail or PLL handshake is in flight
+
+Run time
+========
+
+The run time of each job was measured as CPU seconds (user and system). They
+were measured with ``scripts/run_tests.sh`` and single
+runs of ``scripts/sim.sh`` on the shared 8-core machine at a load average of
+20 to 40, niced, so wall times are not meaningful and the CPU figures include
+the slowdown of a busy machine. The measuring run of ``make test`` was
+stopped before its top-level tests had finished, and ``lint``, ``elab``,
+``formal`` and ``mutants`` were not timed.
+
+The measured jobs and their CPU seconds are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Job
+     - Simulator
+     - CPU s
+   * - 17 unit testbenches, build and run
+     - Icarus
+     - 787
+   * - 17 unit testbenches, build and run, no coverage
+     - Verilator
+     - 1,146
+   * - ``tb_top`` build
+     - Icarus
+     - 2
+   * - ``tb_top`` build, no coverage, 8 C++ jobs
+     - Verilator
+     - 1,305
+   * - ``tb_top`` build with coverage, 2 C++ jobs
+     - Verilator
+     - 1,938
+   * - ``rand_s1`` to ``rand_s4``, 10 rounds each
+     - Icarus
+     - 77, 162, 87, 92
+   * - ``rand_pred1``, 2 and 4 rounds
+     - Icarus
+     - 168, 434
+   * - ``rand_pred2``, 2 and 4 rounds
+     - Icarus
+     - 325, 700
+   * - ``apb_regs``, ``cluster_abort_core``, ``core_e2e``, ``dvfs_flush_cl_up``, ``modes_all`` and ``pkg_wake_irq``
+     - Icarus
+     - 12 to 56 each, 182 in all
+   * - All 67 top-level tests of ``dv/top/tests.list``, with coverage
+     - Verilator
+     - 1,528 in all, 262 at most (``rand_pred2``)
+
+The other Icarus top-level tests were not measured to the end.
+``pkg_wake_race``, ``pkg_apb_stop``, ``cap_step_reset_limit`` and
+``est_energy`` had each used more than 150 CPU seconds when the measuring
+run was stopped. The estimate below takes them at 400 CPU seconds each,
+``dvfs_interleave`` and ``lat_decision_est`` at 300, the two soak seeds at
+110 and the other 51 tests at 30, which gives about 5,500 CPU seconds for the
+Icarus top-level tests. The Verilator unit testbenches are taken at 1,500
+CPU seconds with coverage, 30 % above their figure without it.
+
+From these figures ``make test`` needs about 11,300 CPU seconds, of which
+the Icarus top-level tests are about half. That gives about 25 minutes of
+wall time on 8 cores and about 95 minutes on 2 cores with both cores busy
+throughout, and ``make mutants`` adds about 30 minutes on 2 cores (about
+3,500 CPU seconds, from the Icarus unit test times of each row's test and
+the rows that need Verilator). On 2 cores ``.ci/run`` is therefore estimated
+at over 2 hours, beyond its limit, and on 8 cores at about 40 minutes. No run
+under ``taskset -c 0,1`` was made, because the machine was never quiet
+enough.
