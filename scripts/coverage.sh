@@ -137,7 +137,8 @@ echo
 # Cover points
 # -----------------------------------------------------------------------------
 # Every cover property of dv/top/pnc_cover.sv with its hit count over the
-# top-level runs, by label and generate index
+# top-level runs, by label. Verilator merges the points of a generate loop,
+# so each point there is written out on its own.
 python3 - "$out/merged_top.dat" dv/top/pnc_cover.sv "$known" >"$out/cover_points.txt" <<'EOF'
 import re, sys
 counts = {}
@@ -148,8 +149,7 @@ for row in open(sys.argv[1], encoding="latin-1"):
     key = dict(field.split("\x02", 1) for field in m.group(1).split("\x01")[1:])
     if key.get("t") != "user" or not key.get("f", "").endswith(sys.argv[2]):
         continue
-    scope = [part for part in key.get("h", "").split(".") if part.startswith("g_")]
-    label = ".".join(scope + [key.get("o", "?")])
+    label = key.get("o", "?")
     counts[label] = counts.get(label, 0) + int(m.group(2))
 known = {}
 for row in open(sys.argv[3]):
