@@ -127,13 +127,16 @@ table mode is the history-pattern predictor of this block.
    * - 5
      - table
      - 0 if a prediction exists, is at least ``T_be`` and the chooser trusts
-       the table, else ``i_fixed_delay`` (section Table-mode decision)
+       the table, else ``i_fixed_delay`` or, for an exact event,
+       ``WAIT_INF`` (section Table-mode decision)
    * - 6, 7
      - reserved
      - ``WAIT_INF``, as never
 
-Modes 0 to 3 and the reserved codes decide without break-even. Modes 4 and 5
-send one break-even request per entry and decide when its result arrives.
+Modes 0 to 3 and the reserved codes decide without break-even. Mode 4 sends
+one break-even request per entry and decides when its result arrives. Mode 5
+decides when the result arrives only if the decision depends on it, and
+otherwise decides at once (section Table-mode decision).
 
 Prediction
 ----------
@@ -212,49 +215,133 @@ Table-mode decision
 The table mode does not use ``F``. An event whose prediction comes from
 timers alone (a core with its own timer armed, or a cluster with all four of
 its cores armed) is exact, because a timer bounds the event and the deadline
-is taken as its duration. When the result arrives, ``gate`` is 1 if a
-prediction exists and is at least ``T_be``, and the wait is chosen as listed
-below.
+is taken as its duration. The decision starts in cycle ``e + 2`` from the
+final prediction ``P``, the exact bit, and the values in that cycle of the
+chooser counter ``s`` and the short bit ``h`` of the context (section
+Chooser). The
+table is trusted when ``s`` is at least 2 and ``h`` is 0. The four cases are
+listed below, where "at once" means that the register becomes ready in
+``e + 2`` with the wait ``i_fixed_delay``, like a decision of modes 0 to 3.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 8 36 20 36
 
-   * - Exact
-     - ``gate``
+   * - Case
+     - Condition in ``e + 2``
+     - Break-even
      - Wait
-   * - yes
-     - 1
-     - 0
-   * - yes
-     - 0
-     - ``WAIT_INF``
-   * - no
-     - 1
-     - 0 if the context's chooser trusts the table, else ``i_fixed_delay``
-   * - no
-     - 0
-     - ``i_fixed_delay``
+   * - A
+     - Exact
+     - Request, wait
+     - 0 if ``P >= T_be``, else ``WAIT_INF``
+   * - B
+     - Not exact, ``P`` absent or 0
+     - None
+     - ``i_fixed_delay``, at once
+   * - C
+     - Not exact, ``P > 0``, table trusted
+     - Request, wait
+     - 0 if ``P >= T_be``, else ``i_fixed_delay``
+   * - D
+     - Not exact, ``P > 0``, table not trusted
+     - Request, no wait
+     - ``i_fixed_delay``, at once
 
 An exact event shorter than ``T_be`` can never pay back power gating, so it
-stays clock gated. Otherwise the table mode falls back to the fixed-delay
-policy, and it departs from that policy only to gate at once, when the table,
-the moving average or a timer cap predicts a long event and the chooser
-trusts that prediction.
+stays clock gated. Otherwise the table mode follows the fixed-delay policy,
+and it departs from that policy only to gate at once, when the table, the
+moving average or a timer cap predicts a long event and the chooser trusts
+that prediction. A decision that cannot be to gate at once does not wait for
+break-even, because the sequencer starts its entry only on the decision and
+the domain runs until then. A case D request serves only the chooser and the
+short bit.
 
 Chooser
 -------
 
-Each context has a 2-bit chooser counter ``s``. The table is trusted when
-``s`` is at least 2. A non-exact table-mode event with ``gate`` = 1 is scored
-at its exit, whether the chooser trusted the table or not, so that a vetoed
-context can earn trust back. The score compares the two waits the event
-could have had, 0 and the fixed delay ``D``, under the break-even accounting
-of the block, in which waiting ``W`` on an event of duration ``T`` costs
-``T`` when ``T <= W`` and ``W + T_be`` otherwise (in units of clock-gated
-minus gated power). Gating at once costs ``T_be``. With ``T`` the exit's
-``i_evt_dur`` and ``D`` the ``i_fixed_delay`` of the exit cycle, the outcome
-is given in the table below.
+State
+~~~~~
+
+Each context keeps the chooser state listed below. None of it is visible to
+software.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 12 58
+
+   * - Field
+     - Width
+     - Reset
+     - Meaning
+   * - ``s``
+     - 2
+     - 1
+     - Chooser counter, the table is trusted from 2 up
+   * - ``h``
+     - 1
+     - 0
+     - Short bit, the last event with a known ``T_be`` ended below it
+   * - ``b``
+     - 2
+     - none
+     - Break-even status of the current event: none, awaited (case D) or
+       held (the value field holds ``T_be``)
+   * - ``g``
+     - 1
+     - 0
+     - Gate bit, ``P >= T_be`` for the event whose ``T_be`` is held
+
+The counter starts below the trust level, so a context gates at once only
+after a table-mode event has shown that gating at once would have paid
+(a win, below). The short bit vetoes the immediate gate on the event that
+follows an event shorter than its own break-even, which is how a storm
+begins. Table mode does not read the storm demotion flag.
+
+Updates
+~~~~~~~
+
+Every live entry written in cycle ``e + 2``, in any mode, sets ``b`` to
+awaited in table-mode case D and to none otherwise, and clears ``g``. A
+dropped entry leaves ``b`` and ``g`` as they are.
+
+A break-even result for the context in cycle ``x`` is applied as follows,
+unless an entry is written into the context's register or an exit of the
+context arrives in the same cycle, in which case the result is ignored for
+these fields.
+
+* If the register is waiting in the table mode (cases A and C), it becomes
+  ready as in section Decision registers. The value field takes ``T_be``,
+  ``g`` becomes 1 if ``P >= T_be``, and ``b`` becomes held.
+* Otherwise, if ``b`` is awaited, the value field takes ``T_be``, ``g``
+  becomes 1 if ``P >= T_be`` with ``P`` taken from the value field, and ``b``
+  becomes held. The state and wait source of the register do not change.
+* Otherwise the result is ignored.
+
+The exit of the context in cycle ``e``, with ``T`` its ``i_evt_dur`` and
+``D`` the ``i_fixed_delay`` of cycle ``e``, updates the state as follows.
+
+* If ``b`` is held, ``h`` becomes 1 if ``T < T_be`` and 0 otherwise, with
+  ``T_be`` the value field. If ``b`` is not held, ``h`` keeps its value.
+* If ``b`` is held, ``g`` is 1 and the event is not exact, the event is
+  scored and ``s`` changes as given below.
+* ``b`` becomes none and ``g`` becomes 0.
+
+A result for a request whose event has ended before the result arrived is
+therefore not applied to the chooser, unless the context's next event is in
+case A, C or D and is written before the result arrives. That event then
+takes the earlier ``T_be``, as in section Break-even requests.
+
+Score
+~~~~~
+
+The score compares the two waits the event could have had, 0 and the fixed
+delay ``D``, under the break-even accounting of the block, in which waiting
+``W`` on an event of duration ``T`` costs ``T`` when ``T <= W`` and
+``W + T_be`` otherwise (in units of clock-gated minus gated power). Gating at
+once costs ``T_be``. A scored event is one whose prediction called for
+gating at once, whether the chooser trusted it or not, so that a vetoed
+context can earn trust back. The outcome is given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -272,17 +359,11 @@ is given in the table below.
      - Tie
 
 A win increments ``s`` up to 3. A loss clears ``s`` when ``T_be >= 2 x D``
-and otherwise decrements it down to 0. A tie leaves ``s`` unchanged. When
-``T_be >= 2 x D`` a loss costs ``T_be - T >= D``, which is at least what any
-win saves, so one loss removes the trust of any number of wins. This is the
-case of an L2 with a fixed delay near the core break-even.
-
-The score needs the event's ``T_be``, which the decision register keeps in
-its value field after the result (section Decision registers), and a
-score-armed bit per context. The bit is set by the result of a scored event,
-and cleared by the exit of the context and by every entry written into the
-register. Each exit arrives after its register was emptied, so a score never
-meets a result for the same context. The score uses only comparisons.
+and otherwise decrements it down to 0. A tie leaves ``s`` unchanged. All
+compares are unsigned, ``2 x D`` is 17 bits wide and ``T`` and ``D`` are
+16-bit. When ``T_be >= 2 x D`` a loss costs ``T_be - T >= D``, which is at
+least what any win saves, so one loss removes the trust of any number of
+wins. This is the case of an L2 with a fixed delay near the core break-even.
 
 Pattern table
 -------------
@@ -344,9 +425,9 @@ that entry read.
 Break-even requests
 -------------------
 
-An entry in the moving-average or table mode raises ``o_be_req`` with
-``o_be_ctx`` for one cycle in cycle ``e + 3``, provided the event is live in
-cycle ``e + 2``. An event is live in a cycle when ``i_ctx_idle`` of its
+An entry in the moving-average mode, or in the table mode in cases A, C and
+D, raises ``o_be_req`` with ``o_be_ctx`` for one cycle in cycle ``e + 3``,
+provided the event is live in cycle ``e + 2``. An event is live in a cycle when ``i_ctx_idle`` of its
 context is 1 and ``i_ctx_tag`` of its context equals the event's tag in that
 cycle. An entry that is not live in ``e + 2`` is dropped: it sends no request
 and makes no decision, although its table read and record stand. There is at
@@ -354,7 +435,9 @@ most one request per cycle and no backpressure.
 
 Break-even results return in any order with ``i_be_ctx``. A result is used by
 the decision register of its context if that register is waiting for
-break-even (below) in the cycle of the result, and is ignored otherwise. A
+break-even (below) in the cycle of the result, or by the chooser state of the
+context if its status ``b`` is awaited (section Chooser), and is ignored
+otherwise. A
 result for a request that the break-even unit had already started when a new
 request for the same context arrived can reach the register of the newer
 event; the decision then uses a ``T_be`` computed a few cycles earlier, and
@@ -370,11 +453,12 @@ Each context has one decision register with a state (empty, waiting for
 break-even, ready), a 16-bit value, a wait source, a prediction-present bit,
 a table bit (mode 5), an exact bit and the 2-bit tag of its event. The value
 holds the prediction while waiting. When ready it holds the wait in modes 0
-to 4 and ``T_be`` in mode 5, where the wait source selects the issued wait
-(0, ``i_fixed_delay`` or ``WAIT_INF``). The updates of one cycle, for one
-context, are applied in the order of the table below, and the first that
-applies is the one that takes place. The chooser counter and the score-armed
-bit are updated as in section Chooser.
+to 4. In mode 5 the wait source selects the issued wait (0,
+``i_fixed_delay`` or ``WAIT_INF``), and the value holds ``P`` until the
+result and ``T_be`` after it, whatever the state. The updates of one cycle,
+for one context, are applied in the order of the table below, and the first
+that applies is the one that takes place. The chooser fields are updated as
+in section Chooser.
 
 .. list-table::
    :header-rows: 1
@@ -383,8 +467,10 @@ bit are updated as in section Chooser.
    * - Condition in cycle ``x``
      - Update
    * - A live entry of the context is in cycle ``e + 2 = x``
-     - Modes 4 and 5: waiting, with the prediction. Other modes: ready, with
-       the wait of the mode. The tag is the entry's.
+     - Mode 4, and mode 5 in cases A and C: waiting, with the prediction.
+       Mode 5 in cases B and D: ready, with the prediction (any value if
+       absent) and the wait source ``i_fixed_delay``. Other modes: ready, with the wait of the
+       mode. The tag is the entry's.
    * - The register is not empty and its event is not live
      - Empty
    * - Waiting, and a result for the context arrives
@@ -392,6 +478,10 @@ bit are updated as in section Chooser.
        decision
    * - Ready, and the context is selected for issue
      - Empty
+
+A result taken by a context whose ``b`` is awaited (case D) changes only the
+value field and the chooser fields. It does so in addition to whichever
+update of the table takes place in the same cycle.
 
 Issue
 ~~~~~
@@ -431,11 +521,19 @@ affected. The table mode also reads ``i_fixed_delay`` in the issue cycle for
 its fixed-delay wait and in the exit cycle for its score, so a write to it
 applies to table-mode decisions that have not yet been issued.
 
+The chooser state follows the event, not the current mode. The fields ``b``
+and ``g`` are set by the table-mode entry of the event and by its result,
+and the exit applies them even if the mode of the cluster has changed since.
+An event that entered in another mode leaves ``b`` at none, so its exit
+scores nothing and keeps ``h``. ``s`` and ``h`` are read only by table-mode
+entries and keep their values while a cluster runs another mode.
+
 Reset
 -----
 
 The control reset empties every decision register and every record, clears
-every score-armed bit, sets every chooser counter to 2 (trusted), clears
+every gate bit ``g`` and short bit ``h``, sets every break-even status ``b``
+to none and every chooser counter ``s`` to 1 (not trusted), clears
 the break-even request and decision outputs, and returns the issue pointer to
 0. After reset the four tables are cleared in parallel. In the ``n``-th
 cycle after reset (``n = 0`` for the first cycle in which ``i_rst_n`` is
@@ -462,9 +560,9 @@ an entry arrives and ``x`` the cycle in which its break-even result arrives.
      - ``e + 1``
    * - Liveness checked, decision register written
      - ``e + 2``
-   * - ``o_be_req`` (modes 4 and 5)
+   * - ``o_be_req`` (mode 4, mode 5 cases A, C and D)
      - ``e + 3``
-   * - Earliest ``o_dec_valid``, modes 0 to 3
+   * - Earliest ``o_dec_valid``, modes 0 to 3, mode 5 cases B and D
      - ``e + 4``
    * - Register ready after a result
      - ``x + 1``
@@ -497,5 +595,10 @@ later than 60 cycles after the first request.
 
 Modes 0 to 3 have their last decision at cycle 29. When the issue of ready
 registers meets a burst of results, a decision can wait one cycle for each
-ready register ahead of it. With all contexts in break-even modes at most one
-result arrives per cycle and no decision waits.
+ready register ahead of it. With all contexts in the moving-average mode at
+most one result arrives per cycle and no decision waits. In the table mode
+the registers of cases B and D become ready without a result and can delay
+the issue of those that receive one. Issue selects a context in every cycle
+in which one is eligible, and at most 20 registers are ready in the burst,
+so the last of them, ready no later than cycle 70, is selected no later than
+cycle 89 and its decision is out in cycle 90.
