@@ -310,9 +310,11 @@ unless an entry is written into the context's register or an exit of the
 context arrives in the same cycle, in which case the result is ignored for
 these fields.
 
-* If the register is waiting in the table mode (cases A and C), it becomes
-  ready as in section Decision registers. The value field takes ``T_be``,
-  ``g`` becomes 1 if ``P >= T_be``, and ``b`` becomes held.
+* If the register is waiting in the table mode (cases A and C) and its event
+  is live, it becomes ready as in section Decision registers. The value field
+  takes ``T_be``, ``g`` becomes 1 if ``P >= T_be``, and ``b`` becomes held.
+  A waiting register whose event is no longer live is emptied instead, and
+  ``b`` stays none.
 * Otherwise, if ``b`` is awaited, the value field takes ``T_be``, ``g``
   becomes 1 if ``P >= T_be`` with ``P`` taken from the value field, and ``b``
   becomes held. The state and wait source of the register do not change.
