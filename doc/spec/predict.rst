@@ -325,7 +325,8 @@ these fields.
   ``b`` stays none.
 * Otherwise, if ``b`` is awaited, the value field takes ``T_be``, ``g``
   becomes 1 if ``P >= T_be`` with ``P`` taken from the value field, and ``b``
-  becomes held. The state and wait source of the register do not change.
+  becomes held, whether or not the event is still live. The state and wait
+  source of the register do not change.
 * Otherwise the result is ignored.
 
 The exit of the context in cycle ``e``, with ``T`` its ``i_evt_dur`` and
@@ -483,8 +484,9 @@ in section Chooser.
    * - A live entry of the context is in cycle ``e + 2 = x``
      - Mode 4, and mode 5 in cases A and C: waiting, with the prediction.
        Mode 5 in cases B and D: ready, with the prediction (any value if
-       absent) and the wait source ``i_fixed_delay``. Other modes: ready, with the wait of the
-       mode. The tag is the entry's.
+       absent) and the wait source ``i_fixed_delay``. Mode 5 in case E:
+       ready, with the wait source ``WAIT_INF``. Other modes: ready, with the
+       wait of the mode. The tag is the entry's.
    * - The register is not empty and its event is not live
      - Empty
    * - Waiting, and a result for the context arrives
@@ -596,7 +598,7 @@ an entry arrives and ``x`` the cycle in which its break-even result arrives.
      - ``e + 2``
    * - ``o_be_req`` (mode 4, mode 5 cases A, C and D)
      - ``e + 3``
-   * - Earliest ``o_dec_valid``, modes 0 to 3, mode 5 cases B and D
+   * - Earliest ``o_dec_valid``, modes 0 to 3, mode 5 cases B, D and E
      - ``e + 4``
    * - Register ready after a result
      - ``x + 1``
@@ -631,7 +633,7 @@ Modes 0 to 3 have their last decision at cycle 29. When the issue of ready
 registers meets a burst of results, a decision can wait one cycle for each
 ready register ahead of it. With all contexts in the moving-average mode at
 most one result arrives per cycle and no decision waits. In the table mode
-the registers of cases B and D become ready without a result and can delay
+the registers of cases B, D and E become ready without a result and can delay
 the issue of those that receive one. Issue selects a context in every cycle
 in which one is eligible, and at most 20 registers are ready in the burst,
 so the last of them, ready no later than cycle 70, is selected no later than
