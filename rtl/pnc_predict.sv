@@ -66,10 +66,20 @@ module pnc_predict
     SRC_NONE  = 2'd3
   } wait_src_e;
 
-  localparam int CHOOSE_W = 2;
-  localparam logic [CHOOSE_W-1:0] CHOOSE_MAX = '1;
-  localparam logic [CHOOSE_W-1:0] CHOOSE_TRUST = 2'd2;
-  localparam logic [CHOOSE_W-1:0] CHOOSE_INIT = 2'd2;
+  // Break-even status of a table-mode event, with its gate bit once held
+  typedef enum logic [1:0] {
+    TBE_NONE      = 2'd0,
+    TBE_AWAIT     = 2'd1,
+    TBE_HELD      = 2'd2,
+    TBE_HELD_GATE = 2'd3
+  } tbe_state_e;
+
+  // Chooser score in ticks, two's complement, and the saving added to it
+  localparam int SCORE_W = 12;
+  localparam int GAIN_W = DUR_W + 1;
+  localparam int SUM_W = GAIN_W + 1;
+  localparam logic [SCORE_W-1:0] SCORE_MAX = {1'b0, {(SCORE_W - 1) {1'b1}}};
+  localparam logic [SCORE_W-1:0] SCORE_MIN = {1'b1, {(SCORE_W - 1) {1'b0}}};
 
   function automatic logic [1:0] cluster_of(input logic [CTX_W-1:0] ctx);
     return ctx[CTX_W-1] ? ctx[1:0] : ctx[3:2];
@@ -226,40 +236,51 @@ module pnc_predict
   logic                 g_table_r;
   logic     [DUR_W-1:0] g_value_r;
   logic                 g_value_ok_r;
+  logic                 g_value_zero_r;
   logic     [DUR_W-1:0] g_timer_min_r;
+  logic                 g_timer_min_zero_r;
   logic                 g_timer_any_r;
   logic                 g_timer_all_r;
+  logic     [DUR_W-1:0] f_value;
+
+  always_comb begin
+    if (!f_use_be) begin
+      f_value = f_direct;
+    end else if (f_use_table) begin
+      f_value = f_lower_edge;
+    end else begin
+      f_value = f_ma_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      g_valid_r     <= 1'b0;
-      g_ctx_r       <= '0;
-      g_tag_r       <= '0;
-      g_use_be_r    <= 1'b0;
-      g_table_r     <= 1'b0;
-      g_value_r     <= '0;
-      g_value_ok_r  <= 1'b0;
-      g_timer_min_r <= '0;
-      g_timer_any_r <= 1'b0;
-      g_timer_all_r <= 1'b0;
+      g_valid_r          <= 1'b0;
+      g_ctx_r            <= '0;
+      g_tag_r            <= '0;
+      g_use_be_r         <= 1'b0;
+      g_table_r          <= 1'b0;
+      g_value_r          <= '0;
+      g_value_ok_r       <= 1'b0;
+      g_value_zero_r     <= 1'b0;
+      g_timer_min_r      <= '0;
+      g_timer_min_zero_r <= 1'b0;
+      g_timer_any_r      <= 1'b0;
+      g_timer_all_r      <= 1'b0;
     end else begin
       g_valid_r <= f_valid_r;
       if (f_valid_r) begin
-        g_ctx_r       <= f_ctx_r;
-        g_tag_r       <= f_tag_r;
-        g_use_be_r    <= f_use_be;
-        g_table_r     <= f_mode == MODE_TABLE;
-        g_value_ok_r  <= f_use_table || f_ma_valid_r;
-        g_timer_min_r <= f_timer_min;
-        g_timer_any_r <= |f_armed_r;
-        g_timer_all_r <= f_armed_r == f_mask_r;
-        if (!f_use_be) begin
-          g_value_r <= f_direct;
-        end else if (f_use_table) begin
-          g_value_r <= f_lower_edge;
-        end else begin
-          g_value_r <= f_ma_r;
-        end
+        g_ctx_r            <= f_ctx_r;
+        g_tag_r            <= f_tag_r;
+        g_use_be_r         <= f_use_be;
+        g_table_r          <= f_mode == MODE_TABLE;
+        g_value_ok_r       <= f_use_table || f_ma_valid_r;
+        g_value_r          <= f_value;
+        g_value_zero_r     <= f_value == '0;
+        g_timer_min_r      <= f_timer_min;
+        g_timer_min_zero_r <= f_timer_min == '0;
+        g_timer_any_r      <= |f_armed_r;
+        g_timer_all_r      <= f_armed_r == f_mask_r;
       end
     end
   end
@@ -271,29 +292,52 @@ module pnc_predict
   logic             g_write;
   logic [DUR_W-1:0] g_pred;
   logic             g_pred_ok;
+  logic             g_pred_zero;
 
   assign g_live  = i_ctx_idle[g_ctx_r] && (i_ctx_tag[g_ctx_r] == g_tag_r);
   assign g_write = g_valid_r && g_live;
 
   always_comb begin
     if (g_timer_all_r) begin
-      g_pred    = g_timer_min_r;
-      g_pred_ok = 1'b1;
+      g_pred      = g_timer_min_r;
+      g_pred_ok   = 1'b1;
+      g_pred_zero = g_timer_min_zero_r;
     end else if (g_timer_any_r) begin
-      g_pred    = min16(g_value_r, g_timer_min_r);
-      g_pred_ok = g_value_ok_r;
+      g_pred      = min16(g_value_r, g_timer_min_r);
+      g_pred_ok   = g_value_ok_r;
+      g_pred_zero = g_value_zero_r || g_timer_min_zero_r;
     end else begin
-      g_pred    = g_value_r;
-      g_pred_ok = g_value_ok_r;
+      g_pred      = g_value_r;
+      g_pred_ok   = g_value_ok_r;
+      g_pred_zero = g_value_zero_r;
     end
   end
+
+  // ===========================================================================
+  // Table-mode cases
+  // ===========================================================================
+  logic       [N_CTX-1:0][SCORE_W-1:0] score_r;
+  logic       [N_CTX-1:0]              short_r;
+  tbe_state_e [N_CTX-1:0]              tbe_state_r;
+  logic                                g_trusted;
+  logic                                g_settled;
+  logic                                g_untrusted;
+  logic                                g_wait_be;
+  logic                                g_request;
+
+  // Decided at once: no prediction or a passed deadline (B, E), no trust (D)
+  assign g_trusted   = !score_r[g_ctx_r][SCORE_W-1] && |score_r[g_ctx_r] && !short_r[g_ctx_r];
+  assign g_settled   = g_table_r && (!g_pred_ok || g_pred_zero);
+  assign g_untrusted = g_table_r && !g_timer_all_r && !g_settled && !g_trusted;
+  assign g_wait_be   = g_use_be_r && !g_settled && !g_untrusted;
+  assign g_request   = g_use_be_r && !g_settled;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_be_req <= 1'b0;
       o_be_ctx <= '0;
     end else begin
-      o_be_req <= g_write && g_use_be_r;
+      o_be_req <= g_write && g_request;
       o_be_ctx <= g_ctx_r;
     end
   end
@@ -327,80 +371,125 @@ module pnc_predict
   // ===========================================================================
   // Break-even result and chooser
   // ===========================================================================
-  logic      [N_CTX-1:0][CHOOSE_W-1:0] choose_r;
-  logic      [N_CTX-1:0]               score_armed_r;
-  logic                                result_gate;
-  logic                                result_trust;
-  logic                                result_exact;
-  logic      [DUR_W-1:0]               result_value;
-  wait_src_e                           result_src;
-  logic                                result_arm;
+  logic                  result_gate;
+  logic                  result_exact;
+  logic      [DUR_W-1:0] result_value;
+  wait_src_e             result_src;
 
   assign result_gate  = dec_pred_ok_r[i_be_ctx] && dec_value_r[i_be_ctx] >= i_be_tbe;
-  assign result_trust = choose_r[i_be_ctx] >= CHOOSE_TRUST;
   assign result_exact = dec_exact_r[i_be_ctx];
 
-  // Table mode keeps T_be in the value register for the score at exit
+  // Table mode keeps T_be in the value register for the score at exit. Only
+  // trusted events wait here, and trust cannot change before their exit.
   always_comb begin
-    result_arm = 1'b0;
     if (!dec_table_r[i_be_ctx]) begin
       result_value = result_gate ? '0 : i_be_fallback;
       result_src   = SRC_VALUE;
     end else begin
       result_value = i_be_tbe;
-      if (result_exact && result_gate) begin
+      if (result_gate) begin
         result_src = SRC_ZERO;
       end else if (result_exact) begin
         result_src = SRC_NONE;
-      end else if (result_gate && result_trust) begin
-        result_src = SRC_ZERO;
       end else begin
         result_src = SRC_FIXED;
       end
-      result_arm = result_gate && !result_exact;
     end
   end
 
   // Score at exit: gating at once against waiting the fixed delay
-  logic             evt_exit;
-  logic             score;
-  logic [DUR_W-1:0] score_tbe;
-  logic             score_short;
-  logic             score_long;
-  logic             score_beyond;
-  logic             score_loss;
-  logic             score_win;
-  logic             score_heavy;
+  logic              evt_exit;
+  logic              exit_held;
+  logic              score;
+  logic [ DUR_W-1:0] score_tbe;
+  logic              score_short;
+  logic              score_beyond;
+  logic [GAIN_W-1:0] score_gain;
+  logic [GAIN_W-1:0] score_kept;
 
-  assign evt_exit     = i_evt_valid && !i_evt_entry;
-  assign score        = evt_exit && score_armed_r[i_evt_ctx];
-  assign score_tbe    = dec_value_r[i_evt_ctx];
-  assign score_short  = i_evt_dur < score_tbe;
-  assign score_long   = i_evt_dur > score_tbe;
+  assign evt_exit = i_evt_valid && !i_evt_entry;
+  assign exit_held = evt_exit && tbe_state_r[i_evt_ctx][1];
+  assign score = exit_held && tbe_state_r[i_evt_ctx] == TBE_HELD_GATE && !dec_exact_r[i_evt_ctx];
+  assign score_tbe = dec_value_r[i_evt_ctx];
+  assign score_short = i_evt_dur < score_tbe;
   assign score_beyond = i_evt_dur > i_fixed_delay;
-  assign score_loss   = score_short && !score_beyond;
-  assign score_win    = (score_long && !score_beyond) || (score_beyond && i_fixed_delay != '0);
-  assign score_heavy  = {1'b0, score_tbe} >= {i_fixed_delay, 1'b0};
+  assign score_gain = score_beyond ? {1'b0, i_fixed_delay} : {1'b0, i_evt_dur} - {1'b0, score_tbe};
+
+  // An event vetoed by the short bit only ever lowers the score
+  assign score_kept = (short_r[i_evt_ctx] && !score_gain[GAIN_W-1]) ? '0 : score_gain;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < N_CTX; c++) begin
-        choose_r[c] <= CHOOSE_INIT;
+      short_r <= '0;
+    end else if (exit_held) begin
+      short_r[i_evt_ctx] <= score_short;
+    end
+  end
+
+  // The saturating add runs a cycle after the exit to keep the mux, the
+  // subtract and the add out of one cycle. The next entry of the context is
+  // written three cycles after its exit at the earliest.
+  logic               upd_valid_r;
+  logic [  CTX_W-1:0] upd_ctx_r;
+  logic [ GAIN_W-1:0] upd_gain_r;
+  logic [  SUM_W-1:0] score_sum;
+  logic [SCORE_W-1:0] score_next;
+  logic [SCORE_W-1:0] score_old;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r <= 1'b0;
+      upd_ctx_r   <= '0;
+      upd_gain_r  <= '0;
+    end else begin
+      upd_valid_r <= score;
+      if (score) begin
+        upd_ctx_r  <= i_evt_ctx;
+        upd_gain_r <= score_kept;
       end
-    end else if (score) begin
-      if (score_win && choose_r[i_evt_ctx] != CHOOSE_MAX) begin
-        choose_r[i_evt_ctx] <= choose_r[i_evt_ctx] + 1'b1;
-      end else if (score_loss && score_heavy) begin
-        choose_r[i_evt_ctx] <= '0;
-      end else if (score_loss && choose_r[i_evt_ctx] != '0) begin
-        choose_r[i_evt_ctx] <= choose_r[i_evt_ctx] - 1'b1;
-      end
+    end
+  end
+
+  assign score_old = score_r[upd_ctx_r];
+  assign score_sum = {{(SUM_W - SCORE_W) {score_old[SCORE_W-1]}}, score_old} +
+      {upd_gain_r[GAIN_W-1], upd_gain_r};
+
+  // Saturate when the bits above the score's sign disagree with it
+  always_comb begin
+    if (&score_sum[SUM_W-1:SCORE_W-1] || ~|score_sum[SUM_W-1:SCORE_W-1]) begin
+      score_next = score_sum[SCORE_W-1:0];
+    end else if (score_sum[SUM_W-1]) begin
+      score_next = SCORE_MIN;
+    end else begin
+      score_next = SCORE_MAX;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      score_r <= '0;
+    end else if (upd_valid_r) begin
+      score_r[upd_ctx_r] <= score_next;
     end
   end
 
   // ===========================================================================
   // Decision register updates
   // ===========================================================================
+  logic      [N_CTX-1:0] result_taken;
+  logic      [N_CTX-1:0] result_await;
+  wait_src_e             settled_src;
+
+  assign settled_src = g_timer_all_r ? SRC_NONE : SRC_FIXED;
+
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      result_taken[c] = i_be_valid && i_be_ctx == CTX_W'(c) && dec_state_r[c] == DEC_WAIT &&
+          dec_live[c];
+      result_await[c] = i_be_valid && i_be_ctx == CTX_W'(c) && tbe_state_r[c] == TBE_AWAIT;
+    end
+  end
+
   // A new entry overrides everything else that happens to its register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -411,36 +500,38 @@ module pnc_predict
       dec_table_r   <= '0;
       dec_exact_r   <= '0;
       dec_tag_r     <= '0;
-      score_armed_r <= '0;
+      tbe_state_r   <= {N_CTX{TBE_NONE}};
     end else begin
       for (int c = 0; c < N_CTX; c++) begin
         if (g_write && g_ctx_r == CTX_W'(c)) begin
-          if (g_use_be_r) begin
-            dec_state_r[c] <= DEC_WAIT;
-            dec_value_r[c] <= g_pred;
-          end else begin
-            dec_state_r[c] <= DEC_READY;
-            dec_value_r[c] <= g_value_r;
-          end
-          dec_src_r[c]     <= SRC_VALUE;
+          dec_state_r[c]   <= g_wait_be ? DEC_WAIT : DEC_READY;
+          dec_value_r[c]   <= g_use_be_r ? g_pred : g_value_r;
+          dec_src_r[c]     <= (g_table_r && !g_wait_be) ? settled_src : SRC_VALUE;
           dec_pred_ok_r[c] <= g_pred_ok;
           dec_table_r[c]   <= g_table_r;
           dec_exact_r[c]   <= g_timer_all_r;
           dec_tag_r[c]     <= g_tag_r;
-          score_armed_r[c] <= 1'b0;
+          tbe_state_r[c]   <= g_untrusted ? TBE_AWAIT : TBE_NONE;
         end else begin
           if (dec_state_r[c] != DEC_EMPTY && !dec_live[c]) begin
             dec_state_r[c] <= DEC_EMPTY;
-          end else if (dec_state_r[c] == DEC_WAIT && i_be_valid && i_be_ctx == CTX_W'(c)) begin
-            dec_state_r[c]   <= DEC_READY;
-            dec_value_r[c]   <= result_value;
-            dec_src_r[c]     <= result_src;
-            score_armed_r[c] <= result_arm;
+          end else if (result_taken[c]) begin
+            dec_state_r[c] <= DEC_READY;
+            dec_src_r[c]   <= result_src;
           end else if (issue_any && issue_pick == CTX_W'(c)) begin
             dec_state_r[c] <= DEC_EMPTY;
           end
-          if (score && i_evt_ctx == CTX_W'(c)) begin
-            score_armed_r[c] <= 1'b0;
+
+          // A case D result fills in T_be for the exit, as a table-mode result does
+          if (result_taken[c] || result_await[c]) begin
+            dec_value_r[c] <= result_value;
+          end
+
+          // Break-even status for the exit
+          if (evt_exit && i_evt_ctx == CTX_W'(c)) begin
+            tbe_state_r[c] <= TBE_NONE;
+          end else if ((result_taken[c] && dec_table_r[c]) || result_await[c]) begin
+            tbe_state_r[c] <= result_gate ? TBE_HELD_GATE : TBE_HELD;
           end
         end
       end
@@ -500,10 +591,17 @@ module pnc_predict
   a_be_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_be_req |-> o_be_ctx < CTX_W'(N_CTX));
 
-  // A request always leaves its register waiting for the result
+  // A request always leaves its register or its chooser waiting for the result
   a_be_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_be_req |-> dec_state_r[o_be_ctx] == DEC_WAIT);
+                   o_be_req |-> dec_state_r[o_be_ctx] == DEC_WAIT ||
+                   tbe_state_r[o_be_ctx] == TBE_AWAIT);
+
+  // A register ready without a result issues the fixed delay
+  a_await_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_be_req && tbe_state_r[o_be_ctx] == TBE_AWAIT |->
+                   dec_state_r[o_be_ctx] == DEC_READY && dec_src_r[o_be_ctx] == SRC_FIXED);
 
   a_evt_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -515,8 +613,17 @@ module pnc_predict
                    evt_exit |-> dec_state_r[i_evt_ctx] == DEC_EMPTY);
 
   a_score_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_held |-> dec_table_r[i_evt_ctx]);
+
+  // Only table-mode registers wait on their break-even status
+  a_tbe_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   score |-> dec_table_r[i_evt_ctx] && !dec_exact_r[i_evt_ctx]);
+                   i_be_valid && tbe_state_r[i_be_ctx] != TBE_NONE |-> dec_table_r[i_be_ctx]);
+
+  // The delayed score update lands before the next entry of its context
+  a_score_before_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   upd_valid_r |-> !(g_write && g_ctx_r == upd_ctx_r));
 
   a_be_result_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_be_valid |-> i_be_ctx < CTX_W'(N_CTX));

@@ -8,15 +8,15 @@
 # table. Fails when a run cannot build, run or report; a missed target is
 # printed in the table and does not fail the run. The defaults are 120
 # control cycles per tick and a 40,000-tick prefix; a prefix of 0 replays
-# the whole trace. QUAL_FAMILIES (a space-separated list) runs only those
-# families.
+# the whole trace. QUAL_FAMILIES and QUAL_MODES (space-separated lists) run
+# only those families and modes, and QUAL_JOBS caps the parallel runs.
 set -u
 out=${1:-build/qual}
 clk_per_tick=${2:-120}
 prefix=${3:-40000}
 cases=dv/tests/cases
 families=${QUAL_FAMILIES:-"bimodal bursty uniform timer"}
-modes="table fixed"
+modes=${QUAL_MODES:-"table fixed"}
 
 # Prefix of each trace in ticks, 0 for the whole trace
 declare -A cut=([bimodal]=$prefix [bursty]=$prefix [uniform]=$prefix [timer]=$prefix)
@@ -46,7 +46,7 @@ run_one() {
 export -f run_one
 
 rc=0
-xargs -P "$(nproc)" -L 1 bash -c 'run_one "$0" "$1" "$2" '"$out $cases $clk_per_tick" <"$list" \
+xargs -P "${QUAL_JOBS:-$(nproc)}" -L 1 bash -c 'run_one "$0" "$1" "$2" '"$out $cases $clk_per_tick" <"$list" \
   >"$out/status.txt" 2>&1 || rc=1
 cat "$out/status.txt"
 
