@@ -5,7 +5,9 @@ Design Review Results
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan added the
-cases S1 to S5, a later review of the sequencing added L1, and the capping step test added C1. The plan was
+cases S1 to S5, a later review of the sequencing added L1, the capping step
+test added C1, and a review of the predictor's table-mode choice added P1 to
+P6. The plan was
 fixed as listed below, and the last column names the test or run that covers
 each finding. A test id is a testbench under
 ``dv/unit`` or a top-level test selected with ``+TEST`` in ``dv/top``.
@@ -179,3 +181,67 @@ fix and its covering test.
        term.
      - ``cap`` (PI step against the reference model), top
        ``cap_step_reset_limit``
+   * - P1
+     - One core in table mode, fixed delay 100, break-even 300, confidence
+       threshold 1, repeating 4 events of 5000 ticks and 8 of 10 ticks. The
+       chooser counted wins, so three long events restored trust and the
+       first short event of every storm, predicted long by the moving
+       average, was gated at once. Table mode spent 11 % more than fixed
+       delay.
+     - high
+     - The chooser keeps a 12-bit signed score of the energy that gating at
+       once would have saved over the fixed delay, saturated at -2048 and
+       2047, and trusts the table only while it is positive. An event vetoed
+       by the short bit cannot raise the score. On this case table mode now
+       spends the same as fixed delay.
+     - unit ``predict`` (chooser score cases), ``make quality``
+   * - P2
+     - Independent events with fixed delay 1000 and break-even 100, 60 %
+       of 110 ticks and 40 % of 5 ticks, and with fixed delay 100 and
+       break-even 190, 60 % of 2000 and 40 % of 5 ticks. A loss and a win
+       moved the 2-bit counter by one step whatever their cost, so table mode
+       spent 17.7 % and 3.5 % more than fixed delay.
+     - medium
+     - The same cost-weighted score as P1. Table mode now spends within
+       0.03 % of fixed delay on both mixes, the excess being the losses met
+       before the score turns negative.
+     - unit ``predict`` (chooser score cases)
+   * - P3
+     - An entry in cycle 100 and the control reset low in cycle 101 only,
+       an event in progress across a reset, and a break-even request in
+       flight at the reset. The specification did not say whether these
+       survive the reset.
+     - medium
+     - The reset is synchronous and the event and result inputs of a reset
+       cycle have no effect. An entry with the reset low in any of its
+       cycles ``e`` to ``e + 2`` is lost. The break-even unit discards its
+       requests in flight, and a core still idle after the reset starts a
+       new event.
+     - unit ``predict`` (reset in mid-traffic)
+   * - P4
+     - An entry of core 0 in cycle 100 in case D and its own exit in cycle
+       102. The entry and exit rules both wrote the break-even status, with
+       no priority.
+     - low
+     - None needed. An exit is issued at least three cycles after the idle
+       flag of its event fell, so the entry is not live in the cycle of its
+       exit and is not written. The specification now says so.
+     - assertion ``a_exit_empty`` in every test
+   * - P5
+     - An exact event whose timer deadline had already passed (prediction
+       0) waited for break-even with its domain running, and then took
+       ``WAIT_INF``.
+     - low
+     - Such an event is decided at once with ``WAIT_INF`` and sends no
+       break-even request (case E).
+     - unit ``predict`` (timer cases)
+   * - P6
+     - A write of the fixed delay while a table-mode register waited for
+       break-even, and the liveness argument of the issue rule. The policy
+       text said the register was not affected, and the tag argument
+       counted only five cycles.
+     - low
+     - The specification states that the table mode reads the fixed delay
+       in the issue and exit cycles, and bases the tag argument on the
+       register being emptied in the first cycle its event is not live.
+     - unit ``predict`` (policy change)
