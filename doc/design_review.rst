@@ -186,25 +186,26 @@ fix and its covering test.
        threshold 1, repeating 4 events of 5000 ticks and 8 of 10 ticks. The
        chooser counted wins, so three long events restored trust and the
        first short event of every storm, predicted long by the moving
-       average, was gated at once. Table mode spent 11 % more than fixed
-       delay.
+       average, was gated at once. Under the block's break-even accounting
+       table mode spent 11 % more than fixed delay.
      - high
      - The chooser keeps a 12-bit signed score of the energy that gating at
        once would have saved over the fixed delay, saturated at -2048 and
        2047, and trusts the table only while it is positive. An event vetoed
-       by the short bit cannot raise the score. On this case table mode now
-       spends the same as fixed delay.
+       by the short bit cannot raise the score, so the storms of this case
+       keep the score negative.
      - unit ``predict`` (chooser score cases), ``make quality``
    * - P2
      - Independent events with fixed delay 1000 and break-even 100, 60 %
        of 110 ticks and 40 % of 5 ticks, and with fixed delay 100 and
        break-even 190, 60 % of 2000 and 40 % of 5 ticks. A loss and a win
-       moved the 2-bit counter by one step whatever their cost, so table mode
-       spent 17.7 % and 3.5 % more than fixed delay.
+       moved the 2-bit counter by one step whatever their cost, so under the
+       block's break-even accounting table mode spent 17.7 % and 3.5 % more
+       than fixed delay.
      - medium
-     - The same cost-weighted score as P1. Table mode now spends within
-       0.03 % of fixed delay on both mixes, the excess being the losses met
-       before the score turns negative.
+     - The same cost-weighted score as P1. Both mixes lose more than they
+       save, so the score turns negative after the first losses and stays
+       there.
      - unit ``predict`` (chooser score cases)
    * - P3
      - An entry in cycle 100 and the control reset low in cycle 101 only,
