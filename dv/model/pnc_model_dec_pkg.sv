@@ -540,54 +540,184 @@ package pnc_model_dec_pkg;
     return fallback;
   endfunction
 
-  // Table mode: exact events (timers alone) gate or never do; others gate at
-  // once only while the chooser trusts the table, else wait the fixed delay
-  localparam logic [1:0] CHOOSE_INIT = 2'd2;
+  // ===========================================================================
+  // Table-mode decision and chooser
+  // ===========================================================================
+  localparam logic [1:0] CHOOSE_INIT = 2'd1;
   localparam logic [1:0] CHOOSE_TRUST = 2'd2;
+
+  // Decision cases of a table-mode entry
+  typedef int table_case_e;
+  localparam table_case_e CASE_A = 0;
+  localparam table_case_e CASE_B = 1;
+  localparam table_case_e CASE_C = 2;
+  localparam table_case_e CASE_D = 3;
+
+  // Break-even status of the current event
+  typedef logic [1:0] be_status_e;
+  localparam be_status_e BE_NONE = 2'd0;
+  localparam be_status_e BE_AWAITED = 2'd1;
+  localparam be_status_e BE_HELD = 2'd2;
+
+  // Wait source of a table-mode register
+  typedef int wait_src_e;
+  localparam wait_src_e SRC_ZERO = 0;
+  localparam wait_src_e SRC_FIXED = 1;
+  localparam wait_src_e SRC_INF = 2;
+
+  typedef struct packed {
+    logic [1:0] s;
+    logic       h;
+    logic [1:0] b;
+    logic       g;
+  } chooser_t;
+
+  function automatic chooser_t mdl_chooser_reset();
+    chooser_t c;
+    c.s = CHOOSE_INIT;
+    c.h = 1'b0;
+    c.b = BE_NONE;
+    c.g = 1'b0;
+    return c;
+  endfunction
+
+  function automatic logic mdl_trusted(input logic [1:0] s, input logic h);
+    return s >= CHOOSE_TRUST && !h;
+  endfunction
 
   function automatic logic mdl_table_gate(input logic [DUR_W:0] prediction,
                                           input logic [DUR_W-1:0] tbe);
     return prediction[DUR_W] && prediction[DUR_W-1:0] >= tbe;
   endfunction
 
-  function automatic logic [DUR_W-1:0] mdl_table_wait(
-      input logic [DUR_W:0] prediction, input logic exact, input logic [DUR_W-1:0] tbe,
-      input logic [1:0] choose, input logic [DUR_W-1:0] fixed_delay);
-    logic gate;
-    gate = mdl_table_gate(prediction, tbe);
-    if (exact) return gate ? '0 : WAIT_INF;
-    if (gate && choose >= CHOOSE_TRUST) return '0;
-    return fixed_delay;
+  // Case of a table-mode entry from P, the exact bit and s and h in e + 2
+  function automatic table_case_e mdl_table_case(input logic [DUR_W:0] prediction,
+                                                 input logic exact, input logic [1:0] s,
+                                                 input logic h);
+    if (exact) return CASE_A;
+    if (!prediction[DUR_W] || prediction[DUR_W-1:0] == '0) return CASE_B;
+    if (mdl_trusted(s, h)) return CASE_C;
+    return CASE_D;
   endfunction
 
-  // Chooser after the exit of a scored event: gating at once costs T_be,
-  // waiting D costs T when T <= D, else D + T_be
+  function automatic table_case_e mdl_chooser_case(input logic [DUR_W:0] prediction,
+                                                   input logic exact, input chooser_t c);
+    return mdl_table_case(prediction, exact, c.s, c.h);
+  endfunction
+
+  function automatic logic mdl_case_requests(input table_case_e c);
+    return c != CASE_B;
+  endfunction
+
+  // Cases A and C wait for the result; B and D are ready at once
+  function automatic logic mdl_case_waits(input table_case_e c);
+    return c == CASE_A || c == CASE_C;
+  endfunction
+
+  // Wait source once T_be is known (cases A and C) or at once (B and D)
+  function automatic wait_src_e mdl_table_src(input table_case_e c, input logic [DUR_W:0] prediction,
+                                              input logic [DUR_W-1:0] tbe);
+    case (c)
+      CASE_A: return mdl_table_gate(prediction, tbe) ? SRC_ZERO : SRC_INF;
+      CASE_C: return mdl_table_gate(prediction, tbe) ? SRC_ZERO : SRC_FIXED;
+      default: return SRC_FIXED;
+    endcase
+  endfunction
+
+  function automatic logic [DUR_W-1:0] mdl_src_wait(input wait_src_e src,
+                                                    input logic [DUR_W-1:0] fixed_delay);
+    case (src)
+      SRC_ZERO: return '0;
+      SRC_INF: return WAIT_INF;
+      default: return fixed_delay;
+    endcase
+  endfunction
+
+  // Live entry written in e + 2, any mode
+  function automatic chooser_t mdl_chooser_entry(input chooser_t c, input logic table_mode,
+                                                 input table_case_e tcase);
+    c.b = (table_mode && tcase == CASE_D) ? BE_AWAITED : BE_NONE;
+    c.g = 1'b0;
+    return c;
+  endfunction
+
+  // Result taken by a waiting table-mode register or by an awaited status;
+  // the caller keeps T_be in the value field
+  function automatic chooser_t mdl_chooser_result(input chooser_t c,
+                                                  input logic [DUR_W:0] prediction,
+                                                  input logic [DUR_W-1:0] tbe);
+    c.g = mdl_table_gate(prediction, tbe);
+    c.b = BE_HELD;
+    return c;
+  endfunction
+
+  // Score outcome of an event, section Score
+  localparam int SCORE_TIE = 0;
+  localparam int SCORE_WIN = 1;
+  localparam int SCORE_LOSS = 2;
+
+  function automatic int mdl_score(input logic [DUR_W-1:0] dur, input logic [DUR_W-1:0] tbe,
+                                   input logic [DUR_W-1:0] fixed_delay);
+    if (dur > fixed_delay && fixed_delay != '0) return SCORE_WIN;
+    if (dur <= fixed_delay && dur > tbe) return SCORE_WIN;
+    if (dur <= fixed_delay && dur < tbe) return SCORE_LOSS;
+    return SCORE_TIE;
+  endfunction
+
   function automatic logic [1:0] mdl_choose_next(input logic [1:0] choose,
                                                  input logic [DUR_W-1:0] dur,
                                                  input logic [DUR_W-1:0] tbe,
                                                  input logic [DUR_W-1:0] fixed_delay);
-    longint cost_now;
-    longint cost_fixed;
-    cost_now   = longint'(tbe);
-    cost_fixed = (dur <= fixed_delay) ? longint'(dur) : longint'(fixed_delay) + longint'(tbe);
-    if (cost_now < cost_fixed) return (choose == 2'd3) ? 2'd3 : choose + 2'd1;
-    if (cost_now > cost_fixed) begin
-      if (longint'(tbe) >= 2 * longint'(fixed_delay)) return 2'd0;
-      return (choose == 2'd0) ? 2'd0 : choose - 2'd1;
-    end
-    return choose;
+    case (mdl_score(dur, tbe, fixed_delay))
+      SCORE_WIN: return (choose == 2'd3) ? 2'd3 : choose + 2'd1;
+      SCORE_LOSS: begin
+        if (17'(tbe) >= {fixed_delay, 1'b0}) return 2'd0;
+        return (choose == 2'd0) ? 2'd0 : choose - 2'd1;
+      end
+      default: return choose;
+    endcase
   endfunction
 
-  // Chooser values that a scored exit leads to from each value of a set,
-  // both as masks over the values 0 to 3
-  function automatic logic [3:0] mdl_choose_mask_next(input logic [3:0] mask,
-                                                      input logic [DUR_W-1:0] dur,
-                                                      input logic [DUR_W-1:0] tbe,
-                                                      input logic [DUR_W-1:0] fixed_delay);
-    logic [3:0] next;
+  // Whether the exit of the event scores it
+  function automatic logic mdl_chooser_scored(input chooser_t c, input logic exact);
+    return c.b == BE_HELD && c.g && !exact;
+  endfunction
+
+  // Exit of the context: tbe is the value field, exact the register's bit
+  function automatic chooser_t mdl_chooser_exit(input chooser_t c, input logic [DUR_W-1:0] tbe,
+                                                input logic exact, input logic [DUR_W-1:0] dur,
+                                                input logic [DUR_W-1:0] fixed_delay);
+    if (c.b == BE_HELD) begin
+      c.h = dur < tbe;
+      if (c.g && !exact) c.s = mdl_choose_next(c.s, dur, tbe, fixed_delay);
+    end
+    c.b = BE_NONE;
+    c.g = 1'b0;
+    return c;
+  endfunction
+
+  // Chooser values {h, s} as a mask over the eight pairs, for state that is
+  // known only as a set
+  localparam logic [7:0] CHOOSE_MASK_INIT = 8'(1) << CHOOSE_INIT;
+  localparam logic [7:0] CHOOSE_MASK_TRUST = 8'b0000_1100;
+
+  function automatic logic [7:0] mdl_mask_set(input logic [1:0] s, input logic h);
+    return 8'(1) << {h, s};
+  endfunction
+
+  // Pairs that a held T_be leads to at the exit, from every pair of a set
+  function automatic logic [7:0] mdl_mask_exit(input logic [7:0] mask, input logic scored,
+                                               input logic [DUR_W-1:0] dur,
+                                               input logic [DUR_W-1:0] tbe,
+                                               input logic [DUR_W-1:0] fixed_delay);
+    logic [7:0] next;
+    logic [1:0] s;
     next = '0;
-    for (int s = 0; s < 4; s++) begin
-      if (mask[s]) next[mdl_choose_next(2'(s), dur, tbe, fixed_delay)] = 1'b1;
+    for (int v = 0; v < 8; v++) begin
+      if (!mask[v]) continue;
+      s = 2'(v);
+      if (scored) s = mdl_choose_next(s, dur, tbe, fixed_delay);
+      next |= mdl_mask_set(s, dur < tbe);
     end
     return next;
   endfunction

@@ -173,7 +173,9 @@ module tb_predict;
   int                cov_score_win;
   int                cov_score_loss;
   int                cov_veto;
+  int                cov_short_veto;
   int                cov_exact_inf;
+  int                cov_case           [    4];
 
   function automatic logic [31:0] rand32();
     rng_state = rng_state ^ (rng_state << 13);
@@ -462,53 +464,52 @@ module tb_predict;
   // ===========================================================================
   // Mirror of the predictor, cycle by cycle
   // ===========================================================================
-  int                                m_since_reset;
-  logic                              m_rec_valid   [N_CTX];
-  logic     [       4:0]             m_rec         [N_CTX];
+  int                                   m_since_reset;
+  logic                                 m_rec_valid   [N_CTX];
+  logic        [       4:0]             m_rec         [N_CTX];
 
   // Entry one cycle old
-  logic                              m1_valid;
-  int                                m1_ctx;
-  evt_tag_t                          m1_tag;
-  logic     [       4:0]             m1_rec;
-  logic     [ DUR_W-1:0]             m1_ma;
-  logic                              m1_ma_valid;
-  logic                              m1_demoted;
-  logic     [N_CORE-1:0]             m1_arm;
-  logic     [N_CORE-1:0][TICK_W-1:0] m1_deadline;
-  logic     [TICK_W-1:0]             m1_now;
+  logic                                 m1_valid;
+  int                                   m1_ctx;
+  evt_tag_t                             m1_tag;
+  logic        [       4:0]             m1_rec;
+  logic        [ DUR_W-1:0]             m1_ma;
+  logic                                 m1_ma_valid;
+  logic                                 m1_demoted;
+  logic        [N_CORE-1:0]             m1_arm;
+  logic        [N_CORE-1:0][TICK_W-1:0] m1_deadline;
+  logic        [TICK_W-1:0]             m1_now;
 
   // Entry two cycles old
-  logic                              m2_valid;
-  int                                m2_ctx;
-  evt_tag_t                          m2_tag;
-  logic                              m2_be;
-  logic     [MODE_W-1:0]             m2_mode;
-  logic     [   DUR_W:0]             m2_value;
-  logic                              m2_exact;
+  logic                                 m2_valid;
+  int                                   m2_ctx;
+  evt_tag_t                             m2_tag;
+  logic                                 m2_req;
+  logic        [MODE_W-1:0]             m2_mode;
+  logic        [   DUR_W:0]             m2_value;
+  logic                                 m2_exact;
 
   // Decision registers
-  int                                m_state       [N_CTX];
-  logic     [   DUR_W:0]             m_value       [N_CTX];
-  evt_tag_t                          m_tag         [N_CTX];
-  logic     [MODE_W-1:0]             m_mode        [N_CTX];
-  logic                              m_exact       [N_CTX];
-  logic                              m_fixed       [N_CTX];
-  int                                m_ptr;
+  int                                   m_state       [N_CTX];
+  logic        [   DUR_W:0]             m_value       [N_CTX];
+  evt_tag_t                             m_tag         [N_CTX];
+  logic        [MODE_W-1:0]             m_mode        [N_CTX];
+  logic                                 m_exact       [N_CTX];
+  wait_src_e                            m_src         [N_CTX];
+  table_case_e                          m_case        [N_CTX];
+  int                                   m_ptr;
 
-  // Chooser and scores
-  logic     [       1:0]             m_choose      [N_CTX];
-  logic                              m_armed       [N_CTX];
-  logic     [ DUR_W-1:0]             m_tbe         [N_CTX];
+  // Chooser state
+  chooser_t                             m_ch          [N_CTX];
 
   // Registered outputs
-  logic                              m_be_req;
-  int                                m_be_ctx;
-  logic                              m_out_valid;
-  int                                m_out_ctx;
-  logic     [ DUR_W-1:0]             m_out_wait;
-  evt_tag_t                          m_out_tag;
-  logic     [MODE_W-1:0]             m_out_mode;
+  logic                                 m_be_req;
+  int                                   m_be_ctx;
+  logic                                 m_out_valid;
+  int                                   m_out_ctx;
+  logic        [ DUR_W-1:0]             m_out_wait;
+  evt_tag_t                             m_out_tag;
+  logic        [MODE_W-1:0]             m_out_mode;
 
   function automatic logic live(input int x, input evt_tag_t tag);
     return mdl_live(ctx_idle[x], ctx_tag[x], tag);
@@ -523,12 +524,14 @@ module tb_predict;
   // Expected table-mode wait of context x for a prediction, now
   function automatic logic [DUR_W-1:0] table_wait(input int x, input logic [DUR_W:0] prediction,
                                                   input logic exact, input logic [DUR_W-1:0] tbe);
-    return mdl_table_wait(prediction, exact, tbe, m_choose[x], fixed_delay);
+    table_case_e c;
+    c = mdl_chooser_case(prediction, exact, m_ch[x]);
+    return mdl_src_wait(mdl_table_src(c, prediction, tbe), fixed_delay);
   endfunction
 
-  // Expected table-mode wait from the gate outcome alone
+  // Expected table-mode wait of a prediction above 0 from the gate outcome alone
   function automatic logic [DUR_W-1:0] tw(input int x, input logic gate, input logic exact);
-    return table_wait(x, {gate, DUR_W'(0)}, exact, DUR_W'(0));
+    return table_wait(x, {1'b1, DUR_W'(1)}, exact, gate ? DUR_W'(1) : DUR_W'(2));
   endfunction
 
   task automatic mirror_reset();
@@ -542,10 +545,9 @@ module tb_predict;
       m_tag[x] = '0;
       m_mode[x] = '0;
       m_exact[x] = 1'b0;
-      m_fixed[x] = 1'b0;
-      m_choose[x] = CHOOSE_INIT;
-      m_armed[x] = 1'b0;
-      m_tbe[x] = '0;
+      m_src[x] = SRC_FIXED;
+      m_case[x] = CASE_B;
+      m_ch[x] = mdl_chooser_reset();
     end
     m1_valid = 1'b0;
     m2_valid = 1'b0;
@@ -614,7 +616,8 @@ module tb_predict;
     m_out_valid = sel >= 0;
     if (sel >= 0) begin
       m_out_ctx = sel;
-      m_out_wait = m_fixed[sel] ? fixed_delay : m_value[sel][DUR_W-1:0];
+      m_out_wait = (m_mode[sel] == MODE_TABLE) ? mdl_src_wait(m_src[sel], fixed_delay) :
+          m_value[sel][DUR_W-1:0];
       m_out_tag = m_tag[sel];
       m_out_mode = m_mode[sel];
       m_ptr = (sel + 1) % N_CTX;
@@ -622,32 +625,57 @@ module tb_predict;
 
     if (be_valid && m_state[be_res_ctx] != D_WAIT) cov_ignored_result = cov_ignored_result + 1;
 
-    // Decision register updates, first matching rule
+    // Decision register and chooser updates, first matching rule
+    m2_req = 1'b0;
     for (int x = 0; x < N_CTX; x++) begin
+      logic     res;
+      logic     exit_now;
+      chooser_t ch;
+      res = be_valid && int'(be_res_ctx) == x;
+      exit_now = evt_valid && !evt_entry && int'(evt_ctx) == x;
+      ch = m_ch[x];
       if (m2_valid && m2_ctx == x && live(x, m2_tag)) begin
-        m_state[x] = m2_be ? D_WAIT : D_READY;
+        table_case_e c;
+        c = CASE_B;
+        if (m2_mode == MODE_TABLE) begin
+          c = mdl_chooser_case(m2_value, m2_exact, ch);
+          cov_case[c] = cov_case[c] + 1;
+          if (c == CASE_D && ch.s >= CHOOSE_TRUST) cov_short_veto = cov_short_veto + 1;
+        end
+        m2_req = m2_mode == MODE_MAVG || (m2_mode == MODE_TABLE && mdl_case_requests(c));
+        m_state[x] = (m2_mode == MODE_MAVG || (m2_mode == MODE_TABLE && mdl_case_waits(c))) ?
+            D_WAIT : D_READY;
         m_value[x] = m2_value;
-        m_tag[x]   = m2_tag;
-        m_mode[x]  = m2_mode;
+        m_tag[x] = m2_tag;
+        m_mode[x] = m2_mode;
         m_exact[x] = m2_exact;
-        m_fixed[x] = 1'b0;
-        m_armed[x] = 1'b0;
-      end else if (m_state[x] != D_EMPTY && !live(x, m_tag[x])) begin
+        m_src[x] = SRC_FIXED;
+        m_case[x] = c;
+        m_ch[x] = mdl_chooser_entry(m_ch[x], m2_mode == MODE_TABLE, c);
+        continue;
+      end
+
+      // A result in the cycle of the context's exit leaves the chooser alone
+      if (res && !exit_now && m_state[x] == D_WAIT && m_mode[x] == MODE_TABLE && live(
+              x, m_tag[x]
+          )) begin
+        m_ch[x] = mdl_chooser_result(m_ch[x], m_value[x], be_tbe);
+      end else if (res && !exit_now && ch.b == BE_AWAITED) begin
+        ch = mdl_chooser_result(ch, m_value[x], be_tbe);
+        m_ch[x] = ch;
+        m_value[x] = {m_value[x][DUR_W], be_tbe};
+        if (ch.g) cov_veto = cov_veto + 1;
+      end
+
+      if (m_state[x] != D_EMPTY && !live(x, m_tag[x])) begin
         if (m_state[x] == D_WAIT) cov_emptied_wait = cov_emptied_wait + 1;
         m_state[x] = D_EMPTY;
-      end else if (m_state[x] == D_WAIT && be_valid && int'(be_res_ctx) == x) begin
+      end else if (m_state[x] == D_WAIT && res) begin
         m_state[x] = D_READY;
         if (m_mode[x] == MODE_TABLE) begin
-          logic [DUR_W-1:0] w;
-          logic             gate;
-          gate = mdl_table_gate(m_value[x], be_tbe);
-          w = mdl_table_wait(m_value[x], m_exact[x], be_tbe, m_choose[x], fixed_delay);
-          m_fixed[x] = !m_exact[x] && !(gate && m_choose[x] >= CHOOSE_TRUST);
-          m_armed[x] = !m_exact[x] && gate;
-          m_tbe[x] = be_tbe;
-          m_value[x] = {1'b0, w};
-          if (m_exact[x] && !gate) cov_exact_inf = cov_exact_inf + 1;
-          if (!m_exact[x] && gate && m_choose[x] < CHOOSE_TRUST) cov_veto = cov_veto + 1;
+          m_src[x]   = mdl_table_src(m_case[x], m_value[x], be_tbe);
+          m_value[x] = {m_value[x][DUR_W], be_tbe};
+          if (m_src[x] == SRC_INF) cov_exact_inf = cov_exact_inf + 1;
         end else begin
           m_value[x] = {1'b0, mdl_decide(m_value[x], be_tbe, be_fallback)};
         end
@@ -657,7 +685,7 @@ module tb_predict;
     end
 
     // Break-even request of the entry checked in this cycle
-    m_be_req = m2_valid && live(m2_ctx, m2_tag) && m2_be;
+    m_be_req = m2_valid && live(m2_ctx, m2_tag) && m2_req;
     m_be_ctx = m2_ctx;
 
     // Entry one cycle old: mode and policy sampled now
@@ -665,12 +693,11 @@ module tb_predict;
     if (m1_valid) begin
       cl = mdl_ctx_cluster(m1_ctx);
       mode_now = mode[cl];
-      m2_ctx   = m1_ctx;
-      m2_tag   = m1_tag;
-      m2_mode  = mode_now;
+      m2_ctx = m1_ctx;
+      m2_tag = m1_tag;
+      m2_mode = mode_now;
       m2_exact = exact_of(m1_ctx, m1_arm);
-      m2_be    = mdl_uses_be(mode_now);
-      if (m2_be) begin
+      if (mdl_uses_be(mode_now)) begin
         prediction = mdl_predict(
             mode_now,
             m1_ctx,
@@ -712,15 +739,17 @@ module tb_predict;
       end
       m_rec[evt_ctx] = m1_rec;
     end else if (evt_valid) begin
-      if (m_armed[evt_ctx]) begin
-        logic [1:0] choose_old;
-        choose_old = m_choose[evt_ctx];
-        m_choose[evt_ctx] = mdl_choose_next(choose_old, evt_dur, m_tbe[evt_ctx], fixed_delay);
-        m_armed[evt_ctx] = 1'b0;
-        if (m_choose[evt_ctx] > choose_old || (choose_old == 2'd3 && evt_dur > m_tbe[evt_ctx]))
-          cov_score_win = cov_score_win + 1;
-        else if (m_choose[evt_ctx] < choose_old) cov_score_loss = cov_score_loss + 1;
+      if (mdl_chooser_scored(m_ch[evt_ctx], m_exact[evt_ctx])) begin
+        case (mdl_score(
+            evt_dur, m_value[evt_ctx][DUR_W-1:0], fixed_delay
+        ))
+          SCORE_WIN: cov_score_win = cov_score_win + 1;
+          SCORE_LOSS: cov_score_loss = cov_score_loss + 1;
+          default: ;
+        endcase
       end
+      m_ch[evt_ctx] = mdl_chooser_exit(m_ch[evt_ctx], m_value[evt_ctx][DUR_W-1:0], m_exact[evt_ctx],
+                                       evt_dur, fixed_delay);
       if (m_rec_valid[evt_ctx]) begin
         pt_train(int'(evt_ctx), evt_hist, m_rec[evt_ctx], evt_bin);
         m_rec_valid[evt_ctx] = 1'b0;
@@ -923,11 +952,14 @@ module tb_predict;
     ticks(CLEAR_CYCLES);
     check(init_done === 1'b1, "init done after clearing");
 
-    // The entry at 0o123 is still {0, 0}: prediction 0 against T_be 0 gives wait 0
+    // The entry at 0o123 is still {0, 0}, so the prediction is 0 (case B): the
+    // fixed delay at once and no break-even request. A trained {6, 0} would
+    // predict 512 and request.
     clear_observations();
     set_tbe(1, 16'd0, 8'h20);
     want_idle[1] = 1'b1;
-    expect_decision(1, 16'd0, "table entry cleared and not trained during clearing");
+    expect_decision(1, fixed_delay, "table entry cleared and not trained during clearing");
+    check_eq("prediction 0 sends no break-even request", 0, req_count[1]);
     settle();
     clear_observations();
     override(1, 9'o124, 16'd0, 1'b0, 1'b0);
@@ -1064,8 +1096,8 @@ module tb_predict;
     set_mode_all(MODE_TABLE);
     h = 9'o257;
     bin_edge = {16'd4000, 16'd2000, 16'd1000, 16'd500, 16'd200, 16'd100, 16'd50};
-    // A fixed delay of 1 tick makes every event of this test a chooser win, so
-    // the table stays trusted and a non-gating wait reads 1
+    // A non-gating wait reads the fixed delay of 1 tick; a gating prediction
+    // gates at once only where the chooser trusts it
     fixed_delay = 16'd1;
     fallback = fixed_delay;
     set_tbe_all(16'd400, 8'h20);
@@ -1083,7 +1115,8 @@ module tb_predict;
         ovr_bin_on[core] = 1'b1;
         ovr_bin[core] = 3'd5;
         entry = pt_read(core, h);
-        expected = (entry[1:0] >= CONF_W'(th) && entry[4:2] == 3'd5) ? 16'd0 : fallback;
+        expected = (entry[1:0] >= CONF_W'(th) && entry[4:2] == 3'd5) ? tw(core, 1'b1, 1'b0) :
+            fallback;
         want_idle[core] = 1'b1;
         expect_decision(core, expected, $sformatf(
                         "threshold %0d training step %0d (entry bin %0d conf %0d)",
@@ -1105,11 +1138,11 @@ module tb_predict;
         ovr_bin[4] = 3'd1;
         entry = pt_read(4, h);
         want_idle[4] = 1'b1;
-        expect_decision(4,
-                        (entry[1:0] >= CONF_W'(th) && entry[4:2] == 3'd5) ? 16'd0 :
-                        (entry[1:0] >= CONF_W'(th) && entry[4:2] == 3'd1) ?
-                        ((bin_edge[0] >= 16'd400) ? 16'd0 : fallback) : fallback,
-                        $sformatf("threshold %0d misprediction %0d", th, e));
+        expect_decision(
+            4, (entry[1:0] >= CONF_W'(th) && entry[4:2] == 3'd5) ? tw(4, 1'b1, 1'b0
+            ) : (entry[1:0] >= CONF_W'(th) && entry[4:2] == 3'd1) ? ((bin_edge[0] >= 16'd400) ? tw(
+            4, 1'b1, 1'b0) : fallback) : fallback, $sformatf(
+            "threshold %0d misprediction %0d", th, e));
         want_idle[4] = 1'b0;
         ticks(8);
       end
@@ -1586,6 +1619,15 @@ module tb_predict;
     ticks(12);
   endtask
 
+  // Expected wait of a chooser event, worked out by hand for core 7. The result
+  // of a cluster request comes 26 cycles after it, about when a short event
+  // of the cluster ends, so whether such an event is scored depends on the
+  // cycle, and the cluster takes its wait from the model's chooser.
+  function automatic logic [DUR_W-1:0] ch_wait(input int k, input int x,
+                                               input logic [DUR_W-1:0] core_wait);
+    return (k == 0) ? core_wait : tw(x, 1'b1, 1'b0);
+  endfunction
+
   task automatic test_chooser();
     int x;
     test_name = "chooser";
@@ -1604,34 +1646,37 @@ module tb_predict;
       ovr_bin[x] = 3'd7;
       set_tbe(x, 16'd30, 8'h20);
 
-      // Heavy loss (T_be 30 >= 2 x 5): an event of 3 or 4 ticks clears the counter
+      // Heavy loss (T_be 30 >= 2 x 5): an event of 2 or 3 ticks clears the
+      // counter and sets the short bit, and events below T_be keep it set
       fixed_delay = 16'd5;
       chooser_event(x, tw(x, 1'b1, 1'b0), 20, "chooser: first event, any state");
-      chooser_event(x, 16'd5, 20, "chooser: heavy loss cleared the counter, vetoed");
-      // That vetoed event was a loss too; long events win trust back
-      chooser_event(x, 16'd5, 200, "chooser: counter 0, vetoed");
-      chooser_event(x, 16'd5, 200, "chooser: counter 1, vetoed");
-      chooser_event(x, 16'd0, 200, "chooser: counter 2, trusted");
+      chooser_event(x, ch_wait(k, x, 16'd5), 20, "chooser: heavy loss cleared the counter, vetoed");
+      // Events of about 13 ticks win (T > D) but stay below T_be
+      chooser_event(x, ch_wait(k, x, 16'd5), 200, "chooser: counter 0, vetoed");
+      chooser_event(x, ch_wait(k, x, 16'd5), 200, "chooser: counter 1, vetoed");
+      chooser_event(x, ch_wait(k, x, 16'd5), 200, "chooser: counter 2, short bit vetoes");
 
       // Light loss (T_be 30 < 2 x 40) decrements
       fixed_delay = 16'd40;
-      chooser_event(x, 16'd0, 20, "chooser: counter 3, trusted");
-      chooser_event(x, 16'd0, 20, "chooser: light loss from 3, trusted");
-      chooser_event(x, 16'd40, 500, "chooser: light loss from 2, vetoed");
-      chooser_event(x, 16'd0, 800, "chooser: T between T_be and D won, trusted");
-      chooser_event(x, 16'd0, 20, "chooser: T beyond D won, counter 3, trusted");
-      chooser_event(x, 16'd0, 20, "chooser: counter 2, trusted");
-      chooser_event(x, 16'd40, 20, "chooser: counter 1, vetoed");
+      chooser_event(x, ch_wait(k, x, 16'd40), 20, "chooser: counter 3, short bit vetoes");
+      chooser_event(x, ch_wait(k, x, 16'd40), 20, "chooser: light loss from 3, vetoed");
+      chooser_event(x, ch_wait(k, x, 16'd40), 500, "chooser: light loss from 2, vetoed");
+      chooser_event(x, ch_wait(k, x, 16'd0), 800,
+                    "chooser: T between T_be and D won and cleared the short bit, trusted");
+      chooser_event(x, ch_wait(k, x, 16'd0), 20, "chooser: T beyond D won, counter 3, trusted");
+      chooser_event(x, ch_wait(k, x, 16'd40), 20, "chooser: counter 2, short bit vetoes");
+      chooser_event(x, ch_wait(k, x, 16'd40), 20, "chooser: counter 1, vetoed");
 
       // Fixed delay 0: every event of a tick or more is a tie
       fixed_delay = 16'd0;
-      chooser_event(x, 16'd0, 200, "chooser: counter 0, vetoed to a zero delay");
+      chooser_event(x, ch_wait(k, x, 16'd0), 200, "chooser: counter 0, vetoed to a zero delay");
       fixed_delay = 16'd40;
-      chooser_event(x, 16'd40, 800, "chooser: ties left the counter at 0");
+      chooser_event(x, ch_wait(k, x, 16'd40), 800, "chooser: ties left the counter at 0");
       override_off();
     end
 
-    // Exact events on core 7 (counter 1 now): never vetoed, never scored
+    // Exact events on core 7 (counter 1 now): never vetoed, never scored, but
+    // their short durations set the short bit
     timer_arm = '0;
     timer_arm[7] = 1'b1;
     for (int v = 0; v < 3; v++) begin
@@ -1646,7 +1691,7 @@ module tb_predict;
     for (int i = 511; i >= 0; i--) if (pt_read(7, HIST_W'(i)) == '0) ovr_hist[7] = HIST_W'(i);
     ovr_bin_on[7] = 1'b1;
     ovr_bin[7] = 3'd7;
-    chooser_event(7, 16'd40, 800, "chooser: counter still 1 after exact events");
+    chooser_event(7, 16'd40, 800, "chooser: counter still 1 after exact events, short bit set");
     chooser_event(7, 16'd0, 20, "chooser: counter 2 after one win");
     override_off();
     now_div = 4;
@@ -1947,7 +1992,9 @@ module tb_predict;
     cov_score_win = 0;
     cov_score_loss = 0;
     cov_veto = 0;
+    cov_short_veto = 0;
     cov_exact_inf = 0;
+    for (int i = 0; i < 4; i++) cov_case[i] = 0;
     override_off();
     set_tbe_all(16'd100, 8'h20);
     clear_observations();
@@ -1982,6 +2029,8 @@ module tb_predict;
              cov_no_prediction, cov_clear_entry, cov_train);
     $display("COVER chooser wins %0d, losses %0d, vetoed gates %0d, exact never %0d",
              cov_score_win, cov_score_loss, cov_veto, cov_exact_inf);
+    $display("COVER table cases A %0d, B %0d, C %0d, D %0d, D by the short bit %0d", cov_case[0],
+             cov_case[1], cov_case[2], cov_case[3], cov_short_veto);
     $display("RESULT predict: %0d passed, %0d failed", n_pass, n_fail);
     $finish;
   end
