@@ -1003,6 +1003,7 @@ module tb_top;
   `PNC_TEST("lat_exit", t_lat_exit())
   `PNC_TEST("lat_decision", t_lat_decision())
   `PNC_TEST("modes_all", t_modes_all())
+  `PNC_TEST("table_choice", t_table_choice())
   `PNC_TEST("policy_change", t_policy_change())
   `PNC_TEST("commit_burst", t_commit_burst())
   `PNC_TEST("tag_three_events", t_tag_three_events())

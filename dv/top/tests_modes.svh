@@ -23,13 +23,20 @@ endtask
 task automatic md_idle_check(input int c, input logic [15:0] wexp, input int hold_ticks,
                              input string what);
   int idle_at;
+  rec_clear_all();
+  core_enter_wfi(N_CORE'(1) << c, idle_at);
+  md_wait_check(c, wexp, hold_ticks, 0, what);
+endtask
+
+// Wait check of an idle event already entered. A finite wait leaves the core
+// off for off_ticks before the wake.
+task automatic md_wait_check(input int c, input logic [15:0] wexp, input int hold_ticks,
+                             input int off_ticks, input string what);
   int spent;
   int c_gate;
   int c_save;
   int ticks;
   int st;
-  rec_clear_all();
-  core_enter_wfi(N_CORE'(1) << c, idle_at);
   if (wexp == WAIT_INF) begin
     wait_core_gated(c, 400, spent);
     check(core_is_gated(c), $sformatf("%s: core %0d clock gated", what, c));
@@ -59,6 +66,7 @@ task automatic md_idle_check(input int c, input logic [15:0] wexp, input int hol
       check(ticks >= int'(wexp) - 1 && ticks <= int'(wexp) + 1, $sformatf(
             "%s: clock-gated time is the model wait of %0d ticks (seen %0d)", what, wexp, ticks));
     end
+    wait_cycles(off_ticks * tick_cycles());
   end
   md_wake(c, what);
 endtask
@@ -108,6 +116,8 @@ task automatic t_modes_all();
   logic     [15:0] pred;
   int              k0;
   int              spent;
+  chooser_t        chooser;
+  table_case_e     tcase;
 
   wait_boot("modes_all");
   c0 = coef(32'h100, 32'h100, 32'h100, 32'h10, 32'h8889, 3);
@@ -128,18 +138,23 @@ task automatic t_modes_all();
 
   // Table: fallback factor 0 (infinite), ring of 32 never full here. The
   // table mode waits the fixed delay of 6 ticks unless the entry predicts at
-  // least T_be; the chooser starts trusted and only the last event gates.
+  // least T_be and the chooser trusts it. The chooser starts untrusted, so
+  // the first event with a confident entry (event 6) still waits 6 ticks,
+  // and its exit, a win because the event outlasts T_be, earns the trust
+  // with which event 7 gates at once.
   reg_wr(R_POLICY_CTRL, 32'h0020_0022);
   reg_wr(R_POLICY_DELAY, 32'h0080_0006);
   fb = be_fallback(tbe, 8'h00);
   set_modes(MODE_TABLE, MODE_FIXED, MODE_FIXED, MODE_FIXED);
   for (int i = 0; i < 512; i++) table0[i] = '0;
   hist = '0;
-  for (int ev = 0; ev < 7; ev++) begin
+  chooser = mdl_chooser_reset();
+  for (int ev = 0; ev < 8; ev++) begin
     record  = table0[hist];
     present = (record[1:0] >= 2'd2);
     pred    = (record[4:2] == 3'd0) ? 16'd0 : edges[record[4:2]-1];
-    wexp    = (present && pred >= tbe) ? 16'd0 : 16'd6;
+    tcase   = mdl_chooser_case({present, pred}, 1'b0, chooser);
+    wexp    = mdl_src_wait(mdl_table_src(tcase, {present, pred}, tbe), 16'd6);
     note($sformatf(
          "table event %0d: hist %03o entry {%0d,%0d} model wait %0d",
          ev,
@@ -149,8 +164,16 @@ task automatic t_modes_all();
          wexp
          ));
     if (ev == 6)
-      check(present && wexp == 0, "model: entry trained to the threshold predicts wait 0");
+      check(present && pred >= tbe && wexp == 6,
+            "model: entry trained to the threshold, chooser not yet trusted, wait 6");
+    if (ev == 7) check(wexp == 0, "model: chooser trusted after one win, wait 0");
     md_idle_check(0, wexp, 6, $sformatf("table event %0d", ev));
+
+    // Every event here outlasts T_be (4 ticks) by its wait or its power-down,
+    // so a scored exit is a win and clears the short bit
+    chooser = mdl_chooser_entry(chooser, 1'b1, tcase);
+    if (tcase != CASE_B) chooser = mdl_chooser_result(chooser, {present, pred}, tbe);
+    chooser = mdl_chooser_exit(chooser, tbe, 1'b0, 16'd7, 16'd6);
     table0[hist] = md_trained(record, 3'd2);
     hist         = {hist[5:0], 3'd2};
   end
@@ -196,6 +219,203 @@ task automatic t_modes_all();
   md_idle_check(0, dec_wait(MODE_STORM, 16'h6, 1'b1, 1'b0, 16'h0, tbe, fb), 6,
                 "storm, next interval, demoted");
   check_le("storm demoted event inside the next interval", 48 + 40, model_ticks - k0);
+  check_eq("no state lost on core 0", 0, dom_err_lost[0]);
+endtask
+
+// =============================================================================
+// Test: table_choice
+// =============================================================================
+// Core 0 alone in table mode, with T_be 4 ticks, a fixed delay of 6 ticks, a
+// ring of 8 durations and a confidence threshold of 3. The waits and cases
+// come from the model's chooser, which the test steps through the events;
+// the trust and short-bit steps are worked out in the comments. The quiesce
+// request latency of a case B or D event must equal that of a fixed-delay
+// event, because both are ready in e + 2. A case A or C event waits for its
+// result: with an idle break-even unit a core result comes 11 cycles after
+// the request in e + 3, so its decision is out 12 cycles later than one
+// decided at once.
+localparam logic [15:0] TC_TBE = 16'd4;
+localparam logic [15:0] TC_DELAY = 16'd6;
+
+// Idle event of core 0 with its quiesce latency, the wait checked against
+// wexp, and off_ticks off before the wake
+task automatic tc_event(input logic [15:0] wexp, input int off_ticks, input string what,
+                        output int lat);
+  int idle_at;
+  rec_clear_all();
+  core_enter_wfi(16'h0001, idle_at);
+  lat = -1;
+  for (int i = 0; i < 400 && lat < 0; i++) begin
+    @(posedge i_clk);
+    #1;
+    if (o_core_quiesce_req[0]) lat = cyc - idle_at;
+  end
+  check(lat >= 0, $sformatf("%s: quiesce request seen", what));
+  md_wait_check(0, wexp, 2, off_ticks, what);
+endtask
+
+// One table-mode event: the model's case and wait from the prediction, the
+// event at the pins, then the chooser stepped through the result and the
+// exit with the duration class the stimulus gives it
+task automatic tc_table_event(input logic [16:0] pred, input logic exact, input int off_ticks,
+                              input logic [15:0] dur, input int lat_fixed,
+                              inout chooser_t chooser, input table_case_e want,
+                              input string what);
+  table_case_e     tcase;
+  logic     [15:0] wexp;
+  int              lat;
+  tcase = mdl_chooser_case(pred, exact, chooser);
+  wexp  = mdl_src_wait(mdl_table_src(tcase, pred, TC_TBE), TC_DELAY);
+  note($sformatf("%s: chooser s %0d h %0d, case %s, model wait %0d", what, chooser.s, chooser.h,
+                 (tcase == CASE_A) ? "A" : (tcase == CASE_B) ? "B" : (tcase == CASE_C) ? "C" : "D",
+                 wexp));
+  check_eq($sformatf("%s: model case", what), want, tcase);
+  tc_event(wexp, off_ticks, what, lat);
+  if (mdl_case_waits(tcase)) begin
+    measure($sformatf("table_choice_result_lat_%0d", int'(tcase)), lat);
+    check_eq($sformatf("%s: decision after the result, cycles later than at once", what), 12,
+             lat - lat_fixed);
+  end else begin
+    check_eq($sformatf("%s: decision at once, quiesce latency as in fixed-delay mode", what),
+             lat_fixed, lat);
+  end
+  chooser = mdl_chooser_entry(chooser, 1'b1, tcase);
+  if (mdl_case_requests(tcase)) chooser = mdl_chooser_result(chooser, pred, TC_TBE);
+  chooser = mdl_chooser_exit(chooser, TC_TBE, exact, dur, TC_DELAY);
+endtask
+
+task automatic t_table_choice();
+  be_coef_t        c0;
+  be_coef_t        c1;
+  chooser_t        chooser;
+  logic     [15:0] edges   [7];
+  logic     [31:0] now;
+  logic     [16:0] pred_table;
+  logic     [16:0] pred_ma;
+  logic     [16:0] pred_absent;
+  logic            powered;
+  logic            gated;
+  int              lat_fixed;
+  int              lat;
+  int              r0;
+  int              spent;
+
+  wait_boot("table_choice");
+  c0 = coef(32'h100, 32'h100, 32'h100, 32'h10, 32'h8889, 3);
+  c1 = coef(32'h4000, 32'h100, 32'h100, 32'h40, 32'h8889, 16);
+  be_commit(c0, c1);
+  check_eq("model break-even of the core set", TC_TBE, be_tbe(c0, 0));
+
+  // Bin 2 holds 4 to 63 ticks; every long event below lands in it, so the
+  // history of core 0 is 0o222 from its fourth event on
+  edges[0] = 16'd2;
+  edges[1] = 16'd4;
+  reg_wr(R_BIN_EDGE01, {edges[1], edges[0]});
+  reg_wr(R_POLICY_CTRL, 32'h0000_0030);
+  reg_wr(R_POLICY_DELAY, {16'h0080, TC_DELAY});
+  pred_absent = {1'b0, 16'd0};
+  pred_table  = {1'b1, edges[1]};
+  chooser     = mdl_chooser_reset();
+
+  // Event 0, fixed delay: the latency of a decision made without break-even
+  set_modes(MODE_FIXED, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  tc_event(TC_DELAY, 0, "fixed-delay event", lat_fixed);
+  measure("table_choice_at_once_lat", lat_fixed);
+
+  // Events 1 to 6: the ring is not full and no entry reaches confidence 3,
+  // so there is no prediction (case B). The entry at 0o222 is trained by
+  // events 3 to 6 up to {2, 3}.
+  set_modes(MODE_TABLE, MODE_FIXED, MODE_FIXED, MODE_FIXED);
+  for (int ev = 1; ev <= 6; ev++)
+    tc_table_event(pred_absent, 1'b0, 0, 16'd8, lat_fixed, chooser, CASE_B, $sformatf(
+                   "event %0d, no prediction", ev));
+
+  // Event 7: {2, 3} predicts 4 ticks, at least T_be, but the chooser starts
+  // untrusted (s 1), so the fixed delay at once (case D). Its result still
+  // arrives, and the event, longer than T_be, is a win: s 2, h 0.
+  tc_table_event(pred_table, 1'b0, 0, 16'd8, lat_fixed, chooser, CASE_D,
+                 "event 7, untrusted chooser");
+  check(chooser.s == 2'd2 && !chooser.h, "model: one win makes the chooser trusted");
+
+  // Event 8: trusted, so it waits for T_be and gates at once (case C). Ten
+  // ticks off make it a win: s 3.
+  tc_table_event(pred_table, 1'b0, 10, 16'd12, lat_fixed, chooser, CASE_C,
+                 "event 8, trusted chooser");
+
+  // Event 9, start of a storm: gated at once, and woken as soon as its
+  // quiesce request rises, so it ends below T_be. Its exit is a loss (s 2)
+  // and sets the short bit.
+  begin
+    table_case_e tcase;
+    tcase = mdl_chooser_case(pred_table, 1'b0, chooser);
+    check_eq("event 9: model case", CASE_C, tcase);
+    rec_clear_all();
+    core_enter_wfi(16'h0001, r0);
+    lat = -1;
+    for (int i = 0; i < 400 && lat < 0; i++) begin
+      @(posedge i_clk);
+      #1;
+      if (o_core_quiesce_req[0]) lat = cyc - r0;
+    end
+    check_eq("event 9: decision after the result", 12, lat - lat_fixed);
+    md_wake(0, "event 9, storm start");
+    chooser = mdl_chooser_entry(chooser, 1'b1, tcase);
+    chooser = mdl_chooser_result(chooser, pred_table, TC_TBE);
+    chooser = mdl_chooser_exit(chooser, TC_TBE, 1'b0, 16'd2, TC_DELAY);
+    check(chooser.s == 2'd2 && chooser.h, "model: short event leaves s 2 with the short bit set");
+  end
+
+  // Event 10: the new history 0o220 or 0o221 is untrained, so the
+  // prediction is the moving average of the full ring, at least 6 ticks.
+  // The counter alone would trust it, but the short bit vetoes the
+  // immediate gate: the fixed delay at once (case D). The event outlasts
+  // T_be and clears the short bit.
+  pred_ma = {1'b1, 16'd6};
+  tc_table_event(pred_ma, 1'b0, 0, 16'd8, lat_fixed, chooser, CASE_D,
+                 "event 10, short bit vetoes");
+  check(chooser.s == 2'd3 && !chooser.h, "model: win after the veto, s 3, h 0");
+
+  // Event 11: an armed timer 40 ticks ahead makes the event exact with a
+  // prediction above T_be (case A), decided on its result
+  reg_rd(R_NOW, now);
+  reg_wr(R_TIMER_DL, now + 32'd40);
+  reg_wr(R_TIMER_ARM, 32'h1);
+  tc_table_event({1'b1, 16'd39}, 1'b1, 0, 16'd8, lat_fixed, chooser, CASE_A,
+                 "event 11, exact, deadline beyond T_be");
+  reg_wr(R_TIMER_DISARM, 32'h1);
+
+  // Event 12: with T_be raised to 20 ticks, a timer 12 ticks ahead is below
+  // it, so the event can never pay back power gating and stays clock gated
+  // (case A, WAIT_INF), where a wait of 0 or 6 ticks would have powered it
+  // down. The interrupt ends it after 9 ticks, before the timer fires.
+  c0.t_restore = 16'd19;
+  be_commit(c0, c1);
+  check_eq("model break-even of the raised core set", 20, be_tbe(c0, 0));
+  reg_rd(R_NOW, now);
+  reg_wr(R_TIMER_DL, now + 32'd12);
+  reg_wr(R_TIMER_ARM, 32'h1);
+  check_eq("event 12: model case", CASE_A, mdl_chooser_case({1'b1, 16'd11}, 1'b1, chooser));
+  check_eq("event 12: model wait", WAIT_INF, mdl_src_wait(
+           mdl_table_src(CASE_A, {1'b1, 16'd11}, 16'd20), TC_DELAY));
+  rec_clear_all();
+  core_enter_wfi(16'h0001, r0);
+  lat = -1;
+  powered = 1'b1;
+  gated = 1'b0;
+  for (int i = 0; i < 9 * tick_cycles(); i++) begin
+    @(posedge i_clk);
+    #1;
+    if (lat < 0 && o_core_quiesce_req[0]) lat = cyc - r0;
+    if (core_is_gated(0)) gated = 1'b1;
+    else if (gated) powered = 1'b0;
+    if (!dom_pg[0]) powered = 1'b0;
+  end
+  check_eq("event 12: decision after the result", 12, lat - lat_fixed);
+  check(gated, "event 12: core 0 clock gated");
+  check(powered, "event 12: exact event below T_be keeps core 0 clock gated and powered for 9 ticks");
+  check(rec_find(0, 0, ST_CLK_1, 0) < 0, "event 12: no pre-flush wait of core 0 ends in 9 ticks");
+  md_wake(0, "event 12");
+  reg_wr(R_TIMER_DISARM, 32'h1);
   check_eq("no state lost on core 0", 0, dom_err_lost[0]);
 endtask
 

@@ -415,7 +415,7 @@ logic [DUR_W-1:0]    pf_ma      [N_CTX] [PF_EVN];
 logic                pf_ma_ok   [N_CTX] [PF_EVN];
 logic [4:0]          pf_rec     [N_CTX] [PF_EVN];
 logic                pf_dem     [N_CTX] [PF_EVN];
-logic [3:0]          pf_ch_in   [N_CTX] [PF_EVN];
+logic [7:0]          pf_ch_in   [N_CTX] [PF_EVN];
 logic                pf_unk_ev  [N_CTX] [PF_EVN];
 logic [DUR_W-1:0]    pf_dur     [N_CTX] [PF_EVN];
 
@@ -423,7 +423,7 @@ logic [DUR_W-1:0]    pf_dur     [N_CTX] [PF_EVN];
 logic [4:0]          pf_rec_cur [N_CTX];
 logic [N_CTX-1:0]    pf_rec_ok;
 logic [N_CTX-1:0]    pf_rec_unk;
-logic [3:0]          pf_ch      [N_CTX];
+logic [7:0]          pf_ch      [N_CTX];
 int                  pf_ch_ev   [N_CTX];
 logic [N_CTX-1:0]    pf_unk;
 logic                pt_unk     [N_CLUSTER] [512];
@@ -487,7 +487,7 @@ task automatic pf_reset();
   for (int x = 0; x < N_CTX; x++) begin
     pf_tag[x]   = '0;
     pf_ev_n[x]  = 0;
-    pf_ch[x]    = 4'b0100;
+    pf_ch[x]    = CHOOSE_MASK_INIT;
     pf_ch_ev[x] = -1;
   end
   for (int k = 0; k < N_CLUSTER; k++) for (int h = 0; h < 512; h++) pt_unk[k][h] = 1'b0;
@@ -702,7 +702,7 @@ task automatic pf_exit(input int x, input int n, input int g);
   logic        amb;
   logic [8:0]  hist;
   logic [2:0]  bin;
-  logic [3:0]  ch_next;
+  logic [7:0]  ch_next;
   s = pf_slot(n);
   pf_events++;
   pf_now(g + 1, t, amb);
@@ -760,11 +760,11 @@ logic pf_w_dem;
 
 // With score 0, adds every wait the specification allows for the decision
 // of event slot s of context x, observed in cycle c_obs, to the allowed
-// waits. With score 1, returns in mask_out the chooser values that the exit
-// of that event can leave from mask_in. Every register value that a
+// waits. With score 1, returns in mask_out the chooser pairs {h, s} that the
+// exit of that event can leave from mask_in. Every register value that a
 // firmware write may have left in the event's sampling cycles is taken.
 task automatic pf_walk(input int x, input int s, input int c_obs, input logic score,
-                       input logic [3:0] mask_in, output logic [3:0] mask_out);
+                       input logic [7:0] mask_in, output logic [7:0] mask_out);
   int                            e;
   int                            l;
   int                            f;
@@ -788,7 +788,15 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
   int                            span_hi;
   logic                          may;
   logic                          must;
+  logic                          may_d;
+  logic                          must_d;
   logic                          unk;
+  logic [7:0]                    one;
+  logic                          held_may;
+  logic                          held_must;
+  int                            tcase;
+  int                            n_tbe;
+  logic [15:0]                   tbe_set  [8];
   logic [1:0]                    conf;
   logic [7:0]                    factor;
   logic [15:0]                   dly;
@@ -819,17 +827,22 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
   pf_w_moved = 1'b0;
   pf_w_dem   = 1'b0;
 
-  // A score needs the break-even result while the event was live; a core
-  // whose quiesce request rose in the event had its decision, so its result
+  // A case A or C event takes its result only while it is live, and a core
+  // whose quiesce request rose in such an event had its decision, so its
+  // result. A case D event takes a result that arrives before its exit.
   if (score) begin
-    f    = pf_fall[x][s];
-    may  = pf_live[x][s] && f > e + 3 + PF_BE_MIN + 1;
-    must = pf_live[x][s] && f > e + 3 + PF_BE_MAX + 2;
+    f      = pf_fall[x][s];
+    may    = pf_live[x][s] && f > e + 3 + PF_BE_MIN + 1;
+    must   = pf_live[x][s] && f > e + 3 + PF_BE_MAX + 2;
+    may_d  = pf_live[x][s] && pf_xe[x][s] > e + 3 + PF_BE_MIN - 2;
+    must_d = pf_live[x][s] && pf_xe[x][s] > e + 3 + PF_BE_MAX + 2;
     if (x < N_CORE && may && qreq_before(x, f + 2) > e) must = 1'b1;
-    if (!may) return;
-    if (must) mask_out = '0;
+    mask_out = '0;
+    if (!may && !may_d) begin
+      mask_out = mask_in;
+      return;
+    end
   end
-
   // Register values in force in the sampling cycles
   dh_span(DH_MODE, e - 1, e + 3, m0, m1);
   dh_span(DH_CTRL, e - 1, e + 3, k0, k1);
@@ -901,7 +914,7 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
     // A context whose history or ring is not known takes every outcome
     if (unk) begin
       if (score) begin
-        mask_out = 4'b1111;
+        mask_out = 8'hFF;
         continue;
       end
       aw_add(0);
@@ -921,11 +934,11 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
 
     for (int kc = k0; kc <= k1; kc++) begin
       conf = dh_val[DH_CTRL][kc][5:4];
-      if (pf_ma_ok[x][s] || (mode == MODE_TABLE && (pf_rec[x][s][1:0] >= conf || pf_ch_in[x][s] != 4'b0100)))
+      if (pf_ma_ok[x][s] || (mode == MODE_TABLE && (pf_rec[x][s][1:0] >= conf ||
+                                                     pf_ch_in[x][s] != CHOOSE_MASK_INIT)))
         pf_w_state = 1'b1;
       if (pf_ma_ok[x][s]) pf_w_full = 1'b1;
       if (mode == MODE_TABLE && conf != '0 && pf_rec[x][s][1:0] >= conf) pf_w_conf = 1'b1;
-      if (mode == MODE_TABLE && !mask_in[CHOOSE_INIT]) pf_w_moved = 1'b1;
       for (int b = b0; b <= b1; b++) begin
         if (x < N_CORE) begin
           tbe[0] = be_tbe(be_core[b], 0);
@@ -952,15 +965,54 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
                 deadline, 32'(now));
             gate_may  = pred[16] && pred[15:0] >= tbe[0];
             gate_must = pred[16] && pred[15:0] >= tbe[1];
+            // A decision reads the chooser in cases C and D only
+            if (!score && mode == MODE_TABLE && !exact && pred[16] && pred[15:0] != '0 &&
+                !mask_in[CHOOSE_INIT])
+              pf_w_moved = 1'b1;
             if (score) begin
-              if (exact || !gate_must) mask_out |= mask_in;
-              if (!exact && gate_may) begin
-                for (int jg = g0; jg <= g1; jg++) begin
-                  dly = dh_val[DH_DELAY][jg][15:0];
-                  for (int i = 0; i < 2; i++) begin
-                    if (pred[15:0] >= tbe[i])
-                      mask_out |= mdl_choose_mask_next(mask_in, pf_dur[x][s],
-                                                                          tbe[i], dly);
+              // T_be values that separate the outcomes of the exit
+              n_tbe = 0;
+              for (int i = 0; i < 8; i++) begin
+                int t;
+                case (i)
+                  0: t = int'(tbe[0]);
+                  1: t = int'(tbe[1]);
+                  2: t = int'(pf_dur[x][s]);
+                  3: t = int'(pf_dur[x][s]) + 1;
+                  4: t = int'(pred[15:0]);
+                  5: t = int'(pred[15:0]) + 1;
+                  default: t = -1;
+                endcase
+                if (t >= int'(tbe[0]) && t <= int'(tbe[1])) begin
+                  tbe_set[n_tbe] = 16'(t);
+                  n_tbe++;
+                end
+              end
+              for (int v = 0; v < 8; v++) begin
+                if (!mask_in[v]) continue;
+                one     = 8'(1) << v;
+                tcase   = mdl_table_case(pred, exact, 2'(v), v[2]);
+                case (tcase)
+                  CASE_B: begin
+                    held_may  = 1'b0;
+                    held_must = 1'b0;
+                  end
+                  CASE_D: begin
+                    held_may  = may_d;
+                    held_must = must_d;
+                  end
+                  default: begin
+                    held_may  = may;
+                    held_must = must;
+                  end
+                endcase
+                if (!held_must) mask_out |= one;
+                if (!held_may) continue;
+                for (int it = 0; it < n_tbe; it++) begin
+                  for (int jg = g0; jg <= g1; jg++) begin
+                    dly = dh_val[DH_DELAY][jg][15:0];
+                    mask_out |= mdl_mask_exit(one, !exact && mdl_table_gate(pred, tbe_set[it]),
+                                              pf_dur[x][s], tbe_set[it], dly);
                   end
                 end
               end
@@ -975,9 +1027,11 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
             end else if (exact) begin
               if (gate_may) aw_add(0);
               if (!gate_must) aw_add(int'(WAIT_INF));
+            end else if (!pred[16] || pred[15:0] == '0) begin
+              for (int jg = g0; jg <= g1; jg++) aw_add(int'(dh_val[DH_DELAY][jg][15:0]));
             end else begin
-              if (gate_may && (mask_in & 4'b1100) != '0) aw_add(0);
-              if (!gate_must || (mask_in & 4'b0011) != '0)
+              if (gate_may && (mask_in & CHOOSE_MASK_TRUST) != '0) aw_add(0);
+              if (!gate_must || (mask_in & ~CHOOSE_MASK_TRUST) != '0)
                 for (int jg = g0; jg <= g1; jg++) aw_add(int'(dh_val[DH_DELAY][jg][15:0]));
             end
           end
@@ -1090,8 +1144,8 @@ task automatic dec_check(input int d, input int k);
   int         s;
   logic       ended;
   logic       ok;
-  logic [3:0] keep;
-  logic [3:0] unused;
+  logic [7:0] keep;
+  logic [7:0] unused;
   string      what;
   if (d >= N_CORE + N_CLUSTER) return;
   p0 = chain_pos[k];
@@ -1154,13 +1208,14 @@ task automatic dec_check(input int d, input int k);
   // A chooser that the model holds as a set of values keeps those that give
   // the wait seen at the pins, and the exit of the event is scored again
   if (!ended || (d < N_CORE && promoted_at(d, c_end))) return;
-  if ((pf_ch_in[d][s] & 4'b1100) == '0 || (pf_ch_in[d][s] & 4'b0011) == '0) return;
+  if ((pf_ch_in[d][s] & CHOOSE_MASK_TRUST) == '0 || (pf_ch_in[d][s] & ~CHOOSE_MASK_TRUST) == '0)
+    return;
   keep = '0;
-  for (int v = 0; v < 4; v++) begin
+  for (int v = 0; v < 8; v++) begin
     if (!pf_ch_in[d][s][v]) continue;
     aw_inf = 1'b0;
     aw_n   = 0;
-    pf_walk(d, s, c_obs, 1'b0, 4'(1 << v), unused);
+    pf_walk(d, s, c_obs, 1'b0, 8'(1) << v, unused);
     if (aw_match(w)) keep[v] = 1'b1;
   end
   if (keep == '0 || keep == pf_ch_in[d][s]) return;
@@ -1391,7 +1446,7 @@ task automatic rand_finish(input string what);
        "%s: %0d decisions read a followed state other than its reset value (a full ring, a demotion, a confident table entry or a chooser off its reset value)",
        what, dec_state));
   note($sformatf(
-       "%s: decisions that read a full ring %0d, a confident table entry %0d, a chooser off its reset value %0d, a storm demotion %0d",
+       "%s: decisions that read a full ring %0d, a confident table entry %0d, a chooser pair {s, h} off its reset value (cases C and D) %0d, a storm demotion %0d",
        what, dec_full, dec_conf, dec_moved, dec_dem));
   check(dec_m345_multi * 20 <= dec_m345, $sformatf(
         "%s: at most 5 %% of the decisions in modes 3 to 5 have more than one outcome", what));
@@ -1575,7 +1630,10 @@ endfunction
 // rewrite the policy or the storm interval. The checks and the 5 % limit
 // are those of rand_sN. A seed also fails when its decisions read no full
 // ring, no confident table entry, no chooser off its reset value or no
-// storm demotion; one decision of each kind is this test's threshold.
+// storm demotion; one decision of each kind is this test's threshold. A
+// chooser counts as moved when every pair {s, h} the model holds for it
+// differs from the reset pair (s 1, h 0), and only in a decision that reads
+// it: table mode, not exact, with a prediction above 0 (cases C and D).
 task automatic t_random_pred(input int seed_n);
   string             what;
   int                rounds;
