@@ -217,11 +217,10 @@ timers alone (a core with its own timer armed, or a cluster with all four of
 its cores armed) is exact, because a timer bounds the event and the deadline
 is taken as its duration. The decision starts in cycle ``e + 2`` from the
 final prediction ``P``, the exact bit, and the values in that cycle of the
-chooser counter ``s`` and the short bit ``h`` of the context (section
-Chooser). The
-table is trusted when ``s`` is at least 2 and ``h`` is 0. The four cases are
-listed below, where "at once" means that the register becomes ready in
-``e + 2`` with the wait ``i_fixed_delay``, like a decision of modes 0 to 3.
+chooser score ``s`` and the short bit ``h`` of the context (section
+Chooser). The table is trusted when ``s`` is at least 1 and ``h`` is 0. The
+five cases are listed below, where "at once" means that the register becomes
+ready in ``e + 2``, like a decision of modes 0 to 3.
 
 .. list-table::
    :header-rows: 1
@@ -232,7 +231,7 @@ listed below, where "at once" means that the register becomes ready in
      - Break-even
      - Wait
    * - A
-     - Exact
+     - Exact, ``P > 0``
      - Request, wait
      - 0 if ``P >= T_be``, else ``WAIT_INF``
    * - B
@@ -247,15 +246,21 @@ listed below, where "at once" means that the register becomes ready in
      - Not exact, ``P > 0``, table not trusted
      - Request, no wait
      - ``i_fixed_delay``, at once
+   * - E
+     - Exact, ``P = 0``
+     - None
+     - ``WAIT_INF``, at once
 
 An exact event shorter than ``T_be`` can never pay back power gating, so it
-stays clock gated. Otherwise the table mode follows the fixed-delay policy,
+stays clock gated. An exact event with ``P = 0`` has a deadline that has
+already passed. Otherwise the table mode follows the fixed-delay policy,
 and it departs from that policy only to gate at once, when the table, the
 moving average or a timer cap predicts a long event and the chooser trusts
 that prediction. A decision that cannot be to gate at once does not wait for
 break-even, because the sequencer starts its entry only on the decision and
 the domain runs until then. A case D request serves only the chooser and the
-short bit.
+short bit. Cases B and E are decided without ``T_be``, even for a
+coefficient set that gives ``T_be = 0``.
 
 Chooser
 -------
@@ -275,9 +280,9 @@ software.
      - Reset
      - Meaning
    * - ``s``
-     - 2
-     - 1
-     - Chooser counter, the table is trusted from 2 up
+     - 12
+     - 0
+     - Chooser score, two's complement, the table is trusted from 1 up
    * - ``h``
      - 1
      - 0
@@ -292,11 +297,14 @@ software.
      - 0
      - Gate bit, ``P >= T_be`` for the event whose ``T_be`` is held
 
-The counter starts below the trust level, so a context gates at once only
-after a table-mode event has shown that gating at once would have paid
-(a win, below). The short bit vetoes the immediate gate on the event that
-follows an event shorter than its own break-even, which is how a storm
-begins. Table mode does not read the storm demotion flag.
+The score is the energy that gating at once would have saved over the
+fixed delay on the context's recent events, in ticks of clock-gated minus
+gated power, so one costly loss outweighs several small gains. It starts at
+0, below the trust level, so a context gates at once only after its events
+have shown a net saving. The short bit vetoes the immediate gate on the
+event that follows an event shorter than its own break-even, as in a storm,
+and such a vetoed event cannot add to the score. Table mode does not read
+the storm demotion flag.
 
 Updates
 ~~~~~~~
@@ -317,7 +325,8 @@ these fields.
   ``b`` stays none.
 * Otherwise, if ``b`` is awaited, the value field takes ``T_be``, ``g``
   becomes 1 if ``P >= T_be`` with ``P`` taken from the value field, and ``b``
-  becomes held. The state and wait source of the register do not change.
+  becomes held, whether or not the event is still live. The state and wait
+  source of the register do not change.
 * Otherwise the result is ignored.
 
 The exit of the context in cycle ``e``, with ``T`` its ``i_evt_dur`` and
@@ -326,13 +335,23 @@ The exit of the context in cycle ``e``, with ``T`` its ``i_evt_dur`` and
 * If ``b`` is held, ``h`` becomes 1 if ``T < T_be`` and 0 otherwise, with
   ``T_be`` the value field. If ``b`` is not held, ``h`` keeps its value.
 * If ``b`` is held, ``g`` is 1 and the event is not exact, the event is
-  scored and ``s`` changes as given below.
+  scored and ``s`` changes as given below, using the value of ``h`` before
+  this exit.
 * ``b`` becomes none and ``g`` becomes 0.
 
 A result for a request whose event has ended before the result arrived is
 therefore not applied to the chooser, unless the context's next event is in
 case A, C or D and is written before the result arrives. That event then
 takes the earlier ``T_be``, as in section Break-even requests.
+
+``h``, ``b`` and ``g`` take their new values in cycle ``e + 1`` of the exit,
+and ``s`` in cycle ``e + 2``. The next entry of the context arrives after
+its exit, so it is written no earlier than cycle ``e + 3`` of the exit and
+sees every update. An exit is issued at least three cycles after the idle
+flag of its event fell (section Timing of the idle monitor), so the event is
+not live in the cycle of its exit and its own entry cannot be written then.
+An entry write and an exit of one context therefore never meet in one
+cycle.
 
 Score
 ~~~~~
@@ -342,30 +361,24 @@ delay ``D``, under the break-even accounting of the block, in which waiting
 ``W`` on an event of duration ``T`` costs ``T`` when ``T <= W`` and
 ``W + T_be`` otherwise (in units of clock-gated minus gated power). Gating at
 once costs ``T_be``. A scored event is one whose prediction called for
-gating at once, whether the chooser trusted it or not, so that a vetoed
-context can earn trust back. The outcome is given in the table below.
+gating at once, whether the chooser trusted it or not, so that an untrusted
+context can earn trust. The saving ``d`` of gating at once is given in the
+table below, as a signed number.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - Condition
-     - Outcome
-   * - ``T > D`` and ``D > 0``
-     - Win (the fixed delay would have paid ``D`` more)
-   * - ``T <= D`` and ``T > T_be``
-     - Win
-   * - ``T <= D`` and ``T < T_be``
-     - Loss
-   * - otherwise
-     - Tie
+     - Saving ``d``
+   * - ``T > D``
+     - ``D``
+   * - ``T <= D``
+     - ``T - T_be``
 
-A win increments ``s`` up to 3. A loss clears ``s`` when ``T_be >= 2 x D``
-and otherwise decrements it down to 0. A tie leaves ``s`` unchanged. All
-compares are unsigned, ``2 x D`` is 17 bits wide and ``T`` and ``D`` are
-16-bit. When ``T_be >= 2 x D`` a loss costs ``T_be - T >= D``, which is at
-least what any win saves, so one loss removes the trust of any number of
-wins. This is the case of an L2 with a fixed delay near the core break-even.
+If ``h`` is 1 and ``d`` is positive, ``d`` is taken as 0. The new score is
+``s + d`` limited to the range -2048 to 2047. ``T``, ``D`` and ``T_be`` are
+16-bit unsigned values and ``d`` is formed without overflow.
 
 Pattern table
 -------------
@@ -439,11 +452,11 @@ Break-even results return in any order with ``i_be_ctx``. A result is used by
 the decision register of its context if that register is waiting for
 break-even (below) in the cycle of the result, or by the chooser state of the
 context if its status ``b`` is awaited (section Chooser), and is ignored
-otherwise. A
-result for a request that the break-even unit had already started when a new
-request for the same context arrived can reach the register of the newer
-event; the decision then uses a ``T_be`` computed a few cycles earlier, and
-the newer request's own result is ignored.
+otherwise. A result for a request that the break-even unit had already
+started when a new request for the same context arrived can reach the
+register or the chooser state of the newer event. The newer event then uses
+a ``T_be`` computed up to one break-even latency earlier, and its own result
+is ignored.
 
 Decision registers
 ------------------
@@ -471,8 +484,9 @@ in section Chooser.
    * - A live entry of the context is in cycle ``e + 2 = x``
      - Mode 4, and mode 5 in cases A and C: waiting, with the prediction.
        Mode 5 in cases B and D: ready, with the prediction (any value if
-       absent) and the wait source ``i_fixed_delay``. Other modes: ready, with the wait of the
-       mode. The tag is the entry's.
+       absent) and the wait source ``i_fixed_delay``. Mode 5 in case E:
+       ready, with the wait source ``WAIT_INF``. Other modes: ready, with the
+       wait of the mode. The tag is the entry's.
    * - The register is not empty and its event is not live
      - Empty
    * - Waiting, and a result for the context arrives
@@ -501,11 +515,14 @@ cycles without a selection. A wait taken from ``i_fixed_delay`` is the value
 of cycle ``x``. A decision is therefore never issued for a context that is no
 longer idle, nor for a later event of the context. A register is emptied in
 the cycle after its event ends, so it never carries a decision into the next
-event. The tag is compared with ``i_ctx_tag`` at most five cycles after the
-idle monitor took it, and the 2-bit tag cannot come round in that span
-(section Flags and tags of the idle monitor). Every decision therefore
-applies to the event whose entry computed it, however many events of the
-context start and end within the decision latency.
+event. The tag is first compared with ``i_ctx_tag`` in cycle ``e + 2``, at
+most five cycles after the idle monitor took it, and the 2-bit tag cannot
+come round in that span (section Flags and tags of the idle monitor). From
+then on the register compares it in every cycle and is emptied in the first
+cycle in which the event is not live, so a later event with the same tag
+never finds it. Every decision therefore applies to the event whose entry
+computed it, however many events of the context start and end within the
+decision latency.
 
 A decision for a context that was selected but not live in ``x + 1`` is lost,
 because its event has ended. Every waiting register receives a result or is
@@ -515,13 +532,16 @@ forever.
 Policy changes
 ~~~~~~~~~~~~~~
 
-The mode, ``i_conf_thresh``, ``i_fixed_delay`` and the bin edges are sampled
-once per event, in cycle ``e + 1``. A write to them takes effect for the
-entries that arrive after it. A decision already issued, a wait already
-running in a sequencer, and a register already waiting for break-even are not
-affected. The table mode also reads ``i_fixed_delay`` in the issue cycle for
-its fixed-delay wait and in the exit cycle for its score, so a write to it
-applies to table-mode decisions that have not yet been issued.
+The mode, ``i_conf_thresh`` and the bin edges are sampled once per event, in
+cycle ``e + 1``, and so is ``i_fixed_delay`` in the fixed-delay mode. A write
+to them takes effect for the entries that arrive after it. A decision
+already issued, a wait already running in a sequencer, and a register
+already waiting for break-even are not affected. The table mode is the
+exception for ``i_fixed_delay``. It reads it in the issue cycle for its
+fixed-delay wait and in the exit cycle for its score, so a write applies to
+every table-mode decision not yet issued, including one waiting for
+break-even, and to the score of every event that exits after the write,
+even if its issued wait used the earlier value.
 
 The chooser state follows the event, not the current mode. The fields ``b``
 and ``g`` are set by the table-mode entry of the event and by its result,
@@ -533,11 +553,25 @@ entries and keep their values while a cluster runs another mode.
 Reset
 -----
 
-The control reset empties every decision register and every record, clears
-every gate bit ``g`` and short bit ``h``, sets every break-even status ``b``
-to none and every chooser counter ``s`` to 1 (not trusted), clears
-the break-even request and decision outputs, and returns the issue pointer to
-0. After reset the four tables are cleared in parallel. In the ``n``-th
+The control reset is synchronous. In every cycle in which ``i_rst_n`` is low,
+each register of the unit takes its reset value and the event and result
+inputs of that cycle have no effect. The reset empties every decision
+register, every record and the entry pipeline, clears every score ``s``,
+gate bit ``g`` and short bit ``h``, sets every break-even status ``b`` to
+none, clears the break-even request and decision outputs, and returns the
+issue pointer to 0. An entry for which ``i_rst_n`` is low in any of the
+cycles ``e`` to ``e + 2`` therefore makes no request, no decision and no
+valid record, and an exit in a reset cycle trains nothing and scores
+nothing.
+
+The idle monitor and the break-even unit share the control reset. The
+break-even unit discards its requests in flight, so no result of a request
+made before the reset arrives after it, and a request output in a reset
+cycle is ignored there. An event that is in progress when the reset ends has
+no decision register, and is never decided. The idle monitor clears its idle
+flags, so a core that is still idle and awake after the reset starts a new
+event, with its own entry and decision (section Core contexts of the idle
+monitor). After reset the four tables are cleared in parallel. In the ``n``-th
 cycle after reset (``n = 0`` for the first cycle in which ``i_rst_n`` is
 high), address ``n`` of every table is written with ``{0, 0}``, for ``n`` from
 0 to 511. ``o_init_done`` is high from cycle 512. Entries and exits that
@@ -564,7 +598,7 @@ an entry arrives and ``x`` the cycle in which its break-even result arrives.
      - ``e + 2``
    * - ``o_be_req`` (mode 4, mode 5 cases A, C and D)
      - ``e + 3``
-   * - Earliest ``o_dec_valid``, modes 0 to 3, mode 5 cases B and D
+   * - Earliest ``o_dec_valid``, modes 0 to 3, mode 5 cases B, D and E
      - ``e + 4``
    * - Register ready after a result
      - ``x + 1``
@@ -599,7 +633,7 @@ Modes 0 to 3 have their last decision at cycle 29. When the issue of ready
 registers meets a burst of results, a decision can wait one cycle for each
 ready register ahead of it. With all contexts in the moving-average mode at
 most one result arrives per cycle and no decision waits. In the table mode
-the registers of cases B and D become ready without a result and can delay
+the registers of cases B, D and E become ready without a result and can delay
 the issue of those that receive one. Issue selects a context in every cycle
 in which one is eligible, and at most 20 registers are ready in the burst,
 so the last of them, ready no later than cycle 70, is selected no later than
