@@ -543,8 +543,12 @@ package pnc_model_dec_pkg;
   // ===========================================================================
   // Table-mode decision and chooser
   // ===========================================================================
-  localparam logic [1:0] CHOOSE_INIT = 2'd1;
-  localparam logic [1:0] CHOOSE_TRUST = 2'd2;
+  localparam int SCORE_W = 12;
+  localparam int SCORE_MIN = -2048;
+  localparam int SCORE_MAX = 2047;
+  localparam int SCORE_TRUST = 1;
+
+  typedef logic signed [SCORE_W-1:0] score_t;
 
   // Decision cases of a table-mode entry
   typedef int table_case_e;
@@ -552,6 +556,7 @@ package pnc_model_dec_pkg;
   localparam table_case_e CASE_B = 1;
   localparam table_case_e CASE_C = 2;
   localparam table_case_e CASE_D = 3;
+  localparam table_case_e CASE_E = 4;
 
   // Break-even status of the current event
   typedef logic [1:0] be_status_e;
@@ -566,7 +571,7 @@ package pnc_model_dec_pkg;
   localparam wait_src_e SRC_INF = 2;
 
   typedef struct packed {
-    logic [1:0] s;
+    score_t     s;
     logic       h;
     logic [1:0] b;
     logic       g;
@@ -574,15 +579,15 @@ package pnc_model_dec_pkg;
 
   function automatic chooser_t mdl_chooser_reset();
     chooser_t c;
-    c.s = CHOOSE_INIT;
+    c.s = '0;
     c.h = 1'b0;
     c.b = BE_NONE;
     c.g = 1'b0;
     return c;
   endfunction
 
-  function automatic logic mdl_trusted(input logic [1:0] s, input logic h);
-    return s >= CHOOSE_TRUST && !h;
+  function automatic logic mdl_trusted(input score_t s, input logic h);
+    return int'(s) >= SCORE_TRUST && !h;
   endfunction
 
   function automatic logic mdl_table_gate(input logic [DUR_W:0] prediction,
@@ -590,36 +595,37 @@ package pnc_model_dec_pkg;
     return prediction[DUR_W] && prediction[DUR_W-1:0] >= tbe;
   endfunction
 
-  // Case of a table-mode entry from P, the exact bit and s and h in e + 2
-  function automatic table_case_e mdl_table_case(input logic [DUR_W:0] prediction,
-                                                 input logic exact, input logic [1:0] s,
-                                                 input logic h);
-    if (exact) return CASE_A;
-    if (!prediction[DUR_W] || prediction[DUR_W-1:0] == '0) return CASE_B;
-    if (mdl_trusted(s, h)) return CASE_C;
-    return CASE_D;
+  // Case of a table-mode entry from P, the exact bit and the trust in e + 2
+  function automatic table_case_e mdl_case_of(input logic [DUR_W:0] prediction, input logic exact,
+                                              input logic trusted);
+    logic positive;
+    positive = prediction[DUR_W] && prediction[DUR_W-1:0] != '0;
+    if (exact) return positive ? CASE_A : CASE_E;
+    if (!positive) return CASE_B;
+    return trusted ? CASE_C : CASE_D;
   endfunction
 
   function automatic table_case_e mdl_chooser_case(input logic [DUR_W:0] prediction,
                                                    input logic exact, input chooser_t c);
-    return mdl_table_case(prediction, exact, c.s, c.h);
+    return mdl_case_of(prediction, exact, mdl_trusted(c.s, c.h));
   endfunction
 
   function automatic logic mdl_case_requests(input table_case_e c);
-    return c != CASE_B;
+    return c == CASE_A || c == CASE_C || c == CASE_D;
   endfunction
 
-  // Cases A and C wait for the result; B and D are ready at once
+  // Cases A and C wait for the result; B, D and E are ready at once
   function automatic logic mdl_case_waits(input table_case_e c);
     return c == CASE_A || c == CASE_C;
   endfunction
 
-  // Wait source once T_be is known (cases A and C) or at once (B and D)
-  function automatic wait_src_e mdl_table_src(input table_case_e c, input logic [DUR_W:0] prediction,
-                                              input logic [DUR_W-1:0] tbe);
+  // Wait source once T_be is known (cases A and C) or at once (B, D and E)
+  function automatic wait_src_e mdl_table_src(
+      input table_case_e c, input logic [DUR_W:0] prediction, input logic [DUR_W-1:0] tbe);
     case (c)
       CASE_A: return mdl_table_gate(prediction, tbe) ? SRC_ZERO : SRC_INF;
       CASE_C: return mdl_table_gate(prediction, tbe) ? SRC_ZERO : SRC_FIXED;
+      CASE_E: return SRC_INF;
       default: return SRC_FIXED;
     endcase
   endfunction
@@ -643,39 +649,29 @@ package pnc_model_dec_pkg;
 
   // Result taken by a waiting table-mode register or by an awaited status;
   // the caller keeps T_be in the value field
-  function automatic chooser_t mdl_chooser_result(input chooser_t c,
-                                                  input logic [DUR_W:0] prediction,
-                                                  input logic [DUR_W-1:0] tbe);
+  function automatic chooser_t mdl_chooser_result(
+      input chooser_t c, input logic [DUR_W:0] prediction, input logic [DUR_W-1:0] tbe);
     c.g = mdl_table_gate(prediction, tbe);
     c.b = BE_HELD;
     return c;
   endfunction
 
-  // Score outcome of an event, section Score
-  localparam int SCORE_TIE = 0;
-  localparam int SCORE_WIN = 1;
-  localparam int SCORE_LOSS = 2;
-
-  function automatic int mdl_score(input logic [DUR_W-1:0] dur, input logic [DUR_W-1:0] tbe,
-                                   input logic [DUR_W-1:0] fixed_delay);
-    if (dur > fixed_delay && fixed_delay != '0) return SCORE_WIN;
-    if (dur <= fixed_delay && dur > tbe) return SCORE_WIN;
-    if (dur <= fixed_delay && dur < tbe) return SCORE_LOSS;
-    return SCORE_TIE;
+  // Saving of gating at once over the fixed delay, section Score, with the
+  // short bit before the exit
+  function automatic int mdl_saving(input logic [DUR_W-1:0] dur, input logic [DUR_W-1:0] tbe,
+                                    input logic [DUR_W-1:0] fixed_delay, input logic h);
+    int d;
+    d = (dur > fixed_delay) ? int'(fixed_delay) : int'(dur) - int'(tbe);
+    if (h && d > 0) d = 0;
+    return d;
   endfunction
 
-  function automatic logic [1:0] mdl_choose_next(input logic [1:0] choose,
-                                                 input logic [DUR_W-1:0] dur,
-                                                 input logic [DUR_W-1:0] tbe,
-                                                 input logic [DUR_W-1:0] fixed_delay);
-    case (mdl_score(dur, tbe, fixed_delay))
-      SCORE_WIN: return (choose == 2'd3) ? 2'd3 : choose + 2'd1;
-      SCORE_LOSS: begin
-        if (17'(tbe) >= {fixed_delay, 1'b0}) return 2'd0;
-        return (choose == 2'd0) ? 2'd0 : choose - 2'd1;
-      end
-      default: return choose;
-    endcase
+  function automatic score_t mdl_score_add(input score_t s, input int d);
+    int sum;
+    sum = int'(s) + d;
+    if (sum > SCORE_MAX) sum = SCORE_MAX;
+    if (sum < SCORE_MIN) sum = SCORE_MIN;
+    return score_t'(sum);
   endfunction
 
   // Whether the exit of the event scores it
@@ -687,39 +683,143 @@ package pnc_model_dec_pkg;
   function automatic chooser_t mdl_chooser_exit(input chooser_t c, input logic [DUR_W-1:0] tbe,
                                                 input logic exact, input logic [DUR_W-1:0] dur,
                                                 input logic [DUR_W-1:0] fixed_delay);
-    if (c.b == BE_HELD) begin
-      c.h = dur < tbe;
-      if (c.g && !exact) c.s = mdl_choose_next(c.s, dur, tbe, fixed_delay);
-    end
+    if (mdl_chooser_scored(c, exact)) c.s = mdl_score_add(c.s, mdl_saving(dur, tbe, fixed_delay, c.h));
+    if (c.b == BE_HELD) c.h = dur < tbe;
     c.b = BE_NONE;
     c.g = 1'b0;
     return c;
   endfunction
 
-  // Chooser values {h, s} as a mask over the eight pairs, for state that is
-  // known only as a set
-  localparam logic [7:0] CHOOSE_MASK_INIT = 8'(1) << CHOOSE_INIT;
-  localparam logic [7:0] CHOOSE_MASK_TRUST = 8'b0000_1100;
+  // ===========================================================================
+  // Chooser known as a set
+  // ===========================================================================
+  // Where the model cannot tell which of several outcomes took place, it
+  // keeps, for each value of h, the interval of scores that may hold. An
+  // interval can only grow, so the set contains every reachable state.
+  typedef struct packed {
+    logic   ok0;
+    score_t lo0;
+    score_t hi0;
+    logic   ok1;
+    score_t lo1;
+    score_t hi1;
+  } chooser_set_t;
 
-  function automatic logic [7:0] mdl_mask_set(input logic [1:0] s, input logic h);
-    return 8'(1) << {h, s};
+  function automatic chooser_set_t mdl_set_none();
+    chooser_set_t c;
+    c = '0;
+    return c;
   endfunction
 
-  // Pairs that a held T_be leads to at the exit, from every pair of a set
-  function automatic logic [7:0] mdl_mask_exit(input logic [7:0] mask, input logic scored,
-                                               input logic [DUR_W-1:0] dur,
-                                               input logic [DUR_W-1:0] tbe,
-                                               input logic [DUR_W-1:0] fixed_delay);
-    logic [7:0] next;
-    logic [1:0] s;
-    next = '0;
-    for (int v = 0; v < 8; v++) begin
-      if (!mask[v]) continue;
-      s = 2'(v);
-      if (scored) s = mdl_choose_next(s, dur, tbe, fixed_delay);
-      next |= mdl_mask_set(s, dur < tbe);
+  function automatic chooser_set_t mdl_set_one(input score_t s, input logic h);
+    chooser_set_t c;
+    c = '0;
+    if (h) begin
+      c.ok1 = 1'b1;
+      c.lo1 = s;
+      c.hi1 = s;
+    end else begin
+      c.ok0 = 1'b1;
+      c.lo0 = s;
+      c.hi0 = s;
     end
-    return next;
+    return c;
+  endfunction
+
+  function automatic chooser_set_t mdl_set_init();
+    return mdl_set_one('0, 1'b0);
+  endfunction
+
+  function automatic logic mdl_set_empty(input chooser_set_t c);
+    return !c.ok0 && !c.ok1;
+  endfunction
+
+  // Interval lo to hi added to the slot of h
+  function automatic chooser_set_t mdl_set_add(input chooser_set_t c, input logic h,
+                                               input score_t lo, input score_t hi);
+    if (h) begin
+      if (!c.ok1) begin
+        c.lo1 = lo;
+        c.hi1 = hi;
+      end else begin
+        if (lo < c.lo1) c.lo1 = lo;
+        if (hi > c.hi1) c.hi1 = hi;
+      end
+      c.ok1 = 1'b1;
+    end else begin
+      if (!c.ok0) begin
+        c.lo0 = lo;
+        c.hi0 = hi;
+      end else begin
+        if (lo < c.lo0) c.lo0 = lo;
+        if (hi > c.hi0) c.hi0 = hi;
+      end
+      c.ok0 = 1'b1;
+    end
+    return c;
+  endfunction
+
+  function automatic chooser_set_t mdl_set_union(input chooser_set_t a, input chooser_set_t b);
+    if (b.ok0) a = mdl_set_add(a, 1'b0, b.lo0, b.hi0);
+    if (b.ok1) a = mdl_set_add(a, 1'b1, b.lo1, b.hi1);
+    return a;
+  endfunction
+
+  function automatic logic mdl_set_has_init(input chooser_set_t c);
+    return c.ok0 && c.lo0 <= 0 && c.hi0 >= 0;
+  endfunction
+
+  function automatic logic mdl_set_may_trust(input chooser_set_t c);
+    return c.ok0 && int'(c.hi0) >= SCORE_TRUST;
+  endfunction
+
+  function automatic logic mdl_set_may_untrust(input chooser_set_t c);
+    return c.ok1 || (c.ok0 && int'(c.lo0) < SCORE_TRUST);
+  endfunction
+
+  // The trusted part (1) or the untrusted part (0) of a set
+  function automatic chooser_set_t mdl_set_part(input chooser_set_t c, input logic trusted);
+    chooser_set_t p;
+    p = mdl_set_none();
+    if (trusted) begin
+      if (mdl_set_may_trust(c))
+        p = mdl_set_add(p, 1'b0, (int'(c.lo0) < SCORE_TRUST) ? score_t'(SCORE_TRUST) : c.lo0,
+                        c.hi0);
+    end else begin
+      if (c.ok1) p = mdl_set_add(p, 1'b1, c.lo1, c.hi1);
+      if (c.ok0 && int'(c.lo0) < SCORE_TRUST)
+        p = mdl_set_add(p, 1'b0, c.lo0,
+                        (int'(c.hi0) >= SCORE_TRUST) ? score_t'(SCORE_TRUST - 1) : c.hi0);
+    end
+    return p;
+  endfunction
+
+  // States that the exit with a held T_be leads to from every state of a set
+  function automatic chooser_set_t mdl_set_exit(
+      input chooser_set_t c, input logic scored, input logic [DUR_W-1:0] dur,
+      input logic [DUR_W-1:0] tbe, input logic [DUR_W-1:0] fixed_delay);
+    chooser_set_t n;
+    logic         h_new;
+    int           d;
+    n     = mdl_set_none();
+    h_new = dur < tbe;
+    if (c.ok0) begin
+      d = scored ? mdl_saving(dur, tbe, fixed_delay, 1'b0) : 0;
+      n = mdl_set_add(n, h_new, mdl_score_add(c.lo0, d), mdl_score_add(c.hi0, d));
+    end
+    if (c.ok1) begin
+      d = scored ? mdl_saving(dur, tbe, fixed_delay, 1'b1) : 0;
+      n = mdl_set_add(n, h_new, mdl_score_add(c.lo1, d), mdl_score_add(c.hi1, d));
+    end
+    return n;
+  endfunction
+
+  function automatic string mdl_set_text(input chooser_set_t c);
+    string t;
+    t = "";
+    if (c.ok0) t = {t, $sformatf(" h0 s %0d..%0d", c.lo0, c.hi0)};
+    if (c.ok1) t = {t, $sformatf(" h1 s %0d..%0d", c.lo1, c.hi1)};
+    return t;
   endfunction
 
   // Example coefficient sets shared by the unit testbenches

@@ -138,10 +138,10 @@ task automatic t_modes_all();
 
   // Table: fallback factor 0 (infinite), ring of 32 never full here. The
   // table mode waits the fixed delay of 6 ticks unless the entry predicts at
-  // least T_be and the chooser trusts it. The chooser starts untrusted, so
-  // the first event with a confident entry (event 6) still waits 6 ticks,
-  // and its exit, a win because the event outlasts T_be, earns the trust
-  // with which event 7 gates at once.
+  // least T_be and the chooser trusts it. The chooser score starts at 0,
+  // untrusted, so the first event with a confident entry (event 6) still
+  // waits 6 ticks, and its exit, a saving because the event outlasts T_be,
+  // earns the trust with which event 7 gates at once.
   reg_wr(R_POLICY_CTRL, 32'h0020_0022);
   reg_wr(R_POLICY_DELAY, 32'h0080_0006);
   fb = be_fallback(tbe, 8'h00);
@@ -166,11 +166,11 @@ task automatic t_modes_all();
     if (ev == 6)
       check(present && pred >= tbe && wexp == 6,
             "model: entry trained to the threshold, chooser not yet trusted, wait 6");
-    if (ev == 7) check(wexp == 0, "model: chooser trusted after one win, wait 0");
+    if (ev == 7) check(wexp == 0, "model: chooser trusted after one saving, wait 0");
     md_idle_check(0, wexp, 6, $sformatf("table event %0d", ev));
 
     // Every event here outlasts T_be (4 ticks) by its wait or its power-down,
-    // so a scored exit is a win and clears the short bit
+    // so a scored exit saves and clears the short bit
     chooser = mdl_chooser_entry(chooser, 1'b1, tcase);
     if (tcase != CASE_B) chooser = mdl_chooser_result(chooser, {present, pred}, tbe);
     chooser = mdl_chooser_exit(chooser, tbe, 1'b0, 16'd7, 16'd6);
@@ -228,7 +228,7 @@ endtask
 // Core 0 alone in table mode, with T_be 4 ticks, a fixed delay of 6 ticks, a
 // ring of 8 durations and a confidence threshold of 3. The waits and cases
 // come from the model's chooser, which the test steps through the events;
-// the trust and short-bit steps are worked out in the comments. The quiesce
+// the score and short-bit steps are worked out in the comments. The quiesce
 // request latency of a case B or D event must equal that of a fixed-delay
 // event, because both are ready in e + 2. A case A or C event waits for its
 // result: with an idle break-even unit a core result comes 11 cycles after
@@ -288,6 +288,7 @@ task automatic t_table_choice();
   be_coef_t        c0;
   be_coef_t        c1;
   chooser_t        chooser;
+  score_t          score_before;
   logic     [15:0] edges   [7];
   logic     [31:0] now;
   logic     [16:0] pred_table;
@@ -330,21 +331,21 @@ task automatic t_table_choice();
     tc_table_event(pred_absent, 1'b0, 0, 16'd8, lat_fixed, chooser, CASE_B, $sformatf(
                    "event %0d, no prediction", ev));
 
-  // Event 7: {2, 3} predicts 4 ticks, at least T_be, but the chooser starts
-  // untrusted (s 1), so the fixed delay at once (case D). Its result still
-  // arrives, and the event, longer than T_be, is a win: s 2, h 0.
+  // Event 7: {2, 3} predicts 4 ticks, at least T_be, but the score starts
+  // at 0, untrusted, so the fixed delay at once (case D). Its result still
+  // arrives, and the event, longer than D, saves D: s 6, h 0.
   tc_table_event(pred_table, 1'b0, 0, 16'd8, lat_fixed, chooser, CASE_D,
                  "event 7, untrusted chooser");
-  check(chooser.s == 2'd2 && !chooser.h, "model: one win makes the chooser trusted");
+  check(chooser.s == 12'sd6 && !chooser.h, "model: one saving of D makes the chooser trusted");
 
   // Event 8: trusted, so it waits for T_be and gates at once (case C). Ten
-  // ticks off make it a win: s 3.
+  // ticks off make it save D again: s 12.
   tc_table_event(pred_table, 1'b0, 10, 16'd12, lat_fixed, chooser, CASE_C,
                  "event 8, trusted chooser");
 
   // Event 9, start of a storm: gated at once, and woken as soon as its
-  // quiesce request rises, so it ends below T_be. Its exit is a loss (s 2)
-  // and sets the short bit.
+  // quiesce request rises, so it ends below T_be, at about 2 ticks. Its exit
+  // costs T_be - T (s about 10, still trusted) and sets the short bit.
   begin
     table_case_e tcase;
     tcase = mdl_chooser_case(pred_table, 1'b0, chooser);
@@ -362,18 +363,20 @@ task automatic t_table_choice();
     chooser = mdl_chooser_entry(chooser, 1'b1, tcase);
     chooser = mdl_chooser_result(chooser, pred_table, TC_TBE);
     chooser = mdl_chooser_exit(chooser, TC_TBE, 1'b0, 16'd2, TC_DELAY);
-    check(chooser.s == 2'd2 && chooser.h, "model: short event leaves s 2 with the short bit set");
+    check(int'(chooser.s) >= SCORE_TRUST && chooser.h,
+          "model: short event leaves a trusting score with the short bit set");
   end
 
   // Event 10: the new history 0o220 or 0o221 is untrained, so the
   // prediction is the moving average of the full ring, at least 6 ticks.
-  // The counter alone would trust it, but the short bit vetoes the
-  // immediate gate: the fixed delay at once (case D). The event outlasts
-  // T_be and clears the short bit.
+  // The score alone would trust it, but the short bit vetoes the immediate
+  // gate: the fixed delay at once (case D). The event outlasts D, but a
+  // vetoed event adds no saving, so s stays, and the short bit clears.
   pred_ma = {1'b1, 16'd6};
+  score_before = chooser.s;
   tc_table_event(pred_ma, 1'b0, 0, 16'd8, lat_fixed, chooser, CASE_D,
                  "event 10, short bit vetoes");
-  check(chooser.s == 2'd3 && !chooser.h, "model: win after the veto, s 3, h 0");
+  check(chooser.s == score_before && !chooser.h, "model: vetoed event keeps the score, h 0");
 
   // Event 11: an armed timer 40 ticks ahead makes the event exact with a
   // prediction above T_be (case A), decided on its result

@@ -415,15 +415,15 @@ logic [DUR_W-1:0]    pf_ma      [N_CTX] [PF_EVN];
 logic                pf_ma_ok   [N_CTX] [PF_EVN];
 logic [4:0]          pf_rec     [N_CTX] [PF_EVN];
 logic                pf_dem     [N_CTX] [PF_EVN];
-logic [7:0]          pf_ch_in   [N_CTX] [PF_EVN];
+chooser_set_t        pf_ch_in   [N_CTX] [PF_EVN];
 logic                pf_unk_ev  [N_CTX] [PF_EVN];
 logic [DUR_W-1:0]    pf_dur     [N_CTX] [PF_EVN];
 
-// Followed state beside the model's own: record, chooser mask, unknown marks
+// Followed state beside the model's own: record, chooser set, unknown marks
 logic [4:0]          pf_rec_cur [N_CTX];
 logic [N_CTX-1:0]    pf_rec_ok;
 logic [N_CTX-1:0]    pf_rec_unk;
-logic [7:0]          pf_ch      [N_CTX];
+chooser_set_t        pf_ch      [N_CTX];
 int                  pf_ch_ev   [N_CTX];
 logic [N_CTX-1:0]    pf_unk;
 logic                pt_unk     [N_CLUSTER] [512];
@@ -487,7 +487,7 @@ task automatic pf_reset();
   for (int x = 0; x < N_CTX; x++) begin
     pf_tag[x]   = '0;
     pf_ev_n[x]  = 0;
-    pf_ch[x]    = CHOOSE_MASK_INIT;
+    pf_ch[x]    = mdl_set_init();
     pf_ch_ev[x] = -1;
   end
   for (int k = 0; k < N_CLUSTER; k++) for (int h = 0; h < 512; h++) pt_unk[k][h] = 1'b0;
@@ -702,7 +702,7 @@ task automatic pf_exit(input int x, input int n, input int g);
   logic        amb;
   logic [8:0]  hist;
   logic [2:0]  bin;
-  logic [7:0]  ch_next;
+  chooser_set_t ch_next;
   s = pf_slot(n);
   pf_events++;
   pf_now(g + 1, t, amb);
@@ -760,11 +760,11 @@ logic pf_w_dem;
 
 // With score 0, adds every wait the specification allows for the decision
 // of event slot s of context x, observed in cycle c_obs, to the allowed
-// waits. With score 1, returns in mask_out the chooser pairs {h, s} that the
-// exit of that event can leave from mask_in. Every register value that a
+// waits. With score 1, returns in mask_out the chooser states that the exit
+// of that event can leave from the set mask_in. Every register value that a
 // firmware write may have left in the event's sampling cycles is taken.
 task automatic pf_walk(input int x, input int s, input int c_obs, input logic score,
-                       input logic [7:0] mask_in, output logic [7:0] mask_out);
+                       input chooser_set_t mask_in, output chooser_set_t mask_out);
   int                            e;
   int                            l;
   int                            f;
@@ -791,7 +791,7 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
   logic                          may_d;
   logic                          must_d;
   logic                          unk;
-  logic [7:0]                    one;
+  chooser_set_t                  part;
   logic                          held_may;
   logic                          held_must;
   int                            tcase;
@@ -837,7 +837,7 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
     may_d  = pf_live[x][s] && pf_xe[x][s] > e + 3 + PF_BE_MIN - 2;
     must_d = pf_live[x][s] && pf_xe[x][s] > e + 3 + PF_BE_MAX + 2;
     if (x < N_CORE && may && qreq_before(x, f + 2) > e) must = 1'b1;
-    mask_out = '0;
+    mask_out = mdl_set_none();
     if (!may && !may_d) begin
       mask_out = mask_in;
       return;
@@ -891,7 +891,7 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
     mode = int'((dh_val[DH_MODE][im] >> (4 * l)) & 32'h7);
     if (mode >= MODE_STORM && mode <= MODE_TABLE) pf_w_m345 = 1'b1;
     if (score && mode != MODE_TABLE) begin
-      mask_out |= mask_in;
+      mask_out = mdl_set_union(mask_out, mask_in);
       continue;
     end
     if (!score) begin
@@ -914,7 +914,8 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
     // A context whose history or ring is not known takes every outcome
     if (unk) begin
       if (score) begin
-        mask_out = 8'hFF;
+        mask_out = mdl_set_add(mdl_set_add(mdl_set_none(), 1'b0, score_t'(SCORE_MIN), score_t'(
+                               SCORE_MAX)), 1'b1, score_t'(SCORE_MIN), score_t'(SCORE_MAX));
         continue;
       end
       aw_add(0);
@@ -935,7 +936,7 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
     for (int kc = k0; kc <= k1; kc++) begin
       conf = dh_val[DH_CTRL][kc][5:4];
       if (pf_ma_ok[x][s] || (mode == MODE_TABLE && (pf_rec[x][s][1:0] >= conf ||
-                                                     pf_ch_in[x][s] != CHOOSE_MASK_INIT)))
+                                                     pf_ch_in[x][s] != mdl_set_init())))
         pf_w_state = 1'b1;
       if (pf_ma_ok[x][s]) pf_w_full = 1'b1;
       if (mode == MODE_TABLE && conf != '0 && pf_rec[x][s][1:0] >= conf) pf_w_conf = 1'b1;
@@ -967,7 +968,7 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
             gate_must = pred[16] && pred[15:0] >= tbe[1];
             // A decision reads the chooser in cases C and D only
             if (!score && mode == MODE_TABLE && !exact && pred[16] && pred[15:0] != '0 &&
-                !mask_in[CHOOSE_INIT])
+                !mdl_set_has_init(mask_in))
               pf_w_moved = 1'b1;
             if (score) begin
               // T_be values that separate the outcomes of the exit
@@ -988,12 +989,12 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
                   n_tbe++;
                 end
               end
-              for (int v = 0; v < 8; v++) begin
-                if (!mask_in[v]) continue;
-                one     = 8'(1) << v;
-                tcase   = mdl_table_case(pred, exact, 2'(v), v[2]);
+              for (int t = 0; t < 2; t++) begin
+                part = mdl_set_part(mask_in, t[0]);
+                if (mdl_set_empty(part)) continue;
+                tcase = mdl_case_of(pred, exact, t[0]);
                 case (tcase)
-                  CASE_B: begin
+                  CASE_B, CASE_E: begin
                     held_may  = 1'b0;
                     held_must = 1'b0;
                   end
@@ -1006,13 +1007,14 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
                     held_must = must;
                   end
                 endcase
-                if (!held_must) mask_out |= one;
+                if (!held_must) mask_out = mdl_set_union(mask_out, part);
                 if (!held_may) continue;
                 for (int it = 0; it < n_tbe; it++) begin
                   for (int jg = g0; jg <= g1; jg++) begin
                     dly = dh_val[DH_DELAY][jg][15:0];
-                    mask_out |= mdl_mask_exit(one, !exact && mdl_table_gate(pred, tbe_set[it]),
-                                              pf_dur[x][s], tbe_set[it], dly);
+                    mask_out = mdl_set_union(mask_out, mdl_set_exit(
+                                             part, !exact && mdl_table_gate(pred, tbe_set[it]),
+                                             pf_dur[x][s], tbe_set[it], dly));
                   end
                 end
               end
@@ -1024,14 +1026,16 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
                   aw_add_range(int'(be_fallback(tbe[0], factor)), int'(be_fallback(tbe[1], factor)));
                 end
               end
+            end else if (exact && (!pred[16] || pred[15:0] == '0)) begin
+              aw_add(int'(WAIT_INF));
             end else if (exact) begin
               if (gate_may) aw_add(0);
               if (!gate_must) aw_add(int'(WAIT_INF));
             end else if (!pred[16] || pred[15:0] == '0) begin
               for (int jg = g0; jg <= g1; jg++) aw_add(int'(dh_val[DH_DELAY][jg][15:0]));
             end else begin
-              if (gate_may && (mask_in & CHOOSE_MASK_TRUST) != '0) aw_add(0);
-              if (!gate_must || (mask_in & ~CHOOSE_MASK_TRUST) != '0)
+              if (gate_may && mdl_set_may_trust(mask_in)) aw_add(0);
+              if (!gate_must || mdl_set_may_untrust(mask_in))
                 for (int jg = g0; jg <= g1; jg++) aw_add(int'(dh_val[DH_DELAY][jg][15:0]));
             end
           end
@@ -1144,8 +1148,9 @@ task automatic dec_check(input int d, input int k);
   int         s;
   logic       ended;
   logic       ok;
-  logic [7:0] keep;
-  logic [7:0] unused;
+  chooser_set_t keep;
+  chooser_set_t part;
+  chooser_set_t unused;
   string      what;
   if (d >= N_CORE + N_CLUSTER) return;
   p0 = chain_pos[k];
@@ -1208,17 +1213,16 @@ task automatic dec_check(input int d, input int k);
   // A chooser that the model holds as a set of values keeps those that give
   // the wait seen at the pins, and the exit of the event is scored again
   if (!ended || (d < N_CORE && promoted_at(d, c_end))) return;
-  if ((pf_ch_in[d][s] & CHOOSE_MASK_TRUST) == '0 || (pf_ch_in[d][s] & ~CHOOSE_MASK_TRUST) == '0)
-    return;
-  keep = '0;
-  for (int v = 0; v < 8; v++) begin
-    if (!pf_ch_in[d][s][v]) continue;
+  if (!mdl_set_may_trust(pf_ch_in[d][s]) || !mdl_set_may_untrust(pf_ch_in[d][s])) return;
+  keep = mdl_set_none();
+  for (int t = 0; t < 2; t++) begin
+    part   = mdl_set_part(pf_ch_in[d][s], t[0]);
     aw_inf = 1'b0;
     aw_n   = 0;
-    pf_walk(d, s, c_obs, 1'b0, 8'(1) << v, unused);
-    if (aw_match(w)) keep[v] = 1'b1;
+    pf_walk(d, s, c_obs, 1'b0, part, unused);
+    if (aw_match(w)) keep = mdl_set_union(keep, part);
   end
-  if (keep == '0 || keep == pf_ch_in[d][s]) return;
+  if (mdl_set_empty(keep) || keep == pf_ch_in[d][s]) return;
   pf_ch_in[d][s] = keep;
   if (pf_xe[d][s] < 0 && pf_ch_ev[d] < n) pf_ch[d] = keep;
   else if (pf_ch_ev[d] == n) begin
@@ -1446,7 +1450,7 @@ task automatic rand_finish(input string what);
        "%s: %0d decisions read a followed state other than its reset value (a full ring, a demotion, a confident table entry or a chooser off its reset value)",
        what, dec_state));
   note($sformatf(
-       "%s: decisions that read a full ring %0d, a confident table entry %0d, a chooser pair {s, h} off its reset value (cases C and D) %0d, a storm demotion %0d",
+       "%s: decisions that read a full ring %0d, a confident table entry %0d, a chooser off its reset state (cases C and D) %0d, a storm demotion %0d",
        what, dec_full, dec_conf, dec_moved, dec_dem));
   check(dec_m345_multi * 20 <= dec_m345, $sformatf(
         "%s: at most 5 %% of the decisions in modes 3 to 5 have more than one outcome", what));
@@ -1631,9 +1635,9 @@ endfunction
 // are those of rand_sN. A seed also fails when its decisions read no full
 // ring, no confident table entry, no chooser off its reset value or no
 // storm demotion; one decision of each kind is this test's threshold. A
-// chooser counts as moved when every pair {s, h} the model holds for it
-// differs from the reset pair (s 1, h 0), and only in a decision that reads
-// it: table mode, not exact, with a prediction above 0 (cases C and D).
+// chooser counts as moved when no state the model holds for it is the reset
+// state (score 0, short bit 0), and only in a decision that reads it: table
+// mode, not exact, with a prediction above 0 (cases C and D).
 task automatic t_random_pred(input int seed_n);
   string             what;
   int                rounds;

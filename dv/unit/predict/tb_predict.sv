@@ -175,7 +175,7 @@ module tb_predict;
   int                cov_veto;
   int                cov_short_veto;
   int                cov_exact_inf;
-  int                cov_case           [    4];
+  int                cov_case           [    5];
 
   function automatic logic [31:0] rand32();
     rng_state = rng_state ^ (rng_state << 13);
@@ -640,7 +640,7 @@ module tb_predict;
         if (m2_mode == MODE_TABLE) begin
           c = mdl_chooser_case(m2_value, m2_exact, ch);
           cov_case[c] = cov_case[c] + 1;
-          if (c == CASE_D && ch.s >= CHOOSE_TRUST) cov_short_veto = cov_short_veto + 1;
+          if (c == CASE_D && int'(ch.s) >= SCORE_TRUST) cov_short_veto = cov_short_veto + 1;
         end
         m2_req = m2_mode == MODE_MAVG || (m2_mode == MODE_TABLE && mdl_case_requests(c));
         m_state[x] = (m2_mode == MODE_MAVG || (m2_mode == MODE_TABLE && mdl_case_waits(c))) ?
@@ -740,13 +740,12 @@ module tb_predict;
       m_rec[evt_ctx] = m1_rec;
     end else if (evt_valid) begin
       if (mdl_chooser_scored(m_ch[evt_ctx], m_exact[evt_ctx])) begin
-        case (mdl_score(
-            evt_dur, m_value[evt_ctx][DUR_W-1:0], fixed_delay
-        ))
-          SCORE_WIN: cov_score_win = cov_score_win + 1;
-          SCORE_LOSS: cov_score_loss = cov_score_loss + 1;
-          default: ;
-        endcase
+        chooser_t ch;
+        int       d;
+        ch = m_ch[evt_ctx];
+        d  = mdl_saving(evt_dur, m_value[evt_ctx][DUR_W-1:0], fixed_delay, ch.h);
+        if (d > 0) cov_score_win = cov_score_win + 1;
+        if (d < 0) cov_score_loss = cov_score_loss + 1;
       end
       m_ch[evt_ctx] = mdl_chooser_exit(m_ch[evt_ctx], m_value[evt_ctx][DUR_W-1:0], m_exact[evt_ctx],
                                        evt_dur, fixed_delay);
@@ -1605,8 +1604,8 @@ module tb_predict;
     bin_edge = {16'd1024, 16'd512, 16'd256, 16'd128, 16'd64, 16'd32, 16'd16};
   endtask
 
-  // Chooser: heavy and light losses, wins back to trust, ties, and exact
-  // timer events that are neither vetoed nor scored. Event lengths are in
+  // Chooser: losses and gains of the score, the short bit, and exact timer
+  // events that are neither vetoed nor scored. Event lengths are in
   // ticks of 16 cycles; a decision lands about 25 cycles after the idle input.
   task automatic chooser_event(input int x, input logic [DUR_W-1:0] wait_value, input int hold,
                                input string label);
@@ -1618,15 +1617,6 @@ module tb_predict;
     want_idle = '0;
     ticks(12);
   endtask
-
-  // Expected wait of a chooser event, worked out by hand for core 7. The result
-  // of a cluster request comes 26 cycles after it, about when a short event
-  // of the cluster ends, so whether such an event is scored depends on the
-  // cycle, and the cluster takes its wait from the model's chooser.
-  function automatic logic [DUR_W-1:0] ch_wait(input int k, input int x,
-                                               input logic [DUR_W-1:0] core_wait);
-    return (k == 0) ? core_wait : tw(x, 1'b1, 1'b0);
-  endfunction
 
   task automatic test_chooser();
     int x;
@@ -1646,37 +1636,32 @@ module tb_predict;
       ovr_bin[x] = 3'd7;
       set_tbe(x, 16'd30, 8'h20);
 
-      // Heavy loss (T_be 30 >= 2 x 5): an event of 2 or 3 ticks clears the
-      // counter and sets the short bit, and events below T_be keep it set
+      // Short events (about 2 ticks) lose about 28 ticks of score each and
+      // set the short bit. Events of about 13 ticks gain D while the short
+      // bit is clear, and events of 32 and 50 ticks clear it. The waits
+      // follow the model's chooser, which starts from whatever the earlier
+      // tests left.
       fixed_delay = 16'd5;
       chooser_event(x, tw(x, 1'b1, 1'b0), 20, "chooser: first event, any state");
-      chooser_event(x, ch_wait(k, x, 16'd5), 20, "chooser: heavy loss cleared the counter, vetoed");
-      // Events of about 13 ticks win (T > D) but stay below T_be
-      chooser_event(x, ch_wait(k, x, 16'd5), 200, "chooser: counter 0, vetoed");
-      chooser_event(x, ch_wait(k, x, 16'd5), 200, "chooser: counter 1, vetoed");
-      chooser_event(x, ch_wait(k, x, 16'd5), 200, "chooser: counter 2, short bit vetoes");
-
-      // Light loss (T_be 30 < 2 x 40) decrements
+      chooser_event(x, tw(x, 1'b1, 1'b0), 20, "chooser: after a loss, short bit set");
+      chooser_event(x, tw(x, 1'b1, 1'b0), 200, "chooser: after two losses");
+      chooser_event(x, tw(x, 1'b1, 1'b0), 200, "chooser: T beyond D with the short bit");
+      chooser_event(x, tw(x, 1'b1, 1'b0), 200, "chooser: T beyond D again");
       fixed_delay = 16'd40;
-      chooser_event(x, ch_wait(k, x, 16'd40), 20, "chooser: counter 3, short bit vetoes");
-      chooser_event(x, ch_wait(k, x, 16'd40), 20, "chooser: light loss from 3, vetoed");
-      chooser_event(x, ch_wait(k, x, 16'd40), 500, "chooser: light loss from 2, vetoed");
-      chooser_event(x, ch_wait(k, x, 16'd0), 800,
-                    "chooser: T between T_be and D won and cleared the short bit, trusted");
-      chooser_event(x, ch_wait(k, x, 16'd0), 20, "chooser: T beyond D won, counter 3, trusted");
-      chooser_event(x, ch_wait(k, x, 16'd40), 20, "chooser: counter 2, short bit vetoes");
-      chooser_event(x, ch_wait(k, x, 16'd40), 20, "chooser: counter 1, vetoed");
-
-      // Fixed delay 0: every event of a tick or more is a tie
+      chooser_event(x, tw(x, 1'b1, 1'b0), 500, "chooser: T between T_be and D");
+      chooser_event(x, tw(x, 1'b1, 1'b0), 800, "chooser: T beyond D");
+      chooser_event(x, tw(x, 1'b1, 1'b0), 800, "chooser: T beyond D again");
+      chooser_event(x, tw(x, 1'b1, 1'b0), 20, "chooser: short event");
+      chooser_event(x, tw(x, 1'b1, 1'b0), 20, "chooser: after a short event");
       fixed_delay = 16'd0;
-      chooser_event(x, ch_wait(k, x, 16'd0), 200, "chooser: counter 0, vetoed to a zero delay");
+      chooser_event(x, tw(x, 1'b1, 1'b0), 200, "chooser: zero fixed delay, saving 0");
       fixed_delay = 16'd40;
-      chooser_event(x, ch_wait(k, x, 16'd40), 800, "chooser: ties left the counter at 0");
+      chooser_event(x, tw(x, 1'b1, 1'b0), 800, "chooser: fixed delay back to 40");
       override_off();
     end
 
-    // Exact events on core 7 (counter 1 now): never vetoed, never scored, but
-    // their short durations set the short bit
+    // Exact events on core 7: never vetoed and never scored, but their short
+    // durations set the short bit
     timer_arm = '0;
     timer_arm[7] = 1'b1;
     for (int v = 0; v < 3; v++) begin
@@ -1691,8 +1676,8 @@ module tb_predict;
     for (int i = 511; i >= 0; i--) if (pt_read(7, HIST_W'(i)) == '0) ovr_hist[7] = HIST_W'(i);
     ovr_bin_on[7] = 1'b1;
     ovr_bin[7] = 3'd7;
-    chooser_event(7, 16'd40, 800, "chooser: counter still 1 after exact events, short bit set");
-    chooser_event(7, 16'd0, 20, "chooser: counter 2 after one win");
+    chooser_event(7, tw(7, 1'b1, 1'b0), 800, "chooser: score kept by exact events, short bit set");
+    chooser_event(7, tw(7, 1'b1, 1'b0), 20, "chooser: after a long event");
     override_off();
     now_div = 4;
     fixed_delay = 16'd64;
@@ -1994,7 +1979,7 @@ module tb_predict;
     cov_veto = 0;
     cov_short_veto = 0;
     cov_exact_inf = 0;
-    for (int i = 0; i < 4; i++) cov_case[i] = 0;
+    for (int i = 0; i < 5; i++) cov_case[i] = 0;
     override_off();
     set_tbe_all(16'd100, 8'h20);
     clear_observations();
@@ -2027,10 +2012,10 @@ module tb_predict;
              cov_table_used, cov_timer_core, cov_timer_all, cov_timer_some);
     $display("COVER no prediction %0d, entries while clearing %0d, training writes %0d",
              cov_no_prediction, cov_clear_entry, cov_train);
-    $display("COVER chooser wins %0d, losses %0d, vetoed gates %0d, exact never %0d",
+    $display("COVER chooser gains %0d, losses %0d, vetoed gates %0d, exact never %0d",
              cov_score_win, cov_score_loss, cov_veto, cov_exact_inf);
-    $display("COVER table cases A %0d, B %0d, C %0d, D %0d, D by the short bit %0d", cov_case[0],
-             cov_case[1], cov_case[2], cov_case[3], cov_short_veto);
+    $display("COVER table cases A %0d, B %0d, C %0d, D %0d, E %0d, D by the short bit %0d",
+             cov_case[0], cov_case[1], cov_case[2], cov_case[3], cov_case[4], cov_short_veto);
     $display("RESULT predict: %0d passed, %0d failed", n_pass, n_fail);
     $finish;
   end
