@@ -218,9 +218,9 @@ its cores armed) is exact, because a timer bounds the event and the deadline
 is taken as its duration. The decision starts in cycle ``e + 2`` from the
 final prediction ``P``, the exact bit, and the chooser score ``s`` and the
 short bit ``h`` of the context as registered at the start of that cycle
-(section Chooser). The table is trusted when ``s`` is at least 1 and ``h`` is 0. The
-five cases are listed below, where "at once" means that the register becomes
-ready in ``e + 2``, like a decision of modes 0 to 3.
+(section Chooser). The table is trusted when ``s`` is at least 1 and ``h``
+is 0. The five cases are listed below, where "at once" means that the
+register becomes ready in ``e + 2``, like a decision of modes 0 to 3.
 
 .. list-table::
    :header-rows: 1
@@ -446,11 +446,12 @@ Break-even requests
 
 An entry in the moving-average mode, or in the table mode in cases A, C and
 D, raises ``o_be_req`` with ``o_be_ctx`` for one cycle in cycle ``e + 3``,
-provided the event is live in cycle ``e + 2``. An event is live in a cycle when ``i_ctx_idle`` of its
-context is 1 and ``i_ctx_tag`` of its context equals the event's tag in that
-cycle. An entry that is not live in ``e + 2`` is dropped: it sends no request
-and makes no decision, although its table read and record stand. There is at
-most one request per cycle and no backpressure.
+provided the event is live in cycle ``e + 2``. An event is live in a cycle
+when ``i_ctx_idle`` of its context is 1 and ``i_ctx_tag`` of its context
+equals the event's tag in that cycle. An entry that is not live in ``e + 2``
+is dropped: it sends no request and makes no decision, although its table
+read and record stand. There is at most one request per cycle and no
+backpressure.
 
 Break-even results return in any order with ``i_be_ctx``. A result is used by
 the decision register of its context if that register is waiting for
