@@ -316,17 +316,19 @@ module pnc_predict
   // ===========================================================================
   // Table-mode cases
   // ===========================================================================
-  logic       [N_CTX-1:0][SCORE_W-1:0] score_r;
-  logic       [N_CTX-1:0]              short_r;
-  tbe_state_e [N_CTX-1:0]              tbe_state_r;
-  logic                                g_trusted;
-  logic                                g_settled;
-  logic                                g_untrusted;
-  logic                                g_wait_be;
-  logic                                g_request;
+  logic       [  N_CTX-1:0][SCORE_W-1:0] score_r;
+  logic       [  N_CTX-1:0]              short_r;
+  tbe_state_e [  N_CTX-1:0]              tbe_state_r;
+  logic       [SCORE_W-1:0]              g_score;
+  logic                                  g_trusted;
+  logic                                  g_settled;
+  logic                                  g_untrusted;
+  logic                                  g_wait_be;
+  logic                                  g_request;
 
   // Decided at once: no prediction or a passed deadline (B, E), no trust (D)
-  assign g_trusted   = !score_r[g_ctx_r][SCORE_W-1] && |score_r[g_ctx_r] && !short_r[g_ctx_r];
+  assign g_score     = score_r[g_ctx_r];
+  assign g_trusted   = !g_score[SCORE_W-1] && |g_score && !short_r[g_ctx_r];
   assign g_settled   = g_table_r && (!g_pred_ok || g_pred_zero);
   assign g_untrusted = g_table_r && !g_timer_all_r && !g_settled && !g_trusted;
   assign g_wait_be   = g_use_be_r && !g_settled && !g_untrusted;
@@ -398,18 +400,20 @@ module pnc_predict
   end
 
   // Score at exit: gating at once against waiting the fixed delay
-  logic              evt_exit;
-  logic              exit_held;
-  logic              score;
-  logic [ DUR_W-1:0] score_tbe;
-  logic              score_short;
-  logic              score_beyond;
-  logic [GAIN_W-1:0] score_gain;
-  logic [GAIN_W-1:0] score_kept;
+  logic                    evt_exit;
+  tbe_state_e              exit_tbe;
+  logic                    exit_held;
+  logic                    score;
+  logic       [ DUR_W-1:0] score_tbe;
+  logic                    score_short;
+  logic                    score_beyond;
+  logic       [GAIN_W-1:0] score_gain;
+  logic       [GAIN_W-1:0] score_kept;
 
   assign evt_exit = i_evt_valid && !i_evt_entry;
-  assign exit_held = evt_exit && tbe_state_r[i_evt_ctx][1];
-  assign score = exit_held && tbe_state_r[i_evt_ctx] == TBE_HELD_GATE && !dec_exact_r[i_evt_ctx];
+  assign exit_tbe = tbe_state_e'(tbe_state_r[i_evt_ctx]);
+  assign exit_held = evt_exit && (exit_tbe == TBE_HELD || exit_tbe == TBE_HELD_GATE);
+  assign score = exit_held && exit_tbe == TBE_HELD_GATE && !dec_exact_r[i_evt_ctx];
   assign score_tbe = dec_value_r[i_evt_ctx];
   assign score_short = i_evt_dur < score_tbe;
   assign score_beyond = i_evt_dur > i_fixed_delay;
@@ -478,9 +482,18 @@ module pnc_predict
   // ===========================================================================
   logic      [N_CTX-1:0] result_taken;
   logic      [N_CTX-1:0] result_await;
-  wait_src_e             settled_src;
+  wait_src_e             entry_src;
 
-  assign settled_src = g_timer_all_r ? SRC_NONE : SRC_FIXED;
+  // Table-mode waits decided at once come from the fixed delay or WAIT_INF
+  always_comb begin
+    if (!g_table_r || g_wait_be) begin
+      entry_src = SRC_VALUE;
+    end else if (g_timer_all_r) begin
+      entry_src = SRC_NONE;
+    end else begin
+      entry_src = SRC_FIXED;
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
@@ -506,7 +519,7 @@ module pnc_predict
         if (g_write && g_ctx_r == CTX_W'(c)) begin
           dec_state_r[c]   <= g_wait_be ? DEC_WAIT : DEC_READY;
           dec_value_r[c]   <= g_use_be_r ? g_pred : g_value_r;
-          dec_src_r[c]     <= (g_table_r && !g_wait_be) ? settled_src : SRC_VALUE;
+          dec_src_r[c]     <= entry_src;
           dec_pred_ok_r[c] <= g_pred_ok;
           dec_table_r[c]   <= g_table_r;
           dec_exact_r[c]   <= g_timer_all_r;
