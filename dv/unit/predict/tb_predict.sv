@@ -1684,6 +1684,41 @@ module tb_predict;
     settle();
   endtask
 
+  // Runs of four long events and one short one on core 5, after a reset. With
+  // T_be 30 and a fixed delay of 5, a long event (about 50 ticks) saves 5 and
+  // a short one (about 3 ticks) loses about 27, so the score goes 5, 10, 15,
+  // 20, -7 in the first run. The first long event of each later run follows a
+  // short one and earns nothing, and the third run leaves the score too low
+  // for the short event to be gated. Expected waits worked out by hand.
+  task automatic test_chooser_cost();
+    logic [DUR_W-1:0] expected[4][5];
+    test_name = "chooser_cost";
+    do_reset();
+    set_mode_all(MODE_TABLE);
+    resp_mode = RESP_FIXED;
+    now_div = 16;
+    conf_thresh = 2'd3;
+    fixed_delay = 16'd5;
+    set_tbe(5, 16'd30, 8'h20);
+    override(5, 9'd0, 16'd5000, 1'b1, 1'b0);
+    ovr_bin_on[5] = 1'b1;
+    ovr_bin[5] = 3'd7;
+    expected[0] = '{16'd5, 16'd0, 16'd0, 16'd0, 16'd0};
+    expected[1] = '{16'd5, 16'd5, 16'd5, 16'd0, 16'd0};
+    expected[2] = '{16'd5, 16'd5, 16'd5, 16'd5, 16'd5};
+    expected[3] = '{16'd5, 16'd5, 16'd5, 16'd5, 16'd5};
+    for (int run = 0; run < 4; run++) begin
+      for (int ev = 0; ev < 5; ev++) begin
+        chooser_event(5, expected[run][ev], (ev < 4) ? 800 : 20, $sformatf(
+                      "chooser cost: run %0d event %0d", run, ev));
+      end
+    end
+    override_off();
+    now_div = 4;
+    fixed_delay = 16'd64;
+    settle();
+  endtask
+
   // Three events of core 9 within the five cycles between the idle monitor's
   // tag and the liveness check: the first entry must not be taken for the
   // third event, which has a prediction of its own.
@@ -1996,6 +2031,7 @@ module tb_predict;
     test_sampling();
     test_result_to_newer_event();
     test_chooser();
+    test_chooser_cost();
     test_tag_window();
     test_all_idle();
     test_random(20000);
