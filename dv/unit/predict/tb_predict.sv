@@ -649,7 +649,8 @@ module tb_predict;
         m_tag[x] = m2_tag;
         m_mode[x] = m2_mode;
         m_exact[x] = m2_exact;
-        m_src[x] = SRC_FIXED;
+        // Cases B, D and E take their wait source at once
+        m_src[x] = mdl_table_src(c, m2_value, '0);
         m_case[x] = c;
         m_ch[x] = mdl_chooser_entry(m_ch[x], m2_mode == MODE_TABLE, c);
         continue;
@@ -971,6 +972,8 @@ module tb_predict;
 
   task automatic test_modes();
     logic [DUR_W-1:0] expected;
+    logic [  DUR_W:0] pred_core;
+    logic [  DUR_W:0] pred_cluster;
     test_name   = "modes";
     fixed_delay = 16'd77;
     set_tbe_all(16'd100, 8'h30);
@@ -980,63 +983,40 @@ module tb_predict;
         set_mode_all(MODE_W'(m));
         override(2, 9'd0, 16'd500, 1'b1, logic'(d));
         override(N_CORE + 3, 9'd0, 16'd50, 1'b1, logic'(d));
+        pred_core = mdl_predict(MODE_TABLE, 2, 16'd500, 1'b1, pt_read(2, 9'd0), conf_thresh,
+                                bin_edge, '0, '0, now);
+        pred_cluster = mdl_predict(
+            MODE_TABLE,
+            N_CORE + 3,
+            16'd50,
+            1'b1,
+            pt_read(
+                N_CORE + 3, 9'd0
+            ),
+            conf_thresh,
+            bin_edge,
+            '0,
+            '0,
+            now
+        );
         want_idle[2] = 1'b1;
         want_idle[12+:4] = 4'hF;
         case (m)
           MODE_MAVG: expected = 16'd0;
-          MODE_TABLE:
-          expected = tw(
-              2,
-              mdl_table_gate(
-                  mdl_predict(
-                      MODE_TABLE,
-                      2,
-                      16'd500,
-                      1'b1,
-                      pt_read(
-                          2, 9'd0
-                      ),
-                      conf_thresh,
-                      bin_edge,
-                      '0,
-                      '0,
-                      now
-                  ),
-                  16'd100
-              ),
-              1'b0
-          );
+          MODE_TABLE: expected = table_wait(2, pred_core, 1'b0, 16'd100);
           default: expected = mdl_mode_wait(MODE_W'(m), fixed_delay, logic'(d));
         endcase
         expect_decision(2, expected, $sformatf("mode %0d demoted %0d core", m, d));
         case (m)
           MODE_MAVG: expected = mdl_be_fallback(16'd100, 8'h30);
-          MODE_TABLE:
-          expected = tw(
-              N_CORE + 3,
-              mdl_table_gate(
-                  mdl_predict(
-                      MODE_TABLE,
-                      N_CORE + 3,
-                      16'd50,
-                      1'b1,
-                      pt_read(
-                          N_CORE + 3, 9'd0
-                      ),
-                      conf_thresh,
-                      bin_edge,
-                      '0,
-                      '0,
-                      now
-                  ),
-                  16'd100
-              ),
-              1'b0
-          );
+          MODE_TABLE: expected = table_wait(N_CORE + 3, pred_cluster, 1'b0, 16'd100);
           default: expected = mdl_mode_wait(MODE_W'(m), fixed_delay, logic'(d));
         endcase
         expect_decision(N_CORE + 3, expected, $sformatf("mode %0d demoted %0d cluster", m, d));
-        if (mdl_uses_be(MODE_W'(m))) check_eq($sformatf("mode %0d: requests", m), 1, req_count[2]);
+        if (m == MODE_MAVG) check_eq($sformatf("mode %0d: requests", m), 1, req_count[2]);
+        else if (m == MODE_TABLE)
+          check_eq($sformatf("mode %0d: requests", m),
+                   pred_core[DUR_W] && pred_core[DUR_W-1:0] != '0, req_count[2]);
         else check_eq($sformatf("mode %0d: no request", m), 0, req_count[2] + req_count[19]);
         settle();
       end
