@@ -216,11 +216,11 @@ The table mode does not use ``F``. An event whose prediction comes from
 timers alone (a core with its own timer armed, or a cluster with all four of
 its cores armed) is exact, because a timer bounds the event and the deadline
 is taken as its duration. The decision starts in cycle ``e + 2`` from the
-final prediction ``P``, the exact bit, and the values in that cycle of the
-chooser score ``s`` and the short bit ``h`` of the context (section
-Chooser). The table is trusted when ``s`` is at least 1 and ``h`` is 0. The
-five cases are listed below, where "at once" means that the register becomes
-ready in ``e + 2``, like a decision of modes 0 to 3.
+final prediction ``P``, the exact bit, and the chooser score ``s`` and the
+short bit ``h`` of the context as registered at the start of that cycle
+(section Chooser). The table is trusted when ``s`` is at least 1 and ``h``
+is 0. The five cases are listed below, where "at once" means that the
+register becomes ready in ``e + 2``, like a decision of modes 0 to 3.
 
 .. list-table::
    :header-rows: 1
@@ -311,7 +311,8 @@ Updates
 
 Every live entry written in cycle ``e + 2``, in any mode, sets ``b`` to
 awaited in table-mode case D and to none otherwise, and clears ``g``. A
-dropped entry leaves ``b`` and ``g`` as they are.
+dropped entry leaves ``b`` and ``g`` as they are, which is none and 0 since
+the exit of the context's previous event.
 
 A break-even result for the context in cycle ``x`` is applied as follows,
 unless an entry is written into the context's register or an exit of the
@@ -329,8 +330,11 @@ these fields.
   source of the register do not change.
 * Otherwise the result is ignored.
 
-The exit of the context in cycle ``e``, with ``T`` its ``i_evt_dur`` and
-``D`` the ``i_fixed_delay`` of cycle ``e``, updates the state as follows.
+Every exit of the context in cycle ``e``, whatever the mode and whether or
+not its record is valid, updates the state as follows, with ``T`` its
+``i_evt_dur``, ``D`` the ``i_fixed_delay`` of cycle ``e``, and the exact bit
+and value field of the decision register as the event's entry and result
+left them.
 
 * If ``b`` is held, ``h`` becomes 1 if ``T < T_be`` and 0 otherwise, with
   ``T_be`` the value field. If ``b`` is not held, ``h`` keeps its value.
@@ -442,11 +446,12 @@ Break-even requests
 
 An entry in the moving-average mode, or in the table mode in cases A, C and
 D, raises ``o_be_req`` with ``o_be_ctx`` for one cycle in cycle ``e + 3``,
-provided the event is live in cycle ``e + 2``. An event is live in a cycle when ``i_ctx_idle`` of its
-context is 1 and ``i_ctx_tag`` of its context equals the event's tag in that
-cycle. An entry that is not live in ``e + 2`` is dropped: it sends no request
-and makes no decision, although its table read and record stand. There is at
-most one request per cycle and no backpressure.
+provided the event is live in cycle ``e + 2``. An event is live in a cycle
+when ``i_ctx_idle`` of its context is 1 and ``i_ctx_tag`` of its context
+equals the event's tag in that cycle. An entry that is not live in ``e + 2``
+is dropped: it sends no request and makes no decision, although its table
+read and record stand. There is at most one request per cycle and no
+backpressure.
 
 Break-even results return in any order with ``i_be_ctx``. A result is used by
 the decision register of its context if that register is waiting for
