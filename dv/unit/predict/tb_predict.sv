@@ -1671,7 +1671,7 @@ module tb_predict;
   // short one and earns nothing, and the third run leaves the score too low
   // for the short event to be gated. Expected waits worked out by hand.
   task automatic test_chooser_cost();
-    logic [DUR_W-1:0] expected[4][5];
+    logic [DUR_W-1:0] expected;
     test_name = "chooser_cost";
     do_reset();
     set_mode_all(MODE_TABLE);
@@ -1683,13 +1683,13 @@ module tb_predict;
     override(5, 9'd0, 16'd5000, 1'b1, 1'b0);
     ovr_bin_on[5] = 1'b1;
     ovr_bin[5] = 3'd7;
-    expected[0] = '{16'd5, 16'd0, 16'd0, 16'd0, 16'd0};
-    expected[1] = '{16'd5, 16'd5, 16'd5, 16'd0, 16'd0};
-    expected[2] = '{16'd5, 16'd5, 16'd5, 16'd5, 16'd5};
-    expected[3] = '{16'd5, 16'd5, 16'd5, 16'd5, 16'd5};
     for (int run = 0; run < 4; run++) begin
       for (int ev = 0; ev < 5; ev++) begin
-        chooser_event(5, expected[run][ev], (ev < 4) ? 800 : 20, $sformatf(
+        // Gated at once: events 1 to 4 of the first run, 3 and 4 of the second
+        if (run == 0) expected = (ev == 0) ? 16'd5 : 16'd0;
+        else if (run == 1) expected = (ev < 3) ? 16'd5 : 16'd0;
+        else expected = 16'd5;
+        chooser_event(5, expected, (ev < 4) ? 800 : 20, $sformatf(
                       "chooser cost: run %0d event %0d", run, ev));
       end
     end
