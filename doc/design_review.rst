@@ -194,7 +194,8 @@ fix and its covering test.
        2047, and trusts the table only while it is positive. An event vetoed
        by the short bit cannot raise the score, so the storms of this case
        keep the score negative.
-     - unit ``predict`` (chooser score cases), ``make quality``
+     - unit ``predict`` (``chooser_cost``, waits worked by hand), ``make
+       quality``
    * - P2
      - Independent events with fixed delay 1000 and break-even 100, 60 %
        of 110 ticks and 40 % of 5 ticks, and with fixed delay 100 and
@@ -206,7 +207,7 @@ fix and its covering test.
      - The same cost-weighted score as P1. Both mixes lose more than they
        save, so the score turns negative after the first losses and stays
        there.
-     - unit ``predict`` (chooser score cases)
+     - unit ``predict`` (``chooser`` and random traffic against the model)
    * - P3
      - An entry in cycle 100 and the control reset low in cycle 101 only,
        an event in progress across a reset, and a break-even request in
@@ -218,7 +219,7 @@ fix and its covering test.
        cycles ``e`` to ``e + 2`` is lost. The break-even unit discards its
        requests in flight, and a core still idle after the reset starts a
        new event.
-     - unit ``predict`` (reset in mid-traffic)
+     - unit ``predict`` (``reset_in_traffic``, ``reset_alone``)
    * - P4
      - An entry of core 0 in cycle 100 in case D and its own exit in cycle
        102. The entry and exit rules both wrote the break-even status, with
@@ -235,7 +236,8 @@ fix and its covering test.
      - low
      - Such an event is decided at once with ``WAIT_INF`` and sends no
        break-even request (case E).
-     - unit ``predict`` (timer cases)
+     - unit ``predict`` (random traffic with passed deadlines, 35 case E
+       entries)
    * - P6
      - A write of the fixed delay while a table-mode register waited for
        break-even, and the liveness argument of the issue rule. The policy
@@ -245,4 +247,5 @@ fix and its covering test.
      - The specification states that the table mode reads the fixed delay
        in the issue and exit cycles, and bases the tag argument on the
        register being emptied in the first cycle its event is not live.
-     - unit ``predict`` (policy change)
+     - unit ``predict`` (random traffic with fixed-delay writes against the
+       model)

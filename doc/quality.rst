@@ -212,13 +212,15 @@ Policy settings
 The two measured modes are programmed as in the table below. The confidence
 threshold was fixed before any measurement. The first bin edge is the core
 break-even time and the third is the break-even of a clean L2. The table mode
-waits the fixed delay whenever it does not gate at once, except on an event
-whose timer deadline is known and below the break-even, which stays clock
-gated (section Table-mode decision of the predictor specification). It does
-not read the fallback factors. They keep the values of the earlier design, whose results are in
-section Earlier designs, and the testbench still checks the rule that set the
-L2 factor: the largest Q4.4 value for which the fallback wait of a clean L2 is
-no longer than that of a core, 2/16 = 0.125 (0x02).
+gates at once only when the prediction reaches the break-even time, the
+context's chooser score is positive and its last event did not end below its
+break-even. An exact timer event below the break-even stays clock gated, and
+every other event waits the fixed delay, decided without waiting for
+break-even (sections Table-mode decision and Chooser of the predictor
+specification). The table mode does not read the fallback factors. They keep
+the values of the earlier designs, and the testbench still checks the rule
+that set the L2 factor: the largest Q4.4 value for which the fallback wait
+of a clean L2 is no longer than that of a core, 2/16 = 0.125 (0x02).
 
 =================  ==============================  ==============================
 Register           Table mode                      Fixed-delay mode
@@ -238,28 +240,30 @@ Results
 
 The figures below were obtained with ``make quality`` on the 40,000-tick
 prefixes at 120 cycles per tick, with the policy settings above, on the
-predictor with the fixed-delay fallback and the chooser. Every run passed its
-checks (section Checks). Energies are in eu, and the ratios are to the
-oracle. Figures from the whole traces at the nominal rate are given in
-section Whole traces at the nominal rate.
+present predictor (cost-weighted chooser, short-event veto, immediate
+decisions). Every run passed its checks (section Checks). Energies are in
+eu, and the ratios are to the oracle.
 
 ========  ===========  ===========  ===========  =======  =======  ===========  ===========
 Family    Table        Fixed delay  Oracle       Table    Fixed    Within 10%   Table not
                                                  ratio    ratio                 above fixed
 ========  ===========  ===========  ===========  =======  =======  ===========  ===========
-bimodal   174,311,278  174,876,358  172,021,415  1.0133   1.0166   met          met
-bursty    149,587,395  149,365,333  148,873,971  1.0048   1.0033   met          missed
-uniform   201,863,617  202,576,291  198,704,168  1.0159   1.0195   met          met
-timer     263,888,914  271,384,545  261,040,002  1.0109   1.0396   met          met
+bimodal   174,411,494  174,876,358  172,021,415  1.0139   1.0166   met          met
+bursty    149,365,333  149,365,333  148,873,971  1.0033   1.0033   met          met
+uniform   202,089,015  202,576,291  198,704,168  1.0170   1.0195   met          met
+timer     263,897,273  271,384,545  261,040,002  1.0109   1.0396   met          met
 ========  ===========  ===========  ===========  =======  =======  ===========  ===========
 
-Table mode is within 10% of the oracle on every family. It uses less energy
-than fixed-delay mode on the bimodal (by 0.32%), uniform (0.35%) and timer
-(2.76%) families and more on the bursty family (by 0.15%), so the second
-target is still missed on bursty, by less than the 0.48% of the earlier
-design. This is the best bursty figure of the designs measured, which include
-a storm-demotion veto that changed no figure (section Storm-demotion veto),
-so the bursty miss stands as a known issue against the unchanged target.
+Table mode is within 10% of the oracle on every family and uses no more
+energy than fixed-delay mode on any family. It uses less on the bimodal (by
+0.27%), uniform (0.24%) and timer (2.76%) families and exactly as
+much on the bursty family. On the bursty prefix every table-mode decision
+was the fixed delay, issued in the same cycle as in fixed-delay mode, so the
+two runs match to the unit (48 core and 12 L2 switch-offs and 490,974 lines
+flushed in each). The quiet phases follow storms, so the table predicts them
+short and neither mode gates them before the fixed delay. The storm starts
+that the moving average predicted long were scored as losses, which kept
+every chooser score at or below 0.
 
 The idle energy, the total less the busy time at running power, is given
 below.
@@ -268,10 +272,10 @@ below.
 Family    Table        Fixed delay  Oracle       Table    Fixed
                                                  ratio    ratio
 ========  ===========  ===========  ===========  =======  =======
-bimodal   35,805,102   36,370,182   33,515,239   1.068    1.085
-bursty    28,544,027   28,321,965   27,830,603   1.026    1.018
-uniform   35,681,385   36,394,059   32,521,936   1.097    1.119
-timer     36,523,954   44,019,585   33,675,042   1.085    1.307
+bimodal   35,905,318   36,370,182   33,515,239   1.071    1.085
+bursty    28,321,965   28,321,965   27,830,603   1.018    1.018
+uniform   35,906,783   36,394,059   32,521,936   1.104    1.119
+timer     36,532,313   44,019,585   33,675,042   1.085    1.307
 ========  ===========  ===========  ===========  =======  =======
 
 The split between cores and L2s is listed below (energy in millions of eu,
@@ -280,192 +284,62 @@ table / fixed delay / oracle).
 ========  ==========================  ==========================
 Family    Cores                       L2s
 ========  ==========================  ==========================
-bimodal   113.80 / 114.35 / 113.21    60.51 / 60.53 / 58.81
-bursty    123.29 / 123.07 / 122.63    26.30 / 26.30 / 26.25
-uniform   130.88 / 131.46 / 130.35    70.99 / 71.12 / 68.35
-timer     189.76 / 192.37 / 189.60    74.13 / 79.01 / 71.44
+bimodal   113.91 / 114.35 / 113.21    60.50 / 60.53 / 58.81
+bursty    123.07 / 123.07 / 122.63    26.30 / 26.30 / 26.25
+uniform   131.01 / 131.46 / 130.35    71.08 / 71.12 / 68.35
+timer     189.77 / 192.37 / 189.60    74.13 / 79.01 / 71.44
 ========  ==========================  ==========================
-
-On the bursty family the L2s now spend what they spend in fixed-delay mode,
-because an L2 without a trusted long prediction waits the fixed delay. The
-remaining 0.22 million eu are lost on the cores, which switched off 67 times
-against 48 in fixed-delay mode. These are core events that the table, the
-moving average or a timer cap predicted long and that ended below the core
-break-even. A core's break-even equals the fixed delay (20 ticks), so a core
-loss only decrements its chooser counter, and a few short events in a storm
-are gated before the counter vetoes them. On the timer family the exact
-deadlines keep every short timer event clock gated, so the L2s switched off
-71 times and flushed 706,890 lines, against 105 and 2,351,017 in fixed-delay
-mode.
 
 Whole traces at the nominal rate
 --------------------------------
 
-Every whole trace was replayed at the nominal 480 control cycles per tick,
-with the policy settings above, on the same design. The bursty and timer
-traces come from ``dv/quality/run_quality.sh build/qual-nominal 480 0`` and
-the bimodal and uniform traces from ``QUAL_FAMILIES="bimodal uniform"
-dv/quality/run_quality.sh build/qual-nominal2 480 0``, which replays only
-those two. Each whole trace takes between 38 and 144 million control cycles
-at that rate, and the longest runs took about two hours of processor time.
-The measurement window runs from trace tick 1000 to the end of the trace.
-Every run passed its checks.
-
-The results are given in the table below, with energies in eu.
-
-========  =============  =============  =============  =======  =======  ===========  ===========
-Family    Table          Fixed delay    Oracle         Table    Fixed    Within 10%   Table not
-                                                       ratio    ratio                 above fixed
-========  =============  =============  =============  =======  =======  ===========  ===========
-bimodal   1,030,932,615  1,034,881,724  1,019,396,204  1.0113   1.0152   met          met
-bursty    454,277,934    454,112,214    453,450,509    1.0018   1.0015   met          missed
-uniform   1,518,703,962  1,527,631,687  1,498,251,304  1.0137   1.0196   met          met
-timer     970,840,871    1,012,583,997  961,361,633    1.0099   1.0533   met          met
-========  =============  =============  =============  =======  =======  ===========  ===========
-
-At the nominal rate table mode uses less energy than fixed-delay mode on the
-bimodal (by 0.38%), uniform (0.58%) and timer (4.1%) families, and 0.036%
-more on the bursty family, against 0.15% on the prefix at 120 cycles per
-tick, so the bursty miss stands at both rates. Again the loss is on the
-cores, which switched off 107 times against 84 in fixed-delay mode, while
-the L2s spent the same.
-
-Storm-demotion veto
--------------------
-
-A later design was built and measured with ``make quality`` on the same
-prefixes and settings, and was not kept. In the table mode it dropped the
-base prediction of every entry whose storm demotion flag (``i_evt_demoted``)
-was set, so that a demoted context gated at once only on an exact timer
-prediction and otherwise waited the fixed delay. It added no state, because
-the flag already travels with the entry. Every run passed its checks, and all
-eight totals were equal to the unit to those in the table above, so the
-bursty family still used 149,587,395 eu in table mode against 149,365,333 in
-fixed-delay mode.
-
-The veto comes too late for the events that cost the energy. A context is
-demoted for the storm interval after the one in which its entries reached the
-threshold, which these runs leave at its reset values of 1024 ticks and 16
-entries. A count made from the bursty trace file, outside ``make quality``,
-places 170 to 480 of the roughly 1,930 core entries of the prefix in a
-demoted interval, depending on the phase of the intervals. Those entries lie
-inside storms, where the history holds only short bins and the table already
-predicts a short event, so none of them had been gated at once. The core
-events that were gated at once and ended below the break-even come at the
-start of a storm, before the storm counter has demoted the context.
+@@NOMINAL@@
 
 Earlier designs
 ---------------
 
+Five earlier designs of the table-mode choice were measured with ``make
+quality`` on the same prefixes and settings. Their table-mode totals are
+given below. The fixed-delay totals were the same in every run (section
+Results).
+
+=====================================  ===========  ===========  ===========  ===========
+Design                                 bimodal      bursty       uniform      timer
+=====================================  ===========  ===========  ===========  ===========
+Fallback factor 1.0 for cores and L2s  176,095,220  153,304,341  203,885,305  261,208,133
+Fallback factor by kind (L2 0.125)     174,469,056  150,086,371  201,991,107  268,233,041
+Fixed-delay fallback, 2-bit chooser    174,311,278  149,587,395  201,863,617  263,888,914
+Same, with a storm-demotion veto       174,311,278  149,587,395  201,863,617  263,888,914
+Immediate decisions, 2-bit chooser     174,432,025  149,365,333  202,052,367  not run
+=====================================  ===========  ===========  ===========  ===========
+
 The first two designs fell back to the break-even time times a firmware
-factor, not to the fixed delay, and had no chooser. The second split the
-factor by context kind and used an L2 factor of 0.125. Its results, on the
-same prefixes and settings, are given below. It missed the second target on
-the bursty family by 0.48%.
+factor and had no chooser. A common factor gated the cores on storm idles of
+a few ticks and made the L2s wait long, so each kind was given its own
+factor. Their bursty totals were 2.64% and 0.48% above fixed delay.
 
-========  ===========  ===========  ===========  =======  =======  ===========  ===========
-Family    Table        Fixed delay  Oracle       Table    Fixed    Within 10%   Table not
-                                                 ratio    ratio                 above fixed
-========  ===========  ===========  ===========  =======  =======  ===========  ===========
-bimodal   174,469,056  174,876,358  172,021,415  1.0142   1.0166   met          met
-bursty    150,086,371  149,365,333  148,873,971  1.0081   1.0033   met          missed
-uniform   201,991,107  202,576,291  198,704,168  1.0165   1.0195   met          met
-timer     268,233,041  271,384,545  261,040,002  1.0276   1.0396   met          met
-========  ===========  ===========  ===========  =======  =======  ===========  ===========
+The third design waited the fixed delay whenever it did not gate at once and
+kept a 2-bit chooser counter per context, which started trusted and moved by
+one step per win or loss (cleared by a loss when ``T_be`` was at least twice
+the fixed delay). It missed the bursty target by 0.15% on the prefix and by
+0.036% on the whole trace at the nominal rate (454,277,934 eu against
+454,112,214). Two causes were found. Every table-mode event waited for its
+break-even result before it was decided, 12 cycles more than a fixed-delay
+decision for a core, and the core runs until its decision arrives. Over the
+1,934 core events of the bursty prefix that is about 0.14 million eu at 736
+eu per tick, by calculation from the cycle counts. The rest came from 19 more
+core switch-offs than in fixed-delay mode, on storm starts that the moving
+average predicted long while the counter still trusted the table. A veto of
+every entry with the storm demotion flag set changed no total, because the
+idle monitor demotes a context only in the interval after its storm began.
 
-Table mode is within 10% of the oracle on every family. It uses less energy
-than fixed-delay mode on the bimodal (by 0.23%), uniform (0.29%) and timer
-(1.16%) families and more on the bursty family (by 0.48%), so the second
-target is missed on bursty.
-
-Idle energy of the second design
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Most of the energy is spent while the cores run, which every policy pays
-alike. The table below gives the idle energy, the total less the busy time at
-running power, in which the policies differ more sharply.
-
-========  ===========  ===========  ===========  =======  =======
-Family    Table        Fixed delay  Oracle       Table    Fixed
-                                                 ratio    ratio
-========  ===========  ===========  ===========  =======  =======
-bimodal   35,962,880   36,370,182   33,515,239   1.073    1.085
-bursty    29,043,003   28,321,965   27,830,603   1.044    1.018
-uniform   35,808,875   36,394,059   32,521,936   1.101    1.119
-timer     40,868,081   44,019,585   33,675,042   1.214    1.307
-========  ===========  ===========  ===========  =======  =======
-
-Breakdown of the second design
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The split between cores and L2s is listed below (energy in millions of eu,
-table / fixed delay / oracle).
-
-========  ==========================  ==========================
-Family    Cores                       L2s
-========  ==========================  ==========================
-bimodal   113.71 / 114.35 / 113.21    60.76 / 60.53 / 58.81
-bursty    123.36 / 123.07 / 122.63    26.73 / 26.30 / 26.25
-uniform   130.86 / 131.46 / 130.35    71.13 / 71.12 / 68.35
-timer     189.74 / 192.37 / 189.60    78.50 / 79.01 / 71.44
-========  ==========================  ==========================
-
-Table mode spends less than fixed-delay mode on the cores of every family
-except bursty, and is within 0.6% of the oracle on them. On the bursty
-family it loses 0.29 million eu on the cores and 0.43 million on the L2s. A
-cluster event that the predictor does not place at or above the L2's
-break-even waits the L2 fallback time before it flushes, which is 50 to 172
-ticks at the dirty counts of these traces (10,000 to 45,000 lines), against
-20 ticks in fixed-delay mode. Every wait measured at the pins was one that
-the mode allows (section Checks), so the decisions follow the specification.
-In the bursty family the quiet phases follow storms whose cluster events are
-short, so the history before a quiet phase predicts a short event, and fixed
-delay is close to the oracle there.
-
-The short L2 wait costs the timer family, whose L2 energy rises from 71.43
-to 78.50 million eu. Its L2s switched off 91 times and flushed 2,069,518
-lines, against 41 switch-offs and 152,507 lines with an L2 factor of 1.0.
-The oracle gated 39 cluster events, so most of the added switch-offs fell on
-events shorter than the L2's break-even.
-
-First design
-~~~~~~~~~~~~
-
-Before the factor was split by kind, one factor of 1.0 set both the core
-wait and the L2 wait, which is the setting ``+FALLBACK_L2=16``. Table-mode
-runs with that setting on the present design gave the totals below, the same
-to the unit as the runs made before the split. The fixed-delay runs did not
-change, because that mode does not read the factors.
-
-========  ===========  ===========  =======  ===========
-Family    Table, one   Fixed delay  Table    Table not
-          factor 1.0                ratio    above fixed
-========  ===========  ===========  =======  ===========
-bimodal   176,095,220  174,876,358  1.0237   missed
-bursty    153,304,341  149,365,333  1.0298   missed
-uniform   203,885,305  202,576,291  1.0261   missed
-timer     261,208,133  271,384,545  1.0006   met
-========  ===========  ===========  =======  ===========
-
-The L2 energies of those runs were 62.38, 29.94, 73.01 and 71.43 million eu.
-With one factor, table mode used more energy than fixed-delay mode on the
-bimodal (by 0.70%), bursty (2.64%) and uniform (0.65%) families. Runs made
-before the split with one factor of 0.25 and of 0.5 for both kinds, outside
-``make quality``, gave the table-mode totals below. They show the cost of
-shortening the core wait along with the L2 wait.
-
-========  ===========  ===========
-Family    Factor 0.25  Factor 0.5
-========  ===========  ===========
-bimodal   174,663,779  175,170,913
-bursty    153,661,079  151,423,721
-uniform   201,929,824  203,046,985
-timer     266,204,106  264,745,489
-========  ===========  ===========
-
-A small common factor gates the cores on storm idles of a few ticks, which
-is why the bursty family did worse at 0.25 than at 1.0. Splitting the factor
-keeps the core wait at one break-even and shortens only the L2 wait.
+The fifth design decided at once every event that could not gate at once,
+started the 2-bit counter untrusted and added the short-event veto. It met
+the bursty target on the prefix, but a review of its specification showed
+cases in which wins and losses of different sizes moved the counter alike,
+for example runs of long events that restored trust before each storm, and
+it was replaced by the cost-weighted score of the present design before its
+timer run finished. It was a working version and was not kept.
 
 Checks
 ------
