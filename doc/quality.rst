@@ -257,13 +257,14 @@ timer     263,897,273  271,384,545  261,040,002  1.0109   1.0396   met          
 Table mode is within 10% of the oracle on every family and uses no more
 energy than fixed-delay mode on any family. It uses less on the bimodal (by
 0.27%), uniform (0.24%) and timer (2.76%) families and exactly as
-much on the bursty family. On the bursty prefix every table-mode decision
-was the fixed delay, issued in the same cycle as in fixed-delay mode, so the
-two runs match to the unit (48 core and 12 L2 switch-offs and 490,974 lines
-flushed in each). The quiet phases follow storms, so the table predicts them
-short and neither mode gates them before the fixed delay. The storm starts
-that the moving average predicted long were scored as losses, which kept
-every chooser score at or below 0.
+much on the bursty family. The two bursty runs match to the unit, with 48
+core and 12 L2 switch-offs and 490,974 lines flushed in each, so table mode
+acted as fixed-delay mode there. A context gates at once only after its
+scored events show a net saving. In the bursty family the quiet phases
+follow storms, so the table predicts them short and they are not scored,
+and the storm starts that the moving average predicts long are losses, so
+no saving builds up. Table mode decides the events it does not gate at once
+without waiting for break-even, in the same cycle as fixed-delay mode.
 
 The idle energy, the total less the busy time at running power, is given
 below.
@@ -293,7 +294,15 @@ timer     189.77 / 192.37 / 189.60    74.13 / 79.01 / 71.44
 Whole traces at the nominal rate
 --------------------------------
 
-@@NOMINAL@@
+The whole traces are replayed at the nominal 480 control cycles per tick
+with the policy settings above, with ``dv/quality/run_quality.sh
+build/qual-nominal 480 0``. Each whole trace takes between 38 and 144
+million control cycles at that rate, and the longest runs took about two
+hours of processor time on an idle machine. The measurement window runs from
+trace tick 1000 to the end of the trace. No whole-trace run of the present
+design has finished yet, so no whole-trace figure is given for it. The last
+whole-trace figures, those of the third design, are given in section Earlier
+designs.
 
 Earlier designs
 ---------------
@@ -322,9 +331,22 @@ The third design waited the fixed delay whenever it did not gate at once and
 kept a 2-bit chooser counter per context, which started trusted and moved by
 one step per win or loss (cleared by a loss when ``T_be`` was at least twice
 the fixed delay). It missed the bursty target by 0.15% on the prefix and by
-0.036% on the whole trace at the nominal rate (454,277,934 eu against
-454,112,214). Two causes were found. Every table-mode event waited for its
-break-even result before it was decided, 12 cycles more than a fixed-delay
+0.036% on the whole trace at the nominal rate. Its whole-trace results at
+480 cycles per tick are given below, with energies in eu. Every run passed
+its checks.
+
+========  =============  =============  =============  =======  =======
+Family    Table          Fixed delay    Oracle         Table    Fixed
+                                                       ratio    ratio
+========  =============  =============  =============  =======  =======
+bimodal   1,030,932,615  1,034,881,724  1,019,396,204  1.0113   1.0152
+bursty    454,277,934    454,112,214    453,450,509    1.0018   1.0015
+uniform   1,518,703,962  1,527,631,687  1,498,251,304  1.0137   1.0196
+timer     970,840,871    1,012,583,997  961,361,633    1.0099   1.0533
+========  =============  =============  =============  =======  =======
+
+Two causes of its bursty loss were found. Every table-mode event waited for
+its break-even result before it was decided, 12 cycles more than a fixed-delay
 decision for a core, and the core runs until its decision arrives. Over the
 1,934 core events of the bursty prefix that is about 0.14 million eu at 736
 eu per tick, by calculation from the cycle counts. The rest came from 19 more
