@@ -242,7 +242,10 @@ The figures below were obtained with ``make quality`` on the 40,000-tick
 prefixes at 120 cycles per tick, with the policy settings above, on the
 present predictor (cost-weighted chooser, short-event veto, immediate
 decisions). Every run passed its checks (section Checks). Energies are in
-eu, and the ratios are to the oracle.
+eu, and the ratios are to the oracle. Fixed-delay mode did not change, and
+its uniform and timer runs on this build and its bimodal and bursty runs on
+the fifth design's build (section Earlier designs) gave the totals of every
+earlier design to the unit.
 
 ========  ===========  ===========  ===========  =======  =======  ===========  ===========
 Family    Table        Fixed delay  Oracle       Table    Fixed    Within 10%   Table not
@@ -403,7 +406,10 @@ target. The whole target took between 3.5 and 7.5 minutes on an 8-core
 build machine shared with other jobs. The same script takes the control
 cycles per tick and the prefix as optional arguments, so
 ``dv/quality/run_quality.sh build/qual-nominal 480 0`` replays the whole
-traces at the nominal 480 cycles per tick.
+traces at the nominal 480 cycles per tick. ``QUAL_FAMILIES`` and
+``QUAL_MODES`` limit the families and modes, and ``QUAL_JOBS`` the number of
+runs in parallel (every processor by default). The summary table needs both
+modes of a family and reports it as not measured otherwise.
 
 A single run is started with the plusargs ``+TRACE``, ``+FAMILY``, ``+MODE``
 (table or fixed), ``+CUT`` (prefix in ticks, 0 for the whole trace),
