@@ -127,13 +127,16 @@ table mode is the history-pattern predictor of this block.
    * - 5
      - table
      - 0 if a prediction exists, is at least ``T_be`` and the chooser trusts
-       the table, else ``i_fixed_delay`` (section Table-mode decision)
+       the table, else ``i_fixed_delay`` or, for an exact event,
+       ``WAIT_INF`` (section Table-mode decision)
    * - 6, 7
      - reserved
      - ``WAIT_INF``, as never
 
-Modes 0 to 3 and the reserved codes decide without break-even. Modes 4 and 5
-send one break-even request per entry and decide when its result arrives.
+Modes 0 to 3 and the reserved codes decide without break-even. Mode 4 sends
+one break-even request per entry and decides when its result arrives. Mode 5
+decides when the result arrives only if the decision depends on it, and
+otherwise decides at once (section Table-mode decision).
 
 Prediction
 ----------
@@ -212,77 +215,174 @@ Table-mode decision
 The table mode does not use ``F``. An event whose prediction comes from
 timers alone (a core with its own timer armed, or a cluster with all four of
 its cores armed) is exact, because a timer bounds the event and the deadline
-is taken as its duration. When the result arrives, ``gate`` is 1 if a
-prediction exists and is at least ``T_be``, and the wait is chosen as listed
-below.
+is taken as its duration. The decision starts in cycle ``e + 2`` from the
+final prediction ``P``, the exact bit, and the chooser score ``s`` and the
+short bit ``h`` of the context as registered at the start of that cycle
+(section Chooser). The table is trusted when ``s`` is at least 1 and ``h``
+is 0. The five cases are listed below, where "at once" means that the
+register becomes ready in ``e + 2``, like a decision of modes 0 to 3.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 8 36 20 36
 
-   * - Exact
-     - ``gate``
+   * - Case
+     - Condition in ``e + 2``
+     - Break-even
      - Wait
-   * - yes
-     - 1
-     - 0
-   * - yes
-     - 0
-     - ``WAIT_INF``
-   * - no
-     - 1
-     - 0 if the context's chooser trusts the table, else ``i_fixed_delay``
-   * - no
-     - 0
-     - ``i_fixed_delay``
+   * - A
+     - Exact, ``P > 0``
+     - Request, wait
+     - 0 if ``P >= T_be``, else ``WAIT_INF``
+   * - B
+     - Not exact, ``P`` absent or 0
+     - None
+     - ``i_fixed_delay``, at once
+   * - C
+     - Not exact, ``P > 0``, table trusted
+     - Request, wait
+     - 0 if ``P >= T_be``, else ``i_fixed_delay``
+   * - D
+     - Not exact, ``P > 0``, table not trusted
+     - Request, no wait
+     - ``i_fixed_delay``, at once
+   * - E
+     - Exact, ``P = 0``
+     - None
+     - ``WAIT_INF``, at once
 
 An exact event shorter than ``T_be`` can never pay back power gating, so it
-stays clock gated. Otherwise the table mode falls back to the fixed-delay
-policy, and it departs from that policy only to gate at once, when the table,
-the moving average or a timer cap predicts a long event and the chooser
-trusts that prediction.
+stays clock gated. An exact event with ``P = 0`` has a deadline that has
+already passed. Otherwise the table mode follows the fixed-delay policy,
+and it departs from that policy only to gate at once, when the table, the
+moving average or a timer cap predicts a long event and the chooser trusts
+that prediction. A decision that cannot be to gate at once does not wait for
+break-even, because the sequencer starts its entry only on the decision and
+the domain runs until then. A case D request serves only the chooser and the
+short bit. Cases B and E are decided without ``T_be``, even for a
+coefficient set that gives ``T_be = 0``.
 
 Chooser
 -------
 
-Each context has a 2-bit chooser counter ``s``. The table is trusted when
-``s`` is at least 2. A non-exact table-mode event with ``gate`` = 1 is scored
-at its exit, whether the chooser trusted the table or not, so that a vetoed
-context can earn trust back. The score compares the two waits the event
-could have had, 0 and the fixed delay ``D``, under the break-even accounting
-of the block, in which waiting ``W`` on an event of duration ``T`` costs
-``T`` when ``T <= W`` and ``W + T_be`` otherwise (in units of clock-gated
-minus gated power). Gating at once costs ``T_be``. With ``T`` the exit's
-``i_evt_dur`` and ``D`` the ``i_fixed_delay`` of the exit cycle, the outcome
-is given in the table below.
+State
+~~~~~
+
+Each context keeps the chooser state listed below. None of it is visible to
+software.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 12 58
+
+   * - Field
+     - Width
+     - Reset
+     - Meaning
+   * - ``s``
+     - 12
+     - 0
+     - Chooser score, two's complement, the table is trusted from 1 up
+   * - ``h``
+     - 1
+     - 0
+     - Short bit, the last event with a known ``T_be`` ended below it
+   * - ``b``
+     - 2
+     - none
+     - Break-even status of the current event: none, awaited (case D) or
+       held (the value field holds ``T_be``)
+   * - ``g``
+     - 1
+     - 0
+     - Gate bit, ``P >= T_be`` for the event whose ``T_be`` is held
+
+The score is the energy that gating at once would have saved over the
+fixed delay on the context's recent events, in ticks of clock-gated minus
+gated power, so one costly loss outweighs several small gains. It starts at
+0, below the trust level, so a context gates at once only after its events
+have shown a net saving. The short bit vetoes the immediate gate on the
+event that follows an event shorter than its own break-even, as in a storm,
+and such a vetoed event cannot add to the score. Table mode does not read
+the storm demotion flag.
+
+Updates
+~~~~~~~
+
+Every live entry written in cycle ``e + 2``, in any mode, sets ``b`` to
+awaited in table-mode case D and to none otherwise, and clears ``g``. A
+dropped entry leaves ``b`` and ``g`` as they are, which is none and 0 since
+the exit of the context's previous event.
+
+A break-even result for the context in cycle ``x`` is applied as follows,
+unless an entry is written into the context's register or an exit of the
+context arrives in the same cycle, in which case the result is ignored for
+these fields.
+
+* If the register is waiting in the table mode (cases A and C) and its event
+  is live, it becomes ready as in section Decision registers. The value field
+  takes ``T_be``, ``g`` becomes 1 if ``P >= T_be``, and ``b`` becomes held.
+  A waiting register whose event is no longer live is emptied instead, and
+  ``b`` stays none.
+* Otherwise, if ``b`` is awaited, the value field takes ``T_be``, ``g``
+  becomes 1 if ``P >= T_be`` with ``P`` taken from the value field, and ``b``
+  becomes held, whether or not the event is still live. The state and wait
+  source of the register do not change.
+* Otherwise the result is ignored.
+
+Every exit of the context in cycle ``e``, whatever the mode and whether or
+not its record is valid, updates the state as follows, with ``T`` its
+``i_evt_dur``, ``D`` the ``i_fixed_delay`` of cycle ``e``, and the exact bit
+and value field of the decision register as the event's entry and result
+left them.
+
+* If ``b`` is held, ``h`` becomes 1 if ``T < T_be`` and 0 otherwise, with
+  ``T_be`` the value field. If ``b`` is not held, ``h`` keeps its value.
+* If ``b`` is held, ``g`` is 1 and the event is not exact, the event is
+  scored and ``s`` changes as given below, using the value of ``h`` before
+  this exit.
+* ``b`` becomes none and ``g`` becomes 0.
+
+A result for a request whose event has ended before the result arrived is
+therefore not applied to the chooser, unless the context's next event is in
+case A, C or D and is written before the result arrives. That event then
+takes the earlier ``T_be``, as in section Break-even requests.
+
+``h``, ``b`` and ``g`` take their new values in cycle ``e + 1`` of the exit,
+and ``s`` in cycle ``e + 2``. The next entry of the context arrives after
+its exit, so it is written no earlier than cycle ``e + 3`` of the exit and
+sees every update. An exit is issued at least three cycles after the idle
+flag of its event fell (section Timing of the idle monitor), so the event is
+not live in the cycle of its exit and its own entry cannot be written then.
+An entry write and an exit of one context therefore never meet in one
+cycle.
+
+Score
+~~~~~
+
+The score compares the two waits the event could have had, 0 and the fixed
+delay ``D``, under the break-even accounting of the block, in which waiting
+``W`` on an event of duration ``T`` costs ``T`` when ``T <= W`` and
+``W + T_be`` otherwise (in units of clock-gated minus gated power). Gating at
+once costs ``T_be``. A scored event is one whose prediction called for
+gating at once, whether the chooser trusted it or not, so that an untrusted
+context can earn trust. The saving ``d`` of gating at once is given in the
+table below, as a signed number.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - Condition
-     - Outcome
-   * - ``T > D`` and ``D > 0``
-     - Win (the fixed delay would have paid ``D`` more)
-   * - ``T <= D`` and ``T > T_be``
-     - Win
-   * - ``T <= D`` and ``T < T_be``
-     - Loss
-   * - otherwise
-     - Tie
+     - Saving ``d``
+   * - ``T > D``
+     - ``D``
+   * - ``T <= D``
+     - ``T - T_be``
 
-A win increments ``s`` up to 3. A loss clears ``s`` when ``T_be >= 2 x D``
-and otherwise decrements it down to 0. A tie leaves ``s`` unchanged. When
-``T_be >= 2 x D`` a loss costs ``T_be - T >= D``, which is at least what any
-win saves, so one loss removes the trust of any number of wins. This is the
-case of an L2 with a fixed delay near the core break-even.
-
-The score needs the event's ``T_be``, which the decision register keeps in
-its value field after the result (section Decision registers), and a
-score-armed bit per context. The bit is set by the result of a scored event,
-and cleared by the exit of the context and by every entry written into the
-register. Each exit arrives after its register was emptied, so a score never
-meets a result for the same context. The score uses only comparisons.
+If ``h`` is 1 and ``d`` is positive, ``d`` is taken as 0. The new score is
+``s + d`` limited to the range -2048 to 2047. ``T``, ``D`` and ``T_be`` are
+16-bit unsigned values and ``d`` is formed without overflow.
 
 Pattern table
 -------------
@@ -344,21 +444,24 @@ that entry read.
 Break-even requests
 -------------------
 
-An entry in the moving-average or table mode raises ``o_be_req`` with
-``o_be_ctx`` for one cycle in cycle ``e + 3``, provided the event is live in
-cycle ``e + 2``. An event is live in a cycle when ``i_ctx_idle`` of its
-context is 1 and ``i_ctx_tag`` of its context equals the event's tag in that
-cycle. An entry that is not live in ``e + 2`` is dropped: it sends no request
-and makes no decision, although its table read and record stand. There is at
-most one request per cycle and no backpressure.
+An entry in the moving-average mode, or in the table mode in cases A, C and
+D, raises ``o_be_req`` with ``o_be_ctx`` for one cycle in cycle ``e + 3``,
+provided the event is live in cycle ``e + 2``. An event is live in a cycle
+when ``i_ctx_idle`` of its context is 1 and ``i_ctx_tag`` of its context
+equals the event's tag in that cycle. An entry that is not live in ``e + 2``
+is dropped: it sends no request and makes no decision, although its table
+read and record stand. There is at most one request per cycle and no
+backpressure.
 
 Break-even results return in any order with ``i_be_ctx``. A result is used by
 the decision register of its context if that register is waiting for
-break-even (below) in the cycle of the result, and is ignored otherwise. A
-result for a request that the break-even unit had already started when a new
-request for the same context arrived can reach the register of the newer
-event; the decision then uses a ``T_be`` computed a few cycles earlier, and
-the newer request's own result is ignored.
+break-even (below) in the cycle of the result, or by the chooser state of the
+context if its status ``b`` is awaited (section Chooser), and is ignored
+otherwise. A result for a request that the break-even unit had already
+started when a new request for the same context arrived can reach the
+register or the chooser state of the newer event. The newer event then uses
+a ``T_be`` computed up to one break-even latency earlier, and its own result
+is ignored.
 
 Decision registers
 ------------------
@@ -370,11 +473,12 @@ Each context has one decision register with a state (empty, waiting for
 break-even, ready), a 16-bit value, a wait source, a prediction-present bit,
 a table bit (mode 5), an exact bit and the 2-bit tag of its event. The value
 holds the prediction while waiting. When ready it holds the wait in modes 0
-to 4 and ``T_be`` in mode 5, where the wait source selects the issued wait
-(0, ``i_fixed_delay`` or ``WAIT_INF``). The updates of one cycle, for one
-context, are applied in the order of the table below, and the first that
-applies is the one that takes place. The chooser counter and the score-armed
-bit are updated as in section Chooser.
+to 4. In mode 5 the wait source selects the issued wait (0,
+``i_fixed_delay`` or ``WAIT_INF``), and the value holds ``P`` until the
+result and ``T_be`` after it, whatever the state. The updates of one cycle,
+for one context, are applied in the order of the table below, and the first
+that applies is the one that takes place. The chooser fields are updated as
+in section Chooser.
 
 .. list-table::
    :header-rows: 1
@@ -383,8 +487,11 @@ bit are updated as in section Chooser.
    * - Condition in cycle ``x``
      - Update
    * - A live entry of the context is in cycle ``e + 2 = x``
-     - Modes 4 and 5: waiting, with the prediction. Other modes: ready, with
-       the wait of the mode. The tag is the entry's.
+     - Mode 4, and mode 5 in cases A and C: waiting, with the prediction.
+       Mode 5 in cases B and D: ready, with the prediction (any value if
+       absent) and the wait source ``i_fixed_delay``. Mode 5 in case E:
+       ready, with the wait source ``WAIT_INF``. Other modes: ready, with the
+       wait of the mode. The tag is the entry's.
    * - The register is not empty and its event is not live
      - Empty
    * - Waiting, and a result for the context arrives
@@ -392,6 +499,10 @@ bit are updated as in section Chooser.
        decision
    * - Ready, and the context is selected for issue
      - Empty
+
+A result taken by a context whose ``b`` is awaited (case D) changes only the
+value field and the chooser fields. It does so in addition to whichever
+update of the table takes place in the same cycle.
 
 Issue
 ~~~~~
@@ -409,11 +520,14 @@ cycles without a selection. A wait taken from ``i_fixed_delay`` is the value
 of cycle ``x``. A decision is therefore never issued for a context that is no
 longer idle, nor for a later event of the context. A register is emptied in
 the cycle after its event ends, so it never carries a decision into the next
-event. The tag is compared with ``i_ctx_tag`` at most five cycles after the
-idle monitor took it, and the 2-bit tag cannot come round in that span
-(section Flags and tags of the idle monitor). Every decision therefore
-applies to the event whose entry computed it, however many events of the
-context start and end within the decision latency.
+event. The tag is first compared with ``i_ctx_tag`` in cycle ``e + 2``, at
+most five cycles after the idle monitor took it, and the 2-bit tag cannot
+come round in that span (section Flags and tags of the idle monitor). From
+then on the register compares it in every cycle and is emptied in the first
+cycle in which the event is not live, so a later event with the same tag
+never finds it. Every decision therefore applies to the event whose entry
+computed it, however many events of the context start and end within the
+decision latency.
 
 A decision for a context that was selected but not live in ``x + 1`` is lost,
 because its event has ended. Every waiting register receives a result or is
@@ -423,21 +537,46 @@ forever.
 Policy changes
 ~~~~~~~~~~~~~~
 
-The mode, ``i_conf_thresh``, ``i_fixed_delay`` and the bin edges are sampled
-once per event, in cycle ``e + 1``. A write to them takes effect for the
-entries that arrive after it. A decision already issued, a wait already
-running in a sequencer, and a register already waiting for break-even are not
-affected. The table mode also reads ``i_fixed_delay`` in the issue cycle for
-its fixed-delay wait and in the exit cycle for its score, so a write to it
-applies to table-mode decisions that have not yet been issued.
+The mode, ``i_conf_thresh`` and the bin edges are sampled once per event, in
+cycle ``e + 1``, and so is ``i_fixed_delay`` in the fixed-delay mode. A write
+to them takes effect for the entries that arrive after it. A decision
+already issued, a wait already running in a sequencer, and a register
+already waiting for break-even are not affected. The table mode is the
+exception for ``i_fixed_delay``. It reads it in the issue cycle for its
+fixed-delay wait and in the exit cycle for its score, so a write applies to
+every table-mode decision not yet issued, including one waiting for
+break-even, and to the score of every event that exits after the write,
+even if its issued wait used the earlier value.
+
+The chooser state follows the event, not the current mode. The fields ``b``
+and ``g`` are set by the table-mode entry of the event and by its result,
+and the exit applies them even if the mode of the cluster has changed since.
+An event that entered in another mode leaves ``b`` at none, so its exit
+scores nothing and keeps ``h``. ``s`` and ``h`` are read only by table-mode
+entries and keep their values while a cluster runs another mode.
 
 Reset
 -----
 
-The control reset empties every decision register and every record, clears
-every score-armed bit, sets every chooser counter to 2 (trusted), clears
-the break-even request and decision outputs, and returns the issue pointer to
-0. After reset the four tables are cleared in parallel. In the ``n``-th
+The control reset is synchronous. In every cycle in which ``i_rst_n`` is low,
+each register of the unit takes its reset value and the event and result
+inputs of that cycle have no effect. The reset empties every decision
+register, every record and the entry pipeline, clears every score ``s``,
+gate bit ``g`` and short bit ``h``, sets every break-even status ``b`` to
+none, clears the break-even request and decision outputs, and returns the
+issue pointer to 0. An entry for which ``i_rst_n`` is low in any of the
+cycles ``e`` to ``e + 2`` therefore makes no request, no decision and no
+valid record, and an exit in a reset cycle trains nothing and scores
+nothing.
+
+The idle monitor and the break-even unit share the control reset. The
+break-even unit discards its requests in flight, so no result of a request
+made before the reset arrives after it, and a request output in a reset
+cycle is ignored there. An event that is in progress when the reset ends has
+no decision register, and is never decided. The idle monitor clears its idle
+flags, so a core that is still idle and awake after the reset starts a new
+event, with its own entry and decision (section Core contexts of the idle
+monitor). After reset the four tables are cleared in parallel. In the ``n``-th
 cycle after reset (``n = 0`` for the first cycle in which ``i_rst_n`` is
 high), address ``n`` of every table is written with ``{0, 0}``, for ``n`` from
 0 to 511. ``o_init_done`` is high from cycle 512. Entries and exits that
@@ -462,9 +601,9 @@ an entry arrives and ``x`` the cycle in which its break-even result arrives.
      - ``e + 1``
    * - Liveness checked, decision register written
      - ``e + 2``
-   * - ``o_be_req`` (modes 4 and 5)
+   * - ``o_be_req`` (mode 4, mode 5 cases A, C and D)
      - ``e + 3``
-   * - Earliest ``o_dec_valid``, modes 0 to 3
+   * - Earliest ``o_dec_valid``, modes 0 to 3, mode 5 cases B, D and E
      - ``e + 4``
    * - Register ready after a result
      - ``x + 1``
@@ -497,5 +636,10 @@ later than 60 cycles after the first request.
 
 Modes 0 to 3 have their last decision at cycle 29. When the issue of ready
 registers meets a burst of results, a decision can wait one cycle for each
-ready register ahead of it. With all contexts in break-even modes at most one
-result arrives per cycle and no decision waits.
+ready register ahead of it. With all contexts in the moving-average mode at
+most one result arrives per cycle and no decision waits. In the table mode
+the registers of cases B, D and E become ready without a result and can delay
+the issue of those that receive one. Issue selects a context in every cycle
+in which one is eligible, and at most 20 registers are ready in the burst,
+so the last of them, ready no later than cycle 70, is selected no later than
+cycle 89 and its decision is out in cycle 90.
