@@ -843,6 +843,7 @@ task automatic pf_walk(input int x, input int s, input int c_obs, input logic sc
       return;
     end
   end
+
   // Register values in force in the sampling cycles
   dh_span(DH_MODE, e - 1, e + 3, m0, m1);
   dh_span(DH_CTRL, e - 1, e + 3, k0, k1);
