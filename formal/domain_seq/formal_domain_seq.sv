@@ -1,0 +1,318 @@
+// =============================================================================
+// formal_domain_seq.sv : domain sequencer proof harness
+// =============================================================================
+
+module pnc_formal_domain_seq
+  import pnc_pkg::*;
+#(
+    parameter int DOM = DOM_L2_0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_tick,
+
+    // Firmware and decision
+    input logic                 i_sw_on,
+    input logic                 i_retry,
+    input logic [TIMEOUT_W-1:0] i_to_quiesce,
+    input logic [TIMEOUT_W-1:0] i_to_save,
+    input logic [TIMEOUT_W-1:0] i_to_restore,
+    input logic [TIMEOUT_W-1:0] i_to_switch,
+    input logic [TIMEOUT_W-1:0] i_to_ready,
+    input logic [    DUR_W-1:0] i_uncore_delay,
+    input logic                 i_dec_valid,
+    input logic [    DUR_W-1:0] i_dec_wait,
+    input logic                 i_promote,
+
+    // Domain tree
+    input logic i_wake,
+    input logic i_entry_ok,
+    input logic i_iso_ok,
+    input logic i_parent_pg,
+    input logic i_parent_clk,
+    input logic i_parent_iso_off,
+    input logic i_seg_grant,
+    input logic i_ready,
+
+    // Domain and L2
+    input logic             i_idle,
+    input logic             i_quiesce_ack,
+    input logic             i_save_ack,
+    input logic             i_restore_ack,
+    input logic [N_SEG-1:0] i_seg_ack,
+    input logic             i_flush_busy,
+    input logic             i_flush_done,
+    input logic             i_flush_error,
+    input logic             i_dirty_zero,
+    input logic             i_evt_ack
+);
+
+  localparam kind_e KIND = dom_kind(DOM);
+  localparam bit IS_CORE = KIND == KIND_CORE;
+  localparam bit IS_L2 = KIND == KIND_L2;
+  localparam logic [N_SEG-1:0] SEG_USED = N_SEG'((1 << dom_segs(DOM)) - 1);
+
+  // ===========================================================================
+  // Reset and neighbour inputs as pnc_top connects them
+  // ===========================================================================
+  logic [1:0] sw_delay_r;
+  logic       rst_sw_n;
+  logic       promote;
+  logic       idle;
+  logic       quiesce_ack;
+  logic       dirty_zero;
+
+  // Switch reset lags the control reset by two edges, as in pnc_rst_clk
+  always_ff @(posedge i_clk) begin
+    sw_delay_r <= {sw_delay_r[0], i_rst_n};
+  end
+
+  assign rst_sw_n    = i_rst_n | sw_delay_r[1];
+  assign promote     = IS_CORE ? i_promote : 1'b0;
+  assign idle        = IS_CORE ? i_idle : 1'b1;
+  assign quiesce_ack = IS_CORE ? i_quiesce_ack : 1'b0;
+  assign dirty_zero  = IS_L2 ? i_dirty_zero : 1'b1;
+
+  // ===========================================================================
+  // Unit
+  // ===========================================================================
+  logic                        seg_req;
+  logic                        flush_go;
+  logic                        quiesce_req;
+  logic                        iso;
+  logic                        save_req;
+  logic                        restore_req;
+  logic       [     N_SEG-1:0] seg_en;
+  logic                        clk_en_nxt;
+  logic                        rst_n_nxt;
+  seq_state_e                  state;
+  logic                        off;
+  logic                        gated;
+  logic                        pwr_good;
+  logic                        clk_on;
+  logic                        awake;
+  logic                        prewait;
+  logic                        faulted;
+  logic                        promote_out;
+  logic                        evt_valid;
+  logic       [EVT_CODE_W-1:0] evt_code;
+
+  pnc_domain_seq #(
+      .DOM(DOM)
+  ) u_seq (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rst_sw_n      (rst_sw_n),
+      .i_tick          (i_tick),
+      .i_sw_on         (i_sw_on),
+      .i_retry         (i_retry),
+      .i_to_quiesce    (i_to_quiesce),
+      .i_to_save       (i_to_save),
+      .i_to_restore    (i_to_restore),
+      .i_to_switch     (i_to_switch),
+      .i_to_ready      (i_to_ready),
+      .i_uncore_delay  (i_uncore_delay),
+      .i_dec_valid     (i_dec_valid),
+      .i_dec_wait      (i_dec_wait),
+      .i_promote       (promote),
+      .i_wake          (i_wake),
+      .i_entry_ok      (i_entry_ok),
+      .i_iso_ok        (i_iso_ok),
+      .i_parent_pg     (i_parent_pg),
+      .i_parent_clk    (i_parent_clk),
+      .i_parent_iso_off(i_parent_iso_off),
+      .o_seg_req       (seg_req),
+      .i_seg_grant     (i_seg_grant),
+      .i_ready         (i_ready),
+      .i_idle          (idle),
+      .i_quiesce_ack   (quiesce_ack),
+      .i_save_ack      (i_save_ack),
+      .i_restore_ack   (i_restore_ack),
+      .i_seg_ack       (i_seg_ack),
+      .o_flush_go      (flush_go),
+      .i_flush_busy    (i_flush_busy),
+      .i_flush_done    (i_flush_done),
+      .i_flush_error   (i_flush_error),
+      .i_dirty_zero    (dirty_zero),
+      .o_quiesce_req   (quiesce_req),
+      .o_iso           (iso),
+      .o_save_req      (save_req),
+      .o_restore_req   (restore_req),
+      .o_seg_en        (seg_en),
+      .o_clk_en_nxt    (clk_en_nxt),
+      .o_rst_n_nxt     (rst_n_nxt),
+      .o_state         (state),
+      .o_off           (off),
+      .o_gated         (gated),
+      .o_pwr_good      (pwr_good),
+      .o_clk_on        (clk_on),
+      .o_awake         (awake),
+      .o_prewait       (prewait),
+      .o_faulted       (faulted),
+      .o_promote       (promote_out),
+      .o_evt_valid     (evt_valid),
+      .o_evt_code      (evt_code),
+      .i_evt_ack       (i_evt_ack)
+  );
+
+  // ===========================================================================
+  // Observers
+  // ===========================================================================
+  // Spec clock and reset columns of each state
+  function automatic logic clock_col(input seq_state_e s);
+    return s inside {SEQ_RUN, SEQ_N_HOLD, SEQ_N_QUIESCE, SEQ_N_FLUSH, SEQ_N_SAVE, SEQ_N_ISO,
+                     SEQ_N_RST, SEQ_A_UNWIND, SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_ISO, SEQ_X_QUIESCE};
+  endfunction
+
+  function automatic logic reset_col(input seq_state_e s);
+    return s inside {SEQ_N_RST, SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_X_CLK, SEQ_X_RST,
+                     SEQ_X_HOLD};
+  endfunction
+
+  logic seg_all_on;
+  logic ack_all_off;
+  logic save_done;
+  logic flush_clean;
+  logic restore_done;
+
+  assign seg_all_on   = (seg_en & i_seg_ack & SEG_USED) == SEG_USED;
+  assign ack_all_off  = (i_seg_ack & SEG_USED) == '0;
+  assign save_done    = (state == SEQ_N_SAVE) && save_req && i_save_ack;
+  assign flush_clean  = (state == SEQ_N_FLUSH) && flush_go && i_flush_done && dirty_zero;
+  assign restore_done = (state == SEQ_X_RESTORE) && restore_req && i_restore_ack;
+
+  // Past values, valid once live_r is set
+  logic       [      1:0] init_r = 2'd3;
+  logic                   live_r = 1'b0;
+  seq_state_e             state_r;
+  logic                   iso_r;
+  logic                   iso_rr;
+  logic       [N_SEG-1:0] seg_en_r;
+  logic       [N_SEG-1:0] ack_r;
+  logic                   wake_r;
+  logic                   rst_n_r;
+  logic                   rst_sw_n_r;
+  logic                   dirty_zero_r;
+  logic                   seg_all_on_r;
+  logic                   parent_iso_off_r;
+  logic                   restore_done_r;
+
+  // Entry and exit history
+  logic                   entry_saved_r;
+  logic                   entry_flushed_r;
+  logic                   ever_saved_r;
+  logic                   exit_restored_r;
+  logic                   wake_kept_r;
+
+  always_ff @(posedge i_clk) begin
+    init_r           <= (init_r != '0) ? init_r - 2'd1 : '0;
+    live_r           <= init_r == '0;
+    state_r          <= state;
+    iso_r            <= iso;
+    iso_rr           <= iso_r;
+    seg_en_r         <= seg_en;
+    ack_r            <= i_seg_ack;
+    wake_r           <= i_wake;
+    rst_n_r          <= i_rst_n;
+    rst_sw_n_r       <= rst_sw_n;
+    dirty_zero_r     <= dirty_zero;
+    seg_all_on_r     <= seg_all_on;
+    parent_iso_off_r <= i_parent_iso_off;
+    restore_done_r   <= restore_done;
+
+    if (!i_rst_n || state == SEQ_RUN) begin
+      entry_saved_r   <= 1'b0;
+      entry_flushed_r <= 1'b0;
+    end else begin
+      entry_saved_r   <= entry_saved_r || save_done;
+      entry_flushed_r <= entry_flushed_r || flush_clean;
+    end
+
+    if (!i_rst_n) begin
+      ever_saved_r    <= 1'b0;
+      exit_restored_r <= 1'b0;
+      wake_kept_r     <= 1'b0;
+    end else begin
+      ever_saved_r <= ever_saved_r || save_done;
+      exit_restored_r <= (state != SEQ_X_RST) && (exit_restored_r || restore_done);
+      wake_kept_r     <= (state != SEQ_X_SEG) && (wake_kept_r
+                       || (i_wake && (state == SEQ_N_SWOFF || state == SEQ_FAULT)));
+    end
+  end
+
+  // ===========================================================================
+  // Assumptions
+  // ===========================================================================
+  // The proof starts with three reset cycles, as the switch enables need
+  // them after power-up. A cleaned L2 stays clean until a wake, because
+  // its cores are clock gated or off from N_HOLD on.
+  always_comb begin
+    if (init_r != '0) assume (!i_rst_n);
+
+    // A segment acknowledge rises only while its enable is high and falls
+    // only while it is low, as the staged switches answer
+    if (live_r) assume (((i_seg_ack & ~ack_r & ~seg_en_r) | (~i_seg_ack & ack_r & seg_en_r)) == '0);
+    if (IS_L2 && entry_flushed_r && !i_wake) assume (dirty_zero);
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+  logic seg_fell;
+  logic commit_edge;
+
+  assign seg_fell    = |(seg_en_r & ~seg_en);
+  assign commit_edge = live_r && rst_n_r && (state_r == SEQ_N_RST) && !wake_r;
+
+  always_comb begin
+    if (live_r && i_rst_n && rst_n_r) begin
+      // Switch-off only at the commit edge, with isolation held two cycles,
+      // the state saved and the L2 flushed clean, or for segments never
+      // acknowledged at an exit timeout
+      if (seg_fell) begin
+        assert ((commit_edge && iso_r && iso_rr && entry_saved_r
+                 && (!IS_L2 || (entry_flushed_r && dirty_zero_r)))
+                || ((state_r == SEQ_X_SEG) && ((seg_en_r & ~seg_en & ack_r) == '0) && iso_r));
+      end
+
+      // The commit edge switches every segment off, and nothing aborts after it
+      if (commit_edge) assert (state == SEQ_N_SWOFF && seg_en == '0);
+      if (state_r == SEQ_N_SWOFF) begin
+        assert (state inside {SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG});
+        if (state != SEQ_N_SWOFF && state != SEQ_FAULT) assert ((ack_r & SEG_USED) == '0);
+      end
+      if (state == SEQ_N_SWOFF) assert (state_r inside {SEQ_N_RST, SEQ_N_SWOFF} && seg_en == '0);
+
+      // A wake in the commit cycle runs the exit tail
+      if (state_r == SEQ_N_RST && wake_r) assert (state == SEQ_X_RST);
+
+      // A wake after the commit cycle is kept and served
+      if (state_r == SEQ_N_SWOFF && state == SEQ_OFF) assert (!wake_kept_r && !wake_r);
+      if (state_r == SEQ_FAULT && (wake_kept_r || wake_r)) assert (state == SEQ_X_SEG);
+      if (state == SEQ_OFF) assert (!wake_kept_r);
+
+      // Isolation released only once powered, clocked, out of reset and
+      // restored when a save exists, or by an abort before the commit cycle
+      if (iso_r && !iso) begin
+        assert (((state_r inside {SEQ_X_RESTORE, SEQ_X_ISO}) && seg_all_on_r && parent_iso_off_r
+                 && clock_col(state_r) && !reset_col(state_r) &&
+            (!ever_saved_r || exit_restored_r || restore_done_r)) ||
+            (state_r == SEQ_N_ISO && wake_r));
+      end
+    end
+
+    // Isolation whenever the domain is not fully powered, and from the
+    // commit cycle through the restore
+    if (live_r && i_rst_n) begin
+      if (!seg_all_on) assert (iso);
+      if (state inside {SEQ_N_RST, SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_X_CLK,
+                        SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_HOLD}) begin
+        assert (iso);
+      end
+    end
+
+    // A control reset isolates before the switch enables drop
+    if (live_r && !rst_sw_n_r && seg_fell) assert (iso_r && iso_rr);
+  end
+
+endmodule
