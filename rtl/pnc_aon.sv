@@ -338,6 +338,20 @@ module pnc_aon
   a_clear_holds_reset :
   assert property (@(posedge i_ref_clk) disable iff (sva_edges < 4)
                    state_r == PKG_CLEAR |-> boot_r);
+
+  a_sleep_on_request :
+  assert property (@(posedge i_ref_clk) disable iff (sva_edges < 4) $fell(
+      clk_req_r
+  ) && $past(
+      aon_rst_n
+  ) |-> $past(
+      req_s && ready_s && !refuse && !boot
+  ));
+
+  a_wake_restarts_clock :
+  assert property (@(posedge i_ref_clk) disable iff (sva_edges < 4)
+                   aon_rst_n && state_r == PKG_SLEEP && wake && !ready_s |=> clk_req_r);
+
 `endif
 `endif
 

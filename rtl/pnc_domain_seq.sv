@@ -695,6 +695,77 @@ module pnc_domain_seq
   ) != $past(
       clk_of(state_r)
   ))));
+
+  // Clean flush in the current entry, and restore since the last X_RST
+  logic sva_flushed_r;
+  logic sva_restored_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == SEQ_RUN) begin
+      sva_flushed_r <= 1'b0;
+    end else if (state_r == SEQ_N_FLUSH && go_r && i_flush_done && i_dirty_zero) begin
+      sva_flushed_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == SEQ_X_RST) begin
+      sva_restored_r <= 1'b0;
+    end else if (state_r == SEQ_X_RESTORE && restore_r && i_restore_ack) begin
+      sva_restored_r <= 1'b1;
+    end
+  end
+
+  a_commit_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == SEQ_N_RST && !i_wake |-> iso_r && $past(
+      iso_r
+  ) && sva_saved_r && i_dirty_zero && (!IS_L2 || sva_flushed_r));
+
+  a_commit_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == SEQ_N_RST && !i_wake |=> state_r == SEQ_N_SWOFF && seg_en_r == '0);
+
+  a_commit_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == SEQ_N_RST && i_wake |=> state_r == SEQ_X_RST);
+
+  a_no_abort_after_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == SEQ_N_SWOFF |=> state_r inside {SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG});
+
+  a_swoff_ends_unpowered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == SEQ_N_SWOFF && state_nxt inside {SEQ_OFF, SEQ_X_SEG} |-> seg_all_off);
+
+  a_swoff_wake_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {SEQ_N_SWOFF, SEQ_FAULT} && i_wake |-> wake_pend_nxt || state_nxt == SEQ_X_SEG);
+
+  a_off_without_wake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == SEQ_N_SWOFF && state_nxt == SEQ_OFF |-> !i_wake && !wake_pend_r);
+
+  a_iso_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+      iso_r
+  ) |-> ($past(
+      state_r
+  ) inside {SEQ_X_RESTORE, SEQ_X_ISO} && $past(
+      seg_all_on
+  ) && $past(
+      i_parent_iso_off
+  ) && (!$past(
+      saved_r
+  ) || $past(
+      sva_restored_r
+  ) || $past(
+      restore_r && i_restore_ack
+  ))) || ($past(
+      state_r
+  ) == SEQ_N_ISO && $past(
+      i_wake
+  )));
 `endif
 `endif
 

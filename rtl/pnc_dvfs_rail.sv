@@ -485,6 +485,49 @@ module pnc_dvfs_rail
     ))
     else $error("PLL disabled outside package sleep or during an update");
   end
+
+  // A lowering request leaves every PLL that was enabled with a domain not
+  // off at or below the new VID
+  for (genvar i = 0; i < N_RAIL_PLL; i++) begin : g_sva_down
+    a_rail_down_need :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !sva_live_r) $rose(
+        o_rail_req
+    ) && (o_rail_vid < $past(
+        vid_r
+    )) && $past(
+        i_live_on[i] && en_r[i]
+    ) |-> $past(
+        need_r[i]
+    ) <= o_rail_vid)
+    else $error("rail lowered below the recorded need of PLL %0d", i);
+
+    a_update_need :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !sva_live_r) $rose(
+        o_pll_update[i]
+    ) |-> need_r[i] >= $past(
+        need_r[i]
+    ) && need_r[i] >= $past(
+        i_need[i]
+    ))
+    else $error("recorded need of PLL %0d dropped below the old or new word at an update", i);
+  end
+
+  a_rail_down_io :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !sva_live_r) $rose(
+      o_rail_req
+  ) && (o_rail_vid < $past(
+      vid_r
+  )) && $past(
+      i_io_on
+  ) |-> $past(
+      i_io_vid
+  ) <= o_rail_vid)
+  else $error("rail lowered below IO_VID with the I/O domain not off");
+
+  a_safe_below_vid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vid_safe <= vid_r
+                   && (state_r != E_RAIL_REQ || vid_safe <= req_vid_r))
+  else $error("safe VID above the settled or requested VID");
 `endif
 `endif
 

@@ -335,6 +335,34 @@ module pnc_pkg_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == PS_RUN && state_nxt == PS_PLL_OFF |-> all_asleep)
   else $error("pkg_seq: entry started with a domain not asleep");
+
+  // Entry terms held in every cycle from PLL_OFF to the end of SCAN
+  logic sva_terms_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == PS_RUN) begin
+      sva_terms_r <= 1'b1;
+    end else if (entering) begin
+      sva_terms_r <= sva_terms_r && ready_terms;
+    end
+  end
+
+  a_req_after_clean_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      req_r
+  ) |-> sva_terms_r && $past(
+      all_asleep && !i_wake_any && i_sw_on == '0
+  ))
+  else $error("pkg_seq: handoff requested after a wake or a domain not asleep in the entry");
+
+  a_cancel_on_wake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == PS_HANDOFF && !i_wake_pulse && (i_wake_any || !all_asleep) |=> cancel_r)
+  else $error("pkg_seq: wake in the handoff not passed on as cancel");
+
+  a_cancel_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel_r && !i_wake_pulse |=> cancel_r)
+  else $error("pkg_seq: cancel dropped before the wake pulse");
 `endif
 `endif
 
