@@ -1,19 +1,0 @@
-[tasks]
-l2
-core
-
-[options]
-mode prove
-
-[engines]
-abc pdr
-
-[script]
-l2: read_slang -G DOM=16 --top pnc_formal_domain_seq pnc_pkg.sv pnc_domain_seq.sv formal_domain_seq.sv
-core: read_slang -G DOM=0 --top pnc_formal_domain_seq pnc_pkg.sv pnc_domain_seq.sv formal_domain_seq.sv
-prep -top pnc_formal_domain_seq
-
-[files]
-../../rtl/pnc_pkg.sv
-../../rtl/pnc_domain_seq.sv
-formal_domain_seq.sv

@@ -1,0 +1,14 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -G DOM=16 --top pnc_formal_domain_seq pnc_pkg.sv pnc_domain_seq.sv formal_domain_seq.sv
+prep -top pnc_formal_domain_seq
+
+[files]
+../../rtl/pnc_pkg.sv
+../../rtl/pnc_domain_seq.sv
+formal_domain_seq.sv
