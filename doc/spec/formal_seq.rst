@@ -1,0 +1,237 @@
+Domain sequencer proofs
+-----------------------
+
+The sequencer is proved at the parameters that ``pnc_top`` gives it, once for
+the cluster 0 L2 (``DOM`` = 16, four segments, a boot domain) and once for
+core 0 (``DOM`` = 0, two segments, a boot domain). The harness
+``pnc_formal_domain_seq`` connects the kind-dependent inputs as ``pnc_top``
+does (promotion, WFI and quiesce acknowledge for cores only, the dirty count
+for L2s only), derives the switch reset from the control reset with the two
+cycles of lag of ``pnc_rst_clk``, and leaves every other input free in every
+cycle. Resets may arrive at any time after the first three cycles, which are
+held in reset because the switch enables need them after power-up.
+
+Two assumptions describe the neighbours.
+
+- A segment acknowledge rises only while its enable is high and falls only
+  while it is low, as the staged switches behind the synchronizers answer.
+- An L2 whose flush completed with a zero dirty count keeps the count at zero
+  until a wake, because its cores are clock gated or off from N_HOLD on.
+
+The harness keeps its own record of the entry from the handshakes at the
+ports. A save counts when ``o_save_req`` and ``i_save_ack`` are high together
+in N_SAVE, a clean flush when ``o_flush_go``, ``i_flush_done`` and a zero
+dirty count are high together in N_FLUSH, and both records clear in RUN. A
+restore counts when ``o_restore_req`` and ``i_restore_ack`` are high together
+in X_RESTORE, and that record clears in X_RST. The properties are given in
+the table below. Each is checked in every cycle out of reset.
+
+=============== ==================================================================
+Property        Statement
+=============== ==================================================================
+Switch-off      A segment enable falls only at the edge that ends the commit cycle
+                (N_RST without a wake), with isolation high in the commit cycle
+                and the cycle before it, a save in the current entry and, for an
+                L2, a clean flush in the current entry and a zero dirty count in
+                the commit cycle. The other cases are an X_SEG timeout, which
+                drops only enables whose acknowledge is low, and a control reset,
+                with isolation high for the two cycles before.
+Commit          The commit edge leads to N_SWOFF with every enable low. N_SWOFF
+                is entered only from N_RST and left only to OFF, FAULT or X_SEG,
+                the last two only with every used acknowledge low.
+Commit wake     A wake in the commit cycle leads to X_RST.
+Wake kept       A wake seen in N_SWOFF or FAULT is never dropped. OFF is never
+                entered with such a wake pending, and FAULT with a pending wake
+                leads to X_SEG.
+Isolation       Isolation is high whenever a used segment is not both enabled
+                and acknowledged, and in N_RST, N_SWOFF, OFF, FAULT, X_SEG,
+                X_CLK, X_RST, X_RESTORE and X_HOLD.
+Release         Isolation falls only from X_RESTORE or X_ISO with every segment
+                on, the parent's isolation released, the clock on and the domain
+                reset released, and with a restore in this exit when any save
+                has completed since the control reset, or from N_ISO on an abort
+                by a wake.
+=============== ==================================================================
+
+Both proofs (``domain_seq_l2`` and ``domain_seq_core``) are unbounded, by
+``abc pdr``. Each took under 30 seconds on a loaded machine. The same rules are checked in simulation by the concurrent
+assertions ``a_commit_ready``, ``a_commit_off``, ``a_commit_abort``,
+``a_no_abort_after_commit``, ``a_swoff_ends_unpowered``,
+``a_swoff_wake_kept``, ``a_off_without_wake`` and ``a_iso_release`` at the
+end of ``pnc_domain_seq``, beside the assertions listed in its chapter.
+
+Rail engine proofs
+------------------
+
+The rail engine is proved with two PLLs and the I/O domain, as the SOC rail
+uses it, and with one PLL, as a cluster rail uses it. The harness
+``pnc_formal_dvfs_rail`` holds the models below, each written from the
+neighbour requirements of the DVFS chapter.
+
+- The stage 1 to 3 pipeline of ``pnc_dvfs`` for the rail, fed with a free
+  word per PLL in every cycle, a free floor, a free sleep VID and free enables
+  of the other rails' PLLs.
+- One P-state table per PLL and IO_VID, free but constant, so the firmware
+  rule on table writes holds.
+- A regulator that latches the VID at the rise of its request, moves the rail
+  voltage monotonically towards it, and raises its acknowledge only for a
+  request that is still high once the voltage has arrived. The acknowledge
+  passes two synchronizer flops.
+- PLLs whose lock rises only while enabled. A PLL runs at the word of its
+  enable, and in an update at the old or the new word until its lock has
+  fallen and risen again, after which it runs at the new word.
+- One tracked domain per PLL and the I/O domain, each off, waiting for
+  readiness or clocked. A waiting domain becomes clocked only with the
+  registered readiness that ``pnc_dvfs`` would give it, and a domain that has
+  just left OFF waits at least two cycles, because its segments must be
+  granted and acknowledged first. Other domains of a PLL keep it on through
+  a free input.
+- Package sleep starts only with every domain off.
+
+The clocked need of a PLL is the highest need, in its own table, of the words
+it can be running at. The properties are given in the table below.
+
+================ =================================================================
+Property         Statement
+================ =================================================================
+Safe VID         The safe VID is never above the rail voltage.
+Rail invariant   For every clocked domain whose PLL is enabled, the rail voltage
+                 and the safe VID are at or above the clocked need of the PLL,
+                 and the safe VID is at or above its recorded need. A clocked
+                 I/O domain has the voltage and the safe VID at or above IO_VID.
+Voltage first    A PLL is enabled or updated only to a word whose need is at or
+                 below the settled VID of the cycle before.
+Frequency first  A request that lowers the rail leaves every enabled PLL that had
+                 a domain not off when it was decided at a clocked need at or
+                 below the new VID, with no update running, and IO_VID at or
+                 below the new VID when the I/O domain was not off.
+================ =================================================================
+
+Both proofs (``dvfs_rail_soc`` and ``dvfs_rail_cluster``) are unbounded, by
+k-induction in ``smtbmc`` with yices at depth 6. On a loaded machine the
+cluster proof took under 30 seconds and the SOC proof about 3 minutes. The harness also asserts helper invariants that make the properties
+inductive: the bookkeeping of the engine state, the pipeline need, the
+regulator position against the settled VID, and the recorded need against the
+clocked need. They are proved together with the properties. Values keep the
+package widths (8-bit VIDs, 12-bit words) and the tables have all eight
+entries. The concurrent assertions ``a_rail_down_need``, ``a_rail_down_io``,
+``a_update_need`` and ``a_safe_below_vid`` at the end of ``pnc_dvfs_rail``
+check the engine side of these rules in simulation, and ``a_rail_invariant``
+of ``pnc_dvfs`` checks the rail invariant against the recorded need.
+
+Acknowledge race
+~~~~~~~~~~~~~~~~
+
+The proofs above assume that no regulator timeout expires while an
+acknowledge is crossing the synchronizer. Without that assumption the proof
+``dvfs_rail_ack_race`` fails. It is a bounded search of depth 34 with the
+domains off, no package sleep, a regulator limit of 1 and no PLL limit, and
+it finds the race at step 27 in under a minute. The regulator acknowledges in the last cycle of
+a request that the engine ends by a timeout. The engine sees the
+acknowledge low in RAIL_REL, returns to IDLE and raises the next request, and
+the delayed acknowledge then arrives and is taken for the new request. The
+settled VID takes the new value while the rail is still at the old one, so a
+domain can be declared ready below its need. The neighbour requirements allow
+this timing, so the race is a fault of the engine. It is listed in
+``dv/known_failures.txt``.
+
+Package sleep handoff proofs
+----------------------------
+
+The handoff is proved across both clocks. The harness
+``pnc_formal_pkg_seq`` places ``pnc_aon`` on the reference clock and
+``pnc_pkg_seq`` on the control clock, and rebuilds between them the crossing
+of ``pnc_rst_clk``: the reset chains of 2 and 8 flops, the synchronizers of
+the acknowledge, the slept flag and the wake, the delayed acknowledge and the
+wake pulse. The proofs run with the multiclock option of SymbiYosys. Both
+clocks are free inputs, so their edges come in any order and at any ratio,
+and the control clock also stops. A clock controller model stops the control
+clock only while ``o_clk_req`` is low and starts it only while it is high,
+each after any number of reference cycles, and reports ready while the clock
+runs. A synchronizer flop takes the value present at its clock edge, so
+metastability is not modelled beyond the two-flop delay. The time base keeps
+its 32 bits and 24 reference cycles per tick.
+
+The assumptions are these.
+
+- The always-on reset and the control reset are applied at the start, and the
+  control reset is held until the control clock has given every control flop
+  its reset edges. The control reset pin may then pulse at any time.
+- A wake pin stays high for three reference cycles and until the control
+  domain has seen it. The wake pin drives the external wake of the always-on
+  part and, through two control flops, ``i_wake_any`` of the sequence. The
+  other sequence inputs are free.
+
+The first assumption matters at power-on. When the control clock gives no
+edge while the control reset is low, the handoff request flop keeps its
+power-up value, and the always-on part can take it for a request and
+acknowledge it. The properties are given in the table below.
+
+=============== ================ =================================================
+Proof           Property         Statement
+=============== ================ =================================================
+pkg_seq_entry   Entry            ``o_handoff_req`` is high only after an entry in
+                                 which every control cycle from PLL_OFF to the end
+                                 of SCAN saw PKG_CTRL.EN, a valid time base, every
+                                 domain asleep, no DOM_ON bit and no wake.
+pkg_seq_entry   Cancel           A wake, or a domain not asleep, seen in a control
+                                 cycle with the request high keeps ``o_cancel``
+                                 high from the next control cycle until the wake
+                                 pulse.
+pkg_seq_stop    Stop             The control clock request falls only at a
+                                 reference edge at which the sequence is in
+                                 HANDOFF with its request high.
+=============== ================ =================================================
+
+Both proofs are unbounded, by ``abc pdr``. On a loaded machine (load average
+about 30 on 8 cores) ``pkg_seq_entry`` took about 15 seconds and
+``pkg_seq_stop`` about 9 minutes.
+
+The wake side of the always-on part is proved alone on the reference clock
+(``aon_wake``), because the same rule proved through the crossing did not
+finish within 15 minutes. The harness ``pnc_formal_aon`` leaves every
+control-domain input of ``pnc_aon`` free, which covers every timing of the
+request, the deadline and the cancel, and keeps the clock controller model
+above. A wake source (the wake pin, the APB select or the cancel) that is high
+while the clock is stopped stays high until the clock runs again, as a level
+source or the cancel flop does. Under that assumption a wake source never
+leaves the control clock stopped, with its request low, for more than three
+reference cycles. The proof is unbounded, by ``abc pdr``, and takes a few
+seconds. Together with the Cancel property, it shows that a wake seen by the
+control domain in the handoff restarts the clock.
+
+The concurrent assertions ``a_req_after_clean_entry``, ``a_cancel_on_wake``
+and ``a_cancel_held`` of ``pnc_pkg_seq`` and ``a_sleep_on_request`` and
+``a_wake_restarts_clock`` of ``pnc_aon`` check the two halves of these rules
+in simulation.
+
+Fault checks
+------------
+
+Each proof was run against a copy of the RTL with one line changed, as the
+table below gives. A fault marked failed gave a counterexample. A fault marked
+not proved left the induction step of the rail engine proof failing on one of
+its invariants, without a counterexample from the reset state within the
+depth of 6. The copies are not kept.
+
+================== ================================================================ ==========
+Proof              Fault                                                            Result
+================== ================================================================ ==========
+domain_seq_l2      N_SWOFF goes to OFF with wake_pend set                           failed
+domain_seq_l2      N_ISO moves to N_RST without waiting for isolation               failed
+domain_seq_l2      N_FLUSH accepts a done with a nonzero dirty count                failed
+domain_seq_l2      N_SAVE accepts an acknowledge without its request                failed
+domain_seq_core    X_RESTORE accepts an acknowledge without its request             failed
+domain_seq_core    X_ISO releases isolation before the parent's                     failed
+domain_seq_core    A wake in N_SWOFF goes to X_RST                                  failed
+dvfs_rail_cluster  An update is eligible above the settled VID                      not proved
+dvfs_rail_cluster  down_safe ignores the recorded needs                             not proved
+dvfs_rail_cluster  The safe VID is the settled VID also while lowering              not proved
+dvfs_rail_cluster  An update records only the new word's need                       not proved
+pkg_seq_entry      A faulted domain counts as asleep                                failed
+pkg_seq_entry      A domain that leaves OFF in HANDOFF does not set cancel          failed    
+pkg_seq_stop       The always-on part sleeps without a request                      failed    
+aon_wake           Cancel is left out of the wake sources                           failed
+aon_wake           SLEEP is left only on a wake with the deadline                   failed
+aon_wake           The clock request stays low in WAKE                              failed
+================== ================================================================ ==========

@@ -1,0 +1,289 @@
+// =============================================================================
+// formal_pkg_seq.sv : package sleep handoff proof harness, both clocks
+// =============================================================================
+
+module pnc_formal_pkg_seq
+  import pnc_pkg::*;
+#(
+    parameter int TB_W         = TICK_W,
+    parameter int REF_PER_TICK = 24,
+    parameter bit CHECK_ENTRY  = 1'b1,
+    parameter bit CHECK_STOP   = 1'b1
+) (
+    // Free-running clock sources, gated below by the clock controller model
+    input logic i_clk_src,
+    input logic i_ref_clk,
+    input logic i_rst_n,
+    input logic i_clk_stop,
+    input logic i_clk_start,
+
+    // Wake pin and control-domain inputs of the sequence
+    input logic                              i_wake_pin,
+    input logic                              i_psel,
+    input logic                              i_en,
+    input logic [     N_DOM-1:0]             i_sw_on,
+    input logic [     N_DOM-1:0]             i_off,
+    input logic [     N_DOM-1:0]             i_faulted,
+    input logic [    TICK_W-1:0]             i_now,
+    input logic                              i_now_valid,
+    input logic [    N_CORE-1:0]             i_timer_arm,
+    input logic [    N_CORE-1:0][TICK_W-1:0] i_timer_deadline,
+    input logic [     N_PLL-1:0]             i_pll_en,
+    input logic                              i_dvfs_ready,
+    input logic                              i_aon_reset,
+    input logic                              i_dvfs_evt_valid,
+    input logic [EVT_CODE_W-1:0]             i_dvfs_evt_code,
+    input logic                              i_evt_ack
+);
+
+  // ===========================================================================
+  // Always-on reset at the start, then held released
+  // ===========================================================================
+  logic [2:0] ref_init_r = 3'd7;
+  logic       ref_rst_n;
+
+  always_ff @(posedge i_ref_clk) begin
+    ref_init_r <= (ref_init_r != '0) ? ref_init_r - 3'd1 : '0;
+  end
+
+  assign ref_rst_n = ref_init_r == '0;
+
+  // ===========================================================================
+  // Clock controller: stops the control clock only on a low request and
+  // starts it only on a high one, after any number of reference cycles
+  // ===========================================================================
+  logic clk_req;
+  logic clk_run_r = 1'b1;
+  logic ctl_clk;
+
+  always_ff @(posedge i_ref_clk) begin
+    if (clk_run_r && !clk_req && i_clk_stop) begin
+      clk_run_r <= 1'b0;
+    end else if (!clk_run_r && clk_req && i_clk_start) begin
+      clk_run_r <= 1'b1;
+    end
+  end
+
+  assign ctl_clk = i_clk_src && clk_run_r;
+
+  // ===========================================================================
+  // Always-on part
+  // ===========================================================================
+  logic [TB_W-1:0] gray;
+  logic            restart;
+  logic            ctl_rst_n;
+  logic            handoff_req;
+  logic [TB_W-1:0] deadline;
+  logic            deadline_valid;
+  logic            cancel;
+  logic            aon_ack;
+  logic            aon_slept;
+
+  pnc_aon #(
+      .TB_W        (TB_W),
+      .REF_PER_TICK(REF_PER_TICK)
+  ) u_aon (
+      .i_ref_clk           (i_ref_clk),
+      .i_ref_rst_n         (ref_rst_n),
+      .i_rst_n             (i_rst_n),
+      .o_ctl_rst_n         (ctl_rst_n),
+      .o_gray              (gray),
+      .o_restart           (restart),
+      .i_restart_ack       (restart),
+      .i_pkg_sleep_req     (handoff_req),
+      .i_pkg_deadline      (deadline),
+      .i_pkg_deadline_valid(deadline_valid),
+      .i_pkg_cancel        (cancel),
+      .o_pkg_sleep_ack     (aon_ack),
+      .o_pkg_slept         (aon_slept),
+      .i_core_irq          ('0),
+      .i_dev_wake          ('0),
+      .i_ext_wake          (i_wake_pin),
+      .i_psel              (i_psel),
+      .o_clk_req           (clk_req),
+      .i_clk_ready         (clk_run_r)
+  );
+
+  // ===========================================================================
+  // Control-domain crossing as pnc_rst_clk builds it
+  // ===========================================================================
+  logic rst_early_n;
+  logic rst_n;
+  logic ack_s;
+  logic slept_s;
+  logic ack_d_r;
+  logic wake_pulse_r;
+  logic wake_any;
+
+  pnc_rst_sync #(
+      .STAGES(2)
+  ) u_rst_early (
+      .i_clk  (ctl_clk),
+      .i_rst_n(ctl_rst_n),
+      .o_rst_n(rst_early_n)
+  );
+
+  pnc_rst_sync #(
+      .STAGES(8)
+  ) u_rst_main (
+      .i_clk  (ctl_clk),
+      .i_rst_n(ctl_rst_n),
+      .o_rst_n(rst_n)
+  );
+
+  pnc_sync #(
+      .WIDTH      (3),
+      .RESET_VALUE('0)
+  ) u_sync (
+      .i_clk  (ctl_clk),
+      .i_rst_n(rst_early_n),
+      .i_async({i_wake_pin, aon_slept, aon_ack}),
+      .o_sync ({wake_any, slept_s, ack_s})
+  );
+
+  always_ff @(posedge ctl_clk) begin
+    if (!rst_early_n) begin
+      ack_d_r <= 1'b1;
+    end else begin
+      ack_d_r <= ack_s;
+    end
+  end
+
+  always_ff @(posedge ctl_clk) begin
+    if (!rst_n) begin
+      wake_pulse_r <= 1'b0;
+    end else begin
+      wake_pulse_r <= ack_s && !ack_d_r;
+    end
+  end
+
+  // ===========================================================================
+  // Package sleep sequence
+  // ===========================================================================
+  logic                   dvfs_sleep;
+  logic                   apb_hold;
+  logic [PKG_STATE_W-1:0] pkg_state;
+  logic [     TICK_W-1:0] residency;
+  logic                   irq_sleep;
+  logic                   irq_wake;
+  logic                   dvfs_evt_ack;
+  logic                   evt_valid;
+  logic [ EVT_CODE_W-1:0] evt_code;
+  logic [     TICK_W-1:0] deadline_full;
+
+  pnc_pkg_seq u_pkg_seq (
+      .i_clk           (ctl_clk),
+      .i_rst_n         (rst_n),
+      .i_en            (i_en),
+      .i_sw_on         (i_sw_on),
+      .i_off           (i_off),
+      .i_faulted       (i_faulted),
+      .i_wake_any      (wake_any),
+      .i_psel          (i_psel),
+      .i_now           (i_now),
+      .i_now_valid     (i_now_valid),
+      .i_timer_arm     (i_timer_arm),
+      .i_timer_deadline(i_timer_deadline),
+      .o_dvfs_sleep    (dvfs_sleep),
+      .i_pll_en        (i_pll_en),
+      .i_dvfs_ready    (i_dvfs_ready),
+      .o_apb_hold      (apb_hold),
+      .o_handoff_req   (handoff_req),
+      .o_deadline      (deadline_full),
+      .o_deadline_valid(deadline_valid),
+      .o_cancel        (cancel),
+      .i_handoff_ack   (ack_s),
+      .i_wake_pulse    (wake_pulse_r),
+      .i_slept         (slept_s),
+      .o_state         (pkg_state),
+      .o_residency     (residency),
+      .o_irq_sleep     (irq_sleep),
+      .o_irq_wake      (irq_wake),
+      .i_aon_reset     (i_aon_reset),
+      .i_dvfs_evt_valid(i_dvfs_evt_valid),
+      .i_dvfs_evt_code (i_dvfs_evt_code),
+      .o_dvfs_evt_ack  (dvfs_evt_ack),
+      .o_evt_valid     (evt_valid),
+      .o_evt_code      (evt_code),
+      .i_evt_ack       (i_evt_ack)
+  );
+
+  assign deadline = deadline_full[TB_W-1:0];
+
+  // ===========================================================================
+  // Control-domain observers
+  // ===========================================================================
+  logic all_asleep;
+  logic entry_terms;
+  logic terms_r;
+  logic wake_seen_r;
+  logic run_edge_r = 1'b0;
+  logic [3:0] power_edges_r = '0;
+
+  assign all_asleep  = (i_off & ~i_faulted) == '1;
+  assign entry_terms = i_en && i_now_valid && all_asleep && (i_sw_on == '0) && !wake_any;
+
+  // Entry terms held in every control cycle from PLL_OFF to the end of SCAN
+  always_ff @(posedge ctl_clk) begin
+    run_edge_r <= 1'b1;
+    if (power_edges_r != 4'd9) power_edges_r <= power_edges_r + 4'd1;
+    if (!rst_n || pkg_state == 4'd0) begin
+      terms_r <= 1'b1;
+    end else if (pkg_state <= 4'd4) begin
+      terms_r <= terms_r && entry_terms;
+    end
+    if (!rst_n || wake_pulse_r) begin
+      wake_seen_r <= 1'b0;
+    end else if (handoff_req && (wake_any || !all_asleep)) begin
+      wake_seen_r <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Reference-domain observers
+  // ===========================================================================
+  logic [1:0] pin_age_r = '0;
+  logic       clk_req_r = 1'b1;
+  logic       in_handoff_r = 1'b0;
+
+  // Sequence state at each reference edge, and the age of a wake at the pin
+  always_ff @(posedge i_ref_clk) begin
+    clk_req_r    <= clk_req;
+    in_handoff_r <= handoff_req && (pkg_state == 4'd5);
+    if (!i_wake_pin) begin
+      pin_age_r <= '0;
+    end else if (pin_age_r != 2'd3) begin
+      pin_age_r <= pin_age_r + 2'd1;
+    end
+  end
+
+  // ===========================================================================
+  // Assumptions
+  // ===========================================================================
+  // The control reset pin starts low with the always-on reset and is held
+  // until the control clock has reset every control flop. A wake pin
+  // stays high for three reference cycles and until the control domain has
+  // seen it.
+  always_comb begin
+    if (ref_init_r != '0 || power_edges_r != 4'd9) assume (!i_rst_n);
+    if (!i_wake_pin && pin_age_r != '0) assume (pin_age_r == 2'd3 && wake_any);
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+  always_comb begin
+    // Handoff requested only after an entry in which every domain stayed
+    // off and no wake was seen
+    if (CHECK_ENTRY && run_edge_r && rst_n && handoff_req) assert (terms_r);
+
+    // The control clock is stopped only while the control domain is in
+    // HANDOFF with its request high, as sampled at the deciding edge
+    if (CHECK_STOP && ref_rst_n && clk_req_r && !clk_req) assert (in_handoff_r);
+
+    // A wake seen by the control domain in the handoff is offered to the
+    // always-on part as cancel until the handoff ends
+    if (CHECK_ENTRY && run_edge_r && rst_n && wake_seen_r) assert (cancel);
+  end
+
+endmodule
