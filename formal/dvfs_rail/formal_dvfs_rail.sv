@@ -33,7 +33,6 @@ module pnc_formal_dvfs_rail
     input logic [N_RAIL_PLL-1:0] i_lock_next
 );
 
-
   typedef enum logic [1:0] {
     D_OFF   = 2'd0,
     D_WAIT  = 2'd1,
