@@ -24,7 +24,7 @@ in N_SAVE, a clean flush when ``o_flush_go``, ``i_flush_done`` and a zero
 dirty count are high together in N_FLUSH, and both records clear in RUN. A
 restore counts when ``o_restore_req`` and ``i_restore_ack`` are high together
 in X_RESTORE, and that record clears in X_RST. The properties are given in
-the table below. Each is checked in every cycle out of reset.
+the table below. Each is checked in every cycle after the first three.
 
 =============== ==================================================================
 Property        Statement
@@ -38,7 +38,7 @@ Switch-off      A segment enable falls only at the edge that ends the commit cyc
                 with isolation high for the two cycles before.
 Commit          The commit edge leads to N_SWOFF with every enable low. N_SWOFF
                 is entered only from N_RST and left only to OFF, FAULT or X_SEG,
-                the last two only with every used acknowledge low.
+                to OFF or X_SEG only with every used acknowledge low.
 Commit wake     A wake in the commit cycle leads to X_RST.
 Wake kept       A wake seen in N_SWOFF or FAULT is never dropped. OFF is never
                 entered with such a wake pending, and FAULT with a pending wake
@@ -54,10 +54,11 @@ Release         Isolation falls only from X_RESTORE or X_ISO with every segment
 =============== ==================================================================
 
 Both proofs (``domain_seq_l2`` and ``domain_seq_core``) are unbounded, by
-``abc pdr``. Each took under 30 seconds on a loaded machine. The same rules are checked in simulation by the concurrent
-assertions ``a_commit_ready``, ``a_commit_off``, ``a_commit_abort``,
-``a_no_abort_after_commit``, ``a_swoff_ends_unpowered``,
-``a_swoff_wake_kept``, ``a_off_without_wake`` and ``a_iso_release`` at the
+``abc pdr``. Each took under 30 seconds on a loaded machine. The same rules
+are checked in simulation by the concurrent assertions ``a_commit_ready``,
+``a_commit_off``, ``a_commit_abort``, ``a_no_abort_after_commit``,
+``a_swoff_ends_unpowered``, ``a_swoff_wake_kept``, ``a_off_without_wake``
+and ``a_iso_release`` at the
 end of ``pnc_domain_seq``, beside the assertions listed in its chapter.
 
 Rail engine proofs
@@ -109,8 +110,9 @@ Frequency first  A request that lowers the rail leaves every enabled PLL that ha
 
 Both proofs (``dvfs_rail_soc`` and ``dvfs_rail_cluster``) are unbounded, by
 k-induction in ``smtbmc`` with yices at depth 6. On a loaded machine the
-cluster proof took under 30 seconds and the SOC proof about 3 minutes. The harness also asserts helper invariants that make the properties
-inductive: the bookkeeping of the engine state, the pipeline need, the
+cluster proof took under 30 seconds and the SOC proof about 3 minutes. The
+harness also asserts helper invariants that make the properties inductive:
+the bookkeeping of the engine state, the pipeline need, the
 regulator position against the settled VID, and the recorded need against the
 clocked need. They are proved together with the properties. Values keep the
 package widths (8-bit VIDs, 12-bit words) and the tables have all eight
@@ -126,8 +128,8 @@ The proofs above assume that no regulator timeout expires while an
 acknowledge is crossing the synchronizer. Without that assumption the proof
 ``dvfs_rail_ack_race`` fails. It is a bounded search of depth 34 with the
 domains off, no package sleep, a regulator limit of 1 and no PLL limit, and
-it finds the race at step 27 in under a minute. The regulator acknowledges in the last cycle of
-a request that the engine ends by a timeout. The engine sees the
+it finds the race at step 27 in under a minute. The regulator acknowledges in
+the last cycle of a request that the engine ends by a timeout. The engine sees the
 acknowledge low in RAIL_REL, returns to IDLE and raises the next request, and
 the delayed acknowledge then arrives and is taken for the new request. The
 settled VID takes the new value while the rail is still at the old one, so a
@@ -176,8 +178,8 @@ pkg_seq_entry   Entry            ``o_handoff_req`` is high only after an entry i
                                  domain asleep, no DOM_ON bit and no wake.
 pkg_seq_entry   Cancel           A wake, or a domain not asleep, seen in a control
                                  cycle with the request high keeps ``o_cancel``
-                                 high from the next control cycle until the wake
-                                 pulse.
+                                 high from the next control cycle to the end of
+                                 the wake-pulse cycle.
 pkg_seq_stop    Stop             The control clock request falls only at a
                                  reference edge at which the sequence is in
                                  HANDOFF with its request high.
