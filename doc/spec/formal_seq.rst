@@ -58,8 +58,8 @@ Both proofs (``domain_seq_l2`` and ``domain_seq_core``) are unbounded, by
 are checked in simulation by the concurrent assertions ``a_commit_ready``,
 ``a_commit_off``, ``a_commit_abort``, ``a_no_abort_after_commit``,
 ``a_swoff_ends_unpowered``, ``a_swoff_wake_kept``, ``a_off_without_wake``
-and ``a_iso_release`` at the
-end of ``pnc_domain_seq``, beside the assertions listed in its chapter.
+and ``a_iso_release`` at the end of ``pnc_domain_seq``, beside the
+assertions listed in its chapter.
 
 Rail engine proofs
 ------------------
