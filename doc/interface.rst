@@ -255,6 +255,15 @@ The handshake is four-phase. ``o_rail_vid`` is set and is stable while
 settled, the request falls and the acknowledge falls. A new request is raised
 only after the acknowledge has been seen low.
 
+A request that is not acknowledged within the regulator timeout (TIMEOUT.RAIL)
+is dropped and logged as TO_RAIL. The regulator may still acknowledge it in
+the last cycle in which the request is high. After a timeout, the next
+request on that rail is therefore raised only once the synchronized
+acknowledge has been low for three consecutive control cycles. An acknowledge
+that rises at the pin while the request is high, or in the control cycle
+after it falls, is seen within that wait and is never taken for the next
+request.
+
 PLLs
 ----
 

@@ -179,6 +179,7 @@ req_vid     8       Requested VID (``o_rail_vid``)
 req         1       Regulator request (``o_rail_req``)
 sync        1       The regulator is known to hold vid
 known       1       A regulator handshake has completed since reset
+quiet       2       Consecutive acknowledge lows seen in RAIL_REL
 current     1       PLL served by the current step
 turn        1       PLL served first by the next step (SOC only)
 en          1       PLL enable (``o_pll_en``)
@@ -245,7 +246,9 @@ RAIL_REQ    1. ``i_rail_ack``          drop req, vid = req_vid, set sync
                                        and known, RAIL_REL
             2. timeout                 drop req, vid = safe VID, clear
                                        sync, log TO_RAIL, RAIL_REL
-RAIL_REL    1. ``i_rail_ack`` low      IDLE
+RAIL_REL    1. ``i_rail_ack`` low,     IDLE
+               and sync set or quiet
+               at 2
             2. timeout                 log TO_RAIL, IDLE
 PLL_ACK     1. lock low                PLL_LOCK
             2. timeout                 drop upd, set lost, log TO_PLL, IDLE
@@ -254,6 +257,18 @@ PLL_LOCK    1. lock high               drop upd, clear lost, IDLE
 EN_LOCK     1. lock high               IDLE
             2. timeout                 log TO_PLL, IDLE
 =========== ========================== =====================================
+
+The quiet register counts the cycles in RAIL_REL with the acknowledge low
+since the last one with it high, saturating at 2, and is cleared in every
+other state. With sync set, RAIL_REL ends in the first cycle with the
+acknowledge low. With sync clear, it ends only in the third consecutive cycle
+of RAIL_REL with the acknowledge low. That wait covers a regulator that
+acknowledges in the last cycle of a request that timed out. Its acknowledge
+takes up to three cycles to pass the regulator flop and the two synchronizer
+flops, so it is seen in RAIL_REL and never taken for the next request. The
+wait does not apply after a completed handshake, so the nominal latency is
+unchanged. A RAIL_REL timeout cannot fall inside the wait, because it needs
+at least 16 cycles in the state.
 
 A rail request is therefore raised only with the acknowledge low, and a PLL
 update only with the lock high. The enable rises only with the lock low, so a
@@ -295,9 +310,10 @@ saturates at 0xFFFF units, and the limit is read live. A completion in the
 cycle of the expiry wins.
 
 Every timeout ends its step, so no engine waits on a broken regulator or PLL
-without end. A regulator that never acknowledges a raise is asked again at
-once (sync is clear), with a TO_RAIL timeout at every attempt, and no PLL of
-the rail moves meanwhile. A regulator that holds its acknowledge high makes
+without end. A regulator that never acknowledges a raise is asked again
+when the quiet wait ends (sync is clear), so the request rises again four
+cycles after it fell. A TO_RAIL timeout is logged at every attempt, and no
+PLL of the rail moves meanwhile. A regulator that holds its acknowledge high makes
 the engine pass through RAIL_REL, with a TO_RAIL timeout every 16 x L + 2
 cycles, for as long as it wants to move the rail. While the rail is to be
 raised, no PLL of the rail moves, and while it is to be lowered, the PLL
@@ -498,6 +514,8 @@ are disabled while ``i_rst_n`` is low and in the first cycle after it.
 
 - The rail VID is stable while its request is high. The request rises only
   with the acknowledge low and falls only after the acknowledge or a timeout.
+  With sync clear, RAIL_REL ends on a low acknowledge only when the
+  acknowledge was also low in the two cycles before, both in RAIL_REL.
 - The PLL word is stable while its update is high. The update rises only
   when the PLL is enabled and locked, and falls only after the lock has
   fallen and risen again, or at a timeout. The enable rises only with the
