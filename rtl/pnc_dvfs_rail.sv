@@ -48,6 +48,10 @@ module pnc_dvfs_rail
 
   localparam int SEL_W = (N_RAIL_PLL > 1) ? $clog2(N_RAIL_PLL) : 1;
   localparam int TO_CYCLE_W = 4;
+  localparam int QUIET_W = 2;
+
+  // Third acknowledge low in a row, synchronizer depth plus one
+  localparam logic [QUIET_W-1:0] QUIET_LAST = QUIET_W'(2);
 
   typedef enum logic [2:0] {
     E_IDLE     = 3'd0,
@@ -92,6 +96,7 @@ module pnc_dvfs_rail
 
   logic       [TO_CYCLE_W-1:0]             to_cycle_r;
   logic       [ TIMEOUT_W-1:0]             to_count_r;
+  logic       [   QUIET_W-1:0]             quiet_r;
 
   // ===========================================================================
   // Rail decisions
@@ -181,6 +186,27 @@ module pnc_dvfs_rail
   end
 
   // ===========================================================================
+  // Acknowledge quiet count
+  // ===========================================================================
+  // After a regulator timeout (sync clear) the regulator may have raised its
+  // acknowledge in the last cycle of the request, and the synchronizer still
+  // hides it. RAIL_REL therefore ends only on the third consecutive low, so
+  // that late acknowledge is never taken for the next request.
+  logic rel_quiet;
+
+  assign rel_quiet = sync_r || (quiet_r == QUIET_LAST);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_r <= '0;
+    end else if (state_r != E_RAIL_REL || i_rail_ack) begin
+      quiet_r <= '0;
+    end else if (quiet_r != QUIET_LAST) begin
+      quiet_r <= quiet_r + QUIET_W'(1);
+    end
+  end
+
+  // ===========================================================================
   // Step rules
   // ===========================================================================
   always_comb begin
@@ -255,7 +281,7 @@ module pnc_dvfs_rail
       end
 
       E_RAIL_REL: begin
-        if (!i_rail_ack) begin
+        if (!i_rail_ack && rel_quiet) begin
           state_nxt = E_IDLE;
         end else if (expired) begin
           o_to_rail = 1'b1;
@@ -523,6 +549,18 @@ module pnc_dvfs_rail
       i_io_vid
   ) <= o_rail_vid)
   else $error("rail lowered below IO_VID with the I/O domain not off");
+
+  // After a timeout, RAIL_REL ends on a low acknowledge only once it has
+  // been low for three cycles in a row
+  a_rel_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !sva_live_r)
+    state_r == E_RAIL_REL && !sync_r && !i_rail_ack && !expired && state_nxt == E_IDLE |->
+    $past(
+      state_r == E_RAIL_REL && !i_rail_ack, 1
+  ) && $past(
+      state_r == E_RAIL_REL && !i_rail_ack, 2
+  ))
+  else $error("RAIL_REL left after a timeout before the acknowledge was quiet");
 
   a_safe_below_vid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vid_safe <= vid_r
