@@ -219,7 +219,8 @@ module tb_dvfs;
   // request that is still high. The acknowledge reaches the DUT through two
   // flops, as through the synchronizers. With rg_late set it also
   // acknowledges a request that fell before it settled, as a regulator
-  // cut off by a control reset may.
+  // cut off by a control reset may. rg_ack_on names one cycle in which a
+  // regulator with rg_noack set acknowledges a request that is high.
   localparam int RG_IDLE = 0;
   localparam int RG_SLEW = 1;
   localparam int RG_SETTLE = 2;
@@ -236,6 +237,7 @@ module tb_dvfs;
   logic              rg_noack   [N_RAIL];
   logic              rg_hold    [N_RAIL];
   logic              rg_late    [N_RAIL];
+  int                rg_ack_on  [N_RAIL];
   logic              rg_req_q   [N_RAIL];
   logic [N_RAIL-1:0] rg_ack_pin;
   logic [N_RAIL-1:0] rg_sync1;
@@ -255,6 +257,10 @@ module tb_dvfs;
         rg_tgt[r]   = int'(rail_vid[r]);
         rg_phase[r] = RG_SLEW;
         rg_cnt[r]   = 0;
+      end
+      if (rg_ack_on[r] == cycle && rail_req[r] && rg_phase[r] != RG_ACKED) begin
+        rg_ack_pin[r] <= 1'b1;
+        rg_phase[r] = RG_ACKED;
       end
       case (rg_phase[r])
         RG_SLEW: begin
@@ -525,32 +531,33 @@ module tb_dvfs;
 
   int   m_age;
   int   m_follow;
-  int   m_word1     [ N_PLL];
-  logic m_on1       [ N_PLL];
+  int   m_word1       [ N_PLL];
+  logic m_on1         [ N_PLL];
   logic m_ion1;
-  int   m_word2     [ N_PLL];
-  int   m_need2     [ N_PLL];
-  logic m_on2       [ N_PLL];
+  int   m_word2       [ N_PLL];
+  int   m_need2       [ N_PLL];
+  logic m_on2         [ N_PLL];
   logic m_ion2;
-  int   m_tgt       [N_RAIL];
+  int   m_tgt         [N_RAIL];
 
-  int   m_st        [N_RAIL];
-  int   m_k         [N_RAIL];
-  int   m_vid       [N_RAIL];
-  int   m_rvid      [N_RAIL];
-  logic m_req       [N_RAIL];
-  logic m_sync      [N_RAIL];
-  logic m_known     [N_RAIL];
-  int   m_cur       [N_RAIL];
-  int   m_turn      [N_RAIL];
-  logic m_en        [ N_PLL];
+  int   m_st          [N_RAIL];
+  int   m_k           [N_RAIL];
+  int   m_lows        [N_RAIL];
+  int   m_vid         [N_RAIL];
+  int   m_rvid        [N_RAIL];
+  logic m_req         [N_RAIL];
+  logic m_sync        [N_RAIL];
+  logic m_known       [N_RAIL];
+  int   m_cur         [N_RAIL];
+  int   m_turn        [N_RAIL];
+  logic m_en          [ N_PLL];
   logic m_sleep_tgt;
   logic m_sleep_tgt_d;
-  logic m_upd       [ N_PLL];
-  logic m_lost      [ N_PLL];
-  int   m_freq      [ N_PLL];
-  int   m_need      [ N_PLL];
-  logic m_ready     [ N_PLL];
+  logic m_upd         [ N_PLL];
+  logic m_lost        [ N_PLL];
+  int   m_freq        [ N_PLL];
+  int   m_need        [ N_PLL];
+  logic m_ready       [ N_PLL];
   logic m_io_ready;
   logic m_sleep_d;
   logic m_sleep_ready;
@@ -573,7 +580,7 @@ module tb_dvfs;
     m_sleep_tgt   = 1'b0;
     m_sleep_tgt_d = 1'b0;
     m_sleep_ready = 1'b0;
-    m_age = 0;
+    m_age         = 0;
     for (int p = 0; p < N_PLL; p++) begin
       m_word1[p] = 0;
       m_on1[p]   = 1'b0;
@@ -594,6 +601,7 @@ module tb_dvfs;
       m_tgt[r]   = 0;
       m_st[r]    = M_IDLE;
       m_k[r]     = 0;
+      m_lows[r]  = 0;
       m_vid[r]   = 0;
       m_rvid[r]  = 0;
       m_req[r]   = 1'b0;
@@ -802,7 +810,7 @@ module tb_dvfs;
           end
         end
         M_RAIL_REL: begin
-          if (!ack) begin
+          if (!ack && (m_sync[r] || m_lows[r] >= 2)) begin
             n_st[r] = M_IDLE;
           end else if (expire) begin
             any_to_rail = 1'b1;
@@ -874,6 +882,7 @@ module tb_dvfs;
     m_io_ready = m_known[TB_SOC] && (safe_vid(TB_SOC) >= int'(io_vid));
     for (int r = 0; r < N_RAIL; r++) begin
       m_k[r]     = (n_st[r] != m_st[r] || m_st[r] == M_IDLE) ? 0 : m_k[r] + 1;
+      m_lows[r]  = (m_st[r] == M_RAIL_REL && !rail_ack_s[r]) ? m_lows[r] + 1 : 0;
       m_st[r]    = n_st[r];
       m_vid[r]   = n_vid[r];
       m_rvid[r]  = n_rvid[r];
@@ -1194,6 +1203,7 @@ module tb_dvfs;
       rg_noack[r]  = 1'b0;
       rg_hold[r]   = 1'b0;
       rg_late[r]   = 1'b0;
+      rg_ack_on[r] = -1;
     end
     for (int p = 0; p < N_PLL; p++) begin
       pl_lockc[p]  = lockc;
@@ -1578,7 +1588,7 @@ module tb_dvfs;
     check_true("rail timeout: requests repeated", rq_n[2] >= 2);
     check("rail timeout: event at request + 33", rq_at[2][0] + 33, ev_at[0]);
     check("rail timeout: code", int'(EVT_TO_RAIL), ev_code[0]);
-    check("rail timeout: retry after the acknowledge low", rq_at[2][0] + 35, rq_at[2][1]);
+    check("rail timeout: retry after three acknowledge lows", rq_at[2][0] + 37, rq_at[2][1]);
     check("rail timeout: one event held", 1, ev_n);
     check("rail timeout: event still pending", 1, int'(evt_valid));
     check("rail timeout: domain not ready", 0, int'(dom_ready[8]));
@@ -1689,6 +1699,59 @@ module tb_dvfs;
     to_rail = 16'h1000;
     to_pll  = 16'h0800;
     wait_quiet("timeouts done", 3000);
+  endtask
+
+  // Acknowledge raised in the last cycle of a request that times out. It
+  // reaches the DUT two cycles into RAIL_REL and must not be taken for the
+  // retry, which asks for a higher VID.
+  task automatic test_ack_race();
+    int   t_req;
+    int   t_last;
+    int   vid_before;
+    logic held;
+    $display("test acknowledge race at a regulator timeout");
+    set_models(0, 4, 40);
+    to_rail = 16'd3;
+    clear_hist();
+    vid_before  = int'(rail_vid_now[2]);
+    rg_noack[2] = 1'b1;
+    want[8]     = 1'b1;
+    want[18]    = 1'b1;
+    for (int n = 0; n < 200 && rq_n[2] == 0; n++) step(1);
+    check("ack race: first request", 1, rq_n[2]);
+    t_req = rq_at[2][0];
+    t_last = t_req + 16 * 3;
+    rg_ack_on[2] = t_last;
+
+    // Raise the P-state so the retry asks for more than the first request
+    while (cycle < t_last - 12) step(1);
+    pstate_req[2] = 3'd6;
+
+    // Settled VID held and domain not ready until a real acknowledge
+    held = 1'b1;
+    while (cycle < t_last + 60) begin
+      step(1);
+      if (int'(rail_vid_now[2]) != vid_before || dom_ready[8]) held = 1'b0;
+    end
+    check("ack race: late acknowledge seen", 1, int'(ackh_at[2] == t_last + 3));
+    check_true("ack race: request retried", rq_n[2] >= 2);
+    check("ack race: retry four cycles after the acknowledge fell", ackl_first[2] + 4, rq_at[2][1]);
+    check("ack race: retry at the need of P-state 6", 'h60, rq_vid[2][1]);
+    check("ack race: settled VID kept without an acknowledge", 1, int'(held));
+
+    // Regulator answers again
+    rg_noack[2]  = 1'b0;
+    rg_ack_on[2] = -1;
+    wait_running("ack race recovered", (27'(1) << 8) | (27'(1) << 18), 4000);
+    wait_quiet("ack race recovered", 3000);
+    check("ack race: rail at the need of P-state 6", 'h60, int'(rail_vid_now[2]));
+    want[8]       = 1'b0;
+    want[18]      = 1'b0;
+    pstate_req[2] = 3'd4;
+    wait_off("cluster 2 off", cluster_mask(2), 4000);
+    wait_quiet("ack race done", 3000);
+    to_rail = 16'h1000;
+    set_models(2, 4, 40);
   endtask
 
   // Control reset in the middle of handshakes: an acknowledge left high by
@@ -1906,6 +1969,7 @@ module tb_dvfs;
     test_follow_lookup();
     test_floor_sleep();
     test_timeouts();
+    test_ack_race();
     test_reset_mid();
     // Icarus runs about a tenth of the random traffic to keep its run short
 `ifdef VERILATOR
