@@ -5,7 +5,7 @@ Design Review Results
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan added the
-cases S1 to S5, a later review of the sequencing added L1, and the capping step test added C1. The plan was
+cases S1 to S5, a later review of the sequencing added L1, the capping step test added C1, and the rail engine proof added F1. The plan was
 fixed as listed below, and the last column names the test or run that covers
 each finding. A test id is a testbench under
 ``dv/unit`` or a top-level test selected with ``+TEST`` in ``dv/top``.
@@ -183,3 +183,19 @@ fix and its covering test.
        term.
      - ``cap`` (PI step against the reference model), top
        ``cap_step_reset_limit``
+   * - F1
+     - A regulator acknowledged in the last cycle of a request that the rail
+       engine ended by a timeout. The engine saw the acknowledge still low
+       behind the synchronizer in RAIL_REL, raised the next request (0xfd)
+       and took the late acknowledge for it, so the settled VID ran ahead of
+       the rail (still at 0x2e) and a domain could be made ready below its
+       need.
+     - high
+     - After a regulator timeout (sync clear), RAIL_REL ends only in the third
+       consecutive cycle with the acknowledge low, which covers the
+       regulator flop and the two synchronizer flops. The wait does not
+       apply after a completed handshake, so the nominal latency is
+       unchanged.
+     - ``dvfs`` (acknowledge in the last cycle of a timed-out request, retry
+       at a higher VID), proof ``dvfs_rail_ack_race``, assertion
+       ``a_rel_quiet``

@@ -125,17 +125,25 @@ Acknowledge race
 ~~~~~~~~~~~~~~~~
 
 The proofs above assume that no regulator timeout expires while an
-acknowledge is crossing the synchronizer. Without that assumption the proof
-``dvfs_rail_ack_race`` fails. It is a bounded search of depth 34 with the
-domains off, no package sleep, a regulator limit of 1 and no PLL limit, and
-it finds the race at step 27 in under a minute. The regulator acknowledges in
-the last cycle of a request that the engine ends by a timeout. The engine sees the
-acknowledge low in RAIL_REL, returns to IDLE and raises the next request, and
-the delayed acknowledge then arrives and is taken for the new request. The
-settled VID takes the new value while the rail is still at the old one, so a
-domain can be declared ready below its need. The neighbour requirements allow
-this timing, so the race is a fault of the engine. It is listed in
-``dv/known_failures.txt``.
+acknowledge is crossing the synchronizer. The proof ``dvfs_rail_ack_race``
+drops that assumption, with the domains off, no package sleep, a regulator
+limit of 1 and no PLL limit. It checks the properties of the table above and
+one more, that a request rises only with the acknowledge low at the
+regulator and in both synchronizer flops.
+
+Run as a bounded search of depth 34 against the engine without the quiet
+wait, it found a fault at step 27. The regulator acknowledged in the last
+cycle of a request that the engine ended by a timeout. The engine saw the
+acknowledge still low in RAIL_REL, returned to IDLE and raised the next
+request (VID 0xfd), and the delayed acknowledge then arrived and was taken for
+it. The settled VID took the new value while the rail was still at the old one
+(0x2e), so a domain could be declared ready below its need. The neighbour
+requirements allow this timing, so the fault was in the engine. It is fixed by
+the quiet wait of RAIL_REL after a timeout (DVFS chapter, rail engine steps).
+
+With the fix the proof is unbounded, by ``abc pdr``. It took about 6 minutes
+on a loaded machine (load average about 30 on 8 cores). The concurrent
+assertion ``a_rel_quiet`` of ``pnc_dvfs_rail`` checks the wait in simulation.
 
 Package sleep handoff proofs
 ----------------------------
@@ -230,6 +238,7 @@ dvfs_rail_cluster  An update is eligible above the settled VID                  
 dvfs_rail_cluster  down_safe ignores the recorded needs                             not proved
 dvfs_rail_cluster  The safe VID is the settled VID also while lowering              not proved
 dvfs_rail_cluster  An update records only the new word's need                       not proved
+dvfs_rail_ack_race RAIL_REL ends on the first acknowledge low also after a timeout  failed
 pkg_seq_entry      A faulted domain counts as asleep                                failed
 pkg_seq_entry      A domain that leaves OFF in HANDOFF does not set cancel          failed    
 pkg_seq_stop       The always-on part sleeps without a request                      failed    

@@ -1,9 +1,8 @@
 [options]
-mode bmc
-depth 34
+mode prove
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -G N_RAIL_PLL=1 -G HAS_IO=0 -G ACK_RACE=1 --top pnc_formal_dvfs_rail pnc_pkg.sv pnc_dvfs_rail.sv formal_dvfs_rail.sv

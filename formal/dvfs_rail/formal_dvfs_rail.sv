@@ -341,8 +341,8 @@ module pnc_formal_dvfs_rail
     if (!i_ack_next && reg_ack_r) assume (!rail_req);
 
     // Without ACK_RACE, no regulator timeout expires while an acknowledge
-    // is still crossing the synchronizer. With it, the other inputs are
-    // fixed to shorten the search for the race.
+    // is still crossing the synchronizer. The ACK_RACE proof drops that
+    // assumption and fixes the other inputs to keep the proof small.
     if (!ACK_RACE) assume (!(to_rail && (i_ack_next || reg_ack_r || ack_s1_r)));
     if (ACK_RACE) begin
       assume (i_dom_next == '0 && i_other_on == '0 && i_io_next == '0 && !i_pkg_sleep);
@@ -399,6 +399,9 @@ module pnc_formal_dvfs_rail
 
       if (io_r == D_CLOCK) assert (volt_r >= io_vid_c && vid_safe >= io_vid_c);
       if (rail_req && !req_r1 && rail_vid < vid_r1 && io_on_r1) assert (io_vid_c <= rail_vid);
+
+      // A request rises only with no acknowledge on its way
+      if (rail_req && !req_r1) assert (!reg_ack_r && !ack_s1_r && !ack_r);
     end
   end
 
@@ -458,7 +461,6 @@ module pnc_formal_dvfs_rail
         assert (latched_r == rail_vid && volt_r >= vid_low);
         if (reg_ack_r || ack_s1_r || ack_r) assert (volt_r == latched_r);
       end
-      if (rail_req && !req_r1) assert (!reg_ack_r && !ack_s1_r && !ack_r);
       if (reg_ack_r) assert (volt_r == latched_r);
     end
   end
