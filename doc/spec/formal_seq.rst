@@ -132,15 +132,17 @@ one more, that a request rises only with the acknowledge low at the
 regulator and in both synchronizer flops.
 
 Run as a bounded search of depth 34 against the engine without the quiet
-wait, it found a fault at step 27. The regulator acknowledged in the last
-cycle of a request that the engine ended by a timeout. The engine saw the
-acknowledge still low in RAIL_REL, returned to IDLE and raised the next
-request (VID 0xfd), and the delayed acknowledge then arrived and was taken for
-it. The settled VID took the new value while the rail was still at the old one
-(0x2e), so a domain could be declared ready below its need. The neighbour
-requirements allow this timing, so the fault was in the engine. It is fixed by
-the quiet wait of RAIL_REL after a timeout (DVFS chapter, rail engine steps).
+wait, and before the added property, it found a fault at step 27. The
+regulator acknowledged in the last cycle of a request that the engine ended by
+a timeout. The engine saw the acknowledge still low in RAIL_REL, returned to
+IDLE and raised the next request (VID 0xfd), and the delayed acknowledge then
+arrived and was taken for it. The settled VID took the new value while the
+rail was still at the old one (0x2e), so a domain could be declared ready
+below its need. The neighbour requirements allow this timing, so the fault was
+in the engine. It is fixed by the quiet wait of RAIL_REL after a timeout
+(DVFS chapter, rail engine steps).
 
+Against that engine the proof now fails at step 26, on the added property.
 With the fix the proof is unbounded, by ``abc pdr``. It took about 6 minutes
 on a loaded machine (load average about 30 on 8 cores). The concurrent
 assertion ``a_rel_quiet`` of ``pnc_dvfs_rail`` checks the wait in simulation.
