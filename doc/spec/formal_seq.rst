@@ -197,7 +197,8 @@ pkg_seq_stop    Stop             The control clock request falls only at a
 
 Both proofs are unbounded, by ``abc pdr``. On a loaded machine (load average
 about 30 on 8 cores) ``pkg_seq_entry`` took about 15 seconds and
-``pkg_seq_stop`` about 9 minutes.
+``pkg_seq_stop`` about 9 minutes. At a load average near 40, ``pkg_seq_stop``
+took 16 minutes alone and exceeded the 600-second limit of ``make formal``.
 
 The wake side of the always-on part is proved alone on the reference clock
 (``aon_wake``), because the same rule proved through the crossing did not
