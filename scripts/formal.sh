@@ -6,16 +6,21 @@
 # Proofs run in parallel, up to FORMAL_JOBS (default nproc) at once, each
 # from its own folder and under a limit of FORMAL_TIMEOUT seconds. Only a
 # PASS from sby counts; a failure, error, missing status or time-out fails
-# the target.
+# the target. The limit allows for the slowest proof, pkg_seq_stop, which
+# took 16 minutes alone on a heavily loaded machine.
 set -u
 out=$1
 jobs=${FORMAL_JOBS:-$(nproc)}
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-1200}
 export TMPDIR=/tmp
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-proofs=$(ls formal/*/*.sby 2>/dev/null)
+# The longest proofs start first, so that they do not finish alone at the end
+slow_first="pkg_seq_stop dvfs_rail_ack_race rush_arb_budget datapath dvfs_rail_soc"
+all=$(ls formal/*/*.sby 2>/dev/null)
+proofs=$(for name in $slow_first; do echo "$all" | grep "/$name.sby$"; done
+  echo "$all" | grep -vE "/($(echo $slow_first | tr ' ' '|')).sby$")
 [ -n "$proofs" ] || { echo "formal: no proofs found"; echo "formal: 0 passed, 1 failed"; exit 1; }
 
 run_one() {
