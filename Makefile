@@ -34,7 +34,7 @@ lint:
 test:
 	@scripts/run_tests.sh $(BUILD)/test
 
-# Top-level tests too long for CI, in both simulators
+# Top-level tests too long for CI, each in the simulators its line names
 long:
 	@SIM_COVERAGE=0 scripts/run_tests.sh $(BUILD)/long dv/top/tests_long.list
 

@@ -127,7 +127,9 @@ Test runs
 =========
 
 ``make test`` runs every unit testbench and every test of
-``dv/top/tests.list``, each in both simulators. A run passes only when the
+``dv/top/tests.list``, each in both simulators, except that the tests marked
+``verilator`` there run in Verilator alone. Their Icarus runs are in
+``dv/top/tests_long.list`` and run in ``make long``. A run passes only when the
 simulator exits normally and its last result line reports no failure. The
 Verilator runs start every variable at a random value, and the Icarus runs
 start them at X.
@@ -141,8 +143,9 @@ wall and processor seconds of every job are written to
 ``build/test/times.txt``.
 
 Several top-level tests run a shorter form in Icarus to keep the suite
-short. The reductions are listed below, and ``dv/top/tests.list`` repeats
-them beside the tests.
+short. The reductions are listed below, and ``dv/top/tests.list`` and
+``dv/top/tests_long.list`` repeat them beside the tests. The Icarus runs of
+every test in the table are in ``make long``, with the rounds given here.
 
 .. list-table::
    :header-rows: 1
@@ -174,7 +177,7 @@ them beside the tests.
      - 10 rounds
    * - ``rand_pred1``, ``rand_pred2``
      - 40 rounds
-     - 2 rounds
+     - 4 rounds
 
 A test named in ``dv/known_failures.txt`` with its reason still runs in
 ``make test``. Its failure is reported and does not fail the suite, and a

@@ -4,8 +4,9 @@
 # =============================================================================
 # usage: run_tests.sh BUILD_DIR [TEST_LIST]
 # With TEST_LIST only the top-level tests it names run, and no unit tests.
-# TEST_SIMS picks the simulators (default both). Tests named in
-# dv/known_failures.txt still run; their failure is reported but does not
+# A test in a list runs in both simulators, or only in the one named after
+# it on its line. TEST_SIMS picks the simulators (default both). Tests named
+# in dv/known_failures.txt still run; their failure is reported but does not
 # fail the suite, and a listed test that passes is reported too. Verilator
 # builds carry coverage unless SIM_COVERAGE=0, so make coverage can merge
 # the data of this run. Each job's wall and CPU seconds go to
@@ -32,9 +33,20 @@ cap_step_reset_limit cap_relock_traffic est_energy dvfs_interleave lat_decision_
 for f in $(cat rtl/pnc.f); do
   grep -qx "$f" dv/top/files.f || { echo "dv/top/files.f lacks $f"; exit 1; }
 done
-top_tests=$(grep -v '^\s*#' "$list" 2>/dev/null | grep -v '^\s*$')
+entries=$(grep -v '^\s*#' "$list" 2>/dev/null | grep -v '^\s*$')
+bad_entry=$(echo "$entries" | awk 'NF > 2 || (NF == 2 && $2 != "icarus" && $2 != "verilator")')
+[ -z "$bad_entry" ] || { echo "$list: not a test and simulator: $bad_entry"; exit 1; }
+top_tests=$(echo "$entries" | awk '{ print $1 }')
 top_ordered=$(for t in $slow_first; do echo "$top_tests" | grep -x "$t"; done
   echo "$top_tests" | grep -vxF -f <(printf '%s\n' $slow_first))
+
+# Tests of the list that run in one simulator, in the order above
+sim_tests() {
+  local t
+  for t in $top_ordered; do
+    echo "$entries" | awk -v t="$t" -v s="$1" '$1 == t && (NF == 1 || $2 == s) { print $1 }'
+  done
+}
 
 # Jobs that can start at once: unit tests, Verilator builds first, and the
 # Icarus top-level tests
@@ -48,7 +60,7 @@ for sim in $sims; do
   done
 done
 if [[ " $sims " == *" icarus "* ]]; then
-  for t in $top_ordered; do
+  for t in $(sim_tests icarus); do
     ready+=("top/$t icarus dv/top/files.f tb_top $out/top-icarus +TEST=$t")
   done
 fi
@@ -56,7 +68,7 @@ fi
 # Jobs that wait for the Verilator build of tb_top
 after_build=()
 if [[ " $sims " == *" verilator "* ]]; then
-  for t in $top_ordered; do
+  for t in $(sim_tests verilator); do
     after_build+=("top/$t verilator dv/top/files.f tb_top $out/top-verilator +TEST=$t")
   done
 fi
@@ -79,13 +91,14 @@ build_top() {
 }
 
 touch "$out/top-verilator.done"
-if [ -n "$top_tests" ]; then
-  for sim in $sims; do
-    [ "$sim" = verilator ] && rm "$out/top-verilator.done"
-    TIMEFORMAT="build/tb_top $sim %R %U %S"
-    { time build_top "$sim"; } 2>"$out/jobs/build-$sim.time" &
-  done
-  [[ " $sims " == *" icarus "* ]] && while [ ! -f "$out/top-icarus.done" ]; do sleep 1; done
+for sim in $sims; do
+  [ -n "$(sim_tests "$sim")" ] || continue
+  [ "$sim" = verilator ] && rm "$out/top-verilator.done"
+  TIMEFORMAT="build/tb_top $sim %R %U %S"
+  { time build_top "$sim"; } 2>"$out/jobs/build-$sim.time" &
+done
+if [[ " $sims " == *" icarus "* ]] && [ -n "$(sim_tests icarus)" ]; then
+  while [ ! -f "$out/top-icarus.done" ]; do sleep 1; done
 fi
 
 # -----------------------------------------------------------------------------
