@@ -25,8 +25,9 @@ Target      CI   What it runs
 ==========  ===  ==============================================================
 lint        yes  Verilator ``-Wall`` and slang on ``rtl/pnc.f``, Verible format
                  check
-test        yes  Every unit testbench and every test of ``dv/top/tests.list``,
-                 each in Icarus and in Verilator, with the Verilator builds
+test        yes  Every unit testbench in both simulators, and every test of
+                 ``dv/top/tests.list`` in Verilator and, unless it is marked
+                 ``verilator`` there, in Icarus, with the Verilator builds
                  instrumented for coverage
 elab        yes  Yosys reads the whole design and finds no latch, loop,
                  undriven or multiply driven net
@@ -35,7 +36,8 @@ coverage    yes  Line and branch coverage of the RTL and the cover points
 formal      yes  The SymbiYosys proofs of ``scripts/formal.sh``
 mutants     yes  The one-line faults of ``dv/mutants/table.tsv`` against their
                  tests
-long        no   The tests of ``dv/top/tests_long.list`` in both simulators
+long        no   The tests of ``dv/top/tests_long.list``, each in both
+                 simulators or in the one named on its line
 soak        no   More seeds of the random top-level test in Verilator
 quality     no   Idle-trace replay against the energy oracle
 ==========  ===  ==============================================================
@@ -51,7 +53,7 @@ failing the target.
 Tests outside CI
 ----------------
 
-Three kinds of run are kept out of CI because of their length, and each still
+Four kinds of run are kept out of CI because of their length, and each still
 runs in its own make target. ``make long`` runs ``cap_step`` (settling and
 overshoot of four limit steps) and ``cap_relock_traffic`` in both simulators,
 each of which takes over 8 minutes in Verilator. ``cap_step_reset_limit``
@@ -59,12 +61,27 @@ stays in ``make test`` and runs the same loop from the reset limit.
 ``make soak`` runs more seeds of the random test, and ``make quality`` replays
 the idle traces.
 
+``make long`` also holds the Icarus runs of 14 top-level tests whose Verilator
+runs stay in ``make test``. They are the offset sweeps ``pkg_wake_race`` and
+``pkg_apb_stop``, the long estimation and capping runs ``est_energy``,
+``cap_step_reset_limit``, ``lat_decision_est`` and ``dvfs_interleave``, and
+the random seeds ``rand_s1`` to ``rand_s4``, ``rand_soak112``,
+``rand_soak115``, ``rand_pred1`` and ``rand_pred2``. Each is marked
+``verilator`` in ``dv/top/tests.list`` and ``icarus`` in
+``dv/top/tests_long.list``, and runs the same rounds in Icarus as it did in
+``make test``. These runs took about 4,000 of the 5,500 CPU seconds estimated
+for the Icarus top-level tests, so ``make test`` keeps every test in
+Verilator, where coverage is measured, and the short tests in Icarus, where
+the design starts from X. Every test of ``dv/top/tests.list`` thus still
+runs in both simulators, in ``make test`` or in ``make long``.
+
 Icarus reductions
 -----------------
 
 Some top-level tests run fewer rounds, windows or offsets in Icarus than in
-Verilator, and ``dv/top/tests.list`` gives each reduction beside the test.
-The checks of every round that runs are the same in both simulators.
+Verilator, and ``dv/top/tests.list`` or ``dv/top/tests_long.list`` gives each
+reduction beside the test. The checks of every round that runs are the same
+in both simulators.
 
 Mutants
 -------
@@ -399,16 +416,45 @@ The other Icarus top-level tests were not measured to the end.
 ``est_energy`` had each used more than 150 CPU seconds when the measuring
 run was stopped. The estimate below takes them at 400 CPU seconds each,
 ``dvfs_interleave`` and ``lat_decision_est`` at 300, the two soak seeds at
-110 and the other 51 tests at 30, which gives about 5,500 CPU seconds for the
-Icarus top-level tests. The Verilator unit testbenches are taken at 1,500
-CPU seconds with coverage, 30 % above their figure without it.
+110 and every other test at 30. The Verilator unit testbenches are taken at
+1,500 CPU seconds with coverage, 30 % above their figure without it.
+``make lint`` and ``make elab`` were timed alone on the same machine at 13
+CPU seconds each.
 
-From these figures ``make test`` needs about 11,300 CPU seconds, of which
-the Icarus top-level tests are about half. That gives about 25 minutes of
-wall time on 8 cores and about 95 minutes on 2 cores with both cores busy
-throughout, and ``make mutants`` adds about 30 minutes on 2 cores (about
-3,500 CPU seconds, from the Icarus unit test times of each row's test and
-the rows that need Verilator). On 2 cores ``.ci/run`` is therefore estimated
-at over 2 hours, beyond its limit, and on 8 cores at about 40 minutes. No run
-under ``taskset -c 0,1`` was made, because the machine was never quiet
-enough.
+CI estimate
+-----------
+
+Before the Icarus runs of 14 tests moved to ``make long``, ``make test`` was
+estimated at about 11,300 CPU seconds, of which 5,500 were the Icarus
+top-level tests and about 4,000 the 14 tests that moved. The estimate of each
+CI target after the move, built from the figures above, is given in the
+table below. Nothing in it comes from a complete run of ``.ci/run``.
+
+==========================================  =========  =====================
+Part                                        CPU s      Source
+==========================================  =========  =====================
+``make lint``                                      13  measured
+Unit testbenches, Icarus                          787  measured
+Unit testbenches, Verilator with coverage       1,500  estimated
+``tb_top`` builds                               1,940  measured
+67 top-level tests, Verilator                   1,528  measured
+53 top-level tests, Icarus                      1,600  estimated, 30 each
+``make elab``                                      13  measured
+``make coverage`` merge                           100  estimated
+``make formal``                                 1,200  estimated
+``make mutants``                                3,500  estimated
+Total                                          12,200
+==========================================  =========  =====================
+
+On 8 cores that is about 25 minutes of processor time per core. The
+Verilator build of ``tb_top`` cannot start its C++ compile before Verilator
+has written the model, and the last job of each target runs alone, so about
+30 minutes are expected. On 2 cores the same work takes about 100 minutes
+with both cores busy throughout, which is inside the 120-minute limit of CI
+but above the 80 minutes aimed at. The largest remaining parts are
+``make mutants`` (each row runs its whole unit test, about 250 CPU seconds in
+Icarus for ``unit/dep``), the Verilator build of ``tb_top`` and the Icarus unit
+testbenches. The CPU figures were taken at a load average of 20 to 40 and are
+likely to be higher than those of a quiet 2-core machine, by an amount that
+was not measured. No run under ``taskset -c 0,1`` was made, because the
+machine was never quiet enough.
