@@ -333,6 +333,18 @@ The points below are listed with their reasons as ``cover/LABEL`` in
 ``cp_log_to_rail`` and ``cp_log_cap_sat`` are listed from the reach of the
 tests, because the run above counted the event codes as one group.
 
+The reset points were checked against the tests. ``reset_ctl_handshake``
+asserts the control reset while domain handshakes (restore, save, switch-on
+and quiesce) are in flight and no rail or PLL request is high. The
+always-on reset is asserted only at power-on and in ``reset_aon``, where the
+package is awake and the cores run or are clock gated. The points themselves
+read only the reset pins and the pin outputs of the block, which still show
+their values from before the reset in the cycle in which the reset pin is
+first seen low, because the block takes both resets through synchronizers
+at a clock edge. The
+missed reset points are therefore not reached by any test, rather than
+wrongly written.
+
 The missed points and their reasons are listed in the table below.
 
 .. list-table::
