@@ -433,6 +433,19 @@ run was stopped. The estimate below takes them at 400 CPU seconds each,
 ``make lint`` and ``make elab`` were timed alone on the same machine at 13
 CPU seconds each.
 
+A later ``make test`` with the Icarus runs moved (section `CI estimate`_),
+niced at a load average of 30 to 38, measured the Verilator build of
+``tb_top`` with coverage and 8 C++ jobs at 2,235 CPU seconds (1,991 s wall)
+and 15 of the 17 Verilator unit testbenches with coverage at 1,192 CPU
+seconds, and 66 of the 67 Verilator top-level tests at 1,257 CPU seconds,
+all of which passed. It was stopped before ``cap_step_reset_limit`` in
+Verilator and most Icarus jobs had ended, because it would not have ended in
+the time available, so no wall or CPU time of a whole ``make test`` is
+given, and ``make coverage`` was not run on it. Merged by hand with
+``verilator_coverage``, the cover-point data of those 66 runs hit every
+point except the known misses and ``cp_log_sensor_stale``, which no run
+hit. ``cp_trip_pkg_entry`` was hit.
+
 CI estimate
 -----------
 
