@@ -323,7 +323,8 @@ Cover point                             Hits  Status
 ``cp_trip_pkg_entry`` was counted in that build only from the first PLL
 disable. ``pkg_trip_entry`` raises its one trip during the dwell, before
 that, so the point now counts from the first cycle with every domain off and
-PKG_CTRL.EN set, and the changed point has not been run.
+PKG_CTRL.EN set. The changed point was hit in the partial ``make test`` run
+given in section `Run time`_.
 
 Known misses
 ------------
