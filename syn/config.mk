@@ -1,10 +1,16 @@
 # =============================================================================
-# config.mk : OpenROAD flow configuration for pnc_top on ASAP7
+# config.mk : OpenROAD flow configuration for pnc_top and its units
 # =============================================================================
 
+# -----------------------------------------------------------------------------
+# Design and unit
+# -----------------------------------------------------------------------------
+# UNIT names one module instantiated in pnc_top, laid out alone with its
+# submodules. Without it the whole block is built.
+UNIT                      ?=
 export PLATFORM            = asap7
-export DESIGN_NAME         = pnc_top
-export DESIGN_NICKNAME     = pnc_top
+export DESIGN_NAME         = $(if $(UNIT),$(UNIT),pnc_top)
+export DESIGN_NICKNAME     = $(DESIGN_NAME)
 
 export SYN_ROOT           := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 export REPO_ROOT          := $(abspath $(SYN_ROOT)/..)
@@ -12,11 +18,21 @@ export VERILOG_FILES       = $(addprefix $(REPO_ROOT)/,$(shell cat $(REPO_ROOT)/
 export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl
 export SDC_FILE            = $(SYN_ROOT)/constraint.sdc
 
+# The sequencer is built for an L2 domain (cluster 0), the kind with the most
+# logic, with the parameter pnc_top gives that instance.
+ifeq ($(UNIT),pnc_domain_seq)
+export VERILOG_TOP_PARAMS  = DOM 16
+endif
+
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export VERILOG_DEFINES     = -D SYNTHESIS -D PNC_MACROS
 
-# RAM macros used by the wrappers when PNC_MACROS is defined
+# -----------------------------------------------------------------------------
+# RAM macros
+# -----------------------------------------------------------------------------
+# Used by the wrappers when PNC_MACROS is defined. Units without a RAM simply
+# do not instantiate them.
 MACROS                     = fakeram_512x8 fakeram7_256x32 fakeregfile_32x46 fakeregfile_128x64
 export ADDITIONAL_LEFS     = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS     = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
@@ -24,11 +40,17 @@ export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 export ADDER_MAP_FILE      :=
 
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
 export CORE_UTILIZATION    = 45
 export PLACE_DENSITY       = 0.55
 export PDN_TCL             = $(SYN_ROOT)/pdn.tcl

@@ -51,4 +51,31 @@ foreach corner $::env(CORNERS) {
   report_checks -scenes $corner -path_delay max -group_path_count 10 -format summary
   report_checks -scenes $corner -path_delay min -group_path_count 10 -format summary
 }
+
+# -----------------------------------------------------------------------------
+# Cells
+# -----------------------------------------------------------------------------
+# Fillers, tap cells and decaps are left out of the count and the area.
+set cells 0
+set macros 0
+set area 0.0
+set block [ord::get_db_block]
+set dbu [$block getDefUnits]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_WELLTAP CORE_SPACER}} {
+    continue
+  }
+  if {[string match "*DECAP*" [$master getName]] || [string match "TAPCELL*" [$master getName]]} {
+    continue
+  }
+  if {[$master isBlock]} {
+    incr macros
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+puts "cells $cells"
+puts "macros $macros"
+puts "cell area [format %.1f $area]"
 report_design_area
