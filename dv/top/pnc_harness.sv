@@ -338,6 +338,11 @@ module pnc_harness
 
   task preset_time_base(input logic [TICK_W-1:0] value);
     preset_gray = value ^ (value >> 1);
+`ifdef GLS
+    // The netlist has no Gray count to force, so a test that needs one fails
+    $display("FAIL preset_time_base: no time base to force in the netlist");
+    $finish;
+`else
 `ifdef VERILATOR
     $assertoff(0, u_dut.u_rst_clk);
 `endif
@@ -350,6 +355,7 @@ module pnc_harness
     repeat (4) @(posedge i_ref_clk);
 `ifdef VERILATOR
     $asserton(0, u_dut.u_rst_clk);
+`endif
 `endif
   endtask
 

@@ -283,6 +283,8 @@ module tb_top;
 
   initial if (!$value$plusargs("SEQ_TRACE=%d", seq_trace)) seq_trace = -1;
 
+  // The trace reads signals inside the design, which the netlist lacks.
+`ifndef GLS
   always @(posedge i_clk) begin
     int cluster;
     #1;
@@ -303,6 +305,7 @@ module tb_top;
       seq_trace_sig_q = seq_trace_sig;
     end
   end
+`endif
 
   // ===========================================================================
   // SoC clock controller
@@ -942,12 +945,18 @@ module tb_top;
   `include "tests_reset.svh"
   `include "tests_cluster.svh"
   `include "tests_latency.svh"
+  // These test files read signals inside the design, so the netlist run
+  // leaves them and their tests out.
+`ifndef GLS
   `include "tests_modes.svh"
   `include "tests_cap.svh"
   `include "tests_est.svh"
+`endif
   `include "tests_dvfs.svh"
   `include "tests_random.svh"
+`ifndef GLS
   `include "tests_cov.svh"
+`endif
 
   // ===========================================================================
   // Test dispatch
@@ -1002,6 +1011,7 @@ module tb_top;
   `PNC_TEST("lat_clkgate", t_lat_clkgate())
   `PNC_TEST("lat_exit", t_lat_exit())
   `PNC_TEST("lat_decision", t_lat_decision())
+`ifndef GLS
   `PNC_TEST("modes_all", t_modes_all())
   `PNC_TEST("policy_change", t_policy_change())
   `PNC_TEST("commit_burst", t_commit_burst())
@@ -1013,6 +1023,7 @@ module tb_top;
   `PNC_TEST("therm_hyst", t_therm_hyst())
   `PNC_TEST("throttle_lat", t_throttle_lat())
   `PNC_TEST("lat_decision_est", t_lat_decision_est())
+`endif
   `PNC_TEST("dvfs_flush_cl_up", t_dvfs_flush(1'b0, 1'b1))
   `PNC_TEST("dvfs_flush_cl_down", t_dvfs_flush(1'b0, 1'b0))
   `PNC_TEST("dvfs_flush_unc_up", t_dvfs_flush(1'b1, 1'b1))
@@ -1023,6 +1034,7 @@ module tb_top;
   `PNC_TEST("lat_exit_floor", t_lat_exit_floor())
   `PNC_TEST("lat_dvfs_hs", t_lat_dvfs_hs())
   `PNC_TEST("fault_child_parent", t_fault_child_parent())
+`ifndef GLS
   `PNC_TEST("cov_storm_saturate", t_cov_storm_saturate())
   `PNC_TEST("cov_regs_status", t_cov_regs_status())
   `PNC_TEST("cov_pll_timeout", t_cov_pll_timeout())
@@ -1030,6 +1042,7 @@ module tb_top;
   `PNC_TEST("cov_flush_timeout", t_cov_flush_timeout())
   `PNC_TEST("cov_restore_timeout", t_cov_restore_timeout())
   `PNC_TEST("cov_unwind_quiesce_timeout", t_cov_unwind_quiesce_timeout())
+`endif
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))
   `PNC_TEST("rand_s2", t_random(2))
