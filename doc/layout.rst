@@ -1,0 +1,161 @@
+=====================================
+Panacade-PMU Layout Results
+=====================================
+
+.. sectnum::
+
+Panacade-PMU is laid out in ASAP7 with the stock OpenROAD flow, driven by one
+flow configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``).
+The whole block holds more than 100,000 cells after synthesis, and a routed
+ASAP7 block of about 60,000 cells already needs 18 GB, so the block cannot be
+routed in the memory of one build machine. It is therefore synthesized and
+placed whole, and routed unit by unit: every module instantiated in
+``pnc_top`` is laid out alone with its submodules, from the same
+configuration and the same SDC.
+
+Constraints
+===========
+
+Clocks
+------
+
+The block has two clocks, given below. The reference clock exists only in
+``pnc_top`` and in ``pnc_rst_clk``, which holds the always-on part, so the SDC
+creates it only where its port is found.
+
+==========  ============  ==========  ==========================================
+Clock       Port          Period      Domain
+==========  ============  ==========  ==========================================
+clk         i_clk         2083 ps     Control logic, 480 MHz
+ref_clk     i_ref_clk     41667 ps    Always-on time base and package sleep, 24 MHz
+==========  ============  ==========  ==========================================
+
+The two clocks meet only through two-flop synchronizers and the Gray-coded
+time base, so they are declared asynchronous to each other. This is the only
+timing exception.
+
+Port delays
+-----------
+
+Every port of the block, and of each unit, faces logic on the same clock
+tree. The SDC therefore takes each port delay from the clock pin of one of
+the block's own flops (``-reference_pin``). Once clocks are propagated that
+pin carries the tree's insertion delay, so a neighbour flop launches and
+captures with the same insertion as the flops inside. Before clock-tree
+synthesis the pin sees the ideal edge, like the port. The delays are listed
+below. Ports of the reference clock domain (``i_ref_rst_n``, ``i_clk_ready``
+and ``o_clk_req``) take the same rule against ``ref_clk``.
+
+============  ========  ================================================
+Delay         Value     Models
+============  ========  ================================================
+Input, max    20 %      Logic outside the block, 417 ps at 480 MHz
+Input, min    30 ps     Clock-to-output of the fastest ASAP7 flop (32 ps)
+Output, max   20 %      Logic outside the block, 417 ps at 480 MHz
+Output, min   -15 ps    Hold time of the neighbour flop (about 11 ps)
+============  ========  ================================================
+
+Without the reference pin the ports would be timed against an ideal clock
+while the flops inside see their insertion delay, and hold repair would then
+add a delay chain to every input.
+
+Note that the skew between the reference flop and the flop at the far end of
+a port path is not budgeted separately. It is of the order of the clock-tree
+skew inside a unit.
+
+Routed units
+============
+
+Each unit is routed by ``make pnr UNIT=<unit>``, and ``make pnr`` routes every
+unit in turn. A run is timed with propagated clocks and the parasitics
+extracted from its routed layout, at the slow (WC) and fast (BC) corners. It
+passes only if every net is routed, the router reports no DRC violation and
+no setup or hold slack is negative at either corner. The sequencer is built
+for the cluster 0 L2 domain (``DOM`` = 16), the kind with the most logic.
+The results are given below. Cells and area leave out fillers and tap cells.
+Slacks are in ps and the route memory is the peak resident size of the
+detailed route step.
+
+================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ======
+Unit              Cells    Macros  Area     Setup WC   Hold WC   Setup BC   Hold BC   DRC   Route MB   Result
+================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ======
+pnc_rst_clk       5,168    0       704      537.0      25.3      1278.7     24.0      0     2,710      pass
+pnc_domain_seq    863      0       101      568.0      59.5      938.4      42.8      0     1,556      pass
+pnc_dep           2,361    0       247      145.6      15.0      831.5      15.0      0     1,898      pass
+================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ======
+
+Whole block
+===========
+
+Synthesis
+---------
+
+``make synth`` synthesizes the whole block flat. Its figures are given below.
+
+==========================  ================================================
+Figure                      Value
+==========================  ================================================
+Cells                       103,324, of which 12,960 flops and 12 RAM macros
+Area                        15,873 um^2, of which 4,724 um^2 in flops
+==========================  ================================================
+
+The cells of each unit, from ``make synth-hier``, are given below. That run
+keeps every module boundary, which stops some optimization across them.
+
+=====================  ========  ===========
+Unit                   Cells     Area (um^2)
+=====================  ========  ===========
+pnc_rst_clk            4,071     621
+pnc_regs               19,155    3,381
+pnc_idle_mon           11,114    2,003
+pnc_predict            10,930    1,994
+pnc_breakeven          6,457     859
+pnc_domain_seq (27)    19,922    2,443
+pnc_dep                1,846     215
+pnc_dvfs               9,532     1,155
+pnc_sensor             4,873     636
+pnc_power_est          10,514    1,949
+pnc_cap                12,091    1,536
+pnc_pkg_seq            2,490     274
+Top level              2,190     270
+Whole block            115,185   17,335
+=====================  ========  ===========
+
+The flow dissolves the smallest module boundaries, so the four flush
+interfaces, the local logic of ``pnc_dep`` and the glue of ``pnc_power_est``
+are counted in the top level. The ``pnc_dep`` row holds its rush arbiter
+alone, and the ``pnc_power_est`` row its counter and energy parts.
+
+Placement
+---------
+
+.. placement
+
+Gate-level simulation
+=====================
+
+``make gls`` simulates the netlist of ``make synth`` in Icarus with the
+platform's typical-corner cell models and the project's RAM macro models.
+It runs two tests, listed below.
+
+=================  ==============================================================
+Test               Checks
+=================  ==============================================================
+``tb_gls_reset``   Every flop and RAM word starts at X. With the inputs held
+                   known, every control output is 0 or 1 at each control clock
+                   edge from 32 cycles into the reset until 2000 cycles after it
+``core_e2e``       The top-level test of one core gating and waking, through the
+                   bench's models and reference model, on the netlist
+=================  ==============================================================
+
+The outputs checked by ``tb_gls_reset`` are the domain clock enables,
+isolation, resets, switch segment enables, save and restore requests, the
+core quiesce requests, the L2 flush requests and aborts, the rail requests
+and VIDs, the PLL enables, updates and frequency words, the interrupt, the
+APB ready and error, the thermal trip, the cluster throttles and the clock
+request. APB read data is left out because it is only defined with
+``o_pready`` on a read.
+
+The top-level bench reads a few signals inside the design in some of its
+tests. The netlist build (``GLS`` defined) leaves those tests out, together
+with the step trace, and keeps every pin check and checker.
