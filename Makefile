@@ -153,10 +153,12 @@ GLS_TESTS ?= core_e2e
 gls:
 	test -f $(ORFS_OUT)/1_2_yosys.v || { echo "gls: no netlist, run make synth first"; exit 1; }
 	mkdir -p $(GLS_DIR)
+	{ echo "+define+GLS"; grep '_pkg\.sv$$' $(RTL_F); grep -v '^rtl/' dv/top/files.f; \
+	  echo dv/gls/tb_gls_reset.sv; } >$(GLS_DIR)/bench.f
 	printf '%s\n' $(GLS_CELLS) $(wildcard dv/models/*.sv) $(ORFS_OUT)/1_2_yosys.v >$(GLS_DIR)/netlist.f
-	scripts/sim.sh icarus "dv/gls/files.f $(GLS_DIR)/netlist.f" tb_gls_reset $(GLS_DIR)/reset
+	scripts/sim.sh icarus "$(GLS_DIR)/bench.f $(GLS_DIR)/netlist.f" tb_gls_reset $(GLS_DIR)/reset
 	for test in $(GLS_TESTS); do \
-	  scripts/sim.sh icarus "dv/gls/files.f $(GLS_DIR)/netlist.f" tb_top $(GLS_DIR)/top +TEST=$$test || exit 1; \
+	  scripts/sim.sh icarus "$(GLS_DIR)/bench.f $(GLS_DIR)/netlist.f" tb_top $(GLS_DIR)/top +TEST=$$test || exit 1; \
 	done
 
 # -----------------------------------------------------------------------------
