@@ -72,9 +72,9 @@ extracted from its routed layout, at the slow (WC) and fast (BC) corners. It
 passes only if every net is routed, the router reports no DRC violation and
 no setup or hold slack is negative at either corner. The sequencer is built
 for the cluster 0 L2 domain (``DOM`` = 16), the kind with the most logic.
-The results are given below. Cells and area leave out fillers and tap cells.
-Slacks are in ps and the route memory is the peak resident size of the
-detailed route step.
+The results are given below. Cells and area (in um^2) leave out fillers and
+tap cells. Slacks are in ps and the route memory is the peak resident size of
+the detailed route step.
 
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ======
 Unit              Cells    Macros  Area     Setup WC   Hold WC   Setup BC   Hold BC   DRC   Route MB   Result
@@ -82,7 +82,13 @@ Unit              Cells    Macros  Area     Setup WC   Hold WC   Setup BC   Hold
 pnc_rst_clk       5,168    0       704      537.0      25.3      1278.7     24.0      0     2,710      pass
 pnc_domain_seq    863      0       101      568.0      59.5      938.4      42.8      0     1,556      pass
 pnc_dep           2,361    0       247      145.6      15.0      831.5      15.0      0     1,898      pass
+pnc_dvfs          10,191   0       1190     464.7      44.8      1128.8     37.6      0     3,669      pass
+pnc_pkg_seq       3,110    0       330      664.9      67.2      1188.1     42.2      0     2,083      pass
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ======
+
+The other units (``pnc_regs``, ``pnc_idle_mon``, ``pnc_predict``,
+``pnc_breakeven``, ``pnc_flush_if``, ``pnc_sensor``, ``pnc_power_est`` and
+``pnc_cap``) have no routed result yet, so the block is not signed off.
 
 Whole block
 ===========
@@ -95,8 +101,8 @@ Synthesis
 ==========================  ================================================
 Figure                      Value
 ==========================  ================================================
-Cells                       103,324, of which 12,960 flops and 12 RAM macros
-Area                        15,873 um^2, of which 4,724 um^2 in flops
+Cells                       102,805, of which 13,003 flops and 12 RAM macros
+Area                        15,837 um^2, of which 4,740 um^2 in flops
 ==========================  ================================================
 
 The cells of each unit, from ``make synth-hier``, are given below. That run
@@ -106,19 +112,19 @@ keeps every module boundary, which stops some optimization across them.
 Unit                   Cells     Area (um^2)
 =====================  ========  ===========
 pnc_rst_clk            4,071     621
-pnc_regs               19,155    3,381
-pnc_idle_mon           11,114    2,003
-pnc_predict            10,930    1,994
-pnc_breakeven          6,457     859
-pnc_domain_seq (27)    19,922    2,443
-pnc_dep                1,846     215
-pnc_dvfs               9,532     1,155
-pnc_sensor             4,873     636
-pnc_power_est          10,514    1,949
-pnc_cap                12,091    1,536
-pnc_pkg_seq            2,490     274
-Top level              2,190     270
-Whole block            115,185   17,335
+pnc_regs               20,553    3,466
+pnc_idle_mon           11,012    1,983
+pnc_predict            11,063    1,993
+pnc_breakeven          6,466     858
+pnc_domain_seq (27)    20,067    2,459
+pnc_dep                1,657     194
+pnc_dvfs               9,611     1,159
+pnc_sensor             4,950     644
+pnc_power_est          10,582    1,956
+pnc_cap                11,467    1,462
+pnc_pkg_seq            2,490     276
+Top level              2,951     392
+Whole block            116,940   17,462
 =====================  ========  ===========
 
 The flow dissolves the smallest module boundaries, so the four flush
@@ -129,7 +135,33 @@ alone, and the ``pnc_power_est`` row its counter and energy parts.
 Placement
 ---------
 
-.. placement
+``make place PLACE_STEP=cts`` places the whole block with the flow's repair
+steps and goes on to clock-tree synthesis, which fits easily in memory (the
+peak was 1.5 GB). It was run on the tree before the register file was split
+into three modules and the top-level inputs were registered, and it has not
+been repeated on the final tree. Its figures are given below, with slacks in
+ps. The placed block is timed at the slow corner with ideal clocks and the
+clock tree at both corners with propagated clocks, both with parasitics
+estimated from placement.
+
+===================  ===========================  ==========  ========
+Figure               Value                        Corner      Stage
+===================  ===========================  ==========  ========
+Setup slack          +103.2                       WC          Placed
+Hold slack           +49.0                        WC          Placed
+Cells                99,351 and 12 macros         none        CTS
+Area                 16,104 um^2 (46 % of core)   none        CTS
+Hold buffers added   553                          none        CTS
+Setup slack          +37.1                        WC          CTS
+Hold slack           +0.3                         WC          CTS
+Setup slack          +833.1                       BC          CTS
+Hold slack           -0.9                         BC          CTS
+===================  ===========================  ==========  ========
+
+The one negative hold slack is on ``i_l2_dirty_gray`` into the first flop of
+its synchronizer, and no routed figure exists for the whole block. With the
+ports timed against an ideal clock instead of a reference flop, the same step
+had added 17,599 hold buffers on the input paths.
 
 Gate-level simulation
 =====================
@@ -155,6 +187,10 @@ and VIDs, the PLL enables, updates and frequency words, the interrupt, the
 APB ready and error, the thermal trip, the cluster throttles and the clock
 request. APB read data is left out because it is only defined with
 ``o_pready`` on a read.
+
+Both tests pass on the netlist of the final tree. ``tb_gls_reset`` makes
+40,640 output checks with no X or Z, and ``core_e2e`` passes its 81 checks.
+The two runs take about 4 minutes of Icarus together.
 
 The top-level bench reads a few signals inside the design in some of its
 tests. The netlist build (``GLS`` defined) leaves those tests out, together
