@@ -833,10 +833,19 @@ module tb_idle_mon;
     fixed_delay = 16'd4;
     path_reset();
     for (int k = 0; k < 6; k++) core_event(9, 35, 9, 4, "table, low confidence");
-    core_event(9, 35, 9, 0, "table, confidence 2, lower edge equals break-even");
 
-    // A miss at confidence 3 keeps the bin: 0o333 becomes {3,2}
+    // The chooser starts untrusted, so this event takes the fixed delay at
+    // once; it outlasts the delay and its break-even, which makes the score
+    // positive and leaves the short bit clear
+    core_event(9, 35, 9, 4, "table, confidence 2, untrusted chooser");
+    core_event(9, 35, 9, 0, "table, lower edge equals break-even");
+
+    // A miss at confidence 3 keeps the bin: 0o333 becomes {3,2}. A break-even
+    // of 5 keeps the 5-tick event from setting the short bit, which would
+    // veto the immediate gate of the kept bin below.
+    resp_tbe = 16'd5;
     core_event(9, 5, 9, 0, "table, confidence 3");
+    resp_tbe = 16'd30;
     core_event(9, 35, 9, 4, "table, index 0o330");
     core_event(9, 35, 9, 4, "table, index 0o303");
     core_event(9, 35, 9, 4, "table, index 0o033 at confidence 1");
@@ -963,7 +972,10 @@ module tb_idle_mon;
     core_wake = '0;
     repeat (30) step_cycle();
 
-    // A core wakes before its cluster's result: no cluster decision
+    // A core wakes before its cluster's result: no cluster decision. Table
+    // mode decides at once when it has no prediction, so cluster 0 waits for
+    // break-even in moving-average mode here.
+    mode = {MODE_MAVG, MODE_MAVG, MODE_TABLE, MODE_MAVG};
     clear_log();
     core_idle[3:0] = 4'hF;
     repeat (12) step_cycle();

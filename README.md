@@ -95,15 +95,15 @@ The datasheets are in `doc/`:
 ## Building and testing
 
 The tools are Verilator 5.052, Icarus Verilog 13, Yosys with `read_slang`,
-slang, Verible and Python 3 with NumPy. `make synth`, `make place` and
-`make pnr` also need the OpenROAD flow scripts with the ASAP7 platform in
-`$FLOW_HOME`.
+SymbiYosys with its solvers, slang, Verible and Python 3 with NumPy. The
+layout targets also need the OpenROAD flow scripts with the ASAP7 platform
+in `$FLOW_HOME`.
 
-The test command, which `.ci/run` also runs one target at a time with its
-wall time, is:
+The test command, which `.ci/run` runs one target at a time with its wall
+and processor time, is:
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 The make targets are listed below.
@@ -111,20 +111,25 @@ The make targets are listed below.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/pnc.f`, and the Verible format check |
-| `make test` | Every unit testbench in `dv/unit` and every top-level test in `dv/top/tests.list`, each in Icarus and Verilator |
+| `make test` | Every unit testbench in `dv/unit` in Icarus and Verilator, every top-level test of `dv/top/tests.list` in Verilator, and those not marked `verilator` there also in Icarus. The Verilator builds collect line, branch and cover-point coverage |
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make coverage` | Merges the coverage of the last `make test`, fails below 90 % of lines or branches and on a cover point of the test plan that is neither hit nor listed in `dv/known_failures.txt` |
+| `make formal` | Every SymbiYosys proof under `formal/`, failing on any proof that does not pass |
 | `make mutants` | Each one-line fault of `dv/mutants/table.tsv` on a copy of `rtl/`, against its unit test |
-| `make coverage` | RTL line and branch coverage over the unit and top-level tests in Verilator (outside CI) |
+| `make long` | `cap_step` and `cap_relock_traffic` in both simulators, and the Icarus runs of the 14 top-level tests that `make test` runs in Verilator only (outside CI) |
 | `make soak` | More seeds of the random top-level test in Verilator (outside CI) |
-| `make quality` | Idle-trace replay through the whole block in Verilator, against the energy oracle |
-| `make synth` | Synthesis on ASAP7 and timing of the netlist at both corners |
-| `make place` | Synthesis and placement with the flow's repair steps, then slow-corner timing |
-| `make pnr` | The whole flow to a routed block, then timing at both corners, unrouted nets and router DRC count |
+| `make quality` | Idle-trace replay through the whole block in Verilator, against the energy oracle (outside CI) |
+| `make synth` | Synthesis of the whole block on ASAP7 and timing of the netlist at both corners |
+| `make synth-hier` | Hierarchical synthesis with the cells and area of each unit |
+| `make place` | Synthesis and placement of the whole block, then slow-corner timing; `PLACE_STEP=cts` goes on to clock-tree synthesis and times both corners |
+| `make pnr` | Every unit instantiated in `pnc_top` routed alone from one configuration and one SDC (`UNIT=name` for one), failing on an unrouted net, a router DRC violation or negative slack at either corner |
+| `make gls` | The synthesized netlist in Icarus: `core_e2e` through the top-level testbench, and a reset test that fails on any unknown control output (outside CI) |
 
-A test listed in `dv/known_failures.txt` still runs in `make test`, and its
-failure is reported without failing the suite. Test scheduling, the random
-regression, the mutant rules and the coverage method are described in
-`doc/verification.rst`.
+A test listed in `dv/known_failures.txt` still runs, and its failure is
+reported without failing the suite. Test scheduling, the random regression,
+the mutant rules and the coverage method are described in
+`doc/verification.rst`, and the test plan with its cover points and the CI
+time in `doc/testplan.rst`.
 
 ## Measured results
 
@@ -133,101 +138,90 @@ the Verilator runs of the named tests.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 15,894 um^2 | `make synth` |
-| Worst slack at 480 MHz, slow corner, placed, ideal clocks: setup / hold | not negative | +33 / +34 ps (see known issues) | `make place` |
-| Worst slack at 480 MHz after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | -150 / +47 ps, +897 / -0.9 ps (see known issues) | `make pnr`, stopped after clock-tree synthesis (`STA_STAGE=4_cts`) |
-| Block after clock-tree synthesis: standard cells and macros, cell count | none | 17,457 um^2 at 49 % utilization, 116,385 cells and 12 macros | `make pnr`, stopped after clock-tree synthesis |
+| Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 15,837 um^2, 102,805 cells | `make synth` |
+| Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 7 of 13 units: `pnc_rst_clk`, `pnc_flush_if`, `pnc_domain_seq`, `pnc_dep`, `pnc_dvfs`, `pnc_pkg_seq`, `pnc_sensor` (figures in `doc/layout.rst`) | `make pnr UNIT=name` |
+| Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | +37.1 / +0.3 ps, +833.1 / -0.9 ps, 553 hold buffers (see known issues) | `make place PLACE_STEP=cts` |
+| Synthesized netlist from unknown flop and RAM state: control outputs known after reset, `core_e2e` | pass | 40,640 checks and 81 checks passed | `make gls` |
 | Wake from clock gate to clock enable, L2 running and L2 clock gated | at most 6 cycles | 3 and 3 cycles | `make test` (`lat_clkgate`) |
 | Wake from clock gate to clock enable with the idle P-state enabled | at most 6 cycles | 3 cycles, no relock | `make test` (`dvfs_dr1`) |
 | Controller overhead of a power-gated core exit beyond model delays, L2 running / L2 off / L2 and LLC off / L2, LLC and fabric off, rails at the top VID | at most 40 cycles | 14 / 22 / 30 / 38 cycles | `make test` (`lat_exit`) |
 | Controller overhead of a power-gated core exit, rail at its floor and idle P-state active | at most 40 cycles | 16 cycles (39 elapsed, 23 in the models) | `make test` (`lat_exit_floor`) |
 | Controller cycles of the DVFS handshakes a power-gated exit waits on, pin to pin: regulator acknowledge rise to request fall and acknowledge fall to PLL step / lock rise to clock enable after an enable and after an update / acknowledge rise to clock enable without a PLL step | as specified: 3 and 4 / 4 and 5 / 5 cycles | 3 and 4 / 4 and 5 / 5 cycles, the core one cycle after its L2 | `make test` (`lat_dvfs_hs`) |
-| Last gating decision with all 16 cores idle in one cycle, core / L2 | at most 96 cycles | 71 / 63 cycles | `make test` (`lat_decision`) |
+| Last gating decision with all 16 cores idle in one cycle, core / L2 | at most 96 cycles | 71 / 61 cycles | `make test` (`lat_decision`) |
 | The same with the power estimate at its shortest window and every domain active | at most 96 cycles | 71 cycles | `make test` (`lat_decision_est`) |
-| Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.3 / +0.5 / +1.6 / +1.1 % | `make quality` |
-| Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.3 / +2.0 / +4.0 % | `make quality` |
-| Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.3 / +0.15 / -0.4 / -2.8 %, missed on bursty | `make quality` |
-| Decision quality on whole traces at 480 cycles per tick, table mode energy over the oracle's: bimodal / bursty / uniform / timer | within 10 % on every family | +1.1 / +0.18 / +1.4 / +0.99 % | `dv/quality/run_quality.sh build/qual-nominal 480 0` (bursty, timer) and the same with `QUAL_FAMILIES="bimodal uniform"` (bimodal, uniform) |
-| Decision quality on whole traces at 480 cycles per tick, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer | no worse on any family | -0.38 / +0.036 / -0.58 / -4.1 %, missed on bursty | the same runs |
-| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 100.0 / 100.0 % of the 1506 lines and 808 branches of all 31 files (98.7 / 97.6 % from the top-level tests alone) | `make coverage` |
-| Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make test` (`cap_step`) |
-| Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make test` (`cap_step`, `cap_step_reset_limit`) |
+| Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.4 / +0.33 / +1.7 / +1.1 % | `make quality` |
+| Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.33 / +1.9 / +4.0 % | `make quality` |
+| Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal) | `make quality` |
+| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | not yet measured on the final tree (see known issues) | `make coverage` |
+| Test plan cover points hit by the top-level tests | every point hit or listed | not yet measured on the final tree (see known issues) | `make coverage` |
+| Formal proofs | every proof passes | 13 proofs: 12 unbounded and `rush_arb_budget` bounded at 20 cycles (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
+| Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
+| Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
-| Package exit overhead beyond model delays, per wake source: interrupt / device / external / timer / APB / control reset | none | 39 / 32 / 39 / 48 / 13 / 53 cycles | `make test` (`pkg_wake_*`) |
-| Random top-level regression in Verilator, seeds 100 to 159 of 60 rounds | none | 60 of 60 seeds passed | `make soak SOAK_SEEDS=60` |
+| Package exit overhead beyond model delays, per wake source: interrupt / device / external / timer / APB / control reset | none | 39 / 32 / 39 / 48 / 12 / 53 cycles | `make test` (`pkg_wake_*`) |
 
 The capping figures use windows of 256 ticks with the testbench's regulator
 slew and PLL lock times, and the package exit overhead is taken as twice the
-elapsed time at one model delay less the time at twice that delay.
+elapsed time at one model delay less the time at twice that delay. The
+four-step capping figures come from the tree before the registered activity
+inputs, whose throttle and estimation figures `make test` gives again.
 
-The suite runs 17 unit testbenches and 69 top-level tests in both
-simulators. `make test` passes 171 of its 172 runs, and the one failing run
-is the known failure `rand_pred1` in Icarus. `make mutants` runs 58
-one-line faults, of which 49 are killed, 8 survivors are proved equivalent
-in eqy and 1 (M04) is waived with the argument written in its row. RTL
-coverage per file is given in `doc/verification.rst`.
+The suite has 17 unit testbenches, run in both simulators, and 67 top-level tests, every one run in Verilator by `make test` and in Icarus by `make test` or `make long`. `make mutants` runs the 58 one-line faults of `dv/mutants/table.tsv`.
 
 ## Known issues
 
-- Decision quality misses "no worse than fixed-delay mode" on the bursty
-  family after two redesigns of table mode (the fixed-delay fallback with a
-  per-context chooser, kept, and a storm-demotion veto, which changed no
-  figure and was reverted): by 0.15 % on the 40,000-tick prefix at 120
-  cycles per tick and by 0.036 % on the whole trace at the nominal 480
-  cycles per tick. The loss is on core events gated at once at the start of
-  a storm, before demotion takes effect. The other three families meet both
-  targets at both rates. The energy model, both attempts and the runs are
-  in `doc/quality.rst`.
+- Six units are not routed: `pnc_regs`, `pnc_idle_mon`, `pnc_predict`,
+  `pnc_breakeven`, `pnc_power_est` and `pnc_cap`. Each unit flow took 10 to
+  50 minutes on the shared machine, and these were not reached. The block is
+  therefore not signed off. The whole block (about 100,000 cells) is too
+  large to route in the memory of one machine, so it is synthesized, placed
+  and taken through clock-tree synthesis whole.
+- After clock-tree synthesis of the whole block, the fast corner shows
+  -0.9 ps of hold slack from `i_l2_dirty_gray` into the first flop of its
+  synchronizer, with placement parasitics. The placement and clock-tree
+  figures come from the tree before the register-file split and the
+  registered APB, activity and sensor inputs, and were not rerun on the
+  final tree.
+- The decision-quality figures of the present table-mode design are from the
+  40,000-tick prefixes only. Its whole-trace runs at 480 cycles per tick
+  were started and did not finish in the time available, so
+  `doc/quality.rst` gives the whole-trace figures of the earlier design
+  only. On the bursty prefix table mode spends exactly what fixed-delay mode
+  spends, so that target is met with no margin.
 - No port presets NOW, so `pkg_timer_wrap` reaches the wrap of the time
   base through a testbench force on the always-on Gray count, with the
   one-step assertions of the time base off while the jump crosses.
 - Mutant M04 (a reset value of the idle monitor masked after reset)
   survives and is the one waived row. Its row gives the argument for
-  equivalence, but no tool proves it. In eqy, `scripts/mutant_equiv.sh`
-  fails on its epoch counts, which do differ until each context enters.
-- The placed slack comes from `make place` on the tree before the last
-  fixes of the capping loop, the DVFS sleep order and table mode. `make
-  synth` on the final tree gives the area in the table (15,613 um^2 before
-  those fixes). Placement was not rerun on the final tree. Before placement
-  the slow corner shows -718 ps of setup slack on unbuffered high-fanout
-  nets, which the flow's repair steps buffer.
+  equivalence, but no tool proves it.
 - The general random seeds `rand_s1` to `rand_s4` reach little predictor
-  state, and model copies whose chooser never moves or whose durations are
-  one tick long pass them. The predictor-depth seeds `rand_pred1` and
-  `rand_pred2` exist for that state, and their reach is given in
-  `doc/verification.rst`. In Icarus (2 rounds) `rand_pred1` reads no moved
-  chooser and fails its own reach check, so it is listed in
-  `dv/known_failures.txt`. Its decision checks pass.
-- In the Icarus runs, the capping tests replay every loop step on the model
-  over one limit step but leave the settling and overshoot targets to
-  Verilator, and the package race sweep takes every sixth offset up to 16
-  cycles before the clock stop and every offset from there. Every reduction
-  is stated in `dv/top/tests.list` and listed in `doc/verification.rst`.
-- `make pnr` was stopped in global routing, so no routed figure exists.
-  The whole block is about 116,000 cells, too large to route in the time
-  available. Past 40,000 cells the layout may run at reduced sizes or unit
-  by unit, and neither has been run.
-  The power grid reaches every macro (`check_power_grid` on the placed
-  block). After clock-tree synthesis the clock insertion delay reaches
-  about 520 ps at the slow corner. The inputs carry a minimum delay of 0, so
-  hold repair inserts delay buffers on input paths (17,599 hold buffers in
-  the block), and those chains cost setup at the slow corner. The worst
-  path runs from `i_sensor_valid[15]` to `u_sensor.o_sensor_stale[15]`
-  (-150 ps) through 32 hold buffers and a carry chain, and paths from
-  `i_paddr[8]` to the `u_regs.o_cfg` registers follow (-89 ps). Both start
-  at an input port that feeds logic directly. The worst fast-corner hold path
-  runs from `u_idle_mon.o_evt_hist[1]` to the address of
-  `u_predict.u_table.g_ram[3]` (-0.9 ps).
-- Gate-level simulation has not been run.
-- No formal target exists yet.
-- `make coverage` runs outside CI and leaves `cap_step` and
-  `cap_relock_traffic` out. No top-level test reaches a regulator timeout
-  (TO_RAIL) or a PLL update whose lock falls and never rises again, because
-  the testbench's handshake checker requires a rail request to be
-  acknowledged, and a PLL update to see its lock fall and rise, before the
-  request falls, which those timeouts of the specification break. The unit
-  tests of `pnc_dvfs` reach both. The capping loop's saturation (CAP_SAT) and
-  its disable in mid-step are reached by unit tests only, because a top-level
-  capping run takes about ten minutes in Icarus.
-- The test plan's cover points are not collected. `make coverage` measures
-  RTL lines and branches only.
+  state. The predictor-depth seeds `rand_pred1` and `rand_pred2` exist for
+  that state, and their reach is given in `doc/verification.rst`.
+- The Icarus runs of 14 long top-level tests (the package race sweeps, the
+  long estimation tests and every random seed) run in `make long`, not in
+  CI, and some top-level tests run fewer rounds in Icarus. Every reduction
+  is stated in `dv/top/tests.list` and `dv/top/tests_long.list`.
+- Cover points that no top-level test hits are listed with their reasons in
+  `dv/known_failures.txt`: a regulator timeout and a capping saturation
+  (reached by unit tests only), a control reset during a rail or PLL
+  handshake, an always-on reset during package entry or sleep, a package
+  refusal that wakes no domain, and a SENSOR_STALE entry read from the
+  event log.
+- No top-level test reaches a regulator timeout (TO_RAIL) or a PLL update
+  whose lock never rises again, because the testbench's handshake checker
+  requires every rail request to be acknowledged and every PLL update to
+  relock. The unit tests of `pnc_dvfs` reach both.
+- The rush arbiter's budget proof is bounded at 20 cycles from reset with
+  two domains switching, because no unbounded proof finished. The proof of
+  the shared datapath covers grants, ordering and routing of results, and
+  result values are checked in simulation only. The always-on wake rule is
+  proved on the reference clock alone, because the proof across the clock
+  crossing did not finish. `pkg_seq_stop` took 16 minutes alone on a
+  heavily loaded machine, so `make formal` allows 20 minutes a proof.
+- In the rush arbiter, a domain whose segment enables drop and are granted
+  again in consecutive cycles can hold more charged segments than it has,
+  which a proof cover reached within 8 cycles. The sequencers never toggle
+  that fast, so the `a_charged_max` assertion holds in every simulation, but
+  no proof covers the sequencers' real timing.
+- `.ci/run` is estimated at about 30 minutes on 8 cores and about 100
+  minutes on 2 cores (`doc/testplan.rst`). A whole `.ci/run` of the final tree has not been completed.
