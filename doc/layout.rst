@@ -86,11 +86,12 @@ pnc_dep           2,361    0       247      145.6      15.0      831.5      15.0
 pnc_dvfs          10,191   0       1190     464.7      44.8      1128.8     37.6      0     3,669      pass
 pnc_sensor        5,195    0       676      831.1      78.3      1286.0     41.1      0     3,823      pass
 pnc_pkg_seq       3,110    0       330      664.9      67.2      1188.1     42.2      0     2,083      pass
+pnc_breakeven     6,394    0       869      795.1      58.2      1053.4     41.2      0     3,231      pass
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ======
 
 The other units (``pnc_regs``, ``pnc_idle_mon``, ``pnc_predict``,
-``pnc_breakeven``, ``pnc_power_est`` and ``pnc_cap``) have no routed result
-yet, so the block is not signed off.
+``pnc_power_est`` and ``pnc_cap``) have no routed result yet, so the block is
+not signed off.
 
 Whole block
 ===========

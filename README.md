@@ -139,7 +139,7 @@ the Verilator runs of the named tests.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 15,837 um^2, 102,805 cells | `make synth` |
-| Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 7 of 13 units: `pnc_rst_clk`, `pnc_flush_if`, `pnc_domain_seq`, `pnc_dep`, `pnc_dvfs`, `pnc_pkg_seq`, `pnc_sensor` (figures in `doc/layout.rst`) | `make pnr UNIT=name` |
+| Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 8 of 13 units: `pnc_rst_clk`, `pnc_flush_if`, `pnc_domain_seq`, `pnc_dep`, `pnc_dvfs`, `pnc_pkg_seq`, `pnc_sensor`, `pnc_breakeven` (figures in `doc/layout.rst`) | `make pnr UNIT=name` |
 | Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | +37.1 / +0.3 ps, +833.1 / -0.9 ps, 553 hold buffers (see known issues) | `make place PLACE_STEP=cts` |
 | Synthesized netlist from unknown flop and RAM state: control outputs known after reset, `core_e2e` | pass | 40,640 checks and 81 checks passed | `make gls` |
 | Wake from clock gate to clock enable, L2 running and L2 clock gated | at most 6 cycles | 3 and 3 cycles | `make test` (`lat_clkgate`) |
@@ -170,8 +170,8 @@ The suite has 17 unit testbenches, run in both simulators, and 67 top-level test
 
 ## Known issues
 
-- Six units are not routed: `pnc_regs`, `pnc_idle_mon`, `pnc_predict`,
-  `pnc_breakeven`, `pnc_power_est` and `pnc_cap`. Each unit flow took 10 to
+- Five units are not routed: `pnc_regs`, `pnc_idle_mon`, `pnc_predict`,
+  `pnc_power_est` and `pnc_cap`. Each unit flow took 10 to
   50 minutes on the shared machine, and these were not reached. The block is
   therefore not signed off. The whole block (about 100,000 cells) is too
   large to route in the memory of one machine, so it is synthesized, placed
