@@ -152,9 +152,9 @@ the Verilator runs of the named tests.
 | Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.4 / +0.33 / +1.7 / +1.1 % | `make quality` |
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.33 / +1.9 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal) | `make quality` |
-| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | not yet measured on the final tree (see known issues) | `make coverage` |
-| Test plan cover points hit by the top-level tests | every point hit or listed | not yet measured on the final tree (see known issues) | `make coverage` |
-| Formal proofs | every proof passes | 13 proofs: 12 unbounded and `rush_arb_budget` bounded at 20 cycles (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
+| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.6 % of 1,564 lines and 854 branches (98.6 / 97.4 % from the top-level tests alone), over every passing Verilator run of `make test` on the tree before the last idle monitor bench fix, which left that bench's two runs out | `make coverage` |
+| Test plan cover points hit by the top-level tests | every point hit or listed | 66 of 76 hit, the other 10 listed in `dv/known_failures.txt` | `make coverage` |
+| Formal proofs | every proof passes | 12 of 13 proofs passed, 11 of them unbounded and `rush_arb_budget` bounded at 20 cycles; `pkg_seq_stop` had not finished when these figures were taken (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
@@ -224,4 +224,4 @@ The suite has 17 unit testbenches, run in both simulators, and 67 top-level test
   that fast, so the `a_charged_max` assertion holds in every simulation, but
   no proof covers the sequencers' real timing.
 - `.ci/run` is estimated at about 30 minutes on 8 cores and about 100
-  minutes on 2 cores (`doc/testplan.rst`). A whole `.ci/run` of the final tree has not been completed.
+  minutes on 2 cores (`doc/testplan.rst`). A whole `.ci/run` of the final tree has not been completed. On a clean clone of the tree before the layout merge and the last idle monitor bench fix, run beside layout, formal and quality jobs on the same 8-core machine, `make test` took 4,524 s of wall time and 8,406 s of processor time and passed every run but the two of the idle monitor bench, which that fix mends (it passes in both simulators after it), and `make elab` passed.
