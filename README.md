@@ -225,3 +225,6 @@ The suite has 17 unit testbenches, run in both simulators, and 67 top-level test
   no proof covers the sequencers' real timing.
 - `.ci/run` is estimated at about 30 minutes on 8 cores and about 100
   minutes on 2 cores (`doc/testplan.rst`). A whole `.ci/run` of the final tree has not been completed. On a clean clone of the tree before the layout merge and the last idle monitor bench fix, run beside layout, formal and quality jobs on the same 8-core machine, `make test` took 4,524 s of wall time and 8,406 s of processor time and passed every run but the two of the idle monitor bench, which that fix mends (it passes in both simulators after it), and `make elab` passed.
+- The per-file coverage table of `doc/verification.rst` was measured on the
+  tree before the register-file split and the third table-mode design.
+  `make coverage` prints the current table.
