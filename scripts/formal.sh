@@ -7,11 +7,11 @@
 # from its own folder and under a limit of FORMAL_TIMEOUT seconds. Only a
 # PASS from sby counts; a failure, error, missing status or time-out fails
 # the target. The limit allows for the slowest proof, pkg_seq_stop, which
-# took 16 minutes alone on a heavily loaded machine.
+# took 16 to 20 minutes on a heavily loaded machine.
 set -u
 out=$1
 jobs=${FORMAL_JOBS:-$(nproc)}
-limit=${FORMAL_TIMEOUT:-1200}
+limit=${FORMAL_TIMEOUT:-1800}
 export TMPDIR=/tmp
 mkdir -p "$out"
 out=$(cd "$out" && pwd)

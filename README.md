@@ -154,7 +154,7 @@ the Verilator runs of the named tests.
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal) | `make quality` |
 | RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.6 % of 1,564 lines and 854 branches (98.6 / 97.4 % from the top-level tests alone), over every passing Verilator run of `make test` on the tree before the last idle monitor bench fix, which left that bench's two runs out | `make coverage` |
 | Test plan cover points hit by the top-level tests | every point hit or listed | 66 of 76 hit, the other 10 listed in `dv/known_failures.txt` | `make coverage` |
-| Formal proofs | every proof passes | 12 of 13 proofs passed, 11 of them unbounded and `rush_arb_budget` bounded at 20 cycles; `pkg_seq_stop` had not finished when these figures were taken (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
+| Formal proofs | every proof passes | 13 of 13 proofs passed, 12 of them unbounded and `rush_arb_budget` bounded at 20 cycles (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
@@ -217,7 +217,7 @@ The suite has 17 unit testbenches, run in both simulators, and 67 top-level test
   result values are checked in simulation only. The always-on wake rule is
   proved on the reference clock alone, because the proof across the clock
   crossing did not finish. `pkg_seq_stop` took 16 minutes alone on a
-  heavily loaded machine, so `make formal` allows 20 minutes a proof.
+  heavily loaded machine (1,164 s in the last `make formal`), so `make formal` allows 30 minutes a proof.
 - In the rush arbiter, a domain whose segment enables drop and are granted
   again in consecutive cycles can hold more charged segments than it has,
   which a proof cover reached within 8 cycles. The sequencers never toggle
