@@ -143,8 +143,11 @@ in the engine. It is fixed by the quiet wait of RAIL_REL after a timeout
 (DVFS chapter, rail engine steps).
 
 Against that engine the proof now fails at step 26, on the added property.
-With the fix the proof is unbounded, by ``abc pdr``. It took about 6 minutes
-on a loaded machine (load average about 30 on 8 cores). The concurrent
+With the fix the proof is unbounded, by k-induction in ``smtbmc`` with yices
+at depth 8, with the helper invariants of the proofs above asserted as well;
+it takes a few seconds. An unbounded run by ``abc pdr`` without the helper
+invariants took 6 minutes on one loaded machine and did not finish within
+30 minutes on another, so it is not used. The concurrent
 assertion ``a_rel_quiet`` of ``pnc_dvfs_rail`` checks the wait in simulation.
 
 Package sleep handoff proofs

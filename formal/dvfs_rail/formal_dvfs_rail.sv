@@ -419,7 +419,7 @@ module pnc_formal_dvfs_rail
   end
 
   always_comb begin
-    if (live_r && !ACK_RACE) begin
+    if (live_r) begin
       // Engine bookkeeping
       assert (valid_r[0] == rst_n_r1);
       assert (rail_req == (u_rail.state_r == 3'd1));
