@@ -36,7 +36,14 @@ export VERILOG_DEFINES     = -D SYNTHESIS -D PNC_MACROS
 MACROS                     = fakeram_512x8 fakeram7_256x32 fakeregfile_32x46 fakeregfile_128x64
 export ADDITIONAL_LEFS     = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS     = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+# The whole block packs twelve macros, and at a 2 um halo the placer left two
+# of them 4.4 um apart, a 0.4 um channel that the power grid cannot repair.
+# The wider halo of the whole-block run keeps every channel at 2 um or more.
+ifeq ($(UNIT),)
+export MACRO_PLACE_HALO    = 3 3
+else
 export MACRO_PLACE_HALO    = 2 2
+endif
 export GDS_ALLOW_EMPTY     = fake.*
 export ADDER_MAP_FILE      :=
 
