@@ -51,8 +51,8 @@ o_irq           out   1                Interrupt to the management core
 Event sources 0 to 26 are the domain sequencers. Source 27 is the package
 source, which carries the rail and PLL timeouts of ``pnc_dvfs``, the
 AON_RESET event and the package sleep events. Source 28 is the limits source
-of the capping unit. An AON_RESET event waits while a DVFS event is pending and
-is logged after it, so both are kept.
+of the capping unit. A DVFS timeout waits while a package event is pending
+and is logged after it, so both are kept.
 
 ``i_apb_hold`` is driven by the package sleep sequence and
 ``i_leak_rd_en``, ``i_leak_rd_addr`` by the power estimation unit. In a
