@@ -166,7 +166,7 @@ elapsed time at one model delay less the time at twice that delay. The
 four-step capping figures come from the tree before the registered activity
 inputs, whose throttle and estimation figures `make test` gives again.
 
-The suite has 17 unit testbenches, run in both simulators, and 67 top-level tests, every one run in Verilator by `make test` and in Icarus by `make test` or `make long`. `make mutants` runs the 58 one-line faults of `dv/mutants/table.tsv`.
+The suite has 17 unit testbenches, run in both simulators, and 70 top-level tests. The 68 of `dv/top/tests.list` run in Verilator in `make test` and in Icarus in `make test` or `make long`, and `cap_step` and `cap_relock_traffic` run in both simulators in `make long`. `make mutants` runs the 58 one-line faults of `dv/mutants/table.tsv`.
 
 ## Known issues
 
