@@ -183,9 +183,12 @@ A test named in ``dv/known_failures.txt`` with its reason still runs in
 ``make test``. Its failure is reported and does not fail the suite, and a
 listed test that passes is reported as well.
 
-The suite holds 17 unit testbenches and 69 top-level tests. On the tree
-measured for the README, ``make test`` passed 171 of its 172 runs. The
-failing run is ``rand_pred1`` in Icarus, which is listed as a known failure.
+The suite holds 17 unit testbenches and 70 top-level tests. ``make test``
+makes 156 runs: every unit testbench in both simulators, the 68 tests of
+``dv/top/tests.list`` in Verilator and the 54 of them not marked
+``verilator`` in Icarus. ``make long`` runs the Icarus half of the other 14
+and both runs of ``cap_step`` and ``cap_relock_traffic``. The last measured
+``make test`` is given in the known issues of the README.
 
 Random regression
 =================
@@ -293,13 +296,17 @@ design and mutant until each context enters.
 Coverage
 ========
 
-``make coverage`` runs every unit testbench and the top-level tests once in
-Verilator with line and branch coverage of the RTL, merges the passing runs,
-and writes lines and branches per file to ``build/coverage/summary.txt``,
-and for the top-level tests alone to ``build/coverage/summary_top.txt``. It
-runs outside CI. The target fails on a failed build, a failed run that is
-not a known failure, a passing run without coverage data, or a total below
-90 %.
+``make coverage`` merges the line and branch coverage of the RTL from the
+Verilator runs of the last ``make test``, whose builds carry it. When
+``build/test`` holds no results newer than every source file, it first runs
+the Verilator half of the suite there. It writes lines and branches per file
+to ``build/coverage/summary.txt``, for the top-level tests alone to
+``build/coverage/summary_top.txt``, and the hits of every cover point of the
+test plan over the top-level runs to ``build/coverage/cover_points.txt``. It
+runs in CI. The target fails on a failed run that is not a known failure, a
+passing run without coverage data, a total below 90 % of lines or branches,
+or a cover point that is neither hit nor listed in
+``dv/known_failures.txt``.
 
 Lines are Verilator's line points, which are the statements in procedural
 blocks, so a continuous assignment has none. Branches are its ``if``,
@@ -312,15 +319,15 @@ there. They are branches whose body is a function return, which Verilator
 default arms, and two saturations of the power estimate that cannot occur at
 the specification's clocks.
 
-The top-level tests ``cap_step`` and ``cap_relock_traffic`` are left out,
-because each runs for over 8 minutes without coverage and
-``cap_step_reset_limit`` runs the same loop. The two soak seeds were left out
-too, because they failed on the measured tree. The test plan's cover points
-are not collected by this target.
+The top-level tests ``cap_step`` and ``cap_relock_traffic`` run in
+``make long`` only, so they are left out, because each runs for over 8
+minutes without coverage and ``cap_step_reset_limit`` runs the same loop.
 
-The result of one ``make coverage`` run of 17 unit testbenches and 60
-top-level tests, all of which passed, is given below. The last two columns
-count the top-level tests alone.
+The table below gives the result of one earlier coverage run of 17 unit
+testbenches and 60 top-level tests, all of which passed, on a tree older
+than the register-file split and the third table-mode design. The two soak
+seeds were left out of that run, because they failed on that tree. The last
+two columns count the top-level tests alone.
 
 ====================  =====================  ===================  ====================  ===================
 File                  Lines                  Branches             Lines, top level      Branches, top level
