@@ -206,10 +206,10 @@ Interrupts
 IRQ_STATUS bit n is set at the end of every cycle in which one of its causes is
 present, which includes ``i_irq_set[n]``. A W1C write clears the written bits
 at the end of its accept cycle, and a cause present in the same cycle keeps
-its bit set. ``o_irq`` is a flop loaded with the OR of IRQ_STATUS and
-IRQ_ENABLE, so a cause in cycle t raises ``o_irq`` in cycle t + 2, and a write
-to IRQ_STATUS or IRQ_ENABLE accepted in cycle t changes ``o_irq`` in cycle
-t + 2.
+its bit set. ``o_irq`` is a flop that is loaded with 1 when some bit is set
+in both IRQ_STATUS and IRQ_ENABLE, so a cause in cycle t raises ``o_irq`` in
+cycle t + 2, and a write to IRQ_STATUS or IRQ_ENABLE accepted in cycle t
+changes ``o_irq`` in cycle t + 2.
 
 Hardware updates
 ----------------
@@ -286,8 +286,8 @@ The unit checks the properties below when simulated with assertions on.
   a held cycle with no RAM read in flight.
 * An estimation read owns the RAM port: it writes nothing, reads the entry it
   names, and no APB access of the window is accepted or issued beside it.
-* ``o_irq`` equals the OR of IRQ_STATUS and IRQ_ENABLE of the previous cycle,
-  and the DOM_RETRY pulse lasts one cycle.
+* ``o_irq`` is high exactly when some bit was set in both IRQ_STATUS and
+  IRQ_ENABLE in the previous cycle, and the DOM_RETRY pulse lasts one cycle.
 * The log count never exceeds 32 and equals the distance between the write and
   read pointers, so the log can neither overflow nor underflow.
 * The acknowledge is one-hot, goes only to a valid source and is given in
