@@ -207,13 +207,14 @@ the table below. The hit counts are those of one ``make coverage`` run
      - A write of another idle policy register (0x104 to 0x11C) while a core
        is idle and not off
      - ``policy_change``, ``rand_*``
-   * - ``g_mode[m].cp_mode_idle_end``, m = 0 to 5
-     - An idle event of a core ends while its cluster is in mode m
+   * - ``cp_mode0_idle_end`` to ``cp_mode5_idle_end``
+     - An idle event of a core ends while its cluster is in mode m (0 to 5)
      - ``modes_all``
-   * - ``g_mode[m].g_gate.cp_mode_core_gated``, m = 1 to 5
-     - A core is switched off while its cluster is in mode m
+   * - ``cp_mode1_core_gated`` to ``cp_mode5_core_gated``
+     - A core is switched off while its cluster is in mode m (1 to 5)
      - ``modes_all``
-   * - ``g_code[k].cp_log_code``, k = 1 to 19
+   * - ``cp_log_gated`` to ``cp_log_pkg_refused``, one point per event
+       code 1 to 19, named after the code (``cp_log_to_rail`` for TO_RAIL)
      - Event code k is read from LOG_DATA, the timeout codes 4 to 11 among
        them
      - ``cov_*``, ``cluster_stuck``, ``pkg_*``, ``therm_hyst``
@@ -331,8 +332,9 @@ Known misses
 
 The points below are listed with their reasons as ``cover/LABEL`` in
 ``dv/known_failures.txt``, so ``make coverage`` reports them without failing.
-``cp_log_to_rail`` and ``cp_log_cap_sat`` are listed from the reach of the
-tests, because the run above counted the event codes as one group.
+``cp_log_to_rail``, ``cp_log_cap_sat`` and ``cp_log_sensor_stale`` are
+listed from the reach of the tests, because the run above counted the event
+codes as one group.
 
 The reset points were checked against the tests. ``reset_ctl_handshake``
 asserts the control reset while domain handshakes (restore, save, switch-on
@@ -356,6 +358,8 @@ The missed points and their reasons are listed in the table below.
      - Reason
    * - ``cp_log_cap_sat``
      - The capping loop saturates only in the unit tests of pnc_cap, because a top-level capping run long enough to reach it takes about ten minutes in Icarus
+   * - ``cp_log_sensor_stale``
+     - No top-level test reads a SENSOR_STALE entry from the event log: est_energy makes sensor 9 stale but never reads LOG_DATA; the unit tests of pnc_cap and pnc_regs reach the logging of the event
    * - ``cp_log_to_rail``
      - No top-level test reaches a regulator timeout, because the testbench's handshake checker requires every rail request to be acknowledged; the unit tests of pnc_dvfs reach it
    * - ``cp_pkg_refuse_aon_reset``
