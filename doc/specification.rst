@@ -7,7 +7,7 @@ Panacade-PMU controls 27 power domains on six voltage rails and seven PLLs of a
 always-on part on the 24 MHz reference clock that keeps the microsecond time
 base and wakes the package. Each unit below is specified at its own ports and
 at the top-level ports it drives. Port protocols and the register map are
-given in the interface specification (``interface.rst``).
+given in the Panacade-PMU Interface Specification.
 
 .. sectnum::
 
