@@ -251,9 +251,8 @@ With more than one allowed outcome     18              18
 
 Model copies whose chooser never moves, whose durations are one tick too
 long, or whose table confidence is not raised on a match each fail one of
-the two tests in Icarus. In Icarus, ``rand_pred1`` reads no moved chooser in
-its 2 rounds and fails its own reach check, although its decision checks
-pass.
+the two tests in Icarus. In Icarus both seeds run 4 rounds and pass, with
+965 and 1073 decisions checked, of which 40 and 275 read a moved chooser.
 
 Mutants
 =======
