@@ -35,7 +35,7 @@ Testbench           RTL under test
 ``domain_seq``      ``pnc_domain_seq`` in chains with domain models
 ``dvfs``            ``pnc_dvfs`` and ``pnc_dvfs_rail``
 ``flush_if``        ``pnc_flush_if``
-``idle_mon``        ``pnc_idle_mon`` against a behavioural model
+``idle_mon``        ``pnc_idle_mon`` against a behavioural model, with ``pnc_predict`` on its events
 ``pkg_seq``         ``pnc_pkg_seq``
 ``power_est``       ``pnc_power_est`` on the datapath
 ``power_est_big``   ``pnc_power_est`` with a long window driven into saturation
