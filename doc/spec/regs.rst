@@ -51,8 +51,8 @@ o_irq           out   1                Interrupt to the management core
 Event sources 0 to 26 are the domain sequencers. Source 27 is the package
 source, which carries the rail and PLL timeouts of ``pnc_dvfs``, the
 AON_RESET event and the package sleep events. Source 28 is the limits source
-of the capping unit. An AON_RESET event waits while a DVFS event is pending and
-is logged after it, so both are kept.
+of the capping unit. A DVFS timeout waits while a package event is pending
+and is logged after it, so both are kept.
 
 ``i_apb_hold`` is driven by the package sleep sequence and
 ``i_leak_rd_en``, ``i_leak_rd_addr`` by the power estimation unit. In a
@@ -206,10 +206,10 @@ Interrupts
 IRQ_STATUS bit n is set at the end of every cycle in which one of its causes is
 present, which includes ``i_irq_set[n]``. A W1C write clears the written bits
 at the end of its accept cycle, and a cause present in the same cycle keeps
-its bit set. ``o_irq`` is a flop loaded with the OR of IRQ_STATUS and
-IRQ_ENABLE, so a cause in cycle t raises ``o_irq`` in cycle t + 2, and a write
-to IRQ_STATUS or IRQ_ENABLE accepted in cycle t changes ``o_irq`` in cycle
-t + 2.
+its bit set. ``o_irq`` is a flop that is loaded with 1 when some bit is set
+in both IRQ_STATUS and IRQ_ENABLE, so a cause in cycle t raises ``o_irq`` in
+cycle t + 2, and a write to IRQ_STATUS or IRQ_ENABLE accepted in cycle t
+changes ``o_irq`` in cycle t + 2.
 
 Hardware updates
 ----------------
@@ -286,8 +286,8 @@ The unit checks the properties below when simulated with assertions on.
   a held cycle with no RAM read in flight.
 * An estimation read owns the RAM port: it writes nothing, reads the entry it
   names, and no APB access of the window is accepted or issued beside it.
-* ``o_irq`` equals the OR of IRQ_STATUS and IRQ_ENABLE of the previous cycle,
-  and the DOM_RETRY pulse lasts one cycle.
+* ``o_irq`` is high exactly when some bit was set in both IRQ_STATUS and
+  IRQ_ENABLE in the previous cycle, and the DOM_RETRY pulse lasts one cycle.
 * The log count never exceeds 32 and equals the distance between the write and
   read pointers, so the log can neither overflow nor underflow.
 * The acknowledge is one-hot, goes only to a valid source and is given in
