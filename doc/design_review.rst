@@ -269,3 +269,23 @@ fix and its covering test.
      - ``dvfs`` (acknowledge in the last cycle of a timed-out request, retry
        at a higher VID), proof ``dvfs_rail_ack_race``, assertion
        ``a_rel_quiet``
+   * - R1
+     - L2 0 running, decision wait 0, five dirty lines. The L2 raised done
+       four cycles after the request and held it high. The flush ended
+       normally with the count nonzero, so the sequencer dropped go to flush
+       again and waited for ``i_flush_busy`` low, which never came. The
+       watchdog of ``pnc_flush_if`` fired every 16 x TO_FLUSH cycles, but the
+       sequencer read ``i_flush_error`` only with go high, so the L2 stayed
+       clocked in N_FLUSH with no event and held off the LLC, fabric and
+       package entries until a wake. A done stuck high before the first go
+       held N_FLUSH in the same way.
+     - low
+     - In N_FLUSH the error rule now follows the rule that raises go and no
+       longer needs go high. An error while the handshake is not at rest
+       ends the entry in N_WAIT with an infinite wait and TO_FLUSH logged,
+       as an error with go high does. The wake, done and commit rules are
+       unchanged.
+     - ``domain_seq`` (done stuck after the first flush and before the
+       first go, behind a real ``pnc_flush_if``), ``flush_if`` (done held
+       after a completion and before any request), proof ``domain_seq_l2``,
+       assertion ``a_flush_error_ends``

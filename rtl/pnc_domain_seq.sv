@@ -324,13 +324,13 @@ module pnc_domain_seq
           state_nxt = SEQ_N_SAVE;
         end else if (go_r && i_flush_done) begin
           go_nxt = 1'b0;
-        end else if (go_r && i_flush_error) begin
+        end else if (!go_r && !i_flush_busy) begin
+          go_nxt = 1'b1;
+        end else if (IS_L2 && i_flush_error) begin
           go_nxt    = 1'b0;
           wait_nxt  = WAIT_INF;
           state_nxt = SEQ_N_WAIT;
           evt_new   = EVT_TO_FLUSH;
-        end else if (!go_r && !i_flush_busy) begin
-          go_nxt = 1'b1;
         end
       end
 
@@ -681,6 +681,12 @@ module pnc_domain_seq
 
   a_go_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(go_r) |-> !$past(i_flush_busy));
+
+  a_flush_error_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == SEQ_N_FLUSH && i_flush_error && !i_wake && !(go_r && i_flush_done)
+      && (go_r || i_flush_busy) |=> state_r == SEQ_N_WAIT && !go_r && wait_r == WAIT_INF
+      && evt_valid_r && evt_code_r == EVT_TO_FLUSH);
 
   a_clock_for_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (save_r || restore_r || go_r) |-> clk_of(

@@ -243,9 +243,9 @@ N_FLUSH     1. ``i_wake``                             drop go, A_UNWIND, log ABO
             2. go high, ``i_flush_done``,             drop go, N_SAVE
                ``i_dirty_zero``
             3. go high, ``i_flush_done``              drop go (flush again)
-            4. go high, ``i_flush_error``             drop go, wait = WAIT_INF,
+            4. go low, ``i_flush_busy`` low           raise go
+            5. ``i_flush_error``                      drop go, wait = WAIT_INF,
                                                       N_WAIT, log TO_FLUSH
-            5. go low, ``i_flush_busy`` low           raise go
 N_SAVE      1. ``i_wake``                             drop save, A_UNWIND,
                                                       log ABORT
             2. save high, ``i_save_ack``              drop save, set saved, N_ISO
@@ -270,10 +270,15 @@ Quiesce is used by cores only, and the flush by L2s only. Every step before
 N_RST keeps the domain powered, out of reset and (before N_ISO) not isolated,
 so those steps can be undone. The flush always runs at least once, even when
 the dirty count already reads zero. ``i_flush_done`` is taken only while go
-is high, and so is ``i_flush_error``. A flush that completes with a nonzero
-count is run again once ``pnc_flush_if`` is at rest. The save request is never
-raised while the dirty count is nonzero, which for an L2 is checked in the
-same cycle as the request.
+is high. A flush that completes with a nonzero count is run again once
+``pnc_flush_if`` is at rest. ``i_flush_error`` is taken whether go is high
+or low, and is dropped only in a cycle that raises go, because the handshake
+has just come to rest. An L2 that never drops done, or never answers an
+abort, holds ``i_flush_busy`` high, so go never rises again. The watchdog of
+``pnc_flush_if`` then ends the entry with TO_FLUSH, also when done was
+already stuck before the first go. The save request is never raised while
+the dirty count is nonzero, which for an L2 is checked in the same cycle as
+the request.
 
 Isolation is raised in N_ISO once every child is off. N_ISO lasts at least
 two cycles, so isolation reads high at the pins for one full cycle before the
@@ -332,7 +337,8 @@ A_UNWIND  1. quiesce high                           drop quiesce
 For every kind other than a core, quiesce and its acknowledge are low, so
 A_UNWIND lasts one cycle. A flush aborted by the dropped go ends inside
 ``pnc_flush_if``, and the sequencer does not wait for it. The next flush
-waits for ``i_flush_busy`` low. An abort never changes isolation and the
+waits for ``i_flush_busy`` low, or ends with TO_FLUSH if the L2 never
+completes the abort. An abort never changes isolation and the
 clock at the same edge, because the entry raises isolation only while the
 clock runs.
 
@@ -731,10 +737,11 @@ Neighbour requirements
 
 The sequencer relies on the following behaviour of the units around it.
 
-- ``pnc_flush_if`` raises ``i_flush_done`` or ``i_flush_error`` only for a
-  flush started by go, keeps ``i_flush_busy`` high until its handshake is at
-  rest, and presents in the cycle of ``i_flush_done`` a dirty count that
-  includes every line the L2 cleaned before raising done.
+- ``pnc_flush_if`` raises ``i_flush_done`` only for a flush started by go,
+  raises ``i_flush_error`` only after a cycle in which its handshake was not
+  at rest, keeps ``i_flush_busy`` high until its handshake is at rest, and
+  presents in the cycle of ``i_flush_done`` a dirty count that includes every
+  line the L2 cleaned before raising done.
 - ``pnc_dep`` gives the fabric 1 on ``i_parent_pg``, ``i_parent_clk`` and
   ``i_parent_iso_off``, and includes ``i_sw_on`` in every domain's wake.
 - ``pnc_regs`` presents DOM_RETRY as a one-cycle pulse and resets DOM_ON with
@@ -760,5 +767,7 @@ are disabled while ``i_rst_n`` is low.
 - A segment enable rises only after a grant in X_SEG, and at most one per
   cycle.
 - The domain clock is on whenever the save, restore or flush request is high.
+- A flush error in N_FLUSH that no earlier rule takes leads to N_WAIT with
+  go low, an infinite wait and TO_FLUSH pending.
 - Isolation and the domain clock never change at the same edge.
 - The state is legal for the domain's kind.

@@ -181,9 +181,11 @@ With no progress and no pause, the abort and ``o_error`` therefore rise
 exactly ``16 x i_to_flush`` cycles after the request rose. An L2 that never
 answers an abort, or never drops done, produces a further ``o_error`` pulse
 after every ``16 x i_to_flush`` counted cycles. The request and abort stay high
-until done is seen, as the protocol requires. Because ``o_error`` can pulse
-whenever the L2 owes a transition, the sequencer takes it only while ``i_go``
-is high.
+until done is seen, as the protocol requires. ``o_error`` can therefore pulse
+after ``i_go`` has fallen, and before the first ``i_go`` when done is stuck
+high. The sequencer takes it throughout its flush step, except in a cycle in
+which it raises ``i_go``, so a handshake that does not come to rest within
+the limit also ends the flush step.
 
 Reset
 -----

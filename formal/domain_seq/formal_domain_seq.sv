@@ -196,6 +196,10 @@ module pnc_formal_domain_seq
   logic                   seg_all_on_r;
   logic                   parent_iso_off_r;
   logic                   restore_done_r;
+  logic                   flush_go_r;
+  logic                   flush_busy_r;
+  logic                   flush_done_r;
+  logic                   flush_error_r;
 
   // Entry and exit history
   logic                   entry_saved_r;
@@ -219,6 +223,10 @@ module pnc_formal_domain_seq
     seg_all_on_r     <= seg_all_on;
     parent_iso_off_r <= i_parent_iso_off;
     restore_done_r   <= restore_done;
+    flush_go_r       <= flush_go;
+    flush_busy_r     <= i_flush_busy;
+    flush_done_r     <= i_flush_done;
+    flush_error_r    <= i_flush_error;
 
     if (!i_rst_n || state == SEQ_RUN) begin
       entry_saved_r   <= 1'b0;
@@ -282,6 +290,13 @@ module pnc_formal_domain_seq
         if (state != SEQ_N_SWOFF && state != SEQ_FAULT) assert ((ack_r & SEG_USED) == '0);
       end
       if (state == SEQ_N_SWOFF) assert (state_r inside {SEQ_N_RST, SEQ_N_SWOFF} && seg_en == '0);
+
+      // A flush error ends the flush step unless a wake, a done or a go
+      // rise takes the cycle, so a stuck done cannot hold N_FLUSH
+      if (state_r == SEQ_N_FLUSH && flush_error_r && !wake_r && !(flush_go_r && flush_done_r)
+          && (flush_go_r || flush_busy_r)) begin
+        assert (state == SEQ_N_WAIT && !flush_go && evt_valid && evt_code == EVT_TO_FLUSH);
+      end
 
       // A wake in the commit cycle runs the exit tail
       if (state_r == SEQ_N_RST && wake_r) assert (state == SEQ_X_RST);

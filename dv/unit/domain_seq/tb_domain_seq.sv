@@ -86,6 +86,11 @@ module tb_domain_seq;
   logic [DIRTY_W-1:0] flush_residual;
   int flush_len;
 
+  // L2 flush through pnc_flush_if instead of the model
+  logic flush_real;
+  logic [TIMEOUT_W-1:0] to_flush;
+  logic l2_done_stick;
+
   // ===========================================================================
   // Sequencer outputs
   // ===========================================================================
@@ -193,6 +198,15 @@ module tb_domain_seq;
   int fl_state;
   int fl_count;
   logic [DIRTY_W-1:0] dirty;
+  wire model_go = flush_go[L2] && !flush_real;
+
+  // Flush interface outputs
+  wire fi_busy;
+  wire fi_done;
+  wire fi_error;
+  wire fi_req;
+  wire fi_abort;
+  wire [DIRTY_W-1:0] fi_dirty;
 
   function automatic logic answer(input int mode, input logic req);
     if (mode == 1) return 1'b0;
@@ -210,10 +224,10 @@ module tb_domain_seq;
     wire promote_in = (D == DOM_CORE0) ? promote[L2] : 1'b0;
     wire idle_in = (D == DOM_CORE0) ? core_idle : 1'b1;
     wire quiesce_ack_in = (D == DOM_CORE0) ? core_quiesce_ack_s : 1'b0;
-    wire flush_busy_in = (D == DOM_L2_0) ? fl_busy : 1'b0;
-    wire flush_done_in = (D == DOM_L2_0) ? fl_done : 1'b0;
-    wire flush_error_in = (D == DOM_L2_0) ? fl_error : 1'b0;
-    wire dirty_zero_in = (D == DOM_L2_0) ? (dirty == '0) : 1'b1;
+    wire flush_busy_in = (D == DOM_L2_0) ? (flush_real ? fi_busy : fl_busy) : 1'b0;
+    wire flush_done_in = (D == DOM_L2_0) ? (flush_real ? fi_done : fl_done) : 1'b0;
+    wire flush_error_in = (D == DOM_L2_0) ? (flush_real ? fi_error : fl_error) : 1'b0;
+    wire dirty_zero_in = (D == DOM_L2_0) ? (flush_real ? (fi_dirty == '0) : (dirty == '0)) : 1'b1;
 
     // Clock enable and reset flops as in pnc_rst_clk
     always @(posedge clk) begin
@@ -320,13 +334,13 @@ module tb_domain_seq;
     end else begin
       case (fl_state)
         0:
-        if (flush_go[L2]) begin
+        if (model_go) begin
           fl_state <= 1;
           fl_busy  <= 1'b1;
           fl_count <= flush_len;
         end
         1:
-        if (!flush_go[L2]) begin
+        if (!model_go) begin
           fl_state <= 2;
           fl_count <= 2;
         end else if (fl_count == 0) begin
@@ -343,7 +357,7 @@ module tb_domain_seq;
           fl_count <= fl_count - 1;
         end
         default:
-        if (!flush_go[L2]) begin
+        if (!model_go) begin
           if (fl_count == 0) begin
             fl_state <= 0;
             fl_busy  <= 1'b0;
@@ -354,6 +368,48 @@ module tb_domain_seq;
       endcase
     end
   end
+
+  // L2 behind a real flush interface. Its count is dirty, which it never
+  // lowers. With l2_done_stick it raises done four cycles after the request
+  // rises and holds it until the knob drops.
+  logic l2_done_pin;
+  int l2_req_cycles;
+  logic [1:0] l2_done_sync;
+  logic [DIRTY_W-1:0] dirty_gray_meta;
+  logic [DIRTY_W-1:0] dirty_gray_s;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l2_req_cycles <= 0;
+      l2_done_pin   <= 1'b0;
+    end else begin
+      l2_req_cycles <= fi_req ? l2_req_cycles + 1 : 0;
+      if (l2_done_stick && fi_req && l2_req_cycles == 3) l2_done_pin <= 1'b1;
+      else if (!l2_done_stick) l2_done_pin <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    l2_done_sync    <= {l2_done_sync[0], l2_done_pin};
+    dirty_gray_meta <= dirty ^ (dirty >> 1);
+    dirty_gray_s    <= dirty_gray_meta;
+  end
+
+  pnc_flush_if u_flush (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_to_flush       (to_flush),
+      .i_dirty_gray_s   (dirty_gray_s),
+      .o_dirty          (fi_dirty),
+      .i_go             (flush_real && flush_go[L2]),
+      .i_pause          (1'b0),
+      .o_busy           (fi_busy),
+      .o_done           (fi_done),
+      .o_error          (fi_error),
+      .o_l2_flush_req   (fi_req),
+      .o_l2_flush_abort (fi_abort),
+      .i_l2_flush_done_s(l2_done_sync[1])
+  );
 
   // ===========================================================================
   // Result bookkeeping
@@ -1134,6 +1190,142 @@ module tb_domain_seq;
     sw_on[LLC] = 1'b0;
   endtask
 
+  // L2 whose flush done never falls, behind a real flush interface. The
+  // watchdog must end N_FLUSH as TO_FLUSH both when done sticks after the
+  // first flush and when it is already high before the first go.
+  task automatic test_flush_done_stuck();
+    localparam int TO = 2;
+    localparam int PERIOD = 16 * TO;
+    int at;
+    int g;
+    int p;
+    int t;
+    int f;
+    int e;
+    int n;
+    int w;
+    int first;
+    int gos;
+    int reqs;
+    int aborts;
+    int done_at;
+    int go_fall;
+    int errors;
+    int expected_errors;
+    logic go_q;
+    logic req_q;
+    sw_on[LLC] = 1'b1;
+    core_off();
+    flush_real    = 1'b1;
+    to_flush      = TO;
+    dirty         = 17'd5;
+    l2_done_stick = 1'b1;
+    first         = evt_count[L2];
+
+    // Stuck after the first flush: done with 5 lines left, flush again waits
+    decide(L2, '0, at);
+    g       = -1;
+    p       = -1;
+    done_at = -1;
+    go_fall = -1;
+    e       = -1;
+    gos     = 0;
+    reqs    = 0;
+    aborts  = 0;
+    go_q    = 1'b0;
+    req_q   = 1'b0;
+    n       = 0;
+    while (e < 0 && n < 2000) begin
+      @(negedge clk);
+      if (flush_go[L2] && !go_q) begin
+        gos++;
+        if (g < 0) g = cyc;
+      end
+      if (!flush_go[L2] && go_q && go_fall < 0) go_fall = cyc;
+      if (fi_req && !req_q) reqs++;
+      if (fi_abort) aborts++;
+      if (l2_done_pin && p < 0) p = cyc;
+      if (fi_done && done_at < 0) done_at = cyc;
+      if (state[L2] == SEQ_N_WAIT) e = cyc;
+      go_q  = flush_go[L2];
+      req_q = fi_req;
+      n++;
+    end
+    t = p + 2;
+    check("stuck done rises 4 cycles after the request", g + 5, p);
+    check("stuck done flush done pulse at t+2", t + 2, done_at);
+    check("stuck done go drops after done", t + 3, go_fall);
+    check("stuck done N_WAIT after the first error", t + PERIOD + 2, e);
+    check("stuck done one go", 1, gos);
+    check("stuck done one request", 1, reqs);
+    check("stuck done no abort", 0, aborts);
+    check_event("stuck done event", L2, EVT_TO_FLUSH);
+    check("stuck done one event", 1, evt_count[L2] - first);
+    check("stuck done go low", 0, flush_go[L2]);
+    check("stuck done prewait", 1, prewait[L2]);
+    check("stuck done gated", 1, gated[L2]);
+    check("stuck done clock off", 0, clk_pin[L2]);
+    check("stuck done not isolated", 0, iso[L2]);
+    check("stuck done powered", 1, pwr_good[L2]);
+
+    // The watchdog keeps firing, and the clock-gated L2 ignores it
+    errors = 0;
+    expected_errors = 0;
+    for (int c = 0; c < 200; c++) begin
+      @(negedge clk);
+      if (fi_error) errors++;
+      if ((cyc - t - 1) % PERIOD == 0) expected_errors++;
+    end
+    check("stuck done errors every 16 x limit", expected_errors, errors);
+    check("stuck done stays clock gated", SEQ_N_WAIT, state[L2]);
+    check("stuck done no further event", 1, evt_count[L2] - first);
+
+    @(negedge clk);
+    wake_pulse(L2, SEQ_RUN, w);
+    @(negedge clk);
+    check("stuck done wake clock w+1", 1, clk_pin[L2]);
+    expect_state("stuck done wake runs", L2, SEQ_RUN, 20, at);
+    check_event("stuck done wake event", L2, EVT_ABORT);
+
+    // Stuck before the first go: busy from the start, no request ever
+    first = evt_count[L2];
+    decide(L2, '0, at);
+    expect_state("stale done reaches N_FLUSH", L2, SEQ_N_FLUSH, 20, f);
+    e    = -1;
+    gos  = flush_go[L2];
+    reqs = fi_req;
+    n    = 0;
+    while (e < 0 && n < 2 * PERIOD) begin
+      @(negedge clk);
+      if (flush_go[L2]) gos++;
+      if (fi_req) reqs++;
+      if (state[L2] == SEQ_N_WAIT) e = cyc;
+      n++;
+    end
+    // Expiries continue on the period of the first stuck case
+    at = t + 1 + PERIOD * ((f - t - 1 + PERIOD - 1) / PERIOD);
+    check("stale done N_WAIT after the first error in N_FLUSH", at + 1, e);
+    check("stale done no go", 0, gos);
+    check("stale done no request", 0, reqs);
+    check_event("stale done event", L2, EVT_TO_FLUSH);
+    check("stale done one event", 1, evt_count[L2] - first);
+    check("stale done clock off", 0, clk_pin[L2]);
+    check("stale done prewait", 1, prewait[L2]);
+
+    // Done falls, and the chain goes back to the flush model
+    l2_done_stick = 1'b0;
+    wake_pulse(L2, SEQ_RUN, w);
+    expect_state("stale done wake runs", L2, SEQ_RUN, 20, at);
+    cycles(8);
+    check("stale done interface at rest", 0, fi_busy);
+    flush_real = 1'b0;
+    to_flush   = '0;
+    dirty      = '0;
+    go_home();
+    check("stuck done L2 back", SEQ_RUN, state[L2]);
+    sw_on[LLC] = 1'b0;
+  endtask
+
   // Event ranking while the log does not acknowledge
   task automatic test_event_rank();
     int at;
@@ -1343,6 +1535,9 @@ module tb_domain_seq;
     flush_residual = '0;
     flush_len      = 6;
     dirty          = '0;
+    flush_real     = 1'b0;
+    to_flush       = '0;
+    l2_done_stick  = 1'b0;
     arb_last       = 0;
     for (int i = 0; i < NI; i++) begin
       dec_wait[i]       = '0;
@@ -1370,6 +1565,7 @@ module tb_domain_seq;
     test_switch_on_timeout();
     test_exit_timeouts();
     test_flush();
+    test_flush_done_stuck();
     test_event_rank();
     test_device();
     test_l2_wake_steps();

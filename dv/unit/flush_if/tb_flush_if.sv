@@ -434,6 +434,52 @@ module tb_flush_if;
     check("flush after stale done completes", 1, done_count);
   endtask
 
+  task automatic test_done_never_drops();
+    int s;
+    // done held after a normal completion: busy stays high and the
+    // watchdog repeats from the cycle the request fell
+    reset_dut(0);
+    l2_rate       = 1;
+    l2_drop_delay = -1;
+    to_flush      = 16'd2;
+    @(negedge clk);
+    go = 1'b1;
+    wait_for("held done completes", SIG_DONE, 1'b1, 50);
+    step(1);
+    go = 1'b0;
+    step(100);
+    check("held done one done pulse", 1, done_count);
+    check("held done first error", done_seen + 33, error_at[0]);
+    check("held done second error", done_seen + 65, error_at[1]);
+    check("held done third error", done_seen + 97, error_at[2]);
+    check("held done no abort", -1, abort_rise);
+    check("held done busy", 1, int'(busy));
+    go = 1'b1;
+    step(20);
+    check("held done no second request", 1, req_rises);
+    go = 1'b0;
+
+    // done high before any request: the watchdog runs from its rise
+    reset_dut(0);
+    l2_drop_delay = -1;
+    to_flush      = 16'd2;
+    @(negedge clk);
+    settle();
+    l2_done = 1'b1;
+    s       = cycle;
+    step(10);
+    go = 1'b1;
+    step(60);
+    check("early done first error", s + 32, error_at[0]);
+    check("early done second error", s + 64, error_at[1]);
+    check("early done no request", 0, req_rises);
+    check("early done busy", 1, int'(busy));
+    go = 1'b0;
+    settle();
+    l2_done = 1'b0;
+    wait_for("early done drains", SIG_BUSY, 1'b0, 10);
+  endtask
+
   task automatic test_race_done_go();
     // go falls in the cycle done is first seen: normal completion wins
     reset_dut(0);
@@ -546,6 +592,7 @@ module tb_flush_if;
     test_watchdog_disabled();
     test_abort_ignored();
     test_stale_done();
+    test_done_never_drops();
     test_race_done_go();
     test_race_expiry_go();
     test_reset_mid_flush();
