@@ -693,6 +693,11 @@ unmapped. The reset table is the same for every PLL: entry e holds FREQ =
 word 0x400 at VID 0x68 (the word of entry e reads 0x00300080 + e x 0x00080080).
 PLL_FREQ3 and PLL_CEIL3 hold PLL 6 in bits 11:0 only.
 
+With LLC_FOLLOW set, the uncore PLL (PLL 4) runs at the larger of its own
+P-state word and the follow word. The follow word is the word of the fastest
+cluster PLL that has a domain not off, limited to the word of entry 7 of the
+uncore table. The uncore ceiling (CEIL4) applies to the result.
+
 Power estimation
 ----------------
 

@@ -120,13 +120,19 @@ of the requested word and ``i_ceiling[p]``.
 
 The follow word is a register of its own. At the end of cycle t it takes the
 largest ``word1`` of the cluster PLLs whose stage-1 on bit is set, as the
-stage-1 registers read during cycle t, and 0 when none is set. The uncore's
-stage 1 in cycle t therefore uses cluster words computed from the inputs of
-cycle t - 2. The register keeps the four-way maximum out of the stage-1 path.
+stage-1 registers read during cycle t, and 0 when none is set. That value is
+limited to the top word, which is the word of entry 7 of the uncore table as
+read in cycle t. The uncore's stage 1 in cycle t therefore uses cluster words
+computed from the inputs of cycle t - 2. The register keeps the four-way
+maximum and the limit out of the stage-1 path.
 
 The LLC clock thus follows the fastest cluster that has a domain not off,
-with the uncore's own vote as the lower bound and two cycles of lag. A
-cluster in its idle vote contributes its idle word.
+with the uncore's own vote as the lower bound, the top word as the upper
+bound and two cycles of lag. A cluster in its idle vote contributes its idle
+word. The cluster and uncore tables are written separately, and a cluster
+word above every uncore entry has no operating point of the LLC and fabric.
+The limit keeps the uncore inside its own table, so a fast cluster raises the
+uncore at most to entry 7 and never past the VIDs that firmware gave it.
 
 Stage 2: VID need
 ~~~~~~~~~~~~~~~~~
@@ -135,9 +141,13 @@ At the end of cycle t + 1, stage 2 copies ``word1`` and the on bits and
 registers the need ``need2`` of each PLL from its table as read in that
 cycle. The need of a word w is the VID of the lowest-numbered entry whose
 word is at least w. When no entry qualifies, the need is the VID of entry 7.
-This happens only when a follow word exceeds every uncore entry. A table
-whose words do not increase with the entry number is used as written, so the
-first qualifying entry from entry 0 gives the need.
+A ``word1`` is at most the word of the voted entry, or the top word for the
+uncore while it follows, so an entry qualifies whenever the table has not
+changed in the two cycles before stage 2. No entry qualifies only in the
+cycles right after a write that lowers the words of the later entries, until
+stage 1 has registered a word from the new table. A table whose
+words do not increase with the entry number is used as written, so the first
+qualifying entry from entry 0 gives the need.
 
 Stage 3: rail target
 ~~~~~~~~~~~~~~~~~~~~
@@ -524,4 +534,6 @@ are disabled while ``i_rst_n`` is low and in the first cycle after it.
   below vid. The rail is lowered only when down_safe holds and no update is
   in progress, and no rail request overlaps a PLL update.
 - The rail invariant holds for every domain.
+- Stage 2 finds a qualifying entry for the word of every PLL when the table
+  of that PLL has not changed in the two cycles before.
 - A pending event is held unchanged until it is taken.
