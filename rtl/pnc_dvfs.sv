@@ -130,6 +130,9 @@ module pnc_dvfs
   logic [    N_PLL-1:0][  FREQ_W-1:0] vote_word;
   logic [    N_PLL-1:0][  FREQ_W-1:0] req_word;
   logic [N_CLUSTER-1:0][  FREQ_W-1:0] cluster_word;
+  logic [N_CLUSTER-1:0]               cluster_over;
+  logic [   FREQ_W-1:0]               follow_top;
+  logic [   FREQ_W-1:0]               follow_max;
   logic [   FREQ_W-1:0]               follow_word;
   logic [   FREQ_W-1:0]               follow_r;
 
@@ -137,11 +140,18 @@ module pnc_dvfs
   // keeps the maximum out of the stage 1 path at the cost of one cycle of lag.
   for (genvar c = 0; c < N_CLUSTER; c++) begin : g_follow
     assign cluster_word[c] = on1_r[PLL_CL0+c] ? word1_r[PLL_CL0+c] : '0;
+    assign cluster_over[c] = cluster_word[c] > follow_top;
   end
 
-  assign follow_word = max_word(
+  assign follow_max = max_word(
       max_word(cluster_word[0], cluster_word[1]), max_word(cluster_word[2], cluster_word[3])
   );
+
+  // Limit to the top uncore entry. Each cluster word is compared with the
+  // limit beside the maximum tree, so the limit adds one multiplexer to the
+  // follow path instead of a third comparator.
+  assign follow_top = i_pstate[PLL_UNCORE][N_PSTATE-1].freq;
+  assign follow_word = (|cluster_over) ? follow_top : follow_max;
 
   always_comb begin
     for (int p = 0; p < N_PLL; p++) begin
@@ -446,6 +456,40 @@ module pnc_dvfs
         i_dom_state[d]
     ) |-> sva_rail_ok[d])
     else $error("rail below the need of clocked domain %0d", d);
+  end
+
+  // Every stage-1 word has a qualifying entry once the table has held for
+  // the follow register and stage 1
+  pstate_t [N_PLL-1:0][N_PSTATE-1:0] sva_table_r;
+  logic    [N_PLL-1:0]               sva_same_r;
+  logic    [N_PLL-1:0]               sva_same;
+  logic    [N_PLL-1:0]               sva_entry_found;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_table_r <= '0;
+      sva_same_r  <= '0;
+    end else begin
+      sva_table_r <= i_pstate;
+      sva_same_r  <= sva_same;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < N_PLL; p++) begin
+      sva_same[p]        = i_pstate[p] == sva_table_r[p];
+      sva_entry_found[p] = 1'b0;
+      for (int e = 0; e < N_PSTATE; e++) begin
+        if (i_pstate[p][e].freq >= word1_r[p]) sva_entry_found[p] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < N_PLL; p++) begin : g_sva_pll
+    a_need_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_same[p] && sva_same_r[p] |-> sva_entry_found[p])
+    else $error("no P-state entry of PLL %0d reaches its word 0x%03h", p, word1_r[p]);
   end
 
   a_sleep_ready_dark :
