@@ -661,11 +661,13 @@ module tb_dvfs;
     end
     io_now = !st_off(dstate[TB_IO]);
 
-    // Stage 1, with the follow word registered from the stage-1 words
+    // Stage 1, with the follow word registered from the stage-1 words and
+    // limited to the word of the top uncore entry
     follow = 0;
     for (int c = 0; c < 4; c++) begin
       if (m_on1[c] && m_word1[c] > follow) follow = m_word1[c];
     end
+    if (follow > tbl_freq[TB_UNCORE][N_PSTATE-1]) follow = tbl_freq[TB_UNCORE][N_PSTATE-1];
     for (int p = 0; p < N_PLL; p++) begin
       int v;
       int w;
@@ -1083,7 +1085,15 @@ module tb_dvfs;
   logic                          q_evt;
   logic                          q_rst;
 
+  // Highest word the uncore PLL has run at since clear_hist
+  int                            unc_peak;
+
+  always @(negedge clk) begin
+    if (int'(pll_freq_now[TB_UNCORE]) > unc_peak) unc_peak = int'(pll_freq_now[TB_UNCORE]);
+  end
+
   task automatic clear_hist();
+    unc_peak = 0;
     for (int r = 0; r < N_RAIL; r++) begin
       rq_n[r]    = 0;
       ackh_at[r] = -1;
@@ -1469,14 +1479,14 @@ module tb_dvfs;
     ceiling[0] = '1;
     wait_quiet("cluster ceiling off", 3000);
 
-    // Follow word above every uncore entry: the top entry's VID. The new
-    // table only lowers the need of the running word.
+    // Cluster word above every uncore entry: the follow word stops at the
+    // top uncore word. The new table only lowers the need of the running word.
     for (int e = 0; e < N_PSTATE; e++) begin
       tbl_freq[4][e] = 'h040 * (e + 1);
       tbl_vid[4][e]  = 'h28 + 4 * e;
     end
     wait_quiet("no entry", 3000);
-    check("no entry: uncore follows 0x400", 'h400, int'(pll_freq_now[4]));
+    check("no entry: uncore at the top uncore word", 'h200, int'(pll_freq_now[4]));
     check("no entry: SOC at the top uncore VID", 'h44, int'(rail_vid_now[5]));
     tbl_vid[4][7] = 'h3C;
     wait_quiet("no entry, top lowered", 3000);
@@ -1530,6 +1540,76 @@ module tb_dvfs;
     pstate_req[0] = 3'd4;
     wait_quiet("restore", 3000);
     check("restored VID: rail raised", 'h50, int'(rail_vid_now[0]));
+  endtask
+
+  // Uncore table below the cluster tables: entry e at word 0x060 x (e + 1)
+  // and VID 0x30 + 5e, so the top uncore entry is word 0x300 at VID 0x53.
+  // Cores, L2 and the LLC and fabric of the boot set run, the NPU is off.
+  task automatic test_follow_clamp();
+    $display("test follow limited to the uncore table");
+    for (int e = 0; e < N_PSTATE; e++) begin
+      tbl_freq[4][e] = 'h060 * (e + 1);
+      tbl_vid[4][e]  = 'h30 + 5 * e;
+    end
+    wait_quiet("small uncore table", 3000);
+    check("small uncore table: uncore keeps the cluster word", 'h280, int'(pll_freq_now[4]));
+    check("small uncore table: SOC at entry 6", 'h4E, int'(rail_vid_now[5]));
+
+    // P-state 7 everywhere: cluster 0 at 0x400, uncore at its top word
+    clear_hist();
+    for (int p = 0; p < N_PLL; p++) pstate_req[p] = 3'd7;
+    wait_quiet("P-state 7", 3000);
+    check("P-state 7: cluster 0 word", 'h400, int'(pll_freq_now[0]));
+    check("P-state 7: CL0 at the cluster top VID", 'h68, int'(rail_vid_now[0]));
+    check("P-state 7: uncore at the top uncore word", 'h300, int'(pll_freq_now[4]));
+    check("P-state 7: uncore never above the top uncore word", 'h300, unc_peak);
+    check("P-state 7: SOC at the top uncore VID", 'h53, int'(rail_vid_now[5]));
+
+    // Own request at entry 7, follow off: the same word
+    llc_follow = 1'b0;
+    wait_quiet("P-state 7, no follow", 3000);
+    check("no follow: uncore at its own top word", 'h300, int'(pll_freq_now[4]));
+    llc_follow = 1'b1;
+
+    // Cluster word below the top uncore word is followed as it is
+    clear_hist();
+    pstate_req[4] = 3'd2;
+    pstate_req[0] = 3'd4;
+    wait_quiet("cluster below the top", 3000);
+    check("cluster below the top: uncore at the cluster word", 'h280, int'(pll_freq_now[4]));
+    check("cluster below the top: SOC at entry 6", 'h4E, int'(rail_vid_now[5]));
+    pstate_req[0] = 3'd7;
+    wait_quiet("cluster back at P-state 7", 3000);
+    check("cluster at P-state 7 again: uncore at the top word", 'h300, int'(pll_freq_now[4]));
+    check("cluster at P-state 7 again: uncore never above the top", 'h300, unc_peak);
+
+    // Ceiling below the limit
+    ceiling[4] = 12'h200;
+    wait_quiet("uncore ceiling", 3000);
+    check("ceiling: uncore word", 'h200, int'(pll_freq_now[4]));
+    check("ceiling: SOC at entry 5", 'h49, int'(rail_vid_now[5]));
+    ceiling[4] = '1;
+
+    // Back to the reset table as in test_follow_lookup: park on entry 0,
+    // restore the entries above it, move to entry 1, restore entry 0
+    llc_follow    = 1'b0;
+    pstate_req[4] = 3'd0;
+    wait_quiet("park", 3000);
+    check("park: uncore at entry 0", 'h060, int'(pll_freq_now[4]));
+    for (int e = 1; e < N_PSTATE; e++) begin
+      tbl_freq[4][e] = 'h080 * (e + 1);
+      tbl_vid[4][e]  = 'h30 + 8 * e;
+    end
+    pstate_req[4] = 3'd1;
+    wait_quiet("entry 1", 3000);
+    tbl_freq[4][0] = 'h080;
+    tbl_vid[4][0]  = 'h30;
+    for (int p = 0; p < N_PLL; p++) pstate_req[p] = 3'd4;
+    llc_follow = 1'b1;
+    wait_quiet("restore", 3000);
+    check("restore: uncore at 0x280", 'h280, int'(pll_freq_now[4]));
+    check("restore: SOC at 0x50", 'h50, int'(rail_vid_now[5]));
+    check("restore: CL0 at 0x50", 'h50, int'(rail_vid_now[0]));
   endtask
 
   // Floors, package sleep and the return from it
@@ -1967,6 +2047,7 @@ module tb_dvfs;
     test_relock_ready();
     test_idle_vote();
     test_follow_lookup();
+    test_follow_clamp();
     test_floor_sleep();
     test_timeouts();
     test_ack_race();
