@@ -7,7 +7,8 @@ the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan added the
 cases S1 to S5, a later review of the sequencing added L1, the capping step
 test added C1, a review of the predictor's table-mode choice added P1 to
-P6, and the proof of the rail engine added F1. The plan was
+P6, the proof of the rail engine added F1, and a review of the P-state
+selection added R2. The plan was
 fixed as listed below, and the last column names the test or run that covers
 each finding. A test id is a testbench under
 ``dv/unit`` or a top-level test selected with ``+TEST`` in ``dv/top``.
@@ -269,3 +270,21 @@ fix and its covering test.
      - ``dvfs`` (acknowledge in the last cycle of a timed-out request, retry
        at a higher VID), proof ``dvfs_rail_ack_race``, assertion
        ``a_rel_quiet``
+   * - R2
+     - An uncore table below the cluster tables (entry e at word 0x060 x
+       (e + 1) and VID 0x30 + 5e, so entry 7 is 0x300 at 0x53), the cluster
+       tables at reset (entry 7 is 0x400 at 0x68), LLC_FOLLOW set and
+       P-state 7 requested on every PLL, with core 0, L2 0, the LLC and the
+       fabric running. The uncore word became the follow word 0x400, which
+       no uncore entry reaches, so the need fell back to the VID of entry 7
+       and the LLC and fabric ran above every operating point of their
+       table with the SOC rail at 0x53.
+     - medium
+     - The follow word is limited to the word of entry 7 of the uncore
+       table before it is registered, so the uncore never runs above its
+       own table and stage 2 finds an entry whenever the table has held for
+       two cycles. The limit is compared beside the maximum tree, and no
+       stage or latency moves.
+     - unit ``dvfs`` (the failing tables with P-state 7 everywhere, a
+       cluster word below the limit and an uncore ceiling), assertion
+       ``a_need_entry``
