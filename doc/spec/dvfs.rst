@@ -141,13 +141,14 @@ At the end of cycle t + 1, stage 2 copies ``word1`` and the on bits and
 registers the need ``need2`` of each PLL from its table as read in that
 cycle. The need of a word w is the VID of the lowest-numbered entry whose
 word is at least w. When no entry qualifies, the need is the VID of entry 7.
-A ``word1`` is at most the word of the voted entry, or the top word for the
-uncore while it follows, so an entry qualifies whenever the table has not
-changed in the two cycles before stage 2. No entry qualifies only in the
-cycles right after a write that lowers the words of the later entries, until
-stage 1 has registered a word from the new table. A table whose
-words do not increase with the entry number is used as written, so the first
-qualifying entry from entry 0 gives the need.
+A ``word1`` is at most the word of the voted entry, and for the uncore while
+it follows at most the larger of that word and the top word. An entry
+therefore qualifies whenever the table has not changed in the two cycles
+before stage 2. No entry qualifies only just after a write that lowers entry
+words below a word already registered, until the follow register and stage 1
+have read the new table. A table whose words do not increase with the entry
+number is used as written, so the first qualifying entry from entry 0 gives
+the need.
 
 Stage 3: rail target
 ~~~~~~~~~~~~~~~~~~~~
