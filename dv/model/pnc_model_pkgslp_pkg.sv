@@ -183,15 +183,21 @@ package pnc_model_pkgslp_pkg;
     return cfg_freq(c, p, cfg_req(c, p));
   endfunction
 
-  // The uncore word follows the fastest cluster that is on
+  // The uncore word follows the fastest cluster that is on, up to the word
+  // of the uncore's entry 7
   function automatic logic [FREQ_W-1:0] pll_word(input pkgslp_cfg_t c, input int p,
                                                  input logic [N_DOM-1:0] on_mask);
     /* verilator no_inline_task */
     logic [FREQ_W-1:0] w;
+    logic [FREQ_W-1:0] follow;
     w = own_word(c, p);
-    if (p == PLL_UNCORE && c.llc_follow)
+    if (p == PLL_UNCORE && c.llc_follow) begin
+      follow = '0;
       for (int q = 0; q < N_CLUSTER; q++)
-      if (pll_on(q, on_mask) && own_word(c, q) > w) w = own_word(c, q);
+      if (pll_on(q, on_mask) && own_word(c, q) > follow) follow = own_word(c, q);
+      if (follow > cfg_freq(c, PLL_UNCORE, N_PSTATE - 1)) follow = cfg_freq(c, PLL_UNCORE, N_PSTATE - 1);
+      if (follow > w) w = follow;
+    end
     return w;
   endfunction
 

@@ -169,18 +169,29 @@ task automatic t_dvfs_flush(input logic uncore, input logic up);
   seqmon_finish(what, 6000);
 endtask
 
+// Follow word: the fastest cluster word among the clusters on, limited to
+// the word of entry 7 of the uncore table
+function automatic logic [FREQ_W-1:0] follow_word(input logic [3:0] on);
+  logic [FREQ_W-1:0] w;
+  w = '0;
+  for (int c = 0; c < N_CLUSTER; c++) if (on[c] && pst_word(c, pst_req[c]) > w) w = pst_word(c, pst_req[c]);
+  if (w > pst_word(PLL_UNCORE, N_PSTATE - 1)) w = pst_word(PLL_UNCORE, N_PSTATE - 1);
+  return w;
+endfunction
+
 // =============================================================================
 // Test: dvfs_llc_follow
 // =============================================================================
 // With LLC_FOLLOW set, the uncore word must be the largest word of the
-// cluster PLLs that have a domain not off, and at least the uncore's own
-// request. Clusters change P-state, clock gate and power gate in turn.
+// cluster PLLs that have a domain not off, limited to the uncore's entry 7
+// word, and at least the uncore's own request. Clusters change P-state,
+// clock gate and power gate in turn.
 task automatic llc_expect(input string what, input int own, input logic [3:0] on,
                           input int spent_max);
   logic [FREQ_W-1:0] w;
   int                spent;
-  w = pst_word(PLL_UNCORE, own);
-  for (int c = 0; c < N_CLUSTER; c++) if (on[c] && pst_word(c, pst_req[c]) > w) w = pst_word(c, pst_req[c]);
+  w = follow_word(on);
+  if (pst_word(PLL_UNCORE, own) > w) w = pst_word(PLL_UNCORE, own);
   wait_pll_word(PLL_UNCORE, w, spent_max, spent);
   check_eq($sformatf("%s: uncore PLL word follows the fastest cluster (clusters on %b)", what, on),
            w, o_pll_freq[PLL_UNCORE]);
@@ -329,9 +340,10 @@ endfunction
 // LLC_FOLLOW set at least the word of every cluster with a domain not off
 function automatic logic [FREQ_W-1:0] req_word(input int p);
   logic [FREQ_W-1:0] w;
+  logic [       3:0] on;
   w = pst_word(p, pst_req[p]);
-  if (p == PLL_UNCORE && llc_follow_on)
-    for (int c = 0; c < N_CLUSTER; c++) if (pll_has_on(c) && pst_word(c, pst_req[c]) > w) w = pst_word(c, pst_req[c]);
+  for (int c = 0; c < N_CLUSTER; c++) on[c] = pll_has_on(c);
+  if (p == PLL_UNCORE && llc_follow_on && follow_word(on) > w) w = follow_word(on);
   return w;
 endfunction
 
