@@ -61,3 +61,11 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION    = 45
 export PLACE_DENSITY       = 0.55
 export PDN_TCL             = $(SYN_ROOT)/pdn.tcl
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired 20 ps past zero, because detailed routing moved the
+# register-file data pins of the idle monitor by up to 8 ps after the repair
+# made them just pass at the fast corner.
+export HOLD_SLACK_MARGIN   = 20
