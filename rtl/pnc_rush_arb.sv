@@ -61,6 +61,8 @@ module pnc_rush_arb
   logic        [KIND_IDX_W-1:0]             release_ptr_r;
   logic        [KIND_IDX_W-1:0]             release_ptr_nxt;
   logic        [    N_KIND-1:0]             grant_kind;
+  logic        [    N_KIND-1:0]             charge_kind;
+  logic        [    N_KIND-1:0]             release_net;
   logic        [    N_KIND-1:0]             can_release;
   logic        [    N_KIND-1:0]             release_kind;
   logic        [    N_KIND-1:0]             charged_zero;
@@ -115,9 +117,16 @@ module pnc_rush_arb
     assign grant_kind[k]   = |(grant & DOMAINS);
     assign kind_cost[k]    = cost_r;
 
+    // A grant of a kind with a charge waiting for release takes that charge
+    // over, and cancels a release of the same kind in the same cycle.
+    // Charging it on top would count a re-enabled segment twice and let
+    // charged_r pass the segment count.
+    assign charge_kind[k]  = grant_kind[k] && !can_release[k];
+    assign release_net[k]  = release_kind[k] && !grant_kind[k];
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) charged_r <= '0;
-      else charged_r <= charged_r - CNT_W'(release_kind[k]) + CNT_W'(grant_kind[k]);
+      else charged_r <= charged_r - CNT_W'(release_net[k]) + CNT_W'(charge_kind[k]);
     end
 
     // A segment is released at the cost it was charged at, so a new cost is
@@ -226,8 +235,8 @@ module pnc_rush_arb
     release_cost = '0;
     grant_cost   = '0;
     for (int k = 0; k < N_KIND; k++) begin
-      release_cost = release_cost | ({COST_W{release_kind[k]}} & kind_cost[k]);
-      grant_cost   = grant_cost | ({COST_W{grant_kind[k]}} & kind_cost[k]);
+      release_cost = release_cost | ({COST_W{release_net[k]}} & kind_cost[k]);
+      grant_cost   = grant_cost | ({COST_W{charge_kind[k]}} & kind_cost[k]);
     end
   end
 

@@ -214,16 +214,20 @@ current cycle and every register at its current value:
    ``release_ptr + 1``, ``release_ptr + 2`` and so on, modulo 4.
 5. The base is ``inflight`` minus ``cost`` of the released kind, or
    ``inflight`` when no kind releases.
+6. A grant of kind ``k`` is charged unless kind ``k`` can release and does
+   not release in this cycle. An uncharged grant takes over one of the kind-k
+   charges that wait for release, which was made at the same ``cost[k]``.
 
 At the clock edge the registers take these values:
 
 =============== =========================================================
 Register        Next value
 =============== =========================================================
-inflight        base plus ``cost`` of the granted kind (plus 0 without a
-                grant)
+inflight        base plus ``cost`` of the granted kind when the grant is
+                charged (plus 0 otherwise)
 headroom        ``i_rush_budget`` minus the next ``inflight``
 charged[k]      ``charged[k]``, minus 1 if k releases, plus 1 if k is granted
+                and the grant is charged
 cost[k]         ``i_seg_cost[k]`` when ``charged[k]`` is 0 and kind k is not
                 granted, otherwise unchanged
 grant_ptr       granted domain, unchanged without a grant
@@ -232,7 +236,16 @@ release_ptr     released kind, unchanged without a release
 
 A grant made in cycle t is counted in ``charged`` from cycle t+1, the cycle in
 which its enable first reads high and it is first counted in flight, so it is
-never released before it has left flight. ``inflight`` always equals the sum
+never released before it has left flight. ``charged[k]`` minus the kind-k
+segments in flight is the number of kind-k charges that wait for release.
+A charge waits only after its segment has left flight, and a grant of kind k
+takes over a waiting charge rather than add one (rule 6), so the waiting
+charges never outnumber the used kind-k segments out of flight. Therefore
+``charged[k]`` never exceeds the used segment count of its kind (32, 16, 8
+and 16), in whatever cycles the enables fall and are granted again, as after
+a switch-on timeout followed at once by a retry. This holds because a
+sequencer requests only while one of its used segments has its enable low.
+``inflight`` always equals the sum
 over kinds of ``charged[k]`` times ``cost[k]``, so it is never below the cost
 actually in flight, and a grant is made only when the charged cost plus the
 new segment is within the budget. In the cycle after a grant, the cost in
@@ -246,7 +259,9 @@ flight in cycle a (acknowledge first reads high, or enable first reads low) is
 released in a when its kind wins the release order. Its cost can fund a grant
 in a+1, because the fit is taken from the registered ``headroom``. When
 several segments leave flight together they are released one per cycle, and
-the kinds take turns.
+the kinds take turns. A grant of kind k made while kind k can release but
+loses the release order adds no charge, because it takes over one of the
+waiting charges.
 
 A budget below the cost of one segment cannot hang the die, because the idle
 rule grants one segment whenever nothing is charged. Segments are then
