@@ -37,7 +37,7 @@ Proof               Unit               Size                        Method
 regs_log            ``pnc_regs_log``   3 sources, 4 entries        Unbounded, abc pdr
 dep                 ``pnc_dep``        27 domains                  Unbounded, abc pdr
 rush_arb_wait       ``pnc_rush_arb``   27 domains                  Unbounded, k-induction depth 1
-rush_arb_budget     ``pnc_rush_arb``   2 domains, 2 kinds          Bounded, 20 cycles, abc bmc3
+rush_arb_budget     ``pnc_rush_arb``   2 domains, 2 kinds          Unbounded, k-induction depth 4
 datapath            ``pnc_breakeven``  20 contexts, 2 clients      Unbounded, k-induction depth 6
 =================== ================== =========================== ===============================
 
@@ -138,11 +138,12 @@ pointer is below 27, and a domain that has waited w cycles has at most
 26 - w domains between the pointer and itself.
 
 The budget proof runs core 0 and GPU common, so two kinds with two segments
-each, and the other domains never request. It is bounded at 20 cycles from
-reset. An unbounded proof of the same properties did not finish within 10
-minutes with any engine, because the budget rests on sums of costs that
-the solvers do not relate to one another. The properties of both proofs are
-given in the table below.
+each, and the other domains never request. Because any enable can fall in
+any cycle and be granted again in the same cycle, the proof covers a
+switch-on timeout followed at once by a retry, and faster toggling than any
+sequencer produces. The k-induction closes at depth 4 with the lemmas below,
+of which ``p_charged_*`` bounds each charged count by the segments that can
+carry a charge. The properties of both proofs are given in the table below.
 
 ================= ===============================================================
 Property          Statement
@@ -161,20 +162,15 @@ l_inflight_sum    ``inflight`` equals the sum over kinds of ``charged[k]`` times
                   ``cost[k]`` (budget)
 l_charged_*       ``charged[k]`` is at least the number of kind-k segments in
                   flight (budget)
+p_charged_*       ``charged[k]`` is at most the number of used kind-k segments of
+                  the domains in the proof (budget)
 l_headroom        ``headroom`` equals the budget of the last cycle minus
                   ``inflight`` (budget)
 ================= ===============================================================
 
 The concurrent assertion ``a_charged_max`` (``charged[k]`` never above the
-segment count of its kind) is checked in simulation only. The switch model
-above may lower and raise an enable every cycle, faster than a sequencer
-does. A segment can then be charged again before its first charge is
-released, while the release turn is held by other kinds, so ``charged[k]``
-can pass the segment count (a cover of the harness reaches 5 charged core
-segments with 4 switched in 8 cycles). Each charged counter holds up to
-twice its segment count less one. No proof covers whether a count can pass
-the segment count under the sequencer's own timing, so ``a_charged_max``
-remains a simulation check.
+segment count of its kind) is the full-size form of ``p_charged_*`` and runs
+in simulation. The proof holds it at the size above only.
 
 Shared datapath
 ---------------
@@ -248,6 +244,8 @@ pnc_rush_arb      a_headroom         Headroom follows the budget
 pnc_rush_arb      a_idle_grant       An idle arbiter grants a request
 pnc_rush_arb      a_charged_flight   Charged count covers the segments in
                                      flight
+pnc_rush_arb      a_charged_max      No charged count exceeds the segment
+                                     count of its kind
 pnc_rush_arb      a_wait_bound       An eligible domain is granted within 27
                                      cycles
 pnc_dep           a_own_wake         An own wake raises the domain's wake

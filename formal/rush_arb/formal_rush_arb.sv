@@ -25,6 +25,13 @@ module pnc_formal_rush_arb
     return ACTIVE[d] ? N_SEG'((1 << dom_segs(d)) - 1) : '0;
   endfunction
 
+  function automatic int switched_segments(input int k);
+    int total;
+    total = 0;
+    for (int d = 0; d < N_DOM; d++) if (ACTIVE[d] && int'(dom_kind(d)) == k) total += dom_segs(d);
+    return total;
+  endfunction
+
   // ===========================================================================
   // Sequencers and switches
   // ===========================================================================
@@ -208,6 +215,10 @@ module pnc_formal_rush_arb
       l_charged_l2 : assert (FLIGHT_W'(u_arb.g_kind[1].charged_r) >= kind_flight[1]);
       l_charged_uncore : assert (FLIGHT_W'(u_arb.g_kind[2].charged_r) >= kind_flight[2]);
       l_charged_device : assert (FLIGHT_W'(u_arb.g_kind[3].charged_r) >= kind_flight[3]);
+      p_charged_core : assert (32'(u_arb.g_kind[0].charged_r) <= switched_segments(0));
+      p_charged_l2 : assert (32'(u_arb.g_kind[1].charged_r) <= switched_segments(1));
+      p_charged_uncore : assert (32'(u_arb.g_kind[2].charged_r) <= switched_segments(2));
+      p_charged_device : assert (32'(u_arb.g_kind[3].charged_r) <= switched_segments(3));
     end
     if (check && run_d1_r) begin
       l_headroom :
