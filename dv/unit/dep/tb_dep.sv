@@ -166,6 +166,13 @@ module tb_dep;
     return 4;
   endfunction
 
+  function automatic int kind_total(input int k);
+    int total;
+    total = 0;
+    for (int d = 0; d < N_DOM; d++) if (tb_kind(d) == k) total = total + tb_segs(d);
+    return total;
+  endfunction
+
   function automatic logic tb_own_wake(input int d);
     if (d < 16) begin
       return core_irq[d] | timer_fire[d] | sw_on[d] | (!core_idle[d] && st_awake[d])
@@ -527,6 +534,7 @@ module tb_dep;
   int               stuck_slot;
   int               timeout;
   int               hold_time;
+  int               retry_gap;
   logic             budget_wander;
   logic             cost_wander;
   logic             indep_check;
@@ -544,6 +552,7 @@ module tb_dep;
   int               grant_cycle   [    64];
   int               grant_log_n;
   int               timeouts_seen;
+  int               takeovers;
 
   function automatic int slot(input int d, input int s);
     return d * N_SEG + s;
@@ -596,9 +605,10 @@ module tb_dep;
   endfunction
 
   task automatic model_step(input int pick);
-    int release_kind;
-    int k;
-    int base;
+    int   release_kind;
+    int   k;
+    int   base;
+    logic charge;
 
     // Segments in flight this cycle, the last cycle's grant included
     for (k = 0; k < N_KIND; k++) m_flight[k] = 0;
@@ -615,11 +625,21 @@ module tb_dep;
       if (m_charged[k] > m_flight[k]) release_kind = k;
     end
 
+    // A grant of a kind that waits for its release turn takes over a charge
+    charge = pick != NONE;
+    if (pick != NONE) begin
+      k = tb_kind(pick);
+      if (m_charged[k] > m_flight[k] && release_kind != k) begin
+        charge    = 1'b0;
+        takeovers = takeovers + 1;
+      end
+    end
+
     base = m_inflight;
     if (release_kind != NONE) base = base - m_cost[release_kind];
     if (base < 0) note_fail($sformatf("model: charged cost %0d below 0", base));
 
-    m_inflight = base + ((pick == NONE) ? 0 : m_cost[tb_kind(pick)]);
+    m_inflight = base + (charge ? m_cost[tb_kind(pick)] : 0);
     if (m_inflight > 255) note_fail($sformatf("model: charged cost %0d above 255", m_inflight));
 
     // Costs are taken only by kinds with nothing charged and no grant
@@ -632,9 +652,14 @@ module tb_dep;
       m_charged[release_kind] = m_charged[release_kind] - 1;
       m_release_ptr = release_kind;
     end
-    if (pick != NONE) begin
-      m_charged[tb_kind(pick)] = m_charged[tb_kind(pick)] + 1;
-      m_last_grant = pick;
+    if (charge) m_charged[tb_kind(pick)] = m_charged[tb_kind(pick)] + 1;
+    if (pick != NONE) m_last_grant = pick;
+    for (k = 0; k < N_KIND; k++) begin
+      if (m_charged[k] > kind_total(k)) begin
+        note_fail($sformatf(
+                  "model: %0d kind-%0d segments charged, %0d exist", m_charged[k], k, kind_total(k)
+                  ));
+      end
     end
   endtask
 
@@ -664,9 +689,13 @@ module tb_dep;
   // Cycle process: compare, then advance the model and the switches
   // ===========================================================================
   always @(posedge clk) begin : cycle_process
-    logic all_acked;
-    logic all_low;
-    int   x;
+    logic              all_acked;
+    logic              all_low;
+    logic              rising;
+    logic [ N_DOM-1:0] expired;
+    logic [N_SLOT-1:0] unacked;
+    int                next;
+    int                x;
     if (arb_on) begin
       if (!rst_n) begin
         model_reset();
@@ -717,24 +746,34 @@ module tb_dep;
         model_step(m_expect);
         grant_prev <= grant;
 
-        // Switch model
+        // Switch model, a grant raising the lowest enable that is low
+        expired = '0;
+        unacked = '0;
         for (int d = 0; d < N_DOM; d++) begin
+          next = NONE;
+          for (int s = tb_segs(d) - 1; s >= 0; s--) if (!en_bits[slot(d, s)]) next = s;
           for (int s = 0; s < tb_segs(d); s++) begin
             x = slot(d, s);
-            if (grant[d] && s == granted[d]) begin
+            if (grant[d] && s == next) begin
               en_bits[slot(d, s)] <= 1'b1;
               age[x]   = 0;
               delay[x] = range(ack_min, ack_max);
               if (delay[x] == 0 && x != stuck_slot) ack_bits[slot(d, s)] <= 1'b1;
             end else if (en_bits[slot(d, s)]) begin
               age[x] = age[x] + 1;
-              if (age[x] == delay[x] && x != stuck_slot) ack_bits[slot(d, s)] <= 1'b1;
+              rising = age[x] == delay[x] && x != stuck_slot;
+              if (rising) ack_bits[slot(d, s)] <= 1'b1;
               if (!ack_bits[slot(d, s)] && timeout > 0 && age[x] >= timeout) begin
-                en_bits[slot(d, s)] <= 1'b0;
-                dstate[d] = S_HOLD;
-                dtimer[d] = hold_time;
-                timeouts_seen = timeouts_seen + 1;
+                if (retry_gap < 0) begin
+                  en_bits[slot(d, s)] <= 1'b0;
+                  dstate[d] = S_HOLD;
+                  dtimer[d] = hold_time;
+                  timeouts_seen = timeouts_seen + 1;
+                end else if (!grant[d] && !rising) begin
+                  expired[d] = 1'b1;
+                end
               end
+              if (!ack_bits[slot(d, s)] && !rising) unacked[x] = 1'b1;
               off_age[x]   = 0;
               off_delay[x] = range(0, off_max);
             end else if (ack_bits[slot(d, s)]) begin
@@ -745,6 +784,20 @@ module tb_dep;
           if (grant[d]) begin
             granted[d] = granted[d] + 1;
             if (granted[d] == tb_segs(d)) dstate[d] = S_WAIT;
+          end
+
+          // Switch-on timeout with a quick retry: unacknowledged enables drop
+          // together and the domain requests them again after retry_gap cycles
+          if (expired[d]) begin
+            for (int s = 0; s < tb_segs(d); s++) begin
+              if (unacked[slot(d, s)]) begin
+                en_bits[slot(d, s)] <= 1'b0;
+                granted[d] = granted[d] - 1;
+              end
+            end
+            dstate[d] = (retry_gap == 0) ? S_UP : S_HOLD;
+            dtimer[d] = retry_gap;
+            timeouts_seen = timeouts_seen + 1;
           end
         end
 
@@ -776,7 +829,10 @@ module tb_dep;
               end else dtimer[d] = dtimer[d] - 1;
             end
             S_HOLD: begin
-              if (dtimer[d] == 0) begin
+              if (retry_gap >= 0) begin
+                if (dtimer[d] == 0) dstate[d] = S_UP;
+                else dtimer[d] = dtimer[d] - 1;
+              end else if (dtimer[d] == 0) begin
                 dstate[d] = S_DOWN;
                 for (int s = 0; s < N_SEG; s++) en_bits[slot(d, s)] <= 1'b0;
                 if (stuck_slot / N_SEG == d) stuck_slot = NONE;
@@ -825,6 +881,7 @@ module tb_dep;
     stuck_slot    = NONE;
     timeout       = 0;
     hold_time     = 20;
+    retry_gap     = -1;
     budget_wander = 1'b0;
     cost_wander   = 1'b0;
     indep_check   = 1'b1;
@@ -975,6 +1032,35 @@ module tb_dep;
   endtask
 
   // ===========================================================================
+  // Switch-on timeouts retried at once
+  // ===========================================================================
+  // Enables drop and are granted again while other charges wait for release,
+  // in the cycle they first read low and one cycle later
+  task automatic quick_retry();
+    traffic_defaults();
+    timeout       = 5;
+    ack_min       = 1;
+    ack_max       = 9;
+    timeouts_seen = 0;
+    takeovers     = 0;
+    retry_gap     = 0;
+    random_traffic(4000, 60, 255, {8'd1, 8'd1, 8'd1, 8'd1});
+    random_traffic(3000, 60, 0, {8'd0, 8'd0, 8'd0, 8'd0});
+    retry_gap = 1;
+    random_traffic(4000, 60, 40, {8'd4, 8'd6, 8'd5, 8'd3});
+    random_traffic(3000, 60, 255, {8'd1, 8'd1, 8'd1, 8'd1});
+    drain();
+    check(timeouts_seen > 100 && takeovers > 10, $sformatf(
+          "quick retry: %0d timeouts and %0d charges taken over, expected over 100 and 10",
+          timeouts_seen,
+          takeovers
+          ));
+    $display("quick retry: %0d timeouts, %0d charges taken over", timeouts_seen, takeovers);
+    traffic_defaults();
+    leak_check(24);
+  endtask
+
+  // ===========================================================================
   // Random traffic
   // ===========================================================================
   // A new cost applies once its kind has drained, so traffic drains first
@@ -1020,6 +1106,7 @@ module tb_dep;
     budget_d1     = '0;
     budget_d2     = '0;
     timeouts_seen = 0;
+    takeovers     = 0;
     for (int d = 0; d < N_DOM; d++) begin
       dstate[d]      = S_OFF;
       granted[d]     = 0;
@@ -1078,6 +1165,9 @@ module tb_dep;
     random_traffic(4000, 40, 40, {8'd12, 8'd9, 8'd30, 8'd1});
     leak_check(3);
     $display("random traffic done: %0d passed, %0d failed", passed, failed);
+
+    quick_retry();
+    $display("quick retries done: %0d passed, %0d failed", passed, failed);
 
     // Budget moving under traffic
     traffic_defaults();
