@@ -8,7 +8,7 @@ reported the faults they could show. A second review of the plan added the
 cases S1 to S5, a later review of the sequencing added L1, the capping step
 test added C1, a review of the predictor's table-mode choice added P1 to
 P6, the proof of the rail engine added F1, and a review of the RTL added R1
-and R2. The plan was
+to R3. The plan was
 fixed as listed below, and the last column names the test or run that covers
 each finding. A test id is a testbench under
 ``dv/unit`` or a top-level test selected with ``+TEST`` in ``dv/top``.
@@ -308,3 +308,20 @@ fix and its covering test.
      - unit ``dvfs`` (the failing tables with P-state 7 everywhere, a
        cluster word below the limit and an uncore ceiling), assertion
        ``a_need_entry``
+   * - R3
+     - A core's switch-on timeout dropped the enables of three segments
+       that were not yet acknowledged, and a DOM_RETRY write landed in the
+       first cycle of X_HOLD, so X_SEG asked again for the lowest of them
+       in the next cycle. The core kind lost the release turns of those two
+       cycles to other kinds, so the re-granted segment was charged on top
+       of the charge still waiting for release. The charged count of the
+       kind then exceeded the segments switched, and kept budget from later
+       grants until the releases caught up.
+     - low
+     - A grant of a kind with a charge waiting for release takes that charge
+       over instead of adding one, and cancels a release of the same kind in
+       the same cycle (rule 6 of the arbiter). The charged count of a kind
+       never exceeds its segments switched, whatever the enables do.
+     - unit ``dep`` (timeouts retried in the cycle the enable first reads
+       low and one cycle later), proof ``rush_arb_budget`` (unbounded, with
+       the charged count bounded by the segments switched)
