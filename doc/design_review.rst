@@ -8,7 +8,7 @@ reported the faults they could show. A second review of the plan added the
 cases S1 to S5, a later review of the sequencing added L1, the capping step
 test added C1, a review of the predictor's table-mode choice added P1 to
 P6, the proof of the rail engine added F1, and a review of the RTL added R1
-to R3. The plan was
+and R2, and a cover of the rush arbiter's proof added R3. The plan was
 fixed as listed below, and the last column names the test or run that covers
 each finding. A test id is a testbench under
 ``dv/unit`` or a top-level test selected with ``+TEST`` in ``dv/top``.
