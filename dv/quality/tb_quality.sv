@@ -167,6 +167,8 @@ module tb_quality;
   logic [      15:0]              rail_slew             [N_RAIL];
   logic [      15:0]              rail_settle           [N_RAIL];
   logic [N_RAIL-1:0]              rail_stuck;
+  logic [N_RAIL-1:0]              rail_withhold;
+  logic [N_RAIL-1:0]              rail_withheld;
   logic [      15:0]              pll_lock_cycles       [ N_PLL];
   logic [ N_PLL-1:0]              pll_stuck;
   logic [ N_DOM-1:0][N_CLASS-1:0] uncore_activity;
@@ -224,7 +226,8 @@ module tb_quality;
       rail_slew[r]     = 16'd2;
       rail_settle[r]   = 16'd4;
     end
-    rail_stuck = '0;
+    rail_stuck    = '0;
+    rail_withhold = '0;
     for (int p = 0; p < N_PLL; p++) pll_lock_cycles[p] = 16'd40;
     pll_stuck       = '0;
     uncore_activity = '0;

@@ -34,6 +34,8 @@ module pnc_checkers
     input logic [N_RAIL-1:0][ VID_W-1:0] i_rail_vid,
     input logic [N_RAIL-1:0]             i_rail_req,
     input logic [N_RAIL-1:0]             i_rail_ack,
+    input logic [N_RAIL-1:0]             i_rail_withheld,
+    input logic [      15:0]             i_rail_timeout,
     input logic [ N_PLL-1:0][FREQ_W-1:0] i_pll_freq,
     input logic [ N_PLL-1:0]             i_pll_update,
     input logic [ N_PLL-1:0]             i_pll_lock,
@@ -90,7 +92,8 @@ module pnc_checkers
   localparam int C_CLK_REQ = 16;
   localparam int C_X_OUT = 17;
   localparam int C_RAIL_NEED = 18;
-  localparam int N_CHECK = 19;
+  localparam int C_RAIL_TIMEOUT = 19;
+  localparam int N_CHECK = 20;
 
   int n_err;
   int n_kind    [N_CHECK];
@@ -100,26 +103,27 @@ module pnc_checkers
 
   function automatic string kind_name(input int k);
     case (k)
-      C_ISO_PWR:     return "iso_before_switch_off";
-      C_RST_PWR:     return "reset_before_switch_off";
-      C_DIRTY_OFF:   return "no_power_loss_with_dirty_lines";
-      C_STATE_LOST:  return "no_power_loss_with_unsaved_state";
-      C_EXPOSED:     return "iso_held_until_restore";
-      C_PARENT_PWR:  return "parent_powered_while_child_on";
-      C_PARENT_CLK:  return "child_clock_not_before_parent";
-      C_PARENT_ISO:  return "child_iso_release_not_before_parent";
-      C_WAKE_BOUND:  return "wake_reaches_running_in_bound";
-      C_REQ_RISE:    return "request_rises_with_ack_low";
-      C_REQ_FALL:    return "request_falls_with_ack_high";
-      C_ACK_SIDE:    return "ack_follows_request";
-      C_SEG_RISE:    return "segment_enable_rises_with_ack_low";
-      C_FLUSH_ABORT: return "flush_abort_rules";
-      C_RAIL_VID:    return "rail_vid_stable_in_request";
-      C_PLL_SEQ:     return "pll_update_sequence";
-      C_CLK_REQ:     return "clock_request_handshake";
-      C_X_OUT:       return "outputs_known";
-      C_RAIL_NEED:   return "rail_at_or_above_clocked_need";
-      default:       return "unknown";
+      C_ISO_PWR:      return "iso_before_switch_off";
+      C_RST_PWR:      return "reset_before_switch_off";
+      C_DIRTY_OFF:    return "no_power_loss_with_dirty_lines";
+      C_STATE_LOST:   return "no_power_loss_with_unsaved_state";
+      C_EXPOSED:      return "iso_held_until_restore";
+      C_PARENT_PWR:   return "parent_powered_while_child_on";
+      C_PARENT_CLK:   return "child_clock_not_before_parent";
+      C_PARENT_ISO:   return "child_iso_release_not_before_parent";
+      C_WAKE_BOUND:   return "wake_reaches_running_in_bound";
+      C_REQ_RISE:     return "request_rises_with_ack_low";
+      C_REQ_FALL:     return "request_falls_with_ack_high";
+      C_ACK_SIDE:     return "ack_follows_request";
+      C_SEG_RISE:     return "segment_enable_rises_with_ack_low";
+      C_FLUSH_ABORT:  return "flush_abort_rules";
+      C_RAIL_VID:     return "rail_vid_stable_in_request";
+      C_PLL_SEQ:      return "pll_update_sequence";
+      C_CLK_REQ:      return "clock_request_handshake";
+      C_X_OUT:        return "outputs_known";
+      C_RAIL_NEED:    return "rail_at_or_above_clocked_need";
+      C_RAIL_TIMEOUT: return "rail_timeout_as_specified";
+      default:        return "unknown";
     endcase
   endfunction
 
@@ -425,6 +429,7 @@ module pnc_checkers
       // Regulators
       for (int r = 0; r < N_RAIL; r++) begin
         k = hs_rule(rreq_q[r], i_rail_req[r], rack_q[r], i_rail_ack[r], i_chk_en, 1'b0);
+        if (k == C_REQ_FALL && i_rail_withheld[r]) k = -1;
         if (k >= 0) fail(k, $sformatf("rail %0d handshake", r));
         if (rreq_q[r] && i_rail_req[r] && vid_q[r] != i_rail_vid[r])
           fail(C_RAIL_VID, $sformatf("rail %0d VID changed during its request", r));
@@ -500,6 +505,59 @@ module pnc_checkers
       if (!i_por_n) pll_prev_word[l] <= '0;
       else if (i_pll_freq_out[l] != pll_out_q[l]) pll_prev_word[l] <= pll_out_q[l];
     end
+  end
+
+  // ===========================================================================
+  // Regulator timeouts
+  // ===========================================================================
+  // A request whose acknowledge the regulator model withholds must fall
+  // exactly when the regulator timeout expires, after 16 x TIMEOUT3.RAIL + 1
+  // cycles high, and the next request of that rail must not rise before
+  // four cycles low, the quiet wait for a late acknowledge. Every cycle is
+  // counted here, so this block does not take the shortcut above.
+  int                rail_high    [N_RAIL];
+  int                rail_low     [N_RAIL];
+  int                rail_timeouts[N_RAIL];
+  logic [N_RAIL-1:0] rail_to_open;
+  logic [N_RAIL-1:0] rail_req_q;
+
+  initial for (int r = 0; r < N_RAIL; r++) rail_timeouts[r] = 0;
+
+  always @(posedge i_clk) begin
+    for (int r = 0; r < N_RAIL; r++) begin
+      if (!i_por_n) begin
+        rail_high[r]    = 0;
+        rail_low[r]     = 0;
+        rail_to_open[r] = 1'b0;
+      end else begin
+        if (rail_req_q[r] && !i_rail_req[r] && !i_rail_ack[r] && i_rail_withheld[r]) begin
+          if (i_chk_en) begin
+            rail_timeouts[r]++;
+            if (i_rail_timeout == 0 || rail_high[r] != 16 * int'(i_rail_timeout) + 1)
+              fail(C_RAIL_TIMEOUT, $sformatf(
+                   "rail %0d withheld request high %0d cycles, TIMEOUT3.RAIL %0d gives %0d",
+                   r,
+                   rail_high[r],
+                   i_rail_timeout,
+                   16 * int'(i_rail_timeout) + 1
+                   ));
+          end
+          rail_to_open[r] = 1'b1;
+        end
+        if (!rail_req_q[r] && i_rail_req[r]) begin
+          if (i_chk_en && rail_to_open[r] && rail_low[r] < 4)
+            fail(C_RAIL_TIMEOUT, $sformatf(
+                 "rail %0d request raised %0d cycles after its timeout, inside the quiet wait",
+                 r,
+                 rail_low[r]
+                 ));
+          rail_to_open[r] = 1'b0;
+        end
+        rail_high[r] = i_rail_req[r] ? rail_high[r] + 1 : 0;
+        rail_low[r]  = i_rail_req[r] ? 0 : rail_low[r] + 1;
+      end
+    end
+    rail_req_q <= i_rail_req;
   end
 
   // Control clock request, sampled on the reference clock: the control

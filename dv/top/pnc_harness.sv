@@ -83,6 +83,7 @@ module pnc_harness
     input logic [      15:0]              rail_slew        [N_RAIL],
     input logic [      15:0]              rail_settle      [N_RAIL],
     input logic [N_RAIL-1:0]              rail_stuck,
+    input logic [N_RAIL-1:0]              rail_withhold,
     input logic [      15:0]              pll_lock_cycles  [ N_PLL],
     input logic [ N_PLL-1:0]              pll_stuck,
     input logic [ N_DOM-1:0][N_CLASS-1:0] uncore_activity,
@@ -117,6 +118,7 @@ module pnc_harness
     output logic [ N_DOM-1:0][     15:0] dom_on_resp_last,
     output logic [ N_DOM-1:0][     15:0] dom_restore_resp_last,
     output logic [N_RAIL-1:0]            rail_busy,
+    output logic [N_RAIL-1:0]            rail_withheld,
     output logic [N_RAIL-1:0][     15:0] rail_resp_last,
     output logic [ N_PLL-1:0]            pll_busy,
     output logic [ N_PLL-1:0][     15:0] pll_resp_last
@@ -292,11 +294,13 @@ module pnc_harness
         .i_slew_cycles  (rail_slew[r]),
         .i_settle_cycles(rail_settle[r]),
         .i_stuck        (rail_stuck[r]),
+        .i_withhold     (rail_withhold[r]),
         .i_rand_en      (bfm_rand_en),
         .i_seed         (bfm_seed),
         .o_vout         (rail_vout[r]),
         .o_moves        (rail_moves[r]),
         .o_busy         (rail_busy[r]),
+        .o_withheld     (rail_withheld[r]),
         .o_resp_last    (rail_resp_last[r])
     );
   end

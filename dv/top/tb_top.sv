@@ -126,6 +126,7 @@ module tb_top;
   logic [          15:0]              rail_slew             [   N_RAIL];
   logic [          15:0]              rail_settle           [   N_RAIL];
   logic [    N_RAIL-1:0]              rail_stuck;
+  logic [    N_RAIL-1:0]              rail_withhold;
   logic [          15:0]              pll_lock_cycles       [    N_PLL];
   logic [     N_PLL-1:0]              pll_stuck;
   logic [          15:0]              sensor_period         [ N_SENSOR];
@@ -169,6 +170,7 @@ module tb_top;
   logic [     N_DOM-1:0][       15:0] dom_on_resp_last;
   logic [     N_DOM-1:0][       15:0] dom_restore_resp_last;
   logic [    N_RAIL-1:0]              rail_busy;
+  logic [    N_RAIL-1:0]              rail_withheld;
   logic [    N_RAIL-1:0][       15:0] rail_resp_last;
   logic [     N_PLL-1:0]              pll_busy;
   logic [     N_PLL-1:0][       15:0] pll_resp_last;
@@ -429,15 +431,17 @@ module tb_top;
   // ===========================================================================
   // P-state table and policy shadow
   // ===========================================================================
-  // Firmware writes to the P-state table, IO_VID and the policy registers
-  // are taken from the APB pins, so the checkers know every need and mode
-  // without reading the block.
+  // Firmware writes to the P-state table, IO_VID, the regulator timeout and
+  // the policy registers are taken from the APB pins, so the checkers know
+  // every need, limit and mode without reading the block.
   localparam int PSTATE_BASE = 12'h500;
   localparam int DVFS_CTRL_ADDR = 12'h418;
+  localparam int TIMEOUT3_ADDR = 12'h1CC;
 
   logic [N_PLL*N_PSTATE*FREQ_W-1:0] tbl_word;
   logic [ N_PLL*N_PSTATE*VID_W-1:0] tbl_vid;
   logic [                VID_W-1:0] tbl_io_vid;
+  logic [                     15:0] tbl_to_rail;
   logic [                     15:0] pol_mode;
   logic [                     15:0] pol_fixed;
   int                               pol_write_cyc;
@@ -456,6 +460,7 @@ module tb_top;
         end
       end
       tbl_io_vid    <= 8'h40;
+      tbl_to_rail   <= 16'h1000;
       pol_mode      <= 16'h2222;
       pol_fixed     <= 16'h0040;
       pol_write_cyc <= cyc;
@@ -471,6 +476,10 @@ module tb_top;
         if (i_pstrb[2]) tbl_vid_u[p][e] <= i_pwdata[23:16];
       end
       if (a == DVFS_CTRL_ADDR && i_pstrb[0]) tbl_io_vid <= i_pwdata[7:0];
+      if (a == TIMEOUT3_ADDR) begin
+        if (i_pstrb[0]) tbl_to_rail[7:0] <= i_pwdata[7:0];
+        if (i_pstrb[1]) tbl_to_rail[15:8] <= i_pwdata[15:8];
+      end
       if (a == 12'h100 || a == 12'h104 || a == 12'h108) pol_write_cyc <= cyc;
       if (a == 12'h100) pol_mode <= i_pwdata[15:0];
       if (a == 12'h108) pol_fixed <= i_pwdata[15:0];
@@ -511,6 +520,8 @@ module tb_top;
       .i_rail_vid        (o_rail_vid),
       .i_rail_req        (o_rail_req),
       .i_rail_ack        (i_rail_ack),
+      .i_rail_withheld   (rail_withheld),
+      .i_rail_timeout    (tbl_to_rail),
       .i_pll_freq        (o_pll_freq),
       .i_pll_update      (o_pll_update),
       .i_pll_lock        (i_pll_lock),
@@ -1001,6 +1012,7 @@ module tb_top;
   `include "tests_random.svh"
 `ifndef GLS
   `include "tests_cov.svh"
+  `include "tests_cov2.svh"
 `endif
 
   // ===========================================================================
@@ -1088,6 +1100,14 @@ module tb_top;
   `PNC_TEST("cov_flush_timeout", t_cov_flush_timeout())
   `PNC_TEST("cov_restore_timeout", t_cov_restore_timeout())
   `PNC_TEST("cov_unwind_quiesce_timeout", t_cov_unwind_quiesce_timeout())
+  `PNC_TEST("cov_rail_timeout", t_cov_rail_timeout())
+  `PNC_TEST("cov_reset_ctl_dvfs", t_cov_reset_ctl_dvfs())
+  `PNC_TEST("cov_aon_pkg_sleep", t_cov_aon_pkg_sleep())
+  `PNC_TEST("cov_aon_pkg_entry", t_cov_aon_pkg_entry())
+  `PNC_TEST("cov_pkg_refuse_apb", t_cov_pkg_refuse_apb())
+  `PNC_TEST("cov_pkg_refuse_timer", t_cov_pkg_refuse_timer())
+  `PNC_TEST("cov_sensor_stale", t_cov_sensor_stale())
+  `PNC_TEST("cov_cap_sat", t_cov_cap_sat())
 `endif
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))

@@ -172,7 +172,8 @@ task automatic harness_defaults();
     rail_slew[r]     = 16'd2;
     rail_settle[r]   = 16'd4;
   end
-  rail_stuck = '0;
+  rail_stuck    = '0;
+  rail_withhold = '0;
   for (int p = 0; p < N_PLL; p++) pll_lock_cycles[p] = 16'd40;
   pll_stuck = '0;
   for (int s = 0; s < N_SENSOR; s++) begin
