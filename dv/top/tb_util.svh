@@ -431,7 +431,7 @@ task automatic seq_log_drain();
         end
         obs_evt_n[src]++;
       end else begin
-        check(1'b0, $sformatf("package event %0d logged by source %0d", data[27:24], src));
+        check(1'b0, $sformatf("package event %0d logged by source %0d", data[28:24], src));
       end
     end
     n++;
