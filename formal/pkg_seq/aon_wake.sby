@@ -1,3 +1,7 @@
+# =============================================================================
+# aon_wake.sby : always-on wake restarts the control clock, unbounded
+# =============================================================================
+
 [options]
 mode prove
 
@@ -5,7 +9,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top pnc_formal_aon pnc_pkg.sv pnc_sync.sv pnc_rst_sync.sv pnc_aon.sv formal_aon.sv
+read_slang --top pnc_formal_aon pnc_pkg.sv pnc_sync.sv pnc_rst_sync.sv pnc_aon.sv formal_clk_ctrl.sv formal_aon.sv
 prep -top pnc_formal_aon
 
 [files]
@@ -13,4 +17,5 @@ prep -top pnc_formal_aon
 ../../rtl/pnc_sync.sv
 ../../rtl/pnc_rst_sync.sv
 ../../rtl/pnc_aon.sv
+formal_clk_ctrl.sv
 formal_aon.sv

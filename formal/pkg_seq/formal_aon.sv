@@ -22,31 +22,22 @@ module pnc_formal_aon
 );
 
   // ===========================================================================
-  // Always-on reset at the start, then held released
+  // Always-on reset and clock controller
   // ===========================================================================
-  logic [2:0] init_r = 3'd7;
+  logic       clk_req;
+  logic       clk_run;
   logic       ref_rst_n;
+  logic [3:0] ref_edges;
 
-  always_ff @(posedge i_ref_clk) begin
-    init_r <= (init_r != '0) ? init_r - 3'd1 : '0;
-  end
-
-  assign ref_rst_n = init_r == '0;
-
-  // ===========================================================================
-  // Clock controller: stops the control clock only on a low request and
-  // starts it only on a high one, after any number of reference cycles
-  // ===========================================================================
-  logic clk_req;
-  logic clk_run_r = 1'b1;
-
-  always_ff @(posedge i_ref_clk) begin
-    if (clk_run_r && !clk_req && i_clk_stop) begin
-      clk_run_r <= 1'b0;
-    end else if (!clk_run_r && clk_req && i_clk_start) begin
-      clk_run_r <= 1'b1;
-    end
-  end
+  pnc_formal_clk_ctrl u_clk_ctrl (
+      .i_ref_clk  (i_ref_clk),
+      .i_clk_req  (clk_req),
+      .i_clk_stop (i_clk_stop),
+      .i_clk_start(i_clk_start),
+      .o_ref_rst_n(ref_rst_n),
+      .o_ref_edges(ref_edges),
+      .o_clk_run  (clk_run)
+  );
 
   // ===========================================================================
   // Unit, every control-domain input free
@@ -79,7 +70,7 @@ module pnc_formal_aon
       .i_ext_wake          (i_wake_pin),
       .i_psel              (i_psel),
       .o_clk_req           (clk_req),
-      .i_clk_ready         (clk_run_r)
+      .i_clk_ready         (clk_run)
   );
 
   // ===========================================================================
@@ -92,7 +83,7 @@ module pnc_formal_aon
 
   // Reference cycles in which a wake source meets a stopped clock
   always_ff @(posedge i_ref_clk) begin
-    if (wake_src && !clk_run_r && !clk_req) begin
+    if (wake_src && !clk_run && !clk_req) begin
       wait_r <= (wait_r == 3'd7) ? wait_r : wait_r + 3'd1;
     end else begin
       wait_r <= '0;
@@ -111,8 +102,8 @@ module pnc_formal_aon
   end
 
   always_comb begin
-    if (init_r != '0) assume (!i_rst_n);
-    if (wake_src_r && !clk_run_r) assume (wake_src);
+    if (!ref_rst_n) assume (!i_rst_n);
+    if (wake_src_r && !clk_run) assume (wake_src);
   end
 
   // ===========================================================================

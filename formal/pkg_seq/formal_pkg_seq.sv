@@ -37,34 +37,25 @@ module pnc_formal_pkg_seq
 );
 
   // ===========================================================================
-  // Always-on reset at the start, then held released
+  // Always-on reset and clock controller
   // ===========================================================================
-  logic [2:0] ref_init_r = 3'd7;
+  logic       clk_req;
+  logic       clk_run;
   logic       ref_rst_n;
+  logic [3:0] ref_edges;
+  logic       ctl_clk;
 
-  always_ff @(posedge i_ref_clk) begin
-    ref_init_r <= (ref_init_r != '0) ? ref_init_r - 3'd1 : '0;
-  end
+  pnc_formal_clk_ctrl u_clk_ctrl (
+      .i_ref_clk  (i_ref_clk),
+      .i_clk_req  (clk_req),
+      .i_clk_stop (i_clk_stop),
+      .i_clk_start(i_clk_start),
+      .o_ref_rst_n(ref_rst_n),
+      .o_ref_edges(ref_edges),
+      .o_clk_run  (clk_run)
+  );
 
-  assign ref_rst_n = ref_init_r == '0;
-
-  // ===========================================================================
-  // Clock controller: stops the control clock only on a low request and
-  // starts it only on a high one, after any number of reference cycles
-  // ===========================================================================
-  logic clk_req;
-  logic clk_run_r = 1'b1;
-  logic ctl_clk;
-
-  always_ff @(posedge i_ref_clk) begin
-    if (clk_run_r && !clk_req && i_clk_stop) begin
-      clk_run_r <= 1'b0;
-    end else if (!clk_run_r && clk_req && i_clk_start) begin
-      clk_run_r <= 1'b1;
-    end
-  end
-
-  assign ctl_clk = i_clk_src && clk_run_r;
+  assign ctl_clk = i_clk_src && clk_run;
 
   // ===========================================================================
   // Always-on part
@@ -101,7 +92,7 @@ module pnc_formal_pkg_seq
       .i_ext_wake          (i_wake_pin),
       .i_psel              (i_psel),
       .o_clk_req           (clk_req),
-      .i_clk_ready         (clk_run_r)
+      .i_clk_ready         (clk_run)
   );
 
   // ===========================================================================
@@ -265,7 +256,7 @@ module pnc_formal_pkg_seq
   // stays high for three reference cycles and until the control domain has
   // seen it.
   always_comb begin
-    if (ref_init_r != '0 || power_edges_r != 4'd9) assume (!i_rst_n);
+    if (!ref_rst_n || power_edges_r != 4'd9) assume (!i_rst_n);
     if (!i_wake_pin && pin_age_r != '0) assume (pin_age_r == 2'd3 && wake_any);
   end
 
@@ -284,6 +275,145 @@ module pnc_formal_pkg_seq
     // A wake seen by the control domain in the handoff is offered to the
     // always-on part as cancel until the handoff ends
     if (CHECK_ENTRY && run_edge_r && rst_n && wake_seen_r) assert (cancel);
+  end
+
+  // ===========================================================================
+  // Helper invariants of the stop proof
+  // ===========================================================================
+  // The stop proof runs by k-induction, so these invariants of the handshake
+  // and of both resets are asserted with its property and proved with it.
+  localparam logic [2:0] AON_RUN = 3'd0;
+  localparam logic [2:0] AON_SLEEP = 3'd1;
+  localparam logic [2:0] AON_WAKE = 3'd2;
+  localparam logic [2:0] AON_ACK = 3'd3;
+  localparam logic [2:0] AON_CLEAR = 3'd4;
+
+  logic [2:0] aon_state;
+  logic       aon_boot;
+  logic       req_meta;
+  logic       req_sync;
+  logic       ready_meta;
+  logic       ready_sync;
+  logic       ack_meta;
+  logic       req_ready;
+  logic       pkg_pre;
+  logic       pkg_handoff;
+  logic       pkg_post;
+  logic       rst_seen_r;
+  logic       early_seen_r;
+
+  assign aon_state   = u_aon.state_r;
+  assign aon_boot    = u_aon.boot_r || !u_aon.ctl_rst_seen_n;
+  assign req_meta    = u_aon.u_sync_in.meta_r[2];
+  assign req_sync    = u_aon.u_sync_in.sync_r[2];
+  assign ready_meta  = u_aon.u_sync_in.meta_r[3];
+  assign ready_sync  = u_aon.u_sync_in.sync_r[3];
+  assign ack_meta    = u_sync.meta_r[0];
+  assign req_ready   = (req_sync && ready_sync) || (req_meta && ready_meta);
+  assign pkg_pre     = pkg_state <= 4'd4;
+  assign pkg_handoff = pkg_state == 4'd5;
+  assign pkg_post    = pkg_state == 4'd6 || pkg_state == 4'd7;
+
+  // Control resets as sampled at each control edge
+  always_ff @(posedge ctl_clk) begin
+    rst_seen_r   <= rst_n;
+    early_seen_r <= rst_early_n;
+  end
+
+  always_comb begin
+    if (CHECK_STOP) begin
+      // Reset chains
+      for (int i = 0; i < 7; i++) begin
+        assert (!u_rst_main.stage_r[i+1] || u_rst_main.stage_r[i]);
+      end
+      assert (!u_rst_early.stage_r[1] || u_rst_early.stage_r[0]);
+      assert (u_rst_main.stage_r[0] == u_rst_early.stage_r[0]);
+      assert (u_rst_main.stage_r[1] == u_rst_early.stage_r[1]);
+      assert (!u_aon.u_rst_sync_ctl.stage_r[1] || u_aon.u_rst_sync_ctl.stage_r[0]);
+
+      // Control flops after a control edge in reset
+      if (power_edges_r != '0) begin
+        assert (handoff_req == pkg_handoff);
+        assert (pkg_state <= 4'd7);
+        if (u_rst_main.stage_r[2]) assert (early_seen_r);
+        if (power_edges_r != 4'd9 || ref_edges <= 4'd8) assert (!rst_seen_r && !early_seen_r);
+        if (!rst_seen_r) assert (pkg_state == 4'd0 && !wake_pulse_r);
+        if (!early_seen_r) assert (u_sync.meta_r == '0 && u_sync.sync_r == '0 && ack_d_r);
+      end
+
+      // Always-on reset at power-up
+      if (ref_edges <= 4'd7) assert (u_aon.u_rst_sync_ctl.stage_r == '0);
+      if (ref_edges <= 4'd8) assert (!u_aon.u_rst_sync_ctl.stage_r[1]);
+      if (ref_edges >= 4'd1) assert (u_aon.u_sync_ref_rst.meta_r == (ref_edges >= 4'd8));
+      if (ref_edges >= 4'd2) assert (u_aon.aon_rst_n == (ref_edges >= 4'd9));
+      if (ref_edges >= 4'd3 && ref_edges <= 4'd9) begin
+        assert (aon_state == AON_RUN && u_aon.clk_req_r && !u_aon.ack_r && !u_aon.boot_r);
+        assert (u_aon.u_sync_in.meta_r == 4'b0100 && u_aon.u_sync_in.sync_r == 4'b0100);
+      end
+
+      if (ref_edges >= 4'd9) begin
+        // Always-on state
+        assert (aon_state <= AON_CLEAR);
+        assert (u_aon.clk_req_r == (aon_state != AON_SLEEP));
+        assert (u_aon.ack_r == (aon_state == AON_ACK));
+        if (aon_state == AON_CLEAR) assert (u_aon.boot_r);
+        if (ref_edges >= 4'd10 && u_aon.u_rst_sync_ctl.stage_r[0] && !u_aon.ctl_rst_seen_n) begin
+          assert (u_aon.boot_r);
+        end
+        // Clock running as seen through the synchronizer
+        if (aon_state == AON_SLEEP) begin
+          assert ((ready_sync || !ready_meta) && (ready_meta || !clk_run));
+        end else begin
+          assert ((!ready_sync || ready_meta) && (!ready_meta || clk_run));
+        end
+
+        // Request left from before a control reset
+        if (u_aon.boot_r && handoff_req) assert (req_meta && (req_sync || !u_aon.ctl_rst_seen_n));
+        if (u_aon.boot_r && u_aon.ctl_rst_seen_n) assert (req_sync || !req_meta);
+
+        // A request seen with the clock running belongs to the handoff
+        if (aon_state == AON_RUN && !aon_boot && req_ready) begin
+          assert (handoff_req && pkg_handoff && rst_n);
+        end
+
+        // Control reset released, sequence not yet running
+        if (!rst_n && !aon_boot) begin
+          assert (aon_state == AON_RUN && !handoff_req && !u_aon.ack_r);
+          assert (!(req_meta && ready_meta) && !(req_sync && ready_sync));
+          if (u_rst_main.stage_r[1]) assert (!ack_meta && !ack_s);
+          if (u_rst_main.stage_r[2]) assert (!ack_d_r && !wake_pulse_r);
+        end
+
+        // Handshake phases
+        if (rst_n && pkg_pre) begin
+          assert (aon_state == AON_RUN && !handoff_req && !u_aon.ack_r);
+          assert (!(req_meta && ready_meta) && !(req_sync && ready_sync));
+          assert (!ack_meta && !ack_s && !ack_d_r && !wake_pulse_r);
+        end
+        if (rst_n && pkg_handoff) begin
+          assert (aon_state inside {AON_RUN, AON_SLEEP, AON_WAKE, AON_ACK});
+          assert (!(req_sync && ready_sync) || req_meta);
+          if (aon_state != AON_RUN) assert (req_meta && req_sync);
+          if (aon_state != AON_ACK) assert (!ack_meta && !ack_s && !ack_d_r && !wake_pulse_r);
+          if (aon_state == AON_ACK) begin
+            assert (!ack_s || ack_meta);
+            assert (!wake_pulse_r || (ack_s && ack_d_r));
+            assert (!ack_d_r || ack_s);
+            assert (!(ack_s && ack_d_r) || wake_pulse_r);
+          end
+        end
+        if (rst_n && pkg_post) begin
+          assert (aon_state inside {AON_RUN, AON_ACK});
+          assert (!req_sync || aon_state == AON_ACK);
+          assert (!req_meta || req_sync);
+          if (aon_state == AON_RUN) assert (!req_meta && !req_sync && !u_aon.ack_r);
+          assert (!wake_pulse_r);
+          assert (!ack_s || ack_d_r);
+          assert (ack_s || !ack_meta);
+          if (aon_state == AON_ACK) assert (ack_meta && ack_s);
+        end
+      end
+    end
   end
 
 endmodule

@@ -1,12 +1,17 @@
+# =============================================================================
+# pkg_seq_stop.sby : control clock stop across the crossing, unbounded
+# =============================================================================
+
 [options]
 mode prove
 multiclock on
+depth 4
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -G CHECK_ENTRY=0 --top pnc_formal_pkg_seq pnc_pkg.sv pnc_sync.sv pnc_rst_sync.sv pnc_aon.sv pnc_pkg_seq.sv formal_pkg_seq.sv
+read_slang -G CHECK_ENTRY=0 --top pnc_formal_pkg_seq pnc_pkg.sv pnc_sync.sv pnc_rst_sync.sv pnc_aon.sv pnc_pkg_seq.sv formal_clk_ctrl.sv formal_pkg_seq.sv
 prep -top pnc_formal_pkg_seq
 
 [files]
@@ -15,4 +20,5 @@ prep -top pnc_formal_pkg_seq
 ../../rtl/pnc_rst_sync.sv
 ../../rtl/pnc_aon.sv
 ../../rtl/pnc_pkg_seq.sv
+formal_clk_ctrl.sv
 formal_pkg_seq.sv
