@@ -8,7 +8,8 @@ module pnc_formal_pkg_seq
     parameter int TB_W         = TICK_W,
     parameter int REF_PER_TICK = 24,
     parameter bit CHECK_ENTRY  = 1'b1,
-    parameter bit CHECK_STOP   = 1'b1
+    parameter bit CHECK_STOP   = 1'b1,
+    parameter bit CHECK_WAKE   = 1'b1
 ) (
     // Free-running clock sources, gated below by the clock controller model
     input logic i_clk_src,
@@ -278,6 +279,35 @@ module pnc_formal_pkg_seq
   end
 
   // ===========================================================================
+  // Wake restarts a stopped control clock
+  // ===========================================================================
+  logic       wake_src;
+  logic       psel_r = 1'b0;
+  logic [2:0] wake_wait_r = '0;
+
+  assign wake_src = i_wake_pin || i_psel || cancel;
+
+  // Reference cycles in which a wake source meets a stopped clock
+  always_ff @(posedge i_ref_clk) begin
+    psel_r <= i_psel;
+    if (wake_src && !clk_run && !clk_req) begin
+      wake_wait_r <= (wake_wait_r == 3'd7) ? wake_wait_r : wake_wait_r + 3'd1;
+    end else begin
+      wake_wait_r <= '0;
+    end
+  end
+
+  // An APB select seen while the clock is stopped is held until it runs,
+  // because the bus cannot complete the transfer before.
+  always_comb begin
+    if (CHECK_WAKE && psel_r && !clk_run) assume (i_psel);
+  end
+
+  always_comb begin
+    if (CHECK_WAKE && ref_rst_n) assert (wake_wait_r <= 3'd3);
+  end
+
+  // ===========================================================================
   // Helper invariants of the stop proof
   // ===========================================================================
   // The stop proof runs by k-induction, so these invariants of the handshake
@@ -321,7 +351,7 @@ module pnc_formal_pkg_seq
   end
 
   always_comb begin
-    if (CHECK_STOP) begin
+    if (CHECK_STOP || CHECK_WAKE) begin
       // Reset chains
       for (int i = 0; i < 7; i++) begin
         assert (!u_rst_main.stage_r[i+1] || u_rst_main.stage_r[i]);
@@ -412,6 +442,20 @@ module pnc_formal_pkg_seq
           assert (ack_s || !ack_meta);
           if (aon_state == AON_ACK) assert (ack_meta && ack_s);
         end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Helper invariants of the wake proof
+  // ===========================================================================
+  always_comb begin
+    if (CHECK_WAKE) begin
+      if (ref_edges >= 4'd5 && ref_edges <= 4'd9) assert (wake_wait_r == '0);
+      if (ref_edges >= 4'd9 && wake_wait_r != '0) begin
+        assert (u_aon.u_sync_in.meta_r[0] && !ready_meta && !clk_run);
+        if (wake_wait_r >= 3'd2) assert (u_aon.u_sync_in.sync_r[0] && !ready_sync);
+        if (wake_wait_r >= 3'd3) assert (aon_state != AON_SLEEP);
       end
     end
   end
