@@ -6,8 +6,8 @@
 # Proofs run in parallel, up to FORMAL_JOBS (default nproc) at once, each
 # from its own folder and under a limit of FORMAL_TIMEOUT seconds. Only a
 # PASS from sby counts; a failure, error, missing status or time-out fails
-# the target. The limit allows for the slowest proof, pkg_seq_stop, which
-# took 16 to 20 minutes on a heavily loaded machine.
+# the target. The limit allows for the slowest proof, datapath, which did
+# not finish within 15 minutes on a heavily loaded machine.
 set -u
 out=$1
 jobs=${FORMAL_JOBS:-$(nproc)}
@@ -17,7 +17,7 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
 # The longest proofs start first, so that they do not finish alone at the end
-slow_first="pkg_seq_stop dvfs_rail_ack_race rush_arb_budget datapath dvfs_rail_soc"
+slow_first="datapath rush_arb_budget dvfs_rail_soc pkg_seq_entry"
 all=$(ls formal/*/*.sby 2>/dev/null)
 proofs=$(for name in $slow_first; do echo "$all" | grep "/$name.sby$"; done
   echo "$all" | grep -vE "/($(echo $slow_first | tr ' ' '|')).sby$")
