@@ -308,10 +308,10 @@ module pnc_formal_pkg_seq
   end
 
   // ===========================================================================
-  // Helper invariants of the stop proof
+  // Helper invariants of the stop and wake proofs
   // ===========================================================================
-  // The stop proof runs by k-induction, so these invariants of the handshake
-  // and of both resets are asserted with its property and proved with it.
+  // Both proofs run by k-induction, so these invariants of the handshake and
+  // of both resets are asserted with their properties and proved with them.
   localparam logic [2:0] AON_RUN = 3'd0;
   localparam logic [2:0] AON_SLEEP = 3'd1;
   localparam logic [2:0] AON_WAKE = 3'd2;
