@@ -21,8 +21,8 @@ Running the proofs
 
 ``make formal`` runs ``scripts/formal.sh``, which runs every
 ``formal/*/*.sby`` in parallel, up to one proof per core (``FORMAL_JOBS``),
-each under a time limit of 600 s (``FORMAL_TIMEOUT``). It prints one line per
-proof with its name, the sby status and its run time, and then
+each under a time limit of 1,800 s (``FORMAL_TIMEOUT``). It prints one line
+per proof with its name, the sby status and its run time, and then
 ``formal: N passed, N failed``. Only a PASS counts. A failed property, an
 undecided induction, an elaboration error, a missing status or a time-out
 fails the proof, and any failed proof fails the target. Run directories and
@@ -43,6 +43,32 @@ datapath            ``pnc_breakeven``  20 contexts, 2 clients      Unbounded, k-
 
 Every harness starts in reset. Unless stated otherwise, every input is free
 in every cycle, and so is the reset after the first cycle.
+
+One run of ``make formal`` with ``FORMAL_JOBS=4`` and ``nice -n 5``, on the
+shared 8-core machine at a load average of 24 to 41, passed all 14 proofs in
+890 s of wall time. Its results are given in the table below. The times
+include the sby start-up and grow several-fold with the load of the machine.
+In continuous integration on a 2-core machine, ``datapath`` took about 50 s
+and ``rush_arb_budget`` about 104 s.
+
+=================== ========================== ========== ==========
+Proof               Method                     Result     Wall time
+=================== ========================== ========== ==========
+pkg_seq_entry       abc pdr                    PASS       12 s
+dep                 abc pdr                    PASS       14 s
+domain_seq_core     abc pdr                    PASS       5 s
+domain_seq_l2       abc pdr                    PASS       61 s
+dvfs_rail_soc       k-induction, depth 6       PASS       121 s
+dvfs_rail_ack_race  k-induction, depth 8       PASS       30 s
+aon_wake            abc pdr                    PASS       5 s
+dvfs_rail_cluster   k-induction, depth 6       PASS       15 s
+pkg_seq_wake        k-induction, depth 4       PASS       11 s
+pkg_seq_stop        k-induction, depth 4       PASS       19 s
+rush_arb_wait       k-induction, depth 1       PASS       154 s
+regs_log            abc pdr                    PASS       178 s
+datapath            k-induction, depth 6       PASS       592 s
+rush_arb_budget     Bounded 20, abc bmc3       PASS       890 s
+=================== ========================== ========== ==========
 
 Event log
 ---------
@@ -141,8 +167,17 @@ The budget proof runs core 0 and GPU common, so two kinds with two segments
 each, and the other domains never request. It is bounded at 20 cycles from
 reset. An unbounded proof of the same properties did not finish within 10
 minutes with any engine, because the budget rests on sums of costs that
-the solvers do not relate to one another. The properties of both proofs are
-given in the table below.
+the solvers do not relate to one another. Lemmas for k-induction were also
+tried. The counting lemmas close within seconds on their own: ``l_charged_*``,
+that no segment of a domain left out is ever enabled or acknowledged, and that
+the charged counts never sum above the four segments switched, because every
+cycle in which a count is above its segments in flight releases one. A record
+of the cost charged to each kind, kept in the harness from the grants and
+releases, also closes with them as its count times its cost. With
+``l_inflight_sum`` and ``l_headroom`` added, no run by ``smtbmc`` with yices
+finished within 10 minutes and no run by ``abc pdr`` within 20 minutes, at a
+load average near 40, so the proof stays bounded and these lemmas are not part
+of it. The properties of both proofs are given in the table below.
 
 ================= ===============================================================
 Property          Statement

@@ -160,10 +160,11 @@ of ``pnc_rst_clk``: the reset chains of 2 and 8 flops, the synchronizers of
 the acknowledge, the slept flag and the wake, the delayed acknowledge and the
 wake pulse. The proofs run with the multiclock option of SymbiYosys. Both
 clocks are free inputs, so their edges come in any order and at any ratio,
-and the control clock also stops. A clock controller model stops the control
-clock only while ``o_clk_req`` is low and starts it only while it is high,
-each after any number of reference cycles, and reports ready while the clock
-runs. A synchronizer flop takes the value present at its clock edge, so
+and the control clock also stops. A clock controller model
+(``pnc_formal_clk_ctrl``, shared with the always-on harness below) stops the
+control clock only while ``o_clk_req`` is low and starts it only while it is
+high, each after any number of reference cycles, and reports ready while the
+clock runs. A synchronizer flop takes the value present at its clock edge, so
 metastability is not modelled beyond the two-flop delay. The time base keeps
 its 32 bits and 24 reference cycles per tick.
 
@@ -176,6 +177,9 @@ The assumptions are these.
   domain has seen it. The wake pin drives the external wake of the always-on
   part and, through two control flops, ``i_wake_any`` of the sequence. The
   other sequence inputs are free.
+- In ``pkg_seq_wake`` only, an APB select that is high at a reference edge
+  while the control clock is stopped stays high until the clock runs, because
+  the bus cannot complete the transfer before.
 
 The first assumption matters at power-on. When the control clock gives no
 edge while the control reset is low, the handoff request flop keeps its
@@ -196,25 +200,65 @@ pkg_seq_entry   Cancel           A wake, or a domain not asleep, seen in a contr
 pkg_seq_stop    Stop             The control clock request falls only at a
                                  reference edge at which the sequence is in
                                  HANDOFF with its request high.
+pkg_seq_wake    Wake             A wake source (the wake pin, the APB select or
+                                 ``o_cancel`` of the sequence) never leaves the
+                                 control clock stopped, with its request low, for
+                                 more than three reference cycles.
 =============== ================ =================================================
 
-Both proofs are unbounded, by ``abc pdr``. On a loaded machine (load average
-about 30 on 8 cores) ``pkg_seq_entry`` took about 15 seconds and
-``pkg_seq_stop`` about 9 minutes. At a load average near 40, ``pkg_seq_stop``
-took 16 minutes alone and exceeded the 600-second limit of ``make formal``.
+All three proofs are unbounded. ``pkg_seq_entry`` runs by ``abc pdr``.
+``pkg_seq_stop`` and ``pkg_seq_wake`` run by k-induction in ``smtbmc`` with
+yices at depth 4. For them the harness asserts helper invariants, which make
+the properties inductive and are proved together with them:
 
-The wake side of the always-on part is proved alone on the reference clock
-(``aon_wake``), because the same rule proved through the crossing did not
-finish within 15 minutes. The harness ``pnc_formal_aon`` leaves every
-control-domain input of ``pnc_aon`` free, which covers every timing of the
-request, the deadline and the cancel, and keeps the clock controller model
-above. A wake source (the wake pin, the APB select or the cancel) that is high
-while the clock is stopped stays high until the clock runs again, as a level
-source or the cancel flop does. Under that assumption a wake source never
-leaves the control clock stopped, with its request low, for more than three
-reference cycles. The proof is unbounded, by ``abc pdr``, and takes a few
-seconds. Together with the Cancel property, it shows that a wake seen by the
-control domain in the handoff restarts the clock.
+- the reset chains fill in order, the 2-flop and 8-flop control chains agree
+  in their first two flops, and a control flop sampled in reset holds its
+  reset value;
+- at power-on the always-on flops hold their reset values from the third to
+  the ninth reference edge, and the control reset is not seen released before
+  the ninth;
+- the always-on state matches its clock request and acknowledge, CLEAR holds
+  the boot flag, and the clock-ready flag passes its two synchronizer flops in
+  order, falling only in SLEEP;
+- each phase of the handshake (before the request, in HANDOFF, after the wake
+  pulse) fixes the always-on state and the flops of both synchronizers, a
+  request left from before a control reset stays in the request synchronizer
+  while the boot flag is set, so CLEAR cannot end before it falls, and a
+  request seen in RUN with the clock running belongs to the current HANDOFF;
+- for ``pkg_seq_wake``, a wake source counted against a stopped clock has
+  reached the first wake synchronizer flop, after two counts the second, and
+  after three the always-on part has left SLEEP.
+
+The run times below were measured with ``nice -n 5`` on the shared 8-core
+machine at a load average of 24 to 48, alone and in one run of ``make
+formal`` with four proofs at a time, and include the sby start-up.
+
+=============== ========== ========== ===============
+Proof           Engine     Alone      In make formal
+=============== ========== ========== ===============
+pkg_seq_entry   abc pdr    9 to 11 s  12 s
+pkg_seq_stop    smtbmc     2 to 6 s   19 s
+pkg_seq_wake    smtbmc     2 to 6 s   11 s
+=============== ========== ========== ===============
+
+The same stop property by ``abc pdr`` without the helper invariants took 586 s
+while the load average rose from 9 to 28, and 1,164 s in one earlier run of
+``make formal``. With the invariants, ``abc pdr`` also proves it in 10 s. Note that
+the invariants fix the handshake timing exactly, so a change of that timing
+can leave the induction failing while the property still holds. Holding
+``o_handoff_req`` one control cycle past HANDOFF, for example, keeps the Stop
+property true (``abc pdr`` without the invariants passes in 1,069 s), but
+``pkg_seq_stop`` then fails on the invariant that ties the request to HANDOFF.
+
+The wake rule is also proved on the always-on part alone (``aon_wake``). The
+harness ``pnc_formal_aon`` leaves every control-domain input of ``pnc_aon``
+free, which covers every timing of the request, the deadline and the cancel,
+and keeps the clock controller model above. It assumes that a wake source
+that is high while the clock is stopped stays high until the clock runs
+again, which ``pkg_seq_wake`` shows for the cancel flop of the sequence. The
+proof is unbounded, by ``abc pdr``, and takes a few seconds. Together with the
+Cancel property, the wake proofs show that a wake seen by the control domain
+in the handoff restarts the clock.
 
 The concurrent assertions ``a_req_after_clean_entry``, ``a_cancel_on_wake``
 and ``a_cancel_held`` of ``pnc_pkg_seq`` and ``a_sleep_on_request`` and
@@ -247,8 +291,26 @@ dvfs_rail_cluster  An update records only the new word's need                   
 dvfs_rail_ack_race RAIL_REL ends on the first acknowledge low also after a timeout  failed
 pkg_seq_entry      A faulted domain counts as asleep                                failed
 pkg_seq_entry      A domain that leaves OFF in HANDOFF does not set cancel          failed    
-pkg_seq_stop       The always-on part sleeps without a request                      failed    
 aon_wake           Cancel is left out of the wake sources                           failed
 aon_wake           SLEEP is left only on a wake with the deadline                   failed
 aon_wake           The clock request stays low in WAKE                              failed
 ================== ================================================================ ==========
+
+The package proofs by k-induction were run against the faults in the table
+below. Every fault left the induction step failing, so the proof did not
+pass. Because that alone does not show a reachable failure, each faulty copy
+was also run by ``abc pdr``, which gave a counterexample from reset on the
+property of the proof at the step given. A step is one step of the
+multiclock model, in which either clock or both may have an edge.
+
+============= =============================================================== ============ ==========
+Proof         Fault                                                           k-induction  abc pdr
+============= =============================================================== ============ ==========
+pkg_seq_stop  The always-on part sleeps without a request                     not proved   step 35
+pkg_seq_stop  ACK returns to RUN without waiting for the request to fall      not proved   step 172
+pkg_seq_stop  Boot ignores a control reset until the boot flag is set          not proved   step 168
+pkg_seq_wake  Cancel is left out of the wake sources                          not proved   step 176
+pkg_seq_wake  SLEEP is left only on a wake with the deadline                  not proved   step 173
+pkg_seq_wake  The clock request stays low in WAKE                             not proved   step 176
+============= =============================================================== ============ ==========
+
