@@ -1,13 +1,13 @@
 # =============================================================================
-# rush_arb_budget.sby : rush arbiter budget and accounting, bounded
+# rush_arb_budget.sby : rush arbiter budget and accounting, unbounded
 # =============================================================================
 
 [options]
-mode bmc
-depth 20
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -DCHECK_BUDGET -G ACTIVE=27'h0400001 pnc_pkg.sv pnc_rush_arb.sv formal_rush_arb.sv --top pnc_formal_rush_arb
