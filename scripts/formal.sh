@@ -6,8 +6,8 @@
 # Proofs run in parallel, up to FORMAL_JOBS (default nproc) at once, each
 # from its own folder and under a limit of FORMAL_TIMEOUT seconds. Only a
 # PASS from sby counts; a failure, error, missing status or time-out fails
-# the target. The limit allows for the slowest proofs, rush_arb_budget and
-# datapath, which took 890 s and 592 s in one run on a heavily loaded machine.
+# the target. The limit allows for the slowest proof, datapath, which took
+# 592 s in one run on a heavily loaded machine.
 set -u
 out=$1
 jobs=${FORMAL_JOBS:-$(nproc)}

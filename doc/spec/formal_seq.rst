@@ -230,15 +230,15 @@ the properties inductive and are proved together with them:
   after three the always-on part has left SLEEP.
 
 The run times below were measured with ``nice -n 5`` on the shared 8-core
-machine at a load average of 24 to 48, alone and in one run of ``make
-formal`` with four proofs at a time, and include the sby start-up.
+machine, alone at a load average of 14 to 48 and in the run of ``make
+formal`` given in section Running the proofs, and include the sby start-up.
 
 =============== ========== ========== ===============
 Proof           Engine     Alone      In make formal
 =============== ========== ========== ===============
-pkg_seq_entry   abc pdr    9 to 11 s  12 s
-pkg_seq_stop    smtbmc     2 to 6 s   19 s
-pkg_seq_wake    smtbmc     2 to 6 s   11 s
+pkg_seq_entry   abc pdr    9 to 11 s  6 s
+pkg_seq_stop    smtbmc     2 to 6 s   9 s
+pkg_seq_wake    smtbmc     2 to 6 s   7 s
 =============== ========== ========== ===============
 
 The same stop property by ``abc pdr`` without the helper invariants took 586 s
