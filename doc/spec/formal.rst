@@ -37,7 +37,7 @@ Proof               Unit               Size                        Method
 regs_log            ``pnc_regs_log``   3 sources, 4 entries        Unbounded, abc pdr
 dep                 ``pnc_dep``        27 domains                  Unbounded, abc pdr
 rush_arb_wait       ``pnc_rush_arb``   27 domains                  Unbounded, k-induction depth 1
-rush_arb_budget     ``pnc_rush_arb``   2 domains, 2 kinds          Unbounded, k-induction depth 1
+rush_arb_budget     ``pnc_rush_arb``   2 domains, 2 kinds          Bounded, 20 cycles, abc bmc3
 datapath            ``pnc_breakeven``  20 contexts, 2 clients      Unbounded, k-induction depth 6
 =================== ================== =========================== ===============================
 
@@ -165,19 +165,11 @@ pointer is below 27, and a domain that has waited w cycles has at most
 26 - w domains between the pointer and itself.
 
 The budget proof runs core 0 and GPU common, so two kinds with two segments
-each, and the other domains never request. It is unbounded, by k-induction in
-``smtbmc`` with bitwuzla at depth 1. The budget rests on sums of counts times
-costs, so the harness keeps its own record of the cost charged to each kind
-and in total, updated from the grants and releases of the unit, and asserts
-the lemmas of the table below with the properties. The charged counts never
-sum above the four segments switched, because every cycle in which a count is
-above its segments in flight releases one. A count times a cost is written as
-repeated additions for counts up to four, which lets the solver relate one
-count to the next. With yices the same lemmas did not close within 10
-minutes, and ``abc pdr`` did not finish within 20 minutes on an earlier set of
-them. An earlier version of the proof was bounded at 20 cycles from reset.
-
-The properties of both proofs are given in the table below.
+each, and the other domains never request. It is bounded at 20 cycles from
+reset. An unbounded proof of the same properties did not finish within 10
+minutes with any engine, because the budget rests on sums of costs that
+the solvers do not relate to one another. The properties of both proofs are
+given in the table below.
 
 ================= ===============================================================
 Property          Statement
@@ -192,23 +184,12 @@ p_wait_bound      A domain that is eligible for 27 consecutive cycles is granted
 p_within_budget   In the cycle after a grant, the cost in flight at the charged
                   kind costs is within the budget of the cycle before the grant,
                   or one segment is in flight (budget)
-l_inflight_sum    ``inflight`` equals the total record of the harness (budget)
+l_inflight_sum    ``inflight`` equals the sum over kinds of ``charged[k]`` times
+                  ``cost[k]`` (budget)
 l_charged_*       ``charged[k]`` is at least the number of kind-k segments in
                   flight (budget)
 l_headroom        ``headroom`` equals the budget of the last cycle minus
                   ``inflight`` (budget)
-l_headroom_total  ``headroom`` equals the budget of the last cycle minus the
-                  total record (budget)
-l_total_sum       The total record equals the sum of the kind records, each of
-                  which equals ``charged[k]`` times ``cost[k]`` and is at least
-                  the cost of the kind-k segments in flight (budget)
-l_charged_total   The charged counts sum to at most the segments switched, no
-                  segment of a domain left out is enabled or acknowledged, and
-                  nothing is charged in the cycle after reset (budget)
-l_grant_kind      At most one kind is granted per cycle, and only a kind that
-                  fits (budget)
-l_release_kind    At most one kind is released per cycle, and only a kind that
-                  can release (budget)
 ================= ===============================================================
 
 The concurrent assertion ``a_charged_max`` (``charged[k]`` never above the

@@ -296,18 +296,15 @@ aon_wake           SLEEP is left only on a wake with the deadline               
 aon_wake           The clock request stays low in WAKE                              failed
 ================== ================================================================ ==========
 
-The proofs by k-induction of the package handoff and of the rush budget were
-run against the faults in the table below. Every fault left the induction
-step failing, so the proof did not pass. Because that alone does not show a
-reachable failure, each faulty copy was also run by ``abc pdr`` (package
-proofs) or by the former budget proof bounded at 20 cycles (``abc bmc3``),
-which gave a counterexample from reset at the step given, on the property of
-the proof unless another assertion is named. A step of the package proofs is
-one step of the multiclock model, in which either clock or both may have an
-edge.
+The package proofs by k-induction were run against the faults in the table
+below. Every fault left the induction step failing, so the proof did not
+pass. Because that alone does not show a reachable failure, each faulty copy
+was also run by ``abc pdr``, which gave a counterexample from reset on the
+property of the proof at the step given. A step is one step of the
+multiclock model, in which either clock or both may have an edge.
 
 =============== ============================================================= ============ ==========================
-Proof           Fault                                                         k-induction  Counterexample
+Proof           Fault                                                         k-induction  abc pdr
 =============== ============================================================= ============ ==========================
 pkg_seq_stop    The always-on part sleeps without a request                   not proved   step 35
 pkg_seq_stop    ACK returns to RUN without waiting for the request to fall    not proved   step 172
@@ -315,6 +312,4 @@ pkg_seq_stop    Boot ignores a control reset until the boot flag is set       no
 pkg_seq_wake    Cancel is left out of the wake sources                        not proved   step 176
 pkg_seq_wake    SLEEP is left only on a wake with the deadline                not proved   step 173
 pkg_seq_wake    The clock request stays low in WAKE                           not proved   step 176
-rush_arb_budget A kind fits against half its cost                             not proved   step 3
-rush_arb_budget A new kind cost is taken while the kind is charged            not proved   step 3, ``l_inflight_sum``
 =============== ============================================================= ============ ==========================

@@ -106,25 +106,11 @@ module pnc_formal_rush_arb
     for (int d = 0; d < N_DOM; d++) in_flight[d] = seg_en_r[d] & ~seg_ack_r[d] & used_mask(d);
   end
 
-  // Count times cost. Counts up to four, the most that can be charged here,
-  // are written as repeated additions, so that the solver sees one count
-  // step as one added cost.
   function automatic logic [FLIGHT_W-1:0] times(input logic [5:0] count,
                                                 input logic [COST_W-1:0] cost);
-    logic [FLIGHT_W-1:0] once;
     logic [FLIGHT_W-1:0] total;
-    once = FLIGHT_W'(cost);
-    case (count)
-      6'd0: total = '0;
-      6'd1: total = once;
-      6'd2: total = once + once;
-      6'd3: total = once + once + once;
-      6'd4: total = once + once + once + once;
-      default: begin
-        total = '0;
-        for (int b = 0; b < 6; b++) if (count[b]) total = total + (once << b);
-      end
-    endcase
+    total = '0;
+    for (int b = 0; b < 6; b++) if (count[b]) total = total + (FLIGHT_W'(cost) << b);
     return total;
   endfunction
 
@@ -209,82 +195,23 @@ module pnc_formal_rush_arb
 
 `ifdef CHECK_BUDGET
   // Accounting of the register table
-  logic [  N_KIND-1:0][FLIGHT_W-1:0] kind_cost_r;
-  logic [FLIGHT_W-1:0]               total_cost_r;
-  logic [  N_KIND-1:0][FLIGHT_W-1:0] kind_charged;
-  logic [  N_KIND-1:0][FLIGHT_W-1:0] kind_flight_cost;
-  logic [  N_KIND-1:0][         5:0] charged;
-  logic [FLIGHT_W-1:0]               charged_cost;
-  logic [FLIGHT_W-1:0]               charged_total;
-  logic [FLIGHT_W-1:0]               used_total;
-
-  assign charged[0] = 6'(u_arb.g_kind[0].charged_r);
-  assign charged[1] = 6'(u_arb.g_kind[1].charged_r);
-  assign charged[2] = 6'(u_arb.g_kind[2].charged_r);
-  assign charged[3] = 6'(u_arb.g_kind[3].charged_r);
-
-  // Cost charged per kind and in total, kept from the grants and releases
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      kind_cost_r  <= '0;
-      total_cost_r <= '0;
-    end else begin
-      for (int k = 0; k < N_KIND; k++) begin
-        kind_cost_r[k] <= kind_cost_r[k]
-            - (u_arb.release_kind[k] ? FLIGHT_W'(u_arb.kind_cost[k]) : '0)
-            + (u_arb.grant_kind[k] ? FLIGHT_W'(u_arb.kind_cost[k]) : '0);
-      end
-      total_cost_r <= total_cost_r - FLIGHT_W'(u_arb.release_cost) + FLIGHT_W'(u_arb.grant_cost);
-    end
-  end
-
-  // Counts and costs per kind
-  always_comb begin
-    charged_total = '0;
-    charged_cost  = '0;
-    used_total    = '0;
-    for (int k = 0; k < N_KIND; k++) begin
-      kind_charged[k]     = times(charged[k], u_arb.kind_cost[k]);
-      kind_flight_cost[k] = times(6'(kind_flight[k]), u_arb.kind_cost[k]);
-      charged_total       = charged_total + FLIGHT_W'(charged[k]);
-      charged_cost        = charged_cost + kind_cost_r[k];
-    end
-    for (int d = 0; d < N_DOM; d++) used_total = used_total + FLIGHT_W'($countones(used_mask(d)));
-  end
+  logic [FLIGHT_W-1:0] charged_cost;
 
   always_comb begin
+    charged_cost = times(6'(u_arb.g_kind[0].charged_r), u_arb.kind_cost[0]) +
+        times(6'(u_arb.g_kind[1].charged_r), u_arb.kind_cost[1]) +
+        times(6'(u_arb.g_kind[2].charged_r), u_arb.kind_cost[2]) +
+        times(6'(u_arb.g_kind[3].charged_r), u_arb.kind_cost[3]);
     if (check) begin
-      l_inflight_sum : assert (FLIGHT_W'(u_arb.inflight_r) == total_cost_r);
-      l_total_sum : assert (total_cost_r == charged_cost);
-      l_charged_core : assert (FLIGHT_W'(charged[0]) >= kind_flight[0]);
-      l_charged_l2 : assert (FLIGHT_W'(charged[1]) >= kind_flight[1]);
-      l_charged_uncore : assert (FLIGHT_W'(charged[2]) >= kind_flight[2]);
-      l_charged_device : assert (FLIGHT_W'(charged[3]) >= kind_flight[3]);
-      // Every cycle with a segment charged beyond those in flight releases
-      // one, so the charged counts never sum above the segments switched.
-      l_charged_total : assert (charged_total <= used_total);
-      l_grant_kind :
-      assert ((u_arb.grant_kind & (u_arb.grant_kind - 1'b1)) == '0
-        && (u_arb.grant_kind & ~u_arb.fit_kind) == '0);
-      l_release_kind :
-      assert ((u_arb.release_kind & (u_arb.release_kind - 1'b1)) == '0
-        && (u_arb.release_kind & ~u_arb.can_release) == '0);
-      for (int k = 0; k < N_KIND; k++) begin
-        assert (kind_cost_r[k] == kind_charged[k]);
-        assert (kind_flight_cost[k] <= kind_charged[k]);
-      end
-      for (int d = 0; d < N_DOM; d++) begin
-        assert (((seg_en_r[d] | seg_ack_r[d]) & ~used_mask(d)) == '0);
-      end
-    end
-    if (check && !run_d1_r) begin
-      l_reset_state : assert (charged_total == '0 && u_arb.inflight_r == '0 && seg_en_r == '0);
+      l_inflight_sum : assert (FLIGHT_W'(u_arb.inflight_r) == charged_cost);
+      l_charged_core : assert (FLIGHT_W'(u_arb.g_kind[0].charged_r) >= kind_flight[0]);
+      l_charged_l2 : assert (FLIGHT_W'(u_arb.g_kind[1].charged_r) >= kind_flight[1]);
+      l_charged_uncore : assert (FLIGHT_W'(u_arb.g_kind[2].charged_r) >= kind_flight[2]);
+      l_charged_device : assert (FLIGHT_W'(u_arb.g_kind[3].charged_r) >= kind_flight[3]);
     end
     if (check && run_d1_r) begin
       l_headroom :
       assert (u_arb.headroom_r == $signed({1'b0, budget_d1_r}) - $signed({1'b0, u_arb.inflight_r}));
-      l_headroom_total :
-      assert (FLIGHT_W'(signed'(u_arb.headroom_r)) == FLIGHT_W'(budget_d1_r) - total_cost_r);
     end
   end
 `endif

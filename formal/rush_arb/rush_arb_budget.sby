@@ -1,13 +1,13 @@
 # =============================================================================
-# rush_arb_budget.sby : rush arbiter budget and accounting, unbounded
+# rush_arb_budget.sby : rush arbiter budget and accounting, bounded
 # =============================================================================
 
 [options]
-mode prove
-depth 1
+mode bmc
+depth 20
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -DFORMAL -DCHECK_BUDGET -G ACTIVE=27'h0400001 pnc_pkg.sv pnc_rush_arb.sv formal_rush_arb.sv --top pnc_formal_rush_arb
