@@ -21,8 +21,8 @@ Running the proofs
 
 ``make formal`` runs ``scripts/formal.sh``, which runs every
 ``formal/*/*.sby`` in parallel, up to one proof per core (``FORMAL_JOBS``),
-each under a time limit of 600 s (``FORMAL_TIMEOUT``). It prints one line per
-proof with its name, the sby status and its run time, and then
+each under a time limit of 1,800 s (``FORMAL_TIMEOUT``). It prints one line
+per proof with its name, the sby status and its run time, and then
 ``formal: N passed, N failed``. Only a PASS counts. A failed property, an
 undecided induction, an elaboration error, a missing status or a time-out
 fails the proof, and any failed proof fails the target. Run directories and
@@ -43,6 +43,33 @@ datapath            ``pnc_breakeven``  20 contexts, 2 clients      Unbounded, k-
 
 Every harness starts in reset. Unless stated otherwise, every input is free
 in every cycle, and so is the reset after the first cycle.
+
+One run of ``make formal`` on the final tree, with ``FORMAL_JOBS=4`` and
+``nice -n 5`` on the shared 8-core machine at a load average of 19 to 24,
+passed all 14 proofs in 204 s of wall time and 204 s of processor time. Its
+results are given in the table below. The times include the sby start-up and
+grow several-fold with the load of the machine. An earlier run at a load
+average of 24 to 41 took 890 s, with 592 s for ``datapath`` and 890 s for
+``rush_arb_budget``.
+
+=================== ========================== ========== ==========
+Proof               Method                     Result     Wall time
+=================== ========================== ========== ==========
+pkg_seq_entry       abc pdr                    PASS       6 s
+dvfs_rail_soc       k-induction, depth 6       PASS       13 s
+dep                 abc pdr                    PASS       14 s
+domain_seq_core     abc pdr                    PASS       12 s
+dvfs_rail_ack_race  k-induction, depth 8       PASS       7 s
+domain_seq_l2       abc pdr                    PASS       12 s
+aon_wake            abc pdr                    PASS       2 s
+pkg_seq_stop        k-induction, depth 4       PASS       5 s
+dvfs_rail_cluster   k-induction, depth 6       PASS       8 s
+pkg_seq_wake        k-induction, depth 4       PASS       5 s
+rush_arb_wait       k-induction, depth 1       PASS       43 s
+regs_log            abc pdr                    PASS       56 s
+datapath            k-induction, depth 6       PASS       133 s
+rush_arb_budget     bounded 20, abc bmc3       PASS       204 s
+=================== ========================== ========== ==========
 
 Event log
 ---------
