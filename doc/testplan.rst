@@ -223,13 +223,14 @@ the table below. The hit counts are those of one ``make coverage`` run
        ``cp_pkg_wake_aon_reset`` ``cp_pkg_wake_deadline``
      - The clock request rises after a package sleep while the named source
        was high during the sleep (the deadline: no wake pin, select or reset)
-     - ``pkg_wake_*``, ``pkg_sleep_reset``
+     - ``pkg_wake_*``, ``pkg_sleep_reset``, ``cov_aon_pkg_sleep``
    * - ``cp_pkg_refuse_wake`` ``cp_pkg_refuse_apb``
        ``cp_pkg_refuse_aon_reset`` ``cp_pkg_refuse_no_pin``
      - A package entry ends with a PLL or segment enabled again before the
        clock request falls, after a wake pin, an APB select, an always-on
        reset, or none of them (a timer due or a firmware change)
-     - ``pkg_wake_race``, ``pkg_apb_stop``, ``pkg_refuse``
+     - ``pkg_wake_race``, ``pkg_refuse``, ``cov_pkg_refuse_apb``,
+       ``cov_aon_pkg_entry``, ``cov_pkg_refuse_timer``
    * - ``cp_rst_ctl_alone`` ``cp_rst_aon_alone`` ``cp_rst_both``
      - Each reset asserted alone, and both together
      - ``por_assert``, ``reset_*``
@@ -237,12 +238,13 @@ the table below. The hit counts are those of one ``make coverage`` run
        ``cp_rst_ctl_dvfs_handshake`` ``cp_rst_ctl_pkg_sleep``
      - The control reset alone during an APB transfer, a domain handshake, a
        rail or PLL handshake, and a package sleep
-     - ``reset_ctl_flush``, ``reset_ctl_handshake``, ``pkg_wake_reset``
+     - ``reset_ctl_flush``, ``reset_ctl_handshake``, ``cov_reset_ctl_dvfs``,
+       ``pkg_wake_reset``
    * - ``cp_rst_aon_pkg_sleep`` ``cp_rst_aon_pkg_entry``
        ``cp_rst_aon_traffic``
      - The always-on reset alone during a package sleep, a package entry, and
        control-domain traffic
-     - ``reset_aon``, ``pkg_sleep_reset``
+     - ``reset_aon``, ``cov_aon_pkg_sleep``, ``cov_aon_pkg_entry``
    * - ``cp_rst_ctl_first_access`` ``cp_rst_aon_first_access``
      - An APB select in the first or second cycle after each reset ends
      - ``pkg_reset_apb_first``, ``reset_aon``
