@@ -44,31 +44,30 @@ datapath            ``pnc_breakeven``  20 contexts, 2 clients      Unbounded, k-
 Every harness starts in reset. Unless stated otherwise, every input is free
 in every cycle, and so is the reset after the first cycle.
 
-One run of ``make formal`` on the final tree, with ``FORMAL_JOBS=4`` and
-``nice -n 5`` on the shared 8-core machine at a load average of 19 to 24,
-passed all 14 proofs in 204 s of wall time and 204 s of processor time. Its
-results are given in the table below. The times include the sby start-up and
-grow several-fold with the load of the machine. An earlier run at a load
-average of 24 to 41 took 890 s, with 592 s for ``datapath`` and 890 s for
-``rush_arb_budget``.
+One run of ``make formal`` on the final tree, with ``FORMAL_JOBS=4`` on the
+shared 8-core machine at a load average of about 15, passed all 14 proofs in
+58 s of wall time and 102 s of processor time. Its results are given in the
+table below. The times include the sby start-up and grow several-fold with
+the load of the machine. An earlier run, with the budget proof still bounded,
+took 890 s at a load average of 24 to 41, with 592 s for ``datapath``.
 
 =================== ========================== ========== ==========
 Proof               Method                     Result     Wall time
 =================== ========================== ========== ==========
-pkg_seq_entry       abc pdr                    PASS       6 s
-dvfs_rail_soc       k-induction, depth 6       PASS       13 s
-dep                 abc pdr                    PASS       14 s
-domain_seq_core     abc pdr                    PASS       12 s
-dvfs_rail_ack_race  k-induction, depth 8       PASS       7 s
-domain_seq_l2       abc pdr                    PASS       12 s
+pkg_seq_entry       abc pdr                    PASS       5 s
+dep                 abc pdr                    PASS       10 s
+rush_arb_budget     k-induction, depth 4       PASS       17 s
+domain_seq_core     abc pdr                    PASS       6 s
+dvfs_rail_soc       k-induction, depth 6       PASS       23 s
+domain_seq_l2       abc pdr                    PASS       7 s
 aon_wake            abc pdr                    PASS       2 s
-pkg_seq_stop        k-induction, depth 4       PASS       5 s
-dvfs_rail_cluster   k-induction, depth 6       PASS       8 s
-pkg_seq_wake        k-induction, depth 4       PASS       5 s
-rush_arb_wait       k-induction, depth 1       PASS       43 s
-regs_log            abc pdr                    PASS       56 s
-datapath            k-induction, depth 6       PASS       133 s
-rush_arb_budget     bounded 20, abc bmc3       PASS       204 s
+dvfs_rail_ack_race  k-induction, depth 8       PASS       5 s
+dvfs_rail_cluster   k-induction, depth 6       PASS       6 s
+pkg_seq_wake        k-induction, depth 4       PASS       2 s
+pkg_seq_stop        k-induction, depth 4       PASS       3 s
+rush_arb_wait       k-induction, depth 1       PASS       21 s
+regs_log            abc pdr                    PASS       24 s
+datapath            k-induction, depth 6       PASS       58 s
 =================== ========================== ========== ==========
 
 Event log
