@@ -298,14 +298,43 @@ Whole traces at the nominal rate
 --------------------------------
 
 The whole traces are replayed at the nominal 480 control cycles per tick
-with the policy settings above, with ``dv/quality/run_quality.sh
-build/qual-nominal 480 0``. Each whole trace takes between 38 and 144
-million control cycles at that rate, and the longest runs took about two
-hours of processor time on an idle machine. The measurement window runs from
-trace tick 1000 to the end of the trace. No whole-trace run of the present
-design has finished yet, so no whole-trace figure is given for it. The last
-whole-trace figures, those of the third design, are given in section Earlier
-designs.
+with the policy settings above, with ``QUAL_MODES=table
+dv/quality/run_quality.sh build/qual-nominal 480 0`` and the same command
+with ``QUAL_FAMILIES=bursty QUAL_MODES=fixed``. Each whole trace takes
+between 38 and 144 million control cycles at that rate, and the longest run
+took about two hours of processor time. The measurement window runs from
+trace tick 1000 to the end of the trace. Every run passed its checks. The
+results are given below, with energies in eu.
+
+========  =============  =============  =============  =======  =======  ==========
+Family    Table          Fixed delay    Oracle         Table    Fixed    Table over
+                                                       ratio    ratio    fixed
+========  =============  =============  =============  =======  =======  ==========
+bimodal   1,031,005,873  1,034,881,724  1,019,396,204  1.0114   1.0152   -0.37 %
+bursty    454,112,214    454,112,214    453,450,509    1.0015   1.0015   0.00 %
+uniform   1,519,771,428  1,527,631,687  1,498,251,304  1.0144   1.0196   -0.51 %
+timer     970,857,231    1,012,583,997  961,361,633    1.0099   1.0533   -4.12 %
+========  =============  =============  =============  =======  =======  ==========
+
+Both targets hold on every whole trace. Table mode is within 1.5 % of the
+oracle, and it spends less than fixed-delay mode on three families and
+exactly as much on the bursty one, as on the prefixes.
+
+The runs were made on the tree before three late fixes: the flush step's
+timeout with a stuck done, the follow word's limit and the rush arbiter's
+charge takeover. None of them acts in these runs, because no flush times out,
+the uncore table keeps its reset words, and no segment enable falls before
+its acknowledge, so the arbiter never has a charge waiting when it grants.
+The prefix runs of ``make quality`` on the final tree give the same totals
+as the table of section Results.
+
+The fixed-delay totals of the bimodal, uniform and timer traces come from
+the runs of the third design of section Earlier designs, which was the last
+whole-trace fixed-delay run of those families. Fixed-delay mode does not use
+the table-mode choice. Its bursty total on the present tree, 454,112,214 eu,
+equals that earlier run's to the unit, and its prefix totals did not change
+between the designs. The three fixed-delay runs were started again on the
+present tree and stopped before they ended, to free the machine.
 
 Earlier designs
 ---------------
