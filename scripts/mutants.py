@@ -11,7 +11,8 @@ list that applies to it. Rows are only ever appended.
 run: each row is applied to a copy of rtl/ and its test is run on the copy,
 first in Icarus and, only when Icarus does not kill it, in Verilator. The
 mutant is killed when the test fails in simulation in either simulator (a
-check, an assertion or the cycle watchdog). A build error or a wall-clock
+check, an assertion or the cycle watchdog). A run stops at its first failing
+check, because that alone decides the row. A build error or a wall-clock
 time-out is not a kill: in Icarus the row goes on to Verilator, and in
 Verilator it fails the run. A survivor whose status starts with
 "equivalent: proved" (an eqy proof by scripts/mutant_equiv.sh) is resolved.
@@ -36,6 +37,7 @@ import time
 TABLE = "dv/mutants/table.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 MAX_WAIVED = 2
+TIMEOUT = 900
 
 # Fixed operator list: (name, pattern, replacement, kind)
 OPERATORS = [
@@ -163,12 +165,31 @@ def draw(args):
 
 
 def run_test(root, test, sim):
+    """Run the row's test on the copy, stopped at its first failing check, which decides
+    the row. Returns (failed, build failed, timed out, CPU seconds)."""
     kind, name = test.split("/")
     if kind != "unit":
         raise SystemExit(f"unsupported test {test}")
     cmd = ["scripts/sim.sh", sim, f"dv/unit/{name}/files.f", f"tb_{name}", f"build/{sim}"]
-    env = dict(os.environ, SIM_JOBS="2")
-    return subprocess.run(cmd, cwd=root, env=env, capture_output=True, text=True, timeout=900)
+    env = dict(os.environ, SIM_JOBS="2", SIM_STOP_ON_FAIL="1", SIM_COVERAGE="0")
+    with open(f"{root}/{sim}.out", "w") as output:
+        proc = subprocess.Popen(cmd, cwd=root, env=env, stdout=output, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+
+    # The process is reaped here rather than by subprocess, for its CPU time
+    deadline = time.monotonic() + TIMEOUT
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() > deadline and not timed_out:
+            os.killpg(proc.pid, 9)
+            timed_out = True
+        time.sleep(0.5)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    built = "BUILD FAILED" not in open(f"{root}/{sim}.out").read()
+    return proc.returncode != 0, not built, timed_out, usage.ru_utime + usage.ru_stime
 
 
 def proof_files(path, seen=None):
@@ -184,11 +205,16 @@ def proof_files(path, seen=None):
 
 def proof_stands(row):
     """True when no file that an equivalent row's eqy proof read has changed since the
-    commit that recorded the proof in the row's status."""
-    found = subprocess.run(["git", "log", "-1", "--format=%H", "-S", row["status"], "--", TABLE],
-                           capture_output=True, text=True)
-    commit = found.stdout.strip()
-    if found.returncode != 0 or not commit:
+    commit that the status names as proved, or else since the commit that recorded the
+    proof in the row's status."""
+    named = re.search(r"on the files of commit ([0-9a-f]{7,40})", row["status"])
+    if named:
+        commit = named.group(1)
+    else:
+        found = subprocess.run(["git", "log", "-1", "--format=%H", "-S", row["status"], "--",
+                                TABLE], capture_output=True, text=True)
+        commit = found.stdout.strip() if found.returncode == 0 else ""
+    if not commit:
         return False, "commit of the proof not found"
     files = proof_files(row["file"])
     same = subprocess.run(["git", "diff", "--quiet", commit, "--"] + files)
@@ -200,8 +226,8 @@ def proof_stands(row):
 def run_row(row):
     """Apply one row and time it; return (id, outcome, detail)."""
     start = time.monotonic()
-    ident, outcome, detail = apply_and_run(row)
-    return ident, outcome, f"{detail}, {time.monotonic() - start:.0f} s"
+    ident, outcome, detail, cpu = apply_and_run(row)
+    return ident, outcome, f"{detail}, {time.monotonic() - start:.0f} s wall, {cpu:.0f} s CPU"
 
 
 def write_mutant(row, path):
@@ -230,7 +256,7 @@ def apply(args):
 
 
 def apply_and_run(row):
-    """Apply one row to a copy of rtl/ and run its test; return (id, outcome, detail)."""
+    """Apply one row to a copy of rtl/ and run its test; return (id, outcome, detail, CPU s)."""
     root = os.path.abspath(f"build/mutants/{row['id']}")
     shutil.rmtree(root, ignore_errors=True)
     os.makedirs(root)
@@ -238,36 +264,33 @@ def apply_and_run(row):
     for link in ("dv", "scripts"):
         os.symlink(os.path.abspath(link), f"{root}/{link}")
     if not write_mutant(row, f"{root}/{row['file']}"):
-        return row["id"], "broken", f"line gone: {row['file']}:{row['line']}"
+        return row["id"], "broken", f"line gone: {row['file']}:{row['line']}", 0.0
 
     # Icarus builds in seconds, so it goes first
-    try:
-        result = run_test(root, row["test"], "icarus")
-        if "BUILD FAILED" not in result.stdout and result.returncode != 0:
-            return row["id"], "killed", f"{row['test']} (icarus)"
-    except subprocess.TimeoutExpired:
-        pass
+    failed, build_failed, timed_out, cpu = run_test(root, row["test"], "icarus")
+    if failed and not build_failed and not timed_out:
+        return row["id"], "killed", f"{row['test']} (icarus)", cpu
     if row["status"].startswith("equivalent: proved"):
         stands, detail = proof_stands(row)
         if stands:
-            return row["id"], "equivalent", detail
-    try:
-        result = run_test(root, row["test"], "verilator")
-    except subprocess.TimeoutExpired:
-        return row["id"], "broken", "wall-clock time-out (not a kill)"
-    if "BUILD FAILED" in result.stdout:
-        return row["id"], "broken", "build failed (not a kill)"
-    if result.returncode != 0:
-        return row["id"], "killed", f"{row['test']} (verilator)"
-    return row["id"], "survived", f"{row['file']}:{row['line']} {row['new']}"
+            return row["id"], "equivalent", detail, cpu
+    failed, build_failed, timed_out, more = run_test(root, row["test"], "verilator")
+    cpu += more
+    if timed_out:
+        return row["id"], "broken", "wall-clock time-out (not a kill)", cpu
+    if build_failed:
+        return row["id"], "broken", "build failed (not a kill)", cpu
+    if failed:
+        return row["id"], "killed", f"{row['test']} (verilator)", cpu
+    return row["id"], "survived", f"{row['file']}:{row['line']} {row['new']}", cpu
 
 
 def run(args):
     rows = read_table()
     selected = [r for r in rows if r["test"] in args.tests or not args.tests]
-    # Rows that survived last time need both simulators, so they start first
+    # Rows that survived last time run their whole test, so they start first
     selected.sort(key=lambda r: r["status"] == "killed")
-    workers = os.cpu_count() or 2
+    workers = len(os.sched_getaffinity(0))
     outcomes = {"killed": 0, "survived": 0, "broken": 0, "equivalent": 0, "waived": 0,
                 "known": 0}
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:

@@ -4,7 +4,9 @@
 # =============================================================================
 # usage: sim.sh SIM "FILELIST ..." TOP BUILD_DIR [PLUSARG ...]
 # SIM_BUILD_ONLY=1 stops after the build, SIM_REUSE=1 runs an existing build,
-# SIM_LOG names the run log and SIM_JOBS the C++ compile jobs. SIM_COVERAGE=1
+# SIM_LOG names the run log and SIM_JOBS the C++ compile jobs.
+# SIM_STOP_ON_FAIL=1 ends the run at its first FAIL line, which every
+# testbench prints only after counting a failed check. SIM_COVERAGE=1
 # builds Verilator with line, branch and cover-point coverage of the RTL and
 # of dv/top/pnc_cover.sv, and each run writes its data next to its log. The
 # run passes only if the simulator exits 0 and its last RESULT line shows
@@ -17,6 +19,26 @@ fargs=()
 for f in $filelist; do fargs+=(-f "$f"); done
 log="$build/${SIM_LOG:-run.log}"
 
+# Simulator run into the log, stopped early on request
+run_logged() {
+  if [ "${SIM_STOP_ON_FAIL:-0}" != 1 ]; then
+    "$@" >"$log" 2>&1
+    return
+  fi
+  "$@" >"$log" 2>&1 &
+  local pid=$!
+  while kill -0 "$pid" 2>/dev/null; do
+    if grep -qE '^[[:space:]]*([0-9.]+[[:space:]]*[a-z]*[[:space:]]+)?FAIL ' "$log"; then
+      kill "$pid" 2>/dev/null
+      wait "$pid"
+      echo "stopped at the first failing check" >>"$log"
+      return 1
+    fi
+    sleep 0.5
+  done
+  wait "$pid"
+}
+
 case "$sim" in
   icarus)
     if [ "${SIM_REUSE:-0}" != 1 ] || [ ! -f "$build/sim.vvp" ]; then
@@ -26,7 +48,7 @@ case "$sim" in
         || { cat "$build/build.log"; echo "BUILD FAILED $top ($sim)"; exit 1; }
     fi
     [ "${SIM_BUILD_ONLY:-0}" = 1 ] && { echo "BUILT $top ($sim)"; exit 0; }
-    vvp -n "$build/sim.vvp" "$@" >"$log" 2>&1
+    run_logged vvp -n "$build/sim.vvp" "$@"
     rc=$?
     ;;
   verilator)
@@ -51,7 +73,7 @@ case "$sim" in
     [ "${SIM_BUILD_ONLY:-0}" = 1 ] && { echo "BUILT $top ($sim)"; exit 0; }
     covfile=()
     [ ${#cov[@]} -gt 0 ] && covfile=("+verilator+coverage+file+${log%.log}.dat")
-    "$build/obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 "${covfile[@]}" "$@" >"$log" 2>&1
+    run_logged "$build/obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 "${covfile[@]}" "$@"
     rc=$?
     ;;
   *)
