@@ -12,14 +12,15 @@ run: each row is applied to a copy of rtl/ and its test is run on the copy,
 first in Icarus and, only when Icarus does not kill it, in Verilator. The
 mutant is killed when the test fails in simulation in either simulator (a
 check, an assertion or the cycle watchdog). A run stops at its first failing
-check, because that alone decides the row. A build error or a wall-clock
-time-out is not a kill: in Icarus the row goes on to Verilator, and in
-Verilator it fails the run. A survivor whose status starts with
-"equivalent: proved" (an eqy proof by scripts/mutant_equiv.sh) is resolved.
-Such a row is not rebuilt in Verilator when it survives Icarus and no file
-that its proof read (its module, the modules below it and the package) has
-changed since the commit that recorded the proof; otherwise it runs in
-Verilator like any other row.
+check, because that alone decides the row. A build error or a time-out
+(CPU_LIMIT seconds in one process, or WALL_LIMIT for the run) is not a kill:
+in Icarus the row goes on to Verilator, and in Verilator it fails the run.
+A survivor whose status starts with "equivalent: proved" (an eqy proof by
+scripts/mutant_equiv.sh) is resolved. Such a row is not rebuilt in Verilator
+when it survives Icarus and no file that its proof read (its module, the
+modules below it and the package) has changed since the commit that the
+status names ("on the files of commit ...") or else since the commit that
+recorded the proof; otherwise it runs in Verilator like any other row.
 A survivor whose status starts with "waived" (at most two, each with its
 reason) or "known survivor" is reported but does not fail the run. A killed
 row counts as killed whatever its status says.
@@ -37,7 +38,12 @@ import time
 TABLE = "dv/mutants/table.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 MAX_WAIVED = 2
-TIMEOUT = 900
+
+# Run limits. A hung simulation spins in one process, so the limit is on CPU
+# seconds per process, which a loaded machine does not run out; the
+# wall-clock limit only backs it up.
+CPU_LIMIT = 900
+WALL_LIMIT = 4 * 3600
 
 # Fixed operator list: (name, pattern, replacement, kind)
 OPERATORS = [
@@ -170,14 +176,16 @@ def run_test(root, test, sim):
     kind, name = test.split("/")
     if kind != "unit":
         raise SystemExit(f"unsupported test {test}")
-    cmd = ["scripts/sim.sh", sim, f"dv/unit/{name}/files.f", f"tb_{name}", f"build/{sim}"]
-    env = dict(os.environ, SIM_JOBS="2", SIM_STOP_ON_FAIL="1", SIM_COVERAGE="0")
+    cmd = ["bash", "-c", f'ulimit -t {CPU_LIMIT} && exec "$@"', "limit", "scripts/sim.sh", sim,
+           f"dv/unit/{name}/files.f", f"tb_{name}", f"build/{sim}"]
+    env = dict(os.environ, SIM_JOBS="2", SIM_STOP_ON_FAIL="1", SIM_COVERAGE="0",
+               CCACHE_DIR=os.path.abspath("build/ccache"))
     with open(f"{root}/{sim}.out", "w") as output:
         proc = subprocess.Popen(cmd, cwd=root, env=env, stdout=output, stderr=subprocess.STDOUT,
                                 start_new_session=True)
 
     # The process is reaped here rather than by subprocess, for its CPU time
-    deadline = time.monotonic() + TIMEOUT
+    deadline = time.monotonic() + WALL_LIMIT
     timed_out = False
     while True:
         pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
@@ -188,8 +196,13 @@ def run_test(root, test, sim):
             timed_out = True
         time.sleep(0.5)
     proc.returncode = os.waitstatus_to_exitcode(status)
-    built = "BUILD FAILED" not in open(f"{root}/{sim}.out").read()
-    return proc.returncode != 0, not built, timed_out, usage.ru_utime + usage.ru_stime
+    output = open(f"{root}/{sim}.out").read()
+
+    # A simulator ended by the CPU limit (SIGXCPU, then SIGKILL) has timed out
+    if re.search(r"rc=(152|137)\s*$", output):
+        timed_out = True
+    return (proc.returncode != 0, "BUILD FAILED" in output, timed_out,
+            usage.ru_utime + usage.ru_stime)
 
 
 def proof_files(path, seen=None):
@@ -277,7 +290,7 @@ def apply_and_run(row):
     failed, build_failed, timed_out, more = run_test(root, row["test"], "verilator")
     cpu += more
     if timed_out:
-        return row["id"], "broken", "wall-clock time-out (not a kill)", cpu
+        return row["id"], "broken", "time-out (not a kill)", cpu
     if build_failed:
         return row["id"], "broken", "build failed (not a kill)", cpu
     if failed:

@@ -54,7 +54,14 @@ case "$sim" in
   verilator)
     # Code run once (constructors, initial blocks) is compiled without
     # optimization and the rest at -O1 rather than the default -Os, which
-    # shortens the C++ compile.
+    # shortens the C++ compile. Where ccache is installed, the builds share
+    # one cache (CCACHE_DIR, by default build/ccache), so the Verilator
+    # runtime is compiled once per set of flags rather than once per build.
+    make_flags="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+    if command -v ccache >/dev/null; then
+      export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+      make_flags="OBJCACHE=ccache $make_flags"
+    fi
     cov=()
     if [ "${SIM_COVERAGE:-0}" = 1 ]; then
       # Testbench code other than the cover points stays uninstrumented
@@ -65,7 +72,7 @@ case "$sim" in
     if [ "${SIM_REUSE:-0}" != 1 ] || [ ! -x "$build/obj/V$top" ]; then
       verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         -O2 --x-assign unique --x-initial unique -j "${SIM_JOBS:-4}" "${cov[@]}" \
-        --output-split 10000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+        --output-split 10000 -MAKEFLAGS "$make_flags" \
         -Irtl --top-module "$top" -Mdir "$build/obj" "${fargs[@]}" \
         >"$build/build.log" 2>&1 \
         || { tail -50 "$build/build.log"; echo "BUILD FAILED $top ($sim)"; exit 1; }
