@@ -25,7 +25,9 @@ run_logged() {
     "$@" >"$log" 2>&1
     return
   fi
-  "$@" >"$log" 2>&1 &
+  # Line buffering, or a short log reaches the file only at exit
+  : >"$log"
+  stdbuf -oL -eL "$@" >>"$log" 2>&1 &
   local pid=$!
   while kill -0 "$pid" 2>/dev/null; do
     if grep -qE '^[[:space:]]*([0-9.]+[[:space:]]*[a-z]*[[:space:]]+)?FAIL ' "$log"; then
