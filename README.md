@@ -103,7 +103,7 @@ The test command, which `.ci/run` runs one target at a time with its wall
 and processor time, is:
 
 ```
-make lint test elab coverage formal mutants
+make lint elab mutants formal test coverage
 ```
 
 The make targets are listed below.
