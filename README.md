@@ -52,7 +52,8 @@ and the package wake.
 - DVFS: eight P-states per PLL, rail VID as the highest need of its running
   domains, voltage up before frequency and frequency down before voltage, an
   idle P-state vote only when every domain of the PLL is past its pre-flush
-  wait, and the LLC clock following the fastest cluster.
+  wait, and the LLC clock following the fastest cluster up to the top of its
+  own table.
 - Package sleep once every domain is off and firmware permits it: PLLs off,
   then rails to their sleep VIDs, APB held off, the earliest armed deadline
   found wrap-safe, and the control clock handed to the always-on part, which
@@ -116,7 +117,7 @@ The make targets are listed below.
 | `make coverage` | Merges the coverage of the last `make test`, fails below 90 % of lines or branches and on a cover point of the test plan that is neither hit nor listed in `dv/known_failures.txt` |
 | `make formal` | Every SymbiYosys proof under `formal/`, failing on any proof that does not pass |
 | `make mutants` | Each one-line fault of `dv/mutants/table.tsv` on a copy of `rtl/`, against its unit test |
-| `make long` | `cap_step` and `cap_relock_traffic` in both simulators, and the Icarus runs of the 14 top-level tests that `make test` runs in Verilator only (outside CI) |
+| `make long` | `cap_step` and `cap_relock_traffic` in both simulators, and the Icarus runs of the 16 top-level tests that `make test` runs in Verilator only (outside CI) |
 | `make soak` | More seeds of the random top-level test in Verilator (outside CI) |
 | `make quality` | Idle-trace replay through the whole block in Verilator, against the energy oracle (outside CI) |
 | `make synth` | Synthesis of the whole block on ASAP7 and timing of the netlist at both corners |
@@ -138,7 +139,7 @@ the Verilator runs of the named tests.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 15,837 um^2, 102,805 cells | `make synth` |
+| Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 16,234 um^2, 106,698 cells | `make synth` |
 | Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 8 of 13 units: `pnc_rst_clk`, `pnc_flush_if`, `pnc_domain_seq`, `pnc_dep`, `pnc_dvfs`, `pnc_pkg_seq`, `pnc_sensor`, `pnc_breakeven` (figures in `doc/layout.rst`) | `make pnr UNIT=name` |
 | Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | +37.1 / +0.3 ps, +833.1 / -0.9 ps, 553 hold buffers (see known issues) | `make place PLACE_STEP=cts` |
 | Synthesized netlist from unknown flop and RAM state: control outputs known after reset, `core_e2e` | pass | 40,640 checks and 81 checks passed | `make gls` |
@@ -154,7 +155,7 @@ the Verilator runs of the named tests.
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal) | `make quality` |
 | RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.6 % of 1,564 lines and 854 branches (98.6 / 97.4 % from the top-level tests alone), over every passing Verilator run of `make test` on the tree before the last idle monitor bench fix, which left that bench's two runs out | `make coverage` |
 | Test plan cover points hit by the top-level tests | every point hit or listed | 66 of 76 hit, the other 10 listed in `dv/known_failures.txt` | `make coverage` |
-| Formal proofs | every proof passes | 13 of 13 proofs passed, 12 of them unbounded and `rush_arb_budget` bounded at 20 cycles (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
+| Formal proofs | every proof passes | 14 of 14 proofs passed, all unbounded, in 58 s (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
@@ -166,7 +167,7 @@ elapsed time at one model delay less the time at twice that delay. The
 four-step capping figures come from the tree before the registered activity
 inputs, whose throttle and estimation figures `make test` gives again.
 
-The suite has 17 unit testbenches, run in both simulators, and 70 top-level tests. The 68 of `dv/top/tests.list` run in Verilator in `make test` and in Icarus in `make test` or `make long`, and `cap_step` and `cap_relock_traffic` run in both simulators in `make long`. `make mutants` runs the 58 one-line faults of `dv/mutants/table.tsv`.
+The suite has 17 unit testbenches, run in both simulators, and 78 top-level tests. The 76 of `dv/top/tests.list` run in Verilator in `make test` and in Icarus in `make test` or `make long`, and `cap_step` and `cap_relock_traffic` run in both simulators in `make long`. `make mutants` runs the 58 one-line faults of `dv/mutants/table.tsv`.
 
 ## Known issues
 
