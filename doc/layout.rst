@@ -63,6 +63,25 @@ Note that the skew between the reference flop and the flop at the far end of
 a port path is not budgeted separately. It is of the order of the clock-tree
 skew inside a unit.
 
+Flow settings
+-------------
+
+The core utilization is 45 % and the placement density 0.55. Two further
+settings of ``syn/config.mk`` differ from the flow's defaults for a reason of
+their own. They are listed below.
+
+=====================  ==========  ==================================================
+Setting                Value       Reason
+=====================  ==========  ==================================================
+MACRO_PLACE_HALO       2 um        Units. The whole block takes 3 um, because at 2 um
+                                   the placer left two of its twelve macros 4.4 um
+                                   apart, a 0.4 um channel that the power grid could
+                                   not repair
+HOLD_SLACK_MARGIN      20 ps       Detailed routing moved the register-file data pins
+                                   of the idle monitor by up to 8 ps after hold repair
+                                   had left them just passing at the fast corner
+=====================  ==========  ==================================================
+
 Routed units
 ============
 
