@@ -123,8 +123,8 @@ Synthesis
 ==========================  ================================================
 Figure                      Value
 ==========================  ================================================
-Cells                       102,805, of which 13,003 flops and 12 RAM macros
-Area                        15,837 um^2, of which 4,740 um^2 in flops
+Cells                       106,698, of which 13,280 flops and 12 RAM macros
+Area                        16,234 um^2, of which 4,841 um^2 in flops
 ==========================  ================================================
 
 The cells of each unit, from ``make synth-hier``, are given below. That run
@@ -159,31 +159,28 @@ Placement
 
 ``make place PLACE_STEP=cts`` places the whole block with the flow's repair
 steps and goes on to clock-tree synthesis, which fits easily in memory (the
-peak was 1.5 GB). It was run on the tree before the register file was split
-into three modules and the top-level inputs were registered, and it has not
-been repeated on the final tree. Its figures are given below, with slacks in
-ps. The placed block is timed at the slow corner with ideal clocks and the
-clock tree at both corners with propagated clocks, both with parasitics
-estimated from placement.
+peak was 1.7 GB). It was run on the final tree. Its figures are given below,
+with slacks in ps. The placed block is timed at the slow corner with ideal
+clocks and the clock tree at both corners with propagated clocks, both with
+parasitics estimated from placement.
 
 ===================  ===========================  ==========  ========
 Figure               Value                        Corner      Stage
 ===================  ===========================  ==========  ========
-Setup slack          +103.2                       WC          Placed
-Hold slack           +49.0                        WC          Placed
-Cells                99,351 and 12 macros         none        CTS
-Area                 16,104 um^2 (46 % of core)   none        CTS
-Hold buffers added   553                          none        CTS
-Setup slack          +37.1                        WC          CTS
-Hold slack           +0.3                         WC          CTS
-Setup slack          +833.1                       BC          CTS
-Hold slack           -0.9                         BC          CTS
+Setup slack          +101.9                       WC          Placed
+Hold slack           +39.9                        WC          Placed
+Cells                109,953 and 12 macros        none        CTS
+Area                 16,699 um^2 (46 % of core)   none        CTS
+Hold buffers added   394                          none        CTS
+Setup slack          +83.4                        WC          CTS
+Hold slack           +24.1                        WC          CTS
+Setup slack          +1001.7                      BC          CTS
+Hold slack           +20.3                        BC          CTS
 ===================  ===========================  ==========  ========
 
-The one negative hold slack is on ``i_l2_dirty_gray`` into the first flop of
-its synchronizer, and no routed figure exists for the whole block. With the
-ports timed against an ideal clock instead of a reference flop, the same step
-had added 17,599 hold buffers on the input paths.
+No slack is negative, and no routed figure exists for the whole block. With
+the ports timed against an ideal clock instead of a reference flop, the same
+step had added 17,599 hold buffers on the input paths.
 
 Gate-level simulation
 =====================
