@@ -25,17 +25,17 @@ Target      CI   What it runs
 ==========  ===  ==============================================================
 lint        yes  Verilator ``-Wall`` and slang on ``rtl/pnc.f``, Verible format
                  check
+elab        yes  Yosys reads the whole design and finds no latch, loop,
+                 undriven or multiply driven net
+mutants     yes  The one-line faults of ``dv/mutants/table.tsv`` against their
+                 tests
+formal      yes  The SymbiYosys proofs of ``scripts/formal.sh``
 test        yes  Every unit testbench in both simulators, and every test of
                  ``dv/top/tests.list`` in Verilator and, unless it is marked
                  ``verilator`` there, in Icarus, with the Verilator builds
                  instrumented for coverage
-elab        yes  Yosys reads the whole design and finds no latch, loop,
-                 undriven or multiply driven net
 coverage    yes  Line and branch coverage of the RTL and the cover points
                  below, merged from the Verilator runs of ``make test``
-formal      yes  The SymbiYosys proofs of ``scripts/formal.sh``
-mutants     yes  The one-line faults of ``dv/mutants/table.tsv`` against their
-                 tests
 long        no   The tests of ``dv/top/tests_long.list``, each in both
                  simulators or in the one named on its line
 soak        no   More seeds of the random top-level test in Verilator
@@ -91,8 +91,9 @@ against its unit test, first in Icarus. A row that Icarus does not kill is
 rebuilt in Verilator, except a row whose status records an eqy proof of
 equivalence and whose proof still stands. The proof stands when no file that
 it read (the module, the modules it instantiates and ``pnc_pkg.sv``) differs
-from the commit that recorded the proof in the row. Otherwise the row runs in
-Verilator like any other. The proofs themselves are not run again in CI.
+from the commit that the status names ("on the files of commit" and its
+hash) or, where it names none, from the commit that recorded the proof in the
+row. Otherwise the row runs in Verilator like any other. The proofs themselves are not run again in CI.
 ``scripts/mutant_equiv.sh M02`` splits ``pnc_predict`` into 2,456
 partitions, and a rerun proved 139 of them in 26 minutes on a loaded machine
 before it was stopped, against a few minutes for the Verilator build and run
@@ -376,111 +377,100 @@ The missed points and their reasons are listed in the table below.
 Run time
 ========
 
-The run time of each job was measured as CPU seconds (user and system). They
-were measured with ``scripts/run_tests.sh`` and single
-runs of ``scripts/sim.sh`` on the shared 8-core machine at a load average of
-20 to 40, niced, so wall times are not meaningful and the CPU figures include
-the slowdown of a busy machine. The measuring run of ``make test`` was
-stopped before its top-level tests had finished, and ``lint``, ``elab``,
-``formal`` and ``mutants`` were not timed.
+Every figure below was taken on the shared 8-core machine while other jobs
+ran on it (load average 13 to 48), with the runs niced. The 2-core figures
+come from one run of ``.ci/run`` on a clean clone, pinned to two cores with
+``taskset -c 0,1`` and started with an empty home folder. Other jobs used
+those two cores as well, so its wall times are upper bounds, and its CPU
+seconds (user and system) include the slowdown of a busy machine. The
+8-core figures are those of the last CI run before the changes described
+here, whose formal target failed on a proof time-out.
 
-The measured jobs and their CPU seconds are listed in the table below.
+The targets of ``.ci/run`` are listed below in the order in which it runs
+them.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 55 15 30
+=============  ====================  =========================
+Target         8 cores, before       2 cores, after
+               (wall s / user s)     (wall s / CPU s)
+=============  ====================  =========================
+``lint``       15 / not recorded     12 / 11
+``elab``       9 / not recorded      9 / 9
+``mutants``    689 / 4,193           611 / 937
+``formal``     failed (time-out)     660 / 687
+``test``       1,133 / 7,694         not finished, see below
+``coverage``   10 / not recorded     not run
+=============  ====================  =========================
 
-   * - Job
-     - Simulator
-     - CPU s
-   * - 17 unit testbenches, build and run
-     - Icarus
-     - 787
-   * - 17 unit testbenches, build and run, no coverage
-     - Verilator
-     - 1,146
-   * - ``tb_top`` build
-     - Icarus
-     - 2
-   * - ``tb_top`` build, no coverage, 8 C++ jobs
-     - Verilator
-     - 1,305
-   * - ``tb_top`` build with coverage, 2 C++ jobs
-     - Verilator
-     - 1,938
-   * - ``rand_s1`` to ``rand_s4``, 10 rounds each
-     - Icarus
-     - 77, 162, 87, 92
-   * - ``rand_pred1``, 2 and 4 rounds
-     - Icarus
-     - 168, 434
-   * - ``rand_pred2``, 2 and 4 rounds
-     - Icarus
-     - 325, 700
-   * - ``apb_regs``, ``cluster_abort_core``, ``core_e2e``, ``dvfs_flush_cl_up``, ``modes_all`` and ``pkg_wake_irq``
-     - Icarus
-     - 12 to 56 each, 182 in all
-   * - All 67 top-level tests of ``dv/top/tests.list``, with coverage
-     - Verilator
-     - 1,528 in all, 262 at most (``rand_pred2``)
+Before, every mutant row ran its whole unit test in Icarus (33 to 48 CPU
+seconds for the five rows measured) and survivors ran again in Verilator.
+Now a run stops at its first failing check. The 49 killed rows took 293 CPU
+seconds in all, 1 second or less for most of them and 39 seconds at most
+(M08, whose first failure comes late in ``unit/predict``). The 9 surviving
+rows took 643 CPU seconds, 40 to 189 each, because each runs its whole test
+in Icarus and then in Verilator. The proof of every one of the 8 equivalent
+rows is older than the files it read, so none of them skips the Verilator
+build.
 
-The other Icarus top-level tests were not measured to the end.
-``pkg_wake_race``, ``pkg_apb_stop``, ``cap_step_reset_limit`` and
-``est_energy`` had each used more than 150 CPU seconds when the measuring
-run was stopped. The estimate below takes them at 400 CPU seconds each,
-``dvfs_interleave`` and ``lat_decision_est`` at 300, the two soak seeds at
-110 and every other test at 30. The Verilator unit testbenches are taken at
-1,500 CPU seconds with coverage, 30 % above their figure without it.
-``make lint`` and ``make elab`` were timed alone on the same machine at 13
-CPU seconds each.
+``make test`` of the clone run had not finished when this was written,
+about 50 minutes after it started, so it has no wall or CPU total and
+``make coverage`` did not run. Its finished jobs give the figures below.
 
-A later ``make test`` with the Icarus runs moved (section `CI estimate`_),
-niced at a load average of 30 to 38, measured the Verilator build of
-``tb_top`` with coverage and 8 C++ jobs at 2,235 CPU seconds (1,991 s wall)
-and 15 of the 17 Verilator unit testbenches with coverage at 1,192 CPU
-seconds, and 66 of the 67 Verilator top-level tests at 1,257 CPU seconds,
-all of which passed. It was stopped before ``cap_step_reset_limit`` in
-Verilator and most Icarus jobs had ended, because it would not have ended in
-the time available, so no wall or CPU time of a whole ``make test`` is
-given, and ``make coverage`` was not run on it. Merged by hand with
-``verilator_coverage``, the cover-point data of those 66 runs hit every
-point except the known misses and ``cp_log_sensor_stale``, which no run
-hit. ``cp_trip_pkg_entry`` was hit.
+=================================================  =========
+Job                                                CPU s
+=================================================  =========
+``tb_top`` Verilator build, coverage, 2 C++ jobs       1,380
+17 unit testbenches, Verilator, coverage, ccache         797
+4 unit testbenches, Icarus                               164
+6 top-level tests, Verilator                             424
+=================================================  =========
+
+The shared ccache is most of the difference between the 797 CPU seconds of
+the Verilator unit testbenches here and the 1,192 of 15 of them in an earlier
+uncached run. Eleven Icarus top-level tests, measured alone, took 6 to 24 CPU
+seconds each (``apb_regs``, ``reset_ctl_flush`` and ``reset_ctl_handshake``
+the longest).
+
+In ``make formal``, ``pkg_seq_stop`` took 660 s and the other 12 proofs
+together under 300 s of wall time, so one of the two cores was idle for
+most of the target.
+
+An earlier partial ``make test``, niced at a load average of 30 to 38 and
+stopped before it ended, measured the Verilator build of ``tb_top`` with
+coverage and 8 C++ jobs at 2,235 CPU seconds, 15 of the 17 Verilator unit
+testbenches at 1,192 and 66 of the 67 Verilator top-level tests at 1,257, all
+of which passed. Merged by hand with ``verilator_coverage``, the cover-point
+data of those 66 runs hit every point except the known misses and
+``cp_log_sensor_stale``, and ``cp_trip_pkg_entry`` was hit.
 
 CI estimate
 -----------
 
-Before the Icarus runs of 14 tests moved to ``make long``, ``make test`` was
-estimated at about 11,300 CPU seconds, of which 5,500 were the Icarus
-top-level tests and about 4,000 the 14 tests that moved. The estimate of each
-CI target after the move, built from the figures above, is given in the
-table below. Nothing in it comes from a complete run of ``.ci/run``.
+The CPU seconds of each target are summed in the table below. The figure for
+``make test`` is the 7,694 user seconds of the 8-core run, less the
+difference between the ``tb_top`` builds in 8 and in 2 C++ jobs (about 850)
+and the ccache saving on the unit builds (about 550). Summed from its parts
+instead (the measured jobs above, 787 for the Icarus unit testbenches and
+1,257 for 66 Verilator top-level tests from the earlier run, and 17 CPU
+seconds for each Icarus top-level test), it comes to about 5,400, so the
+table takes the higher figure.
 
-==========================================  =========  =====================
-Part                                        CPU s      Source
-==========================================  =========  =====================
-``make lint``                                      13  measured
-Unit testbenches, Icarus                          787  measured
-Unit testbenches, Verilator with coverage       1,500  estimated
-``tb_top`` builds                               1,940  measured
-67 top-level tests, Verilator                   1,528  measured
-53 top-level tests, Icarus                      1,600  estimated, 30 each
-``make elab``                                      13  measured
-``make coverage`` merge                           100  estimated
-``make formal``                                 1,200  estimated
-``make mutants``                                3,500  estimated
-Total                                          12,200
-==========================================  =========  =====================
+==============  =========  ==========================================
+Target          CPU s      Source
+==============  =========  ==========================================
+``lint``               11  measured, 2 cores
+``elab``                9  measured, 2 cores
+``mutants``           937  measured, 2 cores
+``formal``            687  measured, 2 cores
+``test``            6,300  estimated from the 8-core run
+``coverage``           10  8-core run (wall)
+Total               7,950
+==============  =========  ==========================================
 
-On 8 cores that is about 25 minutes of processor time per core. The
-Verilator build of ``tb_top`` cannot start its C++ compile before Verilator
-has written the model, and the last job of each target runs alone, so about
-30 minutes are expected. On 2 cores the same work takes about 100 minutes
-with both cores busy throughout, which is inside the 120-minute limit of CI
-but above the 80 minutes aimed at. The largest remaining parts are
-``make mutants`` (each row runs its whole unit test, about 250 CPU seconds in
-Icarus for ``unit/dep``), the Verilator build of ``tb_top`` and the Icarus unit
-testbenches. The CPU figures were taken at a load average of 20 to 40 and are
-likely to be higher than those of a quiet 2-core machine, by an amount that
-was not measured. No run under ``taskset -c 0,1`` was made, because the
-machine was never quiet enough.
+Two fully used cores take about 66 minutes for 7,950 CPU seconds, and the
+idle core during ``pkg_seq_stop`` adds about 9, so about 75 minutes are
+expected on a quiet 2-core machine, inside the 80 minutes aimed at. No
+complete run on 2 cores confirms it. On 8 cores the Verilator build of
+``tb_top`` and ``pkg_seq_stop`` bound the wall time, and about 30 minutes
+are expected. ``make test`` is now about 80 % of the CPU time, and within it
+the Verilator build of ``tb_top`` with coverage, the Verilator top-level
+tests and the unit testbenches in both simulators.

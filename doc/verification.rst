@@ -138,7 +138,10 @@ The Verilator build of ``tb_top`` is the longest job, so it starts first and
 uses every core for its C++ compile. The unit tests and the Icarus top-level
 tests run beside it at a lower priority. The Verilator top-level tests
 follow the build, those with more rounds in Verilator first. Verilator
-compiles the model's C++ at ``-O1`` and its run-once code at ``-O0``. The
+compiles the model's C++ at ``-O1`` and its run-once code at ``-O0``. Where
+ccache is installed, every Verilator build of a run shares one cache in
+``build/ccache``, so the Verilator runtime (about 24 CPU seconds) is compiled
+once for each set of flags instead of once for each build. The
 wall and processor seconds of every job are written to
 ``build/test/times.txt``.
 
@@ -268,7 +271,15 @@ of them are control faults.
 ``build/mutants`` and runs its test there, first in Icarus and, only when
 Icarus does not kill the mutant, in Verilator. A failing check, assertion or
 cycle watchdog in either simulator is a kill. A build error or a wall-clock
-time-out is never a kill, and in Verilator it fails the run. A survivor must
+time-out is never a kill, and in Verilator it fails the run. Each run stops
+at its first ``FAIL`` line (``SIM_STOP_ON_FAIL`` of ``scripts/sim.sh``),
+because every testbench prints that line only after counting the failed
+check, so the rest of the run cannot change the verdict. A killed row
+therefore costs its build and the cycles up to its first failure, and only
+the rows that survive Icarus run their whole test. The rows run in parallel
+on the cores that the run may use (its CPU affinity), with the rows that
+survived the last run started first, and the log gives the wall and CPU
+seconds of each row. A survivor must
 be proved equivalent with ``scripts/mutant_equiv.sh``, which runs eqy on the
 unit with the signals named in the row left unmatched, or be waived with its
 reason. At most two rows may be waived.
