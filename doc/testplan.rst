@@ -256,227 +256,140 @@ Results
 Cover point hits
 ----------------
 
-The hit counts below come from the Verilator build of the top-level
-testbench with coverage (``SIM_COVERAGE=1``) and all 67 tests of
-``dv/top/tests.list`` run on it through ``scripts/sim.sh``, all of which
-passed, merged with ``verilator_coverage``. Over the same runs the RTL lines
-and branches of the top-level tests alone reach 98.8 % (1482 of 1500) and
-97.8 % (786 of 804). That build holds the cover module as it
-was before the mode and event-code points were written out one by one, when
-those points were still generate loops whose iterations Verilator merges
-into one point, so their counts are given per group. The unit testbenches
-were not run with coverage, and ``make coverage`` as a whole has not been
-run, so no line and branch figure of the merged suite is given here.
-
-The hit count of every point in that run is given in the table below.
+The hit counts below come from ``make coverage`` in one run of ``.ci/run``
+on a clean clone of the final tree, over the 76 top-level tests of
+``dv/top/tests.list`` in Verilator, all of which passed. Every one of the
+76 points was hit, so ``dv/known_failures.txt`` lists no cover point. Over
+the same runs the RTL lines and branches of the top-level tests alone reach
+99.0 % (1546 of 1561) and 97.5 % (835 of 856), and with the unit
+testbenches 99.9 % and 99.7 %.
 
 ==================================  ========  ==============
 Cover point                             Hits  Status
 ==================================  ========  ==============
-``cp_core_wake_clkgate``                  35  hit
-``cp_core_wake_commit``                   12  hit
-``cp_core_wake_iso``                      18  hit
-``cp_core_wake_quiesce``                  59  hit
-``cp_core_wake_save``                     62  hit
-``cp_core_wake_swoff``                    39  hit
-``cp_core_wake_wait``                   1509  hit
-``cp_l2_wake_clkgate``                     8  hit
-``cp_l2_wake_commit``                      3  hit
-``cp_l2_wake_flush``                     248  hit
-``cp_l2_wake_flush_late``                 12  hit
+``cp_core_wake_clkgate``                  30  hit
+``cp_core_wake_commit``                   13  hit
+``cp_core_wake_iso``                      10  hit
+``cp_core_wake_quiesce``                  38  hit
+``cp_core_wake_save``                     60  hit
+``cp_core_wake_swoff``                    47  hit
+``cp_core_wake_wait``                   1518  hit
+``cp_l2_wake_clkgate``                     7  hit
+``cp_l2_wake_commit``                      4  hit
+``cp_l2_wake_flush``                     250  hit
+``cp_l2_wake_flush_late``                 16  hit
 ``cp_l2_wake_hold``                        1  hit
-``cp_l2_wake_iso``                         2  hit
-``cp_l2_wake_save``                       42  hit
-``cp_l2_wake_swoff``                       7  hit
-``cp_l2_wake_wait``                      848  hit
-``cp_log_* (19 points)``               30341  hit
-``cp_mode*_core_gated (5 points)``      8116  hit
-``cp_mode*_idle_end (6 points)``        9725  hit
-``cp_pkg_refuse_aon_reset``                0  known miss
-``cp_pkg_refuse_apb``                      0  known miss
-``cp_pkg_refuse_no_pin``                   0  known miss
-``cp_pkg_refuse_wake``                   343  hit
-``cp_pkg_wake_aon_reset``                  0  known miss
+``cp_l2_wake_iso``                         4  hit
+``cp_l2_wake_save``                       32  hit
+``cp_l2_wake_swoff``                       4  hit
+``cp_l2_wake_wait``                      867  hit
+``cp_log_abort``                        7907  hit
+``cp_log_aon_reset``                       3  hit
+``cp_log_cap_sat``                         1  hit
+``cp_log_gated``                       10947  hit
+``cp_log_pkg_refused``                   420  hit
+``cp_log_pkg_sleep``                     103  hit
+``cp_log_pkg_wake``                      103  hit
+``cp_log_running``                     11252  hit
+``cp_log_sensor_stale``                    1  hit
+``cp_log_therm_limit``                    14  hit
+``cp_log_therm_trip``                      1  hit
+``cp_log_to_flush``                        1  hit
+``cp_log_to_pll``                          1  hit
+``cp_log_to_quiesce``                      2  hit
+``cp_log_to_rail``                         9  hit
+``cp_log_to_ready``                        1  hit
+``cp_log_to_restore``                      1  hit
+``cp_log_to_save``                         1  hit
+``cp_log_to_switch``                       3  hit
+``cp_mode0_idle_end``                    503  hit
+``cp_mode1_core_gated``                 1671  hit
+``cp_mode1_idle_end``                   1460  hit
+``cp_mode2_core_gated``                   62  hit
+``cp_mode2_idle_end``                    107  hit
+``cp_mode3_core_gated``                  662  hit
+``cp_mode3_idle_end``                   1449  hit
+``cp_mode4_core_gated``                 2281  hit
+``cp_mode4_idle_end``                   2500  hit
+``cp_mode5_core_gated``                 3724  hit
+``cp_mode5_idle_end``                   3990  hit
+``cp_pkg_refuse_aon_reset``                1  hit
+``cp_pkg_refuse_apb``                      1  hit
+``cp_pkg_refuse_no_pin``                   1  hit
+``cp_pkg_refuse_wake``                   341  hit
+``cp_pkg_wake_aon_reset``                  1  hit
 ``cp_pkg_wake_apb``                       37  hit
 ``cp_pkg_wake_ctl_reset``                  6  hit
 ``cp_pkg_wake_deadline``                   4  hit
-``cp_pkg_wake_dev``                       47  hit
+``cp_pkg_wake_dev``                       49  hit
 ``cp_pkg_wake_ext``                        2  hit
 ``cp_pkg_wake_irq``                       28  hit
 ``cp_policy_mode_idle``                   21  hit
 ``cp_policy_param_idle``                  58  hit
 ``cp_pstate_own_cluster_flush``            2  hit
 ``cp_pstate_uncore_flush``                 3  hit
-``cp_rst_aon_alone``                       1  hit
-``cp_rst_aon_first_access``                2  hit
-``cp_rst_aon_pkg_entry``                   0  known miss
-``cp_rst_aon_pkg_sleep``                   0  known miss
-``cp_rst_aon_traffic``                     1  hit
+``cp_rst_aon_alone``                       3  hit
+``cp_rst_aon_first_access``                4  hit
+``cp_rst_aon_pkg_entry``                   1  hit
+``cp_rst_aon_pkg_sleep``                   1  hit
+``cp_rst_aon_traffic``                     3  hit
 ``cp_rst_both``                            1  hit
-``cp_rst_ctl_alone``                      11  hit
+``cp_rst_ctl_alone``                      12  hit
 ``cp_rst_ctl_apb``                         1  hit
-``cp_rst_ctl_dvfs_handshake``              0  known miss
-``cp_rst_ctl_first_access``              150  hit
+``cp_rst_ctl_dvfs_handshake``              1  hit
+``cp_rst_ctl_first_access``              170  hit
 ``cp_rst_ctl_pkg_sleep``                   6  hit
-``cp_rst_ctl_seq_handshake``              11  hit
-``cp_trip_pkg_entry``                      0  not hit
-``cp_wake16_staged_done``                 13  hit
-``cp_wake16_start``                       13  hit
+``cp_rst_ctl_seq_handshake``              12  hit
+``cp_trip_pkg_entry``                      1  hit
+``cp_wake16_staged_done``                 14  hit
+``cp_wake16_start``                       14  hit
 ==================================  ========  ==============
-
-``cp_trip_pkg_entry`` was counted in that build only from the first PLL
-disable. ``pkg_trip_entry`` raises its one trip during the dwell, before
-that, so the point now counts from the first cycle with every domain off and
-PKG_CTRL.EN set. The changed point was hit in the partial ``make test`` run
-given in section `Run time`_.
-
-Known misses
-------------
-
-The points below are listed with their reasons as ``cover/LABEL`` in
-``dv/known_failures.txt``, so ``make coverage`` reports them without failing.
-``cp_log_to_rail``, ``cp_log_cap_sat`` and ``cp_log_sensor_stale`` are
-listed from the reach of the tests, because the run above counted the event
-codes as one group.
-
-The reset points were checked against the tests. ``reset_ctl_handshake``
-asserts the control reset while domain handshakes (restore, save, switch-on
-and quiesce) are in flight and no rail or PLL request is high. The
-always-on reset is asserted only at power-on and in ``reset_aon``, where the
-package is awake and the cores run or are clock gated. The points themselves
-read only the reset pins and the pin outputs of the block, which still show
-their values from before the reset in the cycle in which the reset pin is
-first seen low, because the block takes both resets through synchronizers
-at a clock edge. The
-missed reset points are therefore not reached by any test, rather than
-wrongly written.
-
-The missed points and their reasons are listed in the table below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Cover point
-     - Reason
-   * - ``cp_log_cap_sat``
-     - The capping loop saturates only in the unit tests of pnc_cap, because a top-level capping run long enough to reach it takes about ten minutes in Icarus
-   * - ``cp_log_sensor_stale``
-     - No top-level test reads a SENSOR_STALE entry from the event log: est_energy makes sensor 9 stale but never reads LOG_DATA; the unit tests of pnc_cap and pnc_regs reach the logging of the event
-   * - ``cp_log_to_rail``
-     - No top-level test reaches a regulator timeout, because the testbench's handshake checker requires every rail request to be acknowledged; the unit tests of pnc_dvfs reach it
-   * - ``cp_pkg_refuse_aon_reset``
-     - No top-level test asserts the always-on reset during a package entry, so no refusal follows one
-   * - ``cp_pkg_refuse_apb``
-     - The point sees a refusal only when a domain or PLL is enabled again, and a refusal by an APB select (pkg_apb_stop) leaves every domain off; such refusals are counted by cp_log_pkg_refused
-   * - ``cp_pkg_refuse_no_pin``
-     - The point sees a refusal only when a domain or PLL is enabled again, and a refusal by a due timer or a firmware change leaves every domain off; such refusals are counted by cp_log_pkg_refused
-   * - ``cp_pkg_wake_aon_reset``
-     - No top-level test wakes the package by an always-on reset
-   * - ``cp_rst_aon_pkg_entry``
-     - No top-level test asserts the always-on reset during a package entry
-   * - ``cp_rst_aon_pkg_sleep``
-     - No top-level test asserts the always-on reset while the package sleeps
-   * - ``cp_rst_ctl_dvfs_handshake``
-     - No top-level test asserts the control reset while a rail or PLL handshake is in flight
 
 Run time
 ========
 
-Every figure below was taken on the shared 8-core machine while other jobs
-ran on it (load average 13 to 48), with the runs niced. The 2-core figures
-come from one run of ``.ci/run`` on a clean clone, pinned to two cores with
-``taskset -c 0,1`` and started with an empty home folder. Other jobs used
-those two cores as well, so its wall times are upper bounds, and its CPU
-seconds (user and system) include the slowdown of a busy machine. The
-8-core figures are those of the last CI run before the changes described
-here, whose formal target failed on a proof time-out.
+One run of ``.ci/run`` on a clean clone of the final tree, with an empty
+home folder, passed every target in 36.7 minutes of wall time on the shared
+8-core machine, while layout and quality jobs ran beside it at a load
+average of 15 to 32. Its targets, in the order in which it runs them, are
+listed below with the wall time and the processor time (user and system,
+with every child).
 
-The targets of ``.ci/run`` are listed below in the order in which it runs
-them.
+=============  ==========  ==========
+Target         Wall s      CPU s
+=============  ==========  ==========
+``lint``               9           8
+``elab``               9           6
+``mutants``          452       1,091
+``formal``            86         120
+``test``           1,635       5,468
+``coverage``           8           8
+Total              2,199       6,701
+=============  ==========  ==========
 
-=============  ====================  =========================
-Target         8 cores, before       2 cores, after
-               (wall s / user s)     (wall s / CPU s)
-=============  ====================  =========================
-``lint``       15 / not recorded     12 / 11
-``elab``       9 / not recorded      9 / 9
-``mutants``    689 / 4,193           611 / 937
-``formal``     failed (time-out)     660 / 687
-``test``       1,133 / 7,694         not finished, see below
-``coverage``   10 / not recorded     not run
-=============  ====================  =========================
+``make test`` made 170 runs, all of which passed. Its longest jobs were the
+Icarus runs of the unit testbenches of ``pnc_dep`` (172 CPU seconds),
+``pnc_power_est`` and ``pnc_idle_mon``, and the Verilator build of
+``tb_top`` with coverage.
 
-Before, every mutant row ran its whole unit test in Icarus (33 to 48 CPU
-seconds for the five rows measured) and survivors ran again in Verilator.
-Now a run stops at its first failing check. The 49 killed rows took 293 CPU
-seconds in all, 1 second or less for most of them and 39 seconds at most
-(M08, whose first failure comes late in ``unit/predict``). The 9 surviving
-rows took 643 CPU seconds, 40 to 189 each, because each runs its whole test
-in Icarus and then in Verilator. The proof of every one of the 8 equivalent
-rows is older than the files it read, so none of them skips the Verilator
-build.
-
-``make test`` of the clone run had not finished when this was written,
-about 50 minutes after it started, so it has no wall or CPU total and
-``make coverage`` did not run. Its finished jobs give the figures below.
-
-=================================================  =========
-Job                                                CPU s
-=================================================  =========
-``tb_top`` Verilator build, coverage, 2 C++ jobs       1,380
-17 unit testbenches, Verilator, coverage, ccache         797
-4 unit testbenches, Icarus                               164
-6 top-level tests, Verilator                             424
-=================================================  =========
-
-The shared ccache is most of the difference between the 797 CPU seconds of
-the Verilator unit testbenches here and the 1,192 of 15 of them in an earlier
-uncached run. Eleven Icarus top-level tests, measured alone, took 6 to 24 CPU
-seconds each (``apb_regs``, ``reset_ctl_flush`` and ``reset_ctl_handshake``
-the longest).
-
-In ``make formal``, ``pkg_seq_stop`` took 660 s and the other 12 proofs
-together under 300 s of wall time, so one of the two cores was idle for
-most of the target.
-
-An earlier partial ``make test``, niced at a load average of 30 to 38 and
-stopped before it ended, measured the Verilator build of ``tb_top`` with
-coverage and 8 C++ jobs at 2,235 CPU seconds, 15 of the 17 Verilator unit
-testbenches at 1,192 and 66 of the 67 Verilator top-level tests at 1,257, all
-of which passed. Merged by hand with ``verilator_coverage``, the cover-point
-data of those 66 runs hit every point except the known misses and
-``cp_log_sensor_stale``, and ``cp_trip_pkg_entry`` was hit.
+A mutant run stops at its first failing check, so a killed row costs 1 CPU
+second or less in most cases and 39 at most (M08, whose first failure comes
+late in ``unit/predict``). The 9 rows that survive run their whole test in
+Icarus and then in Verilator and took 643 CPU seconds in an earlier run. The
+proof of every one of the 8 equivalent rows is older than the files it
+read, so none of them skips the Verilator build. The Verilator builds share
+one ccache in ``build/ccache``, which saves the runtime compile of every
+build after the first.
 
 CI estimate
 -----------
 
-The CPU seconds of each target are summed in the table below. The figure for
-``make test`` is the 7,694 user seconds of the 8-core run, less the
-difference between the ``tb_top`` builds in 8 and in 2 C++ jobs (about 850)
-and the ccache saving on the unit builds (about 550). Summed from its parts
-instead (the measured jobs above, 787 for the Icarus unit testbenches and
-1,257 for 66 Verilator top-level tests from the earlier run, and 17 CPU
-seconds for each Icarus top-level test), it comes to about 5,400, so the
-table takes the higher figure.
-
-==============  =========  ==========================================
-Target          CPU s      Source
-==============  =========  ==========================================
-``lint``               11  measured, 2 cores
-``elab``                9  measured, 2 cores
-``mutants``           937  measured, 2 cores
-``formal``            687  measured, 2 cores
-``test``            6,300  estimated from the 8-core run
-``coverage``           10  8-core run (wall)
-Total               7,950
-==============  =========  ==========================================
-
-Two fully used cores take about 66 minutes for 7,950 CPU seconds, and the
-idle core during ``pkg_seq_stop`` adds about 9, so about 75 minutes are
-expected on a quiet 2-core machine, inside the 80 minutes aimed at. No
-complete run on 2 cores confirms it. On 8 cores the Verilator build of
-``tb_top`` and ``pkg_seq_stop`` bound the wall time, and about 30 minutes
-are expected. ``make test`` is now about 80 % of the CPU time, and within it
-the Verilator build of ``tb_top`` with coverage, the Verilator top-level
-tests and the unit testbenches in both simulators.
+On 2 cores the 6,701 CPU seconds of the run above take about 56 minutes
+with both cores busy. The targets run one after another and the last jobs of
+``make test`` leave a core idle, so about 65 minutes are expected on a quiet
+2-core machine, inside the 80 minutes aimed at. A run pinned to two cores
+with ``taskset -c 0,1`` was made on the same machine, but other jobs shared
+those cores at a load average of 13 to 48. It passed ``lint``, ``elab``,
+``mutants`` (611 s wall) and ``formal`` (660 s wall, on the tree before the
+stop proof was made fast) and was stopped in ``make test``, so no complete
+2-core time is given.

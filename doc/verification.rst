@@ -333,16 +333,16 @@ The top-level tests ``cap_step`` and ``cap_relock_traffic`` run in
 ``make long`` only, so they are left out, because each runs for over 8
 minutes without coverage and ``cap_step_reset_limit`` runs the same loop.
 
-The table below gives the result of one earlier coverage run of 17 unit
-testbenches and 60 top-level tests, all of which passed, on a tree older
-than the register-file split and the third table-mode design. The two soak
-seeds were left out of that run, because they failed on that tree. The last
-two columns count the top-level tests alone.
+The table below gives the result of ``make coverage`` in one run of
+``.ci/run`` on a clean clone of the final tree, over the 93 passing
+Verilator runs of ``make test`` (17 unit testbenches and 76 top-level
+tests). The last two columns count the top-level tests alone.
 
 ====================  =====================  ===================  ====================  ===================
 File                  Lines                  Branches             Lines, top level      Branches, top level
 ====================  =====================  ===================  ====================  ===================
 pnc_pkg.sv            none                   none                 none                  none
+pnc_regs_pkg.sv       none                   none                 none                  none
 pnc_sync.sv           1 / 1 (100.0 %)        2 / 2 (100.0 %)      1 / 1 (100.0 %)       2 / 2 (100.0 %)
 pnc_rst_sync.sv       1 / 1 (100.0 %)        2 / 2 (100.0 %)      1 / 1 (100.0 %)       2 / 2 (100.0 %)
 pnc_ram_sp.sv         1 / 1 (100.0 %)        4 / 4 (100.0 %)      1 / 1 (100.0 %)       4 / 4 (100.0 %)
@@ -350,30 +350,32 @@ pnc_rf_1r1w.sv        7 / 7 (100.0 %)        8 / 8 (100.0 %)      1 / 1 (100.0 %
 pnc_aon.sv            43 / 43 (100.0 %)      28 / 28 (100.0 %)    42 / 43 (97.7 %)      28 / 28 (100.0 %)
 pnc_timers.sv         4 / 4 (100.0 %)        8 / 8 (100.0 %)      4 / 4 (100.0 %)       8 / 8 (100.0 %)
 pnc_rst_clk.sv        15 / 15 (100.0 %)      12 / 12 (100.0 %)    15 / 15 (100.0 %)     12 / 12 (100.0 %)
-pnc_regs_log.sv       13 / 13 (100.0 %)      16 / 16 (100.0 %)    13 / 13 (100.0 %)     16 / 16 (100.0 %)
-pnc_regs.sv           394 / 394 (100.0 %)    42 / 42 (100.0 %)    391 / 394 (99.2 %)    42 / 42 (100.0 %)
+pnc_regs_log.sv       23 / 23 (100.0 %)      30 / 30 (100.0 %)    23 / 23 (100.0 %)     30 / 30 (100.0 %)
+pnc_regs_rd.sv        182 / 182 (100.0 %)    4 / 4 (100.0 %)      182 / 182 (100.0 %)   4 / 4 (100.0 %)
+pnc_regs_cfg.sv       185 / 185 (100.0 %)    8 / 8 (100.0 %)      182 / 185 (98.4 %)    8 / 8 (100.0 %)
+pnc_regs.sv           33 / 33 (100.0 %)      28 / 28 (100.0 %)    33 / 33 (100.0 %)     28 / 28 (100.0 %)
 pnc_idle_mon.sv       66 / 66 (100.0 %)      84 / 84 (100.0 %)    66 / 66 (100.0 %)     84 / 84 (100.0 %)
 pnc_pattern_table.sv  26 / 26 (100.0 %)      26 / 26 (100.0 %)    26 / 26 (100.0 %)     26 / 26 (100.0 %)
-pnc_predict.sv        94 / 94 (100.0 %)      50 / 50 (100.0 %)    92 / 94 (97.9 %)      49 / 50 (98.0 %)
-pnc_datapath.sv       14 / 14 (100.0 %)      32 / 32 (100.0 %)    14 / 14 (100.0 %)     31 / 32 (96.9 %)
+pnc_predict.sv        109 / 111 (98.2 %)     68 / 70 (97.1 %)     107 / 111 (96.4 %)    68 / 70 (97.1 %)
+pnc_datapath.sv       16 / 16 (100.0 %)      34 / 34 (100.0 %)    16 / 16 (100.0 %)     33 / 34 (97.1 %)
 pnc_breakeven.sv      88 / 88 (100.0 %)      36 / 36 (100.0 %)    88 / 88 (100.0 %)     36 / 36 (100.0 %)
 pnc_flush_if.sv       27 / 27 (100.0 %)      18 / 18 (100.0 %)    27 / 27 (100.0 %)     18 / 18 (100.0 %)
-pnc_domain_seq.sv     167 / 167 (100.0 %)    62 / 62 (100.0 %)    165 / 167 (98.8 %)    62 / 62 (100.0 %)
-pnc_rush_arb.sv       50 / 50 (100.0 %)      16 / 16 (100.0 %)    50 / 50 (100.0 %)     16 / 16 (100.0 %)
-pnc_dep.sv            6 / 6 (100.0 %)        2 / 2 (100.0 %)      6 / 6 (100.0 %)       2 / 2 (100.0 %)
-pnc_dvfs_rail.sv      79 / 79 (100.0 %)      44 / 44 (100.0 %)    77 / 79 (97.5 %)      41 / 44 (93.2 %)
-pnc_dvfs.sv           63 / 63 (100.0 %)      46 / 46 (100.0 %)    61 / 63 (96.8 %)      45 / 46 (97.8 %)
+pnc_domain_seq.sv     170 / 170 (100.0 %)    66 / 66 (100.0 %)    168 / 170 (98.8 %)    66 / 66 (100.0 %)
+pnc_rush_arb.sv       56 / 56 (100.0 %)      17 / 18 (94.4 %)     56 / 56 (100.0 %)     17 / 18 (94.4 %)
+pnc_dep.sv            9 / 9 (100.0 %)        4 / 4 (100.0 %)      9 / 9 (100.0 %)       4 / 4 (100.0 %)
+pnc_dvfs_rail.sv      84 / 84 (100.0 %)      46 / 46 (100.0 %)    82 / 84 (97.6 %)      44 / 46 (95.7 %)
+pnc_dvfs.sv           69 / 69 (100.0 %)      52 / 52 (100.0 %)    69 / 69 (100.0 %)     50 / 52 (96.2 %)
 pnc_sensor.sv         21 / 21 (100.0 %)      14 / 14 (100.0 %)    21 / 21 (100.0 %)     14 / 14 (100.0 %)
 pnc_est_count.sv      56 / 56 (100.0 %)      42 / 42 (100.0 %)    53 / 56 (94.6 %)      41 / 42 (97.6 %)
 pnc_est_energy.sv     76 / 76 (100.0 %)      62 / 62 (100.0 %)    76 / 76 (100.0 %)     61 / 62 (98.4 %)
 pnc_power_est.sv      none                   none                 none                  none
-pnc_cap_pi.sv         64 / 64 (100.0 %)      80 / 80 (100.0 %)    62 / 64 (96.9 %)      71 / 80 (88.8 %)
+pnc_cap_pi.sv         64 / 64 (100.0 %)      80 / 80 (100.0 %)    64 / 64 (100.0 %)     71 / 80 (88.8 %)
 pnc_cap_therm.sv      16 / 16 (100.0 %)      12 / 12 (100.0 %)    16 / 16 (100.0 %)     11 / 12 (91.7 %)
-pnc_cap_throttle.sv   17 / 17 (100.0 %)      12 / 12 (100.0 %)    17 / 17 (100.0 %)     12 / 12 (100.0 %)
-pnc_cap.sv            24 / 24 (100.0 %)      14 / 14 (100.0 %)    21 / 24 (87.5 %)      13 / 14 (92.9 %)
-pnc_pkg_seq.sv        40 / 40 (100.0 %)      34 / 34 (100.0 %)    40 / 40 (100.0 %)     34 / 34 (100.0 %)
-pnc_top.sv            33 / 33 (100.0 %)      none                 33 / 33 (100.0 %)     none
-total                 1506 / 1506 (100.0 %)  808 / 808 (100.0 %)  1480 / 1500 (98.7 %)  785 / 804 (97.6 %)
+pnc_cap_throttle.sv   16 / 16 (100.0 %)      10 / 10 (100.0 %)    16 / 16 (100.0 %)     10 / 10 (100.0 %)
+pnc_cap.sv            24 / 24 (100.0 %)      14 / 14 (100.0 %)    24 / 24 (100.0 %)     13 / 14 (92.9 %)
+pnc_pkg_seq.sv        43 / 43 (100.0 %)      36 / 36 (100.0 %)    43 / 43 (100.0 %)     36 / 36 (100.0 %)
+pnc_top.sv            34 / 34 (100.0 %)      2 / 2 (100.0 %)      34 / 34 (100.0 %)     2 / 2 (100.0 %)
+total                 1565 / 1567 (99.9 %)   857 / 860 (99.7 %)   1546 / 1561 (99.0 %)  835 / 856 (97.5 %)
 ====================  =====================  ===================  ====================  ===================
 
 The top-level tests of ``dv/top/tests_cov.svh`` were written for logic that
