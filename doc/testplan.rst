@@ -370,7 +370,7 @@ Total              2,199       6,701
 ``make test`` made 170 runs, all of which passed. Its longest job was the
 Verilator build of ``tb_top`` with coverage (1,132 s wall, 1,528 CPU
 seconds), followed by the unit testbenches of ``pnc_idle_mon`` in Verilator
-and ``pnc_dep`` in Icarus (172 CPU seconds each).
+and ``pnc_dep`` in Icarus (about 170 CPU seconds each).
 
 A mutant run stops at its first failing check, so a killed row costs 1 CPU
 second or less in most cases and 39 at most (M08, whose first failure comes

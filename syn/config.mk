@@ -59,6 +59,12 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION    = 45
+
+# The register file's boundary carries the whole configuration, 4,061 pins,
+# which do not fit the perimeter of a 45 % die at the pin pitch of the flow.
+ifeq ($(UNIT),pnc_regs)
+export CORE_UTILIZATION    = 35
+endif
 export PLACE_DENSITY       = 0.55
 export PDN_TCL             = $(SYN_ROOT)/pdn.tcl
 
