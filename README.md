@@ -128,9 +128,8 @@ The make targets are listed below.
 
 A test listed in `dv/known_failures.txt` still runs, and its failure is
 reported without failing the suite. Test scheduling, the random regression,
-the mutant rules and the coverage method are described in
-`doc/verification.rst`, and the test plan with its cover points and the CI
-time in `doc/testplan.rst`.
+the mutant rules and the coverage method are described in the verification
+document, and the cover points and the CI run time in the test plan.
 
 ## Measured results
 
@@ -141,8 +140,8 @@ the Verilator runs of the named tests.
 |---|---|---|---|
 | Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 16,234 um^2, 106,698 cells | `make synth` |
 | Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 8 of 13 units: `pnc_rst_clk`, `pnc_flush_if`, `pnc_domain_seq`, `pnc_dep`, `pnc_dvfs`, `pnc_pkg_seq`, `pnc_sensor`, `pnc_breakeven` (figures in `doc/layout.rst`) | `make pnr UNIT=name` |
-| Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | +37.1 / +0.3 ps, +833.1 / -0.9 ps, 553 hold buffers (see known issues) | `make place PLACE_STEP=cts` |
-| Synthesized netlist from unknown flop and RAM state: control outputs known after reset, `core_e2e` | pass | 40,640 checks and 81 checks passed | `make gls` |
+| Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | +83.4 / +24.1 ps, +1001.7 / +20.3 ps, 109,953 cells and 12 macros, 394 hold buffers | `make place PLACE_STEP=cts` |
+| Synthesized netlist from unknown flop and RAM state: control outputs known after reset, `core_e2e` | pass | 40,640 checks and 81 checks passed on the final tree's netlist | `make gls` |
 | Wake from clock gate to clock enable, L2 running and L2 clock gated | at most 6 cycles | 3 and 3 cycles | `make test` (`lat_clkgate`) |
 | Wake from clock gate to clock enable with the idle P-state enabled | at most 6 cycles | 3 cycles, no relock | `make test` (`dvfs_dr1`) |
 | Controller overhead of a power-gated core exit beyond model delays, L2 running / L2 off / L2 and LLC off / L2, LLC and fabric off, rails at the top VID | at most 40 cycles | 14 / 22 / 30 / 38 cycles | `make test` (`lat_exit`) |
@@ -151,10 +150,13 @@ the Verilator runs of the named tests.
 | Last gating decision with all 16 cores idle in one cycle, core / L2 | at most 96 cycles | 71 / 61 cycles | `make test` (`lat_decision`) |
 | The same with the power estimate at its shortest window and every domain active | at most 96 cycles | 71 cycles | `make test` (`lat_decision_est`) |
 | Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.4 / +0.33 / +1.7 / +1.1 % | `make quality` |
+| The same on the whole traces at 480 cycles per tick | within 10 % on every family | +1.14 / +0.15 / +1.44 / +0.99 % | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.33 / +1.9 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal) | `make quality` |
-| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.6 % of 1,564 lines and 854 branches (98.6 / 97.4 % from the top-level tests alone), over every passing Verilator run of `make test` on the tree before the last idle monitor bench fix, which left that bench's two runs out | `make coverage` |
-| Test plan cover points hit by the top-level tests | every point hit or listed | 66 of 76 hit, the other 10 listed in `dv/known_failures.txt` | `make coverage` |
+| The same on the whole traces at 480 cycles per tick (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
+| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.7 % of 1,567 lines and 860 branches (99.0 / 97.5 % from the top-level tests alone), over the 93 Verilator runs of `make test` | `make coverage` |
+| Test plan cover points hit by the top-level tests | every point hit or listed | 76 of 76 hit | `make coverage` |
+| CI, all six targets on a clean clone, shared 8-core machine at a load average of 15 to 32 | 30 minutes on 8 cores, well inside 120 on 2 | 36.7 minutes, 6,701 CPU seconds, every target passed (about 65 minutes expected on 2 cores) | `.ci/run` |
 | Formal proofs | every proof passes | 14 of 14 proofs passed, all unbounded, in 58 s (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
@@ -171,24 +173,16 @@ The suite has 17 unit testbenches, run in both simulators, and 78 top-level test
 
 ## Known issues
 
-- Five units are not routed: `pnc_regs`, `pnc_idle_mon`, `pnc_predict`,
-  `pnc_power_est` and `pnc_cap`. Each unit flow took 10 to
-  50 minutes on the shared machine, and these were not reached. The block is
-  therefore not signed off. The whole block (about 100,000 cells) is too
-  large to route in the memory of one machine, so it is synthesized, placed
-  and taken through clock-tree synthesis whole.
-- After clock-tree synthesis of the whole block, the fast corner shows
-  -0.9 ps of hold slack from `i_l2_dirty_gray` into the first flop of its
-  synchronizer, with placement parasitics. The placement and clock-tree
-  figures come from the tree before the register-file split and the
-  registered APB, activity and sensor inputs, and were not rerun on the
-  final tree.
-- The decision-quality figures of the present table-mode design are from the
-  40,000-tick prefixes only. Its whole-trace runs at 480 cycles per tick
-  were started and did not finish in the time available, so
-  `doc/quality.rst` gives the whole-trace figures of the earlier design
-  only. On the bursty prefix table mode spends exactly what fixed-delay mode
-  spends, so that target is met with no margin.
+@@LAYOUT@@
+- The whole-trace decision-quality runs were made on the tree before three
+  late fixes (the flush timeout with a stuck done, the follow word's limit
+  and the rush arbiter's charge takeover). The prefix runs of
+  `make quality` on the final tree give the same totals to the unit. The
+  fixed-delay whole-trace totals of the bimodal, uniform and timer traces
+  come from an earlier design's runs, since fixed-delay mode does not use the
+  table-mode choice and its bursty total on the present tree equals the
+  earlier one to the unit. On the bursty family table mode spends exactly
+  what fixed-delay mode spends, so that target is met with no margin.
 - No port presets NOW, so `pkg_timer_wrap` reaches the wrap of the time
   base through a testbench force on the always-on Gray count, with the
   one-step assertions of the time base off while the jump crosses.
@@ -197,35 +191,42 @@ The suite has 17 unit testbenches, run in both simulators, and 78 top-level test
   equivalence, but no tool proves it.
 - The general random seeds `rand_s1` to `rand_s4` reach little predictor
   state. The predictor-depth seeds `rand_pred1` and `rand_pred2` exist for
-  that state, and their reach is given in `doc/verification.rst`.
-- The Icarus runs of 14 long top-level tests (the package race sweeps, the
-  long estimation tests and every random seed) run in `make long`, not in
-  CI, and some top-level tests run fewer rounds in Icarus. Every reduction
-  is stated in `dv/top/tests.list` and `dv/top/tests_long.list`.
-- Cover points that no top-level test hits are listed with their reasons in
-  `dv/known_failures.txt`: a regulator timeout and a capping saturation
-  (reached by unit tests only), a control reset during a rail or PLL
-  handshake, an always-on reset during package entry or sleep, a package
-  refusal that wakes no domain, and a SENSOR_STALE entry read from the
-  event log.
-- No top-level test reaches a regulator timeout (TO_RAIL) or a PLL update
-  whose lock never rises again, because the testbench's handshake checker
-  requires every rail request to be acknowledged and every PLL update to
-  relock. The unit tests of `pnc_dvfs` reach both.
-- The rush arbiter's budget proof is bounded at 20 cycles from reset with
-  two domains switching, because no unbounded proof finished. The proof of
-  the shared datapath covers grants, ordering and routing of results, and
-  result values are checked in simulation only. The always-on wake rule is
-  proved on the reference clock alone, because the proof across the clock
-  crossing did not finish. `pkg_seq_stop` took 16 minutes alone on a
-  heavily loaded machine (1,164 s in the last `make formal`), so `make formal` allows 30 minutes a proof.
-- In the rush arbiter, a domain whose segment enables drop and are granted
-  again in consecutive cycles can hold more charged segments than it has,
-  which a proof cover reached within 8 cycles. The sequencers never toggle
-  that fast, so the `a_charged_max` assertion holds in every simulation, but
-  no proof covers the sequencers' real timing.
-- `.ci/run` is estimated at about 30 minutes on 8 cores and about 100
-  minutes on 2 cores (`doc/testplan.rst`). A whole `.ci/run` of the final tree has not been completed. On a clean clone of the tree before the layout merge and the last idle monitor bench fix, run beside layout, formal and quality jobs on the same 8-core machine, `make test` took 4,524 s of wall time and 8,406 s of processor time and passed every run but the two of the idle monitor bench, which that fix mends (it passes in both simulators after it), and `make elab` passed.
-- The per-file coverage table of `doc/verification.rst` was measured on the
-  tree before the register-file split and the third table-mode design.
-  `make coverage` prints the current table.
+  that state, and their reach is given in the verification document.
+- The Icarus runs of 16 long top-level tests (the package race sweeps, the
+  long estimation and capping tests and every random seed) run in
+  `make long`, not in CI, and some top-level tests run fewer rounds in
+  Icarus. Every reduction is stated in `dv/top/tests.list` and
+  `dv/top/tests_long.list`.
+- No top-level test reaches a PLL update whose lock never rises again,
+  because the testbench's checker requires every PLL update to relock. The
+  unit tests of `pnc_dvfs` reach it.
+- Three late fixes are tested in their unit benches and proofs but not by a
+  dedicated top-level test: the L2 model of the top-level bench cannot hold
+  its flush done high, no top-level test writes an uncore table below the
+  cluster tables, and no top-level test checks the exact grant cycles when
+  several switch kinds are granted together. The decision reference model
+  has no flush-timeout case.
+- The proof of the shared datapath covers grants, ordering and routing of
+  results, and result values are checked in simulation only. The package
+  wake proof across the clock crossing assumes that an APB select stays high
+  while the control clock is stopped, which nothing in the project checks.
+  The rush arbiter's budget proof covers two domains of two kinds, and
+  assumes that a synchronized acknowledge rises only with its enable high
+  and falls only with it low. The induction invariants of the package
+  proofs fix the handshake timing exactly, so a harmless timing change of
+  the package sequencer can make them fail to prove.
+- A BE_COMMIT write during the burst of 16 simultaneous idle entries delays
+  the last break-even result by up to 23 cycles (82 instead of 59 in a unit
+  run of `pnc_breakeven`), which puts the last moving-average decision at
+  about 93 cycles, inside the 96-cycle target by 3. The specification leaves
+  commits out of the decision budget, and `lat_decision` does not write one.
+- An L2 whose cores stay clock gated with an infinite core wait (a finite L2
+  wait and no promotion) flushes and saves, then waits in N_ISO with its
+  clock running until a wake.
+- After a flush timeout the L2 stays clock gated in N_WAIT, as specified for
+  every TO_FLUSH, so the LLC, fabric and package entries wait for a wake,
+  and each later entry of that L2 times out again while its done stays high.
+- `.ci/run` took 36.7 minutes on the shared 8-core machine while layout and
+  quality jobs ran beside it, above the 30 minutes aimed at. No complete run
+  on a quiet 2-core machine was made. Its 6,701 CPU seconds give about
+  65 minutes on 2 cores (the test plan's run-time section).
