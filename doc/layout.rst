@@ -127,32 +127,36 @@ Cells                       106,698, of which 13,280 flops and 12 RAM macros
 Area                        16,234 um^2, of which 4,841 um^2 in flops
 ==========================  ================================================
 
-The cells of each unit, from ``make synth-hier``, are given below. That run
-keeps every module boundary, which stops some optimization across them.
+The cells of each unit, from ``make synth-hier`` on the final tree, are given
+below. That run keeps every module boundary, which stops some optimization
+across them. Areas above 1,000 um^2 are given to three digits, as the report
+prints them.
 
 =====================  ========  ===========
 Unit                   Cells     Area (um^2)
 =====================  ========  ===========
 pnc_rst_clk            4,071     621
-pnc_regs               20,553    3,466
-pnc_idle_mon           11,012    1,983
-pnc_predict            11,063    1,993
+pnc_regs               20,544    3,546
+pnc_idle_mon           11,012    1,990
+pnc_predict            11,853    2,130
 pnc_breakeven          6,466     858
-pnc_domain_seq (27)    20,067    2,459
-pnc_dep                1,657     194
-pnc_dvfs               9,611     1,159
-pnc_sensor             4,950     644
-pnc_power_est          10,582    1,956
-pnc_cap                11,467    1,462
+pnc_domain_seq (27)    20,766    2,520
+pnc_dep                1,864     215
+pnc_dvfs               10,353    1,240
+pnc_sensor             5,034     664
+pnc_power_est          10,582    1,951
+pnc_cap                11,893    1,510
 pnc_pkg_seq            2,490     276
-Top level              2,951     392
-Whole block            116,940   17,462
+Top level              3,012     405
+Whole block            119,940   17,922
 =====================  ========  ===========
 
 The flow dissolves the smallest module boundaries, so the four flush
-interfaces, the local logic of ``pnc_dep`` and the glue of ``pnc_power_est``
-are counted in the top level. The ``pnc_dep`` row holds its rush arbiter
-alone, and the ``pnc_power_est`` row its counter and energy parts.
+interfaces, the local logic of ``pnc_dep`` and ``pnc_regs`` and the glue of
+``pnc_power_est`` are counted in the top level. The ``pnc_dep`` row holds its
+rush arbiter alone, the ``pnc_regs`` row its configuration, read, event log
+and leakage table parts, and the ``pnc_power_est`` row its counter and
+energy parts.
 
 Placement
 ---------
