@@ -1450,6 +1450,24 @@ module tb_dvfs;
   endtask
 
   // LLC follow, ceiling and the need lookup
+  // Back to the reset uncore table in a safe order: park the uncore on
+  // entry 0 (at word park_word), restore the entries it does not use, move it
+  // to entry 1, restore entry 0
+  task automatic restore_uncore_table(input int park_word);
+    llc_follow    = 1'b0;
+    pstate_req[4] = 3'd0;
+    wait_quiet("park", 3000);
+    check("park: uncore at entry 0", park_word, int'(pll_freq_now[4]));
+    for (int e = 1; e < N_PSTATE; e++) begin
+      tbl_freq[4][e] = 'h080 * (e + 1);
+      tbl_vid[4][e]  = 'h30 + 8 * e;
+    end
+    pstate_req[4] = 3'd1;
+    wait_quiet("entry 1", 3000);
+    tbl_freq[4][0] = 'h080;
+    tbl_vid[4][0]  = 'h30;
+  endtask
+
   task automatic test_follow_lookup();
     $display("test follow and lookup");
     clear_hist();
@@ -1492,20 +1510,7 @@ module tb_dvfs;
     wait_quiet("no entry, top lowered", 3000);
     check("no entry: SOC held at IO_VID", 'h40, int'(rail_vid_now[5]));
 
-    // Back to the reset table in a safe order: park the uncore on entry 0,
-    // restore the entries it does not use, move it to entry 1, restore 0
-    llc_follow    = 1'b0;
-    pstate_req[4] = 3'd0;
-    wait_quiet("park", 3000);
-    check("park: uncore at entry 0", 'h040, int'(pll_freq_now[4]));
-    for (int e = 1; e < N_PSTATE; e++) begin
-      tbl_freq[4][e] = 'h080 * (e + 1);
-      tbl_vid[4][e]  = 'h30 + 8 * e;
-    end
-    pstate_req[4] = 3'd1;
-    wait_quiet("entry 1", 3000);
-    tbl_freq[4][0] = 'h080;
-    tbl_vid[4][0]  = 'h30;
+    restore_uncore_table('h040);
     pstate_req[4]  = 3'd4;
     llc_follow     = 1'b1;
     pstate_req[0]  = 3'd4;
@@ -1590,20 +1595,7 @@ module tb_dvfs;
     check("ceiling: SOC at entry 5", 'h49, int'(rail_vid_now[5]));
     ceiling[4] = '1;
 
-    // Back to the reset table as in test_follow_lookup: park on entry 0,
-    // restore the entries above it, move to entry 1, restore entry 0
-    llc_follow    = 1'b0;
-    pstate_req[4] = 3'd0;
-    wait_quiet("park", 3000);
-    check("park: uncore at entry 0", 'h060, int'(pll_freq_now[4]));
-    for (int e = 1; e < N_PSTATE; e++) begin
-      tbl_freq[4][e] = 'h080 * (e + 1);
-      tbl_vid[4][e]  = 'h30 + 8 * e;
-    end
-    pstate_req[4] = 3'd1;
-    wait_quiet("entry 1", 3000);
-    tbl_freq[4][0] = 'h080;
-    tbl_vid[4][0]  = 'h30;
+    restore_uncore_table('h060);
     for (int p = 0; p < N_PLL; p++) pstate_req[p] = 3'd4;
     llc_follow = 1'b1;
     wait_quiet("restore", 3000);
