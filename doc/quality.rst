@@ -327,8 +327,9 @@ charge takeover. The first two do not act in these runs, because no flush
 times out and the uncore table keeps its reset words. The takeover can move
 a switch-on grant by a cycle when several kinds switch together. The prefix
 runs of ``make quality`` on the final tree gave the totals of section
-Results to the unit, in both modes and on every family, but the whole traces
-were not replayed on it.
+Results to the unit, in both modes and on every family. Of the whole traces
+only the bursty one, whose target has no margin, was replayed on the final
+tree, in both modes, and both totals were again 454,112,214 eu.
 
 The fixed-delay totals of the bimodal, uniform and timer traces come from
 the runs of the third design of section Earlier designs, which was the last

@@ -174,10 +174,12 @@ The suite has 17 unit testbenches, run in both simulators, and 78 top-level test
 ## Known issues
 
 @@LAYOUT@@
-- The whole-trace decision-quality runs were made on the tree before three
-  late fixes (the flush timeout with a stuck done, the follow word's limit
-  and the rush arbiter's charge takeover). The prefix runs of
-  `make quality` on the final tree give the same totals to the unit. The
+- The whole-trace decision-quality runs of the bimodal, uniform and timer
+  traces were made on the tree before three late fixes (the flush timeout
+  with a stuck done, the follow word's limit and the rush arbiter's charge
+  takeover). The prefix runs of `make quality` on the final tree give the
+  same totals to the unit, and the bursty whole trace replayed on the final
+  tree gives the same total in both modes. The
   fixed-delay whole-trace totals of the bimodal, uniform and timer traces
   come from an earlier design's runs, since fixed-delay mode does not use the
   table-mode choice and its bursty total on the present tree equals the
