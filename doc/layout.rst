@@ -98,19 +98,25 @@ the detailed route step.
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ======
 Unit              Cells    Macros  Area     Setup WC   Hold WC   Setup BC   Hold BC   DRC   Route MB   Result
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ======
-pnc_rst_clk       5,168    0       704      537.0      25.3      1278.7     24.0      0     2,710      pass
+pnc_rst_clk       5,168    0       704      537.0      25.3      1278.7     24.0      0     2,706      pass
+pnc_idle_mon      11,644   2       2111     452.6      37.9      1243.4     12.9      0     4,706      pass
+pnc_predict       12,142   4       2204     312.7      61.8      993.4      19.0      0     4,740      pass
+pnc_breakeven     6,394    0       869      795.1      58.2      1053.4     41.2      0     3,172      pass
 pnc_flush_if      511      0       63       828.5      59.1      1203.3     44.7      0     1,366      pass
-pnc_domain_seq    863      0       101      568.0      59.5      938.4      42.8      0     1,556      pass
-pnc_dep           2,361    0       247      145.6      15.0      831.5      15.0      0     1,898      pass
-pnc_dvfs          10,191   0       1190     464.7      44.8      1128.8     37.6      0     3,669      pass
-pnc_sensor        5,195    0       676      831.1      78.3      1286.0     41.1      0     3,823      pass
-pnc_pkg_seq       3,110    0       330      664.9      67.2      1188.1     42.2      0     2,083      pass
-pnc_breakeven     6,394    0       869      795.1      58.2      1053.4     41.2      0     3,231      pass
+pnc_domain_seq    854      0       102      598.6      67.7      952.8      43.8      0     2,597      pass
+pnc_dep           2,285    0       241      167.5      32.8      905.4      24.2      0     1,942      pass
+pnc_dvfs          10,544   0       1215     363.5      40.7      1093.6     34.4      0     4,242      pass
+pnc_sensor        5,195    0       676      831.1      78.3      1286.0     41.1      0     3,865      pass
+pnc_power_est     11,461   3       2106     798.1      65.1      1081.5     21.0      0     4,884      pass
+pnc_cap           11,635   0       1482     400.3      37.4      1062.2     28.4      0     4,500      pass
+pnc_pkg_seq       3,110    0       330      664.9      67.2      1188.1     42.2      0     2,112      pass
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ======
 
-The other units (``pnc_regs``, ``pnc_idle_mon``, ``pnc_predict``,
-``pnc_power_est`` and ``pnc_cap``) have no routed result yet, so the block is
-not signed off.
+Every unit above was routed from the final tree with the final configuration.
+``pnc_regs`` was started last, after its first run stopped in pin placement
+(4,061 boundary pins on a 45 % die, hence its 35 % utilization), and had not
+finished detailed routing when these figures were taken, so it has no routed
+result and the block is not signed off.
 
 Whole block
 ===========

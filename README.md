@@ -139,7 +139,7 @@ the Verilator runs of the named tests.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 16,234 um^2, 106,698 cells | `make synth` |
-| Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 8 of 13 units: `pnc_rst_clk`, `pnc_flush_if`, `pnc_domain_seq`, `pnc_dep`, `pnc_dvfs`, `pnc_pkg_seq`, `pnc_sensor`, `pnc_breakeven` (figures in `doc/layout.rst`) | `make pnr UNIT=name` |
+| Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 12 of 13 units pass, every one but `pnc_regs` (see known issues; per-unit figures in the layout results) | `make pnr UNIT=name` |
 | Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | +83.4 / +24.1 ps, +1001.7 / +20.3 ps, 109,953 cells and 12 macros, 394 hold buffers | `make place PLACE_STEP=cts` |
 | Synthesized netlist from unknown flop and RAM state: control outputs known after reset, `core_e2e` | pass | 40,640 checks and 81 checks passed on the final tree's netlist | `make gls` |
 | Wake from clock gate to clock enable, L2 running and L2 clock gated | at most 6 cycles | 3 and 3 cycles | `make test` (`lat_clkgate`) |
@@ -173,7 +173,13 @@ The suite has 17 unit testbenches, run in both simulators, and 78 top-level test
 
 ## Known issues
 
-@@LAYOUT@@
+- `pnc_regs` has no routed result. Its first run stopped in pin placement,
+  because its 4,061 boundary pins did not fit the perimeter of a 45 % die,
+  and the run at 35 % utilization had not finished detailed routing at the
+  stop. The other 12 units pass `make pnr` on the final tree. The whole
+  block (about 110,000 cells) is too large to route in the memory of one
+  machine, so it is synthesized, placed and taken through clock-tree
+  synthesis whole, with no negative slack there.
 - The whole-trace decision-quality runs of the bimodal, uniform and timer
   traces were made on the tree before three late fixes (the flush timeout
   with a stuck done, the follow word's limit and the rush arbiter's charge
