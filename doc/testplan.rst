@@ -381,15 +381,26 @@ read, so none of them skips the Verilator build. The Verilator builds share
 one ccache in ``build/ccache``, which saves the runtime compile of every
 build after the first.
 
-CI estimate
------------
+Two cores
+---------
 
-On 2 cores the 6,701 CPU seconds of the run above take about 56 minutes
-with both cores busy. The targets run one after another and the last jobs of
-``make test`` leave a core idle, so about 65 minutes are expected on a quiet
-2-core machine, inside the 80 minutes aimed at. A run pinned to two cores
-with ``taskset -c 0,1`` was made on the same machine, but other jobs shared
-those cores at a load average of 13 to 48. It passed ``lint``, ``elab``,
-``mutants`` (611 s wall) and ``formal`` (660 s wall, on the tree before the
-stop proof was made fast) and was stopped in ``make test``, so no complete
-2-core time is given.
+A second run of ``.ci/run`` on a clean clone of the final tree, pinned to two
+cores with ``taskset -c 0,1`` while the layout and quality jobs were pinned to
+the other six, passed every target in 58.8 minutes. Its targets are listed
+below.
+
+=============  ==========  ==========
+Target         Wall s      CPU s
+=============  ==========  ==========
+``lint``              10          10
+``elab``               8           9
+``mutants``          490         928
+``formal``            67         117
+``test``           2,947       5,839
+``coverage``           8           8
+Total              3,530       6,911
+=============  ==========  ==========
+
+The run is inside the 80 minutes aimed at on two cores. The two cores share
+memory bandwidth and caches with the other six, so a separate 2-core machine
+may differ, which was not measured.

@@ -156,7 +156,7 @@ the Verilator runs of the named tests.
 | The same on the whole traces at 480 cycles per tick (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
 | RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.7 % of 1,567 lines and 860 branches (99.0 / 97.5 % from the top-level tests alone), over the 93 Verilator runs of `make test` | `make coverage` |
 | Test plan cover points hit by the top-level tests | every point hit or listed | 76 of 76 hit | `make coverage` |
-| CI, all six targets on a clean clone, shared 8-core machine at a load average of 15 to 32 | 30 minutes on 8 cores, well inside 120 on 2 | 36.7 minutes, 6,701 CPU seconds, every target passed (about 65 minutes expected on 2 cores) | `.ci/run` |
+| CI, all six targets on a clean clone, shared 8-core machine at a load average of 15 to 32 | 30 minutes on 8 cores, well inside 120 on 2 | 36.7 minutes, 6,701 CPU seconds, every target passed; 58.8 minutes pinned to 2 cores (`taskset -c 0,1`), every target passed | `.ci/run` |
 | Formal proofs | every proof passes | 14 of 14 proofs passed, all unbounded, in 58 s (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
@@ -235,6 +235,6 @@ The suite has 17 unit testbenches, run in both simulators, and 78 top-level test
   every TO_FLUSH, so the LLC, fabric and package entries wait for a wake,
   and each later entry of that L2 times out again while its done stays high.
 - `.ci/run` took 36.7 minutes on the shared 8-core machine while layout and
-  quality jobs ran beside it, above the 30 minutes aimed at. No complete run
-  on a quiet 2-core machine was made. Its 6,701 CPU seconds give about
-  65 minutes on 2 cores (the test plan's run-time section).
+  quality jobs ran beside it, above the 30 minutes aimed at. Pinned to two
+  of its cores, with those jobs on the other six, it took 58.8 minutes. No
+  run was made on a separate 2-core machine.
