@@ -7,8 +7,9 @@ the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan added the
 cases S1 to S5, a later review of the sequencing added L1, the capping step
 test added C1, a review of the predictor's table-mode choice added P1 to
-P6, the proof of the rail engine added F1, and a review of the RTL added R1
-and R2, and a cover of the rush arbiter's proof added R3. The plan was
+P6, the proof of the rail engine added F1, a review of the RTL added R1
+and R2, a cover of the rush arbiter's proof added R3, and a review of the
+RTL before release added R4. The plan was
 fixed as listed below, and the last column names the test or run that covers
 each finding. A test id is a testbench under
 ``dv/unit`` or a top-level test selected with ``+TEST`` in ``dv/top``.
@@ -325,3 +326,20 @@ fix and its covering test.
      - unit ``dep`` (timeouts retried in the cycle the enable first reads
        low and one cycle later), proof ``rush_arb_budget`` (unbounded, with
        the charged count bounded by the segments switched)
+   * - R4
+     - Core 0 clock gated and idle at time 0x0001_0100, a package sleep of
+       2^17 + 50 ticks, core 0 woken after the clock restarts. The time base
+       kept counting while the control clock was stopped and moved by the
+       whole sleep in one cycle. The idle monitor counted at most one change
+       of bit 16 per cycle, so it saw none, and the exit carried a duration
+       of 50 ticks instead of 65535. Every context idle across a sleep whose
+       length modulo 2^17 was below 2^16 trained its ring, history and table
+       with a short duration.
+     - medium
+     - The changes of bit 16 in one cycle are taken from the difference of
+       bits 31 to 16 of the time base from the cycle before, and a
+       difference of two or more sets every context's count to two. A sleep
+       within 2^17 ticks of a multiple of 2^32 ticks is still not detected,
+       as the idle monitor chapter states.
+     - ``idle_mon`` (random jumps of up to 2^22 ticks against the model and
+       six directed jumps, across bit 16 and the 32-bit wrap)

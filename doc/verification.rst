@@ -298,8 +298,8 @@ Waived               1      M04
 
 Each proved row gives its eqy command line in its status. The equivalence
 script fails, as it must, on the killed rows M20 and M32. M04 sets the reset
-value of a time-base bit in the idle monitor that is reloaded in every cycle
-after reset. Its row argues equivalence over every input, but no tool has
+value of the time-base register of the idle monitor, which is reloaded in
+every cycle after reset. Its row argues equivalence over every input, but no tool has
 proved it, because eqy fails on the epoch counts, which differ between
 design and mutant until each context enters.
 

@@ -212,16 +212,23 @@ module pnc_idle_mon
     end
   end
 
-  logic s1_entry;
-  logic s1_leave;
-  logic bad_time;
-  logic now_msb_r;
-  logic epoch_step;
+  logic                    s1_entry;
+  logic                    s1_leave;
+  logic                    bad_time;
+  logic [TICK_W-STAMP_W:0] now_high_r;
+  logic [TICK_W-STAMP_W:0] high_step;
+  logic                    epoch_step;
+  logic                    epoch_jump;
 
   assign s1_entry   = s1_valid_r && !s1_exit_r;
   assign s1_leave   = s1_valid_r && s1_exit_r;
   assign bad_time   = !i_now_valid || i_aon_reset;
-  assign epoch_step = i_now[STAMP_W-1] ^ now_msb_r;
+
+  // The time base jumps by a whole package sleep when the clock restarts, so
+  // the bit-16 changes of a step are counted from bits 31-16, not one a cycle.
+  assign high_step  = i_now[TICK_W-1:STAMP_W-1] - now_high_r;
+  assign epoch_step = high_step != '0;
+  assign epoch_jump = high_step[TICK_W-STAMP_W:1] != '0;
 
   // Entry times: 17 bits plus a count of bit-16 changes since, up to two
   logic [STAMP_W-1:0] stamp_r[N_CTX];
@@ -230,21 +237,23 @@ module pnc_idle_mon
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      now_msb_r <= 1'b0;
-      void_r    <= '0;
+      now_high_r <= '0;
+      void_r     <= '0;
       for (int c = 0; c < N_CTX; c++) begin
         stamp_r[c] <= '0;
         epoch_r[c] <= '0;
       end
     end else begin
-      now_msb_r <= i_now[STAMP_W-1];
+      now_high_r <= i_now[TICK_W-1:STAMP_W-1];
       for (int c = 0; c < N_CTX; c++) begin
         if (s1_entry && s1_ctx_r == CTX_W'(c)) begin
           stamp_r[c] <= i_now[STAMP_W-1:0];
           epoch_r[c] <= '0;
           void_r[c]  <= bad_time;
         end else begin
-          if (epoch_step && epoch_r[c] != EPOCH_LONG) begin
+          if (epoch_jump) begin
+            epoch_r[c] <= EPOCH_LONG;
+          end else if (epoch_step && epoch_r[c] != EPOCH_LONG) begin
             epoch_r[c] <= epoch_r[c] + 1'b1;
           end
           void_r[c] <= void_r[c] | bad_time;
@@ -263,7 +272,7 @@ module pnc_idle_mon
   assign elapsed = i_now[STAMP_W-1:0] - stamp_r[s1_ctx_r];
   assign epoch_sel = epoch_r[s1_ctx_r];
   assign too_long  = (epoch_sel == EPOCH_LONG) || (epoch_sel == 2'd1 && epoch_step)
-                   || elapsed[STAMP_W-1];
+                   || epoch_jump || elapsed[STAMP_W-1];
   assign s1_dur = too_long ? WAIT_INF : elapsed[DUR_W-1:0];
   assign s1_kept = !void_r[s1_ctx_r] && !bad_time;
 

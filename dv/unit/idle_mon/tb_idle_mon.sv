@@ -426,6 +426,7 @@ module tb_idle_mon;
   int tick_gap;
   int tick_cnt;
   int step_max;
+  int n_jumps = 0;
   int idle_prob;
   int wake_prob;
   int awake_drop;
@@ -457,6 +458,11 @@ module tb_idle_mon;
       tick_cnt = 0;
       tick     = 1'b1;
       now      = now + TICK_W'($urandom_range(step_max, 1));
+    end
+    // Time base jump on a clock restart after a package sleep
+    if ($urandom_range(3999) == 0) begin
+      now = now + TICK_W'($urandom_range(1 << 22, 1 << 12));
+      n_jumps++;
     end
     if ($urandom_range(2999) == 0) begin
       aon_reset = 1'b1;
@@ -581,6 +587,7 @@ module tb_idle_mon;
     end
 
     directed();
+    sleep_jumps();
     decision_path();
 
     // Coverage of the random run: each must have happened
@@ -590,6 +597,7 @@ module tb_idle_mon;
     check("valid averages seen", n_ma_valid > 100, 1);
     check("demoted entries seen", n_demoted > 10, 1);
     check("exits voided by a reset inside the event", n_span_void > 5, 1);
+    check("time base jumps", n_jumps > 5, 1);
     check("decisions during random traffic", n_decisions > 1000, 1);
     $display("entries %0d exits %0d saturated %0d ma_valid %0d demoted %0d span_void %0d",
              n_entries, n_exits, n_long, n_ma_valid, n_demoted, n_span_void);
@@ -669,6 +677,47 @@ module tb_idle_mon;
       end
     end
     check("directed exit seen", seen, 1);
+  endtask
+
+  // ===========================================================================
+  // Directed cases: events across a time base jump
+  // ===========================================================================
+  // The jump is the first step after a package sleep, so bit 16 may change
+  // any number of times in one cycle.
+  task automatic jump_event(input logic [TICK_W-1:0] enter, input int jump, input int expect_dur,
+                            input string what);
+    bit seen;
+    now = enter;
+    core_idle[6] = 1'b1;
+    repeat (10) step_cycle();
+    now = now + TICK_W'(jump);
+    core_wake[6] = 1'b1;
+    core_idle[6] = 1'b0;
+    step_cycle();
+    core_wake[6] = 1'b0;
+    seen = 0;
+    for (int i = 0; i < 8; i++) begin
+      step_cycle();
+      if (evt_valid && !evt_entry && evt_ctx == 5'd6) begin
+        seen = 1;
+        check({what, " duration"}, evt_dur, expect_dur);
+      end
+    end
+    check({what, " exit seen"}, seen, 1);
+  endtask
+
+  task automatic sleep_jumps();
+    // Two bit-16 changes in one step, low bits 50 apart
+    jump_event(32'h0001_0100, (1 << 17) + 50, 65535, "jump of 2^17 + 50");
+    // Four changes, low bits equal
+    jump_event(32'h0003_0000, 1 << 18, 65535, "jump of 2^18");
+    // One change, shorter than 2^16
+    jump_event(32'h0001_FFF0, 40000, 40000, "jump of 40000 across bit 16");
+    // One change, just past the saturation
+    jump_event(32'h0000_0010, (1 << 16) + 5, 65535, "jump of 2^16 + 5");
+    // Across the 32-bit wrap
+    jump_event(32'hFFFF_FF00, (1 << 17) + 3, 65535, "jump of 2^17 + 3 across the wrap");
+    jump_event(32'hFFFF_FF00, 1000, 1000, "jump of 1000 across the wrap");
   endtask
 
   // ===========================================================================
