@@ -61,12 +61,13 @@ stays in ``make test`` and runs the same loop from the reset limit.
 ``make soak`` runs more seeds of the random test, and ``make quality`` replays
 the idle traces.
 
-``make long`` also holds the Icarus runs of 14 top-level tests whose Verilator
+``make long`` also holds the Icarus runs of 16 top-level tests whose Verilator
 runs stay in ``make test``. They are the offset sweeps ``pkg_wake_race`` and
 ``pkg_apb_stop``, the long estimation and capping runs ``est_energy``,
-``cap_step_reset_limit``, ``lat_decision_est`` and ``dvfs_interleave``, and
-the random seeds ``rand_s1`` to ``rand_s4``, ``rand_soak112``,
-``rand_soak115``, ``rand_pred1`` and ``rand_pred2``. Each is marked
+``cap_step_reset_limit``, ``lat_decision_est`` and ``dvfs_interleave``, the
+random seeds ``rand_s1`` to ``rand_s4``, ``rand_soak112``, ``rand_soak115``,
+``rand_pred1`` and ``rand_pred2``, and the cover-point tests
+``cov_pkg_refuse_timer`` and ``cov_cap_sat``. Each is marked
 ``verilator`` in ``dv/top/tests.list`` and ``icarus`` in
 ``dv/top/tests_long.list``, and runs the same rounds in Icarus as it did in
 ``make test``. These runs took about 4,000 of the 5,500 CPU seconds estimated
