@@ -3,7 +3,8 @@ Formal proofs
 
 The units whose faults simulation finds least easily are proved with
 SymbiYosys: the rush-current arbiter, the shared datapath with its issue
-order, the event log FIFO and the domain tree. Each proof is a harness in
+order, the event log FIFO, the domain tree, the domain sequencer, the rail
+engine and the package sleep handoff across both clocks. Each proof is a harness in
 ``formal/<name>/`` that instantiates the unit, drives its inputs freely
 within the assumptions given below, and holds the properties as immediate
 assertions. Every property is taken from the chapter that specifies the unit.
@@ -39,6 +40,18 @@ dep                 ``pnc_dep``        27 domains                  Unbounded, ab
 rush_arb_wait       ``pnc_rush_arb``   27 domains                  Unbounded, k-induction depth 1
 rush_arb_budget     ``pnc_rush_arb``   2 domains, 2 kinds          Unbounded, k-induction depth 4
 datapath            ``pnc_breakeven``  20 contexts, 2 clients      Unbounded, k-induction depth 6
+domain_seq_l2       ``pnc_domain_seq`` Cluster 0 L2, 4 segments    Unbounded, abc pdr
+domain_seq_core     ``pnc_domain_seq`` Core 0, 2 segments          Unbounded, abc pdr
+dvfs_rail_soc       ``pnc_dvfs_rail``  2 PLLs and the I/O domain   Unbounded, k-induction depth 6
+dvfs_rail_cluster   ``pnc_dvfs_rail``  1 PLL                       Unbounded, k-induction depth 6
+dvfs_rail_ack_race  ``pnc_dvfs_rail``  1 PLL, domains off          Unbounded, k-induction depth 8
+pkg_seq_entry       ``pnc_pkg_seq``,   Both clocks, 32-bit time    Unbounded, abc pdr
+                    ``pnc_aon``        base
+pkg_seq_stop        ``pnc_pkg_seq``,   Both clocks, 32-bit time    Unbounded, k-induction depth 4
+                    ``pnc_aon``        base
+pkg_seq_wake        ``pnc_pkg_seq``,   Both clocks, 32-bit time    Unbounded, k-induction depth 4
+                    ``pnc_aon``        base
+aon_wake            ``pnc_aon``        Control inputs free         Unbounded, abc pdr
 =================== ================== =========================== ===============================
 
 Every harness starts in reset. Unless stated otherwise, every input is free

@@ -236,9 +236,9 @@ formal`` given in section Running the proofs, and include the sby start-up.
 =============== ========== ========== ===============
 Proof           Engine     Alone      In make formal
 =============== ========== ========== ===============
-pkg_seq_entry   abc pdr    9 to 11 s  6 s
-pkg_seq_stop    smtbmc     2 to 6 s   5 s
-pkg_seq_wake    smtbmc     2 to 6 s   5 s
+pkg_seq_entry   abc pdr    9 to 11 s  5 s
+pkg_seq_stop    smtbmc     2 to 6 s   3 s
+pkg_seq_wake    smtbmc     2 to 6 s   2 s
 =============== ========== ========== ===============
 
 The same stop property by ``abc pdr`` without the helper invariants took 586 s
