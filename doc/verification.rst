@@ -32,7 +32,7 @@ Testbench           RTL under test
 ``cap``             ``pnc_cap`` (PI loop, thermal limits, throttle) on the datapath
 ``cap_live``        ``pnc_cap`` with P-state writes while requests are open
 ``dep``             ``pnc_dep`` and ``pnc_rush_arb``
-``domain_seq``      ``pnc_domain_seq`` in chains with domain models
+``domain_seq``      ``pnc_domain_seq`` in chains with domain models, the L2 also behind ``pnc_flush_if``
 ``dvfs``            ``pnc_dvfs`` and ``pnc_dvfs_rail``
 ``flush_if``        ``pnc_flush_if``
 ``idle_mon``        ``pnc_idle_mon`` against a behavioural model, with ``pnc_predict`` on its events
@@ -40,7 +40,7 @@ Testbench           RTL under test
 ``power_est``       ``pnc_power_est`` on the datapath
 ``power_est_big``   ``pnc_power_est`` with a long window driven into saturation
 ``power_est_live``  ``pnc_power_est`` with settings written while windows run
-``predict``         ``pnc_predict`` with an idle source and a break-even responder
+``predict``         ``pnc_predict`` with an idle source and a break-even responder or ``pnc_breakeven``
 ``ram``             ``pnc_ram_sp`` and ``pnc_rf_1r1w`` on the RAM macro models
 ``regs``            ``pnc_regs`` and ``pnc_regs_log``
 ``rst_clk``         ``pnc_rst_clk`` with ``pnc_aon``, ``pnc_timers`` and the synchronizers
