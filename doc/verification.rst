@@ -267,7 +267,10 @@ shuffles them once with ``shuf`` from a fixed random source, and gives each
 drawn line the first operator of a fixed list that applies to it. Half of
 each draw is control logic and half is datapath, and rows are only
 appended. The 58 rows come from four draws of 24, 6, 20 and 8 rows, and 29
-of them are control faults.
+of them are control faults. The line column gives the line at the draw. Where
+later edits have moved a row's old text, the row is applied to the one line
+that now holds that text, and a row whose text is gone or no longer unique is
+reported as broken, which fails the run.
 
 ``make mutants`` applies each row to a copy of ``rtl/`` under
 ``build/mutants`` and runs its test there, first in Icarus and, only when
