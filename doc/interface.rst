@@ -97,7 +97,10 @@ The slave follows the AMBA APB4 protocol with these properties:
   in reset.
 * PADDR, PWRITE, PPROT and PSTRB are registered in the setup phase and
   PWDATA is used in the access phase, so all five must be valid from the
-  setup phase, as APB4 requires. ``o_pready``, ``o_pslverr`` and
+  setup phase, as APB4 requires. The slave does not read PENABLE. It
+  treats every cycle with PSEL high that follows a cycle with PSEL high and
+  PREADY low as an access phase, which is where an APB4 master has PENABLE
+  high. ``o_pready``, ``o_pslverr`` and
   ``o_prdata`` are decoded in the access phase from flops and from no input
   pin, and are 0 outside a response.
 * Writes, register reads and error responses complete with no wait state.
