@@ -339,7 +339,7 @@ fix and its covering test.
      - The changes of bit 16 in one cycle are taken from the difference of
        bits 31 to 16 of the time base from the cycle before, and a
        difference of two or more sets every context's count to two. A sleep
-       within 2^17 ticks of a multiple of 2^32 ticks is still not detected,
-       as the idle monitor chapter states.
+       longer than a multiple of 2^32 ticks by less than 2^17 ticks can
+       still go undetected, as the idle monitor chapter states.
      - ``idle_mon`` (random jumps of up to 2^22 ticks against the model and
        six directed jumps, across bit 16 and the 32-bit wrap)

@@ -245,9 +245,9 @@ The time base can move by many ticks in one cycle, because it keeps counting
 while the control clock is stopped in package sleep. The changes of bit 16 in
 one cycle are therefore taken as the difference of bits 31 to 16 of
 ``i_now`` from the cycle before, and a difference of two or more sets the
-count of every context to two. A sleep that ends within 2^17 ticks of a
-multiple of 2^32 ticks after an entry is the one case that is not detected,
-and its event gives the duration modulo 2^32.
+count of every context to two. A sleep that is longer than a nonzero
+multiple of 2^32 ticks by less than 2^17 ticks can go undetected, and an
+event across it then gives its duration modulo 2^32.
 
 Bins and history
 ----------------
