@@ -75,3 +75,10 @@ export PDN_TCL             = $(SYN_ROOT)/pdn.tcl
 # register-file data pins of the idle monitor by up to 8 ps after the repair
 # made them just pass at the fast corner.
 export HOLD_SLACK_MARGIN   = 20
+
+# The event log's register file in the register unit ended 3.4 ps short at
+# the fast corner after detailed routing with 20 ps, on its address and data
+# pins, so that unit is repaired 40 ps past zero.
+ifeq ($(UNIT),pnc_regs)
+export HOLD_SLACK_MARGIN   = 40
+endif
