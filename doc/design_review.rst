@@ -289,7 +289,8 @@ fix and its covering test.
      - ``domain_seq`` (done stuck after the first flush and before the
        first go, behind a real ``pnc_flush_if``), ``flush_if`` (done held
        after a completion and before any request), proof ``domain_seq_l2``,
-       assertion ``a_flush_error_ends``
+       assertion ``a_flush_error_ends``, top ``flush_done_held``,
+       ``flush_done_stuck``, ``flush_hold_wake``
    * - R2
      - An uncore table below the cluster tables (entry e at word 0x060 x
        (e + 1) and VID 0x30 + 5e, so entry 7 is 0x300 at 0x53), the cluster

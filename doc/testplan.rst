@@ -218,7 +218,11 @@ the table below. The hit counts are those of one ``make coverage`` run
        code 1 to 19, named after the code (``cp_log_to_rail`` for TO_RAIL)
      - Event code k is read from LOG_DATA, the timeout codes 4 to 11 among
        them
-     - ``cov_*``, ``cluster_stuck``, ``pkg_*``, ``therm_hyst``
+     - ``cov_*``, ``cluster_stuck``, ``pkg_*``, ``therm_hyst``, ``flush_*``
+   * - ``cp_log_to_flush_done_held``
+     - TO_FLUSH is read from LOG_DATA while an L2 holds its flush done high
+       with its request low
+     - ``flush_done_held``, ``flush_done_stuck``, ``flush_hold_wake``
    * - ``cp_pkg_wake_irq`` ``cp_pkg_wake_dev`` ``cp_pkg_wake_ext``
        ``cp_pkg_wake_apb`` ``cp_pkg_wake_ctl_reset``
        ``cp_pkg_wake_aon_reset`` ``cp_pkg_wake_deadline``

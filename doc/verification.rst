@@ -58,7 +58,8 @@ the random tests draw them per run. The models are listed below.
 Model                  Behaviour
 =====================  =========================================================
 ``pnc_core_bfm``       Core with WFI, wake, quiesce acknowledge and activity
-``pnc_l2_bfm``         Cluster L2 with a dirty count and a flush of set bandwidth
+``pnc_l2_bfm``         Cluster L2 with a dirty count and a flush of set bandwidth,
+                       and a flush done that can be held high
 ``pnc_domain_bfm``     Power domain with staged switch segments and retention
 ``pnc_rail_bfm``       Voltage regulator with slew delay
 ``pnc_pll_bfm``        PLL with update handshake and lock time
@@ -71,6 +72,24 @@ The domain model flags a domain that loses unsaved state and a domain that
 leaves isolation before its restore, and the checkers turn both flags into
 failures.
 
+A test sets the flush done of each L2 model to one of the modes in the table
+below. The hold modes break the four-phase handshake on the L2's side on
+purpose, so ``ack_follows_request`` is not applied to that L2 while its mode
+is not normal. Every rule on the PMU's request still is.
+
+===============  ==============================================================
+Mode             Flush done
+===============  ==============================================================
+Normal           Rises when the count reaches zero or an abort stops at a line
+                 boundary, and falls with the request
+Hold after       Rises as in normal mode, or a set number of cycles after the
+                 request rises with lines still dirty, and then stays high
+Hold now         Rises in the next cycle whatever the request, and stays high
+===============  ==============================================================
+
+Done falls with the request low in the first cycle after the mode returns to
+normal.
+
 Reference models
 ----------------
 
@@ -82,7 +101,8 @@ compares their predictions with what the design does. They are listed below.
 Package                   Predicts
 ========================  =======================================================================
 ``pnc_model_dec_pkg``     Break-even times and every gating decision
-``pnc_model_seq_pkg``     The order of the domain steps at the pins, and rush-current staging
+``pnc_model_seq_pkg``     The order of the domain steps at the pins, rush-current staging, the
+                          flush watchdog's clock stop, log words and their interrupt causes
 ``pnc_model_pkgslp_pkg``  Package sleep steps, rail and PLL targets, refusal windows and counters
 ``pnc_model_est_pkg``     Window energy per domain and the package power
 ``pnc_model_cap_pkg``     PI steps, scaled ceilings, thermal steps and cluster throttle sums
@@ -186,9 +206,9 @@ A test named in ``dv/known_failures.txt`` with its reason still runs in
 ``make test``. Its failure is reported and does not fail the suite, and a
 listed test that passes is reported as well.
 
-The suite holds 17 unit testbenches and 78 top-level tests. ``make test``
-makes 170 runs: every unit testbench in both simulators, the 76 tests of
-``dv/top/tests.list`` in Verilator and the 60 of them not marked
+The suite holds 17 unit testbenches and 81 top-level tests. ``make test``
+makes 176 runs: every unit testbench in both simulators, the 79 tests of
+``dv/top/tests.list`` in Verilator and the 63 of them not marked
 ``verilator`` in Icarus. ``make long`` runs the Icarus half of the other 16
 and both runs of ``cap_step`` and ``cap_relock_traffic``. The run times are
 given in the test plan.

@@ -4,6 +4,15 @@
 
 package pnc_bfm_pkg;
 
+  // ===========================================================================
+  // L2 flush done modes
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    DONE_NORMAL     = 2'd0,
+    DONE_HOLD_AFTER = 2'd1,
+    DONE_HOLD_NOW   = 2'd2
+  } done_mode_e;
+
   // Each model keeps its own xorshift state, seeded from +SEED and its
   // instance, so its draws do not depend on the order in which processes run
   // and are the same in both simulators.

@@ -33,6 +33,11 @@ module pnc_l2_bfm
     input logic               i_rand_en,
     input logic [       31:0] i_seed,
 
+    // Done held high after the next flush, or at once; a hold-after flush
+    // with i_done_after set raises done that many cycles after the request
+    input done_mode_e        i_done_mode,
+    input logic       [15:0] i_done_after,
+
     // Status
     output logic [DIRTY_W-1:0] o_dirty,
     output logic [       31:0] o_flushed,
@@ -56,6 +61,9 @@ module pnc_l2_bfm
   logic [       31:0] rng_r;
   logic [       15:0] fcyc_r;
   logic [       15:0] fcyc;
+  logic [       15:0] req_cycles_r;
+  logic               done_early;
+  logic               done_keep;
 
   // With random delays each flush runs at a bandwidth drawn at rest, from
   // the setting down to half of it.
@@ -130,6 +138,22 @@ module pnc_l2_bfm
   // ===========================================================================
   // An abort stops at the next line boundary: a line in progress completes,
   // and done rises the cycle after it.
+  // A held done ignores the request and stays high until the mode returns
+  // to normal, so the PMU sees an L2 that never ends its handshake.
+  assign done_early = (i_done_mode == DONE_HOLD_AFTER) && (i_done_after != 0)
+                    && (req_cycles_r >= i_done_after - 16'd1);
+  assign done_keep = (i_done_mode == DONE_HOLD_AFTER) && done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_cold_rst_n) begin
+      req_cycles_r <= '0;
+    end else if (!i_flush_req) begin
+      req_cycles_r <= '0;
+    end else if (i_clk_en && i_pwr_good && req_cycles_r != '1) begin
+      req_cycles_r <= req_cycles_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_cold_rst_n) begin
       done_r    <= 1'b0;
@@ -137,10 +161,12 @@ module pnc_l2_bfm
       o_aborted <= 1'b0;
     end else begin
       if (fstep) flushed_r <= flushed_r + 1;
-      if (!i_flush_req) begin
-        done_r <= 1'b0;
+      if (i_done_mode == DONE_HOLD_NOW) begin
+        done_r <= 1'b1;
+      end else if (!i_flush_req) begin
+        if (!done_keep) done_r <= 1'b0;
       end else if (!done_r && i_clk_en && i_pwr_good) begin
-        if (count_r == 0 || (i_flush_abort && (facc_r == 0 || fstep))) begin
+        if (count_r == 0 || done_early || (i_flush_abort && (facc_r == 0 || fstep))) begin
           done_r    <= 1'b1;
           o_aborted <= i_flush_abort && count_nxt != 0;
         end

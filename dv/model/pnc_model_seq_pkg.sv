@@ -109,6 +109,8 @@ package pnc_model_seq_pkg;
   localparam int SC_TO_SAVE = 6;  // RUN, save timeout, left clock gated
   localparam int SC_FAULT = 7;  // RUN, switch-off timeout, FAULT
   localparam int SC_ABORT_FLUSHED = 8;  // RUN, L2 entry aborted after its flush ended
+  localparam int SC_TO_FLUSH = 9;  // RUN, L2 flush ended with done held, watchdog, clock gated
+  localparam int SC_TO_FLUSH_IDLE = 10;  // RUN, L2 done stuck before go, watchdog, clock gated
 
   localparam int MAX_STEPS = 40;
 
@@ -226,21 +228,36 @@ package pnc_model_seq_pkg;
         end
       end
 
-      SC_ENTRY, SC_ENTRY_EXIT, SC_ABORT, SC_TO_SAVE, SC_FAULT, SC_ABORT_FLUSHED: begin
+      SC_ENTRY, SC_ENTRY_EXIT, SC_ABORT, SC_TO_SAVE, SC_FAULT, SC_ABORT_FLUSHED, SC_TO_FLUSH,
+          SC_TO_FLUSH_IDLE: begin
         for (int i = 0; entry_state(kind, i) >= 0; i++) begin
           st = entry_state(kind, i);
           for (int j = 0; entry_do(kind, st, j) != ST_END; j++) begin
-            l[n] = entry_do(kind, st, j);
-            n++;
+            // A done seen high before go keeps the request down
+            if (!(scen == SC_TO_FLUSH_IDLE && entry_do(kind, st, j) == ST_FLUSH_1)) begin
+              l[n] = entry_do(kind, st, j);
+              n++;
+            end
           end
           if (scen == SC_ABORT && st == abort_at) break;
           if (scen == SC_ABORT_FLUSHED && st == SEQ_N_FLUSH) break;
           if (scen == SC_TO_SAVE && st == SEQ_N_SAVE) break;
+          if ((scen == SC_TO_FLUSH || scen == SC_TO_FLUSH_IDLE) && st == SEQ_N_FLUSH) break;
         end
         if (scen == SC_TO_SAVE) begin
           l[n] = ST_CLK_0;
           n++;
           l[n] = ST_SAVE_0;
+          n++;
+        end
+        // The request falls on the held done, and the clock stops at the
+        // watchdog expiry that follows
+        if (scen == SC_TO_FLUSH) begin
+          l[n] = ST_FLUSH_0;
+          n++;
+        end
+        if (scen == SC_TO_FLUSH || scen == SC_TO_FLUSH_IDLE) begin
+          l[n] = ST_CLK_0;
           n++;
         end
       end
@@ -334,10 +351,10 @@ package pnc_model_seq_pkg;
   function automatic int exp_final_state(input int scen, input int abort_at);
     /* verilator no_inline_task */
     case (scen)
-      SC_GATE, SC_TO_SAVE: return SEQ_N_WAIT;
-      SC_ENTRY:            return SEQ_OFF;
-      SC_FAULT:            return SEQ_FAULT;
-      default:             return SEQ_RUN;
+      SC_GATE, SC_TO_SAVE, SC_TO_FLUSH, SC_TO_FLUSH_IDLE: return SEQ_N_WAIT;
+      SC_ENTRY:                                           return SEQ_OFF;
+      SC_FAULT:                                           return SEQ_FAULT;
+      default:                                            return SEQ_RUN;
     endcase
   endfunction
 
@@ -355,6 +372,15 @@ package pnc_model_seq_pkg;
       end
       SC_TO_SAVE: begin
         l[n] = EVT_TO_SAVE;
+        n++;
+      end
+      SC_TO_FLUSH, SC_TO_FLUSH_IDLE: begin
+        l[n] = EVT_TO_FLUSH;
+        n++;
+      end
+      // A wake in N_WAIT unwinds the entry, so it logs ABORT
+      SC_UNGATE: begin
+        l[n] = EVT_ABORT;
         n++;
       end
       SC_FAULT: begin
@@ -393,6 +419,76 @@ package pnc_model_seq_pkg;
       default: ;
     endcase
     return (idx < 3) ? l[idx] : EVT_NONE;
+  endfunction
+
+  // ===========================================================================
+  // Flush watchdog
+  // ===========================================================================
+  // Cycles are counted at the pins. Done reaches the flush interface two
+  // synchronizer cycles after its pin, the expiry comes on the 16 x TO-th
+  // counted cycle, the error one cycle later, and the clock enable falls at
+  // the pins one cycle after the error.
+  localparam int DONE_SYNC = 2;
+
+  function automatic int flush_wd_cycles(input logic [15:0] to_flush);
+    /* verilator no_inline_task */
+    return 16 * int'(to_flush);
+  endfunction
+
+  // Held done after a completion: the request fell at req_fall, which is
+  // the first cycle counted
+  function automatic int to_flush_held_clk_off(input int req_fall, input logic [15:0] to_flush);
+    /* verilator no_inline_task */
+    return req_fall + flush_wd_cycles(to_flush) + 1;
+  endfunction
+
+  // Done stuck since its pin rose at done_rise with no request: errors fall
+  // in every 16 x TO cycles, and the first one seen in N_FLUSH, whose clock
+  // rose at flush_on, ends the entry
+  function automatic int to_flush_stuck_clk_off(input int done_rise, input int flush_on,
+                                                input logic [15:0] to_flush);
+    /* verilator no_inline_task */
+    int err;
+    if (to_flush == 0) return -1;
+    err = done_rise + DONE_SYNC + flush_wd_cycles(to_flush);
+    while (err < flush_on) err += flush_wd_cycles(to_flush);
+    return err + 1;
+  endfunction
+
+  // ===========================================================================
+  // Event log and interrupt causes
+  // ===========================================================================
+  function automatic logic [31:0] log_word(input int code, input int source, input int now);
+    /* verilator no_inline_task */
+    return {1'b1, 2'b00, 5'(code), 1'b0, 5'(source), 18'(now)};
+  endfunction
+
+  // IRQ_STATUS bits set when the log takes an event
+  function automatic logic [9:0] log_irq_bits(input int code, input int count);
+    /* verilator no_inline_task */
+    logic [9:0] b;
+    b = '0;
+    if (count == 0) b[IRQ_LOG] = 1'b1;
+    if (count >= 32) b[IRQ_LOG_OVF] = 1'b1;
+    if (code >= EVT_TO_QUIESCE && code <= EVT_TO_PLL) b[IRQ_TIMEOUT] = 1'b1;
+    return b;
+  endfunction
+
+  // ===========================================================================
+  // Tree permissions
+  // ===========================================================================
+  // Only OFF and FAULT are dark, so a domain left clock gated by a timeout
+  // keeps its parent and the package up
+  function automatic logic seq_dark(input int state);
+    /* verilator no_inline_task */
+    return state == SEQ_OFF || state == SEQ_FAULT;
+  endfunction
+
+  // A decision starts an entry only from RUN, and nothing but a wake ends
+  // the infinite wait of an L2
+  function automatic logic seq_takes_decision(input int state);
+    /* verilator no_inline_task */
+    return state == SEQ_RUN;
   endfunction
 
   // ===========================================================================

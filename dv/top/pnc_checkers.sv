@@ -29,6 +29,7 @@ module pnc_checkers
     input logic [N_CLUSTER-1:0]              i_l2_flush_abort,
     input logic [N_CLUSTER-1:0]              i_l2_flush_done,
     input logic [N_CLUSTER-1:0][DIRTY_W-1:0] i_l2_dirty,
+    input logic [N_CLUSTER-1:0]              i_l2_done_fault,
 
     // Rails, PLLs and clock request
     input logic [N_RAIL-1:0][ VID_W-1:0] i_rail_vid,
@@ -412,7 +413,10 @@ module pnc_checkers
 
         // Flush handshake and abort
         k = hs_rule(freq_q[l], i_l2_flush_req[l], fdone_q[l], i_l2_flush_done[l], i_chk_en, 1'b0);
-        if (k >= 0) fail(k, $sformatf("L2 %0d flush handshake", l));
+        // An L2 model told to hold done breaks its own side on purpose; the
+        // rules on the request still apply
+        if (k >= 0 && !(k == C_ACK_SIDE && i_l2_done_fault[l]))
+          fail(k, $sformatf("L2 %0d flush handshake", l));
         if (i_l2_flush_abort[l] && !i_l2_flush_req[l])
           fail(C_FLUSH_ABORT, $sformatf("L2 %0d abort high without request", l));
         if (i_chk_en && fabort_q[l] && !i_l2_flush_abort[l] && i_l2_flush_req[l])

@@ -559,6 +559,9 @@ module pnc_cover
   cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(4));
   cp_log_to_flush :
   cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(5));
+  cp_log_to_flush_done_held :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(5)
+                  && (i_l2_flush_done & ~i_l2_flush_req) != '0);
   cp_log_to_save :
   cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(6));
   cp_log_to_switch :

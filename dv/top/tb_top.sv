@@ -113,6 +113,8 @@ module tb_top;
   logic [   DIRTY_W-1:0]              l2_dirty_max          [N_CLUSTER];
   logic [          15:0]              l2_flush_lines        [N_CLUSTER];
   logic [          15:0]              l2_flush_cycles       [N_CLUSTER];
+  pnc_bfm_pkg::done_mode_e            l2_done_mode          [N_CLUSTER];
+  logic [          15:0]              l2_done_after         [N_CLUSTER];
   logic [     N_SEG-1:0][       15:0] dom_on_delay          [    N_DOM];
   logic [     N_SEG-1:0][       15:0] dom_off_delay         [    N_DOM];
   logic [     N_SEG-1:0]              dom_stuck_on          [    N_DOM];
@@ -193,6 +195,11 @@ module tb_top;
   logic [N_CLUSTER-1:0]              l2_busy;
   logic                              l2_pll_gate;
   logic                              l2_dirty_by_cores;
+  logic [N_CLUSTER-1:0]              l2_done_fault;
+
+  always_comb
+    for (int l = 0; l < N_CLUSTER; l++)
+      l2_done_fault[l] = (l2_done_mode[l] != pnc_bfm_pkg::DONE_NORMAL);
 
   for (genvar l = 0; l < N_CLUSTER; l++) begin : g_l2
     pnc_l2_bfm #(
@@ -216,6 +223,8 @@ module tb_top;
         .i_flush_cycles(l2_flush_cycles[l]),
         .i_rand_en     (bfm_rand_en),
         .i_seed        (bfm_seed),
+        .i_done_mode   (l2_done_mode[l]),
+        .i_done_after  (l2_done_after[l]),
         .o_dirty       (l2_dirty[l]),
         .o_flushed     (l2_flushed[l]),
         .o_aborted     (l2_aborted[l]),
@@ -517,6 +526,7 @@ module tb_top;
       .i_l2_flush_abort  (o_l2_flush_abort),
       .i_l2_flush_done   (i_l2_flush_done),
       .i_l2_dirty        (l2_dirty),
+      .i_l2_done_fault   (l2_done_fault),
       .i_rail_vid        (o_rail_vid),
       .i_rail_req        (o_rail_req),
       .i_rail_ack        (i_rail_ack),
@@ -1009,6 +1019,7 @@ module tb_top;
   `include "tests_est.svh"
 `endif
   `include "tests_dvfs.svh"
+  `include "tests_flush.svh"
   `include "tests_random.svh"
 `ifndef GLS
   `include "tests_cov.svh"
@@ -1092,6 +1103,9 @@ module tb_top;
   `PNC_TEST("lat_exit_floor", t_lat_exit_floor())
   `PNC_TEST("lat_dvfs_hs", t_lat_dvfs_hs())
   `PNC_TEST("fault_child_parent", t_fault_child_parent())
+  `PNC_TEST("flush_done_held", t_flush_done_held())
+  `PNC_TEST("flush_done_stuck", t_flush_done_stuck())
+  `PNC_TEST("flush_hold_wake", t_flush_hold_wake())
 `ifndef GLS
   `PNC_TEST("cov_storm_saturate", t_cov_storm_saturate())
   `PNC_TEST("cov_regs_status", t_cov_regs_status())

@@ -151,6 +151,8 @@ task automatic harness_defaults();
     l2_dirty_max[l]    = DIRTY_W'(4096);
     l2_flush_lines[l]  = 16'd1;
     l2_flush_cycles[l] = 16'd2;
+    l2_done_mode[l]    = pnc_bfm_pkg::DONE_NORMAL;
+    l2_done_after[l]   = 16'd0;
   end
   for (int d = 0; d < N_DOM; d++) begin
     for (int s = 0; s < N_SEG; s++) begin
