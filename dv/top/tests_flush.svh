@@ -332,6 +332,9 @@ task automatic t_flush_hold_wake();
   check(dom_is_off(FL_L2), "flush_hold_wake: L2 0 reaches off on its next entry");
   compare_steps(FL_L2, 0, KIND_L2, SC_ENTRY, 0, 1'b0, "flush_hold_wake L2 0 entry");
   check_eq("flush_hold_wake: L2 0 flushed every dirty line", flushed0 + FL_DIRTY, l2_flushed[0]);
+  for (int c = 0; c < 4; c++)
+    compare_steps(c, 0, KIND_CORE, SC_ENTRY, 0, 1'b0, $sformatf("flush_hold_wake core %0d entry", c
+                  ));
   check_eq("flush_hold_wake: L2 0 saved once in its second entry", saves0 + 16'd1,
            dom_saves[FL_L2]);
   wait_off(DOM_FABRIC, 8000, spent);
@@ -340,6 +343,7 @@ task automatic t_flush_hold_wake();
   wait_cycles(40);
   fl_log_read();
   fl_log_expect(FL_L2, SC_ENTRY, "flush_hold_wake entry");
+  for (int c = 0; c < 4; c++) fl_log_expect(c, SC_ENTRY, "flush_hold_wake entry");
   fl_log_expect(DOM_LLC, SC_ENTRY, "flush_hold_wake entry");
   fl_log_expect(DOM_FABRIC, SC_ENTRY, "flush_hold_wake entry");
   reg_expect(R_DOM_FAULT, 32'h0, "flush_hold_wake: no domain faulted");
