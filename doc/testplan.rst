@@ -117,7 +117,7 @@ The cover points are cover properties of ``dv/top/pnc_cover.sv``, which the
 top-level testbench instantiates in its Verilator build only. They observe the pins
 of ``pnc_top`` on the ungated control clock, so no point reads a signal
 inside the design. Register values that a point depends on (POLICY_MODE,
-PSTATE_REQ) are copied from the APB writes at the pins, and event codes and
+PSTATE_REQ, TIMEOUT3) are copied from the APB writes at the pins, and event codes and
 sequencer states from the APB reads of LOG_DATA and DOM_STATE4. Hits are
 counted over the top-level runs only.
 
@@ -214,6 +214,13 @@ the table below. The hit counts are those of one ``make coverage`` run
    * - ``cp_mode1_core_gated`` to ``cp_mode5_core_gated``
      - A core is switched off while its cluster is in mode m (1 to 5)
      - ``modes_all``
+   * - ``cp_pll_enable_timeout``
+     - A PLL enable whose lock stays low for more than 16 x TIMEOUT3.PLL
+       cycles after it rose (TIMEOUT3.PLL copied from the APB writes)
+     - ``pll_enable_timeout``, ``cov_pll_timeout``
+   * - ``cp_pll_update_timeout``
+     - A PLL update falls with the lock low at the pin
+     - ``pll_update_timeout``
    * - ``cp_log_gated`` to ``cp_log_pkg_refused``, one point per event
        code 1 to 19, named after the code (``cp_log_to_rail`` for TO_RAIL)
      - Event code k is read from LOG_DATA, the timeout codes 4 to 11 among

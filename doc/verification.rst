@@ -60,8 +60,10 @@ Model                  Behaviour
 ``pnc_core_bfm``       Core with WFI, wake, quiesce acknowledge and activity
 ``pnc_l2_bfm``         Cluster L2 with a dirty count and a flush of set bandwidth
 ``pnc_domain_bfm``     Power domain with staged switch segments and retention
-``pnc_rail_bfm``       Voltage regulator with slew delay
-``pnc_pll_bfm``        PLL with update handshake and lock time
+``pnc_rail_bfm``       Voltage regulator with slew delay, and one acknowledge
+                       withheld on request
+``pnc_pll_bfm``        PLL with update handshake and lock time, and the lock of
+                       one enable or update withheld on request
 ``pnc_sensor_bfm``     Digital thermal sensor
 ``pnc_apb_bfm``        APB4 master with read and write tasks
 ``pnc_cap_plant``      Activity that follows each PLL's frequency
@@ -69,7 +71,11 @@ Model                  Behaviour
 
 The domain model flags a domain that loses unsaved state and a domain that
 leaves isolation before its restore, and the checkers turn both flags into
-failures.
+failures. A regulator request or a PLL enable or update taken while the
+test holds the model's withhold input is never answered. A withheld PLL
+lock stays low until the test releases the input and then takes the full
+lock time, so a test can hold a lost PLL for as long as it needs and then
+watch the recovery.
 
 Reference models
 ----------------
@@ -117,11 +123,20 @@ Rule                                     Failure
 ``clock_request_handshake``              The control clock request handshake breaks
 ``outputs_known``                        An output to the SoC is X or Z
 ``rail_at_or_above_clocked_need``        A clocked domain's rail is below the need of its PLL word
+``rail_timeout_as_specified``            A withheld regulator request falls other than 16 x TIMEOUT3.RAIL + 1
+                                         cycles after it rose, or the next request rises inside the quiet wait
+``pll_timeout_as_specified``             A withheld PLL update falls other than 16 x TIMEOUT3.PLL + 4 cycles
+                                         after the lock fell at the pin, or the next update of that PLL rises
+                                         with the lock low
 =======================================  =====================================================================
 
 Save, restore and quiesce requests may fall before their acknowledge,
 because the sequencer withdraws them on an abort or a timeout. Flush and
-regulator requests must wait for the acknowledge.
+regulator requests must wait for the acknowledge, and a PLL update for the
+relock, except where the model withholds it. The PLL figure counts two
+synchronizer cycles, the PLL_ACK cycle that sees the lock low and the
+16 x TIMEOUT3.PLL + 1 cycles of PLL_LOCK, as the DVFS specification gives
+them.
 
 Test runs
 =========

@@ -20,6 +20,7 @@ module pnc_pll_bfm
     // Testbench controls
     input logic [15:0] i_lock_cycles,
     input logic        i_stuck,
+    input logic        i_withhold,
     input logic        i_rand_en,
     input logic [31:0] i_seed,
 
@@ -27,6 +28,7 @@ module pnc_pll_bfm
     output logic [FREQ_W-1:0] o_freq_out,
     output logic [      15:0] o_relocks,
     output logic              o_busy,
+    output logic              o_withheld,
     output logic [      15:0] o_resp_last
 );
 
@@ -38,6 +40,10 @@ module pnc_pll_bfm
   // the lock time; an update raised while locking is served at the next
   // lock. A disabled PLL is never locked. With random delays each lock
   // takes a time drawn from half of i_lock_cycles to all of it.
+  // An enable or update taken while i_withhold is high never locks while
+  // i_withhold stays high; o_withheld is high from the cycle after it is
+  // taken until the cycle after i_withhold falls, and the lock then takes
+  // the full lock time. Disabling the PLL ends the withheld lock.
   typedef enum logic [1:0] {
     P_OFF     = 2'd0,
     P_LOCKING = 2'd1,
@@ -55,8 +61,12 @@ module pnc_pll_bfm
   logic       [      15:0] lock_r;
   logic       [      15:0] span_r;
   logic       [      15:0] lock_cycles;
+  logic                    withheld_r;
+  logic                    lock_run;
 
   assign lock_cycles = i_rand_en ? lock_r : i_lock_cycles;
+  assign lock_run    = !i_stuck && !withheld_r;
+  assign o_withheld  = withheld_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_por_n) begin
@@ -78,7 +88,7 @@ module pnc_pll_bfm
       o_resp_last <= '0;
     end else if (o_busy) begin
       span_r <= span_r + 1'b1;
-      if (state_r == P_LOCKING && !i_stuck && cnt_r + 1 >= lock_cycles)
+      if (state_r == P_LOCKING && lock_run && cnt_r + 1 >= lock_cycles)
         o_resp_last <= span_r + 1'b1;
     end else begin
       span_r <= '0;
@@ -87,42 +97,47 @@ module pnc_pll_bfm
 
   always_ff @(posedge i_clk) begin
     if (!i_por_n) begin
-      state_r   <= P_OFF;
-      cnt_r     <= '0;
-      served_r  <= 1'b0;
-      relock_r  <= 1'b0;
-      freq_r    <= '0;
-      relocks_r <= '0;
-      o_lock    <= 1'b0;
+      state_r    <= P_OFF;
+      cnt_r      <= '0;
+      served_r   <= 1'b0;
+      relock_r   <= 1'b0;
+      freq_r     <= '0;
+      relocks_r  <= '0;
+      o_lock     <= 1'b0;
+      withheld_r <= 1'b0;
     end else begin
       if (!i_update) served_r <= 1'b0;
+      if (!i_withhold) withheld_r <= 1'b0;
       if (!i_en) begin
-        state_r <= P_OFF;
-        o_lock   <= 1'b0;
-        cnt_r    <= '0;
-        relock_r <= 1'b0;
+        state_r    <= P_OFF;
+        o_lock     <= 1'b0;
+        cnt_r      <= '0;
+        relock_r   <= 1'b0;
+        withheld_r <= 1'b0;
       end else begin
         case (state_r)
           P_OFF: begin
-            freq_r  <= i_freq;
-            cnt_r   <= '0;
-            state_r <= P_LOCKING;
+            freq_r     <= i_freq;
+            cnt_r      <= '0;
+            state_r    <= P_LOCKING;
+            withheld_r <= i_withhold;
           end
           P_LOCKING: begin
-            if (!i_stuck && cnt_r + 1 >= lock_cycles) begin
+            if (lock_run && cnt_r + 1 >= lock_cycles) begin
               o_lock <= 1'b1;
               served_r <= relock_r && i_update;
               relock_r <= 1'b0;
               cnt_r <= '0;
               state_r <= P_LOCKED;
-            end else if (!i_stuck) begin
+            end else if (lock_run) begin
               cnt_r <= cnt_r + 1'b1;
             end
           end
           P_LOCKED: begin
             if (i_update && !served_r) begin
-              cnt_r   <= '0;
-              state_r <= P_DROP;
+              cnt_r      <= '0;
+              state_r    <= P_DROP;
+              withheld_r <= i_withhold;
             end
           end
           default: begin

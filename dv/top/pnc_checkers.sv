@@ -39,6 +39,8 @@ module pnc_checkers
     input logic [ N_PLL-1:0][FREQ_W-1:0] i_pll_freq,
     input logic [ N_PLL-1:0]             i_pll_update,
     input logic [ N_PLL-1:0]             i_pll_lock,
+    input logic [ N_PLL-1:0]             i_pll_withheld,
+    input logic [      15:0]             i_pll_timeout,
     input logic                          i_clk_req,
     input logic                          i_clk_ready,
 
@@ -93,7 +95,8 @@ module pnc_checkers
   localparam int C_X_OUT = 17;
   localparam int C_RAIL_NEED = 18;
   localparam int C_RAIL_TIMEOUT = 19;
-  localparam int N_CHECK = 20;
+  localparam int C_PLL_TIMEOUT = 20;
+  localparam int N_CHECK = 21;
 
   int n_err;
   int n_kind    [N_CHECK];
@@ -123,6 +126,7 @@ module pnc_checkers
       C_X_OUT:        return "outputs_known";
       C_RAIL_NEED:    return "rail_at_or_above_clocked_need";
       C_RAIL_TIMEOUT: return "rail_timeout_as_specified";
+      C_PLL_TIMEOUT:  return "pll_timeout_as_specified";
       default:        return "unknown";
     endcase
   endfunction
@@ -443,7 +447,7 @@ module pnc_checkers
         else if (pll_phase[l] == 2'd1 && plock_q[l] && !i_pll_lock[l]) pll_phase[l] = 2'd2;
         else if (pll_phase[l] == 2'd2 && !plock_q[l] && i_pll_lock[l]) pll_phase[l] = 2'd3;
         if (pupd_q[l] && !i_pll_update[l]) begin
-          if (i_chk_en && pll_phase[l] != 2'd3)
+          if (i_chk_en && pll_phase[l] != 2'd3 && !i_pll_withheld[l])
             fail(C_PLL_SEQ, $sformatf("PLL %0d update dropped before relock", l));
           pll_phase[l] = 2'd0;
         end
@@ -558,6 +562,69 @@ module pnc_checkers
       end
     end
     rail_req_q <= i_rail_req;
+  end
+
+  // ===========================================================================
+  // PLL timeouts
+  // ===========================================================================
+  // An update whose lock the PLL model withholds must fall exactly when the
+  // PLL timeout expires. The unit sees the lock low two cycles after it
+  // falls at the pin, enters PLL_LOCK one cycle later and drops the update
+  // after 16 x TIMEOUT3.PLL + 1 cycles there, so the update stays high for
+  // 16 x TIMEOUT3.PLL + 4 cycles with the lock low. The next update of that
+  // PLL must not rise before the lock is high again. Every cycle is counted
+  // here, as for the regulators.
+  int               pll_low      [N_PLL];
+  int               pll_timeouts [N_PLL];
+  logic [N_PLL-1:0] pll_to_open;
+  logic [N_PLL-1:0] pll_late;
+  logic [N_PLL-1:0] pll_upd_seen;
+  int               pll_expect;
+
+  initial for (int l = 0; l < N_PLL; l++) pll_timeouts[l] = 0;
+
+  always @(posedge i_clk) begin
+    pll_expect = 16 * int'(i_pll_timeout) + 4;
+    for (int l = 0; l < N_PLL; l++) begin
+      if (!i_por_n) begin
+        pll_low[l]     = 0;
+        pll_to_open[l] = 1'b0;
+        pll_late[l]    = 1'b0;
+      end else begin
+        if (pll_upd_seen[l] && !i_pll_update[l] && i_pll_withheld[l]) begin
+          if (i_chk_en) begin
+            pll_timeouts[l]++;
+            if (i_pll_timeout == 0 || pll_low[l] != pll_expect)
+              fail(C_PLL_TIMEOUT, $sformatf(
+                   "PLL %0d withheld update high %0d cycles with the lock low, TIMEOUT3.PLL %0d gives %0d",
+                   l,
+                   pll_low[l],
+                   i_pll_timeout,
+                   pll_expect
+                   ));
+          end
+          pll_to_open[l] = 1'b1;
+        end
+        if (i_chk_en && i_pll_update[l] && !i_pll_lock[l] && i_pll_withheld[l] && !pll_late[l]
+            && i_pll_timeout != 0 && pll_low[l] >= pll_expect) begin
+          pll_late[l] = 1'b1;
+          fail(
+              C_PLL_TIMEOUT, $sformatf(
+              "PLL %0d withheld update still high after %0d cycles with the lock low", l, pll_expect
+              ));
+        end
+        if (!pll_upd_seen[l] && i_pll_update[l]) begin
+          if (i_chk_en && pll_to_open[l] && !i_pll_lock[l])
+            fail(C_PLL_TIMEOUT, $sformatf(
+                 "PLL %0d update raised with the lock low after its timeout", l));
+          pll_to_open[l] = 1'b0;
+          pll_late[l]    = 1'b0;
+        end
+        pll_low[l] = (i_pll_update[l] && !i_pll_lock[l]) ? pll_low[l] + 1 :
+                     (i_pll_update[l] ? pll_low[l] : 0);
+      end
+    end
+    pll_upd_seen <= i_pll_update;
   end
 
   // Control clock request, sampled on the reference clock: the control

@@ -44,6 +44,7 @@ module pnc_cover
     input logic [N_RAIL-1:0] i_rail_req,
     input logic [ N_PLL-1:0] i_pll_update,
     input logic [ N_PLL-1:0] i_pll_en,
+    input logic [ N_PLL-1:0] i_pll_lock,
     input logic              i_thermal_trip,
     input logic              i_clk_req,
 
@@ -85,6 +86,7 @@ module pnc_cover
   localparam logic [APB_ADDR_W-1:0] A_POLICY_LAST = 12'h11C;
   localparam logic [APB_ADDR_W-1:0] A_DOM_STATE4 = 12'h1B0;
   localparam logic [APB_ADDR_W-1:0] A_PKG_CTRL = 12'h1E0;
+  localparam logic [APB_ADDR_W-1:0] A_TIMEOUT3 = 12'h1CC;
   localparam logic [APB_ADDR_W-1:0] A_PSTATE_REQ = 12'h400;
   localparam int SEQ_HOLD_CODE = 8;
 
@@ -424,6 +426,54 @@ module pnc_cover
   end
 
   // ===========================================================================
+  // PLL lock timeouts
+  // ===========================================================================
+  // An enable waits for its lock from the cycle it rises. A wait of more than
+  // 16 x TIMEOUT3.PLL cycles has passed the EN_LOCK timeout, and an update
+  // that falls with the lock low has timed out.
+  logic [           15:0]       to_pll_r;
+  logic [APB_DATA_W-1:0]       wr_timeout3;
+  logic [      N_PLL-1:0]       pll_enable_q;
+  logic [      N_PLL-1:0]       pll_update_q;
+  logic [      N_PLL-1:0]       lock_wait_r;
+  logic [      N_PLL-1:0][20:0] lock_wait_cycles_r;
+  logic [      N_PLL-1:0]       enable_timed_out;
+  logic [      N_PLL-1:0]       update_timed_out;
+
+  assign wr_timeout3 = ({to_pll_r, 16'h0} & ~apb_mask) | (i_pwdata & apb_mask);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      to_pll_r <= 16'h0800;
+    end else if (apb_wr && apb_addr == A_TIMEOUT3) begin
+      to_pll_r <= wr_timeout3[31:16];
+    end
+  end
+
+  for (genvar p = 0; p < N_PLL; p++) begin : g_lock_wait
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !i_pll_en[p] || i_pll_lock[p]) begin
+        lock_wait_r[p]        <= 1'b0;
+        lock_wait_cycles_r[p] <= '0;
+      end else if (!pll_enable_q[p]) begin
+        lock_wait_r[p]        <= 1'b1;
+        lock_wait_cycles_r[p] <= 21'd1;
+      end else if (lock_wait_r[p] && lock_wait_cycles_r[p] != '1) begin
+        lock_wait_cycles_r[p] <= lock_wait_cycles_r[p] + 1'b1;
+      end
+    end
+    assign enable_timed_out[p] = lock_wait_r[p] && to_pll_r != '0
+        && lock_wait_cycles_r[p] > {1'b0, to_pll_r, 4'b0};
+  end
+
+  assign update_timed_out = pll_update_q & ~i_pll_update & ~i_pll_lock;
+
+  always_ff @(posedge i_clk) begin
+    pll_enable_q <= i_pll_en;
+    pll_update_q <= i_pll_update;
+  end
+
+  // ===========================================================================
   // All cores woken at once
   // ===========================================================================
   logic [N_CORE-1:0] irq_q;
@@ -546,6 +596,12 @@ module pnc_cover
   cover property (@(posedge i_clk) mode_gated[4]);
   cp_mode5_core_gated :
   cover property (@(posedge i_clk) mode_gated[5]);
+
+  // PLL enable and update that time out without a lock
+  cp_pll_enable_timeout :
+  cover property (@(posedge i_clk) |enable_timed_out);
+  cp_pll_update_timeout :
+  cover property (@(posedge i_clk) |update_timed_out);
 
   // Event codes read from the log, timeouts among them. Generate loops are
   // not used here, because Verilator merges the points of every iteration.

@@ -86,6 +86,7 @@ module pnc_harness
     input logic [N_RAIL-1:0]              rail_withhold,
     input logic [      15:0]              pll_lock_cycles  [ N_PLL],
     input logic [ N_PLL-1:0]              pll_stuck,
+    input logic [ N_PLL-1:0]              pll_withhold,
     input logic [ N_DOM-1:0][N_CLASS-1:0] uncore_activity,
     input logic                           bfm_rand_en,
     input logic [      31:0]              bfm_seed,
@@ -121,6 +122,7 @@ module pnc_harness
     output logic [N_RAIL-1:0]            rail_withheld,
     output logic [N_RAIL-1:0][     15:0] rail_resp_last,
     output logic [ N_PLL-1:0]            pll_busy,
+    output logic [ N_PLL-1:0]            pll_withheld,
     output logic [ N_PLL-1:0][     15:0] pll_resp_last
 );
 
@@ -317,11 +319,13 @@ module pnc_harness
         .o_lock       (i_pll_lock[p]),
         .i_lock_cycles(pll_lock_cycles[p]),
         .i_stuck      (pll_stuck[p]),
+        .i_withhold   (pll_withhold[p]),
         .i_rand_en    (bfm_rand_en),
         .i_seed       (bfm_seed),
         .o_freq_out   (pll_freq_out[p]),
         .o_relocks    (pll_relocks[p]),
         .o_busy       (pll_busy[p]),
+        .o_withheld   (pll_withheld[p]),
         .o_resp_last  (pll_resp_last[p])
     );
   end

@@ -129,6 +129,7 @@ module tb_top;
   logic [    N_RAIL-1:0]              rail_withhold;
   logic [          15:0]              pll_lock_cycles       [    N_PLL];
   logic [     N_PLL-1:0]              pll_stuck;
+  logic [     N_PLL-1:0]              pll_withhold;
   logic [          15:0]              sensor_period         [ N_SENSOR];
   logic [    TEMP_W-1:0]              sensor_target         [ N_SENSOR];
   logic [    TEMP_W-1:0]              sensor_step           [ N_SENSOR];
@@ -173,6 +174,7 @@ module tb_top;
   logic [    N_RAIL-1:0]              rail_withheld;
   logic [    N_RAIL-1:0][       15:0] rail_resp_last;
   logic [     N_PLL-1:0]              pll_busy;
+  logic [     N_PLL-1:0]              pll_withheld;
   logic [     N_PLL-1:0][       15:0] pll_resp_last;
   logic                               bfm_rand_en;
   logic [          31:0]              bfm_seed;
@@ -294,6 +296,7 @@ module tb_top;
       .i_rail_req        (o_rail_req),
       .i_pll_update      (o_pll_update),
       .i_pll_en          (o_pll_en),
+      .i_pll_lock        (i_pll_lock),
       .i_thermal_trip    (o_thermal_trip),
       .i_clk_req         (o_clk_req),
       .i_core_irq        (i_core_irq),
@@ -431,9 +434,9 @@ module tb_top;
   // ===========================================================================
   // P-state table and policy shadow
   // ===========================================================================
-  // Firmware writes to the P-state table, IO_VID, the regulator timeout and
-  // the policy registers are taken from the APB pins, so the checkers know
-  // every need, limit and mode without reading the block.
+  // Firmware writes to the P-state table, IO_VID, the regulator and PLL
+  // timeouts and the policy registers are taken from the APB pins, so the
+  // checkers know every need, limit and mode without reading the block.
   localparam int PSTATE_BASE = 12'h500;
   localparam int DVFS_CTRL_ADDR = 12'h418;
   localparam int TIMEOUT3_ADDR = 12'h1CC;
@@ -442,6 +445,7 @@ module tb_top;
   logic [ N_PLL*N_PSTATE*VID_W-1:0] tbl_vid;
   logic [                VID_W-1:0] tbl_io_vid;
   logic [                     15:0] tbl_to_rail;
+  logic [                     15:0] tbl_to_pll;
   logic [                     15:0] pol_mode;
   logic [                     15:0] pol_fixed;
   int                               pol_write_cyc;
@@ -461,6 +465,7 @@ module tb_top;
       end
       tbl_io_vid    <= 8'h40;
       tbl_to_rail   <= 16'h1000;
+      tbl_to_pll    <= 16'h0800;
       pol_mode      <= 16'h2222;
       pol_fixed     <= 16'h0040;
       pol_write_cyc <= cyc;
@@ -479,6 +484,8 @@ module tb_top;
       if (a == TIMEOUT3_ADDR) begin
         if (i_pstrb[0]) tbl_to_rail[7:0] <= i_pwdata[7:0];
         if (i_pstrb[1]) tbl_to_rail[15:8] <= i_pwdata[15:8];
+        if (i_pstrb[2]) tbl_to_pll[7:0] <= i_pwdata[23:16];
+        if (i_pstrb[3]) tbl_to_pll[15:8] <= i_pwdata[31:24];
       end
       if (a == 12'h100 || a == 12'h104 || a == 12'h108) pol_write_cyc <= cyc;
       if (a == 12'h100) pol_mode <= i_pwdata[15:0];
@@ -525,6 +532,8 @@ module tb_top;
       .i_pll_freq        (o_pll_freq),
       .i_pll_update      (o_pll_update),
       .i_pll_lock        (i_pll_lock),
+      .i_pll_withheld    (pll_withheld),
+      .i_pll_timeout     (tbl_to_pll),
       .i_clk_req         (o_clk_req),
       .i_clk_ready       (i_clk_ready),
       .i_prdata          (o_prdata),
@@ -1013,6 +1022,7 @@ module tb_top;
 `ifndef GLS
   `include "tests_cov.svh"
   `include "tests_cov2.svh"
+  `include "tests_pll.svh"
 `endif
 
   // ===========================================================================
@@ -1108,6 +1118,8 @@ module tb_top;
   `PNC_TEST("cov_pkg_refuse_timer", t_cov_pkg_refuse_timer())
   `PNC_TEST("cov_sensor_stale", t_cov_sensor_stale())
   `PNC_TEST("cov_cap_sat", t_cov_cap_sat())
+  `PNC_TEST("pll_update_timeout", t_pll_update_timeout())
+  `PNC_TEST("pll_enable_timeout", t_pll_enable_timeout())
 `endif
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))

@@ -175,7 +175,8 @@ task automatic harness_defaults();
   rail_stuck    = '0;
   rail_withhold = '0;
   for (int p = 0; p < N_PLL; p++) pll_lock_cycles[p] = 16'd40;
-  pll_stuck = '0;
+  pll_stuck    = '0;
+  pll_withhold = '0;
   for (int s = 0; s < N_SENSOR; s++) begin
     sensor_period[s] = 16'd256;
     sensor_target[s] = TEMP_W'(300);
