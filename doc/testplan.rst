@@ -220,7 +220,7 @@ the table below. The hit counts are those of one ``make coverage`` run
      - ``pll_enable_timeout``, ``cov_pll_timeout``
    * - ``cp_pll_update_timeout``
      - A PLL update falls with the lock low at the pin
-     - ``pll_update_timeout``
+     - ``pll_update_timeout``, ``pll_ready_timeout``
    * - ``cp_log_gated`` to ``cp_log_pkg_refused``, one point per event
        code 1 to 19, named after the code (``cp_log_to_rail`` for TO_RAIL)
      - Event code k is read from LOG_DATA, the timeout codes 4 to 11 among

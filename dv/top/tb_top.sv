@@ -1120,6 +1120,7 @@ module tb_top;
   `PNC_TEST("cov_cap_sat", t_cov_cap_sat())
   `PNC_TEST("pll_update_timeout", t_pll_update_timeout())
   `PNC_TEST("pll_enable_timeout", t_pll_enable_timeout())
+  `PNC_TEST("pll_ready_timeout", t_pll_ready_timeout())
 `endif
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))

@@ -533,3 +533,130 @@ task automatic t_pll_enable_timeout();
   check_eq("RUNNING logged by core 4", 1, c2_log_count(C2_EVT_RUNNING, 4));
   reg_expect(R_DOM_FAULT, 32'h0, "no domain faulted");
 endtask
+
+// =============================================================================
+// Test: pll_ready_timeout
+// =============================================================================
+// Cluster 1 runs with core 6 power gated and TIMEOUT2.READY = 24. PLL 1 is
+// lowered to P-state 2 while its model withholds the lock, and the update
+// times out. Core 6 then wakes, switches on and waits in X_CLK until its
+// readiness timeout holds it in X_HOLD with TO_READY logged, DOM_FAULT set
+// and its clock never enabled. The lock then returns and PLL 1 is updated
+// again, but core 6 stays held until firmware writes DOM_RETRY, after which
+// it runs. Cluster 0 is never touched.
+localparam int PLL_TEST_READY_LIMIT = 24;
+
+task automatic t_pll_ready_timeout();
+  localparam int P = PLL_TEST_PLL;
+  localparam int C = 6;
+  string what;
+  logic [31:0] data;
+  int spent;
+  int idle_at;
+  int irq_at;
+  int fall_at;
+  int drop_at;
+  int on_at;
+  int lock_at;
+  int update_at;
+  int st;
+  what = "pll_ready_timeout";
+
+  wait_boot(what);
+  reg_wr(R_TIMEOUT3, {16'(PLL_TEST_LIMIT), 16'h1000});
+  reg_wr(R_TIMEOUT2, {16'(PLL_TEST_READY_LIMIT), 16'h0100});
+  cluster_up(1, what);
+  for (int c = 4; c < 8; c++) core_act_rate[c] = 8'd64;
+  l2_dirty_en[1] = 1'b1;
+  for (int k = 0; k < N_PLL; k++) pst_req[k] = 3'd4;
+  set_modes(MODE_FIXED, MODE_ALWAYS, MODE_FIXED, MODE_FIXED);
+  core_enter_wfi(N_CORE'(1) << C, idle_at);
+  wait_off(C, 6000, spent);
+  check(dom_is_off(C), "core 6 power gated in mode always");
+  wait_cycles(40);
+
+  reg_wr(R_LOG_CTRL, 32'h1);
+  reg_wr(R_IRQ_STATUS, 32'h3FF);
+  wake_chk_mask[C] = 1'b1;
+  pll_watch_keep = N_DOM'(1) << DOM_CORE0 | N_DOM'(16'h00B0) | N_DOM'(1) << DOM_L2_0
+      | N_DOM'(1) << PLL_TEST_L2 | N_DOM'(1) << DOM_LLC | N_DOM'(1) << DOM_FABRIC;
+  pll_watch_on = 1'b1;
+  fork
+    pll_watch_run();
+    begin
+      // Timed-out update
+      pll_withhold[P] = 1'b1;
+      pst_req[P] = 3'd2;
+      pstate_write(what);
+      pll_wait_update(P, 1'b1, 40, spent);
+      pll_wait_lock(P, 1'b0, 20, fall_at);
+      pll_wait_update(P, 1'b0, PLL_TEST_UPDATE_WAIT + 40, drop_at);
+      check(fall_at >= 0 && drop_at >= 0, "PLL 1 update times out");
+      check_eq("update high 16 x TIMEOUT3.PLL + 4 cycles after the lock fell", PLL_TEST_UPDATE_WAIT,
+               drop_at - fall_at);
+
+      // Exit of core 6 against the lost PLL
+      raise_irq(C, irq_at);
+      spent = 0;
+      while ((i_dom_seg_ack[C] & seg_mask(
+          C
+      )) != seg_mask(
+          C
+      ) && spent < 600) begin
+        @(posedge i_clk);
+        #1;
+        spent++;
+      end
+      on_at = cyc;
+      check(spent < 600, "core 6 switched on for its exit");
+      spent = 0;
+      do begin
+        reg_rd(R_DOM_FAULT, data);
+        spent++;
+      end while (!data[C] && spent < 16 * PLL_TEST_READY_LIMIT);
+      check(data[C] === 1'b1, "core 6 faulted after its readiness timeout");
+      read_dom_state(C, st);
+      check_eq("core 6 held in X_HOLD", SEQ_X_HOLD, st);
+      check(o_dom_iso[C] && !o_dom_rst_n[C] && !o_dom_clk_en[C],
+            "core 6 isolated, in reset and clock off in X_HOLD");
+      check(!pll_watch_clk_seen[C], "core 6 clock never enabled while PLL 1 is lost");
+      c2_log_read();
+      check_eq("one TO_READY logged by core 6", 1, c2_log_count(EVT_TO_READY, C));
+      check_eq("one TO_PLL logged by source 27", 1, c2_log_count(EVT_TO_PLL, C2_SRC_PKG));
+      // X_CLK starts once the last acknowledge is seen through the synchronizer
+      c2_check_time(c2_log_find(EVT_TO_READY, C), on_at + 16 * PLL_TEST_READY_LIMIT + 1,
+                    on_at + 16 * PLL_TEST_READY_LIMIT + LOG_ARB + 8, 0, "TO_READY");
+
+      // Recovery of the PLL does not release the held exit
+      pll_withhold[P] = 1'b0;
+      pll_wait_lock(P, 1'b1, 2 * int'(pll_lock_cycles[P]) + 20, lock_at);
+      pll_wait_update(P, 1'b1, 20, update_at);
+      check(lock_at >= 0 && update_at >= 0, "lost PLL 1 locks and is updated again");
+      check_eq("update raised three cycles after the lock rose", PLL_TEST_LOCK_TO_UPDATE,
+               update_at - lock_at);
+      wait_pll_word(P, pst_word(P, 2), 2 * int'(pll_lock_cycles[P]) + 40, spent);
+      check(o_pll_update[P] === 1'b0 && i_pll_lock[P] === 1'b1, "PLL 1 relocked at P-state 2");
+      wait_cycles(100);
+      read_dom_state(C, st);
+      check_eq("core 6 still held in X_HOLD without a retry", SEQ_X_HOLD, st);
+      check(!pll_watch_clk_seen[C], "core 6 clock still off before the retry");
+
+      // Retry
+      reg_wr(R_DOM_RETRY, 32'h1 << C);
+      wait_running_mask(N_DOM'(1) << C, 200, spent);
+      check(dom_running(C), "core 6 runs after the retry");
+      reg_expect(R_DOM_FAULT, 32'h0, "no domain faulted after the retry");
+      i_core_irq[C] = 1'b0;
+      wait_cycles(8);
+      pll_watch_on = 1'b0;
+    end
+  join
+  wake_chk_mask[C] = 1'b0;
+
+  pll_check_others(1'b0, what);
+  check_eq("the checker saw one PLL 1 timeout", 1, u_chk.pll_timeouts[P]);
+  c2_log_read();
+  check_eq("RUNNING logged by core 6 after the retry", 1, c2_log_count(C2_EVT_RUNNING, C));
+  check_eq("no further timeout", 0, c2_log_count(EVT_TO_READY, C) + c2_log_count(
+           EVT_TO_PLL, C2_SRC_PKG));
+endtask
