@@ -307,7 +307,7 @@ fix and its covering test.
        stage or latency moves.
      - unit ``dvfs`` (the failing tables with P-state 7 everywhere, a
        cluster word below the limit and an uncore ceiling), assertion
-       ``a_need_entry``
+       ``a_need_entry``, top ``dvfs_follow_low``
    * - R3
      - A core's switch-on timeout dropped the enables of three segments
        that were not yet acknowledged, and a DOM_RETRY write landed in the
@@ -324,4 +324,6 @@ fix and its covering test.
        never exceeds its segments switched, whatever the enables do.
      - unit ``dep`` (timeouts retried in the cycle the enable first reads
        low and one cycle later), proof ``rush_arb_budget`` (unbounded, with
-       the charged count bounded by the segments switched)
+       the charged count bounded by the segments switched), top
+       ``rush_multi_kind`` (retry in the first cycle of X_HOLD, every
+       enable edge against a cycle model)

@@ -99,6 +99,35 @@ partitions, and a rerun proved 139 of them in 26 minutes on a loaded machine
 before it was stopped, against a few minutes for the Verilator build and run
 that the skip saves.
 
+Cycle-exact directed tests
+--------------------------
+
+Two top-level tests check a rule of the specification at the pins against a
+model that the test itself carries, and neither has a cover point of its own.
+They are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - ``dvfs_follow_low``
+     - Uncore table below the cluster tables (entry e at word 0x060 x (e + 1)
+       and VID 0x30 + 5e) with LLC_FOLLOW set, then P-state 7 on every PLL,
+       then cluster 0 at P-state 4 with the uncore at P-state 2
+     - Each SOC rail request VID and uncore PLL update word and their order,
+       the settled PLL_FREQ and RAIL_VID values, and no SOC request above
+       the VID of uncore entry 7
+   * - ``rush_multi_kind``
+     - Power-gated exits of cores, L2s, the LLC and devices started by one
+       DOM_ON write at the reset budget and costs, and a core switch-on
+       timeout retried in the first cycle of X_HOLD
+     - Every switch enable edge against a cycle model of the rush arbiter and
+       of the X_SEG, X_HOLD and OFF steps, and a re-grant that takes over a
+       charge waiting for release
+
 Coverage
 ========
 

@@ -88,6 +88,14 @@ Package                   Predicts
 ``pnc_model_cap_pkg``     PI steps, scaled ceilings, thermal steps and cluster throttle sums
 ========================  =======================================================================
 
+The test ``rush_multi_kind`` carries its own cycle model of the rush-current
+arbiter and of the X_SEG, X_HOLD and OFF steps of the sequencer, written from
+the domain tree and sequencer chapters. It is stepped from the synchronized
+segment acknowledges and the DOM_ON, DOM_OFF and DOM_RETRY writes seen at the
+pins, and predicts every segment enable. A second copy charges every grant,
+so the test also reports the first enable edge that depends on the take-over
+of a waiting charge.
+
 Checkers
 --------
 

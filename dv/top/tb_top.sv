@@ -1009,6 +1009,7 @@ module tb_top;
   `include "tests_est.svh"
 `endif
   `include "tests_dvfs.svh"
+  `include "tests_grant.svh"
   `include "tests_random.svh"
 `ifndef GLS
   `include "tests_cov.svh"
@@ -1092,6 +1093,8 @@ module tb_top;
   `PNC_TEST("lat_exit_floor", t_lat_exit_floor())
   `PNC_TEST("lat_dvfs_hs", t_lat_dvfs_hs())
   `PNC_TEST("fault_child_parent", t_fault_child_parent())
+  `PNC_TEST("dvfs_follow_low", t_dvfs_follow_low())
+  `PNC_TEST("rush_multi_kind", t_rush_multi_kind())
 `ifndef GLS
   `PNC_TEST("cov_storm_saturate", t_cov_storm_saturate())
   `PNC_TEST("cov_regs_status", t_cov_regs_status())
