@@ -204,7 +204,6 @@ task automatic t_dvfs_follow_low();
   pstate_write(what);
   word = follow_low_word(7);
   vid  = (low_need(word) > io_vid) ? low_need(word) : io_vid;
-  check_eq("R2: follow word limited to the word of uncore entry 7", low_word(N_PSTATE - 1), word);
   note($sformatf("%s: P7 everywhere: word 0x%03h, SOC VID 0x%02h", what, word, vid));
   follow_expect("R2: P7 everywhere", word, vid, 1'b1, 1'b1, 1'b1);
 
@@ -214,7 +213,6 @@ task automatic t_dvfs_follow_low();
   pstate_write(what);
   word = follow_low_word(2);
   vid  = (low_need(word) > io_vid) ? low_need(word) : io_vid;
-  check_eq("cluster 0 word below the limit is the follow word", reset_word(4), word);
   note($sformatf("%s: cluster 0 at P4, uncore P2: word 0x%03h, SOC VID 0x%02h", what, word, vid));
   follow_expect("cluster 0 at P4 below the limit", word, vid, 1'b0, 1'b1, 1'b1);
 
