@@ -194,9 +194,9 @@ A test named in ``dv/known_failures.txt`` with its reason still runs in
 ``make test``. Its failure is reported and does not fail the suite, and a
 listed test that passes is reported as well.
 
-The suite holds 17 unit testbenches and 78 top-level tests. ``make test``
-makes 170 runs: every unit testbench in both simulators, the 76 tests of
-``dv/top/tests.list`` in Verilator and the 60 of them not marked
+The suite holds 17 unit testbenches and 80 top-level tests. ``make test``
+makes 174 runs: every unit testbench in both simulators, the 78 tests of
+``dv/top/tests.list`` in Verilator and the 62 of them not marked
 ``verilator`` in Icarus. ``make long`` runs the Icarus half of the other 16
 and both runs of ``cap_step`` and ``cap_relock_traffic``. The run times are
 given in the test plan.

@@ -169,7 +169,7 @@ elapsed time at one model delay less the time at twice that delay. Every
 figure of `make test` above comes from the CI run of the final tree, and
 `cap_step` was run in Verilator on the same build.
 
-The suite has 17 unit testbenches, run in both simulators, and 78 top-level tests. The 76 of `dv/top/tests.list` run in Verilator in `make test` and in Icarus in `make test` or `make long`, and `cap_step` and `cap_relock_traffic` run in both simulators in `make long`. `make mutants` runs the 58 one-line faults of `dv/mutants/table.tsv`.
+The suite has 17 unit testbenches, run in both simulators, and 80 top-level tests. The 78 of `dv/top/tests.list` run in Verilator in `make test` and in Icarus in `make test` or `make long`, and `cap_step` and `cap_relock_traffic` run in both simulators in `make long`. `make mutants` runs the 58 one-line faults of `dv/mutants/table.tsv`.
 
 ## Known issues
 
