@@ -1029,6 +1029,7 @@ module tb_top;
 `endif
   `include "tests_dvfs.svh"
   `include "tests_flush.svh"
+  `include "tests_grant.svh"
   `include "tests_random.svh"
 `ifndef GLS
   `include "tests_cov.svh"
@@ -1116,6 +1117,8 @@ module tb_top;
   `PNC_TEST("flush_done_held", t_flush_done_held())
   `PNC_TEST("flush_done_stuck", t_flush_done_stuck())
   `PNC_TEST("flush_hold_wake", t_flush_hold_wake())
+  `PNC_TEST("dvfs_follow_low", t_dvfs_follow_low())
+  `PNC_TEST("rush_multi_kind", t_rush_multi_kind())
 `ifndef GLS
   `PNC_TEST("cov_storm_saturate", t_cov_storm_saturate())
   `PNC_TEST("cov_regs_status", t_cov_regs_status())
