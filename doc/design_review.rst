@@ -342,4 +342,5 @@ fix and its covering test.
        within 2^17 ticks of a multiple of 2^32 ticks is still not detected,
        as the idle monitor chapter states.
      - ``idle_mon`` (random jumps of up to 2^22 ticks against the model and
-       six directed jumps, across bit 16 and the 32-bit wrap)
+       six directed jumps, across bit 16 and the 32-bit wrap), top
+       ``pkg_sleep_long_idle`` and ``pkg_sleep_short_idle``

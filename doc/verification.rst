@@ -186,12 +186,30 @@ A test named in ``dv/known_failures.txt`` with its reason still runs in
 ``make test``. Its failure is reported and does not fail the suite, and a
 listed test that passes is reported as well.
 
-The suite holds 17 unit testbenches and 78 top-level tests. ``make test``
-makes 170 runs: every unit testbench in both simulators, the 76 tests of
-``dv/top/tests.list`` in Verilator and the 60 of them not marked
-``verilator`` in Icarus. ``make long`` runs the Icarus half of the other 16
+The suite holds 17 unit testbenches and 80 top-level tests. ``make test``
+makes 173 runs: every unit testbench in both simulators, the 78 tests of
+``dv/top/tests.list`` in Verilator and the 61 of them not marked
+``verilator`` in Icarus. ``make long`` runs the Icarus half of the other 17
 and both runs of ``cap_step`` and ``cap_relock_traffic``. The run times are
-given in the test plan.
+given in the test plan, for the suite as it stood before
+``pkg_sleep_long_idle`` and ``pkg_sleep_short_idle`` were added.
+
+The package sleep tests ``pkg_sleep_long_idle`` and
+``pkg_sleep_short_idle`` fill the rings of the four cores of cluster 0 and
+of the cluster context with seven short events and an eighth that spans a
+package sleep, of 2^17 + 64 ticks in the first and of 8192 ticks across a
+change of bit 16 of NOW in the second, which presets NOW to 0x0000_F000.
+Every entry and exit time is bracketed between harness ticks from the pins,
+and the bounds of the eight durations go through the ring of
+``pnc_model_dec_pkg``. The break-even time of each coefficient set is then
+set to a bound of the moving average, and the wait of the next
+moving-average decision (0 or infinite) shows at the pins on which side of
+the bound the reported average fell. The short test checks the low bound at
+the ninth entry and the high bound at the tenth. While the control clock is
+stopped, the test runs the reference clock at a period of 100 ps instead of
+2858 ps and restores it before the wake. The always-on part counts the same
+reference cycles either way and no control clock edge sees the faster clock,
+but the models on the free-running clock run far fewer cycles.
 
 Random regression
 =================

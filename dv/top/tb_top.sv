@@ -1013,6 +1013,7 @@ module tb_top;
 `ifndef GLS
   `include "tests_cov.svh"
   `include "tests_cov2.svh"
+  `include "tests_sleep.svh"
 `endif
 
   // ===========================================================================
@@ -1108,6 +1109,8 @@ module tb_top;
   `PNC_TEST("cov_pkg_refuse_timer", t_cov_pkg_refuse_timer())
   `PNC_TEST("cov_sensor_stale", t_cov_sensor_stale())
   `PNC_TEST("cov_cap_sat", t_cov_cap_sat())
+  `PNC_TEST("pkg_sleep_long_idle", t_pkg_sleep_long_idle())
+  `PNC_TEST("pkg_sleep_short_idle", t_pkg_sleep_short_idle())
 `endif
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))
