@@ -343,4 +343,5 @@ fix and its covering test.
        as the idle monitor chapter states.
      - ``idle_mon`` (random jumps of up to 2^22 ticks against the model and
        six directed jumps, across bit 16 and the 32-bit wrap), top
-       ``pkg_sleep_long_idle`` and ``pkg_sleep_short_idle``
+       ``pkg_sleep_long_idle``, ``pkg_sleep_short_idle`` and
+       ``pkg_sleep_wrap_idle``

@@ -186,25 +186,26 @@ A test named in ``dv/known_failures.txt`` with its reason still runs in
 ``make test``. Its failure is reported and does not fail the suite, and a
 listed test that passes is reported as well.
 
-The suite holds 17 unit testbenches and 80 top-level tests. ``make test``
-makes 173 runs: every unit testbench in both simulators, the 78 tests of
-``dv/top/tests.list`` in Verilator and the 61 of them not marked
+The suite holds 17 unit testbenches and 81 top-level tests. ``make test``
+makes 175 runs: every unit testbench in both simulators, the 79 tests of
+``dv/top/tests.list`` in Verilator and the 62 of them not marked
 ``verilator`` in Icarus. ``make long`` runs the Icarus half of the other 17
 and both runs of ``cap_step`` and ``cap_relock_traffic``. The run times are
-given in the test plan, for the suite as it stood before
-``pkg_sleep_long_idle`` and ``pkg_sleep_short_idle`` were added.
+given in the test plan, for the suite as it stood before the three package
+sleep tests below were added.
 
-The package sleep tests ``pkg_sleep_long_idle`` and
-``pkg_sleep_short_idle`` fill the rings of the four cores of cluster 0 and
-of the cluster context with seven short events and an eighth that spans a
-package sleep, of 2^17 + 64 ticks in the first and of 8192 ticks across a
-change of bit 16 of NOW in the second, which presets NOW to 0x0000_F000.
+The package sleep tests ``pkg_sleep_long_idle``, ``pkg_sleep_short_idle``
+and ``pkg_sleep_wrap_idle`` fill the rings of the four cores of cluster 0
+and of the cluster context with seven short events and an eighth that spans
+a package sleep. The sleep lasts 2^17 + 64 ticks in the first test. In the
+other two it lasts 8192 ticks across a change of bit 16 of NOW, which is
+preset to 0x0000_F000, or to 0xFFFF_F000 so that NOW also wraps.
 Every entry and exit time is bracketed between harness ticks from the pins,
 and the bounds of the eight durations go through the ring of
 ``pnc_model_dec_pkg``. The break-even time of each coefficient set is then
 set to a bound of the moving average, and the wait of the next
 moving-average decision (0 or infinite) shows at the pins on which side of
-the bound the reported average fell. The short test checks the low bound at
+the bound the reported average fell. The two short sleeps check the low bound at
 the ninth entry and the high bound at the tenth. While the control clock is
 stopped, the test runs the reference clock at a period of 100 ps instead of
 2858 ps and restores it before the wake. The always-on part counts the same

@@ -1111,6 +1111,7 @@ module tb_top;
   `PNC_TEST("cov_cap_sat", t_cov_cap_sat())
   `PNC_TEST("pkg_sleep_long_idle", t_pkg_sleep_long_idle())
   `PNC_TEST("pkg_sleep_short_idle", t_pkg_sleep_short_idle())
+  `PNC_TEST("pkg_sleep_wrap_idle", t_pkg_sleep_wrap_idle())
 `endif
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))

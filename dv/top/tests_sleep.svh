@@ -375,26 +375,27 @@ task automatic t_pkg_sleep_long_idle();
 endtask
 
 // =============================================================================
-// Test: pkg_sleep_short_idle
+// Tests: pkg_sleep_short_idle, pkg_sleep_wrap_idle
 // =============================================================================
-// The time base is preset to 0x0000_F000 and the package sleeps for 8192
-// ticks, so bit 16 of NOW changes once while the clock is stopped. The
-// eighth duration must then be exact. The ninth entry is checked against the
-// low bound of every average (every context gates at once), and the tenth,
-// whose ring still holds the eighth duration, against one tick above the
-// high bound (every context stays clock gated). A duration taken as 65535
-// would give an average far above both.
-task automatic t_pkg_sleep_short_idle();
-  string       what;
+// The time base is preset 4096 ticks below a change of bit 16 and the
+// package sleeps for 8192 ticks, so bit 16 of NOW changes once while the
+// clock is stopped. The eighth duration must then be exact. The ninth entry
+// is checked against the low bound of every average (every context gates at
+// once), and the tenth, whose ring still holds the eighth duration, against
+// one tick above the high bound (every context stays clock gated). A
+// duration taken as 65535 would give an average far above both. In the wrap
+// test NOW also wraps from 0xFFFF_FFFF to 0 during the sleep, and the preset
+// itself moves bits 31 to 16 by more than one with no context idle.
+task automatic sl_short_sleep(input logic [31:0] preset, input string what);
   logic [31:0] now_stop;
   logic [31:0] now_wake;
   int          tbe0;
   int          tbe1;
   int          ma;
-  what = "pkg_sleep_short_idle";
-  sl_fill(8192, 32'h0000_F000, what, now_stop, now_wake);
-  check(now_stop[31:16] == 16'h0000 && now_wake[31:16] == 16'h0001, $sformatf(
-        "%s: bit 16 of NOW changed during the sleep (0x%08h to 0x%08h)", what, now_stop, now_wake));
+  sl_fill(8192, preset, what, now_stop, now_wake);
+  check(now_stop[31:16] == preset[31:16] && now_wake[31:16] == preset[31:16] + 16'h1, $sformatf(
+        "%s: bit 16 of NOW changed once during the sleep (0x%08h to 0x%08h)", what, now_stop,
+        now_wake));
   check(now_wake - now_stop < 32'h1_0000, $sformatf(
         "%s: the sleep is shorter than 2^16 ticks (%0d)", what, now_wake - now_stop));
 
@@ -425,4 +426,12 @@ task automatic t_pkg_sleep_short_idle();
   note($sformatf("%s event 10: model T_be %0d for the cores and %0d for the cluster", what, tbe0,
                  tbe1));
   sl_mavg_round(SL_RING + 1, tbe0, tbe1, 1'b0, $sformatf("%s event 10", what));
+endtask
+
+task automatic t_pkg_sleep_short_idle();
+  sl_short_sleep(32'h0000_F000, "pkg_sleep_short_idle");
+endtask
+
+task automatic t_pkg_sleep_wrap_idle();
+  sl_short_sleep(32'hFFFF_F000, "pkg_sleep_wrap_idle");
 endtask
