@@ -345,4 +345,6 @@ fix and its covering test.
        longer than a multiple of 2^32 ticks by less than 2^17 ticks can
        still go undetected, as the idle monitor chapter states.
      - ``idle_mon`` (random jumps of up to 2^22 ticks against the model and
-       six directed jumps, across bit 16 and the 32-bit wrap)
+       six directed jumps, across bit 16 and the 32-bit wrap), top
+       ``pkg_sleep_long_idle``, ``pkg_sleep_short_idle`` and
+       ``pkg_sleep_wrap_idle``

@@ -1035,6 +1035,7 @@ module tb_top;
   `include "tests_cov.svh"
   `include "tests_cov2.svh"
   `include "tests_pll.svh"
+  `include "tests_sleep.svh"
 `endif
 
   // ===========================================================================
@@ -1138,6 +1139,9 @@ module tb_top;
   `PNC_TEST("pll_update_timeout", t_pll_update_timeout())
   `PNC_TEST("pll_enable_timeout", t_pll_enable_timeout())
   `PNC_TEST("pll_ready_timeout", t_pll_ready_timeout())
+  `PNC_TEST("pkg_sleep_long_idle", t_pkg_sleep_long_idle())
+  `PNC_TEST("pkg_sleep_short_idle", t_pkg_sleep_short_idle())
+  `PNC_TEST("pkg_sleep_wrap_idle", t_pkg_sleep_wrap_idle())
 `endif
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))
