@@ -38,16 +38,18 @@ test:
 long:
 	@SIM_COVERAGE=0 scripts/run_tests.sh $(BUILD)/long dv/top/tests_long.list
 
-# Random top-level test on many more seeds, in Verilator, outside CI
+# Random top-level test (SOAK_TEST, rand or rand_mix) on many more seeds, in
+# Verilator, outside CI
 SOAK_SEEDS ?= 200
 SOAK_FROM  ?= 100
+SOAK_TEST  ?= rand
 
 soak:
 	SIM_BUILD_ONLY=1 scripts/sim.sh verilator dv/top/files.f tb_top $(BUILD)/soak
 	seq $(SOAK_FROM) $$(($(SOAK_FROM) + $(SOAK_SEEDS) - 1)) | xargs -P $$(nproc) -I{} \
-	  env SIM_REUSE=1 SIM_LOG=rand_{}.log scripts/sim.sh verilator dv/top/files.f tb_top \
-	  $(BUILD)/soak +TEST=rand +SEED={} | tee $(BUILD)/soak/results.txt | grep -v '^PASS' || true
-	@echo "soak: $$(grep -c '^PASS' $(BUILD)/soak/results.txt) of $(SOAK_SEEDS) seeds passed"
+	  env SIM_REUSE=1 SIM_LOG=$(SOAK_TEST)_{}.log scripts/sim.sh verilator dv/top/files.f tb_top \
+	  $(BUILD)/soak +TEST=$(SOAK_TEST) +SEED={} | tee $(BUILD)/soak/results.txt | grep -v '^PASS' || true
+	@echo "soak: $$(grep -c '^PASS' $(BUILD)/soak/results.txt) of $(SOAK_SEEDS) seeds of $(SOAK_TEST) passed"
 	@! grep -q '^FAIL' $(BUILD)/soak/results.txt
 
 # -----------------------------------------------------------------------------

@@ -214,7 +214,8 @@ have more than one allowed outcome.
 
 The named seeds are listed below. ``make soak`` runs further seeds of the
 general test in Verilator, outside CI, from seed ``SOAK_FROM`` (100 by
-default) for ``SOAK_SEEDS`` seeds.
+default) for ``SOAK_SEEDS`` seeds, and ``SOAK_TEST=rand_mix`` runs them on the
+mixed test instead.
 
 ================  =====  ============================================
 Test              Seed   Purpose
@@ -227,6 +228,9 @@ Test              Seed   Purpose
 ``rand_soak115``  115    Soak seed kept as a regression case
 ``rand_pred1``    201    Predictor depth
 ``rand_pred2``    202    Predictor depth
+``rand_mix1``     301    Mixed traffic
+``rand_mix2``     302    Mixed traffic
+``rand_mix3``     303    Mixed traffic
 ================  =====  ============================================
 
 The general seeds reach little predictor state. In Verilator, only 3 to 47
@@ -256,6 +260,56 @@ Model copies whose chooser never moves, whose durations are one tick too
 long, or whose table confidence is not raised on a match each fail one of
 the two tests in Icarus. In Icarus both seeds run 4 rounds and pass, with
 965 and 1073 decisions checked, of which 40 and 275 read a moved chooser.
+
+Mixed traffic
+-------------
+
+``rand_mix`` runs the rounds of the general test together with the traffic
+that the other tests keep apart. Each round draws one of 20 actions: twelve
+are the rounds of the general test, two write the capping limit or enable or
+disable the loop with random gains, mask and limit, two move the target
+temperature of one rail's sensors between 280 and 410 at a new rate, two
+take the package into sleep, and two make one to six register accesses.
+Each seed draws its own tops for the model delays (quiesce, switch, save and
+restore acknowledges, regulator slew and settling, PLL lock and L2 flush
+bandwidth), and every handshake draws below them as in the general test.
+
+Every model and checker of the general test stays on. Beside them:
+
+* The capping loop runs on the shortest estimation window, and every step
+  is replayed on the capping model, as in the capping tests.
+* A thermal follower rebuilds each rail temperature from the sensor pins and
+  the reset sensor map, and at every interval end steps the range of
+  ceiling P-states that the rail may hold with the model's thermal step,
+  taking every reading within 24 cycles before and 8 cycles after the tick.
+  The hot threshold is drawn between 340 and 370 and the interval between 6
+  and 16 ticks. THERM_PSTATE and, with the cap off, PLL_CEIL must read within
+  that range, and a sure move of a ceiling must log THERM_LIMIT.
+* A package round puts every cluster in mode 1, releases the devices and
+  puts every running core into WFI. Once every domain is off, the package is
+  woken from a device or by an APB write of PKG_CTRL, either after the clock
+  has stopped or, in a quarter of the rounds, at a random point of the entry.
+  The entry, the exit and the counters are checked against the package
+  model, and the log must hold PKG_SLEEP and PKG_WAKE for a sleep and at most
+  one PKG_REFUSED otherwise. A round is skipped while the cap is on or a rail
+  is below P-state 7, because the package model takes no ceiling.
+* Register reads are checked against the pins or the written values: ID,
+  DOM_FAULT, NOW, DOM_STATE of leaf domains whose pins have been stable,
+  PSTATE_REQ, CAP_CTRL, CAP_LIMIT, IRQ_ENABLE and CUR_LIMIT after random
+  writes, L2_DIRTY, PLL_FREQ, RAIL_VID, THERM_STATUS, SENSOR_STATUS,
+  PKG_STATUS, POLICY_DELAY and THERM_LEVEL.
+
+At the end the cap is disabled, every sensor cools, and the test waits until
+the thermal follower and THERM_PSTATE show P-state 7 on every rail. Every
+domain is then brought up as in the general test, and every DOM_STATE must
+read RUN. No trip, stale sensor, timeout or always-on reset may be logged.
+
+Package wakes from a core interrupt, the external wake or a wake timer are
+not used. Each of them ends an idle event of a core at the first cycles
+after the clock restarts, which are not away from a tick edge, and the
+predictor follower would then hold that core's context as unknown for the
+rest of the run. The thermal trip is not driven, because it holds every
+ceiling at P-state 0 until the next control reset.
 
 Mutants
 =======

@@ -1013,6 +1013,7 @@ module tb_top;
 `ifndef GLS
   `include "tests_cov.svh"
   `include "tests_cov2.svh"
+  `include "tests_soak.svh"
 `endif
 
   // ===========================================================================
@@ -1118,8 +1119,15 @@ module tb_top;
   `PNC_TEST("rand_s6", t_random(6))
   `PNC_TEST("rand_soak112", t_random(112))
   `PNC_TEST("rand_soak115", t_random(115))
+  `PNC_TEST("rand_pred", t_random_pred(seed))
   `PNC_TEST("rand_pred1", t_random_pred(201))
   `PNC_TEST("rand_pred2", t_random_pred(202))
+`ifndef GLS
+  `PNC_TEST("rand_mix", t_rand_mix(seed))
+  `PNC_TEST("rand_mix1", t_rand_mix(301))
+  `PNC_TEST("rand_mix2", t_rand_mix(302))
+  `PNC_TEST("rand_mix3", t_rand_mix(303))
+`endif
 
 `undef PNC_TEST
 

@@ -414,6 +414,20 @@ int dec_checked;
 
 localparam int TIME_MASK = 32'h3_FFFF;
 
+// Package and limits entries, kept instead of failed while log_aux_en is set
+localparam int LOG_AUX_N = 1024;
+
+logic log_aux_en;
+int   log_aux_n;
+int   log_aux_src  [LOG_AUX_N];
+int   log_aux_code [LOG_AUX_N];
+int   log_aux_time [LOG_AUX_N];
+
+initial begin
+  log_aux_en = 1'b0;
+  log_aux_n  = 0;
+end
+
 // Pops every log entry into the observed codes and times of its source
 task automatic seq_log_drain();
   logic [31:0] data;
@@ -430,6 +444,13 @@ task automatic seq_log_drain();
           obs_time[src][obs_evt_n[src]] = int'(data[17:0]);
         end
         obs_evt_n[src]++;
+      end else if (log_aux_en) begin
+        if (log_aux_n < LOG_AUX_N) begin
+          log_aux_src[log_aux_n]  = src;
+          log_aux_code[log_aux_n] = int'(data[28:24]);
+          log_aux_time[log_aux_n] = int'(data[17:0]);
+        end
+        log_aux_n++;
       end else begin
         check(1'b0, $sformatf("package event %0d logged by source %0d", data[28:24], src));
       end

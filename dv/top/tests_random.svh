@@ -1461,14 +1461,101 @@ task automatic rand_finish(input string what);
   check_eq($sformatf("%s: no domain faulted", what), 32'h0, data);
 endtask
 
+// One round of the general random test: act 0 to 11 as drawn by the
+// caller
+task automatic rand_action(input int act, input string what, input int round);
+  int                spent;
+  int                idle_at;
+  int                dev;
+  logic [N_CORE-1:0] m;
+  case (act)
+    0, 1: begin
+      m = pf_ready_cores() & 16'($urandom);
+      pf_align(2);
+      core_enter_wfi(m, idle_at);
+    end
+    2: begin
+      // Two to six short idle events of the same cores in a row, 1 to 12
+      // ticks each, so that the rings fill and the choosers score events
+      // shorter than the fixed delay
+      m = pf_ready_cores() & 16'($urandom);
+      for (int rep = 2 + rnd(5); rep > 0 && m != '0; rep--) begin
+        idle_event(m, 1 + rnd(12), 1'b0, $sformatf("%s round %0d", what, round));
+        m = m & pf_ready_cores();
+      end
+    end
+    3, 4: begin
+      m = ~running_cores() & 16'($urandom);
+      pf_align(0);
+      for (int c = 0; c < N_CORE; c++) if (m[c]) i_core_irq[c] = 1'b1;
+      wait_cycles(20 + rnd(200));
+      for (int c = 0; c < N_CORE; c++) if (m[c] && core_executing[c]) i_core_irq[c] = 1'b0;
+    end
+    5: begin
+      seq_log_drain();
+      pf_align(2);
+      core_enter_wfi(pf_ready_cores(), idle_at);
+      wait_drain(rnd(3) == 0 ? rnd(100) : 400 + rnd(2000));
+      pf_align(0);
+      i_core_irq = '1;
+      wait_running_mask(N_DOM'(16'hFFFF), 6000, spent);
+      seq_log_drain();
+      check(spent < 6000, $sformatf("%s round %0d: all 16 cores woken at once run", what, round));
+      pf_align(0);
+      i_core_irq = '0;
+    end
+    6: begin
+      m = pf_ready_cores() & 16'($urandom) & 16'hFFFE;
+      for (int c = 0; c < N_CORE; c++) if (m[c]) rand_timer(c);
+      pf_align(2);
+      core_enter_wfi(m, idle_at);
+    end
+    7: begin
+      dev = rnd(N_DEV);
+      if (dom_is_off(DEV_BASE + dev) || rnd(2) == 0) begin
+        i_dev_wake[dev] = 1'b1;
+        wait_running_mask(N_DOM'(1) << (DEV_BASE + dev), 6000, spent);
+        check(dom_running(DEV_BASE + dev), $sformatf("%s round %0d: device %0d woken", what,
+                                                     round, dev));
+        i_dev_wake[dev] = 1'b0;
+      end else begin
+        reg_wr(R_DOM_OFF, 32'h1 << (DEV_BASE + dev));
+      end
+    end
+    8: begin
+      // Core 0 stays in WFI, so it enters again when the wake falls, which
+      // waits until the core has run settled
+      if (!core_executing[0]) begin
+        pf_align(0);
+        i_ext_wake = 1'b1;
+        wait_running_mask(N_DOM'(1), 6000, spent);
+        check(dom_running(0), $sformatf("%s round %0d: external wake runs core 0", what, round
+              ));
+        spent = 0;
+        while (pf_run_cnt[0] < PF_SETTLE && spent < 1000) begin
+          @(posedge i_clk);
+          spent++;
+        end
+        pf_align(0);
+        i_ext_wake = 1'b0;
+      end
+    end
+    9: begin
+      for (int k = 0; k < N_PLL; k++) if (rnd(2) == 0) pst_req[k] = 3'(rnd(N_PSTATE));
+      pstate_write(what);
+    end
+    10: begin
+      rand_policy();
+      if (rnd(2) == 0) rand_storm();
+    end
+    default: rand_coef();
+  endcase
+endtask
+
 task automatic t_random(input int seed_n);
   string             what;
   int                rounds;
   int                act;
-  int                spent;
-  int                idle_at;
-  logic [N_CORE-1:0] m;
-  logic [31:0]       data;
   what = $sformatf("rand seed %0d", seed_n);
   void'($urandom(seed_n));
   bfm_seed = 32'(seed_n);
@@ -1482,88 +1569,7 @@ task automatic t_random(input int seed_n);
 
   for (int round = 0; round < rounds; round++) begin
     act = rnd(12);
-    case (act)
-      0, 1: begin
-        m = pf_ready_cores() & 16'($urandom);
-        pf_align(2);
-        core_enter_wfi(m, idle_at);
-      end
-      2: begin
-        // Two to six short idle events of the same cores in a row, 1 to 12
-        // ticks each, so that the rings fill and the choosers score events
-        // shorter than the fixed delay
-        m = pf_ready_cores() & 16'($urandom);
-        for (int rep = 2 + rnd(5); rep > 0 && m != '0; rep--) begin
-          idle_event(m, 1 + rnd(12), 1'b0, $sformatf("%s round %0d", what, round));
-          m = m & pf_ready_cores();
-        end
-      end
-      3, 4: begin
-        m = ~running_cores() & 16'($urandom);
-        pf_align(0);
-        for (int c = 0; c < N_CORE; c++) if (m[c]) i_core_irq[c] = 1'b1;
-        wait_cycles(20 + rnd(200));
-        for (int c = 0; c < N_CORE; c++) if (m[c] && core_executing[c]) i_core_irq[c] = 1'b0;
-      end
-      5: begin
-        seq_log_drain();
-        pf_align(2);
-        core_enter_wfi(pf_ready_cores(), idle_at);
-        wait_drain(rnd(3) == 0 ? rnd(100) : 400 + rnd(2000));
-        pf_align(0);
-        i_core_irq = '1;
-        wait_running_mask(N_DOM'(16'hFFFF), 6000, spent);
-        seq_log_drain();
-        check(spent < 6000, $sformatf("%s round %0d: all 16 cores woken at once run", what, round));
-        pf_align(0);
-        i_core_irq = '0;
-      end
-      6: begin
-        m = pf_ready_cores() & 16'($urandom) & 16'hFFFE;
-        for (int c = 0; c < N_CORE; c++) if (m[c]) rand_timer(c);
-        pf_align(2);
-        core_enter_wfi(m, idle_at);
-      end
-      7: begin
-        act = rnd(N_DEV);
-        if (dom_is_off(DEV_BASE + act) || rnd(2) == 0) begin
-          i_dev_wake[act] = 1'b1;
-          wait_running_mask(N_DOM'(1) << (DEV_BASE + act), 6000, spent);
-          check(dom_running(DEV_BASE + act), $sformatf("%s round %0d: device %0d woken", what,
-                                                       round, act));
-          i_dev_wake[act] = 1'b0;
-        end else begin
-          reg_wr(R_DOM_OFF, 32'h1 << (DEV_BASE + act));
-        end
-      end
-      8: begin
-        // Core 0 stays in WFI, so it enters again when the wake falls, which
-        // waits until the core has run settled
-        if (!core_executing[0]) begin
-          pf_align(0);
-          i_ext_wake = 1'b1;
-          wait_running_mask(N_DOM'(1), 6000, spent);
-          check(dom_running(0), $sformatf("%s round %0d: external wake runs core 0", what, round
-                ));
-          spent = 0;
-          while (pf_run_cnt[0] < PF_SETTLE && spent < 1000) begin
-            @(posedge i_clk);
-            spent++;
-          end
-          pf_align(0);
-          i_ext_wake = 1'b0;
-        end
-      end
-      9: begin
-        for (int k = 0; k < N_PLL; k++) if (rnd(2) == 0) pst_req[k] = 3'(rnd(N_PSTATE));
-        pstate_write(what);
-      end
-      10: begin
-        rand_policy();
-        if (rnd(2) == 0) rand_storm();
-      end
-      default: rand_coef();
-    endcase
+    rand_action(act, what, round);
     wait_drain(rnd(600));
     for (int c = 0; c < N_CORE; c++) if (i_core_irq[c] && core_executing[c]) i_core_irq[c] = 1'b0;
     seq_log_drain();
