@@ -38,7 +38,7 @@ coverage    yes  Line and branch coverage of the RTL and the cover points
                  below, merged from the Verilator runs of ``make test``
 long        no   The tests of ``dv/top/tests_long.list``, each in both
                  simulators or in the one named on its line
-soak        no   More seeds of the random top-level test in Verilator
+soak        no   More seeds of a random top-level test in Verilator
 quality     no   Idle-trace replay against the energy oracle
 ==========  ===  ==============================================================
 
@@ -58,15 +58,16 @@ runs in its own make target. ``make long`` runs ``cap_step`` (settling and
 overshoot of four limit steps) and ``cap_relock_traffic`` in both simulators,
 each of which takes over 8 minutes in Verilator. ``cap_step_reset_limit``
 stays in ``make test`` and runs the same loop from the reset limit.
-``make soak`` runs more seeds of the random test, and ``make quality`` replays
-the idle traces.
+``make soak`` runs more seeds of the general or the mixed random test, and
+``make quality`` replays the idle traces.
 
-``make long`` also holds the Icarus runs of 14 top-level tests whose Verilator
+``make long`` also holds the Icarus runs of 17 top-level tests whose Verilator
 runs stay in ``make test``. They are the offset sweeps ``pkg_wake_race`` and
 ``pkg_apb_stop``, the long estimation and capping runs ``est_energy``,
 ``cap_step_reset_limit``, ``lat_decision_est`` and ``dvfs_interleave``, and
 the random seeds ``rand_s1`` to ``rand_s4``, ``rand_soak112``,
-``rand_soak115``, ``rand_pred1`` and ``rand_pred2``. Each is marked
+``rand_soak115``, ``rand_pred1``, ``rand_pred2`` and ``rand_mix1`` to
+``rand_mix3``. Each is marked
 ``verilator`` in ``dv/top/tests.list`` and ``icarus`` in
 ``dv/top/tests_long.list``, and runs the same rounds in Icarus as it did in
 ``make test``. These runs took about 4,000 of the 5,500 CPU seconds estimated

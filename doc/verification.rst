@@ -181,15 +181,18 @@ every test in the table are in ``make long``, with the rounds given here.
    * - ``rand_pred1``, ``rand_pred2``
      - 40 rounds
      - 4 rounds
+   * - ``rand_mix1`` to ``rand_mix3``
+     - 60 rounds
+     - 8 rounds
 
 A test named in ``dv/known_failures.txt`` with its reason still runs in
 ``make test``. Its failure is reported and does not fail the suite, and a
 listed test that passes is reported as well.
 
-The suite holds 17 unit testbenches and 78 top-level tests. ``make test``
-makes 170 runs: every unit testbench in both simulators, the 76 tests of
+The suite holds 17 unit testbenches and 81 top-level tests. ``make test``
+makes 173 runs: every unit testbench in both simulators, the 79 tests of
 ``dv/top/tests.list`` in Verilator and the 60 of them not marked
-``verilator`` in Icarus. ``make long`` runs the Icarus half of the other 16
+``verilator`` in Icarus. ``make long`` runs the Icarus half of the other 19
 and both runs of ``cap_step`` and ``cap_relock_traffic``. The run times are
 given in the test plan.
 
