@@ -5,17 +5,20 @@
 // =============================================================================
 // Thermal ceiling follower
 // =============================================================================
-// The rail temperatures are rebuilt in every cycle from the sensor pins and
-// the reset sensor map, and each interval end steps the range of ceiling
-// P-states that a rail may hold with the reference model's thermal step. A
-// reading taken within TF_BEFORE cycles before or TF_AFTER cycles after the
-// tick of the end may be the one the unit used, so the range takes the
-// outcome of every such reading. The test writes THERM_CTRL only at the
-// quiet middle of a tick, so the tick of every interval end is known.
-localparam int TF_BEFORE = 24;
+// The sensor readings are kept per cycle from the pins, and each interval
+// end steps the range of ceiling P-states that a rail may hold with the
+// reference model's thermal step. The front end scans one sensor per cycle
+// and loads the rail maxima every 16 cycles, so the temperature used at an
+// end mixes readings of the last 34 cycles or so. The range therefore takes
+// every rail temperature between the largest of the sensors' lowest
+// readings and the largest of their highest readings within TF_BEFORE
+// cycles before and TF_AFTER cycles after the tick of the end. The test
+// writes THERM_CTRL only at the quiet middle of a tick, so the tick of every
+// interval end is known.
+localparam int TF_BEFORE = 44;
 localparam int TF_AFTER = 8;
 localparam int TF_N = 4096;
-localparam int RT_HIST = 256;
+localparam int SN_HIST = 256;
 localparam int TF_CRIT = 420;
 localparam int TF_FROZEN = 16'hFFFF;
 localparam int R_PLL_FREQ0 = 12'h430;
@@ -35,7 +38,7 @@ int                  tf_sure_moves;
 int                  tf_step_base;
 logic [N_SENSOR-1:0] sn_seen;
 int                  sn_val      [N_SENSOR];
-int                  rt_hist     [N_RAIL] [RT_HIST];
+int                  sn_hist     [N_SENSOR] [SN_HIST];
 
 initial begin
   tf_on   = 1'b0;
@@ -53,13 +56,46 @@ function automatic int sensor_rail(input int s);
   return 5;
 endfunction
 
-always @(posedge i_clk) begin
-  int t;
-  int lo;
-  int hi;
-  int c0;
-  int tc;
+// Range of thermal P-states after one step from lo to hi, with a rail
+// temperature anywhere from t_lo to t_hi; unsure adds a rail without a
+// usable reading, which keeps its P-state
+task automatic tf_range(input int t_lo, input int t_hi, input logic unsure, inout int lo,
+                        inout int hi);
+  int cand [4];
   int v;
+  int n_lo;
+  int n_hi;
+  cand[0] = t_lo;
+  cand[1] = t_hi;
+  cand[2] = (tf_hot - tf_hyst >= t_lo && tf_hot - tf_hyst <= t_hi) ? tf_hot - tf_hyst : t_lo;
+  cand[3] = (tf_hot - 1 >= t_lo && tf_hot - 1 <= t_hi) ? tf_hot - 1 : t_hi;
+  n_lo    = PSTATE_TOP;
+  n_hi    = 0;
+  for (int p = lo; p <= hi; p++) begin
+    for (int i = 0; i < 4; i++) begin
+      v = mdl_therm_step(p, 1'b0, 1'b1, cand[i], tf_hot, tf_hyst);
+      if (v < n_lo) n_lo = v;
+      if (v > n_hi) n_hi = v;
+    end
+    if (unsure) begin
+      if (p < n_lo) n_lo = p;
+      if (p > n_hi) n_hi = p;
+    end
+  end
+  lo = n_lo;
+  hi = n_hi;
+endtask
+
+always @(posedge i_clk) begin
+  int   lo;
+  int   hi;
+  int   c0;
+  int   tc;
+  int   t_lo;
+  int   t_hi;
+  int   s_lo;
+  int   s_hi;
+  logic unsure;
   #2;
   if (!i_rst_n) sn_seen = '0;
   for (int s = 0; s < N_SENSOR; s++) begin
@@ -67,11 +103,7 @@ always @(posedge i_clk) begin
       sn_seen[s] = 1'b1;
       sn_val[s]  = int'(i_sensor_temp[s]);
     end
-  end
-  for (int r = 0; r < N_RAIL; r++) begin
-    t = -1;
-    for (int s = 0; s < N_SENSOR; s++) if (sensor_rail(s) == r && sn_seen[s] && sn_val[s] > t) t = sn_val[s];
-    rt_hist[r][cyc%RT_HIST] = t;
+    sn_hist[s][cyc%SN_HIST] = sn_seen[s] ? sn_val[s] : -1;
   end
 
   // Interval ends whose readings are all in
@@ -80,16 +112,31 @@ always @(posedge i_clk) begin
     tc = tick_cyc[tf_next%TICK_HIST];
     c0 = (tc - TF_BEFORE < 0) ? 0 : tc - TF_BEFORE;
     for (int r = 0; r < N_RAIL; r++) begin
-      lo = PSTATE_TOP;
-      hi = 0;
-      for (int c = c0; c <= tc + TF_AFTER; c++) begin
-        for (int p = tf_cur_lo[r]; p <= tf_cur_hi[r]; p++) begin
-          v = mdl_therm_step(p, 1'b0, rt_hist[r][c%RT_HIST] >= 0, rt_hist[r][c%RT_HIST], tf_hot,
-                             tf_hyst);
-          if (v < lo) lo = v;
-          if (v > hi) hi = v;
+      t_lo   = -1;
+      t_hi   = -1;
+      unsure = 1'b0;
+      for (int s = 0; s < N_SENSOR; s++) begin
+        if (sensor_rail(s) != r) continue;
+        s_lo = 1 << 20;
+        s_hi = -1;
+        for (int c = c0; c <= tc + TF_AFTER; c++) begin
+          if (sn_hist[s][c%SN_HIST] < 0) unsure = 1'b1;
+          else begin
+            if (sn_hist[s][c%SN_HIST] < s_lo) s_lo = sn_hist[s][c%SN_HIST];
+            if (sn_hist[s][c%SN_HIST] > s_hi) s_hi = sn_hist[s][c%SN_HIST];
+          end
         end
+        if (s_hi >= 0 && s_lo > t_lo) t_lo = s_lo;
+        if (s_hi > t_hi) t_hi = s_hi;
       end
+      lo = tf_cur_lo[r];
+      hi = tf_cur_hi[r];
+      if (t_hi < 0) begin
+        unsure = 1'b1;
+        t_lo   = 0;
+        t_hi   = 0;
+      end
+      tf_range(t_lo, t_hi, unsure, lo, hi);
       if (tf_cur_lo[r] == tf_cur_hi[r] && lo == hi && lo != tf_cur_lo[r]) tf_sure_moves++;
       tf_cur_lo[r] = lo;
       tf_cur_hi[r] = hi;
@@ -372,12 +419,15 @@ task automatic mx_apb_one(input string what);
                           data));
     end
     11: begin
+      // The word of a disabled PLL reads 0
       k = rnd(4);
       prior = '0;
-      for (int h = 0; h < 2; h++) if (2 * k + h < N_PLL) prior[16*h+:FREQ_W] = o_pll_freq[2*k+h];
+      for (int h = 0; h < 2; h++)
+      if (2 * k + h < N_PLL && o_pll_en[2*k+h]) prior[16*h+:FREQ_W] = o_pll_freq[2*k+h];
       reg_rd(R_PLL_FREQ0 + 4 * k, data);
       later = '0;
-      for (int h = 0; h < 2; h++) if (2 * k + h < N_PLL) later[16*h+:FREQ_W] = o_pll_freq[2*k+h];
+      for (int h = 0; h < 2; h++)
+      if (2 * k + h < N_PLL && o_pll_en[2*k+h]) later[16*h+:FREQ_W] = o_pll_freq[2*k+h];
       check(data == prior || data == later, $sformatf(
             "%s: PLL_FREQ%0d reads 0x%08h, the PLL pins show 0x%08h and 0x%08h", what, k, data,
             prior, later));
@@ -601,6 +651,15 @@ task automatic mx_pkg_round(input string what);
   aux0 = log_aux_n;
   prec_clear();
   from = 0;
+
+  // With every domain already off the recorder holds no all-off step after
+  // the clear, so one is taken here as the recorder would
+  if (all_dom_off()) begin
+    prec_push(PS_ALL_OFF, 0, 0);
+    off_pll_en   = o_pll_en;
+    off_rail_vid = o_rail_vid;
+    off_fcyc     = fcyc;
+  end
   reg_wr(R_DOM_OFF, 32'h07C0_0000);
   reg_wr(R_PKG_CTRL, 32'h1);
 
