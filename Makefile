@@ -38,8 +38,8 @@ test:
 long:
 	@SIM_COVERAGE=0 scripts/run_tests.sh $(BUILD)/long dv/top/tests_long.list
 
-# Random top-level test (SOAK_TEST, rand or rand_mix) on many more seeds, in
-# Verilator, outside CI
+# Random top-level test (SOAK_TEST: rand, rand_pred or rand_mix) on many more
+# seeds, in Verilator, outside CI
 SOAK_SEEDS ?= 200
 SOAK_FROM  ?= 100
 SOAK_TEST  ?= rand

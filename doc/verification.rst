@@ -217,8 +217,9 @@ have more than one allowed outcome.
 
 The named seeds are listed below. ``make soak`` runs further seeds of the
 general test in Verilator, outside CI, from seed ``SOAK_FROM`` (100 by
-default) for ``SOAK_SEEDS`` seeds, and ``SOAK_TEST=rand_mix`` runs them on the
-mixed test instead.
+default) for ``SOAK_SEEDS`` seeds. ``SOAK_TEST=rand_pred`` or
+``SOAK_TEST=rand_mix`` runs them on the predictor-depth or the mixed test
+instead.
 
 ================  =====  ============================================
 Test              Seed   Purpose

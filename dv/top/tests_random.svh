@@ -10,13 +10,16 @@
 // the reset rush budget: 17 cycles for one level, 8 more for each further
 // level that was off when the wake began) plus the cycles the wake spent
 // waiting on the models: switch, save and restore acknowledges and quiesce of
-// the domain and its ancestors, regulator climbs and PLL locks of their rails
-// and PLLs, and rush staging, that is cycles in which a level of the chain
-// is not yet powered while other domains' segments are switching on, plus one
-// cycle for every grant to another domain in that time. Each regulator or
+// the domain and its ancestors, regulator climbs of their rails and locks of
+// every PLL on those rails, and rush staging, that is cycles in which a level
+// of the chain is not yet powered while other domains' segments are switching
+// on, plus one cycle for every grant to another domain in that time. Each regulator or
 // PLL handshake the chain waits on adds WB_DVFS_HS controller cycles, the
 // most that the sequencer specification gives per handshake in section Exit
-// waiting on DVFS (a regulator handshake followed by a PLL step).
+// waiting on DVFS (a regulator handshake followed by a PLL step). A rail
+// engine takes one PLL step at a time, starting from its turn, so after a
+// package sleep the SOC engine may enable the NPU PLL and wait for its lock
+// before it enables the uncore PLL of a waking fabric.
 localparam int WB_LEVEL = 17;
 localparam int WB_EXTRA = 8;
 localparam int WB_DVFS_HS = 7;
@@ -98,6 +101,7 @@ always @(posedge i_clk) begin
           if ((o_dom_seg_en[a] & ~wb_seg_en_q[a] & seg_mask(a)) != '0) grants++;
         end
       end
+      for (int p = 0; p < N_PLL; p++) if (rails[pll_rail(p)]) plls[p] = 1'b1;
       if ((rails & rail_busy) != '0 || (plls & pll_busy) != '0) model_wait = 1'b1;
       for (int r = 0; r < N_RAIL; r++) if (rails[r] && rail_busy[r] && !wb_rail_busy_q[r]) hs++;
       for (int p = 0; p < N_PLL; p++) if (plls[p] && pll_busy[p] && !wb_pll_busy_q[p]) hs++;
