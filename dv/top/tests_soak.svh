@@ -21,7 +21,6 @@ localparam int TF_N = 4096;
 localparam int SN_HIST = 256;
 localparam int TF_CRIT = 420;
 localparam int TF_FROZEN = 16'hFFFF;
-localparam int R_PLL_FREQ0 = 12'h430;
 
 logic                tf_on;
 int                  tf_hot;
