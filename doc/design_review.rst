@@ -321,8 +321,10 @@ fix and its covering test.
        grants until the releases caught up.
      - low
      - A grant of a kind with a charge waiting for release takes that charge
-       over instead of adding one, and cancels a release of the same kind in
-       the same cycle (rule 6 of the arbiter). The charged count of a kind
+       over instead of adding one (rule 6 of the arbiter). When the kind also
+       releases in that cycle, the design adds no charge and drops that
+       release from the count, which leaves the registers as the chapter's
+       charge and release do. The charged count of a kind
        never exceeds its segments switched, whatever the enables do.
      - unit ``dep`` (timeouts retried in the cycle the enable first reads
        low and one cycle later), proof ``rush_arb_budget`` (unbounded, with
