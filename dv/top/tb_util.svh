@@ -47,6 +47,7 @@ localparam int R_RAIL_FLOOR0 = 12'h408;
 localparam int R_RAIL_SLEEP1 = 12'h414;
 localparam int R_DVFS_CTRL = 12'h418;
 localparam int R_RAIL_VID0 = 12'h420;
+localparam int R_PLL_FREQ0 = 12'h430;
 localparam int R_PSTATE_TBL = 12'h500;
 localparam int R_EST_CTRL = 12'h600;
 localparam int R_PKG_POWER = 12'h604;

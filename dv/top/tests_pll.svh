@@ -10,7 +10,6 @@ localparam int PLL_TEST_CLUSTER = 1;
 localparam int PLL_TEST_PLL = PLL_CL0 + PLL_TEST_CLUSTER;
 localparam int PLL_TEST_RAIL = RAIL_CL0 + PLL_TEST_CLUSTER;
 localparam int PLL_TEST_L2 = DOM_L2_0 + PLL_TEST_CLUSTER;
-localparam int R_PLL_FREQ0 = 12'h430;
 
 // Update high with the lock low until the timeout drops it: two synchronizer
 // cycles, the PLL_ACK cycle that sees the lock low, and 16 x L + 1 cycles
