@@ -119,7 +119,12 @@ The slave follows the AMBA APB4 protocol with these properties:
 * ``o_prdata`` is 0 for writes and error responses.
 * While the package sleeps and the control clock is stopped, ``i_psel`` is
   seen by the always-on part as a wake and raises the control clock request.
-  The transfer completes once the clock runs again.
+  The transfer completes once the clock runs again. A select that is high at
+  an edge of ``i_ref_clk`` while the control clock is stopped must stay high,
+  with the other setup-phase signals held, until the control clock runs
+  again. The APB master must therefore never abandon or time out a transfer
+  while the block sleeps. The package wake by APB is specified only for a
+  select held in this way.
 * The package sleep sequence holds the register file from 20 cycles before
   the control clock request can fall until the package has woken and
   PKG_STATUS and PKG_RESIDENCY have been updated. In that time no transfer is

@@ -117,6 +117,7 @@ Rule                                     Failure
 ``clock_request_handshake``              The control clock request handshake breaks
 ``outputs_known``                        An output to the SoC is X or Z
 ``rail_at_or_above_clocked_need``        A clocked domain's rail is below the need of its PLL word
+``apb_select_held_while_clock_stopped``  ``i_psel`` falls in a clock stop after a reference edge saw it high
 =======================================  =====================================================================
 
 Save, restore and quiesce requests may fall before their acknowledge,

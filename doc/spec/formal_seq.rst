@@ -179,7 +179,11 @@ The assumptions are these.
   other sequence inputs are free.
 - In ``pkg_seq_wake`` only, an APB select that is high at a reference edge
   while the control clock is stopped stays high until the clock runs, because
-  the bus cannot complete the transfer before.
+  the bus cannot complete the transfer before. This is an integration
+  requirement of the APB slave (section APB4 slave of the interface
+  specification), and the top-level checker
+  ``apb_select_held_while_clock_stopped`` holds the testbench to it in every
+  top-level test.
 
 The first assumption matters at power-on. When the control clock gives no
 edge while the control reset is low, the handoff request flop keeps its

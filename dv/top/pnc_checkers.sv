@@ -7,6 +7,7 @@ module pnc_checkers
 (
     input logic i_clk,
     input logic i_ref_clk,
+    input logic i_bus_clk,
     input logic i_por_n,
     input logic i_chk_en,
     input logic i_aon_chk_en,
@@ -41,8 +42,10 @@ module pnc_checkers
     input logic [ N_PLL-1:0]             i_pll_lock,
     input logic                          i_clk_req,
     input logic                          i_clk_ready,
+    input logic                          i_clk_run,
 
     // Other outputs, checked for unknown values
+    input logic                  i_psel,
     input logic [APB_DATA_W-1:0] i_prdata,
     input logic                  i_pready,
     input logic                  i_pslverr,
@@ -93,7 +96,8 @@ module pnc_checkers
   localparam int C_X_OUT = 17;
   localparam int C_RAIL_NEED = 18;
   localparam int C_RAIL_TIMEOUT = 19;
-  localparam int N_CHECK = 20;
+  localparam int C_APB_SEL_HELD = 20;
+  localparam int N_CHECK = 21;
 
   int n_err;
   int n_kind    [N_CHECK];
@@ -123,6 +127,7 @@ module pnc_checkers
       C_X_OUT:        return "outputs_known";
       C_RAIL_NEED:    return "rail_at_or_above_clocked_need";
       C_RAIL_TIMEOUT: return "rail_timeout_as_specified";
+      C_APB_SEL_HELD: return "apb_select_held_while_clock_stopped";
       default:        return "unknown";
     endcase
   endfunction
@@ -571,6 +576,31 @@ module pnc_checkers
     end
     creq_q   <= i_clk_req;
     cready_q <= i_clk_ready;
+  end
+
+  // ===========================================================================
+  // APB select while the control clock is stopped
+  // ===========================================================================
+  // A select seen at a reference edge while the control clock is stopped must
+  // stay high until the clock runs, because the package wake proof assumes
+  // it. The bus pins change on the falling bus clock edge, so the select is
+  // checked at every rising bus edge and, for a clock that restarts between
+  // two bus edges, at every reference edge before its own sample.
+  logic psel_ref_q;
+
+  always @(posedge i_ref_clk) begin
+    if (i_por_n !== 1'b1) begin
+      psel_ref_q <= 1'b0;
+    end else begin
+      if (psel_ref_q && i_clk_run === 1'b0 && i_psel !== 1'b1)
+        fail(C_APB_SEL_HELD, "APB select fell while the control clock was stopped");
+      psel_ref_q <= i_psel;
+    end
+  end
+
+  always @(posedge i_bus_clk) begin
+    if (i_por_n === 1'b1 && psel_ref_q && i_clk_run === 1'b0 && i_psel !== 1'b1)
+      fail(C_APB_SEL_HELD, "APB select fell while the control clock was stopped");
   end
 
 endmodule

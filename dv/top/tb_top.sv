@@ -499,6 +499,7 @@ module tb_top;
   pnc_checkers u_chk (
       .i_clk             (i_clk),
       .i_ref_clk         (i_ref_clk),
+      .i_bus_clk         (clk_free),
       .i_por_n           (por_n),
       .i_chk_en          (chk_en),
       .i_aon_chk_en      (aon_chk_en),
@@ -527,6 +528,8 @@ module tb_top;
       .i_pll_lock        (i_pll_lock),
       .i_clk_req         (o_clk_req),
       .i_clk_ready       (i_clk_ready),
+      .i_clk_run         (clk_run),
+      .i_psel            (i_psel),
       .i_prdata          (o_prdata),
       .i_pready          (o_pready),
       .i_pslverr         (o_pslverr),
