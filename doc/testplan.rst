@@ -94,7 +94,10 @@ equivalence and whose proof still stands. The proof stands when no file that
 it read (the module, the modules it instantiates and ``pnc_pkg.sv``) differs
 from the commit that the status names ("on the files of commit" and its
 hash) or, where it names none, from the commit that recorded the proof in the
-row. Otherwise the row runs in Verilator like any other. The proofs themselves are not run again in CI.
+row. Otherwise the row runs in Verilator like any other. The eqy proofs
+themselves are not run again in CI. A row proved by a miter (M04) runs its
+miter proof again in place of the Verilator run, which took 58 s of
+processor time in one run.
 ``scripts/mutant_equiv.sh M02`` splits ``pnc_predict`` into 2,456
 partitions, and a rerun proved 139 of them in 26 minutes on a loaded machine
 before it was stopped, against a few minutes for the Verilator build and run

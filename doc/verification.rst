@@ -286,9 +286,13 @@ the rows that survive Icarus run their whole test. The rows run in parallel
 on the cores that the run may use (its CPU affinity), with the rows that
 survived the last run started first, and the log gives the wall and CPU
 seconds of each row. A survivor must
-be proved equivalent with ``scripts/mutant_equiv.sh``, which runs eqy on the
-unit with the signals named in the row left unmatched, or be waived with its
-reason. At most two rows may be waived.
+be proved equivalent with ``scripts/mutant_equiv.sh``, or be waived with its
+reason. At most two rows may be waived. The script runs eqy on the unit with
+the signals named in the row left unmatched, or, with ``--miter``, proves a
+SymbiYosys miter of the unit and its mutant copy (section Mutant equivalence
+of the formal proofs chapter). A row proved by a miter runs its proof again
+in every ``make mutants`` once it survives Icarus, instead of its Verilator
+run, and fails the run unless the proof passes.
 
 The outcome of the last run is given below.
 
@@ -296,16 +300,19 @@ The outcome of the last run is given below.
 Outcome              Rows   Ids
 ===================  =====  =====================================================
 Killed               49     Every row not named below
-Proved equivalent    8      M02, M18, M33, M34, M37, M38, M40, M43
-Waived               1      M04
+Proved equivalent    9      M02, M04, M18, M33, M34, M37, M38, M40, M43
+Waived               0
 ===================  =====  =====================================================
 
-Each proved row gives its eqy command line in its status. The equivalence
+Each proved row gives its command line in its status. The equivalence
 script fails, as it must, on the killed rows M20 and M32. M04 sets the reset
 value of the time-base register of the idle monitor, which is reloaded in
-every cycle after reset. Its row argues equivalence over every input, but no tool has
-proved it, because eqy fails on the epoch counts, which differ between
-design and mutant until each context enters.
+every cycle after reset. eqy cannot prove it, because the epoch counts
+differ between design and mutant until each context enters, so it is proved
+by the miter, which fails on the killed row M15. The M04 line of the table
+comes from a run of the idle monitor rows alone
+(``python3 scripts/mutants.py run unit/idle_mon``) after the miter was added,
+and the other rows from the last full run.
 
 Coverage
 ========

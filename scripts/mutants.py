@@ -16,11 +16,14 @@ check, because that alone decides the row. A build error or a time-out
 (CPU_LIMIT seconds in one process, or WALL_LIMIT for the run) is not a kill:
 in Icarus the row goes on to Verilator, and in Verilator it fails the run.
 A survivor whose status starts with "equivalent: proved" (an eqy proof by
-scripts/mutant_equiv.sh) is resolved. Such a row is not rebuilt in Verilator
-when it survives Icarus and no file that its proof read (its module, the
-modules below it and the package) has changed since the commit that the
-status names ("on the files of commit ...") or else since the commit that
-recorded the proof; otherwise it runs in Verilator like any other row.
+scripts/mutant_equiv.sh) is resolved. A row proved by a miter (its status
+names "mutant_equiv.sh --miter") runs that proof again after Icarus instead
+of Verilator, and only a passing proof resolves it. Any other proved row is
+not rebuilt in Verilator when it survives Icarus and no file that its proof
+read (its module, the modules below it and the package) has changed since
+the commit that the status names ("on the files of commit ...") or else
+since the commit that recorded the proof; otherwise it runs in Verilator like
+any other row.
 A survivor whose status starts with "waived" (at most two, each with its
 reason) or "known survivor" is reported but does not fail the run. A killed
 row counts as killed whatever its status says.
@@ -268,6 +271,16 @@ def apply(args):
     return 0
 
 
+def miter_proof(row):
+    """Run the row's miter proof again; returns (outcome, detail)."""
+    proof = subprocess.run(["scripts/mutant_equiv.sh", "--miter", row["id"]],
+                           capture_output=True, text=True)
+    lines = proof.stdout.strip().split("\n")
+    if proof.returncode == 0 and lines[-1] == f"EQUIVALENT {row['id']}":
+        return "equivalent", f"miter proof passed ({lines[-2] if len(lines) > 1 else ''})"
+    return "unproved", f"miter proof failed: {' / '.join(lines[-3:])}"
+
+
 def apply_and_run(row):
     """Apply one row to a copy of rtl/ and run its test; return (id, outcome, detail, CPU s)."""
     root = os.path.abspath(f"build/mutants/{row['id']}")
@@ -283,6 +296,8 @@ def apply_and_run(row):
     failed, build_failed, timed_out, cpu = run_test(root, row["test"], "icarus")
     if failed and not build_failed and not timed_out:
         return row["id"], "killed", f"{row['test']} (icarus)", cpu
+    if row["status"].startswith("equivalent: proved") and "mutant_equiv.sh --miter" in row["status"]:
+        return (row["id"],) + miter_proof(row) + (cpu,)
     if row["status"].startswith("equivalent: proved"):
         stands, detail = proof_stands(row)
         if stands:
@@ -305,7 +320,7 @@ def run(args):
     selected.sort(key=lambda r: r["status"] == "killed")
     workers = len(os.sched_getaffinity(0))
     outcomes = {"killed": 0, "survived": 0, "broken": 0, "equivalent": 0, "waived": 0,
-                "known": 0}
+                "known": 0, "unproved": 0}
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         for ident, outcome, detail in pool.map(run_row, selected):
             row = next(r for r in selected if r["id"] == ident)
@@ -324,7 +339,7 @@ def run(args):
     waived = [r["id"] for r in rows if r["status"].startswith("waived")]
     if len(waived) > MAX_WAIVED:
         print(f"more than {MAX_WAIVED} waived rows: {' '.join(waived)}")
-    failed = outcomes["survived"] + outcomes["broken"]
+    failed = outcomes["survived"] + outcomes["broken"] + outcomes["unproved"]
     passed = outcomes["killed"] + outcomes["equivalent"] + outcomes["waived"]
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed or len(waived) > MAX_WAIVED else 0

@@ -259,6 +259,61 @@ valid pipeline stage that holds a chain pass belongs to a context in flight
 with a pass of its kind, no context has two passes in the pipeline, and a
 chain in flight holds the pipeline stage and pass given by its age.
 
+Mutant equivalence
+------------------
+
+Mutant M04 of the mutant table sets the reset value of ``now_high_r`` in
+``pnc_idle_mon`` to all ones. It cannot be proved by matching signals in eqy,
+because the epoch counts ``epoch_r`` of design and mutant differ until each
+context enters. It is proved instead by a miter, which ``make mutants`` runs
+again for the row and ``make formal`` does not run.
+``scripts/mutant_equiv.sh --miter M04`` writes the mutant copy from the
+table row with ``scripts/mutants.py``, renames its module
+``pnc_idle_mon_mutant``, and proves the harness in ``formal/idle_mon_equiv/``,
+which instantiates the unit and the copy side by side on the same inputs.
+
+Both copies power up in one common state, which is otherwise free except
+that the contexts of stages 1 and 2 are in range, and the reset is asserted
+in the first cycle and free afterwards. The range is needed because the
+proof reads an array out of range as a free value that differs between the
+copies, where a netlist gives both copies the same value. Every other input
+is free in every cycle. The ring files of both copies are cut points, so
+their read data is free, and it is assumed equal in both copies. This holds
+because both files power up alike, their inputs are asserted equal in every
+cycle, and the read data is registered, so it depends on earlier inputs
+only. The unpacked arrays of the unit are read as separate flops. The
+properties and the helper invariants that make them inductive are given in
+the table below, and all are proved together.
+
+================= ===============================================================
+Property          Statement
+================= ===============================================================
+p_outputs         Every output is equal in both copies in every cycle after the
+                  first
+p_ring_inputs     The inputs of the two ring files are equal in every cycle
+l_same_*          Every flop other than ``now_high_r``, the epoch counts and the
+                  ring files is equal in both copies
+l_s*_range        The contexts of stages 1 and 2 are below 20
+l_exit_valid      Stage 1 holds an exit only as a valid event
+l_now_*           ``now_high_r`` differs only in a state with no idle context, no
+                  pending entry or exit and stage 1 empty, which is the state
+                  after a reset
+l_epoch_*         A context whose epoch counts differ has, while idle, its entry
+                  pending or in stage 1, has no pending exit unless its entry is
+                  in stage 1, and has no exit in stage 1
+================= ===============================================================
+
+The induction runs in bitwuzla, because yices had not finished the induction
+step after five minutes. One run on the shared machine at a load average of
+about 25 passed in 167 s of wall time and 58 s of processor time, including
+the Yosys start-up. The proof must fail for a mutant that is not equivalent.
+For the killed row M15 (storm demotion compared with ``>`` instead of
+``>=``), a bounded search of the same harness over 8 steps with the helper
+invariants left out (``MITER_MODE=bmc MITER_DEPTH=8 MITER_LEMMAS=0``) finds
+outputs that differ at step 5. The proof of M15 itself ends undecided
+(sby UNKNOWN, so not proved): its base case of 2 steps is too short to reach
+a demotion, and its induction fails on ``l_same_state``.
+
 Assertions in simulation
 ------------------------
 

@@ -195,8 +195,10 @@ The suite has 17 unit testbenches, run in both simulators, and 78 top-level test
   base through a testbench force on the always-on Gray count, with the
   one-step assertions of the time base off while the jump crosses.
 - Mutant M04 (a reset value of the idle monitor masked after reset)
-  survives and is the one waived row. Its row gives the argument for
-  equivalence, but no tool proves it.
+  survives its test and is proved equivalent by a SymbiYosys miter, not by
+  eqy. The miter starts both copies from one common power-up state and cuts
+  their ring files, whose read data it assumes equal because their inputs
+  are proved equal.
 - The general random seeds `rand_s1` to `rand_s4` reach little predictor
   state. The predictor-depth seeds `rand_pred1` and `rand_pred2` exist for
   that state, and their reach is given in the verification document.
