@@ -199,7 +199,9 @@ and ``pkg_sleep_wrap_idle`` fill the rings of the four cores of cluster 0
 and of the cluster context with seven short events and an eighth that spans
 a package sleep. The sleep lasts 2^17 + 64 ticks in the first test. In the
 other two it lasts 8192 ticks across a change of bit 16 of NOW, which is
-preset to 0x0000_F000, or to 0xFFFF_F000 so that NOW also wraps.
+preset to 0x0000_F000, or to 0xFFFF_F000 so that NOW also wraps. The
+sleep counters and interrupts are checked as in the other package tests, so
+PKG_RESIDENCY is also checked across 2^17 ticks and across the wrap.
 Every entry and exit time is bracketed between harness ticks from the pins,
 and the bounds of the eight durations go through the ring of
 ``pnc_model_dec_pkg``. The break-even time of each coefficient set is then

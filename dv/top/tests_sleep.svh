@@ -157,7 +157,8 @@ task automatic sl_sleep_event(input int ev, input int sleep_ticks, input logic [
                               output logic [31:0] now_wake);
   logic [31:0] now0;
   logic [31:0] status0;
-  logic [31:0] status;
+  logic [31:0] res0;
+  int          from;
   int          tick0;
   int          at;
   int          n;
@@ -180,7 +181,11 @@ task automatic sl_sleep_event(input int ev, input int sleep_ticks, input logic [
   reg_wr(R_POLICY_DELAY, 32'h0002_0040);
   reg_wr(R_PKG_CTRL, 32'h1);
   reg_wr(R_DOM_OFF, 32'h07C0_0000);
+  reg_wr(R_IRQ_ENABLE, (32'h1 << IRQ_PKG_SLEEP) | (32'h1 << IRQ_PKG_WAKE));
+  reg_wr(R_IRQ_STATUS, 32'h3FF);
   reg_rd(R_PKG_STATUS, status0);
+  reg_rd(R_PKG_RESIDENCY, res0);
+  from = prec_n;
   core_enter_wfi(N_CORE'((1 << CORES_PER_CLUSTER) - 1), at);
   sl_entry_windows(at, what);
   n = 0;
@@ -222,9 +227,7 @@ task automatic sl_sleep_event(input int ev, input int sleep_ticks, input logic [
   i_core_irq[CORES_PER_CLUSTER-1:0] = '0;
   wait_cycles(8);
   reg_wr(R_PKG_CTRL, 32'h0);
-  reg_rd(R_PKG_STATUS, status);
-  check_eq($sformatf("%s: PKG_STATUS.ENTRIES counts the sleep", what), 16'(status0[31:16] + 1),
-           status[31:16]);
+  pkg_check_counters(from, status0, res0, 1'b1, what);
 
   // NOW in the last cycle before the stop and in the first one after the
   // wake, from the offset of NOW to the harness count
