@@ -281,14 +281,20 @@ bandwidth), and every handshake draws below them as in the general test.
 Every model and checker of the general test stays on. Beside them:
 
 * The capping loop runs on the shortest estimation window, and every step
-  is replayed on the capping model, as in the capping tests.
-* A thermal follower rebuilds each rail temperature from the sensor pins and
-  the reset sensor map, and at every interval end steps the range of
-  ceiling P-states that the rail may hold with the model's thermal step,
-  taking every reading within 24 cycles before and 8 cycles after the tick.
-  The hot threshold is drawn between 340 and 370 and the interval between 6
-  and 16 ticks. THERM_PSTATE and, with the cap off, PLL_CEIL must read within
-  that range, and a sure move of a ceiling must log THERM_LIMIT.
+  is replayed on the capping model, as in the capping tests. The first window
+  after reset still lasts 1024 ticks (about 34,000 cycles), so the 8 rounds
+  of an Icarus run end before the loop takes its first step, and only the
+  limit writes and their read-back are checked there.
+* A thermal follower keeps every sensor reading from the pins and, at every
+  interval end, steps the range of ceiling P-states that each rail may hold
+  with the model's thermal step. Because the sensor front end scans one
+  sensor per cycle, the rail temperature may mix readings from 44 cycles
+  before to 8 cycles after the tick, so every temperature between the
+  largest of the mapped sensors' lowest readings and the largest of their
+  highest readings in that span is taken. The hot threshold is drawn
+  between 340 and 370 and the interval between 6 and 16 ticks. THERM_PSTATE
+  and, with the cap off, PLL_CEIL must read within that range, and a sure
+  move of a ceiling must log THERM_LIMIT.
 * A package round puts every cluster in mode 1, releases the devices and
   puts every running core into WFI. Once every domain is off, the package is
   woken from a device or by an APB write of PKG_CTRL, either after the clock
