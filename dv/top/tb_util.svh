@@ -421,7 +421,6 @@ logic log_aux_en;
 int   log_aux_n;
 int   log_aux_src  [LOG_AUX_N];
 int   log_aux_code [LOG_AUX_N];
-int   log_aux_time [LOG_AUX_N];
 
 initial begin
   log_aux_en = 1'b0;
@@ -448,7 +447,6 @@ task automatic seq_log_drain();
         if (log_aux_n < LOG_AUX_N) begin
           log_aux_src[log_aux_n]  = src;
           log_aux_code[log_aux_n] = int'(data[28:24]);
-          log_aux_time[log_aux_n] = int'(data[17:0]);
         end
         log_aux_n++;
       end else begin
