@@ -584,12 +584,10 @@ task automatic idle_wake(input logic [N_CORE-1:0] m, input string what);
 endtask
 
 localparam int MX_PKG_DEV = 0;
-localparam int MX_PKG_APB = 1;
 
 task automatic mx_pkg_round(input string what);
   logic [31:0]      status0;
   logic [31:0]      res0;
-  logic [31:0]      data;
   logic [N_DOM-1:0] wmask;
   logic [N_DOM-1:0] saved;
   logic [N_CORE-1:0] m;
@@ -597,7 +595,7 @@ task automatic mx_pkg_round(input string what);
   int               src;
   int               dev;
   int               from;
-  int               off_at;
+  int               idle_at;
   int               stop_at;
   int               spent;
   int               race;
@@ -674,7 +672,7 @@ task automatic mx_pkg_round(input string what);
   m = running_cores();
   if (m != '0) begin
     pf_align(2);
-    core_enter_wfi(m, off_at);
+    core_enter_wfi(m, idle_at);
   end
   spent = 0;
   while (!all_dom_off() && spent < 30000) begin
@@ -691,7 +689,6 @@ task automatic mx_pkg_round(input string what);
     rand_policy();
     return;
   end
-  off_at = fcyc;
 
   // Wake
   if (race > 0) begin
