@@ -321,6 +321,11 @@ predictor follower would then hold that core's context as unknown for the
 rest of the run. The thermal trip is not driven, because it holds every
 ceiling at P-state 0 until the next control reset.
 
+When the test was added it had been run in Icarus only: seeds 301 to 303 of
+the named tests and seeds 1001 to 1005 of ``rand_mix``, 8 to 12 rounds each,
+all of which passed, with nine package rounds (eight sleeps and one wake
+that refused the entry) among them. No Verilator run of it had been made.
+
 Mutants
 =======
 
