@@ -66,9 +66,9 @@ skew inside a unit.
 Flow settings
 -------------
 
-The core utilization is 45 % and the placement density 0.55. Two further
-settings of ``syn/config.mk`` differ from the flow's defaults for a reason of
-their own. They are listed below.
+The core utilization is 45 % and the placement density 0.55. The settings
+of ``syn/config.mk`` that differ from these or from the flow's defaults for
+a reason of their own are listed below.
 
 =====================  ==========  ==================================================
 Setting                Value       Reason
@@ -79,7 +79,13 @@ MACRO_PLACE_HALO       2 um        Units. The whole block takes 3 um, because at
                                    not repair
 HOLD_SLACK_MARGIN      20 ps       Detailed routing moved the register-file data pins
                                    of the idle monitor by up to 8 ps after hold repair
-                                   had left them just passing at the fast corner
+                                   had left them just passing at the fast corner.
+                                   ``pnc_regs`` takes 40 ps, because its event-log
+                                   register file ended 3.4 ps short at the fast
+                                   corner after detailed routing with 20 ps
+CORE_UTILIZATION       35 %        ``pnc_regs`` only. Its 4,061 boundary pins, which
+                                   carry the whole configuration, do not fit the
+                                   perimeter of a 45 % die at the flow's pin pitch
 =====================  ==========  ==================================================
 
 Routed units
@@ -95,11 +101,12 @@ The results are given below. Cells and area (in um^2) leave out fillers and
 tap cells. Slacks are in ps and the route memory is the peak resident size of
 the detailed route step.
 
-================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ======
+================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 Unit              Cells    Macros  Area     Setup WC   Hold WC   Setup BC   Hold BC   DRC   Route MB   Result
-================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ======
+================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 pnc_rst_clk       5,168    0       704      537.0      25.3      1278.7     24.0      0     2,706      pass
-pnc_idle_mon      11,644   2       2111     452.6      37.9      1243.4     12.9      0     4,706      pass
+pnc_regs          22,834   3       3761     322.9      60.0      904.4      18.7      0     9,487      pass
+pnc_idle_mon      11,118   2       2063     584.4      35.8      1222.3     14.4      0     4,591      pass
 pnc_predict       12,142   4       2204     312.7      61.8      993.4      19.0      0     4,740      pass
 pnc_breakeven     6,394    0       869      795.1      58.2      1053.4     41.2      0     3,172      pass
 pnc_flush_if      511      0       63       828.5      59.1      1203.3     44.7      0     1,366      pass
@@ -110,13 +117,15 @@ pnc_sensor        5,195    0       676      831.1      78.3      1286.0     41.1
 pnc_power_est     11,461   3       2106     798.1      65.1      1081.5     21.0      0     4,884      pass
 pnc_cap           11,635   0       1482     400.3      37.4      1062.2     28.4      0     4,500      pass
 pnc_pkg_seq       3,110    0       330      664.9      67.2      1188.1     42.2      0     2,112      pass
-================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ======
+================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 
-Every unit above was routed from the final tree with the final configuration.
-``pnc_regs`` was started last, after its first run stopped in pin placement
-(4,061 boundary pins on a 45 % die, hence its 35 % utilization), and had not
-finished detailed routing when these figures were taken, so it has no routed
-result and the block is not signed off.
+The table is printed by ``syn/pnr_table.py`` from the summaries that
+``make pnr`` writes. Every unit passes on the final tree with the final
+configuration. ``pnc_idle_mon`` was routed again after the last change to
+its RTL, and ``pnc_regs`` was routed last, after a first run whose event-log
+register file ended 3.4 ps short of hold at the fast corner (hence its 40 ps
+hold margin above). The other eleven units have no RTL or setting change
+since their runs.
 
 Whole block
 ===========
@@ -129,8 +138,8 @@ Synthesis
 ==========================  ================================================
 Figure                      Value
 ==========================  ================================================
-Cells                       106,698, of which 13,280 flops and 12 RAM macros
-Area                        16,234 um^2, of which 4,841 um^2 in flops
+Cells                       105,605, of which 13,295 flops and 12 RAM macros
+Area                        16,178 um^2, of which 4,846 um^2 in flops
 ==========================  ================================================
 
 The cells of each unit, from ``make synth-hier`` on the final tree, are given
@@ -177,15 +186,15 @@ parasitics estimated from placement.
 ===================  ===========================  ==========  ========
 Figure               Value                        Corner      Stage
 ===================  ===========================  ==========  ========
-Setup slack          +101.9                       WC          Placed
-Hold slack           +39.9                        WC          Placed
-Cells                109,953 and 12 macros        none        CTS
-Area                 16,699 um^2 (46 % of core)   none        CTS
-Hold buffers added   394                          none        CTS
-Setup slack          +83.4                        WC          CTS
-Hold slack           +24.1                        WC          CTS
-Setup slack          +1001.7                      BC          CTS
-Hold slack           +20.3                        BC          CTS
+Setup slack          +167.3                       WC          Placed
+Hold slack           +38.5                        WC          Placed
+Cells                102,347 and 12 macros        none        CTS
+Area                 16,668 um^2 (46 % of core)   none        CTS
+Hold buffers added   869                          none        CTS
+Setup slack          +134.6                       WC          CTS
+Hold slack           +25.0                        WC          CTS
+Setup slack          +1000.4                      BC          CTS
+Hold slack           +17.3                        BC          CTS
 ===================  ===========================  ==========  ========
 
 No slack is negative, and no routed figure exists for the whole block. With

@@ -61,21 +61,24 @@ stays in ``make test`` and runs the same loop from the reset limit.
 ``make soak`` runs more seeds of the general or the mixed random test, and
 ``make quality`` replays the idle traces.
 
-``make long`` also holds the Icarus runs of 17 top-level tests whose Verilator
+``make long`` also holds the Icarus runs of 19 top-level tests whose Verilator
 runs stay in ``make test``. They are the offset sweeps ``pkg_wake_race`` and
 ``pkg_apb_stop``, the long estimation and capping runs ``est_energy``,
 ``cap_step_reset_limit``, ``lat_decision_est`` and ``dvfs_interleave``, the
 random seeds ``rand_s1`` to ``rand_s4``, ``rand_soak112``,
 ``rand_soak115``, ``rand_pred1``, ``rand_pred2`` and ``rand_mix1`` to
 ``rand_mix3``, the cover-point tests ``cov_pkg_refuse_timer`` and
-``cov_cap_sat``, and ``pkg_sleep_long_idle``, whose package sleep of
-2^17 + 64 ticks is 3.1 million reference cycles.
-Each is marked ``verilator`` in ``dv/top/tests.list`` and ``icarus`` in
+``cov_cap_sat``. Each is marked ``verilator`` in ``dv/top/tests.list`` and ``icarus`` in
 ``dv/top/tests_long.list``, and runs the same rounds in Icarus as it did in
 ``make test``. The 14 of them listed first took about 4,000 of the 5,500 CPU
 seconds estimated for the Icarus top-level tests, so ``make test`` keeps every test in
 Verilator, where coverage is measured, and the short tests in Icarus, where
-the design starts from X. Every test of ``dv/top/tests.list`` thus still
+the design starts from X. The one exception is ``pkg_sleep_long_idle``,
+whose package sleep of 3.1 million reference cycles takes 2 CPU minutes in
+Icarus, which evaluates only the always-on logic at each reference edge, and
+over 12 in Verilator, which evaluates the whole model. It is marked
+``icarus`` in ``dv/top/tests.list`` and ``verilator`` in
+``dv/top/tests_long.list``. Every test of ``dv/top/tests.list`` thus still
 runs in both simulators, in ``make test`` or in ``make long``.
 
 Icarus reductions
