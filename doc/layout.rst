@@ -144,26 +144,27 @@ Area                        16,178 um^2, of which 4,846 um^2 in flops
 
 The cells of each unit, from ``make synth-hier`` on the final tree, are given
 below. That run keeps every module boundary, which stops some optimization
-across them. Areas above 1,000 um^2 are given to three digits, as the report
-prints them.
+across them. The report prints areas above 1,000 um^2 to three digits, and
+the rows that sum several modules (``pnc_regs``, ``pnc_domain_seq`` and
+``pnc_power_est``) add those figures.
 
 =====================  ========  ===========
 Unit                   Cells     Area (um^2)
 =====================  ========  ===========
 pnc_rst_clk            4,071     621
 pnc_regs               20,544    3,546
-pnc_idle_mon           11,012    1,990
-pnc_predict            11,853    2,130
+pnc_idle_mon           11,289    2,010
+pnc_predict            12,016    2,170
 pnc_breakeven          6,466     858
-pnc_domain_seq (27)    20,766    2,520
-pnc_dep                1,864     215
-pnc_dvfs               10,353    1,240
-pnc_sensor             5,034     664
-pnc_power_est          10,582    1,951
-pnc_cap                11,893    1,510
+pnc_domain_seq (27)    20,696    2,509
+pnc_dep                1,741     199
+pnc_dvfs               10,045    1,200
+pnc_sensor             4,830     635
+pnc_power_est          10,529    1,950
+pnc_cap                12,060    1,530
 pnc_pkg_seq            2,490     276
-Top level              3,012     405
-Whole block            119,940   17,922
+Top level              2,974     398
+Whole block            119,751   17,900
 =====================  ========  ===========
 
 The flow dissolves the smallest module boundaries, so the four flush
