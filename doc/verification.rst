@@ -442,10 +442,10 @@ script fails, as it must, on the killed rows M20 and M32. M04 sets the reset
 value of the time-base register of the idle monitor, which is reloaded in
 every cycle after reset. eqy cannot prove it, because the epoch counts
 differ between design and mutant until each context enters, so it is proved
-by the miter, which fails on the killed row M15. The M04 line of the table
-comes from a run of the idle monitor rows alone
-(``python3 scripts/mutants.py run unit/idle_mon``) after the miter was added,
-and the other rows from the last full run.
+by the miter. On the killed row M15 the same miter, searched 8 steps deep
+without its helper invariants, finds the outputs differing at step 5. The
+table comes from the ``make mutants`` run of the final CI, in which the M04
+proof took 87 s.
 
 Coverage
 ========

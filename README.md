@@ -138,9 +138,9 @@ the Verilator runs of the named tests.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 16,234 um^2, 106,698 cells | `make synth` |
-| Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 12 of 13 units pass, every one but `pnc_regs` (see known issues; per-unit figures in the layout results) | `make pnr UNIT=name` |
-| Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | +83.4 / +24.1 ps, +1001.7 / +20.3 ps, 109,953 cells and 12 macros, 394 hold buffers | `make place PLACE_STEP=cts` |
+| Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 16,178 um^2, 105,605 cells | `make synth` |
+| Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 13 of 13 units pass (per-unit figures in the layout results) | `make pnr UNIT=name` |
+| Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | +134.6 / +25.0 ps, +1000.4 / +17.3 ps, 102,347 cells and 12 macros, 869 hold buffers | `make place PLACE_STEP=cts` |
 | Synthesized netlist from unknown flop and RAM state: control outputs known after reset, `core_e2e` | pass | 40,640 checks and 81 checks passed on the final tree's netlist | `make gls` |
 | Wake from clock gate to clock enable, L2 running and L2 clock gated | at most 6 cycles | 3 and 3 cycles | `make test` (`lat_clkgate`) |
 | Wake from clock gate to clock enable with the idle P-state enabled | at most 6 cycles | 3 cycles, no relock | `make test` (`dvfs_dr1`) |
@@ -173,58 +173,52 @@ The suite has 17 unit testbenches, run in both simulators, and 81 top-level test
 
 ## Known issues
 
-- `pnc_regs` has no routed result. Its first run stopped in pin placement,
-  because its 4,061 boundary pins did not fit the perimeter of a 45 % die,
-  and the run at 35 % utilization had not finished detailed routing at the
-  stop. The other 12 units pass `make pnr` on the final tree. The whole
-  block (about 110,000 cells) is too large to route in the memory of one
-  machine, so it is synthesized, placed and taken through clock-tree
-  synthesis whole, with no negative slack there.
-- The whole-trace decision-quality runs of the bimodal, uniform and timer
-  traces were made on the tree before three late fixes (the flush timeout
-  with a stuck done, the follow word's limit and the rush arbiter's charge
-  takeover). The prefix runs of `make quality` on the final tree give the
-  same totals to the unit, and the bursty whole trace replayed on the final
-  tree gives the same total in both modes. The
-  fixed-delay whole-trace totals of the bimodal, uniform and timer traces
-  come from an earlier design's runs, since fixed-delay mode does not use the
-  table-mode choice and its bursty total on the present tree equals the
-  earlier one to the unit. On the bursty family table mode spends exactly
-  what fixed-delay mode spends, so that target is met with no margin.
-- No port presets NOW, so `pkg_timer_wrap` reaches the wrap of the time
-  base through a testbench force on the always-on Gray count, with the
-  one-step assertions of the time base off while the jump crosses.
-- Mutant M04 (a reset value of the idle monitor masked after reset)
-  survives its test and is proved equivalent by a SymbiYosys miter, not by
-  eqy. The miter starts both copies from one common power-up state and cuts
-  their ring files, whose read data it assumes equal because their inputs
-  are proved equal.
+- No port presets NOW, so `pkg_timer_wrap`, `pkg_sleep_short_idle` and
+  `pkg_sleep_wrap_idle` reach a chosen time through a testbench force on the
+  always-on Gray count, with the one-step assertions of the time base off
+  while the jump crosses.
+- The idle monitor takes the bit-16 changes of a time-base jump from bits
+  31 to 16, so a package sleep longer than a nonzero multiple of 2^32 ticks
+  by less than 2^17 ticks can go undetected, and an event across it then
+  gives its duration modulo 2^32.
+- A rail whose sensors are all stale or have never been valid gets no
+  thermal ceiling step and no critical trip, as the capping chapter
+  specifies. The STALE interrupt is raised, but the rail stays without trip
+  protection until firmware acts.
+- The always-on part leaves package sleep only after the clock controller
+  has dropped its ready, and the APB is held from the handoff until the
+  wake. A clock controller that never stops the clock therefore holds the
+  APB and every wake, with no timeout and no event.
+- After a package sleep a wake through the fabric can wait for the lock of
+  a PLL whose domains are all off (the NPU PLL in one random seed, 107
+  cycles), because the rail engine enables the PLLs of its rail in turn
+  order whether or not they have a domain on. The lock is a model delay, so
+  the exit overhead figures above leave it out.
+- A TO_PLL event carries no PLL number, and PLL_FREQ reads the word of the
+  update that timed out, so firmware cannot tell from the registers which
+  PLL was lost. The LLC clock also keeps following the requested word of a
+  cluster whose PLL has timed out, which costs power only.
 - The general random seeds `rand_s1` to `rand_s4` reach little predictor
   state. The predictor-depth seeds `rand_pred1` and `rand_pred2` exist for
   that state, and their reach is given in the verification document.
-- The Icarus runs of 16 long top-level tests (the package race sweeps, the
-  long estimation and capping tests and every random seed) run in
-  `make long`, not in CI, and some top-level tests run fewer rounds in
-  Icarus. Every reduction is stated in `dv/top/tests.list` and
-  `dv/top/tests_long.list`.
-- No top-level test reaches a PLL update whose lock never rises again,
-  because the testbench's checker requires every PLL update to relock. The
-  unit tests of `pnc_dvfs` reach it.
-- Three late fixes are tested in their unit benches and proofs but not by a
-  dedicated top-level test: the L2 model of the top-level bench cannot hold
-  its flush done high, no top-level test writes an uncore table below the
-  cluster tables, and no top-level test checks the exact grant cycles when
-  several switch kinds are granted together. The decision reference model
-  has no flush-timeout case.
+- The Icarus runs of 19 long top-level tests (the package race sweeps, the
+  long estimation and capping tests and every random seed) and the
+  Verilator run of `pkg_sleep_long_idle` are in `make long`, not in CI, and
+  some top-level tests run fewer rounds in Icarus. Every reduction is stated
+  in `dv/top/tests.list` and `dv/top/tests_long.list`.
 - The proof of the shared datapath covers grants, ordering and routing of
   results, and result values are checked in simulation only. The package
-  wake proof across the clock crossing assumes that an APB select stays high
-  while the control clock is stopped, which nothing in the project checks.
-  The rush arbiter's budget proof covers two domains of two kinds, and
-  assumes that a synchronized acknowledge rises only with its enable high
-  and falls only with it low. The induction invariants of the package
-  proofs fix the handshake timing exactly, so a harmless timing change of
-  the package sequencer can make them fail to prove.
+  wake proof across the clock crossing assumes that an APB select stays
+  high while the control clock is stopped. The interface requires this of
+  the SoC and a checker of the top-level bench holds every test to it, but
+  no proof covers the SoC side. The rush arbiter's budget proof covers two
+  domains of two kinds, and assumes that a synchronized acknowledge rises
+  only with its enable high and falls only with it low. The induction
+  invariants of the package proofs fix the handshake timing exactly, so a
+  harmless timing change of the package sequencer can make them fail to
+  prove. The equivalence proof of mutant M04 assumes that design and mutant
+  start from the same power-up state and that their cut register files
+  return the same data.
 - A BE_COMMIT write during the burst of 16 simultaneous idle entries delays
   the last break-even result by up to 23 cycles (82 instead of 59 in a unit
   run of `pnc_breakeven`), which puts the last moving-average decision at
@@ -236,7 +230,7 @@ The suite has 17 unit testbenches, run in both simulators, and 81 top-level test
 - After a flush timeout the L2 stays clock gated in N_WAIT, as specified for
   every TO_FLUSH, so the LLC, fabric and package entries wait for a wake,
   and each later entry of that L2 times out again while its done stays high.
-- `.ci/run` took 36.7 minutes on the shared 8-core machine while layout and
-  quality jobs ran beside it, above the 30 minutes aimed at. Pinned to two
-  of its cores, with those jobs on the other six, it took 58.8 minutes. No
-  run was made on a separate 2-core machine.
+  A done stuck high before any request is not reported while the L2 runs.
+  Its next entry waits clocked in N_FLUSH until the watchdog fires, which
+  can take up to 16 x TIMEOUT0.FLUSH cycles (16,383 at the reset value).
+QUALITY_AND_CI_PLACEHOLDER
