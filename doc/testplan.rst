@@ -306,12 +306,12 @@ Cover point hits
 ----------------
 
 The hit counts below come from ``make coverage`` in one run of ``.ci/run``
-on a clean clone of the final tree, over the 76 top-level tests of
-``dv/top/tests.list`` in Verilator, all of which passed. Every one of the
-76 points was hit, so ``dv/known_failures.txt`` lists no cover point. Over
-the same runs the RTL lines and branches of the top-level tests alone reach
-99.0 % (1546 of 1561) and 97.5 % (835 of 856), and with the unit
-testbenches 99.9 % and 99.7 %.
+on a clean clone of the final tree, over the 89 top-level tests of
+``dv/top/tests.list`` that run in Verilator, all of which passed. Every one
+of the 79 points was hit, so ``dv/known_failures.txt`` lists no cover point.
+Over the same runs the RTL lines and branches of the top-level tests alone
+reach 99.2 % (1551 of 1564) and 98.0 % (835 of 852), and with the unit
+testbenches 99.9 % and 99.9 %.
 
 ==================================  ========  ==============
 Cover point                             Hits  Status
@@ -322,61 +322,64 @@ Cover point                             Hits  Status
 ``cp_core_wake_quiesce``                  38  hit
 ``cp_core_wake_save``                     60  hit
 ``cp_core_wake_swoff``                    47  hit
-``cp_core_wake_wait``                   1518  hit
+``cp_core_wake_wait``                   1591  hit
 ``cp_l2_wake_clkgate``                     7  hit
 ``cp_l2_wake_commit``                      4  hit
-``cp_l2_wake_flush``                     250  hit
+``cp_l2_wake_flush``                     261  hit
 ``cp_l2_wake_flush_late``                 16  hit
 ``cp_l2_wake_hold``                        1  hit
 ``cp_l2_wake_iso``                         4  hit
 ``cp_l2_wake_save``                       32  hit
 ``cp_l2_wake_swoff``                       4  hit
-``cp_l2_wake_wait``                      867  hit
-``cp_log_abort``                        7907  hit
+``cp_l2_wake_wait``                      895  hit
+``cp_log_abort``                        8062  hit
 ``cp_log_aon_reset``                       3  hit
 ``cp_log_cap_sat``                         1  hit
-``cp_log_gated``                       10947  hit
+``cp_log_gated``                       11192  hit
 ``cp_log_pkg_refused``                   420  hit
-``cp_log_pkg_sleep``                     103  hit
-``cp_log_pkg_wake``                      103  hit
-``cp_log_running``                     11252  hit
+``cp_log_pkg_sleep``                     104  hit
+``cp_log_pkg_wake``                      104  hit
+``cp_log_running``                     11573  hit
 ``cp_log_sensor_stale``                    1  hit
-``cp_log_therm_limit``                    14  hit
+``cp_log_therm_limit``                    76  hit
 ``cp_log_therm_trip``                      1  hit
-``cp_log_to_flush``                        1  hit
-``cp_log_to_pll``                          1  hit
+``cp_log_to_flush``                        4  hit
+``cp_log_to_flush_done_held``              3  hit
+``cp_log_to_pll``                          4  hit
 ``cp_log_to_quiesce``                      2  hit
 ``cp_log_to_rail``                         9  hit
-``cp_log_to_ready``                        1  hit
+``cp_log_to_ready``                        2  hit
 ``cp_log_to_restore``                      1  hit
 ``cp_log_to_save``                         1  hit
-``cp_log_to_switch``                       3  hit
-``cp_mode0_idle_end``                    503  hit
-``cp_mode1_core_gated``                 1671  hit
-``cp_mode1_idle_end``                   1460  hit
-``cp_mode2_core_gated``                   62  hit
-``cp_mode2_idle_end``                    107  hit
-``cp_mode3_core_gated``                  662  hit
-``cp_mode3_idle_end``                   1449  hit
-``cp_mode4_core_gated``                 2281  hit
-``cp_mode4_idle_end``                   2500  hit
-``cp_mode5_core_gated``                 3724  hit
-``cp_mode5_idle_end``                   3990  hit
+``cp_log_to_switch``                       4  hit
+``cp_mode0_idle_end``                    544  hit
+``cp_mode1_core_gated``                 1818  hit
+``cp_mode1_idle_end``                   1562  hit
+``cp_mode2_core_gated``                   94  hit
+``cp_mode2_idle_end``                    151  hit
+``cp_mode3_core_gated``                  690  hit
+``cp_mode3_idle_end``                   1464  hit
+``cp_mode4_core_gated``                 2298  hit
+``cp_mode4_idle_end``                   2530  hit
+``cp_mode5_core_gated``                 3737  hit
+``cp_mode5_idle_end``                   4006  hit
 ``cp_pkg_refuse_aon_reset``                1  hit
 ``cp_pkg_refuse_apb``                      1  hit
 ``cp_pkg_refuse_no_pin``                   1  hit
 ``cp_pkg_refuse_wake``                   341  hit
 ``cp_pkg_wake_aon_reset``                  1  hit
-``cp_pkg_wake_apb``                       37  hit
+``cp_pkg_wake_apb``                       38  hit
 ``cp_pkg_wake_ctl_reset``                  6  hit
 ``cp_pkg_wake_deadline``                   4  hit
 ``cp_pkg_wake_dev``                       49  hit
 ``cp_pkg_wake_ext``                        2  hit
-``cp_pkg_wake_irq``                       28  hit
-``cp_policy_mode_idle``                   21  hit
-``cp_policy_param_idle``                  58  hit
-``cp_pstate_own_cluster_flush``            2  hit
-``cp_pstate_uncore_flush``                 3  hit
+``cp_pkg_wake_irq``                       30  hit
+``cp_pll_enable_timeout``                680  hit
+``cp_pll_update_timeout``                  4  hit
+``cp_policy_mode_idle``                   27  hit
+``cp_policy_param_idle``                  74  hit
+``cp_pstate_own_cluster_flush``            4  hit
+``cp_pstate_uncore_flush``                 4  hit
 ``cp_rst_aon_alone``                       3  hit
 ``cp_rst_aon_first_access``                4  hit
 ``cp_rst_aon_pkg_entry``                   1  hit
@@ -386,57 +389,59 @@ Cover point                             Hits  Status
 ``cp_rst_ctl_alone``                      12  hit
 ``cp_rst_ctl_apb``                         1  hit
 ``cp_rst_ctl_dvfs_handshake``              1  hit
-``cp_rst_ctl_first_access``              170  hit
+``cp_rst_ctl_first_access``              196  hit
 ``cp_rst_ctl_pkg_sleep``                   6  hit
 ``cp_rst_ctl_seq_handshake``              12  hit
 ``cp_trip_pkg_entry``                      1  hit
-``cp_wake16_staged_done``                 14  hit
-``cp_wake16_start``                       14  hit
+``cp_wake16_staged_done``                 15  hit
+``cp_wake16_start``                       15  hit
 ==================================  ========  ==============
 
 Run time
 ========
 
 One run of ``.ci/run`` on a clean clone of the final tree, with an empty
-home folder, passed every target in 36.7 minutes of wall time on the shared
-8-core machine, while layout and quality jobs ran beside it at a load
-average of 15 to 32. Its targets, in the order in which it runs them, are
-listed below with the wall time and the processor time (user and system,
-with every child).
+home folder, passed every target in 27.5 minutes of wall time on the shared
+8-core machine, while decision-quality runs took five to seven cores beside
+it (load average 17 to 23). Its targets, in the order in which it runs them,
+are listed below with the wall time and the processor time (user and
+system, with every child).
 
 =============  ==========  ==========
 Target         Wall s      CPU s
 =============  ==========  ==========
-``lint``               9           8
-``elab``               9           6
-``mutants``          452       1,091
-``formal``            86         120
-``test``           1,635       5,468
-``coverage``           8           8
-Total              2,199       6,701
+``lint``               9           9
+``elab``               8           8
+``mutants``          197         904
+``formal``            48         122
+``test``           1,382       6,567
+``coverage``           7           6
+Total              1,651       7,616
 =============  ==========  ==========
 
-``make test`` made 170 runs, all of which passed. Its longest job was the
-Verilator build of ``tb_top`` with coverage (1,132 s wall, 1,528 CPU
-seconds), followed by the unit testbenches of ``pnc_idle_mon`` in Verilator
-and ``pnc_dep`` in Icarus (about 170 CPU seconds each).
+``make test`` made 194 runs, all of which passed. Its longest job was the
+Verilator build of ``tb_top`` with coverage (754 s wall, 2,373 CPU seconds),
+followed by the top-level tests ``rand_pred2`` and ``rand_pred1`` and the
+unit testbench of ``pnc_idle_mon`` in Verilator (about 200 CPU seconds
+each).
 
 A mutant run stops at its first failing check, so a killed row costs 1 CPU
 second or less in most cases and 39 at most (M08, whose first failure comes
 late in ``unit/predict``). The 9 rows that survive run their whole test in
-Icarus and then in Verilator and took 643 CPU seconds in an earlier run. The
-proof of every one of the 8 equivalent rows is older than the files it
-read, so none of them skips the Verilator build. The Verilator builds share
+Icarus. The 8 rows proved by eqy then run it in Verilator as well, because
+each proof is older than the files it read, and M04 reruns its miter proof
+instead, which took 87 s in this run. The Verilator builds share
 one ccache in ``build/ccache``, which saves the runtime compile of every
 build after the first.
 
 Two cores
 ---------
 
-A second run of ``.ci/run`` on a clean clone of the final tree, pinned to two
-cores with ``taskset -c 0,1`` while the layout and quality jobs were pinned to
-the other six, passed every target in 58.8 minutes. Its targets are listed
-below.
+A second run of ``.ci/run`` on a clean clone of an earlier tree (before the
+idle monitor's time-base fix and the 14 top-level tests added with it),
+pinned to two cores with ``taskset -c 0,1`` while the layout and quality
+jobs were pinned to the other six, passed every target in 58.8 minutes. Its
+targets are listed below.
 
 =============  ==========  ==========
 Target         Wall s      CPU s

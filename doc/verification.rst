@@ -233,13 +233,12 @@ A test named in ``dv/known_failures.txt`` with its reason still runs in
 ``make test``. Its failure is reported and does not fail the suite, and a
 listed test that passes is reported as well.
 
-The suite holds 17 unit testbenches and 81 top-level tests. ``make test``
-makes 176 runs: every unit testbench in both simulators, the 79 tests of
-``dv/top/tests.list`` in Verilator and the 63 of them not marked
-``verilator`` in Icarus. ``make long`` runs the Icarus half of the other 16
-and both runs of ``cap_step`` and ``cap_relock_traffic``. The run times are
-given in the test plan, for the suite as it stood before the three package
-sleep tests below were added.
+The suite holds 17 unit testbenches and 92 top-level tests. ``make test``
+makes 194 runs: every unit testbench in both simulators, the 89 tests of
+``dv/top/tests.list`` not marked ``icarus`` in Verilator and the 71 not
+marked ``verilator`` in Icarus. ``make long`` runs the other half of the 20
+marked tests and both runs of ``cap_step`` and ``cap_relock_traffic``. The
+run times are given in the test plan.
 
 The package sleep tests ``pkg_sleep_long_idle``, ``pkg_sleep_short_idle``
 and ``pkg_sleep_wrap_idle`` fill the rings of the four cores of cluster 0
@@ -478,8 +477,8 @@ The top-level tests ``cap_step`` and ``cap_relock_traffic`` run in
 minutes without coverage and ``cap_step_reset_limit`` runs the same loop.
 
 The table below gives the result of ``make coverage`` in one run of
-``.ci/run`` on a clean clone of the final tree, over the 93 passing
-Verilator runs of ``make test`` (17 unit testbenches and 76 top-level
+``.ci/run`` on a clean clone of the final tree, over the 106 passing
+Verilator runs of ``make test`` (17 unit testbenches and 89 top-level
 tests). The last two columns count the top-level tests alone.
 
 ====================  =====================  ===================  ====================  ===================
@@ -498,17 +497,17 @@ pnc_regs_log.sv       23 / 23 (100.0 %)      30 / 30 (100.0 %)    23 / 23 (100.0
 pnc_regs_rd.sv        182 / 182 (100.0 %)    4 / 4 (100.0 %)      182 / 182 (100.0 %)   4 / 4 (100.0 %)
 pnc_regs_cfg.sv       185 / 185 (100.0 %)    8 / 8 (100.0 %)      182 / 185 (98.4 %)    8 / 8 (100.0 %)
 pnc_regs.sv           33 / 33 (100.0 %)      28 / 28 (100.0 %)    33 / 33 (100.0 %)     28 / 28 (100.0 %)
-pnc_idle_mon.sv       66 / 66 (100.0 %)      84 / 84 (100.0 %)    66 / 66 (100.0 %)     84 / 84 (100.0 %)
+pnc_idle_mon.sv       68 / 68 (100.0 %)      84 / 84 (100.0 %)    68 / 68 (100.0 %)     84 / 84 (100.0 %)
 pnc_pattern_table.sv  26 / 26 (100.0 %)      26 / 26 (100.0 %)    26 / 26 (100.0 %)     26 / 26 (100.0 %)
-pnc_predict.sv        109 / 111 (98.2 %)     68 / 70 (97.1 %)     107 / 111 (96.4 %)    68 / 70 (97.1 %)
+pnc_predict.sv        110 / 112 (98.2 %)     66 / 66 (100.0 %)    108 / 112 (96.4 %)    66 / 66 (100.0 %)
 pnc_datapath.sv       16 / 16 (100.0 %)      34 / 34 (100.0 %)    16 / 16 (100.0 %)     33 / 34 (97.1 %)
 pnc_breakeven.sv      88 / 88 (100.0 %)      36 / 36 (100.0 %)    88 / 88 (100.0 %)     36 / 36 (100.0 %)
 pnc_flush_if.sv       27 / 27 (100.0 %)      18 / 18 (100.0 %)    27 / 27 (100.0 %)     18 / 18 (100.0 %)
-pnc_domain_seq.sv     170 / 170 (100.0 %)    66 / 66 (100.0 %)    168 / 170 (98.8 %)    66 / 66 (100.0 %)
+pnc_domain_seq.sv     170 / 170 (100.0 %)    66 / 66 (100.0 %)    170 / 170 (100.0 %)   66 / 66 (100.0 %)
 pnc_rush_arb.sv       56 / 56 (100.0 %)      17 / 18 (94.4 %)     56 / 56 (100.0 %)     17 / 18 (94.4 %)
 pnc_dep.sv            9 / 9 (100.0 %)        4 / 4 (100.0 %)      9 / 9 (100.0 %)       4 / 4 (100.0 %)
-pnc_dvfs_rail.sv      84 / 84 (100.0 %)      46 / 46 (100.0 %)    82 / 84 (97.6 %)      44 / 46 (95.7 %)
-pnc_dvfs.sv           69 / 69 (100.0 %)      52 / 52 (100.0 %)    69 / 69 (100.0 %)     50 / 52 (96.2 %)
+pnc_dvfs_rail.sv      84 / 84 (100.0 %)      46 / 46 (100.0 %)    82 / 84 (97.6 %)      45 / 46 (97.8 %)
+pnc_dvfs.sv           69 / 69 (100.0 %)      52 / 52 (100.0 %)    69 / 69 (100.0 %)     51 / 52 (98.1 %)
 pnc_sensor.sv         21 / 21 (100.0 %)      14 / 14 (100.0 %)    21 / 21 (100.0 %)     14 / 14 (100.0 %)
 pnc_est_count.sv      56 / 56 (100.0 %)      42 / 42 (100.0 %)    53 / 56 (94.6 %)      41 / 42 (97.6 %)
 pnc_est_energy.sv     76 / 76 (100.0 %)      62 / 62 (100.0 %)    76 / 76 (100.0 %)     61 / 62 (98.4 %)
@@ -519,7 +518,7 @@ pnc_cap_throttle.sv   16 / 16 (100.0 %)      10 / 10 (100.0 %)    16 / 16 (100.0
 pnc_cap.sv            24 / 24 (100.0 %)      14 / 14 (100.0 %)    24 / 24 (100.0 %)     13 / 14 (92.9 %)
 pnc_pkg_seq.sv        43 / 43 (100.0 %)      36 / 36 (100.0 %)    43 / 43 (100.0 %)     36 / 36 (100.0 %)
 pnc_top.sv            34 / 34 (100.0 %)      2 / 2 (100.0 %)      34 / 34 (100.0 %)     2 / 2 (100.0 %)
-total                 1565 / 1567 (99.9 %)   857 / 860 (99.7 %)   1546 / 1561 (99.0 %)  835 / 856 (97.5 %)
+total                 1568 / 1570 (99.9 %)   855 / 856 (99.9 %)   1551 / 1564 (99.2 %)  835 / 852 (98.0 %)
 ====================  =====================  ===================  ====================  ===================
 
 The top-level tests of ``dv/top/tests_cov.svh`` were written for logic that
