@@ -647,7 +647,6 @@ module tb_idle_mon;
   endtask
 
   task automatic directed();
-    bit seen;
     core_idle  = '0;
     core_wake  = '0;
     core_awake = '1;
@@ -658,49 +657,33 @@ module tb_idle_mon;
 
     // Edges 10, 20, ..., 70: 35 ticks falls in bin 3
     for (int b = 0; b < N_BIN - 1; b++) bin_edge[b] = DUR_W'(10 * (b + 1));
-    now = 32'd1000;
-    core_idle[5] = 1'b1;
-    step_cycle();
-    repeat (10) step_cycle();
-    now = 32'd1035;
-    core_wake[5] = 1'b1;
-    step_cycle();
-    core_wake[5] = 1'b0;
-    core_idle[5] = 1'b0;
-    seen = 0;
-    for (int i = 0; i < 8; i++) begin
-      step_cycle();
-      if (evt_valid && !evt_entry && evt_ctx == 5'd5) begin
-        seen = 1;
-        check("directed duration", evt_dur, 35);
-        check("directed bin", evt_bin, 3);
-      end
-    end
-    check("directed exit seen", seen, 1);
+    core_event_at(5, 32'd1000, 35, 35, 3, "directed");
   endtask
 
   // ===========================================================================
-  // Directed cases: events across a time base jump
+  // Directed cases: single core events and time base jumps
   // ===========================================================================
-  // The jump is the first step after a package sleep, so bit 16 may change
-  // any number of times in one cycle.
-  task automatic jump_event(input logic [TICK_W-1:0] enter, input int jump, input int expect_dur,
-                            input string what);
+  // One exit of a core checked against its duration and, unless negative,
+  // its bin. The jump is the first step after a package sleep, so bit 16 may
+  // change any number of times in one cycle.
+  task automatic core_event_at(input int core, input logic [TICK_W-1:0] enter, input int step,
+                               input int expect_dur, input int expect_bin, input string what);
     bit seen;
     now = enter;
-    core_idle[6] = 1'b1;
-    repeat (10) step_cycle();
-    now = now + TICK_W'(jump);
-    core_wake[6] = 1'b1;
-    core_idle[6] = 1'b0;
+    core_idle[core] = 1'b1;
+    repeat (11) step_cycle();
+    now = now + TICK_W'(step);
+    core_wake[core] = 1'b1;
+    core_idle[core] = 1'b0;
     step_cycle();
-    core_wake[6] = 1'b0;
+    core_wake[core] = 1'b0;
     seen = 0;
     for (int i = 0; i < 8; i++) begin
       step_cycle();
-      if (evt_valid && !evt_entry && evt_ctx == 5'd6) begin
+      if (evt_valid && !evt_entry && evt_ctx == CTX_W'(core)) begin
         seen = 1;
         check({what, " duration"}, evt_dur, expect_dur);
+        if (expect_bin >= 0) check({what, " bin"}, evt_bin, expect_bin);
       end
     end
     check({what, " exit seen"}, seen, 1);
@@ -708,16 +691,16 @@ module tb_idle_mon;
 
   task automatic sleep_jumps();
     // Two bit-16 changes in one step, low bits 50 apart
-    jump_event(32'h0001_0100, (1 << 17) + 50, 65535, "jump of 2^17 + 50");
+    core_event_at(6, 32'h0001_0100, (1 << 17) + 50, 65535, -1, "jump of 2^17 + 50");
     // Four changes, low bits equal
-    jump_event(32'h0003_0000, 1 << 18, 65535, "jump of 2^18");
+    core_event_at(6, 32'h0003_0000, 1 << 18, 65535, -1, "jump of 2^18");
     // One change, shorter than 2^16
-    jump_event(32'h0001_FFF0, 40000, 40000, "jump of 40000 across bit 16");
+    core_event_at(6, 32'h0001_FFF0, 40000, 40000, -1, "jump of 40000 across bit 16");
     // One change, just past the saturation
-    jump_event(32'h0000_0010, (1 << 16) + 5, 65535, "jump of 2^16 + 5");
+    core_event_at(6, 32'h0000_0010, (1 << 16) + 5, 65535, -1, "jump of 2^16 + 5");
     // Across the 32-bit wrap
-    jump_event(32'hFFFF_FF00, (1 << 17) + 3, 65535, "jump of 2^17 + 3 across the wrap");
-    jump_event(32'hFFFF_FF00, 1000, 1000, "jump of 1000 across the wrap");
+    core_event_at(6, 32'hFFFF_FF00, (1 << 17) + 3, 65535, -1, "jump of 2^17 + 3 across the wrap");
+    core_event_at(6, 32'hFFFF_FF00, 1000, 1000, -1, "jump of 1000 across the wrap");
   endtask
 
   // ===========================================================================
