@@ -321,23 +321,15 @@ Both targets hold on every whole trace. Table mode is within 1.5 % of the
 oracle, and it spends less than fixed-delay mode on three families and
 exactly as much on the bursty one, as on the prefixes.
 
-The runs were made on the tree before three late fixes: the flush step's
-timeout with a stuck done, the follow word's limit and the rush arbiter's
-charge takeover. The first two do not act in these runs, because no flush
-times out and the uncore table keeps its reset words. The takeover can move
-a switch-on grant by a cycle when several kinds switch together. The prefix
-runs of ``make quality`` on the final tree gave the totals of section
-Results to the unit, in both modes and on every family. Of the whole traces
-only the bursty one, whose target has no margin, was replayed on the final
-tree, in both modes, and both totals were again 454,112,214 eu.
-
-The fixed-delay totals of the bimodal, uniform and timer traces come from
-the runs of the third design of section Earlier designs, which was the last
-whole-trace fixed-delay run of those families. Fixed-delay mode does not use
-the table-mode choice. Its bursty total on the present tree, 454,112,214 eu,
-equals that earlier run's to the unit, and its prefix totals did not change
-between the designs. The three fixed-delay runs were started again on the
-present tree and stopped before they ended, to free the machine.
+The table-mode runs of every family and the fixed-delay run of the bursty
+family were made on the final tree. The fixed-delay totals of the bimodal,
+uniform and timer traces come from the runs of the third design of section
+Earlier designs, which was the last whole-trace fixed-delay run of those
+families, because each of those runs takes up to two hours of processor
+time. Fixed-delay mode does not use the table-mode choice. Its bursty total
+on the final tree, 454,112,214 eu, equals that earlier run's to the unit,
+and the prefix runs of ``make quality`` on the final tree gave the totals of
+section Results to the unit, in both modes and on every family.
 
 Earlier designs
 ---------------

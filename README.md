@@ -9,6 +9,10 @@ frequency scaling. It runs on a 480 MHz control clock, with a small
 always-on part on the 24 MHz reference clock for the microsecond time base
 and the package wake.
 
+This is release 1.0, tagged `v1.0`. The figures below were measured on it,
+apart from the earlier runs that the known issues name, and the known
+issues are the complete list of what it leaves open.
+
 ## Block diagram
 
 ```
@@ -117,7 +121,7 @@ The make targets are listed below.
 | `make coverage` | Merges the coverage of the last `make test`, fails below 90 % of lines or branches and on a cover point of the test plan that is neither hit nor listed in `dv/known_failures.txt` |
 | `make formal` | Every SymbiYosys proof under `formal/`, failing on any proof that does not pass |
 | `make mutants` | Each one-line fault of `dv/mutants/table.tsv` on a copy of `rtl/`, against its unit test |
-| `make long` | `cap_step` and `cap_relock_traffic` in both simulators, and the Icarus runs of the 16 top-level tests that `make test` runs in Verilator only (outside CI) |
+| `make long` | `cap_step` and `cap_relock_traffic` in both simulators, the Icarus runs of the 19 top-level tests that `make test` runs in Verilator only, and the Verilator run of `pkg_sleep_long_idle` (outside CI) |
 | `make soak` | More seeds of the random top-level test in Verilator (outside CI) |
 | `make quality` | Idle-trace replay through the whole block in Verilator, against the energy oracle (outside CI) |
 | `make synth` | Synthesis of the whole block on ASAP7 and timing of the netlist at both corners |
@@ -154,10 +158,11 @@ the Verilator runs of the named tests.
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.33 / +1.9 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal) | `make quality` |
 | The same on the whole traces at 480 cycles per tick (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
-| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.7 % of 1,567 lines and 860 branches (99.0 / 97.5 % from the top-level tests alone), over the 93 Verilator runs of `make test` | `make coverage` |
-| Test plan cover points hit by the top-level tests | every point hit or listed | 76 of 76 hit | `make coverage` |
-| CI, all six targets on a clean clone, shared 8-core machine at a load average of 15 to 32 | 30 minutes on 8 cores, well inside 120 on 2 | 36.7 minutes, 6,701 CPU seconds, every target passed; 58.8 minutes pinned to 2 cores (`taskset -c 0,1`), every target passed | `.ci/run` |
-| Formal proofs | every proof passes | 14 of 14 proofs passed, all unbounded, in 58 s (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
+| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.9 % of 1,570 lines and 856 branches (99.2 / 98.0 % from the top-level tests alone), over the 106 Verilator runs of `make test` | `make coverage` |
+| Test plan cover points hit by the top-level tests | every point hit or listed | 79 of 79 hit | `make coverage` |
+| CI, all six targets on a clean clone, shared 8-core machine at a load average of 17 to 23 | 30 minutes on 8 cores, well inside 120 on 2 | 27.5 minutes, 7,616 CPU seconds, every target passed; 58.8 minutes pinned to 2 cores (`taskset -c 0,1`) on an earlier tree, every target passed (see known issues) | `.ci/run` |
+| Formal proofs | every proof passes | 14 of 14 proofs passed, all unbounded, in 48 s (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
+| Mutants: one-line faults of `dv/mutants/table.tsv` killed by their test or proved equivalent | every row, at most two waived | 58 of 58: 49 killed, 8 proved equivalent by eqy and M04 by a SymbiYosys miter (eqy cannot prove it), none waived | `make mutants` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
@@ -169,7 +174,7 @@ elapsed time at one model delay less the time at twice that delay. Every
 figure of `make test` above comes from the CI run of the final tree, and
 `cap_step` was run in Verilator on the same build.
 
-The suite has 17 unit testbenches, run in both simulators, and 81 top-level tests. The 79 of `dv/top/tests.list` run in Verilator in `make test` and in Icarus in `make test` or `make long`, and `cap_step` and `cap_relock_traffic` run in both simulators in `make long`. `make mutants` runs the 58 one-line faults of `dv/mutants/table.tsv`.
+The suite has 17 unit testbenches, run in both simulators, and 92 top-level tests. The 90 of `dv/top/tests.list` run in both simulators, in `make test` or in `make long`, and `cap_step` and `cap_relock_traffic` run in both simulators in `make long`. `make mutants` runs the 58 one-line faults of `dv/mutants/table.tsv`.
 
 ## Known issues
 
@@ -233,4 +238,18 @@ The suite has 17 unit testbenches, run in both simulators, and 81 top-level test
   A done stuck high before any request is not reported while the L2 runs.
   Its next entry waits clocked in N_FLUSH until the watchdog fires, which
   can take up to 16 x TIMEOUT0.FLUSH cycles (16,383 at the reset value).
-QUALITY_AND_CI_PLACEHOLDER
+- The fixed-delay whole-trace totals of the bimodal, uniform and timer
+  traces come from an earlier design's runs, because a whole fixed-delay
+  trace takes up to two hours of processor time and those three were not
+  run again. Fixed-delay mode does not use the table-mode choice, and on the
+  final tree its bursty whole-trace total and all four prefix totals of
+  `make quality` equal the earlier ones to the unit. On the bursty family
+  table mode spends exactly what fixed-delay mode spends, so that target is
+  met with no margin.
+- The two-core CI figure (58.8 minutes pinned to two of the machine's
+  cores) comes from the tree before the idle monitor's time-base fix and
+  the 14 top-level tests added with it. No run was made on a separate
+  2-core machine.
+- Mutant M04 is proved equivalent by a SymbiYosys miter with helper
+  invariants, not by eqy or mcy, because eqy cannot match the epoch counts
+  that differ between design and mutant until each context enters.
