@@ -437,22 +437,21 @@ build after the first.
 Two cores
 ---------
 
-A second run of ``.ci/run`` on a clean clone of an earlier tree (before the
-idle monitor's time-base fix and the 14 top-level tests added with it),
-pinned to two cores with ``taskset -c 0,1`` while the layout and quality
-jobs were pinned to the other six, passed every target in 58.8 minutes. Its
+A second run of ``.ci/run`` on a clean clone of the final tree, pinned to
+two cores with ``taskset -c 0,1`` while decision-quality and cap-step runs
+were pinned to the other six, passed every target in 48.2 minutes. Its
 targets are listed below.
 
 =============  ==========  ==========
 Target         Wall s      CPU s
 =============  ==========  ==========
-``lint``              10          10
-``elab``               8           9
-``mutants``          490         928
-``formal``            67         117
-``test``           2,947       5,839
-``coverage``           8           8
-Total              3,530       6,911
+``lint``               6           6
+``elab``               5           6
+``mutants``          311         549
+``formal``            32          61
+``test``           2,529       5,053
+``coverage``           6           6
+Total              2,890       5,681
 =============  ==========  ==========
 
 The run is inside the 80 minutes aimed at on two cores. The two cores share

@@ -160,7 +160,7 @@ the Verilator runs of the named tests.
 | The same on the whole traces at 480 cycles per tick (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
 | RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.9 % of 1,570 lines and 856 branches (99.2 / 98.0 % from the top-level tests alone), over the 106 Verilator runs of `make test` | `make coverage` |
 | Test plan cover points hit by the top-level tests | every point hit or listed | 79 of 79 hit | `make coverage` |
-| CI, all six targets on a clean clone, shared 8-core machine at a load average of 17 to 23 | 30 minutes on 8 cores, well inside 120 on 2 | 27.5 minutes, 7,616 CPU seconds, every target passed; 58.8 minutes pinned to 2 cores (`taskset -c 0,1`) on an earlier tree, every target passed (see known issues) | `.ci/run` |
+| CI, all six targets on a clean clone, shared 8-core machine at a load average of 17 to 23 | 30 minutes on 8 cores, well inside 120 on 2 | 27.5 minutes, 7,616 CPU seconds, every target passed; 48.2 minutes pinned to 2 cores (`taskset -c 0,1`), every target passed | `.ci/run` |
 | Formal proofs | every proof passes | 14 of 14 proofs passed, all unbounded, in 48 s (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Mutants: one-line faults of `dv/mutants/table.tsv` killed by their test or proved equivalent | every row, at most two waived | 58 of 58: 49 killed, 8 proved equivalent by eqy and M04 by a SymbiYosys miter (eqy cannot prove it), none waived | `make mutants` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
@@ -246,10 +246,8 @@ The suite has 17 unit testbenches, run in both simulators, and 92 top-level test
   `make quality` equal the earlier ones to the unit. On the bursty family
   table mode spends exactly what fixed-delay mode spends, so that target is
   met with no margin.
-- The two-core CI figure (58.8 minutes pinned to two of the machine's
-  cores) comes from the tree before the idle monitor's time-base fix and
-  the 14 top-level tests added with it. No run was made on a separate
-  2-core machine.
+- The two-core CI figure was taken on two cores of the shared 8-core
+  machine (`taskset -c 0,1`). No run was made on a separate 2-core machine.
 - Mutant M04 is proved equivalent by a SymbiYosys miter with helper
   invariants, not by eqy or mcy, because eqy cannot match the epoch counts
   that differ between design and mutant until each context enters.
