@@ -245,6 +245,16 @@ package pnc_model_pkgslp_pkg;
     return rail_target(c, pll_rail(p), on_mask) >= pll_need(c, p, on_mask);
   endfunction
 
+  // After a package sleep a PLL is enabled only for a woken domain. The
+  // others stay disabled, whatever their rail supports, until one of their
+  // own domains is woken.
+  function automatic logic [N_PLL-1:0] plls_after_sleep(input logic [N_DOM-1:0] woken);
+    /* verilator no_inline_task */
+    logic [N_PLL-1:0] m;
+    for (int p = 0; p < N_PLL; p++) m[p] = pll_on(p, woken);
+    return m;
+  endfunction
+
   // ===========================================================================
   // Package steps
   // ===========================================================================

@@ -117,6 +117,13 @@ module pnc_cover
   assign log_valid = apb_rd && apb_addr == A_LOG_DATA && i_prdata[31];
   assign log_code = i_prdata[28:24];
 
+  // Fields of the entry layout with ARG
+  logic [           2:0] log_arg;
+  logic [EVT_CODE_W-1:0] log_code_arg;
+
+  assign log_arg      = i_prdata[30:28];
+  assign log_code_arg = i_prdata[27:23];
+
   // Copies of the registers that the points depend on
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -399,6 +406,26 @@ module pnc_cover
     end
   end
 
+  // PLLs left off after a package wake. The age counts cycles from the
+  // first lock of the uncore PLL after the wake and saturates at 256.
+  logic             pkg_woke_r;
+  logic             unc_locked_r;
+  logic [      8:0] unc_lock_age_r;
+  logic [N_PLL-1:0] pll_lock_q;
+
+  always_ff @(posedge i_clk) begin
+    pll_lock_q <= i_pll_lock;
+    if (!i_por_n || !i_rst_n || (clk_req_q && !i_clk_req)) begin
+      pkg_woke_r     <= 1'b0;
+      unc_locked_r   <= 1'b0;
+      unc_lock_age_r <= '0;
+    end else begin
+      if (sleep_wake) pkg_woke_r <= 1'b1;
+      if (pkg_woke_r && !pll_lock_q[PLL_UNCORE] && i_pll_lock[PLL_UNCORE]) unc_locked_r <= 1'b1;
+      if (unc_locked_r && unc_lock_age_r != 9'd256) unc_lock_age_r <= unc_lock_age_r + 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Resets
   // ===========================================================================
@@ -662,6 +689,25 @@ module pnc_cover
   cover property (@(posedge i_clk) sleep_wake && sleep_src[5]);
   cp_pkg_wake_deadline :
   cover property (@(posedge i_clk) sleep_wake && sleep_src == '0);
+
+  // PLLs after a package wake: the NPU PLL still off 256 cycles after the
+  // uncore PLL locked, and a PLL enabled later than that
+  cp_pkg_wake_npu_pll_off :
+  cover property (@(posedge i_clk) unc_lock_age_r == 9'd255 && !i_pll_en[PLL_NPU]);
+  cp_pkg_wake_pll_late_en :
+  cover property (@(posedge i_clk) unc_lock_age_r == 9'd256 && |(~pll_en_q & i_pll_en));
+
+  // Timeout events naming a rail or PLL other than 0, and the last of each
+  cp_log_to_rail_arg_nonzero :
+  cover property (@(posedge i_clk) log_valid && log_code_arg == EVT_CODE_W'(10) && log_arg != '0);
+  cp_log_to_rail_arg_last :
+  cover property (@(posedge i_clk) log_valid && log_code_arg == EVT_CODE_W'(10)
+                  && log_arg == 3'(N_RAIL - 1));
+  cp_log_to_pll_arg_nonzero :
+  cover property (@(posedge i_clk) log_valid && log_code_arg == EVT_CODE_W'(11) && log_arg != '0);
+  cp_log_to_pll_arg_last :
+  cover property (@(posedge i_clk) log_valid && log_code_arg == EVT_CODE_W'(11)
+                  && log_arg == 3'(N_PLL - 1));
 
   // Package refusals
   cp_pkg_refuse_wake :

@@ -1034,6 +1034,8 @@ module tb_top;
   `include "tests_flush.svh"
   `include "tests_grant.svh"
   `include "tests_random.svh"
+  `include "tests_pllwake.svh"
+  `include "tests_evtarg.svh"
 `ifndef GLS
   `include "tests_cov.svh"
   `include "tests_cov2.svh"
@@ -1147,6 +1149,13 @@ module tb_top;
   `PNC_TEST("pkg_sleep_short_idle", t_pkg_sleep_short_idle())
   `PNC_TEST("pkg_sleep_wrap_idle", t_pkg_sleep_wrap_idle())
 `endif
+  `PNC_TEST("pllwake_fabric", t_pllwake(PW_FABRIC, 0, WS_DEV, DOM_NPU - DEV_BASE, 1'b0, "pllwake_fabric"))
+  `PNC_TEST("pllwake_dev", t_pllwake(WS_DEV, 0, WS_IRQ, 9, 1'b1, "pllwake_dev"))
+  `PNC_TEST("pllwake_core", t_pllwake(WS_IRQ, 6, WS_DEV, DOM_NPU - DEV_BASE, 1'b1, "pllwake_core"))
+  `PNC_TEST("pllwake_rand1", t_pllwake_rand(401, 4, 1'b0))
+  `PNC_TEST("pllwake_rand2", t_pllwake_rand(402, 4, 1'b1))
+  `PNC_TEST("evt_arg_rail", t_evt_arg_rail())
+  `PNC_TEST("evt_arg_pll", t_evt_arg_pll())
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))
   `PNC_TEST("rand_s2", t_random(2))
