@@ -422,7 +422,8 @@ Offset  Register      Field        Bits   Access  Reset       Description
 0x004   IRQ_STATUS    STATUS       9:0    W1C     0x000       Pending interrupts, see below
 0x008   IRQ_ENABLE    ENABLE       9:0    RW      0x000       Interrupt enables
 0x010   LOG_DATA      VALID        31     RP      0           1 = an entry was returned
-\                     CODE         28:24  RP      0           Event code
+\                     ARG          30:28  RP      0           Rail or PLL named by the event
+\                     CODE         27:23  RP      0           Event code
 \                     SOURCE       22:18  RP      0           Domain id, 27 = package, 28 = limits
 \                     TIME         17:0   RP      0           NOW[17:0] when the event was logged
 0x014   LOG_STATUS    DROPS        15:8   RO      0x00        Events dropped, saturates at 255
@@ -438,23 +439,25 @@ Bit  Name       Set when
 ===  =========  ===============================================================
 0    LOG        An event is written into an empty log
 1    LOG_OVF    An event is dropped because the log is full
-2    TIMEOUT    An event with a timeout code (4 to 11) is logged or dropped
+2    TIMEOUT    An event with a timeout code (4 to 11) or FLUSH_ERR is logged or dropped
 3    TRIP       The critical thermal trip is reached
 4    AON_RST    The control domain sees an always-on reset alone
 5    HOT        A rail temperature crosses the hot threshold
 6    PKG_WAKE   The package wakes from package sleep
 7    PKG_SLEEP  The package enters package sleep (seen after the wake)
 8    CAP_SAT    The power cap reaches its lowest ceiling with power above the limit
-9    STALE      A thermal sensor becomes stale
+9    STALE      A thermal sensor becomes stale, or a SENSOR_LOST event is logged or dropped
 ===  =========  ===============================================================
 
 The event log holds 32 entries. Each domain, the package sequence and the
 limits (capping, thermal and sensor events) hold at most one pending event,
-and the log takes one event per cycle from them in round-robin order. The event codes are these:
+and the log takes one event per cycle from them in round-robin order. ARG
+names the rail or PLL of the events marked below and is 0 for every other
+event. The event codes are these:
 
-====  ============  ==================================================
+====  ============  ========================================================================
 Code  Name          Event
-====  ============  ==================================================
+====  ============  ========================================================================
 1     GATED         Domain reached off (power gated)
 2     RUNNING       Domain reached running after an exit
 3     ABORT         Entry aborted by a wake
@@ -464,17 +467,19 @@ Code  Name          Event
 7     TO_SWITCH     Switch segment acknowledge timeout
 8     TO_RESTORE    Restore acknowledge timeout
 9     TO_READY      Rail and PLL readiness timeout
-10    TO_RAIL       Regulator acknowledge timeout
-11    TO_PLL        PLL lock timeout
+10    TO_RAIL       Regulator acknowledge timeout, ARG = rail
+11    TO_PLL        PLL lock timeout, ARG = PLL
 12    THERM_TRIP    Critical thermal trip
 13    AON_RESET     Always-on reset alone
 14    PKG_SLEEP     Package entered sleep
 15    PKG_WAKE      Package woke
-16    THERM_LIMIT   A rail's thermal ceiling changed
+16    THERM_LIMIT   A rail's thermal ceiling changed, ARG = rail
 17    CAP_SAT       Power cap saturated at its lowest ceiling
 18    SENSOR_STALE  A thermal sensor became stale
 19    PKG_REFUSED   Package sleep abandoned before the clock stopped
-====  ============  ==================================================
+20    FLUSH_ERR     Flush done was already high when the flush request rose
+21    SENSOR_LOST   A rail has no usable sensor and took its fail-safe ceiling, ARG = rail
+====  ============  ========================================================================
 
 Time base and wake timers
 -------------------------
@@ -754,10 +759,12 @@ Offset  Register       Field      Bits   Access  Reset       Description
 0x720   THERM_LEVEL    CRIT       25:16  RW      0x1A4       Critical trip threshold
 \                      HOT        9:0    RW      0x168       Hot threshold
 0x724   THERM_CTRL     INTERVAL   31:16  RW      0x0400      Thermal step interval, ticks
+\                      FAILSAFE   14:12  RW      0           Thermal ceiling P-state of a rail without a usable sensor
 \                      HYST       9:0    RW      0x014       Hysteresis below hot
 0x728   SENSOR_MAP0    RAIL7..0   30:0   RW      0x22111000  Rail of sensor s in bits 4s+2:4s
 0x72C   SENSOR_MAP1    RAIL15..8  30:0   RW      0x55443332  Rail of sensor s in bits 4s-30:4s-32
-0x730   THERM_STATUS   TRIP       0      RO      0           Critical trip seen
+0x730   THERM_STATUS   LOST       13:8   RO      0           Rail r has no usable sensor, bit 8 + r
+\                      TRIP       0      RO      0           Critical trip seen
 0x734   RAIL_TEMP0     TEMP1      25:16  RO      0           Temperature of rail 1
 \                      TEMP0      9:0    RO      0           Temperature of rail 0
 0x738   RAIL_TEMP1     TEMP3      25:16  RO      0           Temperature of rail 3

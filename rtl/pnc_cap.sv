@@ -28,7 +28,11 @@ module pnc_cap
     input logic [TEMP_W-1:0] i_therm_hot,
     input logic [TEMP_W-1:0] i_therm_hyst,
     input logic [TEMP_W-1:0] i_therm_crit,
-    input logic [ DUR_W-1:0] i_therm_interval,
+    input logic [DUR_W-1:0] i_therm_interval,
+    // Not yet read: the fail-safe ceiling of a rail without sensors is still to be connected
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [PSTATE_W-1:0] i_therm_failsafe,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Current throttle settings
     input logic [    N_CLASS-1:0][CUR_WEIGHT_W-1:0] i_cur_weight,
@@ -57,6 +61,7 @@ module pnc_cap
     output logic                               o_cap_sat,
     output logic                               o_cap_hold,
     output logic                               o_thermal_trip,
+    output logic [   N_RAIL-1:0]               o_therm_lost,
     output logic [N_CLUSTER-1:0]               o_cluster_throttle,
 
     // Shared datapath client
@@ -69,6 +74,7 @@ module pnc_cap
     // Limits event source and interrupts
     output logic                  o_evt_valid,
     output logic [EVT_CODE_W-1:0] o_evt_code,
+    output logic [ EVT_ARG_W-1:0] o_evt_arg,
     input  logic                  i_evt_ack,
     output logic                  o_irq_trip,
     output logic                  o_irq_hot,
@@ -285,7 +291,9 @@ module pnc_cap
   end
 
   assign o_evt_valid = evt_valid_r;
-  assign o_evt_code  = evt_code_r;
+  assign o_evt_code = evt_code_r;
+  assign o_evt_arg = '0;
+  assign o_therm_lost = '0;
 
   // ===========================================================================
   // Assertions

@@ -46,6 +46,7 @@ module pnc_dvfs
     // Package event source of the log
     output logic                  o_evt_valid,
     output logic [EVT_CODE_W-1:0] o_evt_code,
+    output logic [ EVT_ARG_W-1:0] o_evt_arg,
     input  logic                  i_evt_ack
 );
 
@@ -262,6 +263,7 @@ module pnc_dvfs
   logic [ N_PLL-1:0]            pll_ok;
   logic [N_RAIL-1:0]            to_rail;
   logic [N_RAIL-1:0]            to_pll;
+  logic [ N_PLL-1:0]            to_pll_which;
   logic [N_RAIL-1:0]            rail_settled;
 
   for (genvar r = 0; r < N_RAIL; r++) begin : g_rail
@@ -277,6 +279,7 @@ module pnc_dvfs
     logic [N_RAIL_PLL-1:0]             lock;
     logic [N_RAIL_PLL-1:0][ VID_W-1:0] need_now;
     logic [N_RAIL_PLL-1:0]             ok;
+    logic [N_RAIL_PLL-1:0]             lock_lost;
 
     for (genvar i = 0; i < N_RAIL_PLL; i++) begin : g_pll
       localparam int P = rail_pll(r, i);
@@ -289,38 +292,40 @@ module pnc_dvfs
       assign o_pll_en[P]     = enable[i];
       assign pll_need[P]     = need_now[i];
       assign pll_ok[P]       = ok[i];
+      assign to_pll_which[P] = lock_lost[i];
     end
 
     pnc_dvfs_rail #(
         .N_RAIL_PLL(N_RAIL_PLL)
     ) u_rail (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_run       (valid_r[2]),
-        .i_target    (target3_r[r]),
-        .i_word      (word),
-        .i_need      (need),
-        .i_live_on   (live_on),
-        .i_io_on     (HAS_IO && io_on),
-        .i_io_vid    (i_io_vid),
-        .i_pkg_sleep (i_pkg_sleep),
-        .i_to_rail   (i_to_rail),
-        .i_to_pll    (i_to_pll),
-        .o_rail_vid  (o_rail_vid[r]),
-        .o_rail_req  (o_rail_req[r]),
-        .i_rail_ack  (i_rail_ack[r]),
-        .o_pll_freq  (freq),
-        .o_pll_update(update),
-        .o_pll_en    (enable),
-        .i_pll_lock  (lock),
-        .o_known     (rail_known[r]),
-        .o_vid_safe  (rail_vid_safe[r]),
-        .o_vid_now   (o_rail_vid_now[r]),
-        .o_need      (need_now),
-        .o_pll_ok    (ok),
-        .o_settled   (rail_settled[r]),
-        .o_to_rail   (to_rail[r]),
-        .o_to_pll    (to_pll[r])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_run         (valid_r[2]),
+        .i_target      (target3_r[r]),
+        .i_word        (word),
+        .i_need        (need),
+        .i_live_on     (live_on),
+        .i_io_on       (HAS_IO && io_on),
+        .i_io_vid      (i_io_vid),
+        .i_pkg_sleep   (i_pkg_sleep),
+        .i_to_rail     (i_to_rail),
+        .i_to_pll      (i_to_pll),
+        .o_rail_vid    (o_rail_vid[r]),
+        .o_rail_req    (o_rail_req[r]),
+        .i_rail_ack    (i_rail_ack[r]),
+        .o_pll_freq    (freq),
+        .o_pll_update  (update),
+        .o_pll_en      (enable),
+        .i_pll_lock    (lock),
+        .o_known       (rail_known[r]),
+        .o_vid_safe    (rail_vid_safe[r]),
+        .o_vid_now     (o_rail_vid_now[r]),
+        .o_need        (need_now),
+        .o_pll_ok      (ok),
+        .o_settled     (rail_settled[r]),
+        .o_to_rail     (to_rail[r]),
+        .o_to_pll      (to_pll[r]),
+        .o_to_pll_which(lock_lost)
     );
   end
 
@@ -386,24 +391,43 @@ module pnc_dvfs
   // ===========================================================================
   logic                  evt_valid_r;
   logic [EVT_CODE_W-1:0] evt_code_r;
+  logic [ EVT_ARG_W-1:0] evt_arg_r;
+  logic [ EVT_ARG_W-1:0] rail_first;
+  logic [ EVT_ARG_W-1:0] pll_first;
+
+  // Lowest rail and PLL that timed out
+  always_comb begin
+    rail_first = '0;
+    pll_first  = '0;
+    for (int r = N_RAIL - 1; r >= 0; r--) begin
+      if (to_rail[r]) rail_first = EVT_ARG_W'(r);
+    end
+    for (int p = N_PLL - 1; p >= 0; p--) begin
+      if (to_pll_which[p]) pll_first = EVT_ARG_W'(p);
+    end
+  end
 
   // One event is held until taken, and a timeout meeting a pending event is dropped
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evt_valid_r <= 1'b0;
       evt_code_r  <= EVT_NONE;
+      evt_arg_r   <= '0;
     end else if (!evt_valid_r || i_evt_ack) begin
       evt_valid_r <= (|to_rail) || (|to_pll);
       if (|to_rail) begin
         evt_code_r <= EVT_TO_RAIL;
+        evt_arg_r  <= rail_first;
       end else if (|to_pll) begin
         evt_code_r <= EVT_TO_PLL;
+        evt_arg_r  <= pll_first;
       end
     end
   end
 
   assign o_evt_valid = evt_valid_r;
   assign o_evt_code  = evt_code_r;
+  assign o_evt_arg   = evt_arg_r;
 
   // ===========================================================================
   // Assertions

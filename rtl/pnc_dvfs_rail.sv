@@ -42,8 +42,9 @@ module pnc_dvfs_rail
     output logic                             o_settled,
 
     // Timeout pulses
-    output logic o_to_rail,
-    output logic o_to_pll
+    output logic                  o_to_rail,
+    output logic                  o_to_pll,
+    output logic [N_RAIL_PLL-1:0] o_to_pll_which
 );
 
   localparam int SEL_W = (N_RAIL_PLL > 1) ? $clog2(N_RAIL_PLL) : 1;
@@ -371,17 +372,22 @@ module pnc_dvfs_rail
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign o_rail_vid   = req_vid_r;
-  assign o_rail_req   = req_r;
-  assign o_pll_freq   = freq_r;
-  assign o_pll_update = upd_r;
-  assign o_pll_en     = en_r;
-  assign o_known      = known_r;
-  assign o_settled    = (state_r == E_IDLE) && sync_r && (vid_r == i_target) && (en_r == '0);
-  assign o_vid_safe   = vid_safe;
-  assign o_vid_now    = vid_r;
-  assign o_need       = need_r;
-  assign o_pll_ok     = en_r & i_pll_lock & ~upd_r & ~lost_r;
+  assign o_rail_vid     = req_vid_r;
+  assign o_rail_req     = req_r;
+  assign o_pll_freq     = freq_r;
+  assign o_pll_update   = upd_r;
+  assign o_pll_en       = en_r;
+  assign o_known        = known_r;
+  assign o_settled      = (state_r == E_IDLE) && sync_r && (vid_r == i_target) && (en_r == '0);
+  assign o_vid_safe     = vid_safe;
+  assign o_vid_now      = vid_r;
+  assign o_need         = need_r;
+  assign o_pll_ok       = en_r & i_pll_lock & ~upd_r & ~lost_r;
+
+  // ===========================================================================
+  // Timed-out PLL
+  // ===========================================================================
+  assign o_to_pll_which = o_to_pll ? (N_RAIL_PLL'(1) << current_r) : '0;
 
   // ===========================================================================
   // Assertions

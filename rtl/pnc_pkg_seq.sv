@@ -47,9 +47,11 @@ module pnc_pkg_seq
     input  logic                  i_aon_reset,
     input  logic                  i_dvfs_evt_valid,
     input  logic [EVT_CODE_W-1:0] i_dvfs_evt_code,
+    input  logic [ EVT_ARG_W-1:0] i_dvfs_evt_arg,
     output logic                  o_dvfs_evt_ack,
     output logic                  o_evt_valid,
     output logic [EVT_CODE_W-1:0] o_evt_code,
+    output logic [ EVT_ARG_W-1:0] o_evt_arg,
     input  logic                  i_evt_ack
 );
 
@@ -249,6 +251,7 @@ module pnc_pkg_seq
 
   always_comb begin
     o_evt_valid = 1'b1;
+    o_evt_arg   = '0;
     if (aon_pend_r) begin
       o_evt_code = EVT_AON_RESET;
     end else if (sleep_pend_r) begin
@@ -260,6 +263,7 @@ module pnc_pkg_seq
     end else begin
       o_evt_valid = i_dvfs_evt_valid;
       o_evt_code  = i_dvfs_evt_code;
+      o_evt_arg   = i_dvfs_evt_arg;
     end
   end
 

@@ -46,6 +46,7 @@ module pnc_regs
     // Event log sources and interrupts
     input  logic [N_LOG_SRC-1:0]                 i_evt_valid,
     input  logic [N_LOG_SRC-1:0][EVT_CODE_W-1:0] i_evt_code,
+    input  logic [N_LOG_SRC-1:0][ EVT_ARG_W-1:0] i_evt_arg,
     output logic [N_LOG_SRC-1:0]                 o_evt_ack,
     input  logic [    N_IRQ-1:0]                 i_irq_set,
     output logic                                 o_irq
@@ -219,6 +220,7 @@ module pnc_regs
   logic                   log_first;
   logic                   log_dropped;
   logic                   log_timeout;
+  logic                   log_lost;
   logic [     DATA_W-1:0] log_word;
 
   assign log_pop   = rd_en && is_log;
@@ -233,6 +235,7 @@ module pnc_regs
       .i_rst_n      (i_rst_n),
       .i_evt_valid  (i_evt_valid),
       .i_evt_code   (i_evt_code),
+      .i_evt_arg    (i_evt_arg),
       .o_evt_ack    (o_evt_ack),
       .i_time       (i_now[LOG_TIME_W-1:0]),
       .i_pop        (log_pop),
@@ -243,14 +246,16 @@ module pnc_regs
       .o_drops      (log_drops),
       .o_first      (log_first),
       .o_dropped    (log_dropped),
-      .o_timeout    (log_timeout)
+      .o_timeout    (log_timeout),
+      .o_lost       (log_lost)
   );
 
   always_comb begin
     log_word = '0;
     if (log_entry_valid) begin
       log_word[LOG_VALID_BIT]            = 1'b1;
-      log_word[LOG_CODE_LSB+:EVT_CODE_W] = log_entry[LOG_ENTRY_W-1-:EVT_CODE_W];
+      log_word[LOG_ARG_LSB+:EVT_ARG_W]   = log_entry[LOG_ENTRY_W-1-:EVT_ARG_W];
+      log_word[LOG_CODE_LSB+:EVT_CODE_W] = log_entry[LOG_ENTRY_W-1-EVT_ARG_W-:EVT_CODE_W];
       log_word[LOG_SRC_LSB+:LOG_SRC_W]   = log_entry[LOG_TIME_W+:LOG_SRC_W];
       log_word[LOG_TIME_W-1:0]           = log_entry[LOG_TIME_W-1:0];
     end
@@ -368,6 +373,7 @@ module pnc_regs
     irq_set[IRQ_LOG]     = irq_set[IRQ_LOG] | log_first;
     irq_set[IRQ_LOG_OVF] = irq_set[IRQ_LOG_OVF] | log_dropped;
     irq_set[IRQ_TIMEOUT] = irq_set[IRQ_TIMEOUT] | log_timeout;
+    irq_set[IRQ_STALE]   = irq_set[IRQ_STALE] | log_lost;
   end
 
   assign irq_clear      = (wr_en && (addr == A_IRQ_STATUS)) ? wbits[N_IRQ-1:0] : '0;

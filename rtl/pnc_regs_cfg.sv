@@ -86,6 +86,7 @@ module pnc_regs_cfg
       3'd5, 3'd5, 3'd4, 3'd4, 3'd3, 3'd3, 3'd3, 3'd2, 3'd2, 3'd2, 3'd1, 3'd1, 3'd1, 3'd0, 3'd0, 3'd0
     };
     c.therm_interval = 16'h0400;
+    c.therm_failsafe = '0;
     c.sensor_stale_ticks = 16'h0100;
 
     c.cur_weight = {6'd8, 6'd4, 6'd2, 6'd1};
@@ -305,6 +306,7 @@ module pnc_regs_cfg
         end
         A_THERM_CTRL: begin
           cfg_nxt.therm_hyst     = i_merged[9:0];
+          cfg_nxt.therm_failsafe = i_merged[14:12];
           cfg_nxt.therm_interval = i_merged[31:16];
         end
         A_SENSOR_MAP0: cfg_nxt.sensor_map[7:0] = sensor_map_new;

@@ -11,7 +11,7 @@ module pnc_regs_log
     localparam int SRC_W   = $clog2(N_SRC),
     localparam int PTR_W   = $clog2(DEPTH),
     localparam int COUNT_W = PTR_W + 1,
-    localparam int ENTRY_W = EVT_CODE_W + SRC_W + TIME_W,
+    localparam int ENTRY_W = EVT_ARG_W + EVT_CODE_W + SRC_W + TIME_W,
     localparam int DROPS_W = 8
 ) (
     input logic i_clk,
@@ -20,6 +20,7 @@ module pnc_regs_log
     // Event sources
     input  logic [ N_SRC-1:0]                 i_evt_valid,
     input  logic [ N_SRC-1:0][EVT_CODE_W-1:0] i_evt_code,
+    input  logic [ N_SRC-1:0][ EVT_ARG_W-1:0] i_evt_arg,
     output logic [ N_SRC-1:0]                 o_evt_ack,
     input  logic [TIME_W-1:0]                 i_time,
 
@@ -34,7 +35,8 @@ module pnc_regs_log
     // Interrupt causes, one-cycle pulses
     output logic o_first,
     output logic o_dropped,
-    output logic o_timeout
+    output logic o_timeout,
+    output logic o_lost
 );
 
   // ===========================================================================
@@ -48,6 +50,7 @@ module pnc_regs_log
   logic                  push;
   logic [     SRC_W-1:0] src;
   logic [EVT_CODE_W-1:0] code;
+  logic [ EVT_ARG_W-1:0] arg;
 
   // Lowest requester above the last one taken, else the lowest of all
   assign req_high  = i_evt_valid & mask_r;
@@ -59,10 +62,12 @@ module pnc_regs_log
   always_comb begin
     src  = '0;
     code = '0;
+    arg  = '0;
     for (int s = 0; s < N_SRC; s++) begin
       if (grant[s]) begin
         src  = src | SRC_W'(s);
         code = code | i_evt_code[s];
+        arg  = arg | i_evt_arg[s];
       end
     end
   end
@@ -146,18 +151,20 @@ module pnc_regs_log
       .o_rdata(o_entry),
       .i_we   (push_ok),
       .i_waddr(wr_ptr_r),
-      .i_wdata({code, src, i_time})
+      .i_wdata({arg, code, src, i_time})
   );
 
   // ===========================================================================
   // Outputs
   // ===========================================================================
   assign o_entry_valid = entry_valid_r;
-  assign o_count       = count_r;
-  assign o_drops       = drops_r;
-  assign o_first       = push_ok && ((count_r == '0) || i_clear);
-  assign o_dropped     = push && full;
-  assign o_timeout     = push && (code >= EVT_TO_QUIESCE) && (code <= EVT_TO_PLL);
+  assign o_count = count_r;
+  assign o_drops = drops_r;
+  assign o_first = push_ok && ((count_r == '0) || i_clear);
+  assign o_dropped = push && full;
+  assign o_timeout     = push && ((code >= EVT_TO_QUIESCE) && (code <= EVT_TO_PLL)
+                               || (code == EVT_FLUSH_ERR));
+  assign o_lost = push && (code == EVT_SENSOR_LOST);
 
   // ===========================================================================
   // Assertions
@@ -220,7 +227,9 @@ module pnc_regs_log
       ref_size_nxt = ref_size_r - COUNT_W'(1);
     end
     if (ref_store) begin
-      ref_queue_nxt[ref_size_nxt[PTR_W-1:0]] = {i_evt_code[ref_src], ref_src, i_time};
+      ref_queue_nxt[ref_size_nxt[PTR_W-1:0]] = {
+        i_evt_arg[ref_src], i_evt_code[ref_src], ref_src, i_time
+      };
       ref_size_nxt = ref_size_nxt + COUNT_W'(1);
     end
   end

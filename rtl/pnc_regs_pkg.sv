@@ -118,11 +118,12 @@ package pnc_regs_pkg;
   localparam int LOG_DEPTH = 32;
   localparam int LOG_TIME_W = 18;
   localparam int LOG_SRC_W = $clog2(N_LOG_SRC);
-  localparam int LOG_ENTRY_W = EVT_CODE_W + LOG_SRC_W + LOG_TIME_W;
+  localparam int LOG_ENTRY_W = EVT_ARG_W + EVT_CODE_W + LOG_SRC_W + LOG_TIME_W;
   localparam int LOG_COUNT_W = $clog2(LOG_DEPTH) + 1;
   localparam int LOG_DROPS_W = 8;
   localparam int LOG_VALID_BIT = 31;
-  localparam int LOG_CODE_LSB = 24;
+  localparam int LOG_ARG_LSB = 28;
+  localparam int LOG_CODE_LSB = 23;
   localparam int LOG_SRC_LSB = 18;
 
   // ===========================================================================

@@ -297,17 +297,18 @@ module pnc_regs_rd
         end
 
         // Capping, thermal and current
-        A_CAP_CTRL:    rd_word = {17'h0, i_cfg.cap_pll_mask, 7'h0, i_cfg.cap_en};
-        A_CAP_LIMIT:   rd_word = DATA_W'(i_cfg.power_limit);
-        A_CAP_PI:      rd_word = {4'h0, i_cfg.pi_ki, 4'h0, i_cfg.pi_kp};
-        A_CAP_STEP:    rd_word = {4'h0, i_cfg.cap_min_step, 8'h00, i_cfg.pi_band};
+        A_CAP_CTRL: rd_word = {17'h0, i_cfg.cap_pll_mask, 7'h0, i_cfg.cap_en};
+        A_CAP_LIMIT: rd_word = DATA_W'(i_cfg.power_limit);
+        A_CAP_PI: rd_word = {4'h0, i_cfg.pi_ki, 4'h0, i_cfg.pi_kp};
+        A_CAP_STEP: rd_word = {4'h0, i_cfg.cap_min_step, 8'h00, i_cfg.pi_band};
         A_THERM_LEVEL: rd_word = {6'h00, i_cfg.therm_crit, 6'h00, i_cfg.therm_hot};
-        A_THERM_CTRL:  rd_word = {i_cfg.therm_interval, 6'h00, i_cfg.therm_hyst};
+        A_THERM_CTRL:
+        rd_word = {i_cfg.therm_interval, 1'b0, i_cfg.therm_failsafe, 2'b00, i_cfg.therm_hyst};
         A_SENSOR_MAP0: rd_word = sensor_map_words[DATA_W-1:0];
         A_SENSOR_MAP1: rd_word = sensor_map_words[2*DATA_W-1:DATA_W];
         A_THERM_STATUS: begin
           writable = 1'b0;
-          rd_word  = DATA_W'(i_sts.therm_trip);
+          rd_word  = {18'h0, i_sts.therm_lost, 7'h0, i_sts.therm_trip};
         end
         A_RAIL_TEMP0: begin
           writable = 1'b0;
@@ -321,10 +322,10 @@ module pnc_regs_rd
           writable = 1'b0;
           rd_word  = rail_temp_words[3*DATA_W-1:2*DATA_W];
         end
-        A_CUR_WEIGHT:  rd_word = cur_weight_word;
-        A_CUR_LIMIT0:  rd_word = {4'h0, i_cfg.cur_limit[1], 4'h0, i_cfg.cur_limit[0]};
-        A_CUR_LIMIT1:  rd_word = {4'h0, i_cfg.cur_limit[3], 4'h0, i_cfg.cur_limit[2]};
-        A_CUR_HYST:    rd_word = DATA_W'(i_cfg.cur_hyst);
+        A_CUR_WEIGHT: rd_word = cur_weight_word;
+        A_CUR_LIMIT0: rd_word = {4'h0, i_cfg.cur_limit[1], 4'h0, i_cfg.cur_limit[0]};
+        A_CUR_LIMIT1: rd_word = {4'h0, i_cfg.cur_limit[3], 4'h0, i_cfg.cur_limit[2]};
+        A_CUR_HYST: rd_word = DATA_W'(i_cfg.cur_hyst);
         A_CAP_STATUS: begin
           writable = 1'b0;
           rd_word  = {14'h0, i_sts.cap_hold, i_sts.cap_sat, i_sts.cap_frac};

@@ -192,10 +192,12 @@ module pnc_top
   localparam int N_EVT_SRC = N_LOG_SRC;
   logic [  N_EVT_SRC-1:0]                 evt_valid;
   logic [  N_EVT_SRC-1:0][EVT_CODE_W-1:0] evt_code;
+  logic [  N_EVT_SRC-1:0][ EVT_ARG_W-1:0] evt_arg;
   logic [  N_EVT_SRC-1:0]                 evt_ack;
   logic [      N_IRQ-1:0]                 irq_set;
   logic                                   dvfs_evt_valid;
   logic [ EVT_CODE_W-1:0]                 dvfs_evt_code;
+  logic [  EVT_ARG_W-1:0]                 dvfs_evt_arg;
   logic                                   dvfs_evt_ack;
 
   // Package sleep
@@ -217,6 +219,7 @@ module pnc_top
   // Capping, thermal limits and current throttle
   logic [      N_PLL-1:0][    FREQ_W-1:0] ceiling;
   logic [     N_RAIL-1:0][  PSTATE_W-1:0] therm_pstate;
+  logic [     N_RAIL-1:0]                 therm_lost;
   logic [     FRAC_W-1:0]                 cap_frac;
   logic                                   cap_sat;
   logic                                   cap_hold;
@@ -328,6 +331,7 @@ module pnc_top
       .i_now         (now),
       .i_evt_valid   (evt_valid),
       .i_evt_code    (evt_code),
+      .i_evt_arg     (evt_arg),
       .o_evt_ack     (evt_ack),
       .i_irq_set     (irq_set),
       .o_irq         (o_irq)
@@ -549,6 +553,9 @@ module pnc_top
         .i_evt_ack       (evt_ack[d])
     );
 
+    // Domain events carry no argument
+    assign evt_arg[d] = '0;
+
     assign o_dom_seg_en[d] = seg_en;
 
     if (IS_L2) begin : g_l2
@@ -625,6 +632,7 @@ module pnc_top
       .o_sleep_ready   (pkg_sleep_ready),
       .o_evt_valid     (dvfs_evt_valid),
       .o_evt_code      (dvfs_evt_code),
+      .o_evt_arg       (dvfs_evt_arg),
       .i_evt_ack       (dvfs_evt_ack)
   );
 
@@ -706,6 +714,7 @@ module pnc_top
       .i_therm_hyst      (cfg.therm_hyst),
       .i_therm_crit      (cfg.therm_crit),
       .i_therm_interval  (cfg.therm_interval),
+      .i_therm_failsafe  (cfg.therm_failsafe),
       .i_cur_weight      (cfg.cur_weight),
       .i_cur_limit       (cfg.cur_limit),
       .i_cur_hyst        (cfg.cur_hyst),
@@ -724,6 +733,7 @@ module pnc_top
       .o_cap_sat         (cap_sat),
       .o_cap_hold        (cap_hold),
       .o_thermal_trip    (o_thermal_trip),
+      .o_therm_lost      (therm_lost),
       .o_cluster_throttle(o_cluster_throttle),
       .o_dp_req          (dp_req[DP_CAP]),
       .o_dp_op           (dp_op[DP_CAP]),
@@ -732,6 +742,7 @@ module pnc_top
       .i_dp_res          (dp_res),
       .o_evt_valid       (evt_valid[EVT_SRC_LIMIT]),
       .o_evt_code        (evt_code[EVT_SRC_LIMIT]),
+      .o_evt_arg         (evt_arg[EVT_SRC_LIMIT]),
       .i_evt_ack         (evt_ack[EVT_SRC_LIMIT]),
       .o_irq_trip        (irq_trip),
       .o_irq_hot         (irq_hot),
@@ -773,9 +784,11 @@ module pnc_top
       .i_aon_reset     (aon_reset),
       .i_dvfs_evt_valid(dvfs_evt_valid),
       .i_dvfs_evt_code (dvfs_evt_code),
+      .i_dvfs_evt_arg  (dvfs_evt_arg),
       .o_dvfs_evt_ack  (dvfs_evt_ack),
       .o_evt_valid     (evt_valid[EVT_SRC_PKG]),
       .o_evt_code      (evt_code[EVT_SRC_PKG]),
+      .o_evt_arg       (evt_arg[EVT_SRC_PKG]),
       .i_evt_ack       (evt_ack[EVT_SRC_PKG])
   );
 
@@ -818,6 +831,7 @@ module pnc_top
     sts.cap_hold          = cap_hold;
     sts.throttle          = o_cluster_throttle;
     sts.therm_trip        = o_thermal_trip;
+    sts.therm_lost        = therm_lost;
     sts.pkg_state         = pkg_state;
     sts.pkg_residency     = pkg_residency;
   end

@@ -69,7 +69,9 @@
 #define PNC_LOG_DATA                  0x010u  /* RO, a read removes the entry, one wait state */
 #define PNC_LOG_DATA_VALID_SHIFT      31
 #define PNC_LOG_DATA_VALID_MASK       0x1u
-#define PNC_LOG_DATA_CODE_SHIFT       24
+#define PNC_LOG_DATA_ARG_SHIFT        28  /* rail or PLL number, see the event codes */
+#define PNC_LOG_DATA_ARG_MASK         0x7u
+#define PNC_LOG_DATA_CODE_SHIFT       23
 #define PNC_LOG_DATA_CODE_MASK        0x1Fu
 #define PNC_LOG_DATA_SOURCE_SHIFT     18
 #define PNC_LOG_DATA_SOURCE_MASK      0x1Fu
@@ -97,16 +99,18 @@
 #define PNC_EVT_TO_SWITCH             7u
 #define PNC_EVT_TO_RESTORE            8u
 #define PNC_EVT_TO_READY              9u
-#define PNC_EVT_TO_RAIL               10u
-#define PNC_EVT_TO_PLL                11u
+#define PNC_EVT_TO_RAIL               10u  /* ARG = rail */
+#define PNC_EVT_TO_PLL                11u  /* ARG = PLL */
 #define PNC_EVT_THERM_TRIP            12u
 #define PNC_EVT_AON_RESET             13u
 #define PNC_EVT_PKG_SLEEP             14u
 #define PNC_EVT_PKG_WAKE              15u
-#define PNC_EVT_THERM_LIMIT           16u
+#define PNC_EVT_THERM_LIMIT           16u  /* ARG = rail */
 #define PNC_EVT_CAP_SAT               17u
 #define PNC_EVT_SENSOR_STALE          18u
 #define PNC_EVT_PKG_REFUSED           19u
+#define PNC_EVT_FLUSH_ERR             20u
+#define PNC_EVT_SENSOR_LOST           21u  /* ARG = rail */
 
 /* =============================================================================
  * Time base and wake timers
@@ -330,8 +334,10 @@
 
 #define PNC_THERM_LEVEL               0x720u  /* CRIT 25:16, HOT 9:0 */
 #define PNC_THERM_LEVEL_RESET         0x01A40168u
-#define PNC_THERM_CTRL                0x724u  /* INTERVAL 31:16, HYST 9:0 */
+#define PNC_THERM_CTRL                0x724u  /* INTERVAL 31:16, FAILSAFE 14:12, HYST 9:0 */
 #define PNC_THERM_CTRL_RESET          0x04000014u
+#define PNC_THERM_CTRL_FAILSAFE_SHIFT 12
+#define PNC_THERM_CTRL_FAILSAFE_MASK  0x7u
 #define PNC_TEMP_MASK                 0x3FFu
 #define PNC_SENSOR_MAP(s)             (0x728u + 4u * ((s) / 8u))
 #define PNC_SENSOR_MAP_SHIFT(s)       (4 * ((s) % 8))
@@ -340,6 +346,8 @@
 #define PNC_SENSOR_MAP1_RESET         0x55443332u
 #define PNC_THERM_STATUS              0x730u  /* RO */
 #define PNC_THERM_STATUS_TRIP         (1u << 0)
+#define PNC_THERM_STATUS_LOST_SHIFT   8   /* rail r has no usable sensor */
+#define PNC_THERM_STATUS_LOST_MASK    0x3Fu
 #define PNC_RAIL_TEMP(r)              (0x734u + 4u * ((r) / 2u))  /* RO */
 #define PNC_RAIL_TEMP_SHIFT(r)        (16 * ((r) % 2))
 

@@ -437,14 +437,16 @@ o_irq_wake           out   1                Interrupt set pulse, IRQ_PKG_WAKE
 i_aon_reset          in    1                Always-on reset pulse from ``pnc_rst_clk``
 i_dvfs_evt_valid     in    1                DVFS timeout event pending
 i_dvfs_evt_code      in    EVT_CODE_W       DVFS event code
+i_dvfs_evt_arg       in    EVT_ARG_W        DVFS event argument (rail or PLL)
 o_dvfs_evt_ack       out   1                DVFS event taken
 o_evt_valid          out   1                Event pending at source 27
 o_evt_code           out   EVT_CODE_W       Its code
+o_evt_arg            out   EVT_ARG_W        Its argument, 0 for the package's own events
 i_evt_ack            in    1                The log has taken the event
 ==================== ===== ================ ===============================================
 
-Every output comes from a flop, except ``o_evt_valid``, ``o_evt_code`` and
-``o_dvfs_evt_ack``, which are decoded from flops and the DVFS event inputs,
+Every output comes from a flop, except ``o_evt_valid``, ``o_evt_code``,
+``o_evt_arg`` and ``o_dvfs_evt_ack``, which are decoded from flops and the DVFS event inputs,
 and ``o_irq_sleep`` and ``o_irq_wake``, which are decoded from flops.
 
 States

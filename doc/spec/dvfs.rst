@@ -70,12 +70,13 @@ o_pll_freq_now     out   7 x 12                Word of each enabled PLL (PLL_FRE
 o_sleep_ready      out   1                     PLLs disabled and rails at their sleep VIDs
 o_evt_valid        out   1                     Package event pending
 o_evt_code         out   EVT_CODE_W            Pending event code (``evt_code_e``)
+o_evt_arg          out   EVT_ARG_W             Rail or PLL of the pending event
 i_evt_ack          in    1                     The log has taken the pending event
 ================== ===== ===================== ==========================================
 
 ``o_rail_vid``, ``o_rail_req``, ``o_pll_freq``, ``o_pll_update``,
 ``o_pll_en``, ``o_dom_ready``, ``o_pll_relock``, ``o_rail_vid_now``,
-``o_sleep_ready``, ``o_evt_valid`` and ``o_evt_code`` come straight from flops, and
+``o_sleep_ready``, ``o_evt_valid``, ``o_evt_code`` and ``o_evt_arg`` come straight from flops, and
 ``o_pll_freq_now`` is the word gated by the enable. No output depends
 combinationally on an input.
 
@@ -453,7 +454,10 @@ holds one event with ``o_evt_valid`` until ``i_evt_ack``. A timeout is taken
 when nothing is pending or the pending event is acknowledged in the same
 cycle, as TO_RAIL when any engine's regulator timeout expires in that cycle
 and as TO_PLL otherwise. Timeouts that meet a pending event are dropped, and
-so are the others of the same cycle.
+so are the others of the same cycle. The event argument (``o_evt_arg``, a
+flop loaded with the code) is the rail number of a TO_RAIL, the lowest rail
+whose regulator timeout expired, and the PLL number of a TO_PLL, the lowest
+PLL whose lock timeout expired. It is 0 while no event is pending.
 
 Firmware rules
 --------------

@@ -43,6 +43,7 @@ i_hw            in    ``hw_upd_t``     Hardware updates of register bits
 i_now           in    32               Time base, ticks
 i_evt_valid     in    29               Source s holds an event
 i_evt_code      in    29 x 5           Event code of source s
+i_evt_arg       in    29 x 3           Event argument (rail or PLL) of source s
 o_evt_ack       out   29               Event of source s taken, one-cycle pulse
 i_irq_set       in    10               Sets IRQ_STATUS bit n in every cycle it is high
 o_irq           out   1                Interrupt to the management core
@@ -150,9 +151,9 @@ Event log
 ---------
 
 The log is a FIFO of 32 entries kept in a one-read, one-write register file
-(``pnc_rf_1r1w``). Each entry holds the event code, the source and bits 17:0
-of ``i_now`` in the cycle the log takes the event, and reads back through
-LOG_DATA in the layout of the interface specification.
+(``pnc_rf_1r1w``). Each entry holds the event argument, the event code, the
+source and bits 17:0 of ``i_now`` in the cycle the log takes the event, and
+reads back through LOG_DATA in the layout of the interface specification.
 
 Arbitration
 ~~~~~~~~~~~
@@ -192,9 +193,12 @@ takes an event:
 * IRQ_LOG when the event is stored in an empty log (COUNT = 0 at the start of
   the cycle, or a clear in the same cycle);
 * IRQ_LOG_OVF when the event is dropped;
-* IRQ_TIMEOUT when the event code is 4 to 11 (a timeout), stored or dropped.
+* IRQ_TIMEOUT when the event code is 4 to 11 (a timeout) or 20 (FLUSH_ERR),
+  stored or dropped;
+* IRQ_STALE when the event code is 21 (SENSOR_LOST), stored or dropped.
 
-The other seven bits are set only through ``i_irq_set``.
+IRQ_STALE is also set through ``i_irq_set``, and the other six bits are set
+only through it.
 
 Firmware that clears IRQ_LOG first and then reads LOG_DATA until VALID is 0
 sees every event, because an event taken after the last read finds the log

@@ -115,7 +115,7 @@ module pnc_cover
   assign wr_mode = (mode_r & ~apb_mask) | (i_pwdata & apb_mask);
   assign wr_pstate = (pstate_r & ~apb_mask) | (i_pwdata & apb_mask);
   assign log_valid = apb_rd && apb_addr == A_LOG_DATA && i_prdata[31];
-  assign log_code = i_prdata[28:24];
+  assign log_code = i_prdata[27:23];
 
   // Copies of the registers that the points depend on
   always_ff @(posedge i_clk) begin

@@ -443,18 +443,18 @@ task automatic seq_log_drain();
       src = int'(data[22:18]);
       if (src < N_DOM) begin
         if (obs_evt_n[src] < EVQ_N) begin
-          obs_evt[src][obs_evt_n[src]]  = int'(data[28:24]);
+          obs_evt[src][obs_evt_n[src]]  = int'(data[27:23]);
           obs_time[src][obs_evt_n[src]] = int'(data[17:0]);
         end
         obs_evt_n[src]++;
       end else if (log_aux_en) begin
         if (log_aux_n < LOG_AUX_N) begin
           log_aux_src[log_aux_n]  = src;
-          log_aux_code[log_aux_n] = int'(data[28:24]);
+          log_aux_code[log_aux_n] = int'(data[27:23]);
         end
         log_aux_n++;
       end else begin
-        check(1'b0, $sformatf("package event %0d logged by source %0d", data[28:24], src));
+        check(1'b0, $sformatf("package event %0d logged by source %0d", data[27:23], src));
       end
     end
     n++;

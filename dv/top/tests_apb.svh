@@ -303,7 +303,7 @@ task automatic apb_check_boot_states();
   seen = '0;
   for (int i = 0; i < 5; i++) begin
     reg_rd(R_LOG_DATA, data);
-    check(data[31] && data[28:24] == EVT_RUNNING, $sformatf(
+    check(data[31] && data[27:23] == EVT_RUNNING, $sformatf(
           "boot log entry %0d is a RUNNING event (0x%08h)", i, data));
     if (data[22:18] < N_DOM) seen[data[22:18]] = 1'b1;
   end

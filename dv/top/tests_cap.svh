@@ -471,7 +471,7 @@ task automatic log_count(input int code, input int source, output int found);
   for (int i = 0; i < 40; i++) begin
     reg_rd(R_LOG_DATA, data);
     if (!data[31]) break;
-    if (int'(data[28:24]) == code && int'(data[22:18]) == source) found++;
+    if (int'(data[27:23]) == code && int'(data[22:18]) == source) found++;
   end
 endtask
 

@@ -67,10 +67,10 @@ task automatic log_collect(input int d);
   do begin
     reg_rd(R_LOG_DATA, data);
     if (data[31])
-      note($sformatf("log entry: code %0d source %0d time %0d", data[28:24], data[22:18], data[17:0]
+      note($sformatf("log entry: code %0d source %0d time %0d", data[27:23], data[22:18], data[17:0]
            ));
     if (data[31] && int'(data[22:18]) == d && log_n < 32) begin
-      log_codes[log_n] = int'(data[28:24]);
+      log_codes[log_n] = int'(data[27:23]);
       log_n++;
     end
     n++;

@@ -39,8 +39,8 @@ task automatic cov_log_count(input int code_a, input int source_a, input int cod
   for (int i = 0; i < 40; i++) begin
     reg_rd(R_LOG_DATA, data);
     if (!data[31]) break;
-    if (int'(data[28:24]) == code_a && int'(data[22:18]) == source_a) found_a++;
-    if (int'(data[28:24]) == code_b && int'(data[22:18]) == source_b) found_b++;
+    if (int'(data[27:23]) == code_a && int'(data[22:18]) == source_a) found_a++;
+    if (int'(data[27:23]) == code_b && int'(data[22:18]) == source_b) found_b++;
   end
 endtask
 

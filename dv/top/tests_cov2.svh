@@ -32,7 +32,7 @@ localparam int R_RAIL_TEMP1 = 12'h738;
 // =============================================================================
 // Log reader
 // =============================================================================
-// The whole log is popped into the arrays below. CODE is LOG_DATA[28:24],
+// The whole log is popped into the arrays below. CODE is LOG_DATA[27:23],
 // SOURCE [22:18] and TIME [17:0].
 int c2_log_n;
 int c2_log_code[40];
@@ -45,13 +45,13 @@ task automatic c2_log_read();
   for (int i = 0; i < 40; i++) begin
     reg_rd(R_LOG_DATA, data);
     if (!data[31]) break;
-    c2_log_code[c2_log_n] = int'(data[28:24]);
+    c2_log_code[c2_log_n] = int'(data[27:23]);
     c2_log_src[c2_log_n]  = int'(data[22:18]);
     c2_log_time[c2_log_n] = int'(data[17:0]);
     note($sformatf(
          "log entry %0d: code %0d source %0d time %0d",
          c2_log_n,
-         data[28:24],
+         data[27:23],
          data[22:18],
          data[17:0]
          ));

@@ -36,7 +36,7 @@ task automatic fl_log_read();
   do begin
     reg_rd(R_LOG_DATA, data);
     if (data[31] && fl_log_n < 32) begin
-      note($sformatf("log entry: code %0d source %0d time %0d", data[28:24], data[22:18], data[17:0]
+      note($sformatf("log entry: code %0d source %0d time %0d", data[27:23], data[22:18], data[17:0]
            ));
       fl_log[fl_log_n] = data;
       fl_log_n++;
@@ -55,7 +55,7 @@ task automatic fl_log_expect(input int d, input int scen, input string what);
   ng = 0;
   for (int i = 0; i < fl_log_n; i++) begin
     if (int'(fl_log[i][22:18]) == d) begin
-      got[ng] = int'(fl_log[i][28:24]);
+      got[ng] = int'(fl_log[i][27:23]);
       ng++;
     end
   end
@@ -181,7 +181,7 @@ task automatic fl_check_held(input int scen, input int clk_off, input string wha
   check_eq($sformatf("%s: five entries read", what), 5, fl_log_n);
   core_gated = 0;
   for (int i = 0; i < 4 && i < fl_log_n; i++)
-    if (fl_log[i][28:24] == EVT_GATED && fl_log[i][22:18] < 4)
+    if (fl_log[i][27:23] == EVT_GATED && fl_log[i][22:18] < 4)
       core_gated = core_gated | (1 << fl_log[i][22:18]);
   check_eq($sformatf("%s: cores 0 to 3 each logged GATED first", what), 4'hF, core_gated);
   for (int i = 0; i < fl_log_n; i++)

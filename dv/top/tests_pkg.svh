@@ -210,7 +210,7 @@ localparam int R_RAIL_SLEEP0 = 12'h410;
 localparam int R_THERM_LEVEL_CRIT = 12'h720;
 localparam int R_PLL_CEIL0 = 12'h440;
 
-// Package codes of the log, taken from the whole log (LOG_DATA.CODE 28:24)
+// Package codes of the log, taken from the whole log (LOG_DATA.CODE 27:23)
 int pk_log_codes[32];
 int pk_log_n;
 int pk_log_all;
@@ -225,7 +225,7 @@ task automatic pkg_log_collect();
     reg_rd(R_LOG_DATA, data);
     if (data[31]) pk_log_all++;
     if (data[31] && int'(data[22:18]) == EVT_SRC_PKG && pk_log_n < 32) begin
-      pk_log_codes[pk_log_n] = int'(data[28:24]);
+      pk_log_codes[pk_log_n] = int'(data[27:23]);
       pk_log_n++;
     end
     n++;

@@ -13,6 +13,7 @@ module pnc_formal_regs_log
     input logic                              i_rst_n,
     input logic [ N_SRC-1:0]                 i_evt_valid,
     input logic [ N_SRC-1:0][EVT_CODE_W-1:0] i_evt_code,
+    input logic [ N_SRC-1:0][ EVT_ARG_W-1:0] i_evt_arg,
     input logic [TIME_W-1:0]                 i_time,
     input logic                              i_pop,
     input logic                              i_clear
@@ -20,7 +21,7 @@ module pnc_formal_regs_log
 
   localparam int SRC_W = $clog2(N_SRC);
   localparam int COUNT_W = $clog2(DEPTH) + 1;
-  localparam int ENTRY_W = EVT_CODE_W + SRC_W + TIME_W;
+  localparam int ENTRY_W = EVT_ARG_W + EVT_CODE_W + SRC_W + TIME_W;
   localparam int DROPS_W = 8;
 
   // ===========================================================================
@@ -34,6 +35,7 @@ module pnc_formal_regs_log
   logic               first;
   logic               dropped;
   logic               timeout;
+  logic               lost;
 
   pnc_regs_log #(
       .N_SRC (N_SRC),
@@ -44,6 +46,7 @@ module pnc_formal_regs_log
       .i_rst_n      (i_rst_n),
       .i_evt_valid  (i_evt_valid),
       .i_evt_code   (i_evt_code),
+      .i_evt_arg    (i_evt_arg),
       .o_evt_ack    (evt_ack),
       .i_time       (i_time),
       .i_pop        (i_pop),
@@ -54,7 +57,8 @@ module pnc_formal_regs_log
       .o_drops      (drops),
       .o_first      (first),
       .o_dropped    (dropped),
-      .o_timeout    (timeout)
+      .o_timeout    (timeout),
+      .o_lost       (lost)
   );
 
   // ===========================================================================
@@ -110,7 +114,7 @@ module pnc_formal_regs_log
   end
 
   assign taken_code  = i_evt_code[taken_src];
-  assign taken_entry = {taken_code, taken_src, i_time};
+  assign taken_entry = {i_evt_arg[taken_src], taken_code, taken_src, i_time};
   assign full        = size_r == COUNT_W'(DEPTH);
   assign lose        = taken && full && !i_clear;
   assign store       = taken && !lose;
@@ -168,7 +172,9 @@ module pnc_formal_regs_log
       p_first : assert (first == (store && (size_r == '0 || i_clear)));
       p_dropped : assert (dropped == lose);
       p_timeout :
-      assert (timeout == (taken && taken_code >= EVT_CODE_W'(4) && taken_code <= EVT_CODE_W'(11)));
+      assert (timeout == (taken && (taken_code >= EVT_CODE_W'(4) && taken_code <= EVT_CODE_W'(11)
+                                    || taken_code == EVT_CODE_W'(20))));
+      p_lost : assert (lost == (taken && taken_code == EVT_CODE_W'(21)));
     end
   end
 

@@ -77,6 +77,8 @@ module tb_pkg_seq;
   logic                                aon_reset;
   logic                                dvfs_evt_valid;
   logic            [EVT_CODE_W-1:0]    dvfs_evt_code;
+  logic            [ EVT_ARG_W-1:0]    dvfs_evt_arg;
+  logic            [ EVT_ARG_W-1:0]    evt_arg;
   logic                                dvfs_evt_ack;
   logic                                evt_valid;
   logic            [EVT_CODE_W-1:0]    evt_code;
@@ -113,9 +115,11 @@ module tb_pkg_seq;
       .i_aon_reset     (aon_reset),
       .i_dvfs_evt_valid(dvfs_evt_valid),
       .i_dvfs_evt_code (dvfs_evt_code),
+      .i_dvfs_evt_arg  (dvfs_evt_arg),
       .o_dvfs_evt_ack  (dvfs_evt_ack),
       .o_evt_valid     (evt_valid),
       .o_evt_code      (evt_code),
+      .o_evt_arg       (evt_arg),
       .i_evt_ack       (evt_ack)
   );
 
@@ -236,6 +240,8 @@ module tb_pkg_seq;
     check(evt_valid === exp_valid && (!exp_valid || evt_code === exp_code), $sformatf(
           "event expected %b %0d seen %b %0d", exp_valid, exp_code, evt_valid, evt_code));
     check(dvfs_evt_ack === (evt_ack && which == 5), "DVFS event acknowledge");
+    check(evt_arg === ((which == 5) ? dvfs_evt_arg : '0), $sformatf(
+          "event argument expected %0d seen %0d", (which == 5) ? dvfs_evt_arg : '0, evt_arg));
     if (evt_ack && exp_valid) n_logged[exp_code]++;
 
     // Step rules
@@ -440,6 +446,7 @@ module tb_pkg_seq;
       if (!dvfs_evt_valid && $urandom_range(0, 63) == 0) begin
         dvfs_evt_valid = 1'b1;
         dvfs_evt_code  = $urandom_range(0, 1) ? EVT_TO_RAIL : EVT_TO_PLL;
+        dvfs_evt_arg   = EVT_ARG_W'($urandom_range(0, 6));
       end
       // New delays at the start of each attempt
       if (state == RUN) begin
@@ -468,6 +475,7 @@ module tb_pkg_seq;
     evt_ack        = 1'b0;
     dvfs_evt_valid = 1'b0;
     dvfs_evt_code  = EVT_NONE;
+    dvfs_evt_arg   = '0;
     arm            = '0;
   endtask
 

@@ -63,6 +63,7 @@ module tb_regs;
   logic    [     31:0]      now;
   logic    [N_SRC-1:0]      evt_valid;
   logic    [N_SRC-1:0][4:0] evt_code;
+  logic    [N_SRC-1:0][2:0] evt_arg;
   logic    [N_SRC-1:0]      evt_ack;
   logic    [N_IRQ-1:0]      irq_set;
   logic                     irq;
@@ -94,6 +95,7 @@ module tb_regs;
       .i_now         (now),
       .i_evt_valid   (evt_valid),
       .i_evt_code    (evt_code),
+      .i_evt_arg     (evt_arg),
       .o_evt_ack     (evt_ack),
       .i_irq_set     (irq_set),
       .o_irq         (irq)
@@ -118,6 +120,7 @@ module tb_regs;
   logic [      31:0]       s_power;
   logic [      63:0]       s_energy;
   logic                    s_trip;
+  logic [       5:0]       s_lost;
   logic [       3:0]       s_pkg_state;
   logic [      31:0]       s_pkg_res;
   logic [      63:0]       s_snap;
@@ -156,6 +159,7 @@ module tb_regs;
     sts.pkg_power         = s_power;
     sts.pkg_energy        = s_energy;
     sts.therm_trip        = s_trip;
+    sts.therm_lost        = s_lost;
     sts.pkg_state         = s_pkg_state;
     sts.pkg_residency     = s_pkg_res;
     sts.energy_snap       = s_snap;
@@ -267,7 +271,7 @@ module tb_regs;
         12'h708: w = {4'h0, cfg.pi_ki, 4'h0, cfg.pi_kp};
         12'h70C: w = {4'h0, cfg.cap_min_step, 8'h0, cfg.pi_band};
         12'h720: w = {6'h0, cfg.therm_crit, 6'h0, cfg.therm_hot};
-        12'h724: w = {cfg.therm_interval, 6'h0, cfg.therm_hyst};
+        12'h724: w = {cfg.therm_interval, 1'b0, cfg.therm_failsafe, 2'h0, cfg.therm_hyst};
         12'h728: begin
           for (int s = 0; s < 8; s++) w[4*s+:3] = c_sensor_map[s];
         end
@@ -324,7 +328,7 @@ module tb_regs;
         12'h60C: w = m_energy_high;
         12'h614: w = s_snap[31:0];
         12'h618: w = s_snap[63:32];
-        12'h730: w = {31'h0, s_trip};
+        12'h730: w = {18'h0, s_lost, 7'h0, s_trip};
         12'h750: w = {14'h0, s_hold, s_sat, s_frac};
         12'h754: begin
           for (int r = 0; r < 6; r++) w[4*r+:3] = s_therm_ps[r];
@@ -439,7 +443,7 @@ module tb_regs;
     add_reg(12'h708, 32'h0010_0040, 32'h0FFF_0FFF, ACC_RW);
     add_reg(12'h70C, 32'h0010_0004, 32'h0FFF_00FF, ACC_RW);
     add_reg(12'h720, 32'h01A4_0168, 32'h03FF_03FF, ACC_RW);
-    add_reg(12'h724, 32'h0400_0014, 32'hFFFF_03FF, ACC_RW);
+    add_reg(12'h724, 32'h0400_0014, 32'hFFFF_73FF, ACC_RW);
     add_reg(12'h728, 32'h2211_1000, 32'h7777_7777, ACC_RW);
     add_reg(12'h72C, 32'h5544_3332, 32'h7777_7777, ACC_RW);
     add_reg(12'h730, 32'h0, 32'h0, ACC_RO);
@@ -524,7 +528,11 @@ module tb_regs;
   logic [N_SRC-1:0] ack_seen;
 
   function automatic logic [4:0] src_code(input int s, input int n);
-    return 5'(1 + ((s * 7 + n * 3) % 19));
+    return 5'(1 + ((s * 7 + n * 3) % 21));
+  endfunction
+
+  function automatic logic [2:0] src_arg(input int s, input int n);
+    return 3'((s * 5 + n) % 8);
   endfunction
 
   always @(posedge clk) begin
@@ -538,6 +546,7 @@ module tb_regs;
       end
       evt_valid[s] = src_pend[s] > 0;
       evt_code[s]  = src_code(s, src_seq[s]);
+      evt_arg[s]   = src_arg(s, src_seq[s]);
     end
     ack_seen = '0;
   end
@@ -552,6 +561,7 @@ module tb_regs;
   int          m_count;
   int          m_drops;
   logic [ 4:0] m_code       [32];
+  logic [ 2:0] m_arg        [32];
   logic [ 4:0] m_src        [32];
   logic [17:0] m_time       [32];
   logic [ 9:0] m_status;
@@ -641,7 +651,7 @@ module tb_regs;
       end
       if (pop) begin
         if (m_count > 0) begin
-          exp_log_word = {1'b1, 2'b0, m_code[m_head], 1'b0, m_src[m_head], m_time[m_head]};
+          exp_log_word = {1'b1, m_arg[m_head], m_code[m_head], m_src[m_head], m_time[m_head]};
           m_head       = (m_head + 1) % 32;
           m_count      = m_count - 1;
         end else begin
@@ -655,6 +665,7 @@ module tb_regs;
           m_dropped = m_dropped + 1;
         end else begin
           m_code[m_tail] = evt_code[g];
+          m_arg[m_tail]  = evt_arg[g];
           m_src[m_tail]  = 5'(g);
           m_time[m_tail] = now[17:0];
           m_tail         = (m_tail + 1) % 32;
@@ -662,7 +673,9 @@ module tb_regs;
           m_pushed       = m_pushed + 1;
           if (count0 == 0) set[IRQ_LOG] = 1'b1;
         end
-        if (evt_code[g] >= 5'd4 && evt_code[g] <= 5'd11) set[IRQ_TIMEOUT] = 1'b1;
+        if (evt_code[g] >= 5'd4 && evt_code[g] <= 5'd11 || evt_code[g] == 5'd20)
+          set[IRQ_TIMEOUT] = 1'b1;
+        if (evt_code[g] == 5'd21) set[IRQ_STALE] = 1'b1;
         m_last = g;
       end
 
@@ -1044,7 +1057,7 @@ module tb_regs;
     masks[1] = 32'hFFFF_FFFF;
     masks[2] = 32'hFFFF_FFFF;
     masks[3] = 32'h00FF_0FFF;
-    masks[4] = 32'hFFFF_03FF;
+    masks[4] = 32'hFFFF_73FF;
     for (int k = 0; k < 5; k++) begin
       for (int s = 0; s < 16; s++) begin
         rd_val(addrs[k], old);
@@ -1261,6 +1274,7 @@ module tb_regs;
       s_power     = rnd();
       s_energy    = {rnd(), rnd()};
       s_trip      = rnd() & 1;
+      s_lost      = 6'(rnd());
       s_pkg_state = 4'(rnd());
       s_pkg_res   = rnd();
       s_snap      = {rnd(), rnd()};
@@ -1987,6 +2001,7 @@ module tb_regs;
     irq_set         = '0;
     evt_valid       = '0;
     evt_code        = '0;
+    evt_arg         = '0;
     ack_seen        = '0;
     rst_hold        = 0;
     model_on        = 1'b0;
@@ -2007,6 +2022,7 @@ module tb_regs;
     s_power         = '0;
     s_energy        = '0;
     s_trip          = 1'b0;
+    s_lost          = '0;
     s_pkg_state     = '0;
     s_pkg_res       = '0;
     s_snap          = '0;
