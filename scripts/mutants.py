@@ -6,7 +6,9 @@
 
 draw: candidate lines are listed per unit, shuffled once with shuf from a
 fixed random source, and each drawn line gets the first operator of the fixed
-list that applies to it. Rows are only ever appended.
+list that applies to it. With --since, only lines added or changed since that
+commit are candidates, so a change draws its rows on its own lines. Rows are
+only ever appended.
 
 run: each row is applied to a copy of rtl/ and its test is run on the copy,
 first in Icarus and, only when Icarus does not kill it, in Verilator. The
@@ -140,14 +142,26 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def added_lines(path, since):
+    """Line numbers of path that are new or changed since the commit since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first = int(start)
+        numbers.update(range(first, first + (1 if count == "" else int(count))))
+    return numbers
+
+
 def draw(args):
     rows = [r for r in read_table()]
     taken = {(r["file"], r["line"]) for r in rows}
     candidates = []
     for unit in args.units:
         path, test = UNITS[unit]
+        fresh = added_lines(path, args.since) if args.since else None
         for number, code in logic_lines(path):
-            if (path, str(number)) in taken:
+            if (path, str(number)) in taken or (fresh is not None and number not in fresh):
                 continue
             found = mutate(code)
             if found:
@@ -351,6 +365,7 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", default="panacade")
+    p_draw.add_argument("--since", help="draw only on lines added or changed since this commit")
     p_draw.add_argument("units", nargs="+")
     p_run = sub.add_parser("run")
     p_run.add_argument("tests", nargs="*")
