@@ -104,6 +104,7 @@ module pnc_cover
   logic [APB_DATA_W-1:0] pstate_r;
   logic                  log_valid;
   logic [EVT_CODE_W-1:0] log_code;
+  logic [ EVT_ARG_W-1:0] log_arg;
 
   assign apb_done = i_psel && i_penable && i_pready && !i_pslverr && i_rst_n;
   assign apb_wr = apb_done && i_pwrite;
@@ -116,13 +117,7 @@ module pnc_cover
   assign wr_pstate = (pstate_r & ~apb_mask) | (i_pwdata & apb_mask);
   assign log_valid = apb_rd && apb_addr == A_LOG_DATA && i_prdata[31];
   assign log_code = i_prdata[27:23];
-
-  // Fields of the entry layout with ARG
-  logic [           2:0] log_arg;
-  logic [EVT_CODE_W-1:0] log_code_arg;
-
-  assign log_arg      = i_prdata[30:28];
-  assign log_code_arg = i_prdata[27:23];
+  assign log_arg = i_prdata[30:28];
 
   // Copies of the registers that the points depend on
   always_ff @(posedge i_clk) begin
@@ -699,15 +694,15 @@ module pnc_cover
 
   // Timeout events naming a rail or PLL other than 0, and the last of each
   cp_log_to_rail_arg_nonzero :
-  cover property (@(posedge i_clk) log_valid && log_code_arg == EVT_CODE_W'(10) && log_arg != '0);
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(10) && log_arg != '0);
   cp_log_to_rail_arg_last :
-  cover property (@(posedge i_clk) log_valid && log_code_arg == EVT_CODE_W'(10)
-                  && log_arg == 3'(N_RAIL - 1));
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(10)
+                  && log_arg == EVT_ARG_W'(N_RAIL - 1));
   cp_log_to_pll_arg_nonzero :
-  cover property (@(posedge i_clk) log_valid && log_code_arg == EVT_CODE_W'(11) && log_arg != '0);
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(11) && log_arg != '0);
   cp_log_to_pll_arg_last :
-  cover property (@(posedge i_clk) log_valid && log_code_arg == EVT_CODE_W'(11)
-                  && log_arg == 3'(N_PLL - 1));
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(11)
+                  && log_arg == EVT_ARG_W'(N_PLL - 1));
 
   // Package refusals
   cp_pkg_refuse_wake :

@@ -8,7 +8,6 @@
 // LOG_DATA fields: VALID 31, ARG 30:28, CODE 27:23, SOURCE 22:18, TIME 17:0
 localparam int EA_LOG_N = 40;
 localparam int EA_LIMIT = 4;
-localparam int EA_SENSOR_LOST = 21;
 
 int ea_code   [EA_LOG_N];
 int ea_arg    [EA_LOG_N];
@@ -36,7 +35,7 @@ endtask
 // TO_PLL, and 0 for every other code
 function automatic logic ea_arg_named(input int code);
   return code == EVT_TO_RAIL || code == EVT_TO_PLL || code == EVT_THERM_LIMIT
-      || code == EA_SENSOR_LOST;
+      || code == EVT_SENSOR_LOST;
 endfunction
 
 // Every entry of code from source 27 names the expected number, at least
