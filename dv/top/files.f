@@ -39,6 +39,8 @@ dv/model/pnc_model_est_pkg.sv
 dv/model/pnc_model_dec_pkg.sv
 dv/bfm/pnc_bfm_pkg.sv
 dv/model/pnc_model_pkgslp_pkg.sv
+dv/quality/pnc_qual_energy_pkg.sv
+dv/quality/pnc_qual_meter.sv
 dv/bfm/pnc_core_bfm.sv
 dv/bfm/pnc_l2_bfm.sv
 dv/bfm/pnc_domain_bfm.sv

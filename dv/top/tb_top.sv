@@ -269,6 +269,21 @@ module tb_top;
   );
 
   // ===========================================================================
+  // Energy meter of the decision-quality model
+  // ===========================================================================
+  logic qmeter_en;
+
+  initial qmeter_en = 1'b0;
+
+  pnc_qual_meter u_qmeter (
+      .i_clk         (clk_free),
+      .i_en          (qmeter_en),
+      .i_seg_en      (o_dom_seg_en[N_CORE+N_CLUSTER-1:0]),
+      .i_clk_en      (o_dom_clk_en[N_CORE+N_CLUSTER-1:0]),
+      .i_line_flushed('0)
+  );
+
+  // ===========================================================================
   // Test plan cover points
   // ===========================================================================
   // Collected by make coverage, so built in Verilator only
@@ -1036,6 +1051,7 @@ module tb_top;
   `include "tests_random.svh"
   `include "tests_pllwake.svh"
   `include "tests_evtarg.svh"
+  `include "tests_l2wait.svh"
 `ifndef GLS
   `include "tests_cov.svh"
   `include "tests_cov2.svh"
@@ -1156,6 +1172,7 @@ module tb_top;
   `PNC_TEST("pllwake_rand2", t_pllwake_rand(402, 4, 1'b1))
   `PNC_TEST("evt_arg_rail", t_evt_arg_rail())
   `PNC_TEST("evt_arg_pll", t_evt_arg_pll())
+  `PNC_TEST("l2wait_clock", t_l2wait_clock())
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))
   `PNC_TEST("rand_s2", t_random(2))
