@@ -281,6 +281,23 @@ the table below. The hit counts are those of one ``make coverage`` run
        reset, or none of them (a timer due or a firmware change)
      - ``pkg_wake_race``, ``pkg_refuse``, ``cov_pkg_refuse_apb``,
        ``cov_aon_pkg_entry``, ``cov_pkg_refuse_timer``
+   * - ``cp_pkg_wake_npu_pll_off``
+     - After a package wake the NPU PLL is still disabled 255 cycles after the
+       uncore PLL first locked
+     - ``pllwake_fabric``, ``pllwake_rand1``
+   * - ``cp_pkg_wake_pll_late_en``
+     - After a package wake a PLL enable rises 256 cycles or more after the
+       uncore PLL first locked, for a domain woken later
+     - ``pllwake_*``
+   * - ``cp_log_to_rail_arg_nonzero`` ``cp_log_to_rail_arg_last``
+       ``cp_log_to_pll_arg_nonzero`` ``cp_log_to_pll_arg_last``
+     - TO_RAIL or TO_PLL is read from LOG_DATA with an ARG other than 0, and
+       with the last rail (5) or PLL (6)
+     - ``evt_arg_rail``, ``evt_arg_pll``
+   * - ``cp_l2_iso_wait_clock_off``
+     - An L2 whose save has completed is seen with its clock enable low and
+       its isolation low, so it waits in N_ISO with its clock stopped
+     - ``l2wait_clock``
    * - ``cp_rst_ctl_alone`` ``cp_rst_aon_alone`` ``cp_rst_both``
      - Each reset asserted alone, and both together
      - ``por_assert``, ``reset_*``

@@ -421,6 +421,28 @@ module pnc_cover
     end
   end
 
+  // An L2 that has saved and still waits unisolated with its clock stopped.
+  // Before the wait was parked, the clock stayed on until isolation rose.
+  logic [N_CLUSTER-1:0] l2_saved_r;
+  logic [N_CLUSTER-1:0] l2_save_q;
+  logic                 l2_parked;
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < N_CLUSTER; l++) begin
+      l2_save_q[l] <= i_dom_save_req[DOM_L2_0+l];
+      if (!i_por_n || !i_rst_n || i_dom_iso[DOM_L2_0+l] || i_dom_restore_req[DOM_L2_0+l])
+        l2_saved_r[l] <= 1'b0;
+      else if (l2_save_q[l] && !i_dom_save_req[DOM_L2_0+l] && i_dom_save_ack[DOM_L2_0+l])
+        l2_saved_r[l] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    l2_parked = 1'b0;
+    for (int l = 0; l < N_CLUSTER; l++)
+      if (l2_saved_r[l] && !i_dom_clk_en[DOM_L2_0+l] && !i_dom_iso[DOM_L2_0+l]) l2_parked = 1'b1;
+  end
+
   // ===========================================================================
   // Resets
   // ===========================================================================
@@ -691,6 +713,10 @@ module pnc_cover
   cover property (@(posedge i_clk) unc_lock_age_r == 9'd255 && !i_pll_en[PLL_NPU]);
   cp_pkg_wake_pll_late_en :
   cover property (@(posedge i_clk) unc_lock_age_r == 9'd256 && |(~pll_en_q & i_pll_en));
+
+  // L2 waiting in N_ISO for its cores with its clock stopped
+  cp_l2_iso_wait_clock_off :
+  cover property (@(posedge i_clk) l2_parked);
 
   // Timeout events naming a rail or PLL other than 0, and the last of each
   cp_log_to_rail_arg_nonzero :
