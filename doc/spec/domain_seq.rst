@@ -81,7 +81,6 @@ o_gated            out   1      Clock gated in entry, or later, or off
 o_pwr_good         out   1      Every used segment enabled and acknowledged
 o_clk_on           out   1      Domain clock enable at the pin
 o_awake            out   1      Running or quiescing
-o_prewait          out   1      In the pre-flush wait
 o_faulted          out   1      In FAULT or X_HOLD
 o_promote          out   1      L2 promotes its cores (one-cycle pulse)
 o_evt_valid        out   1      An event is pending
@@ -91,8 +90,8 @@ i_evt_ack          in    1      The log has taken the pending event
 
 ``o_iso``, ``o_quiesce_req``, ``o_save_req``, ``o_restore_req``,
 ``o_seg_en``, ``o_flush_go``, ``o_evt_valid`` and ``o_evt_code`` come straight
-from flops. ``o_off``, ``o_gated``, ``o_clk_on``, ``o_awake``, ``o_prewait``,
-``o_faulted``, ``o_promote`` and ``o_state`` are decodes of flops.
+from flops. ``o_off``, ``o_gated``, ``o_clk_on``, ``o_awake``, ``o_faulted``,
+``o_promote`` and ``o_state`` are decodes of flops.
 ``o_pwr_good`` is a function of the segment enable flops and the synchronized
 acknowledges. ``o_seg_req`` depends on flops, the synchronized acknowledges
 and ``i_parent_pg``. None of these depends on ``i_wake`` or ``i_seg_grant``.
@@ -119,6 +118,7 @@ wait           16      0              Pre-flush wait countdown, ticks
 to_cycle       4       0              Timeout prescaler, cycles
 to_count       16      0              Timeout count, units of 16 cycles
 saved          1       0              A save has completed since reset
+park           1       0              L2 clock stopped in N_ISO
 wake_pend      1       boot           Wake to serve once power-down ends
 evt_valid      1       0              Event pending
 evt_code       5       0              Pending event code
@@ -138,37 +138,38 @@ DOM_STATE. The table below gives, for every state, the domain clock enable
 and domain reset at the pins and the status decodes. A 1 under reset means the
 domain reset is asserted (``o_dom_rst_n`` low).
 
-========== ===== ===== ===== ===== ===== ======= ===== ==========================
-State      Value Clock Reset off   gated awake   pre-  Step
-                                                 wait
-========== ===== ===== ===== ===== ===== ======= ===== ==========================
-OFF        0     0     1     1     1     0       0     Powered off
-X_SEG      1     0     1     0     0     0       0     Switching segments on
-X_CLK      2     0     1     0     0     0       0     Waiting to enable the
-                                                       clock
-X_RST      3     1     1     0     0     0       0     Clock on, reset held
-X_RESTORE  4     1     0     0     0     0       0     Retention restore
-X_ISO      5     1     0     0     0     0       0     Waiting to release
-                                                       isolation
-X_QUIESCE  6     1     0     0     0     0       0     Quiesce release
-RUN        7     1     0     0     0     1       0     Running
-N_HOLD     8     1     0     0     0     0       0     L2 waiting for its cores
-N_QUIESCE  9     1     0     0     0     1       0     Quiesce
-N_CLKGATE  10    0     0     0     1     0       0     First clock-gated cycle
-N_WAIT     11    0     0     0     1     0       1     Pre-flush wait
-N_FLUSH    12    1     0     0     1     0       0     L2 flush
-N_SAVE     13    1     0     0     1     0       0     Retention save
-N_ISO      14    1     0     0     1     0       0     Isolation
-N_RST      15    1     1     0     1     0       0     Domain reset, commit cycle
-N_SWOFF    16    0     1     0     1     0       0     Switching segments off
-A_UNWIND   17    1     0     0     0     0       0     Entry aborted
-FAULT      18    0     1     1     1     0       0     Timed out after commit
-X_HOLD     19    0     1     0     0     0       0     Exit held until retried
-========== ===== ===== ===== ===== ===== ======= ===== ==========================
+========== ===== ===== ===== ===== ===== ======= ==========================
+State      Value Clock Reset off   gated awake   Step
+========== ===== ===== ===== ===== ===== ======= ==========================
+OFF        0     0     1     1     1     0       Powered off
+X_SEG      1     0     1     0     0     0       Switching segments on
+X_CLK      2     0     1     0     0     0       Waiting to enable the
+                                                 clock
+X_RST      3     1     1     0     0     0       Clock on, reset held
+X_RESTORE  4     1     0     0     0     0       Retention restore
+X_ISO      5     1     0     0     0     0       Waiting to release
+                                                 isolation
+X_QUIESCE  6     1     0     0     0     0       Quiesce release
+RUN        7     1     0     0     0     1       Running
+N_HOLD     8     1     0     0     0     0       L2 waiting for its cores
+N_QUIESCE  9     1     0     0     0     1       Quiesce
+N_CLKGATE  10    0     0     0     1     0       First clock-gated cycle
+N_WAIT     11    0     0     0     1     0       Pre-flush wait
+N_FLUSH    12    1     0     0     1     0       L2 flush
+N_SAVE     13    1     0     0     1     0       Retention save
+N_ISO      14    1 (a) 0     0     1     0       Isolation
+N_RST      15    1     1     0     1     0       Domain reset, commit cycle
+N_SWOFF    16    0     1     0     1     0       Switching segments off
+A_UNWIND   17    1     0     0     0     0       Entry aborted
+FAULT      18    0     1     1     1     0       Timed out after commit
+X_HOLD     19    0     1     0     0     0       Exit held until retried
+========== ===== ===== ===== ===== ===== ======= ==========================
 
-``o_clk_on`` is the clock column of the current state, and ``o_clk_en_nxt`` is
-the clock column of the next state. ``o_rst_n_nxt`` is the inverse of the
-reset column of the next state. ``o_faulted`` is high in FAULT and X_HOLD.
+(a) The clock of N_ISO is 0 while park is set, which only an L2 does.
+
+``o_clk_on`` is the clock of the current state and park, and ``o_clk_en_nxt``
+is the clock of the next state and next park. ``o_rst_n_nxt`` is the inverse
+of the reset column of the next state. ``o_faulted`` is high in FAULT and X_HOLD.
 The other outputs follow their registers.
 
 Only some states are reached by each kind, as the table below shows. Every
@@ -244,7 +245,9 @@ N_FLUSH     1. ``i_wake``                             drop go, A_UNWIND, log ABO
                ``i_dirty_zero``
             3. go high, ``i_flush_done``              drop go (flush again)
             4. go low, ``i_flush_busy`` low           raise go
-            5. ``i_flush_error``                      drop go, wait = WAIT_INF,
+            5. ``i_flush_error``, go high,            drop go, wait = WAIT_INF,
+               ``i_flush_busy`` low                   N_WAIT, log FLUSH_ERR
+            6. ``i_flush_error``                      drop go, wait = WAIT_INF,
                                                       N_WAIT, log TO_FLUSH
 N_SAVE      1. ``i_wake``                             drop save, A_UNWIND,
                                                       log ABORT
@@ -253,9 +256,13 @@ N_SAVE      1. ``i_wake``                             drop save, A_UNWIND,
                                                       N_WAIT, log TO_SAVE
             4. save low, ``i_save_ack`` low,          raise save
                ``i_dirty_zero``
-N_ISO       1. ``i_wake``                             drop iso, A_UNWIND, log ABORT
-            2. iso high                               N_RST
-            3. ``i_iso_ok``                           raise iso
+N_ISO       1. ``i_wake``, park and iso high          clear park, A_UNWIND,
+                                                      log ABORT
+            2. ``i_wake``                             drop iso, clear park,
+                                                      A_UNWIND, log ABORT
+            3. iso high                               clear park, N_RST
+            4. ``i_iso_ok``                           raise iso
+            5. L2                                     set park
 N_RST       1. ``i_wake``                             X_RST, log ABORT
             2. otherwise                              drop every seg_en, N_SWOFF
 N_SWOFF     1. every used ``i_seg_ack`` low,          clear wake_pend, X_SEG,
@@ -273,18 +280,80 @@ the dirty count already reads zero. ``i_flush_done`` is taken only while go
 is high. A flush that completes with a nonzero count is run again once
 ``pnc_flush_if`` is at rest. ``i_flush_error`` is taken whether go is high
 or low, and is dropped only in a cycle that raises go, because the handshake
-has just come to rest. An L2 that never drops done, or never answers an
-abort, holds ``i_flush_busy`` high, so go never rises again. The watchdog of
-``pnc_flush_if`` then ends the entry with TO_FLUSH, also when done was
-already stuck before the first go. The save request is never raised while
-the dirty count is nonzero, which for an L2 is checked in the same cycle as
-the request.
+has just come to rest. An L2 that never drops done after a flush, or never
+answers an abort, holds ``i_flush_busy`` high, so go never rises again. The
+watchdog of ``pnc_flush_if`` then ends the entry with TO_FLUSH. A done that is
+already high when go rises is a protocol error, which ``pnc_flush_if``
+reports at once (see below). The save request is never raised while the
+dirty count is nonzero, which for an L2 is checked in the same cycle as the
+request.
+
+An error that arrives while go is high and ``i_flush_busy`` is low can only
+be the protocol error of ``pnc_flush_if``, because a watchdog error that
+arrives while go is high always finds the flush request high. Rule 5 logs it as
+FLUSH_ERR. Its outcome is that of TO_FLUSH in every other respect. Let f be
+the first cycle of N_FLUSH, with ``i_flush_busy`` low, and let done be high
+at the interface in cycle f + 1, the first cycle with go high. The error is
+seen in f + 2, the state is N_WAIT from f + 3 with FLUSH_ERR pending, and the
+clock enable reads low at the pin from f + 3. The flush request never rises
+at the L2 pins. A wake in f, f + 1 or f + 2 aborts the entry by rule 1
+instead, and nothing is logged for the error.
 
 Isolation is raised in N_ISO once every child is off. N_ISO lasts at least
 two cycles, so isolation reads high at the pins for one full cycle before the
 domain reset is asserted, and for two before the segments switch off. The
 clock runs in N_RST, so the domain sees one clock edge with its reset
 asserted. The clock stops together with the segment enables.
+
+L2 waiting for its cores
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An L2 reaches N_ISO once its cores are gated, which includes cores that
+stay clock gated in N_WAIT for an unbounded time. The L2 has then flushed
+and saved, so it waits with its clock stopped. The wait is held by park,
+which is set only in N_ISO of an L2 and cleared on every exit from N_ISO.
+The state stays N_ISO throughout, so DOM_STATE, ``o_gated`` and the rail and
+PLL votes of ``pnc_dvfs`` are as for any other cycle of N_ISO.
+
+Let n be the first cycle of N_ISO, which always has the clock on because
+N_SAVE does. When ``i_iso_ok`` is high in n, the step runs exactly as in a
+domain of any other kind, isolation is raised in n and N_RST follows in
+n + 2. When ``i_iso_ok`` is low in n, park is set at the end of n, and the
+clock enable reads low at the pin from n + 1. Let k be the first cycle after
+n with ``i_iso_ok`` high. The sequence is then the following.
+
+=================================== ================ ======================
+Step                                Cycle (state)    Pin change
+=================================== ================ ======================
+Save acknowledge seen (N_SAVE)      n - 1            -
+First N_ISO cycle, park set         n                save request low in n
+Waiting, clock stopped              n + 1 to k       clock low in n + 1
+Every core off, isolation raised    k                isolation in k + 1
+N_RST, park cleared                 k + 2            clock and reset in
+                                                     k + 2
+N_SWOFF                             k + 3            clock and enables low
+                                                     in k + 3
+=================================== ================ ======================
+
+The clock enable is low at the pin from n + 1 through k + 1 and high again
+for the single N_RST cycle. Isolation therefore rises while the clock is
+stopped and the clock never runs outside isolation between the save and the
+domain reset, so the saved state stays valid. Isolation and the clock still
+never change at the same edge. The energy model of the decision-quality
+chapter charges each of the k - n + 1 cycles from n + 1 to k + 1 at
+clock-gated power (288 eu per tick for an L2) instead of running power (648
+eu per tick), because it classifies a powered domain by its clock enable at
+the pin.
+
+A wake while park is set aborts through A_UNWIND to RUN exactly as from
+N_ISO without park. In the cycles n + 1 to k isolation is low, and the edge
+that ends the wake cycle a enters A_UNWIND and turns the clock on, so the
+clock enable reads high at the pin in a + 1 and RUN follows in a + 2. A core
+woken from N_WAIT sees the same wake in the same cycle, so the clocks of the
+core and of its L2 read high at the pins in the same cycle. In cycle k + 1
+isolation is already high with the clock stopped. A wake there enters
+A_UNWIND with the clock on and isolation still high, isolation falls at the
+end of the first A_UNWIND cycle, and RUN follows one cycle later, in a + 3.
 
 Commit point
 ~~~~~~~~~~~~
@@ -329,13 +398,15 @@ turns the clock on. A_UNWIND then releases quiesce, as the rules below show.
 ========= ========================================= =========================
 State     Condition                                 Action and next state
 ========= ========================================= =========================
-A_UNWIND  1. quiesce high                           drop quiesce
-          2. quiesce low, ``i_quiesce_ack`` low     RUN
-          3. timeout                                RUN, log TO_QUIESCE
+A_UNWIND  1. iso high                               drop iso
+          2. quiesce high                           drop quiesce
+          3. quiesce low, ``i_quiesce_ack`` low     RUN
+          4. timeout                                RUN, log TO_QUIESCE
 ========= ========================================= =========================
 
-For every kind other than a core, quiesce and its acknowledge are low, so
-A_UNWIND lasts one cycle. A flush aborted by the dropped go ends inside
+Isolation is high in A_UNWIND only after an L2 wake in N_ISO with park and
+isolation both high. For every kind other than a core, quiesce and its
+acknowledge are low, so A_UNWIND lasts one cycle, or two in that case. A flush aborted by the dropped go ends inside
 ``pnc_flush_if``, and the sequencer does not wait for it. The next flush
 waits for ``i_flush_busy`` low, or ends with TO_FLUSH if the L2 never
 completes the abort. An abort never changes isolation and the
@@ -378,6 +449,8 @@ N_WAIT      A_UNWIND, RUN                a + 1    clock
 N_FLUSH     A_UNWIND, RUN                running  go
 N_SAVE      A_UNWIND, RUN                running  save request
 N_ISO       A_UNWIND, RUN                running  isolation
+N_ISO, park A_UNWIND, RUN                a + 1    clock (isolation drops at
+                                                  the end of a + 1 if high)
 N_RST       X_RST, X_RESTORE, X_ISO,     running  nothing (the exit tail
             X_QUIESCE, RUN                        follows)
 =========== ============================ ======== ============================
@@ -466,7 +539,8 @@ wins, and in X_SEG a grant also wins. The flush has no timeout of its own in
 the sequencer. Its watchdog is in ``pnc_flush_if`` and arrives as
 ``i_flush_error``.
 
-The outcome of each timeout is given in the table below.
+The outcome of each timeout, and of the flush protocol error, is given in
+the table below.
 
 =============== ================ ==============================================
 Step            Event            Outcome
@@ -474,6 +548,7 @@ Step            Event            Outcome
 N_QUIESCE       TO_QUIESCE       Quiesce released through A_UNWIND, domain left
                                  running
 N_FLUSH         TO_FLUSH         Domain left clock gated (N_WAIT, WAIT_INF)
+N_FLUSH         FLUSH_ERR        Domain left clock gated (N_WAIT, WAIT_INF)
 N_SAVE          TO_SAVE          Domain left clock gated (N_WAIT, WAIT_INF)
 N_SWOFF         TO_SWITCH        FAULT, isolated and in reset, counts as off
 X_SEG           TO_SWITCH        Unacknowledged enables dropped, X_HOLD
@@ -486,8 +561,7 @@ A_UNWIND        TO_QUIESCE       RUN
 A timeout before the commit point abandons the entry and leaves the domain
 clock gated. Clock gated here is the state N_WAIT with an infinite wait: the
 domain is powered, out of reset and not isolated, with its clock stopped and
-a core still quiesced. It reports ``o_gated`` and ``o_prewait``, so its PLL
-keeps its frequency and a wake restarts the clock through A_UNWIND exactly as
+a core still quiesced. It reports ``o_gated``, its PLL keeps its frequency, and a wake restarts the clock through A_UNWIND exactly as
 after a WAIT_INF decision. A promotion starts the entry again from the step
 after the wait. A quiesce timeout is the exception. A core that has not
 acknowledged quiesce can still have traffic in flight, so its clock is never
@@ -525,7 +599,9 @@ GATED           N_SWOFF completes (every acknowledge low)
 RUNNING         RUN is entered from X_RESTORE, X_ISO or X_QUIESCE
 ABORT           A wake aborts the entry (N_HOLD to N_RST)
 TO_QUIESCE      A quiesce timeout in N_QUIESCE, A_UNWIND or X_QUIESCE
-TO_FLUSH        ``i_flush_error`` in N_FLUSH
+TO_FLUSH        ``i_flush_error`` in N_FLUSH, except as below
+FLUSH_ERR       ``i_flush_error`` in N_FLUSH with go high and
+                ``i_flush_busy`` low (flush done high at the request)
 TO_SAVE         A save timeout
 TO_SWITCH       A segment timeout in X_SEG or N_SWOFF
 TO_RESTORE      A restore timeout
@@ -536,7 +612,7 @@ One event is held at a time in ``evt_code``, with ``evt_valid`` high until
 ``i_evt_ack``. The log takes the event presented in the cycle of the
 acknowledge. A new event is taken when nothing is pending or the pending one
 is acknowledged in the same cycle. Otherwise the events are ranked: a
-timeout ranks above ABORT, which ranks above GATED and RUNNING. The new event
+timeout or FLUSH_ERR ranks above ABORT, which ranks above GATED and RUNNING. The new event
 replaces the pending one when its rank is equal or higher, and is dropped
 when it is lower. An abort in the commit cycle therefore logs ABORT and
 then RUNNING, and RUNNING is dropped if ABORT has not yet been taken.
@@ -591,8 +667,10 @@ A wake in N_CLKGATE or N_WAIT moves the state to A_UNWIND at the end of cycle
 w, and ``o_clk_en_nxt`` follows ``i_wake`` combinationally in cycle w. The
 domain clock enable therefore reads high at the pin in w + 1, three clock
 edges after the first synchronizer edge and within four cycles of the wake
-at the pin. This holds for a core whose L2 is also clock gated, because the
-wake reaches both in the same cycle and neither waits for the other.
+at the pin. This holds for a core whose L2 is also clock gated, in N_WAIT or
+in N_ISO with park set, because the wake reaches both in the same cycle and
+neither waits for the other. The L2 clock enable then also reads high at the
+pin in w + 1.
 
 Power-gated exit
 ~~~~~~~~~~~~~~~~
@@ -730,7 +808,9 @@ Every acknowledge seen low, OFF     d + 16           -
 A nonzero wait W adds one cycle in N_WAIT plus the time to W ticks. An L2
 adds N_HOLD (one cycle once its cores are gated) and the flush, which starts
 with go raised in the first cycle of N_FLUSH and ends in the cycle after
-``i_flush_done``.
+``i_flush_done``. An L2 whose cores are not all off in its first N_ISO cycle
+adds the wait with park set and one cycle more, as given in the section on
+the L2 wait for its cores.
 
 Neighbour requirements
 ----------------------
@@ -739,9 +819,11 @@ The sequencer relies on the following behaviour of the units around it.
 
 - ``pnc_flush_if`` raises ``i_flush_done`` only for a flush started by go,
   raises ``i_flush_error`` only after a cycle in which its handshake was not
-  at rest, keeps ``i_flush_busy`` high until its handshake is at rest, and
-  presents in the cycle of ``i_flush_done`` a dirty count that includes every
-  line the L2 cleaned before raising done.
+  at rest or in the cycle after go rose with done high, keeps
+  ``i_flush_busy`` high until its handshake is at rest, shows
+  ``i_flush_error`` with go high and ``i_flush_busy`` low only for the
+  protocol error, and presents in the cycle of ``i_flush_done`` a dirty count
+  that includes every line the L2 cleaned before raising done.
 - ``pnc_dep`` gives the fabric 1 on ``i_parent_pg``, ``i_parent_clk`` and
   ``i_parent_iso_off``, and includes ``i_sw_on`` in every domain's wake.
 - ``pnc_regs`` presents DOM_RETRY as a one-cycle pulse and resets DOM_ON with
@@ -768,6 +850,11 @@ are disabled while ``i_rst_n`` is low.
   cycle.
 - The domain clock is on whenever the save, restore or flush request is high.
 - A flush error in N_FLUSH that no earlier rule takes leads to N_WAIT with
-  go low, an infinite wait and TO_FLUSH pending.
+  go low, an infinite wait and FLUSH_ERR pending when go was high and
+  ``i_flush_busy`` low, and TO_FLUSH pending otherwise.
 - Isolation and the domain clock never change at the same edge.
+- Park is high only in N_ISO of an L2, and only after a cycle of N_ISO with
+  ``i_iso_ok`` low. While it is high the clock at the pin is low.
+- Isolation rises only in N_ISO, in a cycle with ``i_iso_ok`` high, and the
+  domain clock is on in every cycle of N_RST and A_UNWIND.
 - The state is legal for the domain's kind.
