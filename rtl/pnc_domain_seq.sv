@@ -68,7 +68,6 @@ module pnc_domain_seq
     output logic       o_pwr_good,
     output logic       o_clk_on,
     output logic       o_awake,
-    output logic       o_prewait,
     output logic       o_faulted,
     output logic       o_promote,
 
@@ -125,7 +124,7 @@ module pnc_domain_seq
 
   // Timeouts rank above an abort, which ranks above status events
   function automatic logic [1:0] evt_rank(input logic [EVT_CODE_W-1:0] code);
-    if (code >= EVT_TO_QUIESCE && code <= EVT_TO_PLL) return 2'd2;
+    if ((code >= EVT_TO_QUIESCE && code <= EVT_TO_PLL) || code == EVT_FLUSH_ERR) return 2'd2;
     if (code == EVT_ABORT) return 2'd1;
     return 2'd0;
   endfunction
@@ -151,6 +150,8 @@ module pnc_domain_seq
   logic       [     DUR_W-1:0] wait_nxt;
   logic                        saved_r;
   logic                        saved_nxt;
+  logic                        park_r;
+  logic                        park_nxt;
   logic                        wake_pend_r;
   logic                        wake_pend_nxt;
   logic       [TO_CYCLE_W-1:0] to_cycle_r;
@@ -243,6 +244,7 @@ module pnc_domain_seq
     seg_en_nxt    = seg_en_r;
     wait_nxt      = wait_r;
     saved_nxt     = saved_r;
+    park_nxt      = park_r;
     wake_pend_nxt = wake_pend_r;
     evt_new       = EVT_NONE;
 
@@ -330,7 +332,7 @@ module pnc_domain_seq
           go_nxt    = 1'b0;
           wait_nxt  = WAIT_INF;
           state_nxt = SEQ_N_WAIT;
-          evt_new   = EVT_TO_FLUSH;
+          evt_new   = (go_r && !i_flush_busy) ? EVT_FLUSH_ERR : EVT_TO_FLUSH;
         end
       end
 
@@ -354,16 +356,21 @@ module pnc_domain_seq
         end
       end
 
-      // Isolation, held one full cycle before the domain reset
+      // Isolation, held one full cycle before the domain reset. An L2 whose
+      // cores are not yet off parks with its clock stopped, and raises
+      // isolation before the clock runs again so that its save stays valid.
       SEQ_N_ISO: begin
         if (i_wake) begin
-          iso_nxt   = 1'b0;
+          park_nxt  = 1'b0;
           state_nxt = SEQ_A_UNWIND;
           evt_new   = EVT_ABORT;
         end else if (iso_r) begin
+          park_nxt  = 1'b0;
           state_nxt = SEQ_N_RST;
         end else if (i_iso_ok) begin
           iso_nxt = 1'b1;
+        end else if (IS_L2) begin
+          park_nxt = 1'b1;
         end
       end
 
@@ -470,7 +477,9 @@ module pnc_domain_seq
 
       // Quiesce release, shared by the exit and the unwind
       SEQ_X_QUIESCE, SEQ_A_UNWIND: begin
-        if (quiesce_r) begin
+        if (iso_r && state_r == SEQ_A_UNWIND) begin
+          iso_nxt = 1'b0;
+        end else if (quiesce_r) begin
           quiesce_nxt = 1'b0;
         end else if (!i_quiesce_ack) begin
           state_nxt = SEQ_RUN;
@@ -494,9 +503,11 @@ module pnc_domain_seq
       end
     endcase
 
-    // Every abort before the domain reset undoes the entry outputs together
+    // Every abort before the domain reset undoes the entry outputs together.
+    // A parked L2 already isolated keeps isolation one cycle longer, because
+    // its clock restarts at this edge.
     if (state_nxt == SEQ_A_UNWIND && state_r != SEQ_A_UNWIND) begin
-      iso_nxt  = 1'b0;
+      iso_nxt  = iso_r && park_r;
       save_nxt = 1'b0;
       go_nxt   = 1'b0;
     end
@@ -515,6 +526,7 @@ module pnc_domain_seq
       go_r        <= 1'b0;
       wait_r      <= '0;
       saved_r     <= 1'b0;
+      park_r      <= 1'b0;
       wake_pend_r <= IS_BOOT;
     end else begin
       state_r     <= state_nxt;
@@ -525,6 +537,7 @@ module pnc_domain_seq
       go_r        <= IS_L2 && go_nxt;
       wait_r      <= wait_nxt;
       saved_r     <= saved_nxt;
+      park_r      <= IS_L2 && park_nxt;
       wake_pend_r <= wake_pend_nxt;
     end
   end
@@ -571,16 +584,15 @@ module pnc_domain_seq
   assign o_seg_en      = seg_en_r;
   assign o_flush_go    = go_r;
 
-  assign o_clk_en_nxt  = clk_of(state_nxt);
+  assign o_clk_en_nxt  = clk_of(state_nxt) && !(IS_L2 && park_nxt);
   assign o_rst_n_nxt   = !rst_of(state_nxt);
 
   assign o_state       = state_r;
   assign o_off         = (state_r == SEQ_OFF) || (state_r == SEQ_FAULT);
   assign o_gated       = gated_of(state_r);
   assign o_pwr_good    = seg_all_on;
-  assign o_clk_on      = clk_of(state_r);
+  assign o_clk_on      = clk_of(state_r) && !park_r;
   assign o_awake       = (state_r == SEQ_RUN) || (state_r == SEQ_N_QUIESCE);
-  assign o_prewait     = state_r == SEQ_N_WAIT;
   assign o_faulted     = (state_r == SEQ_FAULT) || (state_r == SEQ_X_HOLD);
   assign o_promote     = IS_L2 && (state_r == SEQ_N_CLKGATE) && (wait_r == '0);
 
@@ -686,21 +698,46 @@ module pnc_domain_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == SEQ_N_FLUSH && i_flush_error && !i_wake && !(go_r && i_flush_done)
       && (go_r || i_flush_busy) |=> state_r == SEQ_N_WAIT && !go_r && wait_r == WAIT_INF
-      && evt_valid_r && evt_code_r == EVT_TO_FLUSH);
+      && evt_valid_r && (evt_code_r == ($past(
+      go_r && !i_flush_busy
+  ) ? EVT_FLUSH_ERR : EVT_TO_FLUSH)));
 
   a_clock_for_handshake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (save_r || restore_r || go_r) |-> clk_of(
-      state_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (save_r || restore_r || go_r) |-> o_clk_on);
 
   a_clock_iso_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !($changed(
       iso_r
-  ) && (clk_of(
-      state_r
-  ) != $past(
-      clk_of(state_r)
-  ))));
+  ) && $changed(
+      o_clk_on
+  )));
+
+  // Park only in N_ISO of an L2, entered from a cycle whose children were not all off
+  a_park_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_r |-> IS_L2 && state_r == SEQ_N_ISO);
+
+  a_park_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      park_r
+  ) |-> $past(
+      state_r == SEQ_N_ISO && !iso_r && !i_iso_ok && !i_wake
+  ));
+
+  a_park_clock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_r |-> !o_clk_on
+                                                                       && (o_clk_en_nxt == (state_nxt != SEQ_N_ISO)));
+
+  // Isolation rises only with every child off, and the clock runs in the reset cycle
+  a_iso_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      iso_r
+  ) |-> $past(
+      state_r == SEQ_N_ISO && i_iso_ok && !i_wake
+  ));
+
+  a_clock_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {SEQ_N_RST, SEQ_A_UNWIND} |-> o_clk_on);
 
   // Clean flush in the current entry, and restore since the last X_RST
   logic sva_flushed_r;
@@ -771,7 +808,9 @@ module pnc_domain_seq
       state_r
   ) == SEQ_N_ISO && $past(
       i_wake
-  )));
+  )) || ($past(
+      state_r
+  ) == SEQ_A_UNWIND && IS_L2));
 `endif
 `endif
 

@@ -50,6 +50,35 @@ module pnc_flush_if
   assign o_dirty = dirty_r;
 
   // ===========================================================================
+  // Flush handshake state
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    FL_IDLE  = 2'd0,
+    FL_FLUSH = 2'd1,
+    FL_ABORT = 2'd2,
+    FL_DRAIN = 2'd3
+  } flush_state_e;
+
+  flush_state_e state_r;
+  flush_state_e state_nxt;
+
+  // ===========================================================================
+  // Done high at the request
+  // ===========================================================================
+  logic go_prev_r;
+  logic stale_done;
+
+  assign stale_done = (state_r == FL_IDLE) && i_go && !go_prev_r && i_l2_flush_done_s;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      go_prev_r <= 1'b0;
+    end else begin
+      go_prev_r <= i_go;
+    end
+  end
+
+  // ===========================================================================
   // Watchdog
   // ===========================================================================
   localparam int PRE_W = 4;
@@ -65,7 +94,7 @@ module pnc_flush_if
   logic                 error_r;
 
   assign progress = dirty_bin < dirty_r;
-  assign owed = req_r != i_l2_flush_done_s;
+  assign owed = (state_r != FL_IDLE) && (req_r != i_l2_flush_done_s);
   assign wd_clear = !owed || (i_to_flush == '0) || progress;
   assign wd_count = !wd_clear && !i_pause;
   assign wd_expire = wd_count && (wd_pre_r == '1)
@@ -77,7 +106,7 @@ module pnc_flush_if
       wd_units_r <= '0;
       error_r    <= 1'b0;
     end else begin
-      error_r <= wd_expire;
+      error_r <= wd_expire || stale_done;
       if (wd_clear || wd_expire) begin
         wd_pre_r   <= '0;
         wd_units_r <= '0;
@@ -95,25 +124,17 @@ module pnc_flush_if
   // ===========================================================================
   // Flush handshake
   // ===========================================================================
-  typedef enum logic [1:0] {
-    FL_IDLE  = 2'd0,
-    FL_FLUSH = 2'd1,
-    FL_ABORT = 2'd2,
-    FL_DRAIN = 2'd3
-  } flush_state_e;
-
-  flush_state_e state_r;
-  flush_state_e state_nxt;
-  logic         abort_r;
-  logic         finish;
-  logic         finish_r;
-  logic         done_r;
+  logic abort_r;
+  logic finish;
+  logic finish_r;
+  logic done_r;
 
   always_comb begin
     state_nxt = state_r;
     unique case (state_r)
+      // No start in the error cycle, which the sequencer spends dropping go
       FL_IDLE: begin
-        if (i_go && !i_l2_flush_done_s) begin
+        if (i_go && !i_l2_flush_done_s && !error_r) begin
           state_nxt = FL_FLUSH;
         end
       end
@@ -159,7 +180,7 @@ module pnc_flush_if
 
   assign o_l2_flush_req   = req_r;
   assign o_l2_flush_abort = abort_r;
-  assign o_busy           = req_r || i_l2_flush_done_s;
+  assign o_busy           = req_r || (i_l2_flush_done_s && (state_r != FL_IDLE));
   assign o_done           = done_r;
 
   // ===========================================================================
@@ -228,6 +249,16 @@ module pnc_flush_if
   a_error_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error |=> !o_error)
   else $error("flush error pulse longer than one cycle");
+
+  a_stale_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stale_done |=> o_error && !o_busy && !o_l2_flush_req && !o_l2_flush_abort && !o_done)
+  else $error("done high at the request not reported at once");
+
+  a_idle_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == FL_IDLE && !stale_done |=> !o_error)
+  else $error("flush error pulse out of IDLE without a protocol error");
 `endif
 `endif
 

@@ -93,11 +93,6 @@ module pnc_top
   logic       [N_DP_CLIENT-1:0]              dp_gnt;
   logic       [N_DP_CLIENT-1:0]              dp_res_valid;
   logic       [     DP_R_W-1:0]              dp_res;
-  // The DVFS idle vote decodes the sequencer state itself, so the pre-flush
-  // flag of the sequencers is not read
-  // verilator lint_off UNUSEDSIGNAL
-  logic       [      N_DOM-1:0]              dom_prewait;
-  // verilator lint_on UNUSEDSIGNAL
   sts_t                                      sts;
   hw_upd_t                                   hw_upd;
 
@@ -541,7 +536,6 @@ module pnc_top
         .o_pwr_good      (dom_pwr_good[d]),
         .o_clk_on        (dom_clk_on[d]),
         .o_awake         (dom_awake[d]),
-        .o_prewait       (dom_prewait[d]),
         .o_faulted       (dom_faulted[d]),
         .o_promote       (dom_promote[d]),
         .o_evt_valid     (evt_valid[d]),

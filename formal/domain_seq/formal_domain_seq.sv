@@ -91,7 +91,6 @@ module pnc_formal_domain_seq
   logic                        pwr_good;
   logic                        clk_on;
   logic                        awake;
-  logic                        prewait;
   logic                        faulted;
   logic                        promote_out;
   logic                        evt_valid;
@@ -147,7 +146,6 @@ module pnc_formal_domain_seq
       .o_pwr_good      (pwr_good),
       .o_clk_on        (clk_on),
       .o_awake         (awake),
-      .o_prewait       (prewait),
       .o_faulted       (faulted),
       .o_promote       (promote_out),
       .o_evt_valid     (evt_valid),
@@ -200,6 +198,9 @@ module pnc_formal_domain_seq
   logic                   flush_busy_r;
   logic                   flush_done_r;
   logic                   flush_error_r;
+  logic                   iso_ok_r;
+  logic                   clk_pin;
+  logic                   clk_pin_r;
 
   // Entry and exit history
   logic                   entry_saved_r;
@@ -227,6 +228,8 @@ module pnc_formal_domain_seq
     flush_busy_r     <= i_flush_busy;
     flush_done_r     <= i_flush_done;
     flush_error_r    <= i_flush_error;
+    iso_ok_r         <= i_iso_ok;
+    clk_pin_r        <= clk_pin;
 
     if (!i_rst_n || state == SEQ_RUN) begin
       entry_saved_r   <= 1'b0;
@@ -246,6 +249,11 @@ module pnc_formal_domain_seq
       wake_kept_r     <= (state != SEQ_X_SEG) && (wake_kept_r
                        || (i_wake && (state == SEQ_N_SWOFF || state == SEQ_FAULT)));
     end
+  end
+
+  // Domain clock enable flop of pnc_rst_clk, cleared by the control reset
+  always_ff @(posedge i_clk) begin
+    clk_pin <= i_rst_n && clk_en_nxt;
   end
 
   // ===========================================================================
@@ -295,7 +303,8 @@ module pnc_formal_domain_seq
       // rise takes the cycle, so a stuck done cannot hold N_FLUSH
       if (state_r == SEQ_N_FLUSH && flush_error_r && !wake_r && !(flush_go_r && flush_done_r)
           && (flush_go_r || flush_busy_r)) begin
-        assert (state == SEQ_N_WAIT && !flush_go && evt_valid && evt_code == EVT_TO_FLUSH);
+        assert (state == SEQ_N_WAIT && !flush_go && evt_valid);
+        assert (evt_code == ((flush_go_r && !flush_busy_r) ? EVT_FLUSH_ERR : EVT_TO_FLUSH));
       end
 
       // A wake in the commit cycle runs the exit tail
@@ -312,8 +321,21 @@ module pnc_formal_domain_seq
         assert (((state_r inside {SEQ_X_RESTORE, SEQ_X_ISO}) && seg_all_on_r && parent_iso_off_r
                  && clock_col(state_r) && !reset_col(state_r) &&
             (!ever_saved_r || exit_restored_r || restore_done_r)) ||
-            (state_r == SEQ_N_ISO && wake_r));
+            (state_r == SEQ_N_ISO && wake_r) || (IS_L2 && state_r == SEQ_A_UNWIND));
       end
+
+      // Isolation rises only in N_ISO with every child off
+      if (!iso_r && iso) assert (state_r == SEQ_N_ISO && iso_ok_r && !wake_r);
+
+      // The pin clock leaves its state column only while an L2 parks in
+      // N_ISO, where it is stopped. It runs in the reset and unwind cycles,
+      // never changes with isolation, and restarts after a save only while
+      // isolated or on an abort.
+      assert (clk_on == clk_pin);
+      if (clk_pin != clock_col(state)) assert (IS_L2 && state == SEQ_N_ISO && !clk_pin);
+      if (state == SEQ_N_RST || state == SEQ_A_UNWIND) assert (clk_pin);
+      assert (!((iso != iso_r) && (clk_pin != clk_pin_r)));
+      if (clk_pin && !clk_pin_r && entry_saved_r && state != SEQ_A_UNWIND) assert (iso);
     end
 
     // Isolation whenever the domain is not fully powered, and from the

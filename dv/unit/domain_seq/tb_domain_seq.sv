@@ -90,6 +90,7 @@ module tb_domain_seq;
   logic flush_real;
   logic [TIMEOUT_W-1:0] to_flush;
   logic l2_done_stick;
+  logic l2_done_force;
 
   // ===========================================================================
   // Sequencer outputs
@@ -110,7 +111,6 @@ module tb_domain_seq;
   wire [NI-1:0] pwr_good;
   wire [NI-1:0] clk_on;
   wire [NI-1:0] awake;
-  wire [NI-1:0] prewait;
   wire [NI-1:0] faulted;
   wire [NI-1:0] promote;
   wire [NI-1:0] evt_valid;
@@ -305,7 +305,6 @@ module tb_domain_seq;
         .o_pwr_good      (pwr_good[g]),
         .o_clk_on        (clk_on[g]),
         .o_awake         (awake[g]),
-        .o_prewait       (prewait[g]),
         .o_faulted       (faulted[g]),
         .o_promote       (promote[g]),
         .o_evt_valid     (evt_valid[g]),
@@ -390,7 +389,7 @@ module tb_domain_seq;
   end
 
   always @(posedge clk) begin
-    l2_done_sync    <= {l2_done_sync[0], l2_done_pin};
+    l2_done_sync    <= {l2_done_sync[0], l2_done_pin | l2_done_force};
     dirty_gray_meta <= dirty ^ (dirty >> 1);
     dirty_gray_s    <= dirty_gray_meta;
   end
@@ -409,6 +408,27 @@ module tb_domain_seq;
       .o_l2_flush_req   (fi_req),
       .o_l2_flush_abort (fi_abort),
       .i_l2_flush_done_s(l2_done_sync[1])
+  );
+
+  // ===========================================================================
+  // Energy residency of the L2, as the decision-quality energy model counts it
+  // ===========================================================================
+  localparam int N_METER = DOM_L2_0 + 1;
+  logic                            meter_en;
+  logic [N_METER-1:0][N_SEG-1:0] meter_seg_en;
+  logic [N_METER-1:0]              meter_clk_en;
+
+  assign meter_seg_en = {seg_en[L2], {(DOM_L2_0 * N_SEG) {1'b0}}};
+  assign meter_clk_en = {clk_pin[L2], {DOM_L2_0{1'b0}}};
+
+  pnc_qual_meter #(
+      .N_METER(N_METER)
+  ) u_meter (
+      .i_clk         (clk),
+      .i_en          (meter_en),
+      .i_seg_en      (meter_seg_en),
+      .i_clk_en      (meter_clk_en),
+      .i_line_flushed('0)
   );
 
   // ===========================================================================
@@ -817,7 +837,7 @@ module tb_domain_seq;
     expect_state("cg core in wait", CORE, SEQ_N_WAIT, 200, at);
     decide(L2, WAIT_INF, at);
     expect_state("cg L2 in wait", L2, SEQ_N_WAIT, 200, at);
-    check("cg core prewait", 1, prewait[CORE]);
+    check("cg core in N_WAIT", SEQ_N_WAIT, state[CORE]);
     check("cg core clock off", 0, clk_pin[CORE]);
     check("cg L2 clock off", 0, clk_pin[L2]);
     cycles(30);
@@ -1042,7 +1062,7 @@ module tb_domain_seq;
     check("save timeout cycle s+33", 33, at - s);
     check_event("save timeout event", CORE, EVT_TO_SAVE);
     check("save timeout clock off", 0, clk_pin[CORE]);
-    check("save timeout prewait", 1, prewait[CORE]);
+    check("save timeout in N_WAIT", SEQ_N_WAIT, state[CORE]);
     check("save timeout gated", 1, gated[CORE]);
     check("save timeout not isolated", 0, iso[CORE]);
     check("save timeout request dropped", 0, save_req[CORE]);
@@ -1262,7 +1282,7 @@ module tb_domain_seq;
     check_event("stuck done event", L2, EVT_TO_FLUSH);
     check("stuck done one event", 1, evt_count[L2] - first);
     check("stuck done go low", 0, flush_go[L2]);
-    check("stuck done prewait", 1, prewait[L2]);
+    check("stuck done in N_WAIT", SEQ_N_WAIT, state[L2]);
     check("stuck done gated", 1, gated[L2]);
     check("stuck done clock off", 0, clk_pin[L2]);
     check("stuck done not isolated", 0, iso[L2]);
@@ -1310,7 +1330,7 @@ module tb_domain_seq;
     check_event("stale done event", L2, EVT_TO_FLUSH);
     check("stale done one event", 1, evt_count[L2] - first);
     check("stale done clock off", 0, clk_pin[L2]);
-    check("stale done prewait", 1, prewait[L2]);
+    check("stale done in N_WAIT", SEQ_N_WAIT, state[L2]);
 
     // Done falls, and the chain goes back to the flush model
     l2_done_stick = 1'b0;
@@ -1323,6 +1343,272 @@ module tb_domain_seq;
     dirty      = '0;
     go_home();
     check("stuck done L2 back", SEQ_RUN, state[L2]);
+    sw_on[LLC] = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // L2 waiting in N_ISO for its core
+  // ===========================================================================
+  // Residency counts of the L2 in the energy model since the last snapshot
+  longint meter_run0;
+  longint meter_cg0;
+  longint meter_off0;
+
+  task automatic meter_start();
+    meter_run0 = u_meter.cyc_run[DOM_L2_0];
+    meter_cg0  = u_meter.cyc_cg[DOM_L2_0];
+    meter_off0 = u_meter.cyc_off[DOM_L2_0];
+    meter_en   = 1'b1;
+  endtask
+
+  task automatic meter_check(input string name, input int run_exp, input int cg_exp);
+    longint run;
+    longint cg;
+    meter_en = 1'b0;
+    run      = u_meter.cyc_run[DOM_L2_0] - meter_run0;
+    cg       = u_meter.cyc_cg[DOM_L2_0] - meter_cg0;
+    check({name, " cycles charged running"}, run_exp, run);
+    check({name, " cycles charged clock gated"}, cg_exp, cg);
+    check({name, " cycles charged off"}, 0, u_meter.cyc_off[DOM_L2_0] - meter_off0);
+    $display("INFO %s: %0d cycles at %0d eu/tick and %0d at %0d eu/tick, %0d eu x 1/%0d", name,
+             cg, pnc_qual_energy_pkg::L2_P_CG, run, pnc_qual_energy_pkg::L2_P_RUN,
+             cg * pnc_qual_energy_pkg::L2_P_CG + run * pnc_qual_energy_pkg::L2_P_RUN,
+             pnc_qual_energy_pkg::CLK_PER_TICK);
+  endtask
+
+  task automatic test_l2_park();
+    int at;
+    int n0;
+    int k;
+    int a;
+    int w;
+    int n;
+    int bad;
+    int iso_cycles;
+    int stopped;
+    sw_on[LLC] = 1'b1;
+
+    // Core off after the L2 save: the L2 parks, then runs the tail
+    decide(CORE, 16'd20, at);
+    expect_state("park core waits", CORE, SEQ_N_WAIT, 200, at);
+    decide(L2, 16'd1, at);
+    expect_state("park L2 saved", L2, SEQ_N_ISO, 400, n0);
+    check("park clock on in the first N_ISO cycle", 1, clk_pin[L2]);
+    meter_start();
+    bad = 0;
+    k   = -1;
+    n   = 0;
+    while (k < 0 && n < 1000) begin
+      @(negedge clk);
+      if (state[L2] != SEQ_N_ISO || iso[L2] || clk_pin[L2] || !pwr_good[L2] || !rst_n_pin[L2])
+        bad++;
+      if (off[CORE]) k = cyc;
+      n++;
+    end
+    check_true("park core goes off", k > n0 + 1);
+    check("park L2 in N_ISO, clock stopped, not isolated from n+1 to k", 0, bad);
+    @(negedge clk);
+    check("park k+1 isolation raised", 1, iso[L2]);
+    check("park k+1 clock still stopped", 0, clk_pin[L2]);
+    check("park k+1 still N_ISO", SEQ_N_ISO, state[L2]);
+    @(negedge clk);
+    check("park k+2 N_RST", SEQ_N_RST, state[L2]);
+    check("park k+2 clock on", 1, clk_pin[L2]);
+    check("park k+2 reset asserted", 0, rst_n_pin[L2]);
+    @(negedge clk);
+    meter_check("park wait to off", 2, k - n0 + 1);
+    check("park k+3 N_SWOFF", SEQ_N_SWOFF, state[L2]);
+    check("park k+3 clock off", 0, clk_pin[L2]);
+    check("park k+3 enables off", 0, seg_en[L2]);
+    expect_state("park L2 off", L2, SEQ_OFF, 100, at);
+    check_event("park L2 event", L2, EVT_GATED);
+    go_home();
+
+    // Core already off: no park, N_ISO two cycles with the clock on
+    core_off();
+    decide(L2, '0, at);
+    iso_cycles = 0;
+    stopped    = 0;
+    n          = 0;
+    while (state[L2] != SEQ_OFF && n < 400) begin
+      @(negedge clk);
+      if (state[L2] == SEQ_N_ISO) begin
+        iso_cycles++;
+        if (!clk_pin[L2]) stopped++;
+      end
+      n++;
+    end
+    check("no park N_ISO cycles", 2, iso_cycles);
+    check("no park clock stopped in N_ISO", 0, stopped);
+    go_home();
+
+    // Core clock gated for good: a wake restarts both clocks at w + 1
+    decide(CORE, WAIT_INF, at);
+    expect_state("park inf core waits", CORE, SEQ_N_WAIT, 200, at);
+    decide(L2, 16'd1, at);
+    expect_state("park inf L2 saved", L2, SEQ_N_ISO, 400, n0);
+    @(negedge clk);
+    meter_start();
+    cycles(30);
+    meter_check("park inf 30 cycles", 0, 30);
+    check("park inf L2 still N_ISO", SEQ_N_ISO, state[L2]);
+    check("park inf L2 not isolated", 0, iso[L2]);
+    check("park inf L2 clock off", 0, clk_pin[L2]);
+    check("park inf core clock off", 0, clk_pin[CORE]);
+    wake_pulse(CORE, SEQ_RUN, w);
+    #1;
+    check("park inf core clock next", 1, clk_en_nxt[CORE]);
+    check("park inf L2 clock next", 1, clk_en_nxt[L2]);
+    @(negedge clk);
+    check("park inf core clock at w+1", 1, clk_pin[CORE]);
+    check("park inf L2 clock at w+1", 1, clk_pin[L2]);
+    check("park inf L2 unwinds", SEQ_A_UNWIND, state[L2]);
+    check("park inf L2 isolation low", 0, iso[L2]);
+    @(negedge clk);
+    check("park inf L2 RUN at w+2", SEQ_RUN, state[L2]);
+    expect_state("park inf core back", CORE, SEQ_RUN, 50, at);
+    check("park inf core RUN at w+5", 5, at - w);
+    check_event("park inf L2 event", L2, EVT_ABORT);
+    check_event("park inf core event", CORE, EVT_ABORT);
+    cycles(4);
+
+    // Wake in k+1, parked with isolation already high: clock first, then
+    // isolation, RUN in a+3
+    decide(CORE, 16'd20, at);
+    expect_state("park late core waits", CORE, SEQ_N_WAIT, 200, at);
+    decide(L2, 16'd1, at);
+    n = 0;
+    while (!(state[L2] == SEQ_N_ISO && iso[L2]) && n < 2000) begin
+      @(negedge clk);
+      n++;
+    end
+    check("park late L2 isolated in N_ISO", 1, iso[L2]);
+    check("park late clock stopped", 0, clk_pin[L2]);
+    check("park late core off", 1, off[CORE]);
+    wake_pulse(L2, SEQ_RUN, a);
+    #1;
+    check("park late clock next", 1, clk_en_nxt[L2]);
+    @(negedge clk);
+    check("park late a+1 A_UNWIND", SEQ_A_UNWIND, state[L2]);
+    check("park late a+1 clock on", 1, clk_pin[L2]);
+    check("park late a+1 isolation held", 1, iso[L2]);
+    @(negedge clk);
+    check("park late a+2 A_UNWIND", SEQ_A_UNWIND, state[L2]);
+    check("park late a+2 isolation low", 0, iso[L2]);
+    @(negedge clk);
+    check("park late a+3 RUN", SEQ_RUN, state[L2]);
+    check("park late reset never asserted", 1, rst_n_pin[L2]);
+    check("park late core stays off", SEQ_OFF, state[CORE]);
+    check_event("park late L2 event", L2, EVT_ABORT);
+    go_home();
+    sw_on[LLC] = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Flush done high at the request
+  // ===========================================================================
+  // Done already high at the first go of the flush step is FLUSH_ERR at
+  // once, with the TO_FLUSH outcome. Done that rises with go is the same
+  // error, and done a cycle later completes the flush.
+  task automatic test_flush_done_at_go();
+    localparam int TO = 2;
+    localparam int PERIOD = 16 * TO;
+    int at;
+    int f;
+    int first;
+    int errors;
+    int reqs;
+    int w;
+    sw_on[LLC] = 1'b1;
+    core_off();
+    flush_real = 1'b1;
+    to_flush   = TO;
+    dirty      = 17'd5;
+
+    // Done high before the entry
+    first         = evt_count[L2];
+    l2_done_force = 1'b1;
+    cycles(4);
+    decide(L2, '0, at);
+    expect_state("early done reaches N_FLUSH", L2, SEQ_N_FLUSH, 20, f);
+    check("early done f: go low", 0, flush_go[L2]);
+    check("early done f: interface not busy", 0, fi_busy);
+    @(negedge clk);
+    check("early done f+1: go high", 1, flush_go[L2]);
+    check("early done f+1: N_FLUSH", SEQ_N_FLUSH, state[L2]);
+    @(negedge clk);
+    check("early done f+2: error", 1, fi_error);
+    check("early done f+2: not busy", 0, fi_busy);
+    check("early done f+2: clock on", 1, clk_pin[L2]);
+    @(negedge clk);
+    check("early done f+3: N_WAIT", SEQ_N_WAIT, state[L2]);
+    check("early done f+3: go low", 0, flush_go[L2]);
+    check("early done f+3: clock off", 0, clk_pin[L2]);
+    check("early done f+3: wait infinite", WAIT_INF, g_dom[L2].u_seq.wait_r);
+    check_event("early done event", L2, EVT_FLUSH_ERR);
+    errors = 0;
+    reqs   = 0;
+    for (int c = 0; c < 3 * PERIOD; c++) begin
+      @(negedge clk);
+      if (fi_error) errors++;
+      if (fi_req) reqs++;
+    end
+    check("early done no watchdog error after", 0, errors);
+    check("early done no request", 0, reqs);
+    check("early done stays clock gated", SEQ_N_WAIT, state[L2]);
+    check("early done one event", 1, evt_count[L2] - first);
+    check("early done not isolated", 0, iso[L2]);
+    check("early done powered", 1, pwr_good[L2]);
+    l2_done_force = 1'b0;
+    wake_pulse(L2, SEQ_RUN, w);
+    expect_state("early done wake runs", L2, SEQ_RUN, 20, at);
+    check_event("early done wake event", L2, EVT_ABORT);
+    cycles(4);
+
+    // Done rising with go: the pin rises in the N_CLKGATE cycle f - 1, so
+    // the synchronized done is first high in f + 1
+    first = evt_count[L2];
+    decide(L2, '0, at);
+    expect_state("same cycle N_CLKGATE", L2, SEQ_N_CLKGATE, 20, at);
+    l2_done_force = 1'b1;
+    @(negedge clk);
+    check("same cycle N_FLUSH", SEQ_N_FLUSH, state[L2]);
+    cycles(2);
+    check("same cycle error at f+2", 1, fi_error);
+    @(negedge clk);
+    check("same cycle N_WAIT at f+3", SEQ_N_WAIT, state[L2]);
+    check_event("same cycle event", L2, EVT_FLUSH_ERR);
+    check("same cycle one event", 1, evt_count[L2] - first);
+    check("same cycle no request", 0, fi_req);
+    l2_done_force = 1'b0;
+    wake_pulse(L2, SEQ_RUN, w);
+    expect_state("same cycle wake runs", L2, SEQ_RUN, 20, at);
+    cycles(4);
+
+    // Done one cycle later: the request rises, the flush completes and the
+    // clean L2 powers off
+    first = evt_count[L2];
+    dirty = '0;
+    decide(L2, '0, at);
+    expect_state("late done N_FLUSH", L2, SEQ_N_FLUSH, 20, f);
+    l2_done_force = 1'b1;
+    reqs = 0;
+    errors = 0;
+    while (state[L2] != SEQ_OFF && reqs < 400) begin
+      @(negedge clk);
+      if (fi_error) errors++;
+      if (!fi_req && cyc > f + 2) l2_done_force = 1'b0;
+      reqs++;
+    end
+    check("late done L2 off", SEQ_OFF, state[L2]);
+    check("late done no error", 0, errors);
+    check_event("late done event", L2, EVT_GATED);
+    check("late done one event", 1, evt_count[L2] - first);
+
+    flush_real = 1'b0;
+    to_flush   = '0;
+    dirty      = '0;
+    go_home();
     sw_on[LLC] = 1'b0;
   endtask
 
@@ -1538,6 +1824,8 @@ module tb_domain_seq;
     flush_real     = 1'b0;
     to_flush       = '0;
     l2_done_stick  = 1'b0;
+    l2_done_force  = 1'b0;
+    meter_en       = 1'b0;
     arb_last       = 0;
     for (int i = 0; i < NI; i++) begin
       dec_wait[i]       = '0;
@@ -1566,6 +1854,8 @@ module tb_domain_seq;
     test_exit_timeouts();
     test_flush();
     test_flush_done_stuck();
+    test_l2_park();
+    test_flush_done_at_go();
     test_event_rank();
     test_device();
     test_l2_wake_steps();

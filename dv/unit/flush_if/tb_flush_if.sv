@@ -129,6 +129,38 @@ module tb_flush_if;
   logic busy_q;
   int dirty_at_done;
 
+  // Handshake reference: IDLE, request out (FLUSH or ABORT) or DRAIN, as
+  // the handshake table of the specification steps them
+  localparam int REF_IDLE = 0;
+  localparam int REF_REQ = 1;
+  localparam int REF_DRAIN = 2;
+  int   ref_state;
+  logic ref_go_q;
+  logic ref_stale_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_state   = REF_IDLE;
+      ref_go_q    = 1'b0;
+      ref_stale_q = 1'b0;
+    end else begin
+      check("request follows the handshake reference", int'(ref_state == REF_REQ), int'(flush_req));
+      check("busy is request, or done outside IDLE", int'(flush_req || (flush_done
+                                                                          && ref_state != REF_IDLE)),
+            int'(busy));
+      if (ref_state == REF_IDLE) begin
+        check("error in IDLE only after done high at the request", int'(ref_stale_q), int'(error));
+      end
+      ref_stale_q = (ref_state == REF_IDLE) && go && !ref_go_q && flush_done;
+      ref_go_q    = go;
+      case (ref_state)
+        REF_IDLE:  if (go && !flush_done && !error) ref_state = REF_REQ;
+        REF_REQ:   if (flush_done) ref_state = REF_DRAIN;
+        default:   if (!flush_done && !go) ref_state = REF_IDLE;
+      endcase
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (flush_req && !req_q) begin
@@ -149,7 +181,6 @@ module tb_flush_if;
         if (error_count < 8) error_at[error_count] = cycle;
         error_count++;
       end
-      check("busy is request or done", int'(flush_req || flush_done), int'(busy));
     end
     req_q   = rst_n && flush_req;
     abort_q = rst_n && flush_abort;
@@ -412,17 +443,24 @@ module tb_flush_if;
     wait_for("late abort answer drains", SIG_BUSY, 1'b0, 50);
   endtask
 
+  // go rises with done already high: a protocol error at once, after which a
+  // go kept high starts the flush once done falls
   task automatic test_stale_done();
     int d;
+    int r;
     reset_dut(3);
     l2_drop_delay = -1;
     @(negedge clk);
     settle();
     l2_done = 1'b1;
-    go = 1'b1;
+    go      = 1'b1;
+    r       = cycle;
     step(10);
+    check("stale done error in the cycle after go rose", r + 1, error_at[0]);
+    check("stale done one error", 1, error_count);
     check("stale done holds the request low", -1, req_rise);
-    check("stale done shows busy", 1, int'(busy));
+    check("stale done leaves busy low", 0, int'(busy));
+    check("stale done no done pulse", 0, done_count);
     settle();
     l2_done = 1'b0;
     d = cycle;
@@ -432,6 +470,84 @@ module tb_flush_if;
     step(8);
     check("request rises after done falls", d + 1, req_rise);
     check("flush after stale done completes", 1, done_count);
+    check("flush after stale done no further error", 1, error_count);
+  endtask
+
+  // Done against the cycle r in which go rises: high in r is the protocol
+  // error, whether it rose before r or in r, and high from r + 1 on is the
+  // normal completion of a request that rose in r + 1
+  task automatic test_done_at_request();
+    int r;
+    for (int lead = 0; lead <= 2; lead++) begin
+      reset_dut(0);
+      l2_rate       = 0;
+      l2_drop_delay = -1;
+      to_flush      = 16'd2;
+      @(negedge clk);
+      settle();
+      if (lead == 2) l2_done = 1'b1;
+      step(1);
+      settle();
+      if (lead == 1) l2_done = 1'b1;
+      go = 1'b1;
+      r  = cycle;
+      step(1);
+      settle();
+      l2_done = 1'b1;
+      // as the sequencer does, go drops at the end of the error cycle r + 1
+      step(1);
+      go = 1'b0;
+      step(8);
+      if (lead > 0) begin
+        check($sformatf("done %0d cycles before go: error at r+1", lead - 1), r + 1, error_at[0]);
+        check($sformatf("done %0d cycles before go: one error", lead - 1), 1, error_count);
+        check($sformatf("done %0d cycles before go: no request", lead - 1), 0, req_rises);
+        check($sformatf("done %0d cycles before go: no done pulse", lead - 1), 0, done_count);
+        check($sformatf("done %0d cycles before go: no abort", lead - 1), -1, abort_rise);
+      end else begin
+        check("done a cycle after go: request at r+1", r + 1, req_rise);
+        check("done a cycle after go: seen in FLUSH at r+1", r + 1, done_seen);
+        check("done a cycle after go: request falls at r+2", r + 2, req_fall);
+        check("done a cycle after go: done pulse at r+3", r + 3, done_at);
+        check("done a cycle after go: no error", 0, error_count);
+      end
+      go = 1'b0;
+      settle();
+      l2_done = 1'b0;
+      step(4);
+    end
+
+    // Done falls in the error cycle while go is still high: no flush starts
+    // there, and a go that stays high starts it one cycle later
+    for (int keep = 0; keep <= 1; keep++) begin
+      reset_dut(0);
+      l2_rate       = 1;
+      l2_drop_delay = -1;
+      to_flush      = '0;
+      @(negedge clk);
+      settle();
+      l2_done = 1'b1;
+      go      = 1'b1;
+      r       = cycle;
+      step(1);
+      settle();
+      l2_done = 1'b0;
+      check("error cycle holds off the request: error", 1, int'(error));
+      step(1);
+      if (keep == 0) go = 1'b0;
+      step(2);
+      if (keep == 0) begin
+        step(10);
+        check("go dropped at the error: no request", 0, req_rises);
+      end else begin
+        check("go kept after the error: request at r+3", r + 3, req_rise);
+        wait_for("kept go completes", SIG_DONE, 1'b1, 50);
+        go = 1'b0;
+        step(4);
+        check("kept go completes once", 1, done_count);
+      end
+      check("error cycle holds off the request: one error", 1, error_count);
+    end
   endtask
 
   task automatic test_done_never_drops();
@@ -459,25 +575,29 @@ module tb_flush_if;
     check("held done no second request", 1, req_rises);
     go = 1'b0;
 
-    // done high before any request: the watchdog runs from its rise
+    // done high before any request is not counted in IDLE, and the first go
+    // rise reports it at once
     reset_dut(0);
     l2_drop_delay = -1;
     to_flush      = 16'd2;
     @(negedge clk);
     settle();
     l2_done = 1'b1;
-    s       = cycle;
-    step(10);
+    step(100);
+    check("early done no watchdog error in IDLE", 0, error_count);
+    check("early done not busy in IDLE", 0, int'(busy));
     go = 1'b1;
-    step(60);
-    check("early done first error", s + 32, error_at[0]);
-    check("early done second error", s + 64, error_at[1]);
-    check("early done no request", 0, req_rises);
-    check("early done busy", 1, int'(busy));
+    s  = cycle;
+    step(1);
     go = 1'b0;
+    step(100);
+    check("early done error at the go rise", s + 1, error_at[0]);
+    check("early done one error", 1, error_count);
+    check("early done no request", 0, req_rises);
     settle();
     l2_done = 1'b0;
-    wait_for("early done drains", SIG_BUSY, 1'b0, 10);
+    step(4);
+    check("early done at rest", 0, int'(busy));
   endtask
 
   task automatic test_race_done_go();
@@ -537,9 +657,10 @@ module tb_flush_if;
     l2_drop_delay = 12;
     step(1);
     check("count decoded in the first cycle after reset", l2_count, int'(dirty));
-    check("busy on a stale done after reset", 1, int'(busy));
+    check("no busy on a stale done in IDLE after reset", 0, int'(busy));
     step(5);
     check("no request on a stale done after reset", -1, req_rise);
+    check("go high after reset with done high is one protocol error", 1, error_count);
     // sampled at the rising edge, where the counter still names the cycle
     // that ends there
     while (flush_done && cycle < 4000 + limit_base) @(posedge clk);
@@ -592,6 +713,7 @@ module tb_flush_if;
     test_watchdog_disabled();
     test_abort_ignored();
     test_stale_done();
+    test_done_at_request();
     test_done_never_drops();
     test_race_done_go();
     test_race_expiry_go();
