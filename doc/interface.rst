@@ -325,6 +325,17 @@ it that have reported since the control reset and are not stale, refreshed
 every 16 cycles. Thresholds in the thermal registers are in the same
 unsigned units as the readings.
 
+A rail is lost (THERM_STATUS.LOST) when every sensor mapped to it is stale,
+or when no sensor is mapped to it. A SENSOR_CTRL.STALE value of 0 leaves
+every rail not lost. A sensor that has not reported since the control reset goes
+stale SENSOR_CTRL.STALE ticks after the reset, so no rail is lost while its
+sensors report within that time. The thermal ceiling of a lost rail is the
+P-state THERM_CTRL.FAILSAFE, and the rail logs SENSOR_LOST and raises the
+STALE interrupt when it becomes lost. When a mapped sensor reports again,
+the rail leaves the lost state and its thermal ceiling steps on from
+FAILSAFE at the following thermal intervals. A lost rail has no reading, so
+it cannot raise the critical trip itself.
+
 Wake sources
 ------------
 

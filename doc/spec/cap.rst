@@ -7,7 +7,8 @@ runs one step per estimation window on package power against the firmware
 limit and turns its output, a ceiling fraction, into a frequency word per
 capped PLL on the shared datapath. A thermal controller keeps a ceiling
 P-state per rail from the rail temperatures of the sensor front end, and
-raises the sticky critical trip. A current throttle sums the weighted
+raises the sticky critical trip, and puts a rail that has lost every sensor
+at a fail-safe P-state. A current throttle sums the weighted
 activity of each cluster's cores over a sliding window of 8 cycles and
 drives the cluster's throttle output. The ceiling of a PLL is the lower of
 its power-cap ceiling and its thermal ceiling, and ``pnc_dvfs`` applies it
@@ -43,6 +44,7 @@ i_therm_hot           in    10                    THERM_LEVEL.HOT
 i_therm_hyst          in    10                    THERM_CTRL.HYST
 i_therm_crit          in    10                    THERM_LEVEL.CRIT
 i_therm_interval      in    16                    THERM_CTRL.INTERVAL, ticks
+i_cfg_therm_failsafe  in    3                     THERM_CTRL.FAILSAFE
 i_cur_weight          in    4 x 6                 CUR_WEIGHT, by activity class
 i_cur_limit           in    4 x 12                CUR_LIMIT, by cluster
 i_cur_hyst            in    12                    CUR_HYST.HYST
@@ -52,11 +54,13 @@ i_pkg_power_valid     in    1                     Pulse when ``i_pkg_power`` is 
 i_rail_temp           in    6 x 10                Rail temperature
 i_rail_temp_valid     in    6                     Rail temperature is valid
 i_sensor_stale        in    16                    Sensor is stale
+i_rail_lost           in    6                     Rail has no sensor that is not stale
 i_core_activity       in    16 x 4                Registered core activity pulses, by class
 i_pll_relock          in    7                     PLL update in progress (``pnc_dvfs``)
 i_rail_vid            in    6 x 8                 Settled rail VID (``pnc_dvfs``)
 o_ceiling             out   7 x 12                Frequency ceiling per PLL
 o_therm_pstate        out   6 x 3                 Thermal ceiling P-state per rail
+o_therm_lost          out   6                     Rail is lost (THERM_STATUS.LOST)
 o_cap_frac            out   16                    Ceiling fraction, Q0.16
 o_cap_sat             out   1                     The cap is saturated
 o_cap_hold            out   1                     The next step of the loop holds
@@ -68,6 +72,7 @@ i_dp_res_valid        in    1                     Datapath result strobe of DP_C
 i_dp_res              in    32                    Datapath result
 o_evt_valid           out   1                     Limits event pending
 o_evt_code            out   5                     Pending event code (``evt_code_e``)
+o_evt_arg             out   3                     Pending event argument, a rail or 0
 i_evt_ack             in    1                     The log has taken the pending event
 o_irq_trip            out   1                     Interrupt set pulse, IRQ bit TRIP
 o_irq_hot             out   1                     Interrupt set pulse, IRQ bit HOT
@@ -287,20 +292,52 @@ after reset therefore ends at the ``max(INTERVAL, 1)``-th tick, and the next
 every ``max(INTERVAL, 1)`` ticks after that. A write of INTERVAL at or below
 the current count ends the interval at the next tick.
 
-At the end of the cycle in which an interval ends, each rail steps by the
-first rule that applies.
+At the end of every cycle, each rail takes the first rule that applies.
+``FAILSAFE`` is ``i_cfg_therm_failsafe``, read live.
 
 #. After a trip, or with a trip in the same cycle, ``tps[r]`` is 0.
-#. hot: ``tps[r]`` goes down by one, unless it is 0.
-#. cool: ``tps[r]`` goes up by one, unless it is 7.
+#. ``i_rail_lost[r]`` is high: ``tps[r]`` is ``FAILSAFE``.
+#. An interval ends in the cycle and the rail is hot: ``tps[r]`` goes down
+   by one, unless it is 0.
+#. An interval ends in the cycle and the rail is cool: ``tps[r]`` goes up by
+   one, unless it is 7.
 #. Otherwise ``tps[r]`` keeps its value.
 
-A rail without a valid temperature keeps its P-state, so a rail whose
-sensors are all stale neither climbs nor falls until a reading returns.
+A rail without a valid temperature that is not lost keeps its P-state. This
+is the case during the first ticks after a reset, before the sensors of the
+rail have reported and before they are stale.
 
 The thermal ceiling of PLL p is 0xFFF (no ceiling) while ``tps`` of its rail
 is 7, and the word of entry ``tps`` of p's table otherwise. Both SOC PLLs
 follow the SOC rail.
+
+Lost rails
+~~~~~~~~~~
+
+The sensor front end raises ``i_rail_lost[r]`` when no sensor mapped to rail
+r is free of the stale flag, which includes a rail with no mapped sensor.
+The rule and its timing after a reset, a map change and a package sleep are
+given with the sensor front end in the chapter on power estimation. A lost
+rail runs at the fail-safe P-state of rule 2 instead of its stepped ceiling.
+``o_therm_lost`` is ``i_rail_lost`` registered, so with ``i_rail_lost[r]``
+rising in cycle t, ``o_therm_lost[r]`` is high and ``tps[r]`` is
+``FAILSAFE`` from cycle t + 1, and the ceilings of the rail's PLLs follow in
+cycle t + 2. A change of FAILSAFE while the rail is lost reaches ``tps`` in
+the next cycle. ``FAILSAFE = 7`` leaves a lost rail without a thermal
+ceiling.
+
+In the block, ``i_rail_lost[r]`` falls in the cycle in which the rail
+temperature becomes valid again. ``tps[r]`` then keeps the value ``FAILSAFE`` had in the last
+lost cycle, and the normal stepping restarts from it by rules 3 to 5 at the
+first interval end in a cycle with ``i_rail_lost[r]`` low, which can be the
+cycle of the fall itself. The interval counter runs on through the lost
+period and is not restarted. A rail that was hot before the loss therefore
+comes back at FAILSAFE and not at the P-state it had reached, and with the
+reset FAILSAFE of 0 a cool rail climbs back one P-state per interval.
+
+A lost rail has no reading, so its critical trip cannot be judged, and
+rule 1 reaches it only through a trip of another rail. Rule 1 comes before
+rule 2, so after a trip a lost rail stays at P-state 0 whatever FAILSAFE is.
 
 Critical trip
 ~~~~~~~~~~~~~
@@ -321,7 +358,8 @@ A sensor is stale when it has had no valid reading for the firmware number
 of ticks (SENSOR_CTRL). The sensor front end leaves a stale sensor out of
 its rail's temperature and reports it in ``i_sensor_stale``. ``pnc_cap``
 raises the interrupt and the event below when any bit of
-``i_sensor_stale`` rises.
+``i_sensor_stale`` rises. A stale sensor on its own does not change any
+``tps``. Only the loss of every sensor of a rail does, by rule 2.
 
 Effective ceiling
 -----------------
@@ -395,10 +433,23 @@ Cause                                          Interrupt    Event
 ============================================== ============ ================
 The trip flop is set                           TRIP         THERM_TRIP (12)
 A rail's hot condition holds after it did not  HOT          none
-Rule 2 or 3 changes some ``tps``               none         THERM_LIMIT (16)
+Rule 3 or 4 changes some ``tps``               none         THERM_LIMIT (16)
 sat is set by a step after it was clear        CAP_SAT      CAP_SAT (17)
 A bit of ``i_sensor_stale`` rises              STALE        SENSOR_STALE (18)
+Bit r of ``i_rail_lost`` rises                 STALE        SENSOR_LOST (21)
 ============================================== ============ ================
+
+A rise of ``i_rail_lost`` is taken against ``o_therm_lost``, its value in the
+cycle before. Rule 2 never raises THERM_LIMIT, so neither the entry to the
+fail-safe nor a change of FAILSAFE while a rail is lost logs one. A rail
+that is lost and a sensor that goes stale in the same cycle give one STALE
+pulse. The STALE pulse of ``o_irq_stale`` is the only way ``pnc_cap`` sets
+the interrupt. It is set in the cycle after the cause and does not wait for
+the event to be logged.
+
+Each event carries an argument (``o_evt_arg``), the ARG field of the log
+entry. SENSOR_LOST names its rail. THERM_LIMIT names the lowest rail that
+rule 3 or 4 changed in the cycle of its cause. Every other code has ARG 0.
 
 The hot condition is taken for each rail every cycle, and the interrupt
 fires when any rail's condition rises. A rail whose temperature dithers
@@ -407,22 +458,34 @@ around HOT therefore raises HOT once per rising crossing.
 Event queue
 ~~~~~~~~~~~
 
-The unit holds one pending bit per event code and one output register
-(``o_evt_valid``, ``o_evt_code``). A cause sets its pending bit at the end
-of its cycle, and merges with a bit that is already set. In every cycle in
-which the output is empty or ``i_evt_ack`` is high, the output loads at the
-end of the cycle the first pending bit, as registered in that cycle, in the
-order THERM_TRIP, SENSOR_STALE, CAP_SAT, THERM_LIMIT, and that bit is
-cleared. A lone cause in cycle ``t`` is therefore offered from cycle
-``t + 2``. The output is held unchanged until it is acknowledged.
+The unit holds one pending bit per event code, except SENSOR_LOST, which has
+one pending bit per rail, and one output register (``o_evt_valid``,
+``o_evt_code``, ``o_evt_arg``). A cause sets its pending bit at the end of
+its cycle, and merges with a bit that is already set. Several rails lost in
+one cycle therefore set several bits and give one SENSOR_LOST event each,
+while a rail lost again before its event is offered gives one. In every
+cycle in which the output is empty or ``i_evt_ack`` is high, the output
+loads at the end of the cycle the first pending bit, as registered in that
+cycle, in the order THERM_TRIP, SENSOR_LOST of rails 0 to 5, SENSOR_STALE,
+CAP_SAT, THERM_LIMIT, and that bit is cleared. A lone cause in cycle ``t``
+is therefore offered from cycle ``t + 2``. The output is held unchanged
+until it is acknowledged.
+
+The rail of THERM_LIMIT is kept in a register of its own, which every
+THERM_LIMIT cause writes at the end of its cycle. A THERM_LIMIT event that
+merged several causes therefore names the rail of the last of them. The
+output takes the register as it is in the cycle of the load, so a cause in
+the cycle in which the pending THERM_LIMIT is loaded belongs to the next
+THERM_LIMIT event.
 
 Reset
 -----
 
 The control reset puts every register of the unit in its reset value:
 frac 0xFFFF, every ``cap_word`` and ``o_ceiling`` 0xFFF, every ``tps`` 7,
-the interval counter 0, the trip flop, the throttle flops, the sliding sums
-and their delay lines 0, and no step, pending event, hold or watch. No
+the interval counter 0, the trip flop, ``o_therm_lost``, the throttle flops,
+the sliding sums and their delay lines 0, the THERM_LIMIT rail and
+``o_evt_arg`` 0, and no step, pending event, hold or watch. No
 datapath request is raised while ``i_rst_n`` is low, and an operation in
 flight at a reset is discarded by the datapath, which is reset with the same
 reset. The unit has no state in another clock domain.
@@ -439,7 +502,11 @@ are disabled while ``i_rst_n`` is low.
   implies floor, and a held step leaves watch clear.
 - The trip is sticky, holds every ``tps`` at 0, and after it every ceiling
   is at or below the word of entry 0. A rail's ``tps`` moves only at an
-  interval end or a trip.
+  interval end, a trip or while the rail is lost.
+- Without a trip, a lost rail is at FAILSAFE in the next cycle, and a rail
+  that is not lost moves by at most one P-state per cycle.
+- SENSOR_LOST is offered only with the ARG of a rail, and every other code
+  but THERM_LIMIT with ARG 0.
 - Each sliding sum equals the sum of its delay line, and a sum above the
   set level raises the throttle in the next cycle.
 - A pending limits event is held unchanged until it is taken.

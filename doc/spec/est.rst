@@ -145,6 +145,10 @@ The sensor front end has the following ports, also synchronous to ``i_clk``.
      - out
      - 16
      - Sensor s is stale
+   * - ``o_rail_lost``
+     - out
+     - 6
+     - Rail r has no mapped sensor that is not stale
 
 Number formats
 --------------
@@ -512,6 +516,47 @@ restart empty. The outputs therefore change only at the start of cycles
 16, 32, 48 and so on. A rail with no usable mapped sensor in a scan has
 ``o_rail_temp_valid`` low and ``o_rail_temp`` 0. The outputs are 0 after
 reset.
+
+Lost rails
+~~~~~~~~~~
+
+The same scan finds the rails that have lost every sensor. Each rail keeps a
+fresh flag, which is set in the cycle that visits sensor s when
+``i_sensor_map[s]`` is the rail and the stale flag of sensor s is low in that
+cycle. At the end of the cycle that visits sensor 15, ``o_rail_lost[r]`` is
+loaded with ``(T != 0) && !fresh[r]``, where ``T`` is ``i_stale_ticks`` of
+that cycle and ``fresh[r]`` includes the visit of that cycle, and the fresh
+flags restart clear. ``o_rail_lost`` therefore changes together with
+``o_rail_temp_valid``, and it is 0 after reset.
+
+A rail is lost when every sensor mapped to it was stale at its visit, or when
+no sensor is mapped to it. A usable sensor is never stale, so a lost rail
+always has ``o_rail_temp_valid`` low. The opposite does not hold. A rail
+whose mapped sensors have not reported since the reset, and are not yet
+stale, has no valid temperature and is not lost. The cases below follow from
+the rule and need no logic of their own.
+
+- After a control reset every age starts at 0, so a sensor that never
+  reports goes stale T ticks after the reset, and a rail with a mapped sensor
+  cannot be lost before then. The reset value of SENSOR_MAP maps sensors to
+  every rail, so no rail is lost during boot while its sensors report within
+  T ticks.
+- A rail becomes lost at the end of the first scan in which the last of its
+  mapped sensors is seen stale, at most 32 cycles after that stale flag
+  rises. It stops being lost at the end of the first scan that visits one of
+  its mapped sensors from cycle t + 2 on, where t is the cycle of a valid
+  reading, so at most 33 cycles after the reading.
+- With ``T = 0`` no sensor is stale and no rail is ever lost, which turns the
+  fail-safe off along with the stale flags.
+- ``i_sensor_map`` is read at every visit. A write that leaves a rail with no
+  mapped sensor makes it lost at the next scan end. Firmware that moves
+  sensors between rails with two register writes should order them so that no
+  rail is left without a sensor in between. A sensor that is moved keeps its
+  age, reading and stale flag.
+- The age counts ``i_tick``, which is high once at the wake from package
+  sleep whatever the length of the sleep. A sleep adds one tick to every age,
+  so a wake makes a rail lost only when its sensors were already one tick
+  from stale.
 
 Reset
 -----
