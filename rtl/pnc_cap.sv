@@ -25,10 +25,11 @@ module pnc_cap
     input logic [ FREQ_W-1:0] i_cap_min_step,
 
     // Thermal settings
-    input logic [TEMP_W-1:0] i_therm_hot,
-    input logic [TEMP_W-1:0] i_therm_hyst,
-    input logic [TEMP_W-1:0] i_therm_crit,
-    input logic [ DUR_W-1:0] i_therm_interval,
+    input logic [  TEMP_W-1:0] i_therm_hot,
+    input logic [  TEMP_W-1:0] i_therm_hyst,
+    input logic [  TEMP_W-1:0] i_therm_crit,
+    input logic [   DUR_W-1:0] i_therm_interval,
+    input logic [PSTATE_W-1:0] i_therm_failsafe,
 
     // Current throttle settings
     input logic [    N_CLASS-1:0][CUR_WEIGHT_W-1:0] i_cur_weight,
@@ -44,6 +45,7 @@ module pnc_cap
     input logic [  N_RAIL-1:0][ TEMP_W-1:0] i_rail_temp,
     input logic [  N_RAIL-1:0]              i_rail_temp_valid,
     input logic [N_SENSOR-1:0]              i_sensor_stale,
+    input logic [  N_RAIL-1:0]              i_rail_lost,
     input logic [  N_CORE-1:0][N_CLASS-1:0] i_core_activity,
 
     // DVFS activity
@@ -57,6 +59,7 @@ module pnc_cap
     output logic                               o_cap_sat,
     output logic                               o_cap_hold,
     output logic                               o_thermal_trip,
+    output logic [   N_RAIL-1:0]               o_therm_lost,
     output logic [N_CLUSTER-1:0]               o_cluster_throttle,
 
     // Shared datapath client
@@ -69,6 +72,7 @@ module pnc_cap
     // Limits event source and interrupts
     output logic                  o_evt_valid,
     output logic [EVT_CODE_W-1:0] o_evt_code,
+    output logic [ EVT_ARG_W-1:0] o_evt_arg,
     input  logic                  i_evt_ack,
     output logic                  o_irq_trip,
     output logic                  o_irq_hot,
@@ -129,10 +133,11 @@ module pnc_cap
   // ===========================================================================
   // Thermal limits
   // ===========================================================================
-  logic [N_RAIL-1:0][PSTATE_W-1:0] therm_pstate;
-  logic                            trip_cause;
-  logic                            hot_cause;
-  logic                            limit_cause;
+  logic [   N_RAIL-1:0][PSTATE_W-1:0] therm_pstate;
+  logic                               trip_cause;
+  logic                               hot_cause;
+  logic                               limit_cause;
+  logic [EVT_ARG_W-1:0]               limit_rail;
 
   pnc_cap_therm u_therm (
       .i_clk            (i_clk),
@@ -142,13 +147,16 @@ module pnc_cap
       .i_therm_hyst     (i_therm_hyst),
       .i_therm_crit     (i_therm_crit),
       .i_therm_interval (i_therm_interval),
+      .i_therm_failsafe (i_therm_failsafe),
       .i_rail_temp      (i_rail_temp),
       .i_rail_temp_valid(i_rail_temp_valid),
+      .i_rail_lost      (i_rail_lost),
       .o_pstate         (therm_pstate),
       .o_trip           (o_thermal_trip),
       .o_trip_cause     (trip_cause),
       .o_hot_cause      (hot_cause),
-      .o_limit_cause    (limit_cause)
+      .o_limit_cause    (limit_cause),
+      .o_limit_rail     (limit_rail)
   );
 
   assign o_therm_pstate = therm_pstate;
@@ -196,27 +204,32 @@ module pnc_cap
   // Interrupts
   // ===========================================================================
   logic [N_SENSOR-1:0] stale_prev_r;
+  logic [  N_RAIL-1:0] lost_prev_r;
   logic                stale_cause;
+  logic [  N_RAIL-1:0] lost_cause;
   logic                irq_trip_r;
   logic                irq_hot_r;
   logic                irq_cap_sat_r;
   logic                irq_stale_r;
 
   assign stale_cause = |(i_sensor_stale & ~stale_prev_r);
+  assign lost_cause  = i_rail_lost & ~lost_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stale_prev_r  <= '0;
+      lost_prev_r   <= '0;
       irq_trip_r    <= 1'b0;
       irq_hot_r     <= 1'b0;
       irq_cap_sat_r <= 1'b0;
       irq_stale_r   <= 1'b0;
     end else begin
       stale_prev_r  <= i_sensor_stale;
+      lost_prev_r   <= i_rail_lost;
       irq_trip_r    <= trip_cause;
       irq_hot_r     <= hot_cause;
       irq_cap_sat_r <= sat_cause;
-      irq_stale_r   <= stale_cause;
+      irq_stale_r   <= stale_cause || (|lost_cause);
     end
   end
 
@@ -224,68 +237,90 @@ module pnc_cap
   assign o_irq_hot     = irq_hot_r;
   assign o_irq_cap_sat = irq_cap_sat_r;
   assign o_irq_stale   = irq_stale_r;
+  assign o_therm_lost  = lost_prev_r;
 
   // ===========================================================================
-  // Event queue: one pending bit per code, offered in priority order
+  // Event queue: one pending bit per code and lost rail, offered in order
   // ===========================================================================
-  typedef enum logic [1:0] {
-    PEND_TRIP  = 2'd0,
-    PEND_STALE = 2'd1,
-    PEND_SAT   = 2'd2,
-    PEND_LIMIT = 2'd3
-  } pend_e;
-
-  localparam int N_PEND = 4;
+  localparam int PEND_TRIP = 0;
+  localparam int PEND_LOST = 1;
+  localparam int PEND_STALE = PEND_LOST + N_RAIL;
+  localparam int PEND_SAT = PEND_STALE + 1;
+  localparam int PEND_LIMIT = PEND_SAT + 1;
+  localparam int N_PEND = PEND_LIMIT + 1;
 
   logic      [    N_PEND-1:0] pend_r;
   logic      [    N_PEND-1:0] cause;
   logic      [    N_PEND-1:0] take;
   logic                       evt_valid_r;
   logic      [EVT_CODE_W-1:0] evt_code_r;
+  logic      [ EVT_ARG_W-1:0] evt_arg_r;
+  logic      [ EVT_ARG_W-1:0] limit_rail_r;
   logic                       load;
   evt_code_e                  next_code;
+  logic      [ EVT_ARG_W-1:0] next_arg;
 
-  assign cause[PEND_TRIP] = trip_cause;
-  assign cause[PEND_STALE] = stale_cause;
-  assign cause[PEND_SAT] = sat_cause;
-  assign cause[PEND_LIMIT] = limit_cause;
+  always_comb begin
+    cause = '0;
+    cause[PEND_TRIP] = trip_cause;
+    cause[PEND_LOST+:N_RAIL] = lost_cause;
+    cause[PEND_STALE] = stale_cause;
+    cause[PEND_SAT] = sat_cause;
+    cause[PEND_LIMIT] = limit_cause;
+  end
 
   assign load = !evt_valid_r || i_evt_ack;
 
   always_comb begin
     take      = '0;
     next_code = EVT_NONE;
-    if (pend_r[PEND_TRIP]) begin
-      take[PEND_TRIP] = 1'b1;
-      next_code       = EVT_THERM_TRIP;
-    end else if (pend_r[PEND_STALE]) begin
-      take[PEND_STALE] = 1'b1;
-      next_code        = EVT_SENSOR_STALE;
-    end else if (pend_r[PEND_SAT]) begin
-      take[PEND_SAT] = 1'b1;
-      next_code      = EVT_CAP_SAT;
-    end else if (pend_r[PEND_LIMIT]) begin
-      take[PEND_LIMIT] = 1'b1;
-      next_code        = EVT_THERM_LIMIT;
+    next_arg  = '0;
+    for (int i = N_PEND - 1; i >= 0; i--) begin
+      if (pend_r[i]) begin
+        take      = '0;
+        take[i]   = 1'b1;
+        next_code = EVT_NONE;
+        next_arg  = '0;
+        if (i == PEND_TRIP) begin
+          next_code = EVT_THERM_TRIP;
+        end else if (i < PEND_STALE) begin
+          next_code = EVT_SENSOR_LOST;
+          next_arg  = EVT_ARG_W'(i - PEND_LOST);
+        end else if (i == PEND_STALE) begin
+          next_code = EVT_SENSOR_STALE;
+        end else if (i == PEND_SAT) begin
+          next_code = EVT_CAP_SAT;
+        end else begin
+          next_code = EVT_THERM_LIMIT;
+          next_arg  = limit_rail_r;
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_r      <= '0;
-      evt_valid_r <= 1'b0;
-      evt_code_r  <= EVT_NONE;
+      pend_r       <= '0;
+      evt_valid_r  <= 1'b0;
+      evt_code_r   <= EVT_NONE;
+      evt_arg_r    <= '0;
+      limit_rail_r <= '0;
     end else begin
       pend_r <= (pend_r & ~(load ? take : '0)) | cause;
+      if (limit_cause) begin
+        limit_rail_r <= limit_rail;
+      end
       if (load) begin
         evt_valid_r <= |pend_r;
         evt_code_r  <= next_code;
+        evt_arg_r   <= next_arg;
       end
     end
   end
 
   assign o_evt_valid = evt_valid_r;
   assign o_evt_code  = evt_code_r;
+  assign o_evt_arg   = evt_arg_r;
 
   // ===========================================================================
   // Assertions
@@ -296,8 +331,21 @@ module pnc_cap
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_evt_valid && !i_evt_ack |=> o_evt_valid && $stable(
       o_evt_code
+  ) && $stable(
+      o_evt_arg
   ))
   else $error("limits event changed before it was taken");
+
+  a_evt_arg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_evt_valid && o_evt_code != EVT_SENSOR_LOST && o_evt_code != EVT_THERM_LIMIT |->
+      o_evt_arg == '0)
+  else $error("limits event other than a rail event with an argument");
+
+  a_lost_arg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_evt_valid && o_evt_code == EVT_SENSOR_LOST |-> o_evt_arg < EVT_ARG_W'(N_RAIL))
+  else $error("SENSOR_LOST names no rail");
 
   // After a trip every ceiling is at entry 0 from the second cycle on
   for (genvar p = 0; p < N_PLL; p++) begin : g_sva

@@ -11,17 +11,20 @@ module pnc_cap_therm
 
     input logic [TEMP_W-1:0] i_therm_hot,
     input logic [TEMP_W-1:0] i_therm_hyst,
-    input logic [TEMP_W-1:0] i_therm_crit,
-    input logic [ DUR_W-1:0] i_therm_interval,
+    input logic [  TEMP_W-1:0] i_therm_crit,
+    input logic [   DUR_W-1:0] i_therm_interval,
+    input logic [PSTATE_W-1:0] i_therm_failsafe,
 
     input logic [N_RAIL-1:0][TEMP_W-1:0] i_rail_temp,
     input logic [N_RAIL-1:0]             i_rail_temp_valid,
+    input logic [N_RAIL-1:0]             i_rail_lost,
 
-    output logic [N_RAIL-1:0][PSTATE_W-1:0] o_pstate,
-    output logic                            o_trip,
-    output logic                            o_trip_cause,
-    output logic                            o_hot_cause,
-    output logic                            o_limit_cause
+    output logic [   N_RAIL-1:0][PSTATE_W-1:0] o_pstate,
+    output logic                               o_trip,
+    output logic                               o_trip_cause,
+    output logic                               o_hot_cause,
+    output logic                               o_limit_cause,
+    output logic [EVT_ARG_W-1:0]               o_limit_rail
 );
 
   localparam logic [PSTATE_W-1:0] PSTATE_TOP = PSTATE_W'(N_PSTATE - 1);
@@ -63,11 +66,14 @@ module pnc_cap_therm
   // ===========================================================================
   // Ceiling P-states and trip
   // ===========================================================================
-  logic [N_RAIL-1:0][PSTATE_W-1:0] pstate_r;
-  logic [N_RAIL-1:0][PSTATE_W-1:0] pstate_step;
-  logic                            trip_r;
-  logic                            trip_now;
-  logic [N_RAIL-1:0]               hot_r;
+  logic [   N_RAIL-1:0][PSTATE_W-1:0] pstate_r;
+  logic [   N_RAIL-1:0][PSTATE_W-1:0] pstate_step;
+  logic [   N_RAIL-1:0][PSTATE_W-1:0] pstate_nxt;
+  logic [   N_RAIL-1:0]               stepped;
+  logic [EVT_ARG_W-1:0]               stepped_first;
+  logic                               trip_r;
+  logic                               trip_now;
+  logic [   N_RAIL-1:0]               hot_r;
 
   assign trip_now = |crit;
 
@@ -82,19 +88,39 @@ module pnc_cap_therm
     end
   end
 
+  // Trip, then fail-safe, then the interval step
+  always_comb begin
+    for (int r = 0; r < N_RAIL; r++) begin
+      if (trip_r || trip_now) begin
+        pstate_nxt[r] = '0;
+      end else if (i_rail_lost[r]) begin
+        pstate_nxt[r] = i_therm_failsafe;
+      end else if (interval_end) begin
+        pstate_nxt[r] = pstate_step[r];
+      end else begin
+        pstate_nxt[r] = pstate_r[r];
+      end
+      stepped[r] = interval_end && !trip_r && !trip_now && !i_rail_lost[r] &&
+          (pstate_step[r] != pstate_r[r]);
+    end
+  end
+
+  always_comb begin
+    stepped_first = '0;
+    for (int r = N_RAIL - 1; r >= 0; r--) begin
+      if (stepped[r]) stepped_first = EVT_ARG_W'(r);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pstate_r <= {N_RAIL{PSTATE_TOP}};
       trip_r   <= 1'b0;
       hot_r    <= '0;
     end else begin
-      if (trip_r || trip_now) begin
-        pstate_r <= '0;
-      end else if (interval_end) begin
-        pstate_r <= pstate_step;
-      end
-      trip_r <= trip_r || trip_now;
-      hot_r  <= hot;
+      pstate_r <= pstate_nxt;
+      trip_r   <= trip_r || trip_now;
+      hot_r    <= hot;
     end
   end
 
@@ -102,7 +128,8 @@ module pnc_cap_therm
   assign o_trip        = trip_r;
   assign o_trip_cause  = trip_now && !trip_r;
   assign o_hot_cause   = |(hot & ~hot_r);
-  assign o_limit_cause = interval_end && !trip_r && !trip_now && (pstate_step != pstate_r);
+  assign o_limit_cause = |stepped;
+  assign o_limit_rail  = stepped_first;
 
   // ===========================================================================
   // Assertions
@@ -114,14 +141,33 @@ module pnc_cap_therm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trip_r |=> trip_r && pstate_r == '0)
   else $error("thermal trip released or a ceiling left P-state 0");
 
-  // A rail moves at most one P-state per interval
+  // A rail moves at most one P-state per interval, unless it is lost
   for (genvar r = 0; r < N_RAIL; r++) begin : g_sva
     a_one_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !trip_now && !trip_r && !interval_end |=> $stable(
+      !trip_now && !trip_r && !interval_end && !i_rail_lost[r] |=> $stable(
         pstate_r[r]
     ))
     else $error("rail %0d thermal P-state moved between intervals", r);
+
+    a_step_size :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !trip_now && !trip_r && !i_rail_lost[r] |=>
+        (pstate_r[r] == $past(
+        pstate_r[r]
+    ) + PSTATE_W'(1)) || (pstate_r[r] == $past(
+        pstate_r[r]
+    ) - PSTATE_W'(1)) || $stable(
+        pstate_r[r]
+    ))
+    else $error("rail %0d thermal P-state moved by more than one", r);
+
+    a_failsafe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !trip_now && !trip_r && i_rail_lost[r] |=> pstate_r[r] == $past(
+        i_therm_failsafe
+    ))
+    else $error("lost rail %0d not at its fail-safe P-state", r);
   end
 `endif
 `endif

@@ -53,6 +53,7 @@ package pnc_pkg;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
   localparam int EVT_CODE_W = 5;
+  localparam int EVT_ARG_W = 3;
 
   // Break-even coefficient fields
   localparam int E_FIXED_W = 24;
@@ -169,7 +170,9 @@ package pnc_pkg;
     EVT_THERM_LIMIT  = 5'd16,
     EVT_CAP_SAT      = 5'd17,
     EVT_SENSOR_STALE = 5'd18,
-    EVT_PKG_REFUSED  = 5'd19
+    EVT_PKG_REFUSED  = 5'd19,
+    EVT_FLUSH_ERR    = 5'd20,
+    EVT_SENSOR_LOST  = 5'd21
   } evt_code_e;
 
   // Interrupt status bits
@@ -334,6 +337,7 @@ package pnc_pkg;
     logic [TEMP_W-1:0]               therm_crit;
     logic [N_SENSOR-1:0][RAIL_W-1:0] sensor_map;
     logic [DUR_W-1:0]                therm_interval;
+    logic [PSTATE_W-1:0]             therm_failsafe;
     logic [DUR_W-1:0]                sensor_stale_ticks;
 
     // Current throttle
@@ -366,6 +370,7 @@ package pnc_pkg;
     logic                              cap_hold;
     logic [N_CLUSTER-1:0]              throttle;
     logic                              therm_trip;
+    logic [N_RAIL-1:0]                 therm_lost;
     logic [PKG_STATE_W-1:0]            pkg_state;
     logic [TICK_W-1:0]                 pkg_residency;
   } sts_t;

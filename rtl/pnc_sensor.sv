@@ -18,6 +18,7 @@ module pnc_sensor
     // Rail temperatures and stale flags
     output logic [  N_RAIL-1:0][TEMP_W-1:0] o_rail_temp,
     output logic [  N_RAIL-1:0]             o_rail_temp_valid,
+    output logic [  N_RAIL-1:0]             o_rail_lost,
     output logic [N_SENSOR-1:0]             o_sensor_stale
 );
 
@@ -79,22 +80,31 @@ module pnc_sensor
   logic [N_RAIL-1:0]             any_r;
   logic [N_RAIL-1:0][TEMP_W-1:0] rail_temp_r;
   logic [N_RAIL-1:0]             rail_valid_r;
+  logic [N_RAIL-1:0]             fresh_r;
+  logic [N_RAIL-1:0]             lost_r;
   logic [TEMP_W-1:0]             scan_reading;
   logic [RAIL_W-1:0]             scan_rail;
   logic                          scan_usable;
+  logic                          scan_fresh;
   logic                          scan_last;
   logic [N_RAIL-1:0][TEMP_W-1:0] max_nxt;
   logic [N_RAIL-1:0]             any_nxt;
+  logic [N_RAIL-1:0]             fresh_nxt;
 
   assign scan_reading = reading_r[scan_r];
   assign scan_rail    = i_sensor_map[scan_r];
   assign scan_usable  = seen_r[scan_r] && !stale_r[scan_r];
+  assign scan_fresh   = !stale_r[scan_r];
   assign scan_last    = scan_r == SCAN_W'(N_SENSOR - 1);
 
   always_comb begin
-    max_nxt = max_r;
-    any_nxt = any_r;
+    max_nxt   = max_r;
+    any_nxt   = any_r;
+    fresh_nxt = fresh_r;
     for (int r = 0; r < N_RAIL; r++) begin
+      if (scan_fresh && (scan_rail == RAIL_W'(r))) begin
+        fresh_nxt[r] = 1'b1;
+      end
       if (scan_usable && (scan_rail == RAIL_W'(r))) begin
         any_nxt[r] = 1'b1;
         if (!any_r[r] || (scan_reading > max_r[r])) begin
@@ -111,24 +121,30 @@ module pnc_sensor
       any_r        <= '0;
       rail_temp_r  <= '0;
       rail_valid_r <= '0;
+      fresh_r      <= '0;
+      lost_r       <= '0;
     end else begin
       scan_r <= scan_r + SCAN_W'(1);
       if (scan_last) begin
         max_r        <= '0;
         any_r        <= '0;
+        fresh_r      <= '0;
         rail_valid_r <= any_nxt;
+        lost_r       <= (i_stale_ticks != '0) ? ~fresh_nxt : '0;
         for (int r = 0; r < N_RAIL; r++) begin
           rail_temp_r[r] <= any_nxt[r] ? max_nxt[r] : '0;
         end
       end else begin
-        max_r <= max_nxt;
-        any_r <= any_nxt;
+        max_r   <= max_nxt;
+        any_r   <= any_nxt;
+        fresh_r <= fresh_nxt;
       end
     end
   end
 
   assign o_rail_temp       = rail_temp_r;
   assign o_rail_temp_valid = rail_valid_r;
+  assign o_rail_lost       = lost_r;
 
   // ===========================================================================
   // Assertions
@@ -164,8 +180,19 @@ module pnc_sensor
         rail_temp_r[r]
     ) && $stable(
         rail_valid_r[r]
+    ) && $stable(
+        lost_r[r]
     ))
     else $error("rail %0d temperature changed outside a scan end", r);
+
+    a_lost_no_temp :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_r[r] |-> !rail_valid_r[r])
+    else $error("rail %0d lost with a valid temperature", r);
+
+    a_lost_fresh :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     scan_last && scan_fresh && scan_rail == RAIL_W'(r) |=> !lost_r[r])
+    else $error("rail %0d lost with a sensor that is not stale", r);
   end
 `endif
 `endif

@@ -231,6 +231,7 @@ module pnc_top
   logic [     N_RAIL-1:0][    TEMP_W-1:0] rail_temp;
   logic [     N_RAIL-1:0]                 rail_temp_valid;
   logic [   N_SENSOR-1:0]                 sensor_stale;
+  logic [     N_RAIL-1:0]                 rail_lost;
 
   // Post-reset RAM clearing
   logic                                   idle_init_done;
@@ -656,6 +657,7 @@ module pnc_top
       .i_stale_ticks    (cfg.sensor_stale_ticks),
       .o_rail_temp      (rail_temp),
       .o_rail_temp_valid(rail_temp_valid),
+      .o_rail_lost      (rail_lost),
       .o_sensor_stale   (sensor_stale)
   );
 
@@ -715,6 +717,7 @@ module pnc_top
       .i_rail_temp       (rail_temp),
       .i_rail_temp_valid (rail_temp_valid),
       .i_sensor_stale    (sensor_stale),
+      .i_rail_lost       (rail_lost),
       .i_core_activity   (dom_activity_r[DOM_CORE0+:N_CORE]),
       .i_pll_relock      (pll_relock),
       .i_rail_vid        (rail_vid_now),

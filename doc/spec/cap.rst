@@ -44,7 +44,7 @@ i_therm_hot           in    10                    THERM_LEVEL.HOT
 i_therm_hyst          in    10                    THERM_CTRL.HYST
 i_therm_crit          in    10                    THERM_LEVEL.CRIT
 i_therm_interval      in    16                    THERM_CTRL.INTERVAL, ticks
-i_cfg_therm_failsafe  in    3                     THERM_CTRL.FAILSAFE
+i_therm_failsafe      in    3                     THERM_CTRL.FAILSAFE
 i_cur_weight          in    4 x 6                 CUR_WEIGHT, by activity class
 i_cur_limit           in    4 x 12                CUR_LIMIT, by cluster
 i_cur_hyst            in    12                    CUR_HYST.HYST
@@ -293,7 +293,7 @@ every ``max(INTERVAL, 1)`` ticks after that. A write of INTERVAL at or below
 the current count ends the interval at the next tick.
 
 At the end of every cycle, each rail takes the first rule that applies.
-``FAILSAFE`` is ``i_cfg_therm_failsafe``, read live.
+``FAILSAFE`` is ``i_therm_failsafe``, read live.
 
 #. After a trip, or with a trip in the same cycle, ``tps[r]`` is 0.
 #. ``i_rail_lost[r]`` is high: ``tps[r]`` is ``FAILSAFE``.
