@@ -52,6 +52,7 @@ pkg_seq_stop        ``pnc_pkg_seq``,   Both clocks, 32-bit time    Unbounded, k-
 pkg_seq_wake        ``pnc_pkg_seq``,   Both clocks, 32-bit time    Unbounded, k-induction depth 4
                     ``pnc_aon``        base
 aon_wake            ``pnc_aon``        Control inputs free         Unbounded, abc pdr
+cap_therm           ``pnc_cap_therm``  6 rails, 16-bit interval    Unbounded, abc pdr
 =================== ================== =========================== ===============================
 
 Every harness starts in reset. Unless stated otherwise, every input is free
@@ -259,6 +260,29 @@ valid pipeline stage that holds a chain pass belongs to a context in flight
 with a pass of its kind, no context has two passes in the pipeline, and a
 chain in flight holds the pipeline stage and pass given by its age.
 
+Thermal ceilings
+----------------
+
+The harness instantiates ``pnc_cap_therm`` at its full size with every input
+free, the rail temperatures, the valid and lost bits, the thresholds, the
+interval and FAILSAFE included. It keeps a reference of section Thermal
+limits of the capping chapter: the interval counter, the sticky trip and one
+ceiling P-state per rail, stepped by the five rules in their order. The
+properties are given in the table below and hold in every cycle out of reset.
+
+================= ===============================================================
+Property          Statement
+================= ===============================================================
+p_pstate          Every rail's ceiling P-state equals the reference, so a lost
+                  rail is at FAILSAFE from the next cycle unless a trip holds it
+                  at 0, and it steps on from there once it is no longer lost
+p_trip            The trip flop equals the reference sticky trip
+p_limit_cause     A THERM_LIMIT cause is raised exactly when rule 3 or 4 changes
+                  some rail
+p_limit_rail      The rail of a THERM_LIMIT cause is the lowest rail changed
+p_limit_not_lost  The rail named by a THERM_LIMIT cause is not lost
+================= ===============================================================
+
 Mutant equivalence
 ------------------
 
@@ -347,6 +371,10 @@ pnc_dep           a_wake_parent      A wake raises the parent's wake
 pnc_dep           a_parent_status    Parent status follows the parent
 pnc_dep           a_iso_ok_dark      Isolation is allowed only with every child
                                      off and its acknowledges low
+pnc_cap_therm     a_failsafe         A lost rail without a trip is at FAILSAFE
+                                     in the next cycle
+pnc_cap_therm     a_step_size        A rail that is not lost moves by at most
+                                     one P-state per cycle
 ================= ================== ==========================================
 
 .. include:: formal_seq.rst

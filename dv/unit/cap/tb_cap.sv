@@ -39,6 +39,7 @@ module tb_cap #(
   logic     [     TEMP_W-1:0]               therm_hyst;
   logic     [     TEMP_W-1:0]               therm_crit;
   logic     [      DUR_W-1:0]               therm_interval;
+  logic     [   PSTATE_W-1:0]               therm_failsafe;
   logic     [    N_CLASS-1:0][         5:0] cur_weight;
   logic     [  N_CLUSTER-1:0][        11:0] cur_limit;
   logic     [           11:0]               cur_hyst;
@@ -48,6 +49,7 @@ module tb_cap #(
   logic     [     N_RAIL-1:0][  TEMP_W-1:0] rail_temp;
   logic     [     N_RAIL-1:0]               rail_temp_valid;
   logic     [   N_SENSOR-1:0]               sensor_stale;
+  logic     [     N_RAIL-1:0]               rail_lost;
   logic     [     N_CORE-1:0][ N_CLASS-1:0] core_activity;
   logic     [      N_PLL-1:0]               pll_relock;
   logic     [     N_RAIL-1:0][   VID_W-1:0] rail_vid;
@@ -57,9 +59,11 @@ module tb_cap #(
   logic                                     cap_sat;
   logic                                     cap_hold;
   logic                                     thermal_trip;
+  logic     [     N_RAIL-1:0]               therm_lost;
   logic     [  N_CLUSTER-1:0]               cluster_throttle;
   logic                                     evt_valid;
   logic     [ EVT_CODE_W-1:0]               evt_code;
+  logic     [  EVT_ARG_W-1:0]               evt_arg;
   logic                                     evt_ack;
   logic                                     irq_trip;
   logic                                     irq_hot;
@@ -98,6 +102,7 @@ module tb_cap #(
       .i_therm_hyst      (therm_hyst),
       .i_therm_crit      (therm_crit),
       .i_therm_interval  (therm_interval),
+      .i_therm_failsafe  (therm_failsafe),
       .i_cur_weight      (cur_weight),
       .i_cur_limit       (cur_limit),
       .i_cur_hyst        (cur_hyst),
@@ -107,6 +112,7 @@ module tb_cap #(
       .i_rail_temp       (rail_temp),
       .i_rail_temp_valid (rail_temp_valid),
       .i_sensor_stale    (sensor_stale),
+      .i_rail_lost       (rail_lost),
       .i_core_activity   (core_activity),
       .i_pll_relock      (pll_relock),
       .i_rail_vid        (rail_vid),
@@ -116,6 +122,7 @@ module tb_cap #(
       .o_cap_sat         (cap_sat),
       .o_cap_hold        (cap_hold),
       .o_thermal_trip    (thermal_trip),
+      .o_therm_lost      (therm_lost),
       .o_cluster_throttle(cluster_throttle),
       .o_dp_req          (cap_req),
       .o_dp_op           (cap_op),
@@ -124,6 +131,7 @@ module tb_cap #(
       .i_dp_res          (dp_res),
       .o_evt_valid       (evt_valid),
       .o_evt_code        (evt_code),
+      .o_evt_arg         (evt_arg),
       .i_evt_ack         (evt_ack),
       .o_irq_trip        (irq_trip),
       .o_irq_hot         (irq_hot),
@@ -236,6 +244,22 @@ module tb_cap #(
   localparam int HIST = 16;
   localparam int MAX_OPS = OP_SCALE + N_PLL;
 
+  // Event slots in offer order: trip, the lost rails, stale, sat, limit
+  localparam int SLOT_TRIP = 0;
+  localparam int SLOT_LOST = 1;
+  localparam int SLOT_STALE = SLOT_LOST + N_RAIL;
+  localparam int SLOT_SAT = SLOT_STALE + 1;
+  localparam int SLOT_LIMIT = SLOT_SAT + 1;
+  localparam int N_SLOT = SLOT_LIMIT + 1;
+
+  function automatic logic [EVT_CODE_W-1:0] slot_code(input int slot);
+    if (slot == SLOT_TRIP) return EVT_THERM_TRIP;
+    if (slot < SLOT_STALE) return EVT_SENSOR_LOST;
+    if (slot == SLOT_STALE) return EVT_SENSOR_STALE;
+    if (slot == SLOT_SAT) return EVT_CAP_SAT;
+    return EVT_THERM_LIMIT;
+  endfunction
+
   logic                                 trace_on;
   int                                   m_frac;
   longint                               m_power_prev;
@@ -254,9 +278,12 @@ module tb_cap #(
   logic     [  N_SENSOR-1:0]            m_stale_prev;
   logic     [ N_CLUSTER-1:0]            m_thr;
   int                                   m_sum_hist       [N_CLUSTER*HIST];
-  logic     [ N_CAP_EVT-1:0]            m_pend;
+  logic     [    N_SLOT-1:0]            m_pend;
   logic                                 m_evt_valid;
   logic     [EVT_CODE_W-1:0]            m_evt_code;
+  int                                   m_evt_arg;
+  int                                   m_limit_rail;
+  logic     [    N_RAIL-1:0]            m_lost_prev;
   logic                                 m_irq_trip;
   logic                                 m_irq_hot;
   logic                                 m_irq_sat;
@@ -294,6 +321,7 @@ module tb_cap #(
   int                                   cov_throttle_set;
   int                                   cov_evt;
   int                                   cov_abort;
+  int                                   cov_lost;
 
   task automatic model_reset();
     mc = 0;
@@ -313,6 +341,9 @@ module tb_cap #(
     m_pend = '0;
     m_evt_valid = 1'b0;
     m_evt_code = '0;
+    m_evt_arg = 0;
+    m_limit_rail = 0;
+    m_lost_prev = '0;
     m_irq_trip = 1'b0;
     m_irq_hot = 1'b0;
     m_irq_sat = 1'b0;
@@ -360,14 +391,19 @@ module tb_cap #(
       fail_check($sformatf("trip: expected %0b, seen %0b", m_trip, thermal_trip));
     if (cluster_throttle !== m_thr)
       fail_check($sformatf("throttle: expected %b, seen %b", m_thr, cluster_throttle));
-    if (evt_valid !== m_evt_valid || (m_evt_valid && evt_code !== m_evt_code))
+    if (evt_valid !== m_evt_valid || (m_evt_valid && (evt_code !== m_evt_code ||
+                                                      evt_arg !== EVT_ARG_W'(m_evt_arg))))
       fail_check($sformatf(
-                 "event: expected valid=%0b code=%0d, seen valid=%0b code=%0d",
+                 "event: expected valid=%0b code=%0d arg=%0d, seen valid=%0b code=%0d arg=%0d",
                  m_evt_valid,
                  m_evt_code,
+                 m_evt_arg,
                  evt_valid,
-                 evt_code
+                 evt_code,
+                 evt_arg
                  ));
+    if (therm_lost !== m_lost_prev)
+      fail_check($sformatf("lost rails: expected %b, seen %b", m_lost_prev, therm_lost));
     if ({irq_trip, irq_hot, irq_cap_sat, irq_stale} !== {m_irq_trip, m_irq_hot, m_irq_sat,
                                                           m_irq_stale})
       fail_check($sformatf(
@@ -488,6 +524,9 @@ module tb_cap #(
     logic              hot_rise;
     logic              limit_change;
     logic              stale_rise;
+    logic [N_RAIL-1:0] lost_rise;
+    logic              stepped;
+    int                stepped_first;
     logic              step_cycle;
     logic              interval_end;
     logic [ N_PLL-1:0] watch_new;
@@ -621,19 +660,31 @@ module tb_cap #(
     trip_set = 1'b0;
     for (int r = 0; r < N_RAIL; r++)
       if (rail_temp_valid[r] && rail_temp[r] >= therm_crit) trip_set = 1'b1;
+    // Rules in order: trip, lost rail at the fail-safe, interval step
     limit_change = 1'b0;
+    stepped_first = -1;
     for (int r = 0; r < N_RAIL; r++) begin
       tps_new[r] = m_tps[r];
-      if (interval_end)
+      stepped = 1'b0;
+      if (m_trip || trip_set) begin
+        tps_new[r] = 0;
+      end else if (rail_lost[r]) begin
+        tps_new[r] = int'(therm_failsafe);
+      end else if (interval_end) begin
         tps_new[r] = mdl_therm_step(
             m_tps[r],
-            m_trip || trip_set,
+            1'b0,
             rail_temp_valid[r],
             int'(rail_temp[r]),
             int'(therm_hot),
             int'(therm_hyst)
         );
-      if (tps_new[r] != m_tps[r] && !(m_trip || trip_set)) limit_change = 1'b1;
+        stepped = tps_new[r] != m_tps[r];
+      end
+      if (stepped) begin
+        limit_change = 1'b1;
+        if (stepped_first < 0) stepped_first = r;
+      end
       hot_now[r] = rail_temp_valid[r] && rail_temp[r] >= therm_hot;
     end
     if (limit_change) cov_therm_change = cov_therm_change + 1;
@@ -643,6 +694,8 @@ module tb_cap #(
     for (int r = 0; r < N_RAIL; r++) m_tps[r] = tps_new[r];
     hot_rise   = |(hot_now & ~m_hot_prev);
     stale_rise = |(sensor_stale & ~m_stale_prev);
+    lost_rise  = rail_lost & ~m_lost_prev;
+    if (lost_rise != 0) cov_lost = cov_lost + 1;
 
     // Throttle: the compare of this cycle sees the activity of cycles mc-9 .. mc-2
     for (int c = 0; c < N_CLUSTER; c++) begin
@@ -661,30 +714,38 @@ module tb_cap #(
     if (!m_evt_valid || evt_ack) begin
       m_evt_valid = 1'b0;
       slot_taken  = 1'b0;
-      for (int e = 0; e < N_CAP_EVT; e++) begin
+      for (int e = 0; e < N_SLOT; e++) begin
         if (m_pend[e] && !slot_taken) begin
           slot_taken = 1'b1;
           m_evt_valid = 1'b1;
-          m_evt_code = mdl_evt_code(e);
+          m_evt_code = slot_code(e);
+          if (e >= SLOT_LOST && e < SLOT_STALE) m_evt_arg = e - SLOT_LOST;
+          else if (e == SLOT_LIMIT) m_evt_arg = m_limit_rail;
+          else m_evt_arg = 0;
           m_pend[e] = 1'b0;
           cov_evt = cov_evt + 1;
         end
       end
     end
-    if (trip_set) m_pend[0] = 1'b1;
-    if (stale_rise) m_pend[1] = 1'b1;
-    if (sat_rise) m_pend[2] = 1'b1;
-    if (limit_change) m_pend[3] = 1'b1;
+    if (trip_set) m_pend[SLOT_TRIP] = 1'b1;
+    for (int r = 0; r < N_RAIL; r++) if (lost_rise[r]) m_pend[SLOT_LOST+r] = 1'b1;
+    if (stale_rise) m_pend[SLOT_STALE] = 1'b1;
+    if (sat_rise) m_pend[SLOT_SAT] = 1'b1;
+    if (limit_change) begin
+      m_pend[SLOT_LIMIT] = 1'b1;
+      m_limit_rail = stepped_first;
+    end
     m_irq_trip  = trip_set;
     m_irq_hot   = hot_rise;
     m_irq_sat   = sat_rise;
-    m_irq_stale = stale_rise;
+    m_irq_stale = stale_rise || (lost_rise != 0);
 
     for (int q = 0; q < N_PLL; q++) m_ceiling[q] = ceiling_new[q];
     m_hot_prev = hot_now;
     m_relock_prev = pll_relock;
     m_vid_prev = rail_vid;
     m_stale_prev = sensor_stale;
+    m_lost_prev = rail_lost;
   endtask
 
   always @(posedge clk) begin
@@ -708,6 +769,7 @@ module tb_cap #(
   int                        vid_rate;
   int                        temp_rate;
   int                        stale_rate;
+  int                        lost_rate;
   int                        act_level      [N_CLUSTER];
   logic [N_CORE*N_CLASS-1:0] activity_flat;
 
@@ -769,6 +831,15 @@ module tb_cap #(
     if (stale_rate > 0)
       for (int s = 0; s < N_SENSOR; s++)
       if (chance(stale_rate) != 0) sensor_stale[s] = !sensor_stale[s];
+    // A lost rail has no valid temperature in the block, but the rules also
+    // hold for any other mix, which the odd case here exercises
+    if (lost_rate > 0)
+      for (int r = 0; r < N_RAIL; r++)
+      if (chance(lost_rate) != 0) begin
+        rail_lost[r] = !rail_lost[r];
+        if (chance(900) != 0) rail_temp_valid[r] = !rail_lost[r];
+        if (chance(100) != 0) therm_failsafe = PSTATE_W'($urandom);
+      end
     activity_flat = '0;
     for (int k = 0; k < N_CORE; k++)
     if (act_level[k/CORES_PER_CLUSTER] > 0)
@@ -816,6 +887,7 @@ module tb_cap #(
     strobe_period = 0;
     rail_temp_valid = '0;
     sensor_stale = '0;
+    rail_lost = '0;
     rst_n = 1'b0;
     step(3);
     rst_n = 1'b1;
@@ -828,6 +900,7 @@ module tb_cap #(
     vid_rate = 0;
     temp_rate = 0;
     stale_rate = 0;
+    lost_rate = 0;
     be_load = 0;
     other_client = 0;
     for (int c = 0; c < N_CLUSTER; c++) act_level[c] = 0;
@@ -1122,6 +1195,7 @@ module tb_cap #(
     vid_rate = 3;
     temp_rate = 20;
     stale_rate = 3;
+    lost_rate = 2;
     ack_rate = 200;
     be_load = 300;
     other_client = 300;
@@ -1183,6 +1257,185 @@ module tb_cap #(
     therm_interval = 16'd8;
   endtask
 
+  // ===========================================================================
+  // Monitor of the lost-rail case
+  // ===========================================================================
+  // Counts interval ends from the ticks since reset and records every event
+  // the log takes, for expected values worked out by hand from the rules.
+  localparam int MAX_TAKEN = 256;
+
+  int                  mon_ticks;
+  int                  mon_iends;
+  int                  n_taken;
+  logic [EVT_CODE_W-1:0] taken_code [MAX_TAKEN];
+  int                  taken_arg  [MAX_TAKEN];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mon_ticks = 0;
+      mon_iends = 0;
+      n_taken   = 0;
+    end else begin
+      if (tick) begin
+        mon_ticks = mon_ticks + 1;
+        if (mon_ticks % ((therm_interval == 0) ? 1 : int'(therm_interval)) == 0)
+          mon_iends = mon_iends + 1;
+      end
+      if (evt_valid && evt_ack && n_taken < MAX_TAKEN) begin
+        taken_code[n_taken] = evt_code;
+        taken_arg[n_taken]  = int'(evt_arg);
+        n_taken = n_taken + 1;
+      end
+    end
+  end
+
+  function automatic int count_taken(input int from, input logic [EVT_CODE_W-1:0] code,
+                                     input int arg);
+    int n;
+    n = 0;
+    for (int i = from; i < n_taken; i++)
+    if (taken_code[i] == code && (arg < 0 || taken_arg[i] == arg)) n = n + 1;
+    return n;
+  endfunction
+
+  task automatic wait_iends(input int base, input int n);
+    while (mon_iends < base + n) step(1);
+  endtask
+
+  // Rails lose their sensors in traffic, cool and hot, two in one cycle and
+  // through a trip, and come back
+  task automatic test_lost();
+    int base;
+    int first;
+    test_name = "lost";
+    quiet();
+    therm_setup(16'd4);
+    therm_failsafe = 3'd0;
+    ack_rate = 1000;
+    cap_en = 1'b1;
+    cap_pll_mask = 7'h7F;
+    power_limit = 16'd3000;
+    power_mode = 0;
+    strobe_period = 120;
+    be_load = 200;
+    other_client = 200;
+    for (int c = 0; c < N_CLUSTER; c++) act_level[c] = 100;
+    do_reset();
+    rail_temp_valid = '1;
+    step(300);
+    for (int r = 0; r < N_RAIL; r++) check_eq($sformatf("rail %0d cool at 7", r), 7, therm_pstate[r]);
+    check_eq("no rail lost", 0, therm_lost);
+
+    // Rail 1 lost in traffic: fail-safe P-state 0 next cycle, ceiling after
+    first = n_taken;
+    rail_lost[1] = 1'b1;
+    rail_temp_valid[1] = 1'b0;
+    step(1);
+    check_eq("rail 1 at the fail-safe the cycle after the loss", 0, therm_pstate[1]);
+    check_eq("rail 1 shown lost", 6'b000010, therm_lost);
+    check_eq("STALE pulse on the loss", 1, irq_stale);
+    step(1);
+    check_eq("PLL 1 ceiling at entry 0 two cycles after the loss", pstate[1][0].freq,
+             ceiling[1]);
+    check_eq("one STALE pulse", 0, irq_stale);
+    step(10);
+    check_eq("one SENSOR_LOST of rail 1", 1, count_taken(first, EVT_SENSOR_LOST, 1));
+    check_eq("no other event", 1, n_taken - first);
+
+    // Rail 3 steps down while hot, then is lost at a fail-safe of 2 and of 5
+    base = mon_iends;
+    rail_temp[3] = 10'd380;
+    wait_iends(base, 3);
+    check_eq("hot rail 3 three P-states down", 4, therm_pstate[3]);
+    step(4);
+    check_eq("three THERM_LIMIT events of rail 3", 3, count_taken(first, EVT_THERM_LIMIT, 3));
+    therm_failsafe = 3'd2;
+    rail_lost[3] = 1'b1;
+    rail_temp_valid[3] = 1'b0;
+    step(1);
+    check_eq("lost hot rail 3 at the fail-safe of 2", 2, therm_pstate[3]);
+    check_eq("rail 1 follows the new fail-safe", 2, therm_pstate[1]);
+    therm_failsafe = 3'd5;
+    step(1);
+    check_eq("lost rail 3 follows a fail-safe of 5", 5, therm_pstate[3]);
+    base = mon_iends;
+    wait_iends(base, 2);
+    step(4);
+    check_eq("lost rail 3 stays at the fail-safe", 5, therm_pstate[3]);
+    check_eq("no THERM_LIMIT from the fail-safe", 3, count_taken(first, EVT_THERM_LIMIT, -1));
+    check_eq("one SENSOR_LOST of rail 3", 1, count_taken(first, EVT_SENSOR_LOST, 3));
+    check_eq("PLL 3 ceiling at or below entry 5", 1, int'(ceiling[3] <= pstate[3][5].freq));
+
+    // Rails 0 and 4 lost and a sensor stale in one cycle, offered in order
+    ack_rate = 0;
+    step(4);
+    first = n_taken;
+    rail_lost[0] = 1'b1;
+    rail_lost[4] = 1'b1;
+    rail_temp_valid[0] = 1'b0;
+    rail_temp_valid[4] = 1'b0;
+    sensor_stale[9] = 1'b1;
+    step(1);
+    check_eq("one STALE pulse for two losses and a stale sensor", 1, irq_stale);
+    check_eq("rails 0, 1, 3 and 4 shown lost", 6'b011011, therm_lost);
+    step(6);
+    ack_rate = 1000;
+    step(10);
+    check_eq("three events taken", 3, n_taken - first);
+    check_eq("first SENSOR_LOST of rail 0", 1, int'(taken_code[first] == EVT_SENSOR_LOST &&
+                                                    taken_arg[first] == 0));
+    check_eq("then SENSOR_LOST of rail 4", 1, int'(taken_code[first+1] == EVT_SENSOR_LOST &&
+                                                   taken_arg[first+1] == 4));
+    check_eq("then SENSOR_STALE with ARG 0", 1, int'(taken_code[first+2] == EVT_SENSOR_STALE &&
+                                                     taken_arg[first+2] == 0));
+
+    // Cool rail 1 and hot rail 3 come back and step on from the fail-safe of 5,
+    // just after an interval end so that the next one is a full interval away
+    wait_iends(mon_iends, 1);
+    first = n_taken;
+    rail_lost[1] = 1'b0;
+    rail_temp_valid[1] = 1'b1;
+    rail_lost[3] = 1'b0;
+    rail_temp_valid[3] = 1'b1;
+    base = mon_iends;
+    step(1);
+    check_eq("rail 1 keeps the fail-safe on recovery", 5, therm_pstate[1]);
+    check_eq("rail 3 keeps the fail-safe on recovery", 5, therm_pstate[3]);
+    check_eq("rails 0 and 4 still lost", 6'b010001, therm_lost);
+    wait_iends(base, 1);
+    check_eq("cool rail 1 one up at the first interval end", 6, therm_pstate[1]);
+    check_eq("hot rail 3 one down at the first interval end", 4, therm_pstate[3]);
+    wait_iends(base, 3);
+    check_eq("cool rail 1 back at 7", 7, therm_pstate[1]);
+    check_eq("hot rail 3 at 2", 2, therm_pstate[3]);
+    step(4);
+    check_eq("THERM_LIMIT of rail 1 after the recovery", 2, count_taken(first, EVT_THERM_LIMIT, 1));
+    check_eq("no THERM_LIMIT of rail 3 alone, the lower rail 1 is named", 1,
+             count_taken(first, EVT_THERM_LIMIT, 3));
+
+    // A trip holds the lost rails at 0 whatever the fail-safe
+    rail_temp[2] = therm_crit;
+    step(1);
+    rail_temp[2] = 10'd300;
+    step(2);
+    check_eq("trip set", 1, thermal_trip);
+    check_eq("lost rail 0 at 0 after the trip", 0, therm_pstate[0]);
+    check_eq("lost rail 4 at 0 after the trip", 0, therm_pstate[4]);
+    therm_failsafe = 3'd6;
+    step(30);
+    check_eq("lost rail 4 stays at 0 under the trip", 0, therm_pstate[4]);
+    rail_lost = '0;
+    rail_temp_valid = '1;
+    do_reset();
+    step(2);
+    check_eq("no rail lost after a reset", 0, therm_lost);
+    check_eq("rail 0 at 7 after a reset", 7, therm_pstate[0]);
+    therm_failsafe = 3'd0;
+    quiet();
+    cap_en = 1'b0;
+    step(20);
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = SEED_DEFAULT;
@@ -1203,6 +1456,7 @@ module tb_cap #(
     cov_throttle_set = 0;
     cov_evt = 0;
     cov_abort = 0;
+    cov_lost = 0;
     forced = 1'b0;
     trace_on = $test$plusargs("trace");
     strobe_req = 1'b0;
@@ -1238,6 +1492,8 @@ module tb_cap #(
     rail_temp = '0;
     rail_temp_valid = '0;
     sensor_stale = '0;
+    rail_lost = '0;
+    therm_failsafe = '0;
     core_activity = '0;
     pll_relock = '0;
     rail_vid = '0;
@@ -1255,12 +1511,14 @@ module tb_cap #(
     test_mixed(SHORT ? 8000 : 40000);
     test_disable_sweep();
     test_therm_interval_zero();
+    test_lost();
 
     $display("COVER steps %0d, held %0d, in band %0d, floor stops %0d, clamps %0d", cov_steps,
              cov_held, cov_inband, cov_floor_stop, cov_clamp);
     $display("COVER kept words %0d, sat rises %0d, thermal changes %0d, throttle sets %0d",
              cov_kept_word, cov_sat, cov_therm_change, cov_throttle_set);
-    $display("COVER events offered %0d, disabled steps %0d", cov_evt, cov_abort);
+    $display("COVER events offered %0d, disabled steps %0d, rail losses %0d", cov_evt, cov_abort,
+             cov_lost);
     $display("RESULT cap: %0d passed, %0d failed", n_pass, n_fail);
     $finish;
   end
