@@ -330,8 +330,8 @@ or when no sensor is mapped to it. A SENSOR_CTRL.STALE value of 0 leaves
 every rail not lost. A sensor that has not reported since the control reset goes
 stale SENSOR_CTRL.STALE ticks after the reset, so no rail is lost while its
 sensors report within that time. The thermal ceiling of a lost rail is the
-P-state THERM_CTRL.FAILSAFE, and the rail logs SENSOR_LOST and raises the
-STALE interrupt when it becomes lost. When a mapped sensor reports again,
+P-state THERM_CTRL.FAILSAFE, and the rail logs SENSOR_LOST when it becomes
+lost, which sets the STALE interrupt. When a mapped sensor reports again,
 the rail leaves the lost state and its thermal ceiling steps on from
 FAILSAFE at the following thermal intervals. A lost rail has no reading, so
 it cannot raise the critical trip itself.

@@ -229,7 +229,7 @@ module pnc_cap
       irq_trip_r    <= trip_cause;
       irq_hot_r     <= hot_cause;
       irq_cap_sat_r <= sat_cause;
-      irq_stale_r   <= stale_cause || (|lost_cause);
+      irq_stale_r   <= stale_cause;
     end
   end
 

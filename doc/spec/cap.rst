@@ -436,16 +436,15 @@ A rail's hot condition holds after it did not  HOT          none
 Rule 3 or 4 changes some ``tps``               none         THERM_LIMIT (16)
 sat is set by a step after it was clear        CAP_SAT      CAP_SAT (17)
 A bit of ``i_sensor_stale`` rises              STALE        SENSOR_STALE (18)
-Bit r of ``i_rail_lost`` rises                 STALE        SENSOR_LOST (21)
+Bit r of ``i_rail_lost`` rises                 none         SENSOR_LOST (21)
 ============================================== ============ ================
 
 A rise of ``i_rail_lost`` is taken against ``o_therm_lost``, its value in the
 cycle before. Rule 2 never raises THERM_LIMIT, so neither the entry to the
-fail-safe nor a change of FAILSAFE while a rail is lost logs one. A rail
-that is lost and a sensor that goes stale in the same cycle give one STALE
-pulse. The STALE pulse of ``o_irq_stale`` is the only way ``pnc_cap`` sets
-the interrupt. It is set in the cycle after the cause and does not wait for
-the event to be logged.
+fail-safe nor a change of FAILSAFE while a rail is lost logs one. The STALE
+interrupt of a lost rail is set by the register file when the SENSOR_LOST
+event is logged or dropped, and not by ``o_irq_stale``, which pulses for a
+stale sensor only.
 
 Each event carries an argument (``o_evt_arg``), the ARG field of the log
 entry. SENSOR_LOST names its rail. THERM_LIMIT names the lowest rail that

@@ -738,7 +738,7 @@ module tb_cap #(
     m_irq_trip  = trip_set;
     m_irq_hot   = hot_rise;
     m_irq_sat   = sat_rise;
-    m_irq_stale = stale_rise || (lost_rise != 0);
+    m_irq_stale = stale_rise;
 
     for (int q = 0; q < N_PLL; q++) m_ceiling[q] = ceiling_new[q];
     m_hot_prev = hot_now;
@@ -1333,11 +1333,10 @@ module tb_cap #(
     step(1);
     check_eq("rail 1 at the fail-safe the cycle after the loss", 0, therm_pstate[1]);
     check_eq("rail 1 shown lost", 6'b000010, therm_lost);
-    check_eq("STALE pulse on the loss", 1, irq_stale);
+    check_eq("no STALE pulse of the unit on a loss", 0, irq_stale);
     step(1);
     check_eq("PLL 1 ceiling at entry 0 two cycles after the loss", pstate[1][0].freq,
              ceiling[1]);
-    check_eq("one STALE pulse", 0, irq_stale);
     step(10);
     check_eq("one SENSOR_LOST of rail 1", 1, count_taken(first, EVT_SENSOR_LOST, 1));
     check_eq("no other event", 1, n_taken - first);
@@ -1376,7 +1375,7 @@ module tb_cap #(
     rail_temp_valid[4] = 1'b0;
     sensor_stale[9] = 1'b1;
     step(1);
-    check_eq("one STALE pulse for two losses and a stale sensor", 1, irq_stale);
+    check_eq("one STALE pulse for the stale sensor", 1, irq_stale);
     check_eq("rails 0, 1, 3 and 4 shown lost", 6'b011011, therm_lost);
     step(6);
     ack_rate = 1000;
