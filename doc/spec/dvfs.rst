@@ -103,6 +103,13 @@ its domains is past the wait. Clocked marks the states in which the domain's
 clock can run without a further readiness check. It is used only by the rail
 invariant.
 
+A PLL is needed in cycle t when its stage-2 on bit is set in t, that is when
+at least one of its domains showed a state other than OFF and FAULT on
+``i_dom_state`` in cycle t - 2. A waking domain (X_SEG, X_CLK, X_HOLD and
+the later exit steps) and a running or entering domain (RUN, the N_ steps and
+A_UNWIND) therefore both make their PLL needed. A domain in FAULT does not.
+The I/O domain has no PLL and is never counted.
+
 Selection pipeline
 ------------------
 
@@ -227,9 +234,10 @@ that holds is applied. Its terms are these:
   for SOC, IO_VID is at or below the target when the I/O domain is not off in
   this cycle.
 - eligible: outside package sleep, the PLL can be enabled (en low, lock low,
-  known set, freq equal to its word, need at or below vid) or updated (en
-  high, lock high, lost set or freq different from its word, need at or below
-  vid).
+  known set, freq equal to its word, need at or below vid, and the PLL
+  needed) or updated (en high, lock high, lost set or freq different from its
+  word, need at or below vid). An update does not depend on the PLL being
+  needed.
 
 ============================== ==================================================
 Condition                      Action and next state
@@ -292,6 +300,7 @@ Ordering
 The ordering rules follow from the step order. A rail is raised (rule 2)
 before any PLL step, and a PLL is enabled or moved only to a word whose need
 is at or below vid, so a frequency rises only after the rail supports it.
+A PLL is enabled only when it is needed.
 The rail is lowered (rule 4) only when no PLL step is eligible and every
 enabled PLL that is on needs no more than the new VID, so a frequency falls
 before the rail does. A PLL whose rail is at its floor because all of its
@@ -302,12 +311,37 @@ target includes its need, and the rail is raised before the domain is ready.
 PLL enable
 ~~~~~~~~~~
 
-A PLL is enabled outside package sleep as soon as its rail has completed a
-handshake since reset and supports the PLL's word. It stays enabled until
-package sleep, also while all of its domains are off, so a wake whose word
-has not changed does not wait for a lock. A PLL whose domains have all been
-off since reset, with its rail at a floor below its need, stays disabled
-until one of them wakes.
+A PLL is enabled outside package sleep once it is needed, its rail has
+completed a handshake since reset, and the rail supports the PLL's word. A
+PLL that is not needed is never enabled, whatever its rail supports. After
+reset and after every package sleep, each PLL therefore stays disabled until
+the first of its domains leaves OFF or FAULT, and is then enabled through
+the normal steps: the rail is raised to the new target if it must be, then
+the PLL is enabled and waits in EN_LOCK, and its domains become ready once
+it has locked.
+
+Once enabled, a PLL stays enabled until package sleep, also while all of its
+domains are off, so a later wake whose word has not changed does not wait
+for a lock. A PLL that was needed when its enable was decided is enabled
+even if its domains have gone off again in the meantime.
+
+When several PLLs of a rail are needed at once, as the uncore and NPU PLLs
+of SOC are after a package sleep woken through the NPU, the steps run in the
+order below.
+
+1. The rail is raised once, to the largest need of the needed PLLs and, for
+   SOC, IO_VID when the I/O domain is on (stage-3 target).
+2. The PLLs are enabled one at a time, each by the PLL step rule from turn.
+   An enable occupies the engine until its lock is seen high or its timeout
+   expires. The next enable rises two cycles after the lock of the previous
+   one is first seen high, unless the rail must be raised again first.
+3. A PLL whose domain wakes later, while the rail is already running, is
+   enabled by the same rules when it becomes needed, after any step that is
+   running then. If its need is above vid, the rail is raised first.
+
+The readiness a waking domain waits for covers only its own PLL and its
+rail. The domains of one PLL can wait for the engine while it serves another
+needed PLL of the same rail, but never for a PLL whose domains are all off.
 
 Timeouts
 ~~~~~~~~
@@ -409,12 +443,14 @@ reflected in ``o_sleep_ready`` in the same way.
 
 When the request falls, stage 3 returns to the domain needs in the next
 cycle. Each rail is raised to the highest need of its domains that are not
-off, or returns to its floor when they are all off. A PLL is enabled only once
-its rail has completed a handshake and supports its word (PLL enable rule), so
-voltage rises before frequency. Every enable rises with the lock low and
-waits in EN_LOCK for the lock, so each PLL relocks after the sleep and no lock
-from before the sleep is taken for the new one. A domain that woke during the
-sleep waits in X_CLK until its PLL is ready.
+off, or returns to its floor when they are all off. Only the PLLs that are
+needed are enabled, each once its rail has completed a handshake and supports
+its word (PLL enable rule), so voltage rises before frequency. A PLL whose
+domains are all off stays disabled until one of them wakes. Every enable
+rises with the lock low and waits in EN_LOCK for the lock, so each PLL
+relocks after the sleep and no lock from before the sleep is taken for the
+new one. A domain that woke during the sleep waits in X_CLK until its PLL is
+ready.
 
 Frequency ceilings that change while the request is high, such as the lowest
 P-state forced by a thermal trip, reach stage 1 as usual. A disabled PLL's
@@ -433,12 +469,12 @@ is still high. That target is the floor, because it was computed from the
 domain states of cycle 0, when every sequencer is in OFF.
 The boot domains (fabric, LLC, L2 0, core 0, I/O) leave OFF in cycle 1, so the
 targets of CL0 and SOC rise to their needs from cycle 4, and those rails are
-raised after their first handshake. Each PLL is then enabled as soon as its
-rail supports its word, and the boot domains become ready in X_CLK once
-their PLL has locked, the I/O domain once SOC reaches IO_VID. The other
-clusters, the GPU and the NPU keep their rails at the floor, and their PLLs
-stay disabled while the floor is below their need (the NPU PLL is enabled
-when SOC, raised for the uncore, supports its word).
+raised after their first handshake. The cluster 0 and uncore PLLs are then
+enabled, and the boot domains become ready in X_CLK once their PLL has
+locked, the I/O domain once SOC reaches IO_VID. The other clusters and the
+GPU keep their rails at the floor. Their PLLs and the NPU PLL stay disabled
+until one of their domains wakes, also when the rail already supports their
+word.
 
 A control reset in the middle of a handshake drops the request. The next
 regulator request waits for the acknowledge to fall, and the next PLL enable
@@ -491,8 +527,10 @@ Latency
 -------
 
 The counts in the table below assume a change of the inputs in cycle t and
-an idle engine. A count after a handshake is given from the cycle in which
-the DUT first sees the acknowledge or lock change.
+an idle engine. For the enable of a PLL that is not yet needed, t is the
+first cycle in which one of its domains shows a state other than OFF and
+FAULT. A count after a handshake is given from the cycle in which the DUT
+first sees the acknowledge or lock change.
 
 ============================================ =========================================
 Case                                         Output at the flop
@@ -532,8 +570,9 @@ are disabled while ``i_rst_n`` is low and in the first cycle after it.
   fallen and risen again, or at a timeout. The enable rises only with the
   lock low, and falls only in package sleep and never during an update.
 - A PLL is enabled or updated only when the need of its new word is at or
-  below vid. The rail is lowered only when down_safe holds and no update is
-  in progress, and no rail request overlaps a PLL update.
+  below vid, and enabled only when it is needed. The rail is lowered only
+  when down_safe holds and no update is in progress, and no rail request
+  overlaps a PLL update.
 - The rail invariant holds for every domain.
 - Stage 2 finds a qualifying entry for the word of every PLL when the table
   of that PLL has not changed in the two cycles before.
