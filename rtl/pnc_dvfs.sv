@@ -270,6 +270,7 @@ module pnc_dvfs
 
     logic [N_RAIL_PLL-1:0][FREQ_W-1:0] word;
     logic [N_RAIL_PLL-1:0][ VID_W-1:0] need;
+    logic [N_RAIL_PLL-1:0]             on;
     logic [N_RAIL_PLL-1:0]             live_on;
     logic [N_RAIL_PLL-1:0][FREQ_W-1:0] freq;
     logic [N_RAIL_PLL-1:0]             update;
@@ -282,6 +283,7 @@ module pnc_dvfs
       localparam int P = rail_pll(r, i);
       assign word[i]         = word2_r[P];
       assign need[i]         = need2_r[P];
+      assign on[i]           = on2_r[P];
       assign live_on[i]      = pll_on[P];
       assign lock[i]         = i_pll_lock[P];
       assign o_pll_freq[P]   = freq[i];
@@ -300,6 +302,7 @@ module pnc_dvfs
         .i_target    (target3_r[r]),
         .i_word      (word),
         .i_need      (need),
+        .i_on        (on),
         .i_live_on   (live_on),
         .i_io_on     (HAS_IO && io_on),
         .i_io_vid    (i_io_vid),
@@ -490,6 +493,28 @@ module pnc_dvfs
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sva_same[p] && sva_same_r[p] |-> sva_entry_found[p])
     else $error("no P-state entry of PLL %0d reaches its word 0x%03h", p, word1_r[p]);
+  end
+
+  // A PLL enable rises only for a PLL that had a domain not off three cycles
+  // before, as stage 2 saw it
+  logic [1:0] sva_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_age_r <= '0;
+    end else if (sva_age_r != 2'd3) begin
+      sva_age_r <= sva_age_r + 2'd1;
+    end
+  end
+
+  for (genvar p = 0; p < N_PLL; p++) begin : g_sva_en
+    a_pll_en_needed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || sva_age_r != 2'd3) $rose(
+        o_pll_en[p]
+    ) |-> $past(
+        pll_on[p], 3
+    ))
+    else $error("PLL %0d enabled with every domain off", p);
   end
 
   a_sleep_ready_dark :

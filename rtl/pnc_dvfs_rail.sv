@@ -15,6 +15,7 @@ module pnc_dvfs_rail
     input logic [     VID_W-1:0]             i_target,
     input logic [N_RAIL_PLL-1:0][FREQ_W-1:0] i_word,
     input logic [N_RAIL_PLL-1:0][ VID_W-1:0] i_need,
+    input logic [N_RAIL_PLL-1:0]             i_on,
     input logic [N_RAIL_PLL-1:0]             i_live_on,
     input logic                              i_io_on,
     input logic [     VID_W-1:0]             i_io_vid,
@@ -131,9 +132,11 @@ module pnc_dvfs_rail
   logic [SEL_W-1:0] pick;
   logic [SEL_W-1:0] pick_next;
 
+  // Only a PLL with a domain not off is enabled, so no wake waits for the
+  // lock of a PLL that none of its domains uses
   always_comb begin
     for (int i = 0; i < N_RAIL_PLL; i++) begin
-      can_en[i] = !en_r[i] && !i_pll_lock[i] && known_r && (freq_r[i] == i_word[i])
+      can_en[i] = i_on[i] && !en_r[i] && !i_pll_lock[i] && known_r && (freq_r[i] == i_word[i])
                && (i_need[i] <= vid_r);
       can_upd[i] = en_r[i] && i_pll_lock[i] && (lost_r[i] || (freq_r[i] != i_word[i]))
                 && (i_need[i] <= vid_r);
@@ -141,12 +144,20 @@ module pnc_dvfs_rail
     end
   end
 
-  // Round robin from turn_r
+  // Enables go lowest PLL first, so the uncore PLL, whose domains are the
+  // parents of the NPU, locks before the NPU PLL after a package sleep.
+  // Updates take turns from turn_r.
   always_comb begin
     int   idx;
     logic found;
     pick  = turn_r;
     found = 1'b0;
+    for (int k = 0; k < N_RAIL_PLL; k++) begin
+      if (!found && !i_pkg_sleep && can_en[k]) begin
+        pick  = SEL_W'(k);
+        found = 1'b1;
+      end
+    end
     for (int k = 0; k < N_RAIL_PLL; k++) begin
       idx = int'(turn_r) + k;
       if (idx >= N_RAIL_PLL) idx = idx - N_RAIL_PLL;
@@ -500,6 +511,14 @@ module pnc_dvfs_rail
         i_pll_lock[i]
     ))
     else $error("PLL enabled while its lock was still high");
+
+    a_pll_en_needed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !sva_live_r) $rose(
+        o_pll_en[i]
+    ) |-> $past(
+        i_on[i]
+    ))
+    else $error("PLL enabled with every domain off");
 
     a_pll_en_fall :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !sva_live_r) $fell(

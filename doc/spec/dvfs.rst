@@ -244,8 +244,10 @@ Condition                      Action and next state
 ============================== ==================================================
 1. ``i_pkg_sleep``, any en     Clear every en of the rail
 2. up                          Rail request
-3. a PLL eligible              PLL step on the first eligible PLL from turn,
-                               current = that PLL, turn = the PLL after it
+3. a PLL eligible              PLL step on the lowest-numbered PLL that can be
+                               enabled, or when there is none on the first
+                               eligible PLL from turn. current = that PLL,
+                               turn = the PLL after it
 4. down and down_safe          Rail request
 ============================== ==================================================
 
@@ -331,9 +333,10 @@ order below.
 
 1. The rail is raised once, to the largest need of the needed PLLs and, for
    SOC, IO_VID when the I/O domain is on (stage-3 target).
-2. The PLLs are enabled one at a time, each by the PLL step rule from turn.
-   An enable occupies the engine until its lock is seen high or its timeout
-   expires. The next enable rises two cycles after the lock of the previous
+2. The PLLs are enabled one at a time, the lowest-numbered PLL of the rail
+   first (the uncore PLL before the NPU PLL), because the uncore domains are
+   the parents of the NPU. An enable occupies the engine until its lock is
+   seen high or its timeout expires. The next enable rises two cycles after the lock of the previous
    one is first seen high, unless the rail must be raised again first.
 3. A PLL whose domain wakes later, while the rail is already running, is
    enabled by the same rules when it becomes needed, after any step that is

@@ -214,6 +214,7 @@ module pnc_formal_dvfs_rail
       .i_target    (target3_r),
       .i_word      (word2_r),
       .i_need      (need2_r),
+      .i_on        (on2_r),
       .i_live_on   (pll_on),
       .i_io_on     (io_on),
       .i_io_vid    (io_vid_c),
@@ -363,11 +364,13 @@ module pnc_formal_dvfs_rail
   // ===========================================================================
   logic [     VID_W-1:0] vid_r1;
   logic [N_RAIL_PLL-1:0] pll_on_r1;
+  logic [N_RAIL_PLL-1:0] on2_r1;
   logic                  io_on_r1;
 
   always_ff @(posedge i_clk) begin
     vid_r1    <= vid_now;
     pll_on_r1 <= pll_on;
+    on2_r1    <= on2_r;
     io_on_r1  <= io_on;
   end
 
@@ -388,6 +391,10 @@ module pnc_formal_dvfs_rail
         if ((pll_en[p] && !en_r1[p]) || (pll_update[p] && !upd_r1[p])) begin
           assert (need_of(table_c[p], pll_freq[p]) <= vid_r1);
         end
+
+        // Needed only: a PLL is enabled only when a domain on it was not off
+        // in the pipeline's view
+        if (pll_en[p] && !en_r1[p]) assert (on2_r1[p]);
 
         // Frequency before voltage: a lowering request leaves every PLL that
         // had a domain not off when it was decided at or below the new VID,

@@ -753,6 +753,14 @@ module tb_dvfs;
             any_en = 1'b0;
             dsafe  = !(r == TB_SOC && io_now && int'(io_vid) > m_tgt[r]);
             pick   = -1;
+            // A PLL that can be enabled comes first, lowest of the rail first
+            for (int i = 0; i < rail_n(r); i++) begin
+              int p;
+              p = rail_p(r, i);
+              if (pick < 0 && !pkg_sleep && m_need2[p] <= m_vid[r] && !m_en[p] && !pll_lock_s[p]
+                  && m_known[r] && m_freq[p] == m_word2[p] && m_on2[p])
+                pick = i;
+            end
             for (int j = 0; j < rail_n(r); j++) begin
               int   i;
               int   p;
@@ -762,7 +770,8 @@ module tb_dvfs;
               if (m_en[p]) any_en = 1'b1;
               if (on_now[p] && m_en[p] && m_need[p] > m_tgt[r]) dsafe = 1'b0;
               el = !pkg_sleep && (m_need2[p] <= m_vid[r])
-                && ((!m_en[p] && !pll_lock_s[p] && m_known[r] && m_freq[p] == m_word2[p])
+                && ((!m_en[p] && !pll_lock_s[p] && m_known[r] && m_freq[p] == m_word2[p]
+                     && m_on2[p])
                  || (m_en[p] && pll_lock_s[p] && (m_lost[p] || m_freq[p] != m_word2[p])));
               if (el && pick < 0) pick = i;
             end
@@ -1072,6 +1081,9 @@ module tb_dvfs;
   int                            en_at     [ N_PLL];
   int                            lockh_at  [ N_PLL];
   int                            ev_n;
+  int                            rdy_at    [ N_DOM];
+  int                            don_at    [ N_DOM];
+  int                            en_n      [ N_PLL];
   int                            ev_at     [  HIST];
   int                            ev_code   [  HIST];
 
@@ -1084,6 +1096,8 @@ module tb_dvfs;
   logic [ N_PLL-1:0]             q_lock;
   logic                          q_evt;
   logic                          q_rst;
+  logic [ N_DOM-1:0]             q_ready;
+  logic [ N_DOM-1:0]             q_don;
 
   // Highest word the uncore PLL has run at since clear_hist
   int                            unc_peak;
@@ -1107,6 +1121,11 @@ module tb_dvfs;
       lockh_at[p] = -1;
     end
     ev_n = 0;
+    for (int d = 0; d < N_DOM; d++) begin
+      rdy_at[d] = -1;
+      don_at[d] = -1;
+    end
+    for (int p = 0; p < N_PLL; p++) en_n[p] = 0;
   endtask
 
   always @(negedge clk) begin
@@ -1147,6 +1166,7 @@ module tb_dvfs;
         if (pll_en[p] && !q_en[p]) begin
           if (q_lock[p]) note_fail($sformatf("PLL %0d enabled with lock high", p));
           en_at[p] = cycle;
+          en_n[p]  = en_n[p] + 1;
         end
         if (pll_lock_s[p] && !q_lock[p]) lockh_at[p] = cycle;
       end
@@ -1167,6 +1187,12 @@ module tb_dvfs;
     q_lock = pll_lock_s;
     q_evt  = evt_valid && !evt_ack;
     q_rst  = rst_n;
+    for (int d = 0; d < N_DOM; d++) begin
+      if (rst_n && dom_ready[d] && !q_ready[d]) rdy_at[d] = cycle;
+      if (rst_n && !st_off(dstate[d]) && !q_don[d]) don_at[d] = cycle;
+      q_ready[d] = dom_ready[d];
+      q_don[d]   = !st_off(dstate[d]);
+    end
   end
 
   // Event acknowledge: random delay while ack_auto is set
@@ -1295,7 +1321,7 @@ module tb_dvfs;
   // Directed tests
   // ===========================================================================
   // Boot: every rail first goes to its floor, then CL0 and SOC to the need of
-  // P-state 4 (0x50), and the PLLs whose rails support their word are enabled.
+  // P-state 4 (0x50), and only the PLLs of the boot domains are enabled.
   task automatic test_boot();
     $display("test boot");
     set_defaults();
@@ -1314,10 +1340,10 @@ module tb_dvfs;
     check("boot rail 5 requests", 2, rq_n[5]);
     check("boot rail 5 second VID", 'h50, rq_vid[5][1]);
     for (int r = 1; r < 5; r++) check($sformatf("boot rail %0d requests", r), 1, rq_n[r]);
-    check("boot PLL enables", 'b1010001, int'(pll_en));
+    check("boot PLL enables, NPU off", 'b0010001, int'(pll_en));
     check("boot PLL 0 word", 'h280, int'(pll_freq_now[0]));
     check("boot PLL 4 word", 'h280, int'(pll_freq_now[4]));
-    check("boot PLL 6 word", 'h280, int'(pll_freq_now[6]));
+    check("boot PLL 6 word reads 0 while disabled", 0, int'(pll_freq_now[6]));
     check("boot PLL 1 word reads 0 while disabled", 0, int'(pll_freq_now[1]));
     check("boot CL0 VID", 'h50, int'(rail_vid_now[0]));
     check("boot CL1 VID", 'h30, int'(rail_vid_now[1]));
@@ -1640,6 +1666,142 @@ module tb_dvfs;
     want         = TB_BOOT;
     wait_running("after sleep", TB_BOOT, 4000);
     wait_quiet("after sleep", 3000);
+  endtask
+
+  // Package sleep with every domain off, then the domains of wmask woken
+  // while the request is still high, so that stage 3 goes from the sleep
+  // VIDs straight to the needs of the woken domains
+  task automatic sleep_then_wake(input string what, input logic [N_DOM-1:0] wmask);
+    want = '0;
+    wait_off(what, '1, 4000);
+    wait_quiet(what, 3000);
+    pkg_sleep = 1'b1;
+    wait_quiet(what, 3000);
+    check_true($sformatf("%s: sleep reached", what), sleep_ready);
+    clear_hist();
+    want = wmask;
+    step(8);
+    pkg_sleep = 1'b0;
+  endtask
+
+  // Only a PLL with a domain not off is enabled: after reset, after a
+  // package sleep, and for a domain in FAULT. A PLL that becomes needed
+  // later is enabled by the normal steps.
+  task automatic test_needed_pll();
+    logic [N_DOM-1:0] uncore_doms;
+    logic [N_DOM-1:0] gpu_doms;
+    int               t_on;
+    $display("test PLL enabled only when needed");
+    uncore_doms = (27'(1) << 20) | (27'(1) << 21);
+    gpu_doms    = (27'(1) << 22) | (27'(1) << 23) | (27'(1) << 24);
+
+    // Two uncore updates leave the SOC turn at the NPU PLL
+    pstate_req[TB_UNCORE] = 3'd5;
+    wait_quiet("uncore up", 3000);
+    pstate_req[TB_UNCORE] = 3'd4;
+    wait_quiet("uncore back", 3000);
+    check("needed: NPU PLL disabled although SOC supports its word", 0, int'(pll_en[TB_NPU]));
+
+    // Fabric and LLC wake after a sleep: one raise, then the uncore enable
+    // at once, and the NPU PLL stays off
+    sleep_then_wake("uncore wake", uncore_doms);
+    wait_running("uncore wake", uncore_doms, 3000);
+    wait_quiet("uncore wake", 3000);
+    check("uncore wake: one SOC request", 1, rq_n[TB_SOC]);
+    check("uncore wake: SOC raised to the uncore need", 'h50, rq_vid[TB_SOC][0]);
+    check("uncore wake: uncore enabled two cycles after the acknowledge fell",
+          ackl_first[TB_SOC] + 2, en_at[TB_UNCORE]);
+    check("uncore wake: fabric ready one cycle after the uncore lock", lockh_at[TB_UNCORE] + 1,
+          rdy_at[21]);
+    check("uncore wake: NPU PLL never enabled", 0, en_n[TB_NPU]);
+    check("uncore wake: only the uncore PLL enabled", 'b0010000, int'(pll_en));
+
+    // The NPU wakes later at a P-state above the SOC VID: rail first, then
+    // its enable
+    clear_hist();
+    pstate_req[TB_NPU] = 3'd6;
+    step(10);
+    want[25] = 1'b1;
+    wait_running("NPU wake", 27'(1) << 25, 3000);
+    wait_quiet("NPU wake", 3000);
+    t_on = don_at[25];
+    check("NPU wake: SOC request in t + 4", t_on + 4, rq_at[TB_SOC][0]);
+    check("NPU wake: SOC raised to the NPU need", 'h60, rq_vid[TB_SOC][0]);
+    check("NPU wake: NPU enabled two cycles after the acknowledge fell", ackl_first[TB_SOC] + 2,
+          en_at[TB_NPU]);
+    check("NPU wake: NPU word", 'h380, int'(pll_freq_now[TB_NPU]));
+    check("NPU wake: NPU ready one cycle after its lock", lockh_at[TB_NPU] + 1, rdy_at[25]);
+    check("NPU wake: no uncore step", 0, up_n[TB_UNCORE] + en_n[TB_UNCORE]);
+
+    // The NPU off and on again at a word the rail supports: it stays
+    // enabled, so no step at all
+    clear_hist();
+    want[25] = 1'b0;
+    wait_off("NPU off", 27'(1) << 25, 3000);
+    wait_quiet("NPU off", 3000);
+    check("NPU off: PLL stays enabled", 1, int'(pll_en[TB_NPU]));
+    want[25] = 1'b1;
+    wait_running("NPU again", 27'(1) << 25, 3000);
+    check("NPU again: no enable", 0, en_n[TB_NPU]);
+    want[25] = 1'b0;
+    pstate_req[TB_NPU] = 3'd4;
+    wait_off("NPU off", 27'(1) << 25, 3000);
+    wait_quiet("NPU off", 3000);
+
+    // Disabled NPU woken at a word the rail supports: enable in t + 3
+    sleep_then_wake("uncore wake 2", uncore_doms);
+    wait_running("uncore wake 2", uncore_doms, 3000);
+    wait_quiet("uncore wake 2", 3000);
+    check("uncore wake 2: NPU PLL disabled", 0, int'(pll_en[TB_NPU]));
+    clear_hist();
+    want[25] = 1'b1;
+    wait_running("NPU wake 2", 27'(1) << 25, 3000);
+    wait_quiet("NPU wake 2", 3000);
+    check("NPU wake 2: enable in t + 3", don_at[25] + 3, en_at[TB_NPU]);
+    check("NPU wake 2: no SOC request", 0, rq_n[TB_SOC]);
+
+    // Fabric, LLC and NPU woken together: one raise to the larger need,
+    // then one enable after the other
+    pstate_req[TB_NPU] = 3'd5;
+    sleep_then_wake("SOC wake", uncore_doms | (27'(1) << 25));
+    wait_running("SOC wake", uncore_doms | (27'(1) << 25), 3000);
+    wait_quiet("SOC wake", 3000);
+    check("SOC wake: one SOC request", 1, rq_n[TB_SOC]);
+    check("SOC wake: SOC raised to the NPU need", 'h58, rq_vid[TB_SOC][0]);
+    check("SOC wake: each PLL enabled once", 2, en_n[TB_UNCORE] + en_n[TB_NPU]);
+    check("SOC wake: uncore first, two cycles after the acknowledge fell", ackl_first[TB_SOC] + 2,
+          en_at[TB_UNCORE]);
+    check("SOC wake: NPU two cycles after the uncore lock", lockh_at[TB_UNCORE] + 2,
+          en_at[TB_NPU]);
+    check("SOC wake: fabric ready one cycle after the uncore lock", lockh_at[TB_UNCORE] + 1,
+          rdy_at[21]);
+    want[25] = 1'b0;
+    pstate_req[TB_NPU] = 3'd4;
+    wait_off("NPU off", 27'(1) << 25, 3000);
+    wait_quiet("NPU off", 3000);
+
+    // GPU at P-state 0, whose word the GFX floor supports. FAULT counts as
+    // off, and the first domain that leaves it enables the PLL.
+    clear_hist();
+    pstate_req[TB_GPU] = 3'd0;
+    manual[22] = 1'b1;
+    dman[22]   = SEQ_FAULT;
+    step(100);
+    check("GPU in FAULT: PLL disabled", 0, en_n[TB_GPU]);
+    manual[22] = 1'b0;
+    want[22]   = 1'b1;
+    wait_running("GPU wake", 27'(1) << 22, 3000);
+    wait_quiet("GPU wake", 3000);
+    check("GPU wake: enable in t + 3", don_at[22] + 3, en_at[TB_GPU]);
+    check("GPU wake: no GFX request", 0, rq_n[4]);
+    check("GPU wake: ready one cycle after the lock", lockh_at[TB_GPU] + 1, rdy_at[22]);
+    want[22]           = 1'b0;
+    pstate_req[TB_GPU] = 3'd4;
+    wait_off("GPU off", gpu_doms, 3000);
+
+    want = TB_BOOT;
+    wait_running("needed done", TB_BOOT, 4000);
+    wait_quiet("needed done", 3000);
   endtask
 
   // Timeouts of regulators and PLLs, with the event held until taken
@@ -2041,6 +2203,7 @@ module tb_dvfs;
     test_follow_lookup();
     test_follow_clamp();
     test_floor_sleep();
+    test_needed_pll();
     test_timeouts();
     test_ack_race();
     test_reset_mid();
