@@ -56,8 +56,8 @@ issues are the complete list of what it leaves open.
 - DVFS: eight P-states per PLL, rail VID as the highest need of its running
   domains, voltage up before frequency and frequency down before voltage, an
   idle P-state vote only when every domain of the PLL is past its pre-flush
-  wait, and the LLC clock following the fastest cluster up to the top of its
-  own table.
+  wait, the LLC clock following the fastest cluster up to the top of its
+  own table, and each PLL enabled only once one of its domains is not off.
 - Package sleep once every domain is off and firmware permits it: PLLs off,
   then rails to their sleep VIDs, APB held off, the earliest armed deadline
   found wrap-safe, and the control clock handed to the always-on part, which
@@ -167,6 +167,7 @@ the Verilator runs of the named tests.
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
 | Package exit overhead beyond model delays, per wake source: interrupt / device / external / timer / APB / control reset | none | 39 / 32 / 39 / 48 / 12 / 53 cycles | `make test` (`pkg_wake_*`) |
+| The same with each PLL enabled only while a domain on it is not off, against the release 1.0 design in the same simulator | none | 39 / 32 / 39 / 48 / 13 / 53 cycles, and 39 / 32 / 39 / 48 / 13 / 53 cycles for release 1.0 (Icarus runs) | `scripts/sim.sh icarus dv/top/files.f tb_top build/i +TEST=pkg_wake_irq` and the other `pkg_wake_*` tests |
 
 The capping figures use windows of 256 ticks with the testbench's regulator
 slew and PLL lock times, and the package exit overhead is taken as twice the
@@ -194,11 +195,16 @@ The suite has 17 unit testbenches, run in both simulators, and 92 top-level test
   has dropped its ready, and the APB is held from the handoff until the
   wake. A clock controller that never stops the clock therefore holds the
   APB and every wake, with no timeout and no event.
-- After a package sleep a wake through the fabric can wait for the lock of
-  a PLL whose domains are all off (the NPU PLL in one random seed, 107
-  cycles), because the rail engine enables the PLLs of its rail in turn
-  order whether or not they have a domain on. The lock is a model delay, so
-  the exit overhead figures above leave it out.
+- A PLL is enabled only while a domain on it is not off, but an enabled
+  PLL whose domains are all off is still updated when its word changes. A
+  wake on the same rail can therefore wait for that relock. When the uncore
+  and NPU PLLs are both enabled after a package sleep, the NPU domains wait
+  for the uncore lock first. The exit overhead figures leave these locks
+  out, because they are model delays.
+- The package exit overhead with PLLs enabled only when needed was measured
+  in Icarus only, on this design and on release 1.0, and its Verilator runs
+  have not been made. The APB figure reads 13 cycles in Icarus on both
+  designs against 12 in the Verilator run of release 1.0.
 - A TO_PLL event carries no PLL number, and PLL_FREQ reads the word of the
   update that timed out, so firmware cannot tell from the registers which
   PLL was lost. The LLC clock also keeps following the requested word of a
