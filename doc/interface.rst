@@ -373,7 +373,24 @@ i_clk_ready    1      in   async      -      Control clock running
 The handshake is four-phase. The clock controller raises ``i_clk_ready`` once
 ``i_clk`` runs after ``o_clk_req`` rises, and drops it after it has stopped
 the clock in answer to ``o_clk_req`` falling. The request resets to 1 with the
-always-on reset.
+always-on reset. ``i_clk_ready`` is low only while ``i_clk`` is stopped, so it
+never falls while the clock runs. The controller may take any time to stop
+the clock after the request falls, and it may also keep the clock running.
+
+``o_clk_req`` rises again on a wake without waiting for ``i_clk_ready`` to
+fall. When the request rises while ready is still high, the controller must
+do one of the following:
+
+* keep ``i_clk`` running and ``i_clk_ready`` high;
+* when it has already begun to stop the clock, complete the stop, drop
+  ``i_clk_ready`` before the 8th rising edge of ``i_ref_clk`` after the rise
+  of ``o_clk_req``, and raise it again once ``i_clk`` runs.
+
+Every time ``i_clk_ready`` falls it must stay low for at least 3 reference
+cycles, so that the block sees the stop through its synchronizer. A fall
+within that bound counts the handoff as a package sleep, and a ready that
+stays high through it counts the handoff as refused (functional specification,
+reset and clock chapter, section Control clock request and package sleep).
 
 Register map
 ============

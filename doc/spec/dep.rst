@@ -591,8 +591,13 @@ are enabled again.
 Residency and entries
 ~~~~~~~~~~~~~~~~~~~~~
 
-A handoff slept when the always-on part stopped the control clock in it, as
-reported by ``i_slept`` in the wake-pulse cycle. At the end of the last SCAN
+A handoff slept when the control clock stopped in it, as reported by
+``i_slept`` in the wake-pulse cycle. A handoff that the always-on part
+accepted but in which the clock controller kept the clock running reports
+``i_slept`` low, so it is counted and logged exactly as a refused handoff. A
+handoff in which the clock stopped only after a wake had raised the clock
+request again reports ``i_slept`` high and is a sleep (reset and clock
+chapter, section Clock confirmation). At the end of the last SCAN
 cycle the start register takes ``i_now``. At the end of the wake-pulse cycle
 it takes ``i_now`` minus its value, modulo 2^32. At the end of RESUME, when
 the handoff slept, ``o_residency`` is increased by that difference, modulo
@@ -603,7 +608,8 @@ the ticks from the cycle before the request rose to the wake pulse of every
 handoff that slept. The time base keeps counting in the always-on part while
 the clock is stopped and ``i_now`` catches up within 3 cycles of the restart,
 which is before the acknowledge is seen. A refused handoff changes neither
-counter. Both are cleared by the control reset only.
+counter. The residency of a sleep includes the ticks of the handoff
+before the clock stopped, and those after it restarted. Both are cleared by the control reset only.
 
 Events and interrupts
 ~~~~~~~~~~~~~~~~~~~~~

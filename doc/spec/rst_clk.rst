@@ -309,10 +309,15 @@ Control clock request and package sleep
 Clock request
 ~~~~~~~~~~~~~
 
-``o_clk_req`` is a flop on ``i_ref_clk`` and resets to 1. It follows the
-four-phase handshake with ``i_clk_ready``. It falls only while the
-synchronized ready is high and rises only while it is low, except that the
-always-on reset sets it at once.
+``o_clk_req`` is a flop on ``i_ref_clk`` and resets to 1. It is 0 only in
+SLEEP. It falls only while the synchronized ready is high, at the edge at
+which a handoff is accepted, and it rises at the edge at which the state
+leaves SLEEP, whether or not the clock controller has already dropped
+``i_clk_ready``. The always-on reset sets it at once. The clock controller
+must answer a request that rises again before ready has fallen as section
+Control-clock request of the interface specification requires, and the
+always-on part relies on those rules to tell a stopped clock from a running
+one (section `Clock confirmation`_).
 
 Handoff protocol
 ~~~~~~~~~~~~~~~~
@@ -326,20 +331,23 @@ request after the acknowledge has risen, and raises a new request only after
 the acknowledge has been seen low.
 
 Every request ends with an acknowledge, whether the package slept or the
-handoff was refused, unless a control reset intervenes. The acknowledge rises only when the control clock runs,
-and ``o_pkg_wake`` is high for one cycle in the cycle after the synchronized
-acknowledge rises. A refused handoff is an acknowledge without a stop of the
-clock. The control domain wakes the domains the same way after both, and
-tells them apart only to count and log the sleep.
+handoff was refused, unless a control reset intervenes. The acknowledge rises
+only when the control clock runs, and ``o_pkg_wake`` is high for one cycle in
+the cycle after the synchronized acknowledge rises. A refused handoff is an
+acknowledge without a stop of the clock. The control domain wakes the domains
+the same way after both, and tells them apart only to count and log the
+sleep.
 
-The always-on part keeps a slept flag. It is set when the state enters SLEEP
-and cleared when the state enters RUN or CLEAR, and at the always-on reset.
-It is therefore stable from before the acknowledge rises until after it
-falls, and it is 1 during the acknowledge of a handoff that stopped the clock
-and 0 during the acknowledge of a refused one. It crosses to ``i_clk``
-through a two-flop synchronizer reset by the early control reset, and
-``o_pkg_slept`` is the synchronized value. In the cycle of ``o_pkg_wake``,
-``o_pkg_slept`` reads the flag of the handoff that just ended.
+The always-on part keeps a slept flag, which records that the control clock
+stopped during the handoff. It is set at the end of every cycle of SLEEP or
+WAKE in which the synchronized ready is low. It is cleared when the state
+enters RUN or CLEAR, and at the always-on reset. It therefore does not change
+while the acknowledge is high. It is 1 during the acknowledge of a handoff in
+which the clock stopped, and 0 during the acknowledge of a refused handoff or
+of an accepted one in which the clock controller kept the clock running. It
+crosses to ``i_clk`` through a two-flop synchronizer reset by the early
+control reset, and ``o_pkg_slept`` is the synchronized value. In the cycle of
+``o_pkg_wake``, ``o_pkg_slept`` reads the flag of the handoff that just ended.
 
 The deadline is the earliest armed wake timer deadline. It is found by the
 package sleep sequence in the control domain before the request rises, with
@@ -359,8 +367,8 @@ State   clk_req   ack   Leaves when
 ======= ========= ===== =====================================================================
 RUN     1         0     A control reset is held, to CLEAR. Otherwise request high and ready
                         high, to ACK when refused and to SLEEP when accepted
-SLEEP   0         0     A wake, the deadline or a control reset, with ready low, to WAKE
-WAKE    1         0     Ready high, to CLEAR when a control reset is held, else to ACK
+SLEEP   0         0     A wake, the deadline or a control reset, to WAKE
+WAKE    1         0     Clock confirmed, to CLEAR when a control reset is held, else to ACK
 ACK     1         1     A control reset is held, to CLEAR. Otherwise request low, to RUN
 CLEAR   1         0     Control reset released, ready high and request low, to RUN
 ======= ========= ===== =====================================================================
@@ -385,21 +393,59 @@ it is decided:
   because its deadline belongs to the old time base and the control domain
   must first see its timers fire.
 
-In SLEEP the same wake sources and the deadline wake the package. A wake that
-arrives while the clock controller has not yet dropped ready is kept until
-ready falls, so the clock request never rises before the clock has stopped.
-An APB select during sleep is a wake. ``i_pkg_cancel`` is a flop of the
-control domain that keeps its value while the clock is stopped, so a wake
-that the control domain saw in the last cycles before the stop wakes the
-package as soon as ready has fallen. The register file keeps ``PREADY`` low
-while ``i_apb_hold`` is high, which covers the interval from before the rise
-of ``i_pkg_sleep_req`` until after ``o_pkg_wake``, so a transfer started
-during the handoff waits for the clock.
+In SLEEP the same wake sources, the deadline and a held control reset wake
+the package. The state goes to WAKE and ``o_clk_req`` rises at once, also
+when the clock controller has not yet dropped ready, so a wake never waits on
+the controller. An APB select during sleep is a wake. ``i_pkg_cancel`` is a
+flop of the control domain that keeps its value while the clock is stopped,
+so a wake that the control domain saw in the last cycles before the stop
+wakes the package. The register file keeps ``PREADY`` low while
+``i_apb_hold`` is high, which covers the interval from before the rise of
+``i_pkg_sleep_req`` until after ``o_pkg_wake``, so a transfer started during
+the handoff waits for the handoff to end. While a clock controller keeps the
+clock running in SLEEP, the control domain waits in HANDOFF. Every event that
+needs the control domain (a wake source, an APB select, the deadline or a
+control reset) ends SLEEP, so the block never waits on the controller.
 
 The wake sources are levels. A source must stay high until its domain has
 left OFF, and at least three reference cycles, so that both the always-on
 part and the control domain see it. A pulse shorter than that can be missed
 by the always-on part while the clock is stopped.
+
+Clock confirmation
+~~~~~~~~~~~~~~~~~~
+
+A synchronized ready that is high in WAKE may be stale, because the clock
+controller may have begun to stop the clock just before the request rose
+again. The always-on part therefore leaves WAKE only once the clock is
+confirmed. The cycles of WAKE are numbered from 0, the cycle that follows
+the edge at which ``o_clk_req`` rose. The clock is confirmed in cycle n of
+WAKE when the synchronized ready is high and either the slept flag is set or
+n is 10. The slept flag is set when ready was seen low in SLEEP or in an
+earlier cycle of WAKE, so ready has since risen on a running clock. With the
+flag clear in cycle 10, ready has been high in every cycle of WAKE. A ready
+fall that the interface permits after the rise of ``o_clk_req`` is seen by
+cycle 10 at the latest, also when a synchronizer stage resolves late, so it
+sets the flag before the acknowledge can rise. The acknowledge therefore
+never rises while the control clock is stopped.
+
+The outcomes of an accepted handoff are given in the table below, by what the
+clock controller does.
+
+=============================== ============== ==================================== ===== =======
+Clock controller                Ready seen low Acknowledge                          Slept Result
+=============================== ============== ==================================== ===== =======
+Stops the clock before the wake In SLEEP       3rd edge after ready rises           1     Sleep
+Stops the clock after the wake  In WAKE        3rd edge after ready rises           1     Sleep
+Keeps the clock running         Never          11th edge after ``o_clk_req`` rises  0     Refused
+=============================== ============== ==================================== ===== =======
+
+When ready falls just as the request rises, the fall is seen either in the
+last cycle of SLEEP or in a cycle of WAKE, and the handoff ends as in the
+first or second row. The result column is what the control domain counts
+and logs (domain tree chapter, Package sleep sequence, section Residency and
+entries). With a control reset held, CLEAR is entered in place of ACK at the
+same edge and no acknowledge is raised.
 
 Latency
 ~~~~~~~
@@ -407,19 +453,20 @@ Latency
 The delays of the handoff are given below, in rising edges of the clock
 named.
 
-============================================ ===================================================
-Step                                         Delay
-============================================ ===================================================
-Request to acknowledge or to clk_req low     3 edges of ``i_ref_clk`` after the request rises
-Wake source to clk_req high                  3 edges of ``i_ref_clk``, once ready is low
-Deadline to clk_req high                     1 edge of ``i_ref_clk`` after the count reaches it
-Control reset to clk_req high                1 edge of ``i_ref_clk``, once ready is low
-Ready high to acknowledge                    3 edges of ``i_ref_clk``
-Acknowledge to ``o_pkg_wake``                3 edges of ``i_clk``
-============================================ ===================================================
+============================================== ===================================================
+Step                                           Delay
+============================================== ===================================================
+Request to acknowledge or to clk_req low       3 edges of ``i_ref_clk`` after the request rises
+Wake source to clk_req high                    3 edges of ``i_ref_clk``, whether or not ready fell
+Deadline to clk_req high                       1 edge of ``i_ref_clk`` after the count reaches it
+Control reset to clk_req high                  1 edge of ``i_ref_clk``
+Ready high to acknowledge, clock stopped       3 edges of ``i_ref_clk``
+clk_req high to acknowledge, clock kept        11 edges of ``i_ref_clk``
+Acknowledge to ``o_pkg_wake``                  3 edges of ``i_clk``
+============================================== ===================================================
 
 Each synchronized input can take one edge more when its first stage resolves
-late.
+late. The 11 edges of a kept clock are counted, so they are exact.
 
 Control reset during package sleep
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -428,13 +475,13 @@ The always-on part captures ``i_rst_n`` with a reset synchronizer on
 ``i_ref_clk`` that asserts asynchronously, so a pulse of any length is seen
 even while the control clock is stopped. A captured control reset is held in
 a flag until the state leaves CLEAR. In SLEEP it acts as a wake, so
-``o_clk_req`` rises as soon as the clock controller has dropped ready, and
-the control reset stays asserted until the clock runs again and the
-conditions of CLEAR are met. A control reset therefore always leads to the
-boot sequence, also when no wake source or deadline is pending. The request
-seen in CLEAR may still be the one from before the reset, so CLEAR waits for
-it to fall, and a handoff is never accepted on a request from before the
-reset. ``o_pkg_sleep_ack`` is low in the first cycle after the control reset.
+``o_clk_req`` rises at the next reference edge, and the control reset stays
+asserted until the clock is confirmed in WAKE and the conditions of CLEAR
+are met. A control reset therefore always leads to the boot sequence, also
+when no wake source or deadline is pending. The request seen in CLEAR may
+still be the one from before the reset, so CLEAR waits for it to fall, and a
+handoff is never accepted on a request from before the reset.
+``o_pkg_sleep_ack`` is low in the first cycle after the control reset.
 
 Checked properties
 ------------------
@@ -446,8 +493,13 @@ Verilator with assertions enabled and are left out of synthesis.
 Module                Property
 ===================== ==============================================================
 ``pnc_aon``           The Gray count changes in at most one bit per reference cycle
-``pnc_aon``           ``o_clk_req`` falls only with ready high and rises only with
-                      ready low, except at the always-on reset
+``pnc_aon``           ``o_clk_req`` falls only with ready high and rises only when the
+                      state leaves SLEEP or at the always-on reset
+``pnc_aon``           A wake, the deadline or a control reset in SLEEP raises
+                      ``o_clk_req`` at the next edge, whatever the state of ready
+``pnc_aon``           WAKE moves on only with ready high, after ready was seen low or
+                      in its 11th cycle
+``pnc_aon``           The slept flag is set only in SLEEP or WAKE with ready low
 ``pnc_aon``           The acknowledge rises only on a request and falls only when the
                       request is low, at a control reset or at an always-on reset
 ``pnc_aon``           No handoff is accepted while a control reset is held, and the
