@@ -39,6 +39,12 @@ module pnc_aon
 
   localparam int PRESCALE_W = $clog2(REF_PER_TICK);
 
+  // A controller that has begun a stop drops ready within 8 reference cycles
+  // of the request rising again. Two synchronizer stages and one late
+  // resolution put the last such fall in cycle 10 of WAKE.
+  localparam int CONFIRM_CYCLES = 11;
+  localparam int CONFIRM_W = $clog2(CONFIRM_CYCLES);
+
   typedef enum logic [2:0] {
     PKG_RUN   = 3'd0,
     PKG_SLEEP = 3'd1,
@@ -160,18 +166,20 @@ module pnc_aon
   // ===========================================================================
   // Package sleep and clock request
   // ===========================================================================
-  pkg_state_e            state_r;
-  pkg_state_e            state_nxt;
-  logic                  boot_r;
-  logic                  boot;
-  logic                  clear_done;
-  logic       [TB_W-1:0] deadline_diff;
-  logic                  deadline_hit;
-  logic                  refuse;
-  logic                  wake;
-  logic                  clk_req_r;
-  logic                  ack_r;
-  logic                  slept_r;
+  pkg_state_e                 state_r;
+  pkg_state_e                 state_nxt;
+  logic                       boot_r;
+  logic                       boot;
+  logic                       clear_done;
+  logic       [     TB_W-1:0] deadline_diff;
+  logic                       deadline_hit;
+  logic                       refuse;
+  logic                       wake;
+  logic                       clk_req_r;
+  logic                       ack_r;
+  logic                       slept_r;
+  logic       [CONFIRM_W-1:0] confirm_r;
+  logic                       confirmed;
 
   // The deadline is stable from the request until the acknowledge
   assign deadline_diff = now_bin - i_pkg_deadline;
@@ -181,6 +189,10 @@ module pnc_aon
   assign refuse        = wake_s || deadline_hit || restart_r || restart_ack_s || restarted_r;
   assign wake          = wake_s || deadline_hit || boot;
   assign clear_done    = (state_r == PKG_CLEAR) && ctl_rst_seen_n && ready_s && !req_s;
+
+  // Ready high in WAKE is taken as a running clock only after it was seen
+  // low in the handoff, or once no permitted late stop can still show.
+  assign confirmed     = ready_s && (slept_r || confirm_r == CONFIRM_W'(CONFIRM_CYCLES - 1));
 
   always_comb begin
     state_nxt = state_r;
@@ -195,14 +207,14 @@ module pnc_aon
         end
       end
       PKG_SLEEP: begin
-        if (wake && !ready_s) begin
+        if (wake) begin
           state_nxt = PKG_WAKE;
         end
       end
       PKG_WAKE: begin
-        if (ready_s && boot) begin
+        if (confirmed && boot) begin
           state_nxt = PKG_CLEAR;
-        end else if (ready_s) begin
+        end else if (confirmed) begin
           state_nxt = PKG_ACK;
         end
       end
@@ -234,14 +246,24 @@ module pnc_aon
     end
   end
 
-  // Slept flag, stable through the acknowledge of the handoff it describes
+  // Slept flag, set once ready is seen low in the handoff and stable
+  // through the acknowledge of the handoff it describes
   always_ff @(posedge i_ref_clk) begin
     if (!aon_rst_n) begin
       slept_r <= 1'b0;
-    end else if (state_nxt == PKG_SLEEP) begin
+    end else if ((state_r == PKG_SLEEP || state_r == PKG_WAKE) && !ready_s) begin
       slept_r <= 1'b1;
     end else if (state_nxt == PKG_RUN || state_nxt == PKG_CLEAR) begin
       slept_r <= 1'b0;
+    end
+  end
+
+  // Cycles of WAKE, held at the last one
+  always_ff @(posedge i_ref_clk) begin
+    if (!aon_rst_n || state_r != PKG_WAKE) begin
+      confirm_r <= '0;
+    end else if (confirm_r != CONFIRM_W'(CONFIRM_CYCLES - 1)) begin
+      confirm_r <= confirm_r + 1'b1;
     end
   end
 
@@ -298,11 +320,11 @@ module pnc_aon
       ready_s
   ));
 
-  a_clk_req_rises_when_stopped :
+  a_clk_req_rises_on_exit :
   assert property (@(posedge i_ref_clk) disable iff (sva_edges < 4) $rose(
       clk_req_r
-  ) |-> !$past(
-      ready_s
+  ) |-> $past(
+      state_r == PKG_SLEEP
   ) || !$past(
       aon_rst_n
   ));
@@ -350,7 +372,20 @@ module pnc_aon
 
   a_wake_restarts_clock :
   assert property (@(posedge i_ref_clk) disable iff (sva_edges < 4)
-                   aon_rst_n && state_r == PKG_SLEEP && wake && !ready_s |=> clk_req_r);
+                   aon_rst_n && state_r == PKG_SLEEP && wake |=> clk_req_r);
+
+  a_kept_clock_waits :
+  assert property (@(posedge i_ref_clk) disable iff (sva_edges < 4)
+                   aon_rst_n && state_r == PKG_WAKE && !slept_r &&
+                   confirm_r != CONFIRM_W'(CONFIRM_CYCLES - 1) |=> state_r == PKG_WAKE ||
+                   !aon_rst_n);
+
+  a_slept_on_stop :
+  assert property (@(posedge i_ref_clk) disable iff (sva_edges < 4) $rose(
+      slept_r
+  ) |-> $past(
+      (state_r == PKG_SLEEP || state_r == PKG_WAKE) && !ready_s
+  ));
 
 `endif
 `endif

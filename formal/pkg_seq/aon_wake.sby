@@ -1,5 +1,5 @@
 # =============================================================================
-# aon_wake.sby : always-on wake restarts the control clock, unbounded
+# aon_wake.sby : always-on wake and clock confirmation, unbounded
 # =============================================================================
 
 [options]

@@ -81,12 +81,24 @@ module pnc_formal_aon
 
   assign wake_src = i_wake_pin || i_psel || i_pkg_cancel;
 
-  // Reference cycles in which a wake source meets a stopped clock
+  // Reference cycles in which a wake source meets a low clock request,
+  // whether the clock has stopped or not
   always_ff @(posedge i_ref_clk) begin
-    if (wake_src && !clk_run && !clk_req) begin
+    if (wake_src && !clk_req) begin
       wait_r <= (wait_r == 3'd7) ? wait_r : wait_r + 3'd1;
     end else begin
       wait_r <= '0;
+    end
+  end
+
+  // The clock stopped since the always-on part last left RUN or CLEAR
+  logic stopped_r = 1'b0;
+
+  always_ff @(posedge i_ref_clk) begin
+    if (u_aon.state_r == 3'd0 || u_aon.state_r == 3'd4) begin
+      stopped_r <= 1'b0;
+    end else if (!clk_run) begin
+      stopped_r <= 1'b1;
     end
   end
 
@@ -109,9 +121,15 @@ module pnc_formal_aon
   // ===========================================================================
   // Properties
   // ===========================================================================
-  // A wake restarts a stopped clock within three reference cycles
+  // A wake raises the clock request within three reference cycles. The
+  // acknowledge is high only on a running clock, and its slept flag tells
+  // whether the clock stopped in the handoff.
   always_comb begin
-    if (ref_rst_n) assert (wait_r <= 3'd3);
+    if (ref_rst_n) begin
+      assert (wait_r <= 3'd3);
+      if (ack) assert (clk_run);
+      if (ack) assert (slept == stopped_r);
+    end
   end
 
 endmodule

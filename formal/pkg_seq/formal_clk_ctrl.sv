@@ -3,7 +3,9 @@
 // =============================================================================
 
 module pnc_formal_clk_ctrl #(
-    parameter int RESET_EDGES = 7
+    parameter int RESET_EDGES = 7,
+    parameter int LATE_EDGES  = 8,
+    parameter int LOW_EDGES   = 3
 ) (
     input  logic       i_ref_clk,
     input  logic       i_clk_req,
@@ -29,15 +31,32 @@ module pnc_formal_clk_ctrl #(
   // ===========================================================================
   // Clock controller
   // ===========================================================================
-  // The clock stops only on a low request and starts only on a high one,
-  // each after any number of reference cycles.
-  logic run_r = 1'b1;
+  // A stop is begun only on a low request and completes any number of
+  // reference cycles later. When the request rises again first, the stop
+  // completes no later than LATE_EDGES edges after the rise. The interface
+  // allows 7, and the eighth stands for a first synchronizer stage that
+  // resolves late. The clock starts only on a high request, after at least
+  // LOW_EDGES cycles stopped.
+  logic       run_r = 1'b1;
+  logic       begun_r = 1'b0;
+  logic [2:0] late_r = '0;
+  logic [1:0] low_r = '0;
 
   always_ff @(posedge i_ref_clk) begin
-    if (run_r && !i_clk_req && i_clk_stop) begin
-      run_r <= 1'b0;
-    end else if (!run_r && i_clk_req && i_clk_start) begin
-      run_r <= 1'b1;
+    if (run_r) begin
+      if (!begun_r) begin
+        if (!i_clk_req && i_clk_stop) begun_r <= 1'b1;
+      end else if (i_clk_stop || (i_clk_req && 32'(late_r) == LATE_EDGES - 1)) begin
+        run_r   <= 1'b0;
+        begun_r <= 1'b0;
+        late_r  <= '0;
+        low_r   <= '0;
+      end else if (i_clk_req) begin
+        late_r <= late_r + 3'd1;
+      end
+    end else begin
+      if (low_r != '1) low_r <= low_r + 2'd1;
+      if (i_clk_req && i_clk_start && 32'(low_r) >= LOW_EDGES - 1) run_r <= 1'b1;
     end
   end
 

@@ -287,10 +287,11 @@ module pnc_formal_pkg_seq
 
   assign wake_src = i_wake_pin || i_psel || cancel;
 
-  // Reference cycles in which a wake source meets a stopped clock
+  // Reference cycles in which a wake source meets a low clock request,
+  // whether the clock has stopped or not
   always_ff @(posedge i_ref_clk) begin
     psel_r <= i_psel;
-    if (wake_src && !clk_run && !clk_req) begin
+    if (wake_src && !clk_req) begin
       wake_wait_r <= (wake_wait_r == 3'd7) ? wake_wait_r : wake_wait_r + 3'd1;
     end else begin
       wake_wait_r <= '0;
@@ -303,15 +304,19 @@ module pnc_formal_pkg_seq
     if (CHECK_WAKE && psel_r && !clk_run) assume (i_psel);
   end
 
+  // The control domain sees the acknowledge only on a running clock
   always_comb begin
-    if (CHECK_WAKE && ref_rst_n) assert (wake_wait_r <= 3'd3);
+    if (CHECK_WAKE && ref_rst_n) begin
+      assert (wake_wait_r <= 3'd3);
+      if (u_aon.ack_r) assert (clk_run);
+    end
   end
 
   // ===========================================================================
   // Helper invariants of the stop and wake proofs
   // ===========================================================================
-  // Both proofs run by k-induction, so these invariants of the handshake and
-  // of both resets are asserted with their properties and proved with them.
+  // These invariants of the handshake and of both resets are asserted with
+  // the properties and proved with them.
   localparam logic [2:0] AON_RUN = 3'd0;
   localparam logic [2:0] AON_SLEEP = 3'd1;
   localparam logic [2:0] AON_WAKE = 3'd2;
@@ -390,11 +395,14 @@ module pnc_formal_pkg_seq
         if (ref_edges >= 4'd10 && u_aon.u_rst_sync_ctl.stage_r[0] && !u_aon.ctl_rst_seen_n) begin
           assert (u_aon.boot_r);
         end
-        // Clock running as seen through the synchronizer
+        // Clock running as seen through the synchronizer. Ready only falls
+        // in SLEEP and only rises outside SLEEP and WAKE, where no stop is
+        // begun. In WAKE a begun stop may still complete.
         if (aon_state == AON_SLEEP) begin
           assert ((ready_sync || !ready_meta) && (ready_meta || !clk_run));
-        end else begin
+        end else if (aon_state != AON_WAKE) begin
           assert ((!ready_sync || ready_meta) && (!ready_meta || clk_run));
+          assert (!u_clk_ctrl.begun_r);
         end
 
         // Request left from before a control reset
@@ -453,8 +461,8 @@ module pnc_formal_pkg_seq
     if (CHECK_WAKE) begin
       if (ref_edges >= 4'd5 && ref_edges <= 4'd9) assert (wake_wait_r == '0);
       if (ref_edges >= 4'd9 && wake_wait_r != '0) begin
-        assert (u_aon.u_sync_in.meta_r[0] && !ready_meta && !clk_run);
-        if (wake_wait_r >= 3'd2) assert (u_aon.u_sync_in.sync_r[0] && !ready_sync);
+        assert (u_aon.u_sync_in.meta_r[0]);
+        if (wake_wait_r >= 3'd2) assert (u_aon.u_sync_in.sync_r[0]);
         if (wake_wait_r >= 3'd3) assert (aon_state != AON_SLEEP);
       end
     end

@@ -5,10 +5,9 @@
 [options]
 mode prove
 multiclock on
-depth 4
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -G CHECK_ENTRY=0 -G CHECK_WAKE=0 --top pnc_formal_pkg_seq pnc_pkg.sv pnc_sync.sv pnc_rst_sync.sv pnc_aon.sv pnc_pkg_seq.sv formal_clk_ctrl.sv formal_pkg_seq.sv

@@ -333,19 +333,51 @@ module tb_rst_clk;
   // ===========================================================================
   // SoC clock controller model
   // ===========================================================================
-  // Stops the clock 30 ns after the request falls and drops ready 2 ns
-  // later. Restarts it 40 ns after the request rises and raises ready
-  // ready_delay ns after that. At power-on the clock starts 200 ns after
+  // Decides 30 ns after the request falls. A request that is high again by
+  // then keeps the clock running. Otherwise the mode applies:
+  //   CCU_NORMAL stops the clock at once,
+  //   CCU_KEEP   never stops it,
+  //   CCU_LATE   begins the stop, waits for the request to rise again and
+  //              completes the stop late_edges reference edges later,
+  //   CCU_RACE   begins the stop and completes it race_lag ns later.
+  // A stop drops ready 2 ns after the clock. The clock restarts 40 ns after
+  // the request rises, or after the stop when it is already high, and ready
+  // rises ready_delay ns later. At power-on the clock starts 200 ns after
   // the request, later than the release of the control reset pin.
+  localparam int CCU_NORMAL = 0;
+  localparam int CCU_KEEP = 1;
+  localparam int CCU_LATE = 2;
+  localparam int CCU_RACE = 3;
+
   int clk_edges;
   int ready_delay;
   int clk_edges_since_ready;
   int rst_low_edges_since_ready;
+  int ccu_mode;
+  int late_edges;
+  int race_lag;
+  int clk_stops;
+
+  task automatic ccu_stop();
+    @(negedge clk_src);
+    clk_on = 1'b0;
+    clk_stops++;
+    #2 clk_ready = 1'b0;
+    wait (clk_req === 1'b1);
+    #40;
+    @(negedge clk_src);
+    clk_on = 1'b1;
+    #(ready_delay) clk_ready = 1'b1;
+  endtask
 
   initial begin
     clk_on      = 1'b0;
     clk_ready   = 1'b0;
     ready_delay = 10;
+    ccu_mode    = CCU_NORMAL;
+    late_edges  = 0;
+    race_lag    = 6;
+    clk_stops   = 0;
     wait (clk_req === 1'b1);
     #200;
     @(negedge clk_src);
@@ -354,14 +386,18 @@ module tb_rst_clk;
     forever begin
       @(negedge clk_req);
       #30;
-      @(negedge clk_src);
-      clk_on = 1'b0;
-      #2 clk_ready = 1'b0;
-      wait (clk_req === 1'b1);
-      #40;
-      @(negedge clk_src);
-      clk_on = 1'b1;
-      #(ready_delay) clk_ready = 1'b1;
+      if (clk_req === 1'b1 || ccu_mode == CCU_KEEP) begin
+        wait (clk_req === 1'b1);
+      end else if (ccu_mode == CCU_LATE) begin
+        wait (clk_req === 1'b1);
+        repeat (late_edges) @(posedge i_ref_clk);
+        ccu_stop();
+      end else if (ccu_mode == CCU_RACE) begin
+        #(race_lag);
+        ccu_stop();
+      end else begin
+        ccu_stop();
+      end
     end
   end
 
@@ -411,7 +447,30 @@ module tb_rst_clk;
     end
   endtask
 
+  // The always-on acknowledge never rises on a stopped clock, and a wake
+  // never meets a low clock request for more than three reference edges
+  int wake_low_edges;
+  int ack_stopped;
+
+  always @(posedge i_ref_clk) begin
+    if (u_dut.u_aon.o_pkg_sleep_ack === 1'b1 && clk_on !== 1'b1) begin
+      ack_stopped++;
+      mon_error("always-on acknowledge high while the control clock is stopped");
+    end
+    if (clk_req === 1'b0 && (core_irq != '0 || dev_wake != '0 || ext_wake || psel || pkg_cancel))
+    begin
+      wake_low_edges++;
+      if (wake_low_edges == 4) begin
+        mon_error("wake source high with o_clk_req low for more than three reference edges");
+      end
+    end else begin
+      wake_low_edges = 0;
+    end
+  end
+
   initial begin
+    wake_low_edges  = 0;
+    ack_stopped     = 0;
     mon_errors      = 0;
     aon_pulses      = 0;
     aon_pulses_w    = 0;
@@ -981,17 +1040,18 @@ module tb_rst_clk;
 
     handoff_deadline_wake(6);
 
-    // A wake before the clock has stopped waits for ready to fall
+    // A wake ahead of the controller's decision raises the request at once,
+    // so the controller keeps the clock and the handoff reads as refused
     @(posedge i_clk);
     pkg_req <= 1'b1;
     while (clk_req !== 1'b0) begin
       @(posedge i_ref_clk);
     end
+    #1.0;
     dev_wake[2] = 1'b1;
-    wait (clk_ready === 1'b0);
-    check(clk_req === 1'b0, "clock request not raised while ready is still high");
-    expect_clk_req_rise(3, "device wake pending when ready falls");
-    handoff_finish("early device wake");
+    expect_clk_req_rise(3, "device wake before the clock stops");
+    check(clk_ready === 1'b1, "ready still high when the request rises again");
+    finish_kept("early device wake", 1'b1);
     dev_wake[2] = 1'b0;
     wait_ref(4);
   endtask
@@ -1179,6 +1239,304 @@ module tb_rst_clk;
     wait_ref(4);
   endtask
 
+
+  // ===========================================================================
+  // Clock controllers that keep the clock or stop it late
+  // ===========================================================================
+  localparam int SRC_CORE = 0;
+  localparam int SRC_DEV = 1;
+  localparam int SRC_EXT = 2;
+  localparam int SRC_PSEL = 3;
+  localparam int SRC_CANCEL = 4;
+  localparam int SRC_DEADLINE = 5;
+  localparam int SRC_RESET = 6;
+  localparam int N_SRC = 7;
+
+  // Reference edges from the request rising again to the acknowledge of a
+  // kept clock, and from ready rising to the acknowledge of a stopped one
+  localparam int KEPT_ACK_EDGES = 11;
+  localparam int READY_ACK_EDGES = 3;
+
+  function automatic string src_name(input int src);
+    case (src)
+      SRC_CORE:     return "core interrupt";
+      SRC_DEV:      return "device wake";
+      SRC_EXT:      return "external wake";
+      SRC_PSEL:     return "APB select";
+      SRC_CANCEL:   return "cancel";
+      SRC_DEADLINE: return "deadline";
+      default:      return "control reset";
+    endcase
+  endfunction
+
+  function automatic string mode_name(input int mode);
+    case (mode)
+      CCU_KEEP: return "clock kept";
+      CCU_LATE: return "late stop";
+      CCU_RACE: return "stop racing the wake";
+      default:  return "normal stop";
+    endcase
+  endfunction
+
+  task automatic set_wake(input int src, input logic value);
+    case (src)
+      SRC_CORE:   core_irq[9] = value;
+      SRC_DEV:    dev_wake[1] = value;
+      SRC_EXT:    ext_wake = value;
+      SRC_PSEL:   psel = value;
+      SRC_CANCEL: pkg_cancel = value;
+      default:    ;
+    endcase
+  endtask
+
+  // Count reference edges until the always-on part acknowledges or enters
+  // CLEAR, at most limit
+  task automatic count_to_ack(output int edges, input int limit);
+    edges = 0;
+    while (u_dut.u_aon.o_pkg_sleep_ack !== 1'b1 && u_dut.u_aon.state_r != 3'd4 && edges < limit)
+    begin
+      @(posedge i_ref_clk);
+      #0.1;
+      edges++;
+    end
+  endtask
+
+  // The acknowledge of a handoff whose clock was kept, once the request has
+  // risen again: 11 edges, slept low, one o_pkg_wake
+  task automatic finish_kept(input string why, input logic count_ack);
+    int w0;
+    int edges;
+    int wake_edges;
+    w0 = pkg_wakes;
+    if (count_ack) begin
+      count_to_ack(edges, 40);
+      check(edges == KEPT_ACK_EDGES, $sformatf(
+            "acknowledge %0d reference edges after the request rose (%0d): %s", KEPT_ACK_EDGES,
+            edges, why));
+    end
+    wake_edges = 0;
+    while (pkg_wake !== 1'b1 && wake_edges < 40) begin
+      @(posedge i_clk);
+      #0.1;
+      wake_edges++;
+    end
+    check(pkg_wake === 1'b1, {"o_pkg_wake after a kept clock: ", why});
+    check(pkg_slept === 1'b0, {"slept flag low after a kept clock: ", why});
+    @(posedge i_clk);
+    if (pkg_ack === 1'b1) pkg_req <= 1'b0;
+    for (int n = 0; n < 40 && pkg_ack === 1'b1; n++) begin
+      @(posedge i_clk);
+    end
+    check(pkg_ack === 1'b0, {"acknowledge falls after the request: ", why});
+    wait_clk(4);
+    check(pkg_wakes == w0 + 1, {"exactly one o_pkg_wake: ", why});
+  endtask
+
+  // Poll ready in 0.1 ns steps, so the count that follows starts at the
+  // first reference edge after the change
+  task automatic wait_ready(input logic value, input int limit_ns);
+    for (int n = 0; n < limit_ns * 10 && clk_ready !== value; n++) begin
+      #0.1;
+    end
+  endtask
+
+  // One accepted handoff against a controller mode, woken by one source
+  // 12 reference cycles after the request fell, after the controller's
+  // decision at 30 ns
+  task automatic handoff_ccu(input int mode, input int src, input int late);
+    string           why;
+    int              w0;
+    int              stops0;
+    int              edges;
+    int              wake_edges;
+    logic [TB_N-1:0] deadline;
+    why        = {mode_name(mode), ", ", src_name(src)};
+    ccu_mode   = mode;
+    late_edges = late;
+    w0         = pkg_wakes;
+    stops0     = clk_stops;
+    deadline   = model_now() + TB_N'(3);
+    if (src == SRC_DEADLINE) begin
+      pkg_deadline       = deadline;
+      pkg_deadline_w     = TICK_W'(m_count + 3);
+      pkg_deadline_valid = 1'b1;
+    end
+
+    @(posedge i_clk);
+    pkg_req <= 1'b1;
+    for (int n = 0; n < 10 && clk_req !== 1'b0; n++) begin
+      @(posedge i_ref_clk);
+    end
+    check(clk_req === 1'b0, {"handoff accepted: ", why});
+    wait_ref(12);
+    check(clk_ready === 1'b1 && clk_req === 1'b0, {"ready still high in SLEEP: ", why});
+
+    // Wake
+    if (src == SRC_DEADLINE) begin
+      for (int n = 0; n < 200 && model_now() != deadline; n++) begin
+        @(posedge i_ref_clk);
+        #0.1;
+      end
+      expect_clk_req_rise(1, why);
+    end else if (src == SRC_RESET) begin
+      @(posedge i_ref_clk);
+      #0.5;
+      i_rst_n = 1'b0;
+      #0.1;
+      check(rst_n === 1'b0, {"o_rst_n asserts at once: ", why});
+      #0.9;
+      i_rst_n = 1'b1;
+      expect_clk_req_rise(1, why);
+    end else begin
+      @(posedge i_ref_clk);
+      #1.0;
+      set_wake(src, 1'b1);
+      expect_clk_req_rise(3, why);
+    end
+
+    // Clock confirmation
+    if (mode == CCU_KEEP) begin
+      if (src == SRC_RESET) begin
+        count_to_ack(edges, 40);
+        check(edges == KEPT_ACK_EDGES && u_dut.u_aon.state_r == 3'd4, $sformatf(
+              "CLEAR %0d reference edges after the request rose (%0d): %s", KEPT_ACK_EDGES, edges,
+              why));
+      end else begin
+        finish_kept(why, 1'b1);
+      end
+      check(clk_stops == stops0, {"control clock never stopped: ", why});
+    end else begin
+      edges = 0;
+      while (clk_ready !== 1'b0 && edges < 40) begin
+        @(posedge i_ref_clk);
+        #0.1;
+        edges++;
+      end
+      check(clk_ready === 1'b0 && clk_stops == stops0 + 1, {"controller stopped the clock: ", why});
+      check(u_dut.u_aon.o_pkg_sleep_ack === 1'b0 && u_dut.u_aon.state_r != 3'd4,
+            {"no acknowledge before the stop: ", why});
+      wait_ready(1'b1, 300);
+      count_to_ack(edges, 40);
+      check(edges == READY_ACK_EDGES, $sformatf(
+            "acknowledge %0d reference edges after ready rose (%0d): %s", READY_ACK_EDGES, edges,
+            why));
+      if (src != SRC_RESET) begin
+        wake_edges = 0;
+        while (pkg_wake !== 1'b1 && wake_edges < 10) begin
+          @(posedge i_clk);
+          #0.1;
+          wake_edges++;
+        end
+        check(wake_edges == 3, {"o_pkg_wake 3 edges after the acknowledge: ", why});
+        check(pkg_slept === 1'b1, {"slept flag high after a late stop: ", why});
+        @(posedge i_clk);
+        if (pkg_ack === 1'b1) pkg_req <= 1'b0;
+        for (int n = 0; n < 40 && pkg_ack === 1'b1; n++) begin
+          @(posedge i_clk);
+        end
+        wait_clk(4);
+        check(pkg_wakes == w0 + 1, {"exactly one o_pkg_wake: ", why});
+      end
+    end
+
+    // A control reset ends in CLEAR with no acknowledge; the reset control
+    // domain drops its request and the boot follows
+    if (src == SRC_RESET) begin
+      check(u_dut.u_aon.state_r == 3'd4 && pkg_ack === 1'b0, {"CLEAR without acknowledge: ", why});
+      check(rst_n === 1'b0, {"control reset held through the handoff: ", why});
+      wait_clk(4);
+      pkg_req <= 1'b0;
+      for (int n = 0; n < 400 && rst_n !== 1'b1; n++) begin
+        @(posedge i_clk);
+        #0.1;
+      end
+      check(rst_n === 1'b1 && u_dut.u_aon.state_r == 3'd0, {"boot after the control reset: ", why});
+      check(pkg_ack === 1'b0 && pkg_wakes == w0, {"no o_pkg_wake at the control reset: ", why});
+    end
+
+    set_wake(src, 1'b0);
+    pkg_deadline_valid = 1'b0;
+    ccu_mode           = CCU_NORMAL;
+    wait_ref(4);
+  endtask
+
+  // Every source class against a controller that never stops the clock and
+  // one that stops it late, at each permitted delay of the stop
+  task automatic test_ccu_kept_and_late();
+    for (int src = 0; src < N_SRC; src++) begin
+      handoff_ccu(CCU_KEEP, src, 0);
+    end
+    for (int src = 0; src < N_SRC; src++) begin
+      handoff_ccu(CCU_LATE, src, src);
+    end
+    for (int late = 0; late < 7; late++) begin
+      handoff_ccu(CCU_LATE, SRC_EXT, late);
+    end
+  endtask
+
+  // Ready falling around the rise of the request: the wake is swept in
+  // 0.5 ns steps over the controller's stop, and every case must read as a
+  // sleep with the acknowledge after ready rises again
+  task automatic test_ccu_race();
+    int n_before;
+    int n_after;
+    int w0;
+    int edges;
+    int stops0;
+    string why;
+    n_before = 0;
+    n_after  = 0;
+    ccu_mode = CCU_RACE;
+    for (int step = 0; step < 30; step++) begin
+      why    = $sformatf("stop racing the wake, offset %0d.%0d ns", step / 2, (step % 2) * 5);
+      w0     = pkg_wakes;
+      stops0 = clk_stops;
+      @(posedge i_clk);
+      pkg_req <= 1'b1;
+      for (int n = 0; n < 10 && clk_req !== 1'b0; n++) begin
+        @(posedge i_ref_clk);
+      end
+      // The loop above ends one reference edge after the fall and the
+      // controller decides 30 ns after it, so the first request rise of the
+      // sweep comes just after the decision and the last well after the stop
+      #(22.2 + 0.5 * step);
+      ext_wake = 1'b1;
+      for (int n = 0; n < 10 && clk_req !== 1'b1; n++) begin
+        @(posedge i_ref_clk);
+        #0.1;
+      end
+      if (clk_ready === 1'b1) n_after++;
+      else n_before++;
+      for (int n = 0; n < 40 && clk_ready !== 1'b0; n++) begin
+        @(posedge i_ref_clk);
+        #0.1;
+      end
+      wait_ready(1'b1, 300);
+      count_to_ack(edges, 40);
+      check(edges == READY_ACK_EDGES && clk_stops == stops0 + 1, $sformatf(
+            "acknowledge %0d reference edges after ready rose (%0d): %s", READY_ACK_EDGES, edges,
+            why));
+      for (int n = 0; n < 10 && pkg_wake !== 1'b1; n++) begin
+        @(posedge i_clk);
+        #0.1;
+      end
+      check(pkg_wake === 1'b1 && pkg_slept === 1'b1, {"o_pkg_wake with the slept flag: ", why});
+      @(posedge i_clk);
+      if (pkg_ack === 1'b1) pkg_req <= 1'b0;
+      for (int n = 0; n < 40 && pkg_ack === 1'b1; n++) begin
+        @(posedge i_clk);
+      end
+      ext_wake = 1'b0;
+      wait_clk(4);
+      check(pkg_wakes == w0 + 1, {"exactly one o_pkg_wake: ", why});
+      wait_ref(4);
+    end
+    ccu_mode = CCU_NORMAL;
+    check(n_before > 0 && n_after > 0, $sformatf(
+          "race sweep saw ready fall before (%0d) and after (%0d) the request rose", n_before,
+          n_after));
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1234,6 +1592,8 @@ module tb_rst_clk;
     test_wrap();
     test_ctl_reset_alone();
     test_package_sleep();
+    test_ccu_kept_and_late();
+    test_ccu_race();
     test_ctl_reset_in_sleep();
     test_aon_reset_alone();
     test_restart_skew();
