@@ -47,9 +47,9 @@ dvfs_rail_cluster   ``pnc_dvfs_rail``  1 PLL                       Unbounded, k-
 dvfs_rail_ack_race  ``pnc_dvfs_rail``  1 PLL, domains off          Unbounded, k-induction depth 8
 pkg_seq_entry       ``pnc_pkg_seq``,   Both clocks, 32-bit time    Unbounded, abc pdr
                     ``pnc_aon``        base
-pkg_seq_stop        ``pnc_pkg_seq``,   Both clocks, 32-bit time    Unbounded, k-induction depth 4
+pkg_seq_stop        ``pnc_pkg_seq``,   Both clocks, 32-bit time    Unbounded, abc pdr
                     ``pnc_aon``        base
-pkg_seq_wake        ``pnc_pkg_seq``,   Both clocks, 32-bit time    Unbounded, k-induction depth 4
+pkg_seq_wake        ``pnc_pkg_seq``,   Both clocks, 32-bit time    Unbounded, abc pdr
                     ``pnc_aon``        base
 aon_wake            ``pnc_aon``        Control inputs free         Unbounded, abc pdr
 =================== ================== =========================== ===============================
@@ -82,6 +82,11 @@ rush_arb_wait       k-induction, depth 1       PASS       21 s
 regs_log            abc pdr                    PASS       24 s
 datapath            k-induction, depth 6       PASS       58 s
 =================== ========================== ========== ==========
+
+In that run ``pkg_seq_stop`` and ``pkg_seq_wake`` still ran by k-induction.
+They now run by ``abc pdr`` (domain sequencer proofs, section Package sleep
+handoff proofs), and the
+full ``make formal`` has not been run again since.
 
 Event log
 ---------

@@ -161,10 +161,14 @@ the acknowledge, the slept flag and the wake, the delayed acknowledge and the
 wake pulse. The proofs run with the multiclock option of SymbiYosys. Both
 clocks are free inputs, so their edges come in any order and at any ratio,
 and the control clock also stops. A clock controller model
-(``pnc_formal_clk_ctrl``, shared with the always-on harness below) stops the
-control clock only while ``o_clk_req`` is low and starts it only while it is
-high, each after any number of reference cycles, and reports ready while the
-clock runs. A synchronizer flop takes the value present at its clock edge, so
+(``pnc_formal_clk_ctrl``, shared with the always-on harness below) begins a
+stop of the control clock only while ``o_clk_req`` is low and completes it
+any number of reference cycles later. When the request rises again before
+the stop completes, the stop completes no later than the 8th reference edge
+after the rise. The interface permits a fall of ready up to the 7th, and the
+8th stands for a first synchronizer stage that resolves late. The model
+starts the clock only while the request is high and after at least three
+reference cycles stopped, and reports ready while the clock runs. A synchronizer flop takes the value present at its clock edge, so
 metastability is not modelled beyond the two-flop delay. The time base keeps
 its 32 bits and 24 reference cycles per tick.
 
@@ -205,15 +209,16 @@ pkg_seq_stop    Stop             The control clock request falls only at a
                                  reference edge at which the sequence is in
                                  HANDOFF with its request high.
 pkg_seq_wake    Wake             A wake source (the wake pin, the APB select or
-                                 ``o_cancel`` of the sequence) never leaves the
-                                 control clock stopped, with its request low, for
-                                 more than three reference cycles.
+                                 ``o_cancel`` of the sequence) never meets a low
+                                 clock request for more than three reference
+                                 cycles, whether or not the clock has stopped.
+pkg_seq_wake    Acknowledge      The always-on acknowledge is high only while the
+                                 control clock runs.
 =============== ================ =================================================
 
-All three proofs are unbounded. ``pkg_seq_entry`` runs by ``abc pdr``.
-``pkg_seq_stop`` and ``pkg_seq_wake`` run by k-induction in ``smtbmc`` with
-yices at depth 4. For them the harness asserts helper invariants, which make
-the properties inductive and are proved together with them:
+All three proofs are unbounded and run by ``abc pdr``. For ``pkg_seq_stop``
+and ``pkg_seq_wake`` the harness also asserts helper invariants, which are
+proved together with the properties:
 
 - the reset chains fill in order, the 2-flop and 8-flop control chains agree
   in their first two flops, and a control flop sampled in reset holds its
@@ -223,33 +228,37 @@ the properties inductive and are proved together with them:
   the ninth;
 - the always-on state matches its clock request and acknowledge, CLEAR holds
   the boot flag, and the clock-ready flag passes its two synchronizer flops in
-  order, falling only in SLEEP;
+  order, falling only in SLEEP or WAKE and rising only outside SLEEP, with no
+  stop begun outside those two states;
 - each phase of the handshake (before the request, in HANDOFF, after the wake
   pulse) fixes the always-on state and the flops of both synchronizers, a
   request left from before a control reset stays in the request synchronizer
   while the boot flag is set, so CLEAR cannot end before it falls, and a
   request seen in RUN with the clock running belongs to the current HANDOFF;
-- for ``pkg_seq_wake``, a wake source counted against a stopped clock has
+- for ``pkg_seq_wake``, a wake source counted against a low request has
   reached the first wake synchronizer flop, after two counts the second, and
   after three the always-on part has left SLEEP.
 
-The run times below were measured with ``nice -n 5`` on the shared 8-core
-machine, alone at a load average of 14 to 48 and in the run of ``make
-formal`` given in section Running the proofs, and include the sby start-up.
+The run times below were measured with the four package proofs started
+together on the shared 8-core machine at a load average of about 34, and
+include the sby start-up.
 
-=============== ========== ========== ===============
-Proof           Engine     Alone      In make formal
-=============== ========== ========== ===============
-pkg_seq_entry   abc pdr    9 to 11 s  5 s
-pkg_seq_stop    smtbmc     2 to 6 s   3 s
-pkg_seq_wake    smtbmc     2 to 6 s   2 s
-=============== ========== ========== ===============
+=============== ========== ==========
+Proof           Engine     Wall time
+=============== ========== ==========
+pkg_seq_entry   abc pdr    32 s
+pkg_seq_stop    abc pdr    43 s
+pkg_seq_wake    abc pdr    44 s
+=============== ========== ==========
 
-The same stop property by ``abc pdr`` without the helper invariants took 586 s
-while the load average rose from 9 to 28, and 1,164 s in one earlier run of
-``make formal``. With the invariants, ``abc pdr`` also proves it in 10 s. Note that
-the invariants fix the handshake timing exactly, so a change of that timing
-can leave the induction failing while the property still holds. Holding
+The stop and wake proofs ran by k-induction at depth 4 until the clock request
+was allowed to rise before ready falls. In WAKE a begun stop may now still
+complete, so the ready invariant no longer holds there and the two proofs
+were moved to ``abc pdr``. The helper invariants keep ``abc pdr`` fast. On
+the harness before that change, the stop property took 586 s without them
+while the load average rose from 9 to 28, and 10 s with them. Note that the
+invariants fix the handshake timing exactly, so a change of that timing can
+fail an invariant while the property still holds. Holding
 ``o_handoff_req`` one control cycle past HANDOFF, for example, keeps the Stop
 property true (``abc pdr`` without the invariants passes in 1,069 s), but
 ``pkg_seq_stop`` then fails on the invariant that ties the request to HANDOFF.
@@ -259,15 +268,20 @@ harness ``pnc_formal_aon`` leaves every control-domain input of ``pnc_aon``
 free, which covers every timing of the request, the deadline and the cancel,
 and keeps the clock controller model above. It assumes that a wake source
 that is high while the clock is stopped stays high until the clock runs
-again, which ``pkg_seq_wake`` shows for the cancel flop of the sequence. The
-proof is unbounded, by ``abc pdr``, and takes a few seconds. Together with the
+again, which ``pkg_seq_wake`` shows for the cancel flop of the sequence. It
+also proves that the acknowledge is high only while the clock runs, and that
+the slept flag during the acknowledge is 1 exactly when the clock stopped
+since the always-on part last left RUN or CLEAR. The proof is unbounded, by
+``abc pdr``, and takes a few seconds. With 10 cycles of clock confirmation in
+place of 11 it fails on both of these properties, so the confirmation is no
+longer than the late-resolving stop of the model requires. Together with the
 Cancel property, the wake proofs show that a wake seen by the control domain
 in the handoff restarts the clock.
 
 The concurrent assertions ``a_req_after_clean_entry``, ``a_cancel_on_wake``
 and ``a_cancel_held`` of ``pnc_pkg_seq`` and ``a_sleep_on_request`` and
-``a_wake_restarts_clock`` of ``pnc_aon`` check the two halves of these rules
-in simulation.
+``a_wake_restarts_clock``, ``a_kept_clock_waits`` and ``a_slept_on_stop`` of
+``pnc_aon`` check the two halves of these rules in simulation.
 
 Fault checks
 ------------
@@ -298,22 +312,30 @@ pkg_seq_entry      A domain that leaves OFF in HANDOFF does not set cancel      
 aon_wake           Cancel is left out of the wake sources                           failed
 aon_wake           SLEEP is left only on a wake with the deadline                   failed
 aon_wake           The clock request stays low in WAKE                              failed
+aon_wake           WAKE confirms the clock after 10 cycles in place of 11           failed
+aon_wake           WAKE takes any high ready as a running clock                     failed
+aon_wake           The slept flag is set on entry to SLEEP                          failed
+aon_wake           SLEEP is left on a wake only once ready is low                   failed
 ================== ================================================================ ==========
 
-The package proofs by k-induction were run against the faults in the table
-below. Every fault left the induction step failing, so the proof did not
-pass. Because that alone does not show a reachable failure, each faulty copy
-was also run by ``abc pdr``, which gave a counterexample from reset on the
-property of the proof at the step given. A step is one step of the
-multiclock model, in which either clock or both may have an edge.
+The stop and wake proofs by ``abc pdr`` were run against the faults in the
+table below, two at a time at a load average of about 35. A fault marked with a
+step gave a counterexample from reset on an assertion of the proof, either
+its property or a helper invariant, at that step of the multiclock model, in
+which either clock or both may have an edge.
 
-=============== ============================================================= ============ ==========================
-Proof           Fault                                                         k-induction  abc pdr
-=============== ============================================================= ============ ==========================
-pkg_seq_stop    The always-on part sleeps without a request                   not proved   step 35
-pkg_seq_stop    ACK returns to RUN without waiting for the request to fall    not proved   step 172
-pkg_seq_stop    Boot ignores a control reset until the boot flag is set       not proved   step 168
-pkg_seq_wake    Cancel is left out of the wake sources                        not proved   step 176
-pkg_seq_wake    SLEEP is left only on a wake with the deadline                not proved   step 173
-pkg_seq_wake    The clock request stays low in WAKE                           not proved   step 176
-=============== ============================================================= ============ ==========================
+=============== ============================================================= ====================
+Proof           Fault                                                         Result
+=============== ============================================================= ====================
+pkg_seq_stop    The always-on part sleeps without a request                   step 26, 6 s
+pkg_seq_stop    ACK returns to RUN without waiting for the request to fall    step 156, 1,181 s
+pkg_seq_stop    Boot ignores a control reset until the boot flag is set       step 20, 5 s
+pkg_seq_wake    Cancel is left out of the wake sources                        no result in 1,200 s
+pkg_seq_wake    SLEEP is left only on a wake with the deadline                step 17, 16 s
+pkg_seq_wake    The clock request stays low in WAKE                           step 31, 6 s
+pkg_seq_wake    WAKE confirms the clock after 10 cycles in place of 11        step 191, 41 s
+pkg_seq_wake    WAKE takes any high ready as a running clock                  step 157, 65 s
+pkg_seq_wake    SLEEP is left on a wake only once ready is low                step 21, 5 s
+=============== ============================================================= ====================
+
+The cancel fault is caught by ``aon_wake`` in 3 s.

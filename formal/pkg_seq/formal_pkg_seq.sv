@@ -34,6 +34,7 @@ module pnc_formal_pkg_seq
     input logic                              i_aon_reset,
     input logic                              i_dvfs_evt_valid,
     input logic [EVT_CODE_W-1:0]             i_dvfs_evt_code,
+    input logic [ EVT_ARG_W-1:0]             i_dvfs_evt_arg,
     input logic                              i_evt_ack
 );
 
@@ -161,6 +162,7 @@ module pnc_formal_pkg_seq
   logic                   dvfs_evt_ack;
   logic                   evt_valid;
   logic [ EVT_CODE_W-1:0] evt_code;
+  logic [  EVT_ARG_W-1:0] evt_arg;
   logic [     TICK_W-1:0] deadline_full;
 
   pnc_pkg_seq u_pkg_seq (
@@ -194,9 +196,11 @@ module pnc_formal_pkg_seq
       .i_aon_reset     (i_aon_reset),
       .i_dvfs_evt_valid(i_dvfs_evt_valid),
       .i_dvfs_evt_code (i_dvfs_evt_code),
+      .i_dvfs_evt_arg  (i_dvfs_evt_arg),
       .o_dvfs_evt_ack  (dvfs_evt_ack),
       .o_evt_valid     (evt_valid),
       .o_evt_code      (evt_code),
+      .o_evt_arg       (evt_arg),
       .i_evt_ack       (i_evt_ack)
   );
 
