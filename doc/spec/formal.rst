@@ -85,8 +85,7 @@ datapath            k-induction, depth 6       PASS       58 s
 
 In that run ``pkg_seq_stop`` and ``pkg_seq_wake`` still ran by k-induction.
 They now run by ``abc pdr`` (domain sequencer proofs, section Package sleep
-handoff proofs), and the
-full ``make formal`` has not been run again since.
+handoff proofs), and the full ``make formal`` has not been run again since.
 
 Event log
 ---------
