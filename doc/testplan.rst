@@ -61,14 +61,14 @@ stays in ``make test`` and runs the same loop from the reset limit.
 ``make soak`` runs more seeds of the general or the mixed random test, and
 ``make quality`` replays the idle traces.
 
-``make long`` also holds the Icarus runs of 19 top-level tests whose Verilator
-runs stay in ``make test``. They are the offset sweeps ``pkg_wake_race`` and
-``pkg_apb_stop``, the long estimation and capping runs ``est_energy``,
-``cap_step_reset_limit``, ``lat_decision_est`` and ``dvfs_interleave``, the
-random seeds ``rand_s1`` to ``rand_s4``, ``rand_soak112``,
-``rand_soak115``, ``rand_pred1``, ``rand_pred2`` and ``rand_mix1`` to
-``rand_mix3``, the cover-point tests ``cov_pkg_refuse_timer`` and
-``cov_cap_sat``. Each is marked ``verilator`` in ``dv/top/tests.list`` and ``icarus`` in
+``make long`` also holds the Icarus runs of 21 top-level tests whose Verilator
+runs stay in ``make test``. They are the offset sweeps ``pkg_wake_race``,
+``pkg_apb_stop`` and ``pkg_ccu_late_race``, the long estimation and capping
+runs ``est_energy``, ``cap_step_reset_limit``, ``lat_decision_est`` and
+``dvfs_interleave``, the random seeds ``rand_s1`` to ``rand_s4``,
+``rand_soak112``, ``rand_soak115``, ``rand_pred1``, ``rand_pred2`` and
+``rand_mix1`` to ``rand_mix4``, the cover-point tests
+``cov_pkg_refuse_timer`` and ``cov_cap_sat``. Each is marked ``verilator`` in ``dv/top/tests.list`` and ``icarus`` in
 ``dv/top/tests_long.list``, and runs the same rounds in Icarus as it did in
 ``make test``. The 14 of them listed first took about 4,000 of the 5,500 CPU
 seconds estimated for the Icarus top-level tests, so ``make test`` keeps every test in
@@ -281,6 +281,19 @@ the table below. The hit counts are those of one ``make coverage`` run
        reset, or none of them (a timer due or a firmware change)
      - ``pkg_wake_race``, ``pkg_refuse``, ``cov_pkg_refuse_apb``,
        ``cov_aon_pkg_entry``, ``cov_pkg_refuse_timer``
+   * - ``cp_pkg_req_over_ready``
+     - The clock request rises again while ready is still high, so a wake
+       does not wait for the clock controller
+     - ``pkg_ccu_kept``, ``pkg_ccu_late``, ``pkg_ccu_late_race``,
+       ``rand_mix4``
+   * - ``cp_pkg_ready_fall_in_req``
+     - Ready falls while the request is high, a stop that had begun before
+       the request rose again
+     - ``pkg_ccu_late_race``, ``rand_mix4``
+   * - ``cp_pkg_clock_kept``
+     - After such a rise ready stays high for 32 control cycles, so the
+       handoff ends with the clock kept running
+     - ``pkg_ccu_kept``, ``pkg_ccu_late``, ``rand_mix4``
    * - ``cp_rst_ctl_alone`` ``cp_rst_aon_alone`` ``cp_rst_both``
      - Each reset asserted alone, and both together
      - ``por_assert``, ``reset_*``

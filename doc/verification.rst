@@ -68,6 +68,8 @@ Model                  Behaviour
 ``pnc_sensor_bfm``     Digital thermal sensor
 ``pnc_apb_bfm``        APB4 master with read and write tasks
 ``pnc_cap_plant``      Activity that follows each PLL's frequency
+``tb_top``             SoC clock controller with ready and the control clock
+                       gate, in one of the modes below
 =====================  =========================================================
 
 The domain model flags a domain that loses unsaved state and a domain that
@@ -95,6 +97,26 @@ Hold now         Rises in the next cycle whatever the request, and stays high
 
 Done falls with the request low in the first cycle after the mode returns to
 normal.
+
+The clock controller raises ready a set number of reference cycles after the
+clock request rises and starts the control clock first. A test sets its
+answer to a falling request to one of the modes in the table below. In
+every mode a request that rises again before ready has fallen ends the stop,
+and ready then stays high, unless a commit lag is set. The stop has then
+begun, and ready falls that many reference edges (1 to 7) after the new
+request, stays low for three cycles and rises once the clock runs again.
+
+=========  ===================================================================
+Mode       Answer to a falling clock request
+=========  ===================================================================
+Normal     Ready falls and the clock stops two reference cycles later
+Late       Ready falls and the clock stops a set number of reference cycles
+           later
+Kept       Ready stays high and the clock keeps running
+=========  ===================================================================
+
+The mixed random seed ``rand_mix4`` draws the mode, the delay and the commit
+lag at every fall of the request from a seed of its own.
 
 Reference models
 ----------------
@@ -148,7 +170,9 @@ Rule                                     Failure
 ``flush_abort_rules``                    A flush abort without a request, or dropped while requested
 ``rail_vid_stable_in_request``           A rail VID changes during its request
 ``pll_update_sequence``                  A PLL word changes in an update, or the update ends before relock
-``clock_request_handshake``              The control clock request handshake breaks
+``clock_request_handshake``              The clock request falls with ready low, or ready rises with the request
+                                         low, falls 8 or more reference edges after the request rose again, or
+                                         stays low for fewer than 3 reference cycles
 ``outputs_known``                        An output to the SoC is X or Z
 ``rail_at_or_above_clocked_need``        A clocked domain's rail is below the need of its PLL word
 ``rail_timeout_as_specified``            A withheld regulator request falls other than 16 x TIMEOUT3.RAIL + 1
@@ -225,7 +249,7 @@ every test in the table are in ``make long``, with the rounds given here.
    * - ``rand_pred1``, ``rand_pred2``
      - 40 rounds
      - 4 rounds
-   * - ``rand_mix1`` to ``rand_mix3``
+   * - ``rand_mix1`` to ``rand_mix4``
      - 60 rounds
      - 8 rounds
 
@@ -233,12 +257,37 @@ A test named in ``dv/known_failures.txt`` with its reason still runs in
 ``make test``. Its failure is reported and does not fail the suite, and a
 listed test that passes is reported as well.
 
-The suite holds 17 unit testbenches and 92 top-level tests. ``make test``
-makes 194 runs: every unit testbench in both simulators, the 89 tests of
-``dv/top/tests.list`` not marked ``icarus`` in Verilator and the 71 not
-marked ``verilator`` in Icarus. ``make long`` runs the other half of the 20
+The suite holds 17 unit testbenches and 97 top-level tests. ``make test``
+makes 202 runs: every unit testbench in both simulators, the 94 tests of
+``dv/top/tests.list`` not marked ``icarus`` in Verilator and the 74 not
+marked ``verilator`` in Icarus. ``make long`` runs the other half of the 22
 marked tests and both runs of ``cap_step`` and ``cap_relock_traffic``. The
 run times are given in the test plan.
+
+The clock handoff tests ``pkg_ccu_normal``, ``pkg_ccu_kept`` and
+``pkg_ccu_late`` take the package into sleep against one controller mode and
+wake it from every wake class: a core interrupt, a device wake, the external
+wake, a timer deadline, an APB read held as the interface requires, a
+control reset, and a device wake that rises just before the request falls,
+which the control domain has seen when the always-on part accepts the
+handoff (the cancel class). The cancel wake is moved one cycle earlier per
+run until a handoff is still accepted with the wake high at the pin. The
+kept controller holds ready for 200 reference cycles before the wake, and
+the late controller drops it 300 cycles after the fall, with the wake at
+150 and at 400 cycles. ``pkg_ccu_late_race`` sweeps the wake from 10
+reference cycles before a drop at 60 cycles to 2 after it, with commit lags
+of 0, 1, 4 and 7.
+
+In every run the wake must reach its target, the clock request must rise 3
+or 4 reference edges after a pin or select wake (1 or 2 after a control
+reset, 1 after the deadline tick, at most 4 after the fall for a cancel)
+whether ready has fallen or not, and the handoff counts as a sleep exactly
+when ready fell in it. The entry, the exit, PKG_STATUS.ENTRIES,
+PKG_RESIDENCY, the package interrupts and the package log entries are then
+checked against the package model as in the other package tests. A held
+read that ends a handoff with the clock kept running must complete after
+the 11th reference edge from the request rise and within 12 control cycles
+of it, and a test's cycle budget is its reference-cycle watchdog.
 
 The package sleep tests ``pkg_sleep_long_idle``, ``pkg_sleep_short_idle``
 and ``pkg_sleep_wrap_idle`` fill the rings of the four cores of cluster 0
@@ -299,6 +348,7 @@ Test              Seed   Purpose
 ``rand_mix1``     301    Mixed traffic
 ``rand_mix2``     302    Mixed traffic
 ``rand_mix3``     303    Mixed traffic
+``rand_mix4``     304    Mixed traffic, clock controller drawn per sleep
 ================  =====  ============================================
 
 The general seeds reach little predictor state. In Verilator, only 3 to 47

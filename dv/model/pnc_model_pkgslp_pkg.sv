@@ -36,6 +36,11 @@ package pnc_model_pkgslp_pkg;
   localparam int WS_RESET = 5;
   localparam int N_WS = 6;
 
+  // Not a source of its own: a device wake that the control domain sees in
+  // HANDOFF just before the always-on part accepts the handoff, so that it
+  // also reaches the always-on part through the cancel flop
+  localparam int WS_CANCEL = 6;
+
   function automatic string ws_name(input int src);
     /* verilator no_inline_task */
     case (src)
@@ -45,6 +50,7 @@ package pnc_model_pkgslp_pkg;
       WS_TIMER: return "timer";
       WS_APB:   return "apb";
       WS_RESET: return "reset";
+      WS_CANCEL: return "cancel";
       default:  return "?";
     endcase
   endfunction
@@ -70,7 +76,7 @@ package pnc_model_pkgslp_pkg;
     /* verilator no_inline_task */
     case (src)
       WS_IRQ, WS_TIMER: return chain_mask(idx);
-      WS_DEV:           return chain_mask(DEV_BASE + idx);
+      WS_DEV, WS_CANCEL: return chain_mask(DEV_BASE + idx);
       WS_EXT:           return chain_mask(DOM_CORE0);
       WS_RESET:         return BOOT_MASK;
       default:          return '0;
@@ -402,6 +408,38 @@ package pnc_model_pkgslp_pkg;
     if (o - jitter >= hold_refuse_sure(ctl_ps, ref_ps) && o + jitter < sel_slept_first(ctl_ps, ref_ps))
       return APB_REFUSES;
     return APB_EITHER;
+  endfunction
+
+  // ===========================================================================
+  // Clock controller outcomes
+  // ===========================================================================
+  // Reference edges from the last edge before a wake at the pins to the rise
+  // of the clock request, ready high or not. A synchronized source takes 3
+  // edges and one more when its first stage resolves late. The captured
+  // control reset is asserted at the pin, so it takes 1 edge, and one more
+  // is allowed for the edge that the pin may just miss.
+  function automatic int req_rise_min(input int src);
+    /* verilator no_inline_task */
+    return (src == WS_RESET) ? 1 : 3;
+  endfunction
+
+  function automatic int req_rise_max(input int src);
+    /* verilator no_inline_task */
+    return (src == WS_RESET) ? 2 : 4;
+  endfunction
+
+  // A handoff with the clock kept running is acknowledged at the 11th
+  // reference edge after the request rises again, counted exactly
+  localparam int KEPT_ACK_EDGES = 11;
+
+  // An accepted handoff is a sleep exactly when ready was seen low before
+  // the acknowledge. Every ready fall that the interface permits lasts 3
+  // reference cycles and falls before the 8th edge after the request rose
+  // again, so the confirmation window of WAKE sees it, and the outcome
+  // follows from the pins.
+  function automatic logic handoff_slept(input logic ready_fell);
+    /* verilator no_inline_task */
+    return ready_fell;
   endfunction
 
   // ===========================================================================

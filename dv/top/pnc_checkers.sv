@@ -638,15 +638,34 @@ module pnc_checkers
 
   // Control clock request, sampled on the reference clock: the control
   // clock stops in package sleep, so i_clk never sees ready low before the
-  // request rises again.
+  // request rises again. The request falls only with ready high and may
+  // rise again before ready falls. Ready then either stays high or falls
+  // before the 8th reference edge after that rise, and every ready fall
+  // lasts at least 3 reference cycles.
+  localparam int CLK_LATE_FALL_EDGES = 8;
+  localparam int CLK_READY_LOW_MIN = 3;
+
+  int creq_age;
+  int cready_low;
+
   always @(posedge i_ref_clk) begin
     int k;
     if (i_por_n === 1'b1) begin
       k = hs_rule(creq_q, i_clk_req, cready_q, i_clk_ready, i_aon_chk_en, 1'b0);
-      if (k >= 0 && (i_aon_chk_en || k != C_REQ_RISE)) fail(C_CLK_REQ, "clock request handshake");
+      if (k == C_REQ_FALL) fail(C_CLK_REQ, "clock request fell with ready low");
+      if (k == C_ACK_SIDE && !cready_q)
+        fail(C_CLK_REQ, "clock ready rose with the request low");
+      if (i_aon_chk_en && cready_q && !i_clk_ready && i_clk_req
+          && creq_age >= CLK_LATE_FALL_EDGES)
+        fail(C_CLK_REQ, $sformatf("clock ready fell %0d reference edges after the request rose",
+                                  creq_age));
+      if (i_aon_chk_en && !cready_q && i_clk_ready && cready_low < CLK_READY_LOW_MIN)
+        fail(C_CLK_REQ, $sformatf("clock ready low for %0d reference cycles", cready_low));
     end
-    creq_q   <= i_clk_req;
-    cready_q <= i_clk_ready;
+    creq_age   <= (!creq_q && i_clk_req) ? 1 : (i_clk_req ? creq_age + 1 : 0);
+    cready_low <= i_clk_ready ? 0 : cready_low + 1;
+    creq_q     <= i_clk_req;
+    cready_q   <= i_clk_ready;
   end
 
   // ===========================================================================

@@ -371,32 +371,96 @@ module tb_top;
   // ===========================================================================
   // Ready follows the request after a few reference cycles. When ready has
   // fallen the control clock stops (unless +CLK_STOP=0), and it starts again
-  // before ready rises.
-  int ccu_cnt;
+  // before ready rises. CCU_LATE drops ready ccu_stop_delay cycles after the
+  // request falls, and CCU_NEVER keeps ready high and the clock running. A
+  // request that rises again before ready falls ends the stop, unless
+  // ccu_commit_lag is set in CCU_LATE: the stop has then begun, and ready
+  // still falls that many reference edges after the request rose.
+  localparam int CCU_NORMAL = 0;
+  localparam int CCU_LATE = 1;
+  localparam int CCU_NEVER = 2;
+
+  int   ccu_cnt;
+  int   ccu_mode;
+  int   ccu_commit_lag;
+  int   ccu_commit_cnt;
+  int   ccu_sleeps;
+  int   ccu_rand_state;
+  logic ccu_rand_en;
+  logic ccu_stopping;
+  logic ccu_req_q;
+
+  // Per-sleep draw of the mode and delays. The draw has a seed of its own,
+  // so the main random stream of a test does not move.
+  task automatic ccu_draw();
+    int r;
+    r = $random(ccu_rand_state) & 32'h7FFF_FFFF;
+    ccu_commit_lag = 0;
+    ccu_stop_delay = 2;
+    case (r % 8)
+      0, 1, 2: ccu_mode = CCU_NORMAL;
+      3, 4: begin
+        ccu_mode       = CCU_LATE;
+        ccu_stop_delay = 3 + (r / 8) % 400;
+      end
+      5: begin
+        ccu_mode       = CCU_LATE;
+        ccu_stop_delay = 3 + (r / 8) % 400;
+        ccu_commit_lag = 1 + (r / 4096) % 7;
+      end
+      default: ccu_mode = CCU_NEVER;
+    endcase
+  endtask
 
   always @(posedge i_ref_clk) begin
     if (!por_n) begin
-      clk_run     <= 1'b1;
-      i_clk_ready <= 1'b0;
-      ccu_cnt     <= 0;
-    end else if (o_clk_req === 1'b1 && !i_clk_ready) begin
-      clk_run <= 1'b1;
-      if (ccu_cnt >= ccu_start_delay) begin
-        i_clk_ready <= 1'b1;
-        ccu_cnt     <= 0;
-      end else begin
-        ccu_cnt <= ccu_cnt + 1;
-      end
-    end else if (o_clk_req === 1'b0 && i_clk_ready) begin
-      if (ccu_cnt >= ccu_stop_delay) begin
-        i_clk_ready <= 1'b0;
-        clk_run     <= !clk_stop_en;
-        ccu_cnt     <= 0;
-      end else begin
-        ccu_cnt <= ccu_cnt + 1;
-      end
+      clk_run        <= 1'b1;
+      i_clk_ready    <= 1'b0;
+      ccu_cnt        <= 0;
+      ccu_commit_cnt <= 0;
+      ccu_stopping   <= 1'b0;
+      ccu_sleeps     <= 0;
+      ccu_req_q      <= 1'b1;
     end else begin
-      ccu_cnt <= 0;
+      ccu_req_q <= (o_clk_req !== 1'b0);
+      if (ccu_req_q && o_clk_req === 1'b0) begin
+        ccu_sleeps <= ccu_sleeps + 1;
+        if (ccu_rand_en) ccu_draw();
+      end
+      if (o_clk_req === 1'b1 && i_clk_ready && ccu_stopping && ccu_commit_lag > 0) begin
+        if (ccu_commit_cnt + 1 >= ccu_commit_lag) begin
+          i_clk_ready    <= 1'b0;
+          clk_run        <= !clk_stop_en;
+          ccu_stopping   <= 1'b0;
+          ccu_commit_cnt <= 0;
+        end else begin
+          ccu_commit_cnt <= ccu_commit_cnt + 1;
+        end
+        ccu_cnt <= 0;
+      end else if (o_clk_req === 1'b1 && !i_clk_ready) begin
+        clk_run      <= 1'b1;
+        ccu_stopping <= 1'b0;
+        if (ccu_cnt >= ccu_start_delay) begin
+          i_clk_ready <= 1'b1;
+          ccu_cnt     <= 0;
+        end else begin
+          ccu_cnt <= ccu_cnt + 1;
+        end
+      end else if (o_clk_req === 1'b0 && i_clk_ready && ccu_mode != CCU_NEVER) begin
+        ccu_stopping   <= (ccu_mode == CCU_LATE);
+        ccu_commit_cnt <= 0;
+        if (ccu_cnt >= ccu_stop_delay) begin
+          i_clk_ready  <= 1'b0;
+          clk_run      <= !clk_stop_en;
+          ccu_stopping <= 1'b0;
+          ccu_cnt      <= 0;
+        end else begin
+          ccu_cnt <= ccu_cnt + 1;
+        end
+      end else begin
+        ccu_cnt      <= 0;
+        ccu_stopping <= 1'b0;
+      end
     end
   end
 
@@ -1039,6 +1103,7 @@ module tb_top;
   `include "tests_cov2.svh"
   `include "tests_pll.svh"
   `include "tests_sleep.svh"
+  `include "tests_aonwake.svh"
   `include "tests_soak.svh"
 `endif
 
@@ -1146,6 +1211,10 @@ module tb_top;
   `PNC_TEST("pkg_sleep_long_idle", t_pkg_sleep_long_idle())
   `PNC_TEST("pkg_sleep_short_idle", t_pkg_sleep_short_idle())
   `PNC_TEST("pkg_sleep_wrap_idle", t_pkg_sleep_wrap_idle())
+  `PNC_TEST("pkg_ccu_normal", t_pkg_ccu_normal())
+  `PNC_TEST("pkg_ccu_kept", t_pkg_ccu_kept())
+  `PNC_TEST("pkg_ccu_late", t_pkg_ccu_late())
+  `PNC_TEST("pkg_ccu_late_race", t_pkg_ccu_late_race())
 `endif
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))
@@ -1164,6 +1233,7 @@ module tb_top;
   `PNC_TEST("rand_mix1", t_rand_mix(301))
   `PNC_TEST("rand_mix2", t_rand_mix(302))
   `PNC_TEST("rand_mix3", t_rand_mix(303))
+  `PNC_TEST("rand_mix4", t_rand_mix_ccu(304))
 `endif
 
 `undef PNC_TEST

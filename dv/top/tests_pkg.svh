@@ -32,6 +32,13 @@ logic             prec_rdy_q;
 logic             prec_run_q;
 logic             prec_off_q;
 
+// Set by a test whose clock controller may keep the clock running through
+// an accepted handoff, so that the entry and exit checks take the request
+// fall in place of the clock stop
+logic pk_kept_ok;
+
+initial pk_kept_ok = 1'b0;
+
 // PLL enables and rail VIDs when every domain was last seen off
 logic [N_PLL-1:0]              off_pll_en;
 logic [N_RAIL-1:0][VID_W-1:0]  off_rail_vid;
@@ -375,6 +382,7 @@ task automatic pkg_check_entry(input int from, input string what);
   i_stop = prec_find(from, PS_CLK_STOP, -1);
   i_off  = prec_find_last(from, (i_stop < 0) ? prec_n : i_stop, PS_ALL_OFF, -1);
   i_creq = (i_off < 0) ? -1 : prec_find(i_off, PS_CLK_REQ_0, -1);
+  if (pk_kept_ok && i_stop < 0) i_stop = prec_n;
   check(i_off >= 0 && i_creq >= 0 && i_stop > i_creq, $sformatf(
         "%s: every domain off, then the clock request falls and the clock stops", what));
   if (!(i_off >= 0 && i_creq >= 0 && i_stop > i_creq)) prec_dump(from, prec_n);
@@ -502,8 +510,11 @@ task automatic pkg_check_exit(input int from, input logic [N_DOM-1:0] wmask,
   i_req1 = prec_find(from, PS_CLK_REQ_1, -1);
   i_run  = prec_find(from, PS_CLK_RUN, -1);
   i_rdy  = prec_find(from, PS_READY_1, -1);
-  check(i_req1 >= 0 && i_run > i_req1 && i_rdy > i_req1, $sformatf(
-        "%s: the clock request rises, then the clock runs and ready rises", what));
+  if (pk_kept_ok && prec_find(0, PS_READY_0, -1) < 0 && prec_find(0, PS_CLK_STOP, -1) < 0)
+    check(i_req1 >= 0, $sformatf("%s: the clock request rises on the kept clock", what));
+  else
+    check(i_req1 >= 0 && i_run > i_req1 && i_rdy > i_req1, $sformatf(
+          "%s: the clock request rises, then the clock runs and ready rises", what));
 
   // PLL enables at a supported VID
   ok = 1'b1;

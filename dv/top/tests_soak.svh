@@ -584,6 +584,16 @@ endtask
 
 localparam int MX_PKG_DEV = 0;
 
+// A handoff is a sleep when the clock stopped in it. With the clock
+// controller drawn per sleep, ready may fall after the request rose again,
+// and a handoff accepted with the clock kept running is no sleep.
+function automatic logic mx_slept(input int from);
+  int i_fall;
+  if (!ccu_rand_en) return prec_find(from, PS_CLK_STOP, -1) >= 0;
+  i_fall = prec_find(from, PS_CLK_REQ_0, -1);
+  return i_fall >= 0 && handoff_slept(prec_find(i_fall, PS_READY_0, -1) >= 0);
+endfunction
+
 task automatic mx_pkg_round(input string what);
   logic [31:0]      status0;
   logic [31:0]      res0;
@@ -632,6 +642,7 @@ task automatic mx_pkg_round(input string what);
   if (src == MX_PKG_DEV) s = $sformatf("%s package round %0d (device %0d wake", what, mx_pkg_rounds,
                                        dev);
   if (race > 0) s = $sformatf("%s %0d cycles after all-off)", s, race);
+  else if (ccu_rand_en) s = {s, " after the request fall)"};
   else s = {s, " after the clock stop)"};
   note(s);
   pk_cfg = cfg_reset();
@@ -692,14 +703,25 @@ task automatic mx_pkg_round(input string what);
   // Wake
   if (race > 0) begin
     wait_free(race);
+  end else if (ccu_rand_en) begin
+    spent = 0;
+    while (o_clk_req !== 1'b0 && spent < 6000) begin
+      @(posedge clk_free);
+      #1;
+      spent++;
+    end
+    check(o_clk_req === 1'b0, $sformatf("%s: the always-on part accepts the handoff (%s)", s,
+                                        ccu_name(ccu_mode, ccu_stop_delay, ccu_commit_lag)));
+    wait_ref(3 * 24);
+    if (prec_find(from, PS_CLK_REQ_0, -1) >= 0) pkg_check_entry(from, s);
   end else begin
     pkg_wait_stop(6000, stop_at);
     check(stop_at > 0, $sformatf("%s: the package sleeps and the control clock stops", s));
     if (stop_at > 0) pkg_check_entry(from, s);
     wait_ref(3 * 24);
   end
-  slept = prec_find(from, PS_CLK_STOP, -1) >= 0;
-  if (slept && race > 0) pkg_check_entry(from, s);
+  slept = mx_slept(from);
+  if (slept && race > 0 && !ccu_rand_en) pkg_check_entry(from, s);
   saved = dom_saved;
   rec_clear_all();
   from = prec_n;
@@ -712,11 +734,15 @@ task automatic mx_pkg_round(input string what);
     @(posedge clk_free);
     #2;
     if (prec_find(from, PS_CLK_STOP, -1) >= 0) slept = 1'b1;
-    if (slept && prec_find(from, PS_CLK_REQ_1, -1) >= 0) pkg_check_exit(from, wmask, saved, s);
+    if (ccu_rand_en) slept = mx_slept(0);
+    if ((slept || (ccu_rand_en && prec_find(0, PS_CLK_REQ_0, -1) >= 0))
+        && prec_find(from, PS_CLK_REQ_1, -1) >= 0)
+      pkg_check_exit(from, wmask, saved, s);
     reg_wr(R_PKG_CTRL, 32'h0);
   end else begin
     reg_wr(R_PKG_CTRL, 32'h0);
     if (prec_find(from, PS_CLK_STOP, -1) >= 0) slept = 1'b1;
+    if (ccu_rand_en) slept = mx_slept(0);
     if (slept)
       check(prec_find(from, PS_CLK_REQ_1, -1) >= 0, $sformatf(
             "%s: the APB select raised the clock request", s));
@@ -769,6 +795,17 @@ endtask
 // general test stays on, with the capping mirror, the thermal follower and
 // the package model beside them. At the end the limits are lifted, every
 // domain runs, and every DOM_STATE must read RUN.
+// The clock controller of each package sleep is drawn from a seed of its
+// own, so the rounds draw as in the seed without it
+task automatic t_rand_mix_ccu(input int seed_n);
+  ccu_rand_en    = 1'b1;
+  ccu_rand_state = 7919 * seed_n + 1;
+  pk_kept_ok     = 1'b1;
+  t_rand_mix(seed_n);
+  note($sformatf("rand_mix seed %0d: %0d clock request falls, each with a drawn controller", seed_n,
+                 ccu_sleeps));
+endtask
+
 task automatic t_rand_mix(input int seed_n);
   string       what;
   int          rounds;
