@@ -192,6 +192,7 @@ task automatic aw_run(input int mode, input int delay, input int lag, input int 
   if (accepted && aw_ready_fall_edge >= 0 && aw_ready_fall_edge > aw_req_rise_edge) aw_n_late_fall++;
   note($sformatf("%s: handoff %s", what, !accepted ? "refused at the decision" :
                  slept ? "slept" : "accepted with the clock kept running"));
+  if ($test$plusargs("AW_DUMP")) prec_dump(0, prec_n);
 
   // The request never waits for the controller
   if (accepted && aw_req_rise_edge >= 0) begin
