@@ -86,6 +86,7 @@ task automatic aw_run(input int mode, input int delay, input int lag, input int 
   int               early0;
   int               rise;
   int               wake_fcyc;
+  int               target;
   realtime          done_t;
   realtime          kept_t;
   wmask = wake_mask(src, idx);
@@ -171,12 +172,12 @@ task automatic aw_run(input int mode, input int delay, input int lag, input int 
   // Wake target, then the outcome from the pins
   if (src == WS_APB) begin
     i_dev_wake[DOM_NPU-DEV_BASE] = 1'b1;
-    pkg_wait_target(WS_DEV, DOM_NPU - DEV_BASE, 20000, spent);
-  end else begin
-    pkg_wait_target(src, idx, 20000, spent);
+    idx = DOM_NPU - DEV_BASE;
   end
-  check(ws_target_up((src == WS_APB) ? WS_DEV : src, (src == WS_APB) ? DOM_NPU - DEV_BASE : idx),
-        $sformatf("%s: the wake is not lost (target up after %0d cycles)", what, spent));
+  target = (src == WS_APB || src == WS_CANCEL) ? WS_DEV : src;
+  pkg_wait_target(target, idx, 20000, spent);
+  check(ws_target_up(target, idx), $sformatf("%s: the wake is not lost (target up after %0d cycles)",
+                                             what, spent));
   @(posedge clk_free);
   #2;
   prec_check_room(what);
@@ -252,7 +253,7 @@ task automatic aw_run(input int mode, input int delay, input int lag, input int 
   // Entry, exit, counters and log against the model
   if (src == WS_TIMER) i_core_irq[idx] = 1'b1;
   if (src == WS_EXT) i_core_irq[DOM_CORE0] = 1'b1;
-  if (src == WS_APB) wmask = wake_mask(WS_DEV, DOM_NPU - DEV_BASE);
+  if (src == WS_APB) wmask = wake_mask(WS_DEV, idx);
   if (accepted) pkg_check_exit(from, wmask, saved, what);
   if (src == WS_TIMER) reg_expect(R_TIMER_ARM, 32'h0, $sformatf("%s: the timer fired", what));
   wait_cycles(8);
