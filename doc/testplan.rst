@@ -259,15 +259,40 @@ the table below. The hit counts are those of one ``make coverage`` run
    * - ``cp_pll_update_timeout``
      - A PLL update falls with the lock low at the pin
      - ``pll_update_timeout``, ``pll_ready_timeout``
-   * - ``cp_log_gated`` to ``cp_log_pkg_refused``, one point per event
-       code 1 to 19, named after the code (``cp_log_to_rail`` for TO_RAIL)
+   * - ``cp_log_gated`` to ``cp_log_sensor_lost``, one point per event
+       code 1 to 21, named after the code (``cp_log_to_rail`` for TO_RAIL)
      - Event code k is read from LOG_DATA, the timeout codes 4 to 11 among
        them
-     - ``cov_*``, ``cluster_stuck``, ``pkg_*``, ``therm_hyst``, ``flush_*``
+     - ``cov_*``, ``cluster_stuck``, ``pkg_*``, ``therm_hyst``, ``flush_*``,
+       ``sensor_lost_*``
    * - ``cp_log_to_flush_done_held``
      - TO_FLUSH is read from LOG_DATA while an L2 holds its flush done high
        with its request low
-     - ``flush_done_held``, ``flush_done_stuck``, ``flush_hold_wake``
+     - ``flush_done_held``, ``flush_hold_wake``
+   * - ``cp_flush_err_done_held``
+     - FLUSH_ERR is read from LOG_DATA while an L2 holds its flush done high
+       with its request low
+     - ``flush_done_stuck``, ``flush_err_done_high``, ``flush_err_wake``,
+       ``flush_err_offsets``
+   * - ``cp_sensor_lost_stepped``
+     - SENSOR_LOST is read for a rail that a THERM_PSTATE read showed below
+       P-state 7 before the loss
+     - ``sensor_lost_hot``
+   * - ``cp_sensor_lost_unmapped``
+     - SENSOR_LOST is read for a rail to which the SENSOR_MAP writes map no
+       sensor
+     - ``sensor_lost_unmapped``
+   * - ``cp_sensor_lost_cap_on``
+     - SENSOR_LOST is read while the capping loop is enabled
+     - ``sensor_lost_traffic``, ``sensor_lost_traffic2``
+   * - ``cp_therm_lost_read`` ``cp_therm_lost_cleared``
+     - A THERM_STATUS read shows a rail lost, and a later read shows it no
+       longer lost
+     - ``sensor_lost_*``
+   * - ``cp_therm_failsafe_written``
+     - A THERM_CTRL write sets FAILSAFE to a value other than its reset
+       value 0
+     - ``sensor_lost_hot``, ``sensor_lost_unmapped``
    * - ``cp_pkg_wake_irq`` ``cp_pkg_wake_dev`` ``cp_pkg_wake_ext``
        ``cp_pkg_wake_apb`` ``cp_pkg_wake_ctl_reset``
        ``cp_pkg_wake_aon_reset`` ``cp_pkg_wake_deadline``

@@ -91,6 +91,9 @@ Normal           Rises when the count reaches zero or an abort stops at a line
 Hold after       Rises as in normal mode, or a set number of cycles after the
                  request rises with lines still dirty, and then stays high
 Hold now         Rises in the next cycle whatever the request, and stays high
+Early            Rises in the next cycle whatever the request, stays high until
+                 the first request after it has fallen, and then acts as in
+                 normal mode
 ===============  ==============================================================
 
 Done falls with the request low in the first cycle after the mode returns to
@@ -111,7 +114,8 @@ Package                   Predicts
                           flush watchdog's clock stop, log words and their interrupt causes
 ``pnc_model_pkgslp_pkg``  Package sleep steps, rail and PLL targets, refusal windows and counters
 ``pnc_model_est_pkg``     Window energy per domain and the package power
-``pnc_model_cap_pkg``     PI steps, scaled ceilings, thermal steps and cluster throttle sums
+``pnc_model_cap_pkg``     PI steps, scaled ceilings, thermal steps, lost rails and their fail-safe
+                          P-state, and cluster throttle sums
 ========================  =======================================================================
 
 The test ``rush_multi_kind`` carries its own cycle model of the rush-current
@@ -157,7 +161,16 @@ Rule                                     Failure
                                          after the lock fell at the pin, or the next update of that PLL rises
                                          with the lock low
 ``apb_select_held_while_clock_stopped``  ``i_psel`` falls in a clock stop after a reference edge saw it high
+``pll_at_failsafe_when_sensors_lost``    An enabled PLL runs above the word of THERM_CTRL.FAILSAFE while every
+                                         sensor mapped to its rail has been silent for SENSOR_CTRL.STALE + 1
+                                         ticks, or none is mapped, after 512 cycles with its rail engine quiet
 =======================================  =====================================================================
+
+The fail-safe rule counts the ticks seen on the control clock, one per
+clock restart, and takes SENSOR_CTRL, SENSOR_MAP and THERM_CTRL.FAILSAFE
+from the APB writes at the pins. A quiet rail engine has its request low
+and no update of a PLL on the rail, and any change of those settings or of
+the P-state table starts the wait again.
 
 Save, restore and quiesce requests may fall before their acknowledge,
 because the sequencer withdraws them on an abort or a timeout. Flush and

@@ -10,7 +10,8 @@ package pnc_bfm_pkg;
   typedef enum logic [1:0] {
     DONE_NORMAL     = 2'd0,
     DONE_HOLD_AFTER = 2'd1,
-    DONE_HOLD_NOW   = 2'd2
+    DONE_HOLD_NOW   = 2'd2,
+    DONE_EARLY      = 2'd3
   } done_mode_e;
 
   // Each model keeps its own xorshift state, seeded from +SEED and its

@@ -34,7 +34,8 @@ module pnc_l2_bfm
     input logic [       31:0] i_seed,
 
     // Done held high after the next flush, or at once; a hold-after flush
-    // with i_done_after set raises done that many cycles after the request
+    // with i_done_after set raises done that many cycles after the request.
+    // An early done rises at once and falls with the first request after it.
     input done_mode_e        i_done_mode,
     input logic       [15:0] i_done_after,
 
@@ -64,6 +65,7 @@ module pnc_l2_bfm
   logic [       15:0] req_cycles_r;
   logic               done_early;
   logic               done_keep;
+  logic               early_seen_r;
 
   // With random delays each flush runs at a bandwidth drawn at rest, from
   // the setting down to half of it.
@@ -139,7 +141,9 @@ module pnc_l2_bfm
   // An abort stops at the next line boundary: a line in progress completes,
   // and done rises the cycle after it.
   // A held done ignores the request and stays high until the mode returns
-  // to normal, so the PMU sees an L2 that never ends its handshake.
+  // to normal, so the PMU sees an L2 that never ends its handshake. An early
+  // done is already high when the request rises and then ends that
+  // handshake as the protocol asks, falling with the request.
   assign done_early = (i_done_mode == DONE_HOLD_AFTER) && (i_done_after != 0)
                     && (req_cycles_r >= i_done_after - 16'd1);
   assign done_keep = (i_done_mode == DONE_HOLD_AFTER) && done_r;
@@ -156,12 +160,26 @@ module pnc_l2_bfm
 
   always_ff @(posedge i_clk) begin
     if (!i_cold_rst_n) begin
+      early_seen_r <= 1'b0;
+    end else if (i_done_mode != DONE_EARLY) begin
+      early_seen_r <= 1'b0;
+    end else if (i_flush_req) begin
+      early_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_cold_rst_n) begin
       done_r    <= 1'b0;
       flushed_r <= '0;
       o_aborted <= 1'b0;
     end else begin
       if (fstep) flushed_r <= flushed_r + 1;
       if (i_done_mode == DONE_HOLD_NOW) begin
+        done_r <= 1'b1;
+      end else if (i_done_mode == DONE_EARLY && !early_seen_r) begin
+        done_r <= 1'b1;
+      end else if (i_done_mode == DONE_EARLY && i_flush_req) begin
         done_r <= 1'b1;
       end else if (!i_flush_req) begin
         if (!done_keep) done_r <= 1'b0;

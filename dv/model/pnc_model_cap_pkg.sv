@@ -124,6 +124,41 @@ package pnc_model_cap_pkg;
   endfunction
 
   // ===========================================================================
+  // Rail without a usable sensor
+  // ===========================================================================
+  // A rail is lost when every sensor mapped to it is stale, which a sensor
+  // that never reported becomes at the stale limit, and a rail with no
+  // mapped sensor is lost at once. The stale limit 0 turns staleness off.
+  function automatic logic mdl_rail_lost(input logic [N_SENSOR-1:0] stale,
+                                         input logic [N_SENSOR-1:0][2:0] map, input int r,
+                                         input int stale_ticks);
+    logic any;
+    if (stale_ticks == 0) return 1'b0;
+    any = 1'b0;
+    for (int s = 0; s < N_SENSOR; s++) begin
+      if (int'(map[s]) == r) begin
+        any = 1'b1;
+        if (!stale[s]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Ceiling P-state of a lost rail: the fail-safe P-state, or 0 after a trip
+  function automatic int mdl_therm_lost(input int tps, input logic trip, input int failsafe);
+    if (trip) return 0;
+    return failsafe;
+  endfunction
+
+  // Thermal step at an interval end with the loss taken first
+  function automatic int mdl_therm_step_lost(input int tps, input logic trip, input logic lost,
+                                             input int failsafe, input logic valid,
+                                             input int temp, input int hot, input int hyst);
+    if (lost) return mdl_therm_lost(tps, trip, failsafe);
+    return mdl_therm_step(tps, trip, valid, temp, hot, hyst);
+  endfunction
+
+  // ===========================================================================
   // Weighted activity of one cluster in one cycle
   // ===========================================================================
   function automatic int mdl_cluster_sum(input logic [N_CORE-1:0][N_CLASS-1:0] activity,

@@ -111,6 +111,9 @@ package pnc_model_seq_pkg;
   localparam int SC_ABORT_FLUSHED = 8;  // RUN, L2 entry aborted after its flush ended
   localparam int SC_TO_FLUSH = 9;  // RUN, L2 flush ended with done held, watchdog, clock gated
   localparam int SC_TO_FLUSH_IDLE = 10;  // RUN, L2 done stuck before go, watchdog, clock gated
+  localparam int SC_FLUSH_ERR = 11;  // RUN, L2 done high when go rises, protocol error, clock gated
+
+  localparam int MDL_EVT_FLUSH_ERR = 20;
 
   localparam int MAX_STEPS = 40;
 
@@ -229,12 +232,13 @@ package pnc_model_seq_pkg;
       end
 
       SC_ENTRY, SC_ENTRY_EXIT, SC_ABORT, SC_TO_SAVE, SC_FAULT, SC_ABORT_FLUSHED, SC_TO_FLUSH,
-          SC_TO_FLUSH_IDLE: begin
+          SC_TO_FLUSH_IDLE, SC_FLUSH_ERR: begin
         for (int i = 0; entry_state(kind, i) >= 0; i++) begin
           st = entry_state(kind, i);
           for (int j = 0; entry_do(kind, st, j) != ST_END; j++) begin
             // A done seen high before go keeps the request down
-            if (!(scen == SC_TO_FLUSH_IDLE && entry_do(kind, st, j) == ST_FLUSH_1)) begin
+            if (!((scen == SC_TO_FLUSH_IDLE || scen == SC_FLUSH_ERR)
+                  && entry_do(kind, st, j) == ST_FLUSH_1)) begin
               l[n] = entry_do(kind, st, j);
               n++;
             end
@@ -242,7 +246,9 @@ package pnc_model_seq_pkg;
           if (scen == SC_ABORT && st == abort_at) break;
           if (scen == SC_ABORT_FLUSHED && st == SEQ_N_FLUSH) break;
           if (scen == SC_TO_SAVE && st == SEQ_N_SAVE) break;
-          if ((scen == SC_TO_FLUSH || scen == SC_TO_FLUSH_IDLE) && st == SEQ_N_FLUSH) break;
+          if ((scen == SC_TO_FLUSH || scen == SC_TO_FLUSH_IDLE || scen == SC_FLUSH_ERR)
+              && st == SEQ_N_FLUSH)
+            break;
         end
         if (scen == SC_TO_SAVE) begin
           l[n] = ST_CLK_0;
@@ -256,7 +262,7 @@ package pnc_model_seq_pkg;
           l[n] = ST_FLUSH_0;
           n++;
         end
-        if (scen == SC_TO_FLUSH || scen == SC_TO_FLUSH_IDLE) begin
+        if (scen == SC_TO_FLUSH || scen == SC_TO_FLUSH_IDLE || scen == SC_FLUSH_ERR) begin
           l[n] = ST_CLK_0;
           n++;
         end
@@ -351,7 +357,7 @@ package pnc_model_seq_pkg;
   function automatic int exp_final_state(input int scen, input int abort_at);
     /* verilator no_inline_task */
     case (scen)
-      SC_GATE, SC_TO_SAVE, SC_TO_FLUSH, SC_TO_FLUSH_IDLE: return SEQ_N_WAIT;
+      SC_GATE, SC_TO_SAVE, SC_TO_FLUSH, SC_TO_FLUSH_IDLE, SC_FLUSH_ERR: return SEQ_N_WAIT;
       SC_ENTRY:                                           return SEQ_OFF;
       SC_FAULT:                                           return SEQ_FAULT;
       default:                                            return SEQ_RUN;
@@ -376,6 +382,10 @@ package pnc_model_seq_pkg;
       end
       SC_TO_FLUSH, SC_TO_FLUSH_IDLE: begin
         l[n] = EVT_TO_FLUSH;
+        n++;
+      end
+      SC_FLUSH_ERR: begin
+        l[n] = MDL_EVT_FLUSH_ERR;
         n++;
       end
       // A wake in N_WAIT unwinds the entry, so it logs ABORT
@@ -455,6 +465,19 @@ package pnc_model_seq_pkg;
     return err + 1;
   endfunction
 
+  // Protocol error: done high at the interface in f + 1, where go rises, f
+  // being the first cycle of N_FLUSH. The error is seen in f + 2 and the
+  // clock enable is low at the pin from f + 3.
+  function automatic int flush_err_clk_off(input int flush_on);
+    /* verilator no_inline_task */
+    return flush_on + 3;
+  endfunction
+
+  function automatic logic flush_err_expected(input int done_rise, input int flush_on);
+    /* verilator no_inline_task */
+    return done_rise <= flush_on + 1 - DONE_SYNC;
+  endfunction
+
   // ===========================================================================
   // Event log and interrupt causes
   // ===========================================================================
@@ -471,6 +494,7 @@ package pnc_model_seq_pkg;
     if (count == 0) b[IRQ_LOG] = 1'b1;
     if (count >= 32) b[IRQ_LOG_OVF] = 1'b1;
     if (code >= EVT_TO_QUIESCE && code <= EVT_TO_PLL) b[IRQ_TIMEOUT] = 1'b1;
+    if (code == MDL_EVT_FLUSH_ERR) b[IRQ_TIMEOUT] = 1'b1;
     return b;
   endfunction
 

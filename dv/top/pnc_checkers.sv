@@ -73,7 +73,14 @@ module pnc_checkers
     input logic [                N_PLL-1:0][FREQ_W-1:0] i_pll_freq_out,
     input logic [N_PLL*N_PSTATE*FREQ_W-1:0]             i_tbl_word,
     input logic [ N_PLL*N_PSTATE*VID_W-1:0]             i_tbl_vid,
-    input logic [                VID_W-1:0]             i_io_vid
+    input logic [                VID_W-1:0]             i_io_vid,
+
+    // Sensor strobes, tick count and thermal settings from the APB writes
+    input logic [N_SENSOR-1:0]      i_sensor_valid,
+    input int                       i_ticks,
+    input logic [          15:0]    i_stale_ticks,
+    input logic [N_SENSOR-1:0][2:0] i_sensor_map,
+    input logic [           2:0]    i_failsafe
 );
 
   // ===========================================================================
@@ -101,7 +108,8 @@ module pnc_checkers
   localparam int C_RAIL_TIMEOUT = 19;
   localparam int C_PLL_TIMEOUT = 20;
   localparam int C_APB_SEL_HELD = 21;
-  localparam int N_CHECK = 22;
+  localparam int C_FAILSAFE = 22;
+  localparam int N_CHECK = 23;
 
   int n_err;
   int n_kind    [N_CHECK];
@@ -133,6 +141,7 @@ module pnc_checkers
       C_RAIL_TIMEOUT: return "rail_timeout_as_specified";
       C_PLL_TIMEOUT:  return "pll_timeout_as_specified";
       C_APB_SEL_HELD: return "apb_select_held_while_clock_stopped";
+      C_FAILSAFE:     return "pll_at_failsafe_when_sensors_lost";
       default:        return "unknown";
     endcase
   endfunction
@@ -647,6 +656,77 @@ module pnc_checkers
     end
     creq_q   <= i_clk_req;
     cready_q <= i_clk_ready;
+  end
+
+  // ===========================================================================
+  // Rails without a usable sensor
+  // ===========================================================================
+  // Sensor ages count the ticks seen on the control clock, one per clock
+  // restart as in the design, which sees each tick a few cycles after the
+  // reference edge. A sensor is surely stale once its age passes the stale
+  // limit by one. A rail whose mapped sensors are all surely stale, or that
+  // has none, must then keep every enabled PLL at or below the word of the
+  // fail-safe P-state once its rail engine has had LOST_SETTLE quiet
+  // cycles. A change of the settings restarts the wait.
+  localparam int LOST_SCAN = 64;
+  localparam int LOST_SETTLE = 512;
+
+  int                                         sensor_age   [N_SENSOR];
+  int                                         ticks_q;
+  int                                         lost_cycles  [  N_RAIL];
+  int                                         quiet_cycles [   N_PLL];
+  logic [       N_PLL-1:0]                    lost_flagged;
+  logic [N_SENSOR*3+16+3-1:0]                 lost_cfg_q;
+  logic [N_PLL*N_PSTATE*FREQ_W-1:0]           lost_tbl_q;
+
+  initial ticks_q = 0;
+
+  function automatic int rail_of_pll(input int p);
+    if (p < N_CLUSTER) return p;
+    if (p == PLL_GPU) return RAIL_GFX;
+    return RAIL_SOC;
+  endfunction
+
+  always @(posedge i_clk) begin
+    logic             tick;
+    logic             lost;
+    logic             changed;
+    logic [N_RAIL-1:0] busy;
+    int               word;
+    int               r;
+    tick    = (i_ticks != ticks_q);
+    ticks_q = i_ticks;
+    changed = ({i_sensor_map, i_stale_ticks, i_failsafe} !== lost_cfg_q)
+            || (i_tbl_word !== lost_tbl_q);
+    lost_cfg_q <= {i_sensor_map, i_stale_ticks, i_failsafe};
+    lost_tbl_q <= i_tbl_word;
+    for (int s = 0; s < N_SENSOR; s++) begin
+      if (!i_chk_en || i_sensor_valid[s] === 1'b1) sensor_age[s] = 0;
+      else if (tick && sensor_age[s] < 65535) sensor_age[s]++;
+    end
+    busy = i_rail_req;
+    for (int p = 0; p < N_PLL; p++) if (i_pll_update[p]) busy[rail_of_pll(p)] = 1'b1;
+    for (int q = 0; q < N_RAIL; q++) begin
+      lost = (i_stale_ticks != 0);
+      for (int s = 0; s < N_SENSOR; s++)
+      if (int'(i_sensor_map[s]) == q && sensor_age[s] < int'(i_stale_ticks) + 1) lost = 1'b0;
+      lost_cycles[q] = (lost && i_chk_en && !changed) ? lost_cycles[q] + 1 : 0;
+    end
+    for (int p = 0; p < N_PLL; p++) begin
+      r = rail_of_pll(p);
+      quiet_cycles[p] = (i_pll_en[p] && i_pll_lock[p] && !busy[r]) ? quiet_cycles[p] + 1 : 0;
+      word = int'(i_tbl_word[(p*N_PSTATE+int'(i_failsafe))*FREQ_W+:FREQ_W]);
+      if (i_failsafe != 3'(N_PSTATE - 1) && lost_cycles[r] >= LOST_SCAN + LOST_SETTLE
+          && quiet_cycles[p] >= LOST_SETTLE && int'(i_pll_freq[p]) > word) begin
+        if (!lost_flagged[p])
+          fail(C_FAILSAFE, $sformatf(
+               "PLL %0d at 0x%03h, above 0x%03h of FAILSAFE %0d, with rail %0d lost for %0d cycles",
+               p, i_pll_freq[p], word, i_failsafe, r, lost_cycles[r]));
+        lost_flagged[p] = 1'b1;
+      end else begin
+        lost_flagged[p] = 1'b0;
+      end
+    end
   end
 
   // ===========================================================================

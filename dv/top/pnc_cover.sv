@@ -502,6 +502,59 @@ module pnc_cover
   end
 
   // ===========================================================================
+  // Lost rails
+  // ===========================================================================
+  // LOST and the stepped ceilings are taken from the APB reads of
+  // THERM_STATUS and THERM_PSTATE, the sensor map and the loop enable from
+  // the writes. A rail is stepped when a read shows it below P-state 7 while
+  // the last THERM_STATUS read showed it not lost.
+  localparam logic [APB_ADDR_W-1:0] A_THERM_CTRL = 12'h724;
+  localparam logic [APB_ADDR_W-1:0] A_SENSOR_MAP0 = 12'h728;
+  localparam logic [APB_ADDR_W-1:0] A_SENSOR_MAP1 = 12'h72C;
+  localparam logic [APB_ADDR_W-1:0] A_THERM_STATUS = 12'h730;
+  localparam logic [APB_ADDR_W-1:0] A_THERM_PSTATE = 12'h754;
+  localparam logic [APB_ADDR_W-1:0] A_CAP_CTRL = 12'h700;
+
+  logic [          2:0] log_arg;
+  logic [ N_RAIL-1:0]   lost_r;
+  logic [ N_RAIL-1:0]   stepped_r;
+  logic [ N_RAIL-1:0]   mapped;
+  logic [         63:0] map_r;
+  logic                 cap_en_r;
+  logic                 lost_read;
+  logic                 lost_cleared;
+  logic                 failsafe_write;
+
+  assign log_arg = i_prdata[30:28];
+  assign lost_read = apb_rd && apb_addr == A_THERM_STATUS && i_prdata[13:8] != '0;
+  assign lost_cleared = apb_rd && apb_addr == A_THERM_STATUS && (lost_r & ~i_prdata[13:8]) != '0;
+  assign failsafe_write = apb_wr && apb_addr == A_THERM_CTRL && i_pstrb[1] && i_pwdata[14:12] != '0;
+
+  always_comb begin
+    mapped = '0;
+    for (int s = 0; s < 16; s++) if (int'(map_r[4*s+:3]) < N_RAIL) mapped[map_r[4*s+:3]] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_r    <= '0;
+      stepped_r <= '0;
+      map_r     <= 64'h5544_3332_2211_1000;
+      cap_en_r  <= 1'b0;
+    end else begin
+      if (apb_rd && apb_addr == A_THERM_STATUS) lost_r <= i_prdata[13:8];
+      if (apb_rd && apb_addr == A_THERM_PSTATE)
+        for (int r = 0; r < N_RAIL; r++)
+        stepped_r[r] <= !lost_r[r] && i_prdata[4*r+:3] != 3'd7 || (lost_r[r] && stepped_r[r]);
+      if (apb_wr && apb_addr == A_SENSOR_MAP0)
+        map_r[31:0] <= (map_r[31:0] & ~apb_mask) | (i_pwdata & apb_mask);
+      if (apb_wr && apb_addr == A_SENSOR_MAP1)
+        map_r[63:32] <= (map_r[63:32] & ~apb_mask) | (i_pwdata & apb_mask);
+      if (apb_wr && apb_addr == A_CAP_CTRL && i_pstrb[0]) cap_en_r <= i_pwdata[0];
+    end
+  end
+
+  // ===========================================================================
   // Cover points
   // ===========================================================================
   // Each point below is one row of the test plan. make coverage reports the
@@ -646,6 +699,31 @@ module pnc_cover
   cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(18));
   cp_log_pkg_refused :
   cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(19));
+  cp_log_flush_err :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(20));
+  cp_log_sensor_lost :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(21));
+
+  // Flush done already high at the request
+  cp_flush_err_done_held :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(20)
+                  && (i_l2_flush_done & ~i_l2_flush_req) != '0);
+
+  // Rails that lost every sensor
+  cp_sensor_lost_stepped :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(21) && log_arg < N_RAIL
+                  && stepped_r[log_arg]);
+  cp_sensor_lost_unmapped :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(21) && log_arg < N_RAIL
+                  && !mapped[log_arg]);
+  cp_sensor_lost_cap_on :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(21) && cap_en_r);
+  cp_therm_lost_read :
+  cover property (@(posedge i_clk) lost_read);
+  cp_therm_lost_cleared :
+  cover property (@(posedge i_clk) lost_cleared);
+  cp_therm_failsafe_written :
+  cover property (@(posedge i_clk) failsafe_write);
 
   // Package wake sources
   cp_pkg_wake_irq :

@@ -449,12 +449,21 @@ module tb_top;
   localparam int PSTATE_BASE = 12'h500;
   localparam int DVFS_CTRL_ADDR = 12'h418;
   localparam int TIMEOUT3_ADDR = 12'h1CC;
+  localparam int THERM_CTRL_ADDR = 12'h724;
+  localparam int SENSOR_MAP0_ADDR = 12'h728;
+  localparam int SENSOR_MAP1_ADDR = 12'h72C;
+  localparam int SENSOR_CTRL_ADDR = 12'h758;
+  localparam logic [63:0] SENSOR_MAP_RESET = 64'h5544_3332_2211_1000;
 
   logic [N_PLL*N_PSTATE*FREQ_W-1:0] tbl_word;
   logic [ N_PLL*N_PSTATE*VID_W-1:0] tbl_vid;
   logic [                VID_W-1:0] tbl_io_vid;
   logic [                     15:0] tbl_to_rail;
   logic [                     15:0] tbl_to_pll;
+  logic [                     15:0] tbl_stale;
+  int                               model_ticks;
+  logic [        N_SENSOR-1:0][2:0] tbl_sensor_map;
+  logic [                      2:0] tbl_failsafe;
   logic [                     15:0] pol_mode;
   logic [                     15:0] pol_fixed;
   int                               pol_write_cyc;
@@ -475,6 +484,9 @@ module tb_top;
       tbl_io_vid    <= 8'h40;
       tbl_to_rail   <= 16'h1000;
       tbl_to_pll    <= 16'h0800;
+      tbl_stale     <= 16'h0100;
+      tbl_failsafe  <= 3'd0;
+      for (int s = 0; s < N_SENSOR; s++) tbl_sensor_map[s] <= SENSOR_MAP_RESET[4*s+:3];
       pol_mode      <= 16'h2222;
       pol_fixed     <= 16'h0040;
       pol_write_cyc <= cyc;
@@ -495,6 +507,15 @@ module tb_top;
         if (i_pstrb[1]) tbl_to_rail[15:8] <= i_pwdata[15:8];
         if (i_pstrb[2]) tbl_to_pll[7:0] <= i_pwdata[23:16];
         if (i_pstrb[3]) tbl_to_pll[15:8] <= i_pwdata[31:24];
+      end
+      if (a == SENSOR_CTRL_ADDR) begin
+        if (i_pstrb[0]) tbl_stale[7:0] <= i_pwdata[7:0];
+        if (i_pstrb[1]) tbl_stale[15:8] <= i_pwdata[15:8];
+      end
+      if (a == THERM_CTRL_ADDR && i_pstrb[1]) tbl_failsafe <= i_pwdata[14:12];
+      for (int s = 0; s < N_SENSOR; s++) begin
+        if (a == ((s < 8) ? SENSOR_MAP0_ADDR : SENSOR_MAP1_ADDR) && i_pstrb[(s%8)/2])
+          tbl_sensor_map[s] <= i_pwdata[4*(s%8)+:3];
       end
       if (a == 12'h100 || a == 12'h104 || a == 12'h108) pol_write_cyc <= cyc;
       if (a == 12'h100) pol_mode <= i_pwdata[15:0];
@@ -567,7 +588,12 @@ module tb_top;
       .i_pll_freq_out    (pll_freq_out),
       .i_tbl_word        (tbl_word),
       .i_tbl_vid         (tbl_vid),
-      .i_io_vid          (tbl_io_vid)
+      .i_io_vid          (tbl_io_vid),
+      .i_sensor_valid    (i_sensor_valid),
+      .i_ticks           (model_ticks),
+      .i_stale_ticks     (tbl_stale),
+      .i_sensor_map      (tbl_sensor_map),
+      .i_failsafe        (tbl_failsafe)
   );
 
   // ===========================================================================
@@ -581,8 +607,7 @@ module tb_top;
   localparam int TICK_HIST = 65536;
 
   int ref_edges;
-  int model_ticks;
-  int tick_cyc    [TICK_HIST];
+  int tick_cyc  [TICK_HIST];
 
   always @(posedge i_ref_clk) begin
     if (!por_n) begin
@@ -1040,6 +1065,8 @@ module tb_top;
   `include "tests_pll.svh"
   `include "tests_sleep.svh"
   `include "tests_soak.svh"
+  `include "tests_sensorloss.svh"
+  `include "tests_flusherr.svh"
 `endif
 
   // ===========================================================================
@@ -1146,6 +1173,15 @@ module tb_top;
   `PNC_TEST("pkg_sleep_long_idle", t_pkg_sleep_long_idle())
   `PNC_TEST("pkg_sleep_short_idle", t_pkg_sleep_short_idle())
   `PNC_TEST("pkg_sleep_wrap_idle", t_pkg_sleep_wrap_idle())
+  `PNC_TEST("sensor_lost_traffic", t_sensor_lost_traffic(41))
+  `PNC_TEST("sensor_lost_traffic2", t_sensor_lost_traffic(42))
+  `PNC_TEST("sensor_lost_hot", t_sensor_lost_hot())
+  `PNC_TEST("sensor_lost_unmapped", t_sensor_lost_unmapped())
+  `PNC_TEST("sensor_lost_boot", t_sensor_lost_boot())
+  `PNC_TEST("sensor_lost_sleep", t_sensor_lost_sleep())
+  `PNC_TEST("flush_err_done_high", t_flush_err_done_high())
+  `PNC_TEST("flush_err_wake", t_flush_err_wake())
+  `PNC_TEST("flush_err_offsets", t_flush_err_offsets(61))
 `endif
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))

@@ -191,12 +191,12 @@ task automatic fl_check_held(input int scen, input int clk_off, input string wha
   t_lo   = ticks_by(clk_off, 5) & TIME_MASK;
   t_hi   = ticks_by(clk_off, 2) & TIME_MASK;
   t_seen = int'(fl_log[4][17:0]);
-  check_eq($sformatf("%s: last entry is TO_FLUSH of L2 0", what), log_word(
-           EVT_TO_FLUSH, FL_L2, t_seen), fl_log[4]);
+  check_eq($sformatf("%s: last entry is code %0d of L2 0", what, exp_event(scen, 0, 0)), log_word(
+           exp_event(scen, 0, 0), FL_L2, t_seen), fl_log[4]);
   check(((t_seen - t_lo) & TIME_MASK) <= ((t_hi - t_lo) & TIME_MASK), $sformatf(
-        "%s: TO_FLUSH TIME %0d within NOW %0d to %0d of its cycle", what, t_seen, t_lo, t_hi));
-  reg_expect(R_IRQ_STATUS, 32'(log_irq_bits(EVT_GATED, 0) | log_irq_bits(EVT_TO_FLUSH, 1)),
-             $sformatf("%s: IRQ_STATUS holds LOG and TIMEOUT", what));
+        "%s: last entry TIME %0d within NOW %0d to %0d of its cycle", what, t_seen, t_lo, t_hi));
+  reg_expect(R_IRQ_STATUS, 32'(log_irq_bits(EVT_GATED, 0) | log_irq_bits(exp_event(scen, 0, 0), 1)
+             ), $sformatf("%s: IRQ_STATUS holds LOG and TIMEOUT", what));
   check(o_irq === 1'b1, $sformatf("%s: o_irq stays high", what));
   reg_wr(R_IRQ_STATUS, 32'h3FF);
   wait_cycles(3);
@@ -248,10 +248,10 @@ endtask
 // =============================================================================
 // Test: flush_done_stuck
 // =============================================================================
-// Done of L2 0 goes high before any request. The flush interface never
-// raises the request, and its watchdog errors come every 16 x
-// TIMEOUT0.FLUSH cycles from the done; the first one inside N_FLUSH ends
-// the entry with TO_FLUSH.
+// Done of L2 0 goes high before any request and stays high. Go rises with
+// done high, which the flush interface reports as a protocol error at once:
+// no request at the pins, the clock stops three cycles after it restarted
+// for N_FLUSH, and FLUSH_ERR is logged however long done was high before.
 task automatic t_flush_done_stuck();
   int idle_at;
   int done_on;
@@ -267,11 +267,11 @@ task automatic t_flush_done_stuck();
   done_on  = rec_find(FL_L2, 0, ST_FDONE_1, 0);
   flush_on = rec_find(FL_L2, 0, ST_CLK_1, 0);
   check(done_on >= 0 && flush_on > done_on, "flush_done_stuck: done rose before the flush step");
-  check_eq("flush_done_stuck: clock stop at the first watchdog error in N_FLUSH",
-           to_flush_stuck_clk_off(done_on, flush_on, FL_TO), clk_off);
+  check_eq("flush_done_stuck: clock stop at the protocol error of N_FLUSH", flush_err_clk_off(
+           flush_on), clk_off);
   measure("flush_done_stuck_flush_step_cycles", clk_off - flush_on);
   check_eq("flush_done_stuck: no flush request", -1, rec_find(FL_L2, 0, ST_FLUSH_1, 0));
-  fl_check_held(SC_TO_FLUSH_IDLE, clk_off, "flush_done_stuck");
+  fl_check_held(SC_FLUSH_ERR, clk_off, "flush_done_stuck");
 endtask
 
 // =============================================================================
@@ -282,6 +282,13 @@ endtask
 // cores run their exit with a restore, and a second entry flushes every line
 // and powers L2 0 down, after which the LLC and fabric follow.
 task automatic t_flush_hold_wake();
+  fl_held_entry("flush_hold_wake");
+  fl_wake_reenter("flush_hold_wake");
+endtask
+
+// From L2 0 held clock gated: the L2 model returns to normal, a wake of the
+// four cores unwinds the L2, and a second entry flushes and powers it down
+task automatic fl_wake_reenter(input string what);
   int               spent;
   int               idle_at;
   logic [     31:0] flushed0;
@@ -289,39 +296,37 @@ task automatic t_flush_hold_wake();
   int               st;
   logic [     15:0] saves0;
 
-  fl_held_entry("flush_hold_wake");
-
   // Normal L2, package sleep forbidden so that the clock keeps running
   reg_wr(R_PKG_CTRL, 32'h0);
   l2_done_mode[0]    = pnc_bfm_pkg::DONE_NORMAL;
   l2_flush_cycles[0] = 16'd2;
   wait_cycles(8);
-  check(i_l2_flush_done[0] === 1'b0, "flush_hold_wake: done falls once the L2 is normal");
+  check(i_l2_flush_done[0] === 1'b0, {what, ": done falls once the L2 is normal"});
   reg_wr(R_LOG_CTRL, 32'h1);
 
   rec_clear_all();
   cores = N_DOM'(4'hF);
   for (int c = 0; c < 4; c++) i_core_irq[c] = 1'b1;
   wait_running_mask(cores | (N_DOM'(1) << FL_L2), 3000, spent);
-  check(spent < 3000, "flush_hold_wake: L2 0 and its cores run after the wake");
+  check(spent < 3000, {what, ": L2 0 and its cores run after the wake"});
   wait_cycles(8);
   for (int c = 0; c < 4; c++) i_core_irq[c] = 1'b0;
   wait_cycles(40);
   read_dom_state(FL_L2, st);
-  check_eq("flush_hold_wake: L2 0 in RUN", SEQ_RUN, st);
-  compare_steps(FL_L2, 0, KIND_L2, SC_UNGATE, 0, 1'b0, "flush_hold_wake L2 0 wake");
+  check_eq({what, ": L2 0 in RUN"}, SEQ_RUN, st);
+  compare_steps(FL_L2, 0, KIND_L2, SC_UNGATE, 0, 1'b0, {what, " L2 0 wake"});
   for (int c = 0; c < 4; c++)
-    compare_steps(c, 0, KIND_CORE, SC_EXIT, 0, 1'b1, $sformatf("flush_hold_wake core %0d exit", c));
+    compare_steps(c, 0, KIND_CORE, SC_EXIT, 0, 1'b1, $sformatf({what, " core %0d exit"}, c));
   check(!o_l2_flush_req[0] && !o_l2_flush_abort[0] && !i_l2_flush_done[0],
-        "flush_hold_wake: flush handshake of L2 0 at rest");
+        {what, ": flush handshake of L2 0 at rest"});
   for (int d = 0; d < N_DOM; d++) begin
     if (!FL_CLUSTER[d])
-      check_eq($sformatf("flush_hold_wake: dom %0d shows no step at its pins", d), 0, rec_n[d]);
+      check_eq($sformatf({what, ": dom %0d shows no step at its pins"}, d), 0, rec_n[d]);
   end
   fl_log_read();
-  fl_log_expect(FL_L2, SC_UNGATE, "flush_hold_wake wake");
-  for (int c = 0; c < 4; c++) fl_log_expect(c, SC_EXIT, "flush_hold_wake wake");
-  check_eq("flush_hold_wake: no state lost on L2 0", 0, dom_err_lost[FL_L2]);
+  fl_log_expect(FL_L2, SC_UNGATE, {what, " wake"});
+  for (int c = 0; c < 4; c++) fl_log_expect(c, SC_EXIT, {what, " wake"});
+  check_eq({what, ": no state lost on L2 0"}, 0, dom_err_lost[FL_L2]);
 
   // Second entry with a normal L2, then the LLC and the fabric
   flushed0 = l2_flushed[0];
@@ -329,22 +334,22 @@ task automatic t_flush_hold_wake();
   rec_clear_all();
   core_enter_wfi(16'h000F, idle_at);
   wait_off(FL_L2, 6000, spent);
-  check(dom_is_off(FL_L2), "flush_hold_wake: L2 0 reaches off on its next entry");
-  compare_steps(FL_L2, 0, KIND_L2, SC_ENTRY, 0, 1'b0, "flush_hold_wake L2 0 entry");
-  check_eq("flush_hold_wake: L2 0 flushed every dirty line", flushed0 + FL_DIRTY, l2_flushed[0]);
+  check(dom_is_off(FL_L2), {what, ": L2 0 reaches off on its next entry"});
+  compare_steps(FL_L2, 0, KIND_L2, SC_ENTRY, 0, 1'b0, {what, " L2 0 entry"});
+  check_eq({what, ": L2 0 flushed every dirty line"}, flushed0 + FL_DIRTY, l2_flushed[0]);
   for (int c = 0; c < 4; c++)
-    compare_steps(c, 0, KIND_CORE, SC_ENTRY, 0, 1'b0, $sformatf("flush_hold_wake core %0d entry", c
+    compare_steps(c, 0, KIND_CORE, SC_ENTRY, 0, 1'b0, $sformatf({what, " core %0d entry"}, c
                   ));
-  check_eq("flush_hold_wake: L2 0 saved once in its second entry", saves0 + 16'd1,
+  check_eq({what, ": L2 0 saved once in its second entry"}, saves0 + 16'd1,
            dom_saves[FL_L2]);
   wait_off(DOM_FABRIC, 8000, spent);
   check(dom_is_off(DOM_LLC) && dom_is_off(DOM_FABRIC),
-        "flush_hold_wake: LLC and fabric power down once L2 0 is off");
+        {what, ": LLC and fabric power down once L2 0 is off"});
   wait_cycles(40);
   fl_log_read();
-  fl_log_expect(FL_L2, SC_ENTRY, "flush_hold_wake entry");
-  for (int c = 0; c < 4; c++) fl_log_expect(c, SC_ENTRY, "flush_hold_wake entry");
-  fl_log_expect(DOM_LLC, SC_ENTRY, "flush_hold_wake entry");
-  fl_log_expect(DOM_FABRIC, SC_ENTRY, "flush_hold_wake entry");
-  reg_expect(R_DOM_FAULT, 32'h0, "flush_hold_wake: no domain faulted");
+  fl_log_expect(FL_L2, SC_ENTRY, {what, " entry"});
+  for (int c = 0; c < 4; c++) fl_log_expect(c, SC_ENTRY, {what, " entry"});
+  fl_log_expect(DOM_LLC, SC_ENTRY, {what, " entry"});
+  fl_log_expect(DOM_FABRIC, SC_ENTRY, {what, " entry"});
+  reg_expect(R_DOM_FAULT, 32'h0, {what, ": no domain faulted"});
 endtask
