@@ -113,8 +113,6 @@ package pnc_model_seq_pkg;
   localparam int SC_TO_FLUSH_IDLE = 10;  // RUN, L2 done stuck before go, watchdog, clock gated
   localparam int SC_FLUSH_ERR = 11;  // RUN, L2 done high when go rises, protocol error, clock gated
 
-  localparam int MDL_EVT_FLUSH_ERR = 20;
-
   localparam int MAX_STEPS = 40;
 
   // Entry edges registered on the way into or inside each state
@@ -385,7 +383,7 @@ package pnc_model_seq_pkg;
         n++;
       end
       SC_FLUSH_ERR: begin
-        l[n] = MDL_EVT_FLUSH_ERR;
+        l[n] = EVT_FLUSH_ERR;
         n++;
       end
       // A wake in N_WAIT unwinds the entry, so it logs ABORT
@@ -481,9 +479,10 @@ package pnc_model_seq_pkg;
   // ===========================================================================
   // Event log and interrupt causes
   // ===========================================================================
+  // Entry of a domain source, whose ARG is always 0
   function automatic logic [31:0] log_word(input int code, input int source, input int now);
     /* verilator no_inline_task */
-    return {1'b1, 2'b00, 5'(code), 1'b0, 5'(source), 18'(now)};
+    return {1'b1, 3'b000, 5'(code), 5'(source), 18'(now)};
   endfunction
 
   // IRQ_STATUS bits set when the log takes an event
@@ -494,7 +493,7 @@ package pnc_model_seq_pkg;
     if (count == 0) b[IRQ_LOG] = 1'b1;
     if (count >= 32) b[IRQ_LOG_OVF] = 1'b1;
     if (code >= EVT_TO_QUIESCE && code <= EVT_TO_PLL) b[IRQ_TIMEOUT] = 1'b1;
-    if (code == MDL_EVT_FLUSH_ERR) b[IRQ_TIMEOUT] = 1'b1;
+    if (code == EVT_FLUSH_ERR) b[IRQ_TIMEOUT] = 1'b1;
     return b;
   endfunction
 
