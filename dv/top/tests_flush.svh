@@ -136,6 +136,8 @@ task automatic fl_check_held(input int scen, input int clk_off, input string wha
   int          t_hi;
   int          t_seen;
   int          core_gated;
+  int          l2_at;
+  int          spent;
 
   read_dom_state(FL_L2, st);
   check_eq($sformatf("%s: DOM_STATE of L2 0 reads N_WAIT", what), exp_final_state(scen, 0), st);
@@ -144,7 +146,10 @@ task automatic fl_check_held(input int scen, input int clk_off, input string wha
   check_eq($sformatf("%s: L2 0 keeps its dirty lines", what), FL_DIRTY, l2_dirty[0]);
   reg_expect(R_L2_DIRTY, FL_DIRTY, $sformatf("%s: L2_DIRTY[0] reads the held count", what));
   compare_steps(FL_L2, 0, KIND_L2, scen, 0, 1'b0, what);
+
+  // A protocol error can end the L2 step before its cores have switched off
   for (int c = 0; c < 4; c++) begin
+    wait_off(c, 2000, spent);
     check(dom_is_off(c), $sformatf("%s: core %0d off", what, c));
     compare_steps(c, 0, KIND_CORE, SC_ENTRY, 0, 1'b0, $sformatf("%s core %0d", what, c));
   end
@@ -175,26 +180,30 @@ task automatic fl_check_held(input int scen, input int clk_off, input string wha
   reg_rd(R_PKG_STATUS, data);
   check_eq($sformatf("%s: no package sleep entry", what), entries0[31:16], data[31:16]);
 
-  // Log: four GATED of the cores, then TO_FLUSH of L2 0 at the clock stop
+  // Log: four GATED of the cores and the timeout or error of L2 0 at the
+  // clock stop, which may come before the last GATED
   reg_expect(R_LOG_STATUS, 32'd5, $sformatf("%s: LOG_STATUS holds five entries", what));
   fl_log_read();
   check_eq($sformatf("%s: five entries read", what), 5, fl_log_n);
   core_gated = 0;
-  for (int i = 0; i < 4 && i < fl_log_n; i++)
+  l2_at      = fl_log_n - 1;
+  for (int i = 0; i < fl_log_n; i++) begin
     if (fl_log[i][27:23] == EVT_GATED && fl_log[i][22:18] < 4)
       core_gated = core_gated | (1 << fl_log[i][22:18]);
-  check_eq($sformatf("%s: cores 0 to 3 each logged GATED first", what), 4'hF, core_gated);
+    if (fl_log[i][22:18] == FL_L2) l2_at = i;
+  end
+  check_eq($sformatf("%s: cores 0 to 3 each logged GATED", what), 4'hF, core_gated);
   for (int i = 0; i < fl_log_n; i++)
     check(FL_CLUSTER[fl_log[i][22:18]] === 1'b1, $sformatf(
           "%s: log entry %0d comes from cluster 0 (source %0d)", what, i, fl_log[i][22:18]));
   fl_log_expect(FL_L2, scen, what);
   t_lo   = ticks_by(clk_off, 5) & TIME_MASK;
   t_hi   = ticks_by(clk_off, 2) & TIME_MASK;
-  t_seen = int'(fl_log[4][17:0]);
-  check_eq($sformatf("%s: last entry is code %0d of L2 0", what, exp_event(scen, 0, 0)), log_word(
-           exp_event(scen, 0, 0), FL_L2, t_seen), fl_log[4]);
+  t_seen = int'(fl_log[l2_at][17:0]);
+  check_eq($sformatf("%s: the entry of L2 0 is code %0d", what, exp_event(scen, 0, 0)), log_word(
+           exp_event(scen, 0, 0), FL_L2, t_seen), fl_log[l2_at]);
   check(((t_seen - t_lo) & TIME_MASK) <= ((t_hi - t_lo) & TIME_MASK), $sformatf(
-        "%s: last entry TIME %0d within NOW %0d to %0d of its cycle", what, t_seen, t_lo, t_hi));
+        "%s: L2 0 entry TIME %0d within NOW %0d to %0d of its cycle", what, t_seen, t_lo, t_hi));
   reg_expect(R_IRQ_STATUS, 32'(log_irq_bits(EVT_GATED, 0) | log_irq_bits(exp_event(scen, 0, 0), 1)
              ), $sformatf("%s: IRQ_STATUS holds LOG and TIMEOUT", what));
   check(o_irq === 1'b1, $sformatf("%s: o_irq stays high", what));

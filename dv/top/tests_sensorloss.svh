@@ -242,8 +242,8 @@ task automatic sl_lose_rail(input int r, input int failsafe, input int tps_befor
 
   sl_wait_lost(r, 1'b1, (SL_STALE + 4) * tick_cycles(), lost_at, status);
   check(lost_at >= 0, $sformatf("%s: THERM_STATUS.LOST of rail %0d sets", what, r));
-  n_seen = ticks_by(lost_at, 2);
-  measure($sformatf("%s_lost_ticks", what), n_seen - n0);
+  n_seen = ticks_by((lost_at < 0) ? cyc : lost_at, 2);
+  if (lost_at >= 0) measure($sformatf("%s_lost_ticks", what), n_seen - n0);
   check(n_seen - ticks_by(last + 1, 5) >= SL_STALE, $sformatf(
         "%s: rail %0d lost no earlier than %0d ticks after its last reading", what, r, SL_STALE));
   check_le($sformatf("%s: ticks from the last reading to LOST", what), SL_STALE + 2, n_seen - n0);
