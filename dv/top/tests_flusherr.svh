@@ -86,6 +86,7 @@ task automatic t_flush_err_offsets(input int run_seed);
   bfm_rand_en = 1'b1;
   fl_setup("flush_err_offsets");
   reg_wr(R_PKG_CTRL, 32'h0);
+  l2_flush_cycles[0] = 16'd2;
   n_err   = 0;
   n_flush = 0;
 
