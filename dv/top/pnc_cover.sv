@@ -559,7 +559,6 @@ module pnc_cover
   localparam logic [APB_ADDR_W-1:0] A_THERM_PSTATE = 12'h754;
   localparam logic [APB_ADDR_W-1:0] A_CAP_CTRL = 12'h700;
 
-  logic [          2:0] log_arg;
   logic [ N_RAIL-1:0]   lost_r;
   logic [ N_RAIL-1:0]   stepped_r;
   logic [ N_RAIL-1:0]   mapped;
@@ -569,7 +568,6 @@ module pnc_cover
   logic                 lost_cleared;
   logic                 failsafe_write;
 
-  assign log_arg = i_prdata[30:28];
   assign lost_read = apb_rd && apb_addr == A_THERM_STATUS && i_prdata[13:8] != '0;
   assign lost_cleared = apb_rd && apb_addr == A_THERM_STATUS && (lost_r & ~i_prdata[13:8]) != '0;
   assign failsafe_write = apb_wr && apb_addr == A_THERM_CTRL && i_pstrb[1] && i_pwdata[14:12] != '0;
