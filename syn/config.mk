@@ -60,10 +60,11 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION    = 45
 
-# The register file's boundary carries the whole configuration, 4,061 pins,
-# which do not fit the perimeter of a 45 % die at the pin pitch of the flow.
+# The register file's boundary carries the whole configuration and every
+# event source, 4,157 pins, which do not fit the perimeter of a die above
+# about 34 % at the pin pitch of the flow.
 ifeq ($(UNIT),pnc_regs)
-export CORE_UTILIZATION    = 35
+export CORE_UTILIZATION    = 32
 endif
 export PLACE_DENSITY       = 0.55
 export PDN_TCL             = $(SYN_ROOT)/pdn.tcl
