@@ -94,6 +94,8 @@ module pnc_sensor
   assign scan_reading = reading_r[scan_r];
   assign scan_rail    = i_sensor_map[scan_r];
   assign scan_usable  = seen_r[scan_r] && !stale_r[scan_r];
+  // A sensor that has not reported yet counts as fresh until it goes stale,
+  // which keeps every rail out of the lost state after a reset.
   assign scan_fresh   = !stale_r[scan_r];
   assign scan_last    = scan_r == SCAN_W'(N_SENSOR - 1);
 
