@@ -8,8 +8,9 @@ reported the faults they could show. A second review of the plan added the
 cases S1 to S5, a later review of the sequencing added L1, the capping step
 test added C1, a review of the predictor's table-mode choice added P1 to
 P6, the proof of the rail engine added F1, a review of the RTL added R1
-and R2, a cover of the rush arbiter's proof added R3, and a review of the
-RTL before release added R4. The plan was
+and R2, a cover of the rush arbiter's proof added R3, a review of the
+RTL before release added R4, and a code review of the release added R5 to
+R12. The plan was
 fixed as listed below, and the last column names the test or run that covers
 each finding. A test id is a testbench under
 ``dv/unit`` or a top-level test selected with ``+TEST`` in ``dv/top``.
@@ -350,3 +351,90 @@ fix and its covering test.
        six directed jumps, across bit 16 and the 32-bit wrap), top
        ``pkg_sleep_long_idle``, ``pkg_sleep_short_idle`` and
        ``pkg_sleep_wrap_idle``
+   * - R5
+     - Package sleep with a clock controller that never drops ready after
+       the request falls. The always-on part waited for ready to fall before
+       it acted on any wake, so every wake and the held APB transfer waited
+       for ever, with no timeout and no event.
+     - high
+     - The clock request may rise again before ready falls, and the
+       interface states what the clock controller must then do. A wake in
+       SLEEP raises the request at once. A ready that was never seen low is
+       taken as a running clock only after the longest permitted late stop
+       has passed, and a handoff whose clock never stopped counts as
+       refused.
+     - ``rst_clk``, ``pkg_seq``, proofs ``pkg_seq_*``, top
+       ``pkg_ccu_normal``, ``pkg_ccu_kept``, ``pkg_ccu_late``,
+       ``pkg_ccu_late_race`` (every wake class against each controller
+       mode), ``rand_mix4``
+   * - R6
+     - Every sensor mapped to rail 0 stops reporting while the rail is hot.
+       The rail temperature had no usable reading, so the rail got no
+       thermal ceiling step and no critical trip and ran unprotected.
+     - high
+     - A rail without a usable sensor is lost. Its thermal ceiling is the
+       firmware fail-safe P-state (THERM_CTRL.FAILSAFE, reset 0), it is shown
+       in THERM_STATUS.LOST, SENSOR_LOST is logged with the rail and STALE is
+       raised, and normal control returns with the next valid reading.
+     - ``sensor``, ``cap``, top ``sensor_lost_hot``,
+       ``sensor_lost_traffic``, ``sensor_lost_traffic2``,
+       ``sensor_lost_unmapped``, ``sensor_lost_boot``,
+       ``sensor_lost_sleep``
+   * - R7
+     - A package sleep woken through the fabric. The rail engine enabled
+       every PLL of the SOC rail in turn order, so the fabric waited for the
+       lock of the NPU PLL (107 cycles in one random seed), whose domains
+       were all off.
+     - medium
+     - A PLL is enabled only while one of its domains is not off, and
+       enables go lowest PLL first. A PLL whose domains are off stays
+       disabled until its first domain wakes.
+     - ``dvfs``, proofs ``dvfs_rail_*``, top ``pllwake_fabric``,
+       ``pllwake_dev``, ``pllwake_core``, ``pllwake_rand1``,
+       ``pllwake_rand2``
+   * - R8
+     - A regulator acknowledge withheld on rail 3 and a PLL lock withheld on
+       PLL 6. TO_RAIL and TO_PLL named neither, and PLL_FREQ read the word
+       of the update that timed out, so firmware could not tell what was
+       lost.
+     - medium
+     - LOG_DATA carries ARG, the rail of TO_RAIL and THERM_LIMIT and
+       SENSOR_LOST, and the PLL of TO_PLL.
+     - ``regs``, proof ``regs_log``, ``pkg_seq``, top ``evt_arg_rail``
+       (every rail), ``evt_arg_pll`` (every PLL)
+   * - R9
+     - Cores of cluster 1 clock gated with an infinite core wait and a
+       finite L2 wait. The L2 flushed and saved, then waited in N_ISO with
+       its clock running until a wake.
+     - low
+     - The L2 stops its clock while it waits in N_ISO for its cores and
+       restarts it in the cycle it aborts, so its cores' wake from clock
+       gate is unchanged. The quality energy model charges the wait as
+       clock gated.
+     - ``domain_seq`` (with the energy meter), top ``l2wait_clock``,
+       ``l2_iso_wait``
+   * - R10
+     - L2 flush done already high when the flush request would rise. The
+       entry waited for the flush watchdog, up to 16 x TIMEOUT0.FLUSH
+       cycles, before TO_FLUSH.
+     - medium
+     - Done high at the request is a protocol error at once. FLUSH_ERR is
+       logged, the TIMEOUT interrupt is raised, and the outcome is that of
+       TO_FLUSH.
+     - ``flush_if``, ``domain_seq``, top ``flush_err_done_high``,
+       ``flush_err_wake``, ``flush_done_stuck``
+   * - R11
+     - The README stated a release tag that a clone does not hold, and
+       firmware read the release only from an ID register that no document
+       tied to the release line.
+     - low
+     - The README states the release by the number that the ID register
+       reads (BLOCK 0x504E, MAJOR 1, MINOR 0), and no longer claims a tag.
+     - top ``apb_regs`` (ID after power-on and after a failed write)
+   * - R12
+     - The sequencers' pre-flush output was driven and never read, under a
+       lint waiver.
+     - low
+     - The output and its waiver are removed. The idle P-state vote still
+       decodes the sequencer state.
+     - ``make lint``
