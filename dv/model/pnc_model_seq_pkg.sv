@@ -111,6 +111,10 @@ package pnc_model_seq_pkg;
   localparam int SC_ABORT_FLUSHED = 8;  // RUN, L2 entry aborted after its flush ended
   localparam int SC_TO_FLUSH = 9;  // RUN, L2 flush ended with done held, watchdog, clock gated
   localparam int SC_TO_FLUSH_IDLE = 10;  // RUN, L2 done stuck before go, watchdog, clock gated
+  localparam int SC_PARK_ENTRY = 12;  // RUN to OFF, L2 parked in N_ISO
+  localparam int SC_PARK_ENTRY_EXIT = 13;  // RUN to OFF through the park and back to RUN
+  localparam int SC_PARK_WAKE = 14;  // RUN, L2 parked and woken before isolation
+  localparam int SC_PARK_ABORT = 15;  // RUN, L2 parked and isolated, aborted in abort_at
 
   localparam int MAX_STEPS = 40;
 
@@ -165,6 +169,33 @@ package pnc_model_seq_pkg;
     return (idx < n) ? l[idx] : ST_END;
   endfunction
 
+  // An L2 parked in N_ISO stops its clock after the save request falls and
+  // runs it again for the single N_RST cycle
+  function automatic int entry_do_parked(input kind_e kind, input int state, input int idx);
+    /* verilator no_inline_task */
+    int l [4];
+    int n;
+    n = 0;
+    case (state)
+      SEQ_N_ISO: begin
+        l[n] = ST_SAVE_0;
+        n++;
+        l[n] = ST_CLK_0;
+        n++;
+        l[n] = ST_ISO_1;
+        n++;
+      end
+      SEQ_N_RST: begin
+        l[n] = ST_CLK_1;
+        n++;
+        l[n] = ST_RST_0;
+        n++;
+      end
+      default: return entry_do(kind, state, idx);
+    endcase
+    return (idx < n) ? l[idx] : ST_END;
+  endfunction
+
   // Entry states in order for a kind
   function automatic int entry_state(input kind_e kind, input int idx);
     /* verilator no_inline_task */
@@ -198,6 +229,61 @@ package pnc_model_seq_pkg;
     return (idx < n) ? l[idx] : -1;
   endfunction
 
+  // ===========================================================================
+  // Parked L2 scenarios
+  // ===========================================================================
+  function automatic logic scen_parked(input int scen);
+    /* verilator no_inline_task */
+    return scen >= SC_PARK_ENTRY && scen <= SC_PARK_ABORT;
+  endfunction
+
+  // The scenario that a parked one follows outside N_ISO and N_RST
+  function automatic int park_base(input int scen);
+    /* verilator no_inline_task */
+    case (scen)
+      SC_PARK_ENTRY:               return SC_ENTRY;
+      SC_PARK_ENTRY_EXIT:          return SC_ENTRY_EXIT;
+      SC_PARK_WAKE, SC_PARK_ABORT: return SC_ABORT;
+      default:                     return scen;
+    endcase
+  endfunction
+
+  // Only an L2 parks. A wake before isolation is taken in N_ISO, and one
+  // after it in N_ISO, N_RST or N_SWOFF.
+  function automatic logic park_legal(input kind_e kind, input int scen, input int abort_at);
+    /* verilator no_inline_task */
+    if (!scen_parked(scen)) return 1'b1;
+    if (kind != KIND_L2) return 1'b0;
+    if (scen == SC_PARK_WAKE) return abort_at == SEQ_N_ISO;
+    if (scen == SC_PARK_ABORT)
+      return abort_at == SEQ_N_ISO || abort_at == SEQ_N_RST || abort_at == SEQ_N_SWOFF;
+    return 1'b1;
+  endfunction
+
+  // Entry step idx of a state in a scenario. Isolation never rises when
+  // the wake comes while the parked L2 still waits for its cores.
+  function automatic int scen_entry_do(input kind_e kind, input int scen, input int state,
+                                       input int idx);
+    /* verilator no_inline_task */
+    if (!scen_parked(scen)) return entry_do(kind, state, idx);
+    if (scen == SC_PARK_WAKE && state == SEQ_N_ISO && idx >= 2) return ST_END;
+    return entry_do_parked(kind, state, idx);
+  endfunction
+
+  // Number of steps that an aborted entry shows before its unwind
+  function automatic int abort_prefix(input kind_e kind, input int scen, input int abort_at);
+    /* verilator no_inline_task */
+    int n;
+    int st;
+    n = 0;
+    for (int i = 0; entry_state(kind, i) >= 0; i++) begin
+      st = entry_state(kind, i);
+      for (int j = 0; scen_entry_do(kind, scen, st, j) != ST_END; j++) n++;
+      if (st == abort_at) break;
+    end
+    return n;
+  endfunction
+
   // Builds the whole list of a scenario and returns entry idx
   function automatic int exp_step(input kind_e kind, input int scen, input int abort_at,
                                   input logic saved, input int idx);
@@ -206,10 +292,13 @@ package pnc_model_seq_pkg;
     int n;
     int st;
     int e;
+    int base;
     n = 0;
     for (int i = 0; i < MAX_STEPS; i++) l[i] = ST_END;
+    if (!park_legal(kind, scen, abort_at)) return ST_END;
+    base = park_base(scen);
 
-    case (scen)
+    case (base)
       SC_GATE: begin
         if (kind == KIND_CORE) begin
           l[n] = ST_QREQ_1;
@@ -232,14 +321,14 @@ package pnc_model_seq_pkg;
           SC_TO_FLUSH_IDLE: begin
         for (int i = 0; entry_state(kind, i) >= 0; i++) begin
           st = entry_state(kind, i);
-          for (int j = 0; entry_do(kind, st, j) != ST_END; j++) begin
+          for (int j = 0; scen_entry_do(kind, scen, st, j) != ST_END; j++) begin
             // A done seen high before go keeps the request down
             if (!(scen == SC_TO_FLUSH_IDLE && entry_do(kind, st, j) == ST_FLUSH_1)) begin
-              l[n] = entry_do(kind, st, j);
+              l[n] = scen_entry_do(kind, scen, st, j);
               n++;
             end
           end
-          if (scen == SC_ABORT && st == abort_at) break;
+          if (base == SC_ABORT && st == abort_at) break;
           if (scen == SC_ABORT_FLUSHED && st == SEQ_N_FLUSH) break;
           if (scen == SC_TO_SAVE && st == SEQ_N_SAVE) break;
           if ((scen == SC_TO_FLUSH || scen == SC_TO_FLUSH_IDLE) && st == SEQ_N_FLUSH) break;
@@ -266,7 +355,7 @@ package pnc_model_seq_pkg;
     endcase
 
     // Unwind of an aborted entry
-    if (scen == SC_ABORT) begin
+    if (base == SC_ABORT) begin
       case (abort_at)
         SEQ_N_CLKGATE, SEQ_N_WAIT: begin
           l[n] = ST_CLK_1;
@@ -283,8 +372,14 @@ package pnc_model_seq_pkg;
           n++;
         end
         SEQ_N_ISO: begin
-          l[n] = ST_ISO_0;
-          n++;
+          if (scen_parked(scen)) begin
+            l[n] = ST_CLK_1;
+            n++;
+          end
+          if (scen != SC_PARK_WAKE) begin
+            l[n] = ST_ISO_0;
+            n++;
+          end
         end
         default: ;
       endcase
@@ -300,9 +395,9 @@ package pnc_model_seq_pkg;
 
     // Exit, or the exit tail after a reset already asserted
     e = -1;
-    if (scen == SC_EXIT || scen == SC_ENTRY_EXIT || (scen == SC_ABORT && abort_at == SEQ_N_SWOFF))
+    if (base == SC_EXIT || base == SC_ENTRY_EXIT || (base == SC_ABORT && abort_at == SEQ_N_SWOFF))
       e = 0;
-    if (scen == SC_ABORT && abort_at == SEQ_N_RST) e = 1;
+    if (base == SC_ABORT && abort_at == SEQ_N_RST) e = 1;
     if (e >= 0) begin
       if (e == 0) begin
         l[n] = ST_SEG_ON;
@@ -312,7 +407,7 @@ package pnc_model_seq_pkg;
       end
       l[n] = ST_RST_1;
       n++;
-      if (saved || scen != SC_EXIT) begin
+      if (saved || base != SC_EXIT) begin
         l[n] = ST_RESTORE_1;
         n++;
       end
@@ -321,7 +416,7 @@ package pnc_model_seq_pkg;
     end
 
     // Quiesce release closes every return to RUN of a core
-    if (kind == KIND_CORE && (scen == SC_EXIT || scen == SC_ENTRY_EXIT || scen == SC_ABORT)) begin
+    if (kind == KIND_CORE && (base == SC_EXIT || base == SC_ENTRY_EXIT || base == SC_ABORT)) begin
       l[n] = ST_QREQ_0;
       n++;
     end
@@ -350,7 +445,7 @@ package pnc_model_seq_pkg;
   // Final state of a scenario: RUN, OFF or the clock-gated wait
   function automatic int exp_final_state(input int scen, input int abort_at);
     /* verilator no_inline_task */
-    case (scen)
+    case (park_base(scen))
       SC_GATE, SC_TO_SAVE, SC_TO_FLUSH, SC_TO_FLUSH_IDLE: return SEQ_N_WAIT;
       SC_ENTRY:                                           return SEQ_OFF;
       SC_FAULT:                                           return SEQ_FAULT;
@@ -365,7 +460,7 @@ package pnc_model_seq_pkg;
     int n;
     n = 0;
     for (int i = 0; i < 3; i++) l[i] = EVT_NONE;
-    case (scen)
+    case (park_base(scen))
       SC_ENTRY: begin
         l[n] = EVT_GATED;
         n++;

@@ -798,15 +798,19 @@ module tb_top;
     seg_n[d] = seg_n[d] + 1;
   endtask
 
+  localparam int PARK_OPTS = 6;
+
   // Option o from a state: scenario, abort step and end state (1 = off);
   // returns 0 past the last option
   task automatic seq_option(input int d, input logic from_off, input int o, output logic valid,
                             output int scen, output int abort_at, output logic saved,
                             output logic to_off);
-    saved    = 1'b1;
-    valid    = 1'b1;
-    abort_at = 0;
-    to_off   = 1'b0;
+    int abort_index;
+    saved       = 1'b1;
+    valid       = 1'b1;
+    abort_at    = 0;
+    to_off      = 1'b0;
+    abort_index = (dom_kind(d) == KIND_L2) ? o - 2 - PARK_OPTS : o - 2;
     if (from_off) begin
       scen  = SC_EXIT;
       saved = (o == 0);
@@ -816,12 +820,34 @@ module tb_top;
       to_off = 1'b1;
     end else if (o == 1) begin
       scen = SC_ENTRY_EXIT;
+    end else if (abort_index < 0) begin
+      // Parked L2 chains come before the aborts, so that a wake in the park
+      // reads as one abort and not as an abort in N_SAVE followed by one in
+      // N_CLKGATE
+      abort_at = SEQ_N_ISO;
+      case (o - 2)
+        0: begin
+          scen   = SC_PARK_ENTRY;
+          to_off = 1'b1;
+        end
+        1: scen = SC_PARK_ENTRY_EXIT;
+        2: scen = SC_PARK_WAKE;
+        3: scen = SC_PARK_ABORT;
+        4: begin
+          scen     = SC_PARK_ABORT;
+          abort_at = SEQ_N_RST;
+        end
+        default: begin
+          scen     = SC_PARK_ABORT;
+          abort_at = SEQ_N_SWOFF;
+        end
+      endcase
     end else begin
       scen     = SC_ABORT;
-      abort_at = entry_state(dom_kind(d), o - 2);
+      abort_at = entry_state(dom_kind(d), abort_index);
       valid    = (abort_at >= 0);
       // Past the last entry step, an L2 abort after its flush ended
-      if (!valid && dom_kind(d) == KIND_L2 && entry_state(dom_kind(d), o - 3) >= 0) begin
+      if (!valid && dom_kind(d) == KIND_L2 && entry_state(dom_kind(d), abort_index - 1) >= 0) begin
         scen     = SC_ABORT_FLUSHED;
         abort_at = SEQ_N_FLUSH;
         valid    = 1'b1;
@@ -897,7 +923,6 @@ module tb_top;
     int p1;
     int n_entry;
     int off_max;
-    int st;
     p0   = chain_pos[k];
     p1   = chain_pos[k+1];
     c_lo = seg_cyc[d][p0];
@@ -919,12 +944,7 @@ module tb_top;
         c_hi = seg_cyc[d][p1-1] + LOG_ARB + ((d < N_CORE) ? int'(core_qdelay[d]) + 4 : 1);
       end
       EVT_ABORT: begin
-        n_entry = 0;
-        for (int i = 0; entry_state(dom_kind(d), i) >= 0; i++) begin
-          st = entry_state(dom_kind(d), i);
-          for (int j = 0; entry_do(dom_kind(d), st, j) != ST_END; j++) n_entry++;
-          if (st == chain_abort[k]) break;
-        end
+        n_entry = abort_prefix(dom_kind(d), chain_scen[k], chain_abort[k]);
         if (n_entry > 0 && p0 + n_entry < p1) begin
           c_lo = seg_cyc[d][p0+n_entry-1] - 1;
           c_hi = seg_cyc[d][p0+n_entry] + 1 + LOG_ARB;
@@ -933,6 +953,8 @@ module tb_top;
         // pins as in RUN, until every child is off, and a wake there logs
         // ABORT with no step at its pins. Its steps then read as an abort in
         // N_SAVE, so the ABORT may come at any time before the next step.
+        // An L2 shows this only for a wake in its first N_ISO cycle, because
+        // it parks with its clock stopped from the second.
         if (chain_abort[k] == SEQ_N_SAVE && dom_kind(d) != KIND_CORE) c_hi = -1;
       end
       default: ;
@@ -972,21 +994,6 @@ module tb_top;
     seg_from_off[d] = to_off;
   endtask
 
-  // An L2 that has saved waits in N_ISO until its four cores are dark, with
-  // its pins as in RUN. Its steps up to the fall of the save request then
-  // read either as an abort in N_SAVE or as the first part of an entry that
-  // goes on with isolation, so the segment is kept open until the next step
-  // or until a core runs. A running core ends any such wait, because the
-  // core's wake also wakes its L2.
-  function automatic logic seg_iso_wait(input int d);
-    logic core_run;
-    if (dom_kind(d) != KIND_L2 || seg_n[d] == 0 || seg_n[d] > SEG_N) return 1'b0;
-    if (seg_step[d][seg_n[d]-1] != ST_SAVE_0) return 1'b0;
-    core_run = 1'b0;
-    for (int c = 0; c < N_CORE; c++) if (dom_parent(c) == d && dom_running(c)) core_run = 1'b1;
-    return !core_run;
-  endfunction
-
   always @(posedge i_clk) begin
     logic run_q;
     logic off_q;
@@ -998,8 +1005,7 @@ module tb_top;
         off_q = dom_is_off(d);
         if (run_q || off_q) seg_quiet[d]++;
         else seg_quiet[d] = 0;
-        if (seg_quiet[d] >= SEG_QUIET && seg_n[d] > 0 && !(run_q && seg_iso_wait(d)))
-          seg_close(d, off_q);
+        if (seg_quiet[d] >= SEG_QUIET && seg_n[d] > 0) seg_close(d, off_q);
       end
     end
   end

@@ -817,15 +817,22 @@ endtask
 // =============================================================================
 // Test: l2_iso_wait
 // =============================================================================
-// L2 1 saves while core 7 is still in a slow save, so it waits in N_ISO with
-// its pins as in RUN until core 7 is off. The online monitor must take the
-// wait as part of one entry, both when the entry goes on to off and when a
-// wake of core 7 ends the wait with a silent abort. The chain search is then
-// fed pin orders that the sequencer specification forbids.
+// L2 1 saves while core 7 is still in a slow save, so it parks in N_ISO
+// with its clock stopped until core 7 is off. The online monitor must take
+// the park as part of one entry, both when the entry goes on to off and
+// when a wake of core 7 ends it with an abort. The chain search is then fed
+// pin orders that the sequencer specification forbids.
 localparam int L2W_DOM = DOM_L2_0 + 1;
 
-// Waits until L2 1 reads N_ISO with isolation still low and checks that it
-// stays so for longer than the monitor's quiet span
+// Pins of a parked L2: powered, out of reset, clock stopped, isolation and
+// every request low
+function automatic logic l2w_parked_pins();
+  return !o_dom_clk_en[L2W_DOM] && o_dom_rst_n[L2W_DOM] && !o_dom_iso[L2W_DOM] &&
+      dom_pg[L2W_DOM] && !o_dom_save_req[L2W_DOM] && !o_l2_flush_req[1];
+endfunction
+
+// Waits until L2 1 reads N_ISO and checks that it stays parked for longer
+// than the monitor's quiet span
 task automatic l2w_hold_check(input string what);
   int st;
   int n;
@@ -835,13 +842,45 @@ task automatic l2w_hold_check(input string what);
     n++;
   end while (st != SEQ_N_ISO && n < 400);
   check_eq($sformatf("%s: L2 1 saved and waits in N_ISO", what), SEQ_N_ISO, st);
-  check(dom_running(L2W_DOM) && !o_dom_save_req[L2W_DOM] && !o_l2_flush_req[1], $sformatf(
-        "%s: L2 1 pins read as running in N_ISO", what));
+
+  // The read may have sampled the first N_ISO cycle, which still runs the clock
+  wait_cycles(2);
+  check(l2w_parked_pins(), $sformatf("%s: L2 1 parked with its clock stopped in N_ISO", what));
   wait_cycles(SEG_QUIET + 4);
   read_dom_state(L2W_DOM, st);
   check_eq($sformatf("%s: L2 1 still in N_ISO after the quiet span", what), SEQ_N_ISO, st);
-  check(!o_dom_iso[L2W_DOM] && !dom_is_off(7), $sformatf(
-        "%s: isolation low while core 7 is not off", what));
+  check(l2w_parked_pins() && !dom_is_off(7), $sformatf(
+        "%s: L2 1 still parked while core 7 is not off", what));
+endtask
+
+// Cycles of the parked entry against the L2 wait table: the clock stops one
+// cycle after the save request falls, runs again for the reset cycle after
+// isolation, and stops with the segment enables one cycle later
+task automatic l2w_park_timing(input string what);
+  int save_fall;
+  int park;
+  int iso;
+  int clk_on;
+  int rst;
+  int clk_off;
+  int seg_off;
+  save_fall = rec_find(L2W_DOM, 0, ST_SAVE_0, 0);
+  park      = rec_find(L2W_DOM, 0, ST_CLK_0, 1);
+  iso       = rec_find(L2W_DOM, 0, ST_ISO_1, 0);
+  clk_on    = rec_find(L2W_DOM, 0, ST_CLK_1, 1);
+  rst       = rec_find(L2W_DOM, 0, ST_RST_0, 0);
+  clk_off   = rec_find(L2W_DOM, 0, ST_CLK_0, 2);
+  seg_off   = rec_find(L2W_DOM, 0, ST_SEG_OFF, 0);
+  check(save_fall >= 0 && park == save_fall + 1, $sformatf(
+        "%s: clock stops one cycle after the save request falls (cycles %0d, %0d)", what,
+        save_fall, park));
+  check(iso > park, $sformatf("%s: isolation rises with the clock stopped (cycle %0d)", what, iso));
+  check(iso >= 0 && clk_on == iso + 1 && rst == iso + 1, $sformatf(
+        "%s: clock and reset one cycle after isolation (cycles %0d, %0d, %0d)", what, iso, clk_on,
+        rst));
+  check(clk_on >= 0 && clk_off == clk_on + 1 && seg_off == clk_on + 1, $sformatf(
+        "%s: clock and enables low one cycle after the reset (cycles %0d, %0d)", what, clk_off,
+        seg_off));
 endtask
 
 // Loads a segment of n order steps (8 bits each, first in the low byte) for
@@ -874,7 +913,8 @@ task automatic t_l2_iso_wait();
   l2w_hold_check("entry to off");
   wait_off(L2W_DOM, 3000, spent);
   check(dom_is_off(L2W_DOM), "entry to off: L2 1 reaches off");
-  compare_steps(L2W_DOM, 0, KIND_L2, SC_ENTRY, 0, 1'b0, "entry to off: L2 1");
+  compare_steps(L2W_DOM, 0, KIND_L2, SC_PARK_ENTRY, 0, 1'b0, "entry to off: L2 1");
+  l2w_park_timing("entry to off");
   compare_steps(7, 0, KIND_CORE, SC_ENTRY, 0, 1'b0, "entry to off: core 7");
   wait_cycles(SEG_QUIET + 8);
   wake_cores(16'h00F0, "l2_iso_wait");
@@ -888,7 +928,7 @@ task automatic t_l2_iso_wait();
   wait_running_mask((N_DOM'(1) << 7) | (N_DOM'(1) << L2W_DOM), 2000, spent);
   check(spent < 2000, "wake in the wait: core 7 and L2 1 back to running");
   i_core_irq[7] = 1'b0;
-  compare_steps(L2W_DOM, 0, KIND_L2, SC_ABORT, SEQ_N_SAVE, 1'b1, "wake in the wait: L2 1");
+  compare_steps(L2W_DOM, 0, KIND_L2, SC_PARK_WAKE, SEQ_N_ISO, 1'b1, "wake in the wait: L2 1");
   check(!dom_running(4) && !dom_running(5) && !dom_running(6),
         "wake in the wait: cores 4 to 6 stay down");
   dom_save_delay[7] = 16'd5;
@@ -945,4 +985,113 @@ task automatic t_l2_iso_wait();
             8'(ST_CLK_1),
             8'(ST_CLK_0)
             }, 9, 1'b0, "switch-off without isolation");
+
+  // Parked orders
+  l2w_chain(L2W_DOM, 1'b0, 1'b1, {
+            8'(ST_SEG_OFF),
+            8'(ST_CLK_0),
+            8'(ST_RST_0),
+            8'(ST_CLK_1),
+            8'(ST_ISO_1),
+            8'(ST_CLK_0),
+            8'(ST_SAVE_0),
+            8'(ST_SAVE_1),
+            8'(ST_FLUSH_0),
+            8'(ST_FLUSH_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0)
+            }, 12, 1'b1, "parked entry");
+  l2w_chain(L2W_DOM, 1'b0, 1'b1, {
+            8'(ST_SEG_OFF),
+            8'(ST_CLK_0),
+            8'(ST_CLK_1),
+            8'(ST_RST_0),
+            8'(ST_ISO_1),
+            8'(ST_CLK_0),
+            8'(ST_SAVE_0),
+            8'(ST_SAVE_1),
+            8'(ST_FLUSH_0),
+            8'(ST_FLUSH_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0)
+            }, 12, 1'b0, "parked entry, reset before the clock restarts");
+  l2w_chain(L2W_DOM, 1'b0, 1'b1, {
+            8'(ST_SEG_OFF),
+            8'(ST_CLK_0),
+            8'(ST_RST_0),
+            8'(ST_ISO_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0),
+            8'(ST_SAVE_0),
+            8'(ST_SAVE_1),
+            8'(ST_FLUSH_0),
+            8'(ST_FLUSH_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0)
+            }, 12, 1'b0, "parked entry, clock restarted before isolation");
+  l2w_chain(L2W_DOM, 1'b0, 1'b1, {
+            8'(ST_SEG_OFF),
+            8'(ST_RST_0),
+            8'(ST_ISO_1),
+            8'(ST_CLK_0),
+            8'(ST_SAVE_0),
+            8'(ST_SAVE_1),
+            8'(ST_FLUSH_0),
+            8'(ST_FLUSH_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0)
+            }, 10, 1'b0, "parked entry, reset with the clock stopped");
+  l2w_chain(L2W_DOM, 1'b0, 1'b0, {
+            8'(ST_CLK_1),
+            8'(ST_CLK_0),
+            8'(ST_SAVE_0),
+            8'(ST_SAVE_1),
+            8'(ST_FLUSH_0),
+            8'(ST_FLUSH_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0)
+            }, 8, 1'b1, "wake in the park");
+  l2w_chain(L2W_DOM, 1'b0, 1'b0, {
+            8'(ST_ISO_0),
+            8'(ST_CLK_1),
+            8'(ST_ISO_1),
+            8'(ST_CLK_0),
+            8'(ST_SAVE_0),
+            8'(ST_SAVE_1),
+            8'(ST_FLUSH_0),
+            8'(ST_FLUSH_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0)
+            }, 10, 1'b1, "wake in the park after isolation");
+  l2w_chain(L2W_DOM, 1'b0, 1'b0, {
+            8'(ST_CLK_1),
+            8'(ST_ISO_0),
+            8'(ST_ISO_1),
+            8'(ST_CLK_0),
+            8'(ST_SAVE_0),
+            8'(ST_SAVE_1),
+            8'(ST_FLUSH_0),
+            8'(ST_FLUSH_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0)
+            }, 10, 1'b0, "wake in the park, isolation released with the clock stopped");
+  l2w_chain(L2W_DOM, 1'b0, 1'b0, {
+            8'(ST_CLK_0),
+            8'(ST_SAVE_0),
+            8'(ST_SAVE_1),
+            8'(ST_FLUSH_0),
+            8'(ST_FLUSH_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0)
+            }, 7, 1'b0, "wake in the park, clock left stopped");
+  l2w_chain(4, 1'b0, 1'b0, {
+            8'(ST_QREQ_0),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0),
+            8'(ST_SAVE_0),
+            8'(ST_SAVE_1),
+            8'(ST_CLK_1),
+            8'(ST_CLK_0),
+            8'(ST_QREQ_1)
+            }, 8, 1'b0, "core parked in N_ISO");
 endtask

@@ -1153,6 +1153,7 @@ task automatic dec_check(input int d, input int k);
   int         w;
   int         n;
   int         s;
+  int         scen;
   logic       ended;
   logic       ok;
   chooser_set_t keep;
@@ -1162,10 +1163,10 @@ task automatic dec_check(input int d, input int k);
   if (d >= N_CORE + N_CLUSTER) return;
   p0 = chain_pos[k];
   p1 = chain_pos[k+1];
-  if (!(chain_scen[k] == SC_ENTRY || chain_scen[k] == SC_ENTRY_EXIT ||
-        chain_scen[k] == SC_ABORT_FLUSHED ||
-        (chain_scen[k] == SC_ABORT && chain_abort[k] != SEQ_N_QUIESCE))) return;
-  ended = !(chain_scen[k] == SC_ABORT &&
+  scen = park_base(chain_scen[k]);
+  if (!(scen == SC_ENTRY || scen == SC_ENTRY_EXIT || scen == SC_ABORT_FLUSHED ||
+        (scen == SC_ABORT && chain_abort[k] != SEQ_N_QUIESCE))) return;
+  ended = !(scen == SC_ABORT &&
             (chain_abort[k] == SEQ_N_CLKGATE || chain_abort[k] == SEQ_N_WAIT));
   c_obs  = -1;
   t_gate = -1;
