@@ -553,9 +553,10 @@ package pnc_model_seq_pkg;
   // ===========================================================================
   // Event log and interrupt causes
   // ===========================================================================
+  // Entry of a domain source, whose ARG is always 0
   function automatic logic [31:0] log_word(input int code, input int source, input int now);
     /* verilator no_inline_task */
-    return {1'b1, 2'b00, 5'(code), 1'b0, 5'(source), 18'(now)};
+    return {1'b1, 3'b000, 5'(code), 5'(source), 18'(now)};
   endfunction
 
   // IRQ_STATUS bits set when the log takes an event
@@ -566,6 +567,7 @@ package pnc_model_seq_pkg;
     if (count == 0) b[IRQ_LOG] = 1'b1;
     if (count >= 32) b[IRQ_LOG_OVF] = 1'b1;
     if (code >= EVT_TO_QUIESCE && code <= EVT_TO_PLL) b[IRQ_TIMEOUT] = 1'b1;
+    if (code == EVT_FLUSH_ERR) b[IRQ_TIMEOUT] = 1'b1;
     return b;
   endfunction
 
