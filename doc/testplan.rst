@@ -299,11 +299,18 @@ the table below. The hit counts are those of one ``make coverage`` run
      - The clock request rises after a package sleep while the named source
        was high during the sleep (the deadline: no wake pin, select or reset)
      - ``pkg_wake_*``, ``pkg_sleep_reset``, ``cov_aon_pkg_sleep``
+   * - ``cp_pkg_entry_rails_only``
+     - A package entry begins with every PLL already disabled, so it is seen
+       only as rail requests at the sleep VIDs
+     - ``cov_pkg_refuse_apb``, ``pkg_wake_apb``
    * - ``cp_pkg_refuse_wake`` ``cp_pkg_refuse_apb``
        ``cp_pkg_refuse_aon_reset`` ``cp_pkg_refuse_no_pin``
-     - A package entry ends with a PLL or segment enabled again before the
-       clock request falls, after a wake pin, an APB select, an always-on
-       reset, or none of them (a timer due or a firmware change)
+     - A package entry ends before the clock request falls with a segment or
+       PLL enabled, or with a rail that had reached its sleep VID requested
+       at another VID, after a wake pin, an APB select, an always-on reset,
+       or none of them (a timer due or a firmware change). The entry is
+       taken to begin, with every segment off, at a PLL disable or at a rail
+       request at a sleep VID that differs from the rail's floor.
      - ``pkg_wake_race``, ``pkg_refuse``, ``cov_pkg_refuse_apb``,
        ``cov_aon_pkg_entry``, ``cov_pkg_refuse_timer``
    * - ``cp_pkg_wake_npu_pll_off``

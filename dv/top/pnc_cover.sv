@@ -41,7 +41,8 @@ module pnc_cover
     input logic [N_DOM-1:0][N_SEG-1:0] i_dom_seg_ack,
 
     // Rails, PLLs, limits and clock request
-    input logic [N_RAIL-1:0] i_rail_req,
+    input logic [N_RAIL-1:0][VID_W-1:0] i_rail_vid,
+    input logic [N_RAIL-1:0]             i_rail_req,
     input logic [ N_PLL-1:0] i_pll_update,
     input logic [ N_PLL-1:0] i_pll_en,
     input logic [ N_PLL-1:0] i_pll_lock,
@@ -88,6 +89,10 @@ module pnc_cover
   localparam logic [APB_ADDR_W-1:0] A_PKG_CTRL = 12'h1E0;
   localparam logic [APB_ADDR_W-1:0] A_TIMEOUT3 = 12'h1CC;
   localparam logic [APB_ADDR_W-1:0] A_PSTATE_REQ = 12'h400;
+  localparam logic [APB_ADDR_W-1:0] A_RAIL_FLOOR0 = 12'h408;
+  localparam logic [APB_ADDR_W-1:0] A_RAIL_FLOOR1 = 12'h40C;
+  localparam logic [APB_ADDR_W-1:0] A_RAIL_SLEEP0 = 12'h410;
+  localparam logic [APB_ADDR_W-1:0] A_RAIL_SLEEP1 = 12'h414;
   localparam int SEQ_HOLD_CODE = 8;
 
   // ===========================================================================
@@ -102,6 +107,10 @@ module pnc_cover
   logic [APB_DATA_W-1:0] wr_pstate;
   logic [APB_DATA_W-1:0] mode_r;
   logic [APB_DATA_W-1:0] pstate_r;
+  logic [APB_DATA_W-1:0] floor0_r;
+  logic [APB_DATA_W-1:0] floor1_r;
+  logic [APB_DATA_W-1:0] sleep0_r;
+  logic [APB_DATA_W-1:0] sleep1_r;
   logic                  log_valid;
   logic [EVT_CODE_W-1:0] log_code;
   logic [ EVT_ARG_W-1:0] log_arg;
@@ -119,14 +128,26 @@ module pnc_cover
   assign log_code = i_prdata[27:23];
   assign log_arg = i_prdata[30:28];
 
+  function automatic logic [APB_DATA_W-1:0] apb_merge(input logic [APB_DATA_W-1:0] old);
+    return (old & ~apb_mask) | (i_pwdata & apb_mask);
+  endfunction
+
   // Copies of the registers that the points depend on
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_r   <= 32'h0000_2222;
       pstate_r <= 32'h0444_4444;
+      floor0_r <= 32'h3030_3030;
+      floor1_r <= 32'h0000_3030;
+      sleep0_r <= 32'h2020_2020;
+      sleep1_r <= 32'h0000_2020;
     end else begin
       if (apb_wr && apb_addr == A_POLICY_MODE) mode_r <= wr_mode;
       if (apb_wr && apb_addr == A_PSTATE_REQ) pstate_r <= wr_pstate;
+      if (apb_wr && apb_addr == A_RAIL_FLOOR0) floor0_r <= apb_merge(floor0_r);
+      if (apb_wr && apb_addr == A_RAIL_FLOOR1) floor1_r <= apb_merge(floor1_r);
+      if (apb_wr && apb_addr == A_RAIL_SLEEP0) sleep0_r <= apb_merge(sleep0_r);
+      if (apb_wr && apb_addr == A_RAIL_SLEEP1) sleep1_r <= apb_merge(sleep1_r);
     end
   end
 
@@ -339,33 +360,53 @@ module pnc_cover
   // ===========================================================================
   // Package sleep
   // ===========================================================================
-  // The entry steps are taken to start when a PLL is disabled while every
-  // domain is off, which happens only in package sleep, and to end when the
-  // clock request falls (the handoff was accepted) or when a PLL or a
-  // segment is enabled again before that (refused). A trip counts from the
-  // start of the dwell, the first cycle with every domain off while
-  // PKG_CTRL.EN is set.
-  logic       all_off;
-  logic [N_PLL-1:0] pll_en_q;
-  logic       clk_req_q;
-  logic       thermal_trip_q;
-  logic       pkg_open_r;
-  logic       pkg_wake_seen_r;
-  logic       pkg_psel_seen_r;
-  logic       pkg_aon_seen_r;
-  logic       pkg_refused;
-  logic       pkg_trip;
-  logic       pkg_en_r;
-  logic       wake_pins;
-  logic       asleep_r;
-  logic [5:0] sleep_src_r;
-  logic [5:0] sleep_src;
-  logic       sleep_wake;
+  // With every segment off, an entry shows as a PLL disable or as a rail
+  // request at a sleep VID that differs from the floor, because outside
+  // package sleep such a rail is held at its floor. An entry after a wake
+  // that enabled no PLL shows only the rail requests. The entry ends when
+  // the clock request falls (accepted), or is refused when before that a
+  // segment or PLL is enabled, or a rail that has gone to its sleep VID is
+  // requested at another VID. A trip counts from the start of the dwell,
+  // the first cycle with every domain off while PKG_CTRL.EN is set.
+  logic                           all_off;
+  logic [ N_PLL-1:0]              pll_en_q;
+  logic [N_RAIL-1:0]              rail_req_q;
+  logic [N_RAIL-1:0][  VID_W-1:0] rail_floor;
+  logic [N_RAIL-1:0][  VID_W-1:0] rail_sleep;
+  logic [N_RAIL-1:0]              rail_rise;
+  logic [N_RAIL-1:0]              rail_to_sleep;
+  logic [N_RAIL-1:0]              rail_back;
+  logic [N_RAIL-1:0]              rail_at_sleep_r;
+  logic                           clk_req_q;
+  logic                           thermal_trip_q;
+  logic                           pkg_open_r;
+  logic                           pkg_wake_seen_r;
+  logic                           pkg_psel_seen_r;
+  logic                           pkg_aon_seen_r;
+  logic                           pkg_entry;
+  logic                           pkg_refused;
+  logic                           pkg_trip;
+  logic                           pkg_en_r;
+  logic                           wake_pins;
+  logic                           asleep_r;
+  logic [       5:0]              sleep_src_r;
+  logic [       5:0]              sleep_src;
+  logic                           sleep_wake;
+
+  assign rail_floor = {floor1_r[15:0], floor0_r};
+  assign rail_sleep = {sleep1_r[15:0], sleep0_r};
+  for (genvar r = 0; r < N_RAIL; r++) begin : g_rail_sleep
+    assign rail_rise[r] = !rail_req_q[r] && i_rail_req[r];
+    assign rail_to_sleep[r] = rail_rise[r] && i_rail_vid[r] == rail_sleep[r]
+        && rail_sleep[r] != rail_floor[r];
+    assign rail_back[r] = rail_rise[r] && rail_at_sleep_r[r] && i_rail_vid[r] != rail_sleep[r];
+  end
 
   assign all_off = ~|i_dom_seg_en;
   assign wake_pins = |i_core_irq || |i_dev_wake || i_ext_wake;
+  assign pkg_entry = !pkg_open_r && all_off && (|(pll_en_q & ~i_pll_en) || |rail_to_sleep);
   assign pkg_refused = pkg_open_r && i_clk_req && i_rst_n
-      && (|(~pll_en_q & i_pll_en) || !all_off);
+      && (|(~pll_en_q & i_pll_en) || !all_off || |rail_back);
   assign pkg_trip = pkg_en_r && all_off && i_clk_req && !thermal_trip_q && i_thermal_trip;
   assign sleep_src = sleep_src_r | {
     !i_ref_rst_n, !i_rst_n, i_psel, i_ext_wake, |i_dev_wake, |i_core_irq
@@ -376,11 +417,12 @@ module pnc_cover
     if (!i_rst_n) pkg_en_r <= 1'b0;
     else if (apb_wr && apb_addr == A_PKG_CTRL && i_pstrb[0]) pkg_en_r <= i_pwdata[0];
     pll_en_q       <= i_pll_en;
+    rail_req_q     <= i_rail_req;
     clk_req_q      <= i_clk_req;
     thermal_trip_q <= i_thermal_trip;
     if (!i_por_n || !i_rst_n || !i_clk_req || pkg_refused) begin
       pkg_open_r <= 1'b0;
-    end else if (!pkg_open_r && all_off && |(pll_en_q & ~i_pll_en)) begin
+    end else if (pkg_entry) begin
       pkg_open_r      <= 1'b1;
       pkg_wake_seen_r <= wake_pins;
       pkg_psel_seen_r <= i_psel;
@@ -390,6 +432,14 @@ module pnc_cover
       pkg_psel_seen_r <= pkg_psel_seen_r || i_psel;
       pkg_aon_seen_r  <= pkg_aon_seen_r || !i_ref_rst_n;
     end
+
+    // Rails known to sit at their sleep VID in the open entry
+    for (int r = 0; r < N_RAIL; r++) begin
+      if (!i_por_n || !i_rst_n || !i_clk_req || pkg_refused) rail_at_sleep_r[r] <= 1'b0;
+      else if (pkg_entry) rail_at_sleep_r[r] <= i_rail_vid[r] == rail_sleep[r];
+      else if (pkg_open_r && rail_rise[r]) rail_at_sleep_r[r] <= i_rail_vid[r] == rail_sleep[r];
+    end
+
     if (!i_por_n) begin
       asleep_r <= 1'b0;
     end else if (clk_req_q && !i_clk_req) begin
@@ -805,6 +855,10 @@ module pnc_cover
   cp_log_to_pll_arg_last :
   cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(11)
                   && log_arg == EVT_ARG_W'(N_PLL - 1));
+
+  // Entry with every PLL already disabled
+  cp_pkg_entry_rails_only :
+  cover property (@(posedge i_clk) pkg_entry && pll_en_q == '0 && i_pll_en == '0);
 
   // Package refusals
   cp_pkg_refuse_wake :

@@ -317,6 +317,7 @@ module tb_top;
       .i_dom_restore_ack (i_dom_restore_ack),
       .i_dom_seg_en      (o_dom_seg_en),
       .i_dom_seg_ack     (i_dom_seg_ack),
+      .i_rail_vid        (o_rail_vid),
       .i_rail_req        (o_rail_req),
       .i_pll_update      (o_pll_update),
       .i_pll_en          (o_pll_en),

@@ -15,7 +15,6 @@ localparam int C2_EVT_SENSOR_STALE = 18;
 localparam int C2_EVT_PKG_REFUSED = 19;
 localparam int C2_SRC_PKG = 27;
 localparam int C2_SRC_LIMITS = 28;
-localparam int C2_PLL_NPU = 6;
 
 localparam int C2_IRQ_LOG = 0;
 localparam int C2_IRQ_TIMEOUT = 2;
@@ -132,38 +131,59 @@ task automatic c2_wait_rails_at(input logic [VID_W-1:0] vid, input int max_cycle
   end
 endtask
 
-// First PLL disable with every domain off, the start of a package entry at
-// the pins; returns the free cycle or -1
+// Rails whose request rises in this cycle at a sleep VID other than the
+// floor. With every domain off outside package sleep a rail is held at its
+// floor, so such a request marks a package entry.
+function automatic logic [N_RAIL-1:0] c2_sleep_requests(input logic [N_RAIL-1:0] req_q);
+  logic [N_RAIL-1:0] m;
+  for (int r = 0; r < N_RAIL; r++)
+    m[r] = !req_q[r] && o_rail_req[r] && o_rail_vid[r] == cfg_sleep(pk_cfg, r)
+        && cfg_sleep(pk_cfg, r) != cfg_floor(pk_cfg, r);
+  return m;
+endfunction
+
+// First cycle with every domain off and a PLL disable or a sleep VID
+// request, the start of a package entry at the pins; returns the free cycle
+// or -1. After a wake that enabled no PLL only the rail requests show.
 task automatic c2_wait_entry(input int max_cycles, output int at);
-  logic [N_PLL-1:0] en_q;
-  int               n;
-  n    = 0;
-  at   = -1;
-  en_q = o_pll_en;
+  logic [ N_PLL-1:0] en_q;
+  logic [N_RAIL-1:0] req_q;
+  int                n;
+  n     = 0;
+  at    = -1;
+  en_q  = o_pll_en;
+  req_q = o_rail_req;
   while (n < max_cycles) begin
     @(posedge clk_free);
     #1;
     n++;
-    if (all_dom_off() && (en_q & ~o_pll_en) != '0) begin
+    if (all_dom_off() && ((en_q & ~o_pll_en) != '0 || c2_sleep_requests(req_q) != '0)) begin
       at = fcyc;
       break;
     end
-    en_q = o_pll_en;
+    en_q  = o_pll_en;
+    req_q = o_rail_req;
   end
 endtask
 
-// A segment enable or a PLL enable rising after a package entry began, the
-// pin view of a refusal; returns the free cycle or -1. A clock stop ends the
-// wait with stopped set.
+// The pin view of a refusal after a package entry began: a segment or PLL
+// enable, or a rail that has gone to its sleep VID requested at another
+// VID. Returns the free cycle or -1. A clock stop ends the wait with
+// stopped set.
 task automatic c2_wait_refusal(input int max_cycles, output int at, output logic stopped);
-  logic [N_PLL-1:0] en_q;
-  logic [N_DOM-1:0] on;
-  int               n;
+  logic [ N_PLL-1:0] en_q;
+  logic [N_RAIL-1:0] req_q;
+  logic [N_RAIL-1:0] at_sleep;
+  logic [N_RAIL-1:0] back;
+  logic [ N_DOM-1:0] on;
+  int                n;
   n       = 0;
   at      = -1;
   on      = '0;
   stopped = 1'b0;
   en_q    = o_pll_en;
+  req_q   = o_rail_req;
+  for (int r = 0; r < N_RAIL; r++) at_sleep[r] = o_rail_vid[r] == cfg_sleep(pk_cfg, r);
   while (n < max_cycles) begin
     @(posedge clk_free);
     #1;
@@ -172,14 +192,29 @@ task automatic c2_wait_refusal(input int max_cycles, output int at, output logic
       stopped = 1'b1;
       break;
     end
-    if (!all_dom_off() || (~en_q & o_pll_en) != '0) begin
+
+    // Rail requests since the last cycle
+    back = '0;
+    for (int r = 0; r < N_RAIL; r++) begin
+      if (!req_q[r] && o_rail_req[r]) begin
+        if (o_rail_vid[r] == cfg_sleep(pk_cfg, r)) at_sleep[r] = 1'b1;
+        else if (at_sleep[r]) back[r] = 1'b1;
+      end
+    end
+
+    if (!all_dom_off() || (~en_q & o_pll_en) != '0 || back != '0) begin
       at = fcyc;
       for (int d = 0; d < N_DOM; d++) if (!dom_is_off(d)) on[d] = 1'b1;
       note($sformatf(
-           "refusal seen at the pins: domains on 0x%07h, PLLs enabled 0x%02h", on, o_pll_en));
+           "refusal seen at the pins: domains on 0x%07h, PLLs enabled 0x%02h, rails back 0x%02h",
+           on,
+           o_pll_en,
+           back
+           ));
       break;
     end
-    en_q = o_pll_en;
+    en_q  = o_pll_en;
+    req_q = o_rail_req;
   end
 endtask
 
@@ -596,69 +631,88 @@ endtask
 // =============================================================================
 // Test: cov_pkg_refuse_apb
 // =============================================================================
-// PLL 6 requests P-state 0, whose word the SOC floor supports, so it stays
-// enabled while every domain is off. A read of PKG_STATUS started in the
-// HOLD or SCAN step of an entry refuses it and completes without waiting
-// for a sleep. PLL 6 is then enabled again with every domain still off,
-// which shows the refusal at the pins, and PKG_REFUSED is the only package
-// event.
+// The boot PLLs stay enabled after every domain has gone off, so the entry
+// begins by disabling them, and every rail then settles at its sleep VID.
+// A read of PKG_STATUS started in the HOLD or SCAN step refuses the entry
+// and completes without waiting for a sleep. No domain wakes, so the pins
+// show the refusal only as the rails returning to their floors while every
+// PLL stays disabled, and PKG_REFUSED is the only package event.
 task automatic t_cov_pkg_refuse_apb();
-  logic [              31:0] status0;
-  logic [              31:0] res0;
-  logic [              31:0] data;
-  logic                      err;
-  logic [N_PLL*PSTATE_W-1:0] req_bits;
-  logic                      reached;
-  logic                      stopped;
-  int                        deadline;
-  int                        off_at;
-  int                        entry_at;
-  int                        refused_at;
-  int                        spent;
+  logic [      31:0] status0;
+  logic [      31:0] res0;
+  logic [      31:0] data;
+  logic              err;
+  logic [ N_PLL-1:0] boot_plls;
+  logic [N_RAIL-1:0] floor_reached;
+  logic              reached;
+  logic              stopped;
+  int                deadline;
+  int                off_at;
+  int                entry_at;
+  int                refused_at;
+  int                spent;
 
   wait_boot("cov_pkg_refuse_apb");
   c2_pkg_prepare("cov_pkg_refuse_apb", status0, res0, deadline);
   reg_wr(R_TIMER_DISARM, 32'h1 << 6);
-  reg_wr(R_PSTATE_REQ, 32'h0044_4444);
-  req_bits = pk_cfg.pstate_req;
-  req_bits[C2_PLL_NPU*PSTATE_W+:PSTATE_W] = '0;
-  pk_cfg.pstate_req = req_bits;
-  for (int p = 0; p < N_PLL; p++)
-    check_eq($sformatf("model: PLL %0d enabled with every domain off", p), p == C2_PLL_NPU,
-             pll_enabled_after(pk_cfg, p, '0));
+  boot_plls = plls_after_sleep(BOOT_MASK);
+  check(boot_plls != '0, "the boot domains need at least one PLL");
 
   pkg_all_off("cov_pkg_refuse_apb", off_at);
-  check(o_pll_en[C2_PLL_NPU] === 1'b1, "PLL 6 enabled with every domain off before the entry");
+  check_eq("the PLLs of the boot domains alone are enabled with every domain off", boot_plls,
+           o_pll_en);
   c2_wait_entry(3000, entry_at);
   check(entry_at > 0, "a package entry begins with a PLL disable");
   if (entry_at < 0) return;
   c2_wait_rails_at(8'h20, 3000, reached);
   check(reached, "every rail settles at its sleep VID");
+  check_eq("every PLL disabled in the entry", N_PLL'(0), o_pll_en);
 
   // Read placed in HOLD or SCAN. With the last acknowledge low at the pins
   // in cycle A + 4, HOLD is A + 9 to A + 12 and SCAN A + 13 to A + 28, and
-  // PSEL rises at the next falling edge.
+  // PSEL rises at the next falling edge. The pins are watched from before
+  // the read, because the rails are requested again while it completes.
   wait_free(10);
-  apb_do(1'b0, R_PKG_STATUS, 32'h0, 4'h0, data, err);
+  fork
+    c2_wait_refusal(4000, refused_at, stopped);
+    begin
+      apb_do(1'b0, R_PKG_STATUS, 32'h0, 4'h0, data, err);
+
+      // Package sleep is withdrawn at once, so that no new entry takes the
+      // rails back to their sleep VIDs before the refusal is seen
+      reg_wr(R_PKG_CTRL, 32'h0);
+    end
+  join
   check(!err, "the read in the entry completes without PSLVERR");
   check_le("the read completes without waiting for a sleep", 40, u_apb.last_wait);
   check_eq("the read returns ENTRIES unchanged", status0[31:16], data[31:16]);
   check(int'(data[3:0]) == PKG_RUN || int'(data[3:0]) == PKG_RELEASE, $sformatf(
         "the read sees the sequence in RUN or RELEASE (reads %0d)", data[3:0]));
-
-  // Package sleep is withdrawn at once, so that no new entry disables PLL 6
-  // before the rails are back at their floors
-  reg_wr(R_PKG_CTRL, 32'h0);
-  c2_wait_refusal(4000, refused_at, stopped);
   check(!stopped, "the control clock does not stop after the read");
-  check(refused_at > 0 && all_dom_off() && o_pll_en == (N_PLL'(1) << C2_PLL_NPU),
-        "PLL 6 alone is enabled again with every domain off");
+  check(refused_at > 0, "a rail leaves its sleep VID after the read");
+  c2_wait_rails_at(8'h30, 3000, reached);
+  for (int r = 0; r < N_RAIL; r++) floor_reached[r] = o_rail_vid[r] == cfg_floor(pk_cfg, r);
+  check(reached && floor_reached == '1, "every rail returns to its floor after the refusal");
+  check(all_dom_off() && o_pll_en == '0, "every domain off and every PLL disabled after the refusal");
+  reg_rd(R_PKG_STATUS, data);
+  check_eq("PKG_STATUS reads RUN after the refusal", PKG_RUN, int'(data[3:0]));
   wait_cycles(100);
   c2_check_refused(status0, res0, "cov_pkg_refuse_apb");
   c2_log_read();
   check_eq("one PKG_REFUSED logged by source 27", 1, c2_log_count(C2_EVT_PKG_REFUSED, C2_SRC_PKG));
   check_eq("no other package event logged", 1, c2_log_src_count(C2_SRC_PKG));
-  check(all_dom_off(), "every domain still off");
+  check(all_dom_off() && o_pll_en == '0, "every domain still off and every PLL still disabled");
+
+  // Entry with no PLL enabled, seen by the sleep VID requests alone
+  reg_wr(R_PKG_CTRL, 32'h1);
+  c2_wait_entry(3000, entry_at);
+  check(entry_at > 0, "a second entry with every PLL disabled begins at the rails");
+  c2_wait_refusal(3000, refused_at, stopped);
+  check(stopped && refused_at < 0, "the second entry stops the control clock");
+  reg_rd(R_PKG_STATUS, data);
+  reg_wr(R_PKG_CTRL, 32'h0);
+  check_eq("the read that woke the package sees one more entry", status0[31:16] + 16'd1,
+           data[31:16]);
 endtask
 
 // =============================================================================
