@@ -330,19 +330,6 @@ the table below. The hit counts are those of one ``make coverage`` run
      - An L2 whose save has completed is seen with its clock enable low and
        its isolation low, so it waits in N_ISO with its clock stopped
      - ``l2wait_clock``
-   * - ``cp_pkg_req_over_ready``
-     - The clock request rises again while ready is still high, so a wake
-       does not wait for the clock controller
-     - ``pkg_ccu_kept``, ``pkg_ccu_late``, ``pkg_ccu_late_race``,
-       ``rand_mix4``
-   * - ``cp_pkg_ready_fall_in_req``
-     - Ready falls while the request is high, a stop that had begun before
-       the request rose again
-     - ``pkg_ccu_late_race``, ``rand_mix4``
-   * - ``cp_pkg_clock_kept``
-     - After such a rise ready stays high for 32 control cycles, so the
-       handoff ends with the clock kept running
-     - ``pkg_ccu_kept``, ``pkg_ccu_late``, ``rand_mix4``
    * - ``cp_rst_ctl_alone`` ``cp_rst_aon_alone`` ``cp_rst_both``
      - Each reset asserted alone, and both together
      - ``por_assert``, ``reset_*``

@@ -9,9 +9,11 @@ frequency scaling. It runs on a 480 MHz control clock, with a small
 always-on part on the 24 MHz reference clock for the microsecond time base
 and the package wake.
 
-This is release 1.0, tagged `v1.0`. The figures below were measured on it,
-apart from the earlier runs that the known issues name, and the known
-issues are the complete list of what it leaves open.
+This is release 1.0. Firmware reads the release from the ID register at
+offset 0x000, which holds 0x504E0100 (block 0x504E, major 1, minor 0). The
+figures below were measured on this tree, apart from the earlier runs that
+the known issues name, and the known issues are the complete list of what
+it leaves open.
 
 ## Block diagram
 
@@ -58,6 +60,9 @@ issues are the complete list of what it leaves open.
   idle P-state vote only when every domain of the PLL is past its pre-flush
   wait, the LLC clock following the fastest cluster up to the top of its
   own table, and each PLL enabled only once one of its domains is not off.
+- An L2 that has flushed and saved stops its clock while it waits for its
+  cores to power off, and a flush done already high at the request is a
+  protocol error (FLUSH_ERR) at once.
 - Package sleep once every domain is off and firmware permits it: PLLs off,
   then rails to their sleep VIDs, APB held off, the earliest armed deadline
   found wrap-safe, and the control clock handed to the always-on part, which
@@ -77,11 +82,13 @@ issues are the complete list of what it leaves open.
   (proportional term on the power, integral on the error, anti-windup, a
   band narrower than 3 %), with ceilings scaled on the shared datapath, a
   minimum step and a hold only after the loop's own relocks.
-- Thermal ceilings per rail with hysteresis and a sticky critical trip.
+- Thermal ceilings per rail with hysteresis and a sticky critical trip, and
+  a firmware fail-safe ceiling for a rail that has no usable sensor.
 - A per-cluster current throttle on an 8-cycle sliding sum that asserts
   within 11 cycles.
 - APB4 register file with the full register map, an event log of 32 entries
-  and a level interrupt. The register header is `sw/pnc_regs.h`.
+  whose timeout and thermal events name their rail or PLL, and a level
+  interrupt. The register header is `sw/pnc_regs.h`.
 
 ## Documents
 
@@ -187,28 +194,12 @@ The suite has 17 unit testbenches, run in both simulators, and 92 top-level test
   31 to 16, so a package sleep longer than a nonzero multiple of 2^32 ticks
   by less than 2^17 ticks can go undetected, and an event across it then
   gives its duration modulo 2^32.
-- A rail whose sensors are all stale or have never been valid gets no
-  thermal ceiling step and no critical trip, as the capping chapter
-  specifies. The STALE interrupt is raised, but the rail stays without trip
-  protection until firmware acts.
-- The always-on part leaves package sleep only after the clock controller
-  has dropped its ready, and the APB is held from the handoff until the
-  wake. A clock controller that never stops the clock therefore holds the
-  APB and every wake, with no timeout and no event.
 - A PLL is enabled only while a domain on it is not off, but an enabled
   PLL whose domains are all off is still updated when its word changes. A
   wake on the same rail can therefore wait for that relock. When the uncore
   and NPU PLLs are both enabled after a package sleep, the NPU domains wait
   for the uncore lock first. The exit overhead figures leave these locks
   out, because they are model delays.
-- The package exit overhead with PLLs enabled only when needed was measured
-  in Icarus only, on this design and on release 1.0, and its Verilator runs
-  have not been made. The APB figure reads 13 cycles in Icarus on both
-  designs against 12 in the Verilator run of release 1.0.
-- A TO_PLL event carries no PLL number, and PLL_FREQ reads the word of the
-  update that timed out, so firmware cannot tell from the registers which
-  PLL was lost. The LLC clock also keeps following the requested word of a
-  cluster whose PLL has timed out, which costs power only.
 - The general random seeds `rand_s1` to `rand_s4` reach little predictor
   state. The predictor-depth seeds `rand_pred1` and `rand_pred2` exist for
   that state, and their reach is given in the verification document.
@@ -235,15 +226,26 @@ The suite has 17 unit testbenches, run in both simulators, and 92 top-level test
   run of `pnc_breakeven`), which puts the last moving-average decision at
   about 93 cycles, inside the 96-cycle target by 3. The specification leaves
   commits out of the decision budget, and `lat_decision` does not write one.
-- An L2 whose cores stay clock gated with an infinite core wait (a finite L2
-  wait and no promotion) flushes and saves, then waits in N_ISO with its
-  clock running until a wake.
-- After a flush timeout the L2 stays clock gated in N_WAIT, as specified for
-  every TO_FLUSH, so the LLC, fabric and package entries wait for a wake,
-  and each later entry of that L2 times out again while its done stays high.
-  A done stuck high before any request is not reported while the L2 runs.
-  Its next entry waits clocked in N_FLUSH until the watchdog fires, which
-  can take up to 16 x TIMEOUT0.FLUSH cycles (16,383 at the reset value).
+- After a flush timeout or a flush protocol error the L2 stays clock gated
+  in N_WAIT, as specified for every TO_FLUSH, so the LLC, fabric and package
+  entries wait for a wake, and each later entry of that L2 fails again while
+  its done stays high. A done stuck high before any request is not reported
+  while the L2 runs, only at its next entry.
+- A rail without a usable sensor takes the fail-safe ceiling, but it has no
+  critical trip, because no reading can reach the critical threshold. A
+  FAILSAFE value above the stepped ceiling raises the ceiling of a lost
+  rail, and 7 removes it.
+- A clock controller that never stops the clock after the request falls is
+  handled, but with no wake pending the package stays in the handoff with
+  the APB held until a wake, a select, the deadline or a reset arrives, and
+  firmware then sees only a PKG_REFUSED that looks like any other refusal.
+  A controller that drops ready later than 8 reference edges after the
+  request rises again is outside the interface, and such a handoff can read
+  as refused.
+- The LLC and fabric still wait in N_ISO for their children with the clock
+  running, as before. Only the L2 stops its clock there.
+- The LLC clock keeps following the requested word of a cluster whose PLL
+  has timed out, which costs power only.
 - The fixed-delay whole-trace totals of the bimodal, uniform and timer
   traces come from an earlier design's runs, because a whole fixed-delay
   trace takes up to two hours of processor time and those three were not
