@@ -182,7 +182,7 @@ elapsed time at one model delay less the time at twice that delay. Every
 figure of `make test` above comes from the CI run of the final tree, and
 `cap_step` was run in Verilator on the same build.
 
-The suite has 17 unit testbenches, run in both simulators, and 92 top-level tests. The 90 of `dv/top/tests.list` run in both simulators, in `make test` or in `make long`, and `cap_step` and `cap_relock_traffic` run in both simulators in `make long`. `make mutants` runs the 58 one-line faults of `dv/mutants/table.tsv`.
+The suite has 17 unit testbenches, run in both simulators, and 114 top-level tests. The 112 of `dv/top/tests.list` run in both simulators, in `make test` or in `make long`, and `cap_step` and `cap_relock_traffic` run in both simulators in `make long`. `make mutants` runs the 65 one-line faults of `dv/mutants/table.tsv`.
 
 ## Known issues
 
@@ -203,7 +203,7 @@ The suite has 17 unit testbenches, run in both simulators, and 92 top-level test
 - The general random seeds `rand_s1` to `rand_s4` reach little predictor
   state. The predictor-depth seeds `rand_pred1` and `rand_pred2` exist for
   that state, and their reach is given in the verification document.
-- The Icarus runs of 19 long top-level tests (the package race sweeps, the
+- The Icarus runs of 21 long top-level tests (the package race sweeps, the
   long estimation and capping tests and every random seed) and the
   Verilator run of `pkg_sleep_long_idle` are in `make long`, not in CI, and
   some top-level tests run fewer rounds in Icarus. Every reduction is stated
