@@ -405,17 +405,51 @@ package pnc_model_pkgslp_pkg;
     return -(HOLD_LEAD_CYCLES + req_to_fall_min(ctl_ps, ref_ps));
   endfunction
 
+  // Integer division rounded down and up, for either sign of n
+  function automatic int div_floor(input int n, input int d);
+    /* verilator no_inline_task */
+    return (n >= 0) ? n / d : -((-n + d - 1) / d);
+  endfunction
+
+  function automatic int div_ceil(input int n, input int d);
+    /* verilator no_inline_task */
+    return (n >= 0) ? (n + d - 1) / d : -((-n) / d);
+  endfunction
+
+  // A select that the decision misses still wakes the package, and the
+  // request rises at the 2nd reference edge after the first edge that
+  // samples PSEL (3rd when late). stop_edges counts the reference edges
+  // from the fall of the request to the fall of ready of a controller that
+  // abandons a stop when the request rises first. A rise at or before edge
+  // D + stop_edges - 1 keeps the clock, so the handoff is refused.
+
+  // Latest offset at which the select keeps the clock for every timing:
+  // sampled late, at the edge before D, with D just after F - 1
+  function automatic int sel_kept_last(input int ctl_ps, input int ref_ps, input int stop_edges);
+    /* verilator no_inline_task */
+    return div_floor(-ctl_ps / 2 + (stop_edges - 4) * ref_ps, ctl_ps);
+  endfunction
+
+  // Earliest offset at which the controller stops the clock for every
+  // timing: PSEL first sampled after D, with D just before F
+  function automatic int sel_stop_first(input int ctl_ps, input int ref_ps, input int stop_edges);
+    /* verilator no_inline_task */
+    return div_ceil(ctl_ps / 2 + (stop_edges - 3) * ref_ps, ctl_ps);
+  endfunction
+
   // Outcome of a handoff met by one transfer whose setup phase is at offset
   // o from a predicted F that is off by at most jitter cycles. A transfer
   // that completes before HOLD leaves the entry alone. One in flight when
-  // HOLD starts, one selected in HOLD or SCAN and one that the decision
-  // sees refuse the handoff. A later select waits for the sleep.
+  // HOLD starts, one selected in HOLD or SCAN, one that the decision sees
+  // and one that raises the request again before ready falls refuse the
+  // handoff. A later select waits for the sleep.
   function automatic int apb_stop_outcome(input int o, input int jitter, input int ctl_ps,
-                                          input int ref_ps);
+                                          input int ref_ps, input int stop_edges);
     /* verilator no_inline_task */
     if (o + jitter < hold_refuse_first(ctl_ps, ref_ps)) return APB_SLEEPS;
-    if (o - jitter > sel_refuse_last(ctl_ps, ref_ps)) return APB_SLEEPS;
-    if (o - jitter >= hold_refuse_sure(ctl_ps, ref_ps) && o + jitter < sel_slept_first(ctl_ps, ref_ps))
+    if (o - jitter >= sel_stop_first(ctl_ps, ref_ps, stop_edges)) return APB_SLEEPS;
+    if (o - jitter >= hold_refuse_sure(ctl_ps, ref_ps)
+        && o + jitter <= sel_kept_last(ctl_ps, ref_ps, stop_edges))
       return APB_REFUSES;
     return APB_EITHER;
   endfunction

@@ -1007,7 +1007,10 @@ endtask
 // hold, the handoff decision, the fall of the clock request, the clock stop
 // and the first cycles after it. An offset counts free cycles from F, the
 // first free cycle with the clock request low, measured in the run when the
-// package slept and predicted from the calibration sleeps when it did not.
+// request fell and predicted from the calibration sleeps when it did not.
+// A select just before or after F wakes the package before the bench clock
+// controller drops ready, so that controller keeps the clock and the
+// handoff is refused although the request fell.
 
 // APB pins on the free clock: setup phases, completions, and completions in
 // a cycle without a control clock edge
@@ -1081,7 +1084,7 @@ function automatic logic pkg_rails_back();
 endfunction
 
 // One transfer at offset o from the predicted F. Returns the offsets of its
-// setup phase from the predicted F and, when the package slept, from the
+// setup phase from the predicted F and, when the request fell, from the
 // measured one (else APB_NO_FALL), and whether the transfer spanned the
 // stop: 1 pending when the clock stopped, 2 started while it was stopped.
 localparam int APB_NO_FALL = -1000;
@@ -1094,8 +1097,10 @@ task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, 
   logic [31:0] data;
   logic        err;
   logic        slept;
+  logic        accepted;
   int          ctl_ps;
   int          ref_ps;
+  int          stop_edges;
   int          off_at;
   int          fall_pred;
   int          setup_at;
@@ -1106,14 +1111,16 @@ task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, 
   int          i_fall;
   int          i_stop;
   int          i_run;
+  int          i_rise;
   int          fall_at;
   int          stop_at;
   int          run_at;
   int          outcome;
   int          state;
   int          dummy;
-  ctl_ps = 2 * CLK_HALF;
-  ref_ps = 2 * ref_half;
+  ctl_ps     = 2 * CLK_HALF;
+  ref_ps     = 2 * ref_half;
+  stop_edges = ccu_stop_delay + 1;
   reg_rd(R_PKG_STATUS, status0);
   reg_rd(R_PKG_RESIDENCY, res0);
   reg_wr(R_LOG_CTRL, 32'h1);
@@ -1142,40 +1149,61 @@ task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, 
 
   // A transfer done before the hold leaves the entry to go on to the sleep.
   // The NPU is woken once the request falls, or once a refusal sends a rail
-  // back from its sleep VID, before a second entry can start.
+  // back from its sleep VID, before a second entry can start. A transfer
+  // that completes after the fall has already seen the handoff end, so the
+  // stop is awaited only while the request is still low, or the wait would
+  // run into the next entry after a kept clock.
   while (prec_find(0, PS_CLK_REQ_0, -1) < 0 && !pkg_rails_back() && fcyc <= fall_pred + jitter + 2)
   begin
     @(posedge clk_free);
     #1;
   end
-  if (prec_find(0, PS_CLK_REQ_0, -1) >= 0 && prec_find(0, PS_CLK_STOP, -1) < 0)
+  i_fall = prec_find(0, PS_CLK_REQ_0, -1);
+  if (i_fall >= 0 && prec_find(i_fall, PS_CLK_REQ_1, -1) < 0 && prec_find(0, PS_CLK_STOP, -1) < 0)
     pkg_wait_stop(200, dummy);
   pkg_apb_wake_npu(what);
 
-  i_fall  = prec_find(0, PS_CLK_REQ_0, -1);
-  i_stop  = prec_find(0, PS_CLK_STOP, -1);
-  i_run   = (i_stop < 0) ? -1 : prec_find(i_stop, PS_CLK_RUN, -1);
-  slept   = i_stop >= 0;
-  fall_at = (i_fall < 0) ? -1 : prec_fcyc[i_fall];
-  stop_at = (i_stop < 0) ? -1 : prec_fcyc[i_stop];
-  run_at  = (i_run < 0) ? -1 : prec_fcyc[i_run];
-  o_nom   = setup_at - fall_pred;
-  o_act   = slept ? setup_at - fall_at : APB_NO_FALL;
-  check((i_fall >= 0) == slept, $sformatf("%s: the clock stops exactly when its request falls",
-                                          what));
+  i_fall   = prec_find(0, PS_CLK_REQ_0, -1);
+  i_rise   = (i_fall < 0) ? -1 : prec_find(i_fall, PS_CLK_REQ_1, -1);
+  i_stop   = prec_find(0, PS_CLK_STOP, -1);
+  i_run    = (i_stop < 0) ? -1 : prec_find(i_stop, PS_CLK_RUN, -1);
+  accepted = i_fall >= 0;
+  slept    = i_stop >= 0;
+  fall_at  = (i_fall < 0) ? -1 : prec_fcyc[i_fall];
+  stop_at  = (i_stop < 0) ? -1 : prec_fcyc[i_stop];
+  run_at   = (i_run < 0) ? -1 : prec_fcyc[i_run];
+  o_nom    = setup_at - fall_pred;
+  o_act    = accepted ? setup_at - fall_at : APB_NO_FALL;
+  check(!slept || (accepted && i_stop > i_fall), $sformatf(
+        "%s: the clock stops only after its request falls", what));
   check_eq($sformatf("%s: setup phase in the intended free cycle", what), 64'(fall_pred + o),
            64'(setup_at));
 
-  // Outcome against the specification
-  outcome = apb_stop_outcome(setup_at - fall_pred, jitter, ctl_ps, ref_ps);
+  // Outcome against the specification, from the predicted fall and, when
+  // the request fell, from the measured one
+  outcome = apb_stop_outcome(o_nom, jitter, ctl_ps, ref_ps, stop_edges);
   if (outcome != APB_EITHER)
     check(slept == (outcome == APB_SLEEPS), $sformatf(
           "%s: the handoff %s (setup %0d cycles from the predicted fall)",
           what,
           (outcome == APB_SLEEPS) ? "sleeps" : "is refused",
-          setup_at - fall_pred
+          o_nom
           ));
-  if (slept && done_at > fall_at)
+  if (accepted) begin
+    outcome = apb_stop_outcome(o_act, 0, ctl_ps, ref_ps, stop_edges);
+    if (outcome != APB_EITHER)
+      check(slept == (outcome == APB_SLEEPS), $sformatf(
+            "%s: the handoff %s (setup %0d cycles from the measured fall)",
+            what,
+            (outcome == APB_SLEEPS) ? "sleeps" : "is refused",
+            o_act
+            ));
+  end
+  if (accepted && !slept && done_at > fall_at)
+    check(i_rise >= 0 && prec_fcyc[i_rise] < done_at, $sformatf(
+          "%s: a kept handoff ends with the request raised again before the transfer completes",
+          what));
+  if (accepted && done_at > fall_at)
     check(setup_at - fall_at >= sel_slept_first(ctl_ps, ref_ps), $sformatf(
           "%s: a transfer pending at an accepted handoff was selected too late to be seen (%0d)",
           what,
@@ -1193,7 +1221,7 @@ task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, 
     check(run_at >= 0 && run_at < done_at, $sformatf(
           "%s: a transfer that spans the stop completes after the clock runs again", what));
   end
-  if (slept && done_at <= stop_at)
+  if (accepted && done_at <= (slept ? stop_at : fall_at))
     check(wait_n == 0 && done_at <= fall_at + hold_refuse_sure(ctl_ps, ref_ps), $sformatf(
           "%s: a transfer done before the stop was accepted before the hold (%0d waits, done %0d cycles from the fall)",
           what,
@@ -1312,8 +1340,8 @@ task automatic t_pkg_apb_stop();
   end
 
   // Coverage of the window: every offset from the predicted fall, and every
-  // offset from the measured fall from the first at which a select can no
-  // longer refuse the handoff
+  // offset from the measured fall from the first at which the decision can
+  // no longer see the select
   missing = 1'b0;
   for (int wr = 0; wr < 2; wr++)
   for (int o = o_lo; o <= o_hi; o++) begin
