@@ -242,20 +242,23 @@ The figures below were obtained with ``make quality`` on the 40,000-tick
 prefixes at 120 cycles per tick, with the policy settings above, on the
 present predictor (cost-weighted chooser, short-event veto, immediate
 decisions). Every run passed its checks (section Checks). Energies are in
-eu, and the ratios are to the oracle. Fixed-delay mode did not change, and
-its uniform and timer runs on this build and its bimodal and bursty runs on
-the fifth design's build (section Earlier designs) gave the totals of every
-earlier design to the unit. A last run of all eight on the final tree gave
-every total below again to the unit.
+eu, and the ratios are to the oracle. The totals below come from a run of
+all eight on the present tree. They are 0.003 to 0.032 % above those of the
+release before the code-review fixes (table mode 174,411,494 / 149,365,333 /
+202,089,015 / 263,897,273 eu, fixed-delay mode 174,876,358 / 149,365,333 /
+202,576,291 / 271,384,545 eu), in both modes, and the bursty runs keep
+their switch-off and flush counts. The rise is consistent with the first wake of a cluster
+whose PLL is no longer enabled at reset, which now waits for that PLL's
+enable and lock, but it was not traced.
 
 ========  ===========  ===========  ===========  =======  =======  ===========  ===========
 Family    Table        Fixed delay  Oracle       Table    Fixed    Within 10%   Table not
                                                  ratio    ratio                 above fixed
 ========  ===========  ===========  ===========  =======  =======  ===========  ===========
-bimodal   174,411,494  174,876,358  172,021,415  1.0139   1.0166   met          met
-bursty    149,365,333  149,365,333  148,873,971  1.0033   1.0033   met          met
-uniform   202,089,015  202,576,291  198,704,168  1.0170   1.0195   met          met
-timer     263,897,273  271,384,545  261,040,002  1.0109   1.0396   met          met
+bimodal   174,467,818  174,932,149  172,021,415  1.0142   1.0169   met          met
+bursty    149,370,436  149,370,436  148,873,971  1.0033   1.0033   met          met
+uniform   202,151,422  202,637,767  198,704,168  1.0173   1.0198   met          met
+timer     263,942,431  271,444,886  261,040,002  1.0111   1.0399   met          met
 ========  ===========  ===========  ===========  =======  =======  ===========  ===========
 
 Table mode is within 10% of the oracle on every family and uses no more
@@ -277,10 +280,10 @@ below.
 Family    Table        Fixed delay  Oracle       Table    Fixed
                                                  ratio    ratio
 ========  ===========  ===========  ===========  =======  =======
-bimodal   35,905,318   36,370,182   33,515,239   1.071    1.085
-bursty    28,321,965   28,321,965   27,830,603   1.018    1.018
-uniform   35,906,783   36,394,059   32,521,936   1.104    1.119
-timer     36,532,313   44,019,585   33,675,042   1.085    1.307
+bimodal   35,961,642   36,425,973   33,515,239   1.073    1.087
+bursty    28,327,068   28,327,068   27,830,603   1.018    1.018
+uniform   35,969,190   36,455,535   32,521,936   1.106    1.121
+timer     36,577,471   44,079,926   33,675,042   1.086    1.309
 ========  ===========  ===========  ===========  =======  =======
 
 The split between cores and L2s is listed below (energy in millions of eu,
@@ -289,10 +292,10 @@ table / fixed delay / oracle).
 ========  ==========================  ==========================
 Family    Cores                       L2s
 ========  ==========================  ==========================
-bimodal   113.91 / 114.35 / 113.21    60.50 / 60.53 / 58.81
+bimodal   113.95 / 114.38 / 113.21    60.52 / 60.55 / 58.81
 bursty    123.07 / 123.07 / 122.63    26.30 / 26.30 / 26.25
-uniform   131.01 / 131.46 / 130.35    71.08 / 71.12 / 68.35
-timer     189.77 / 192.37 / 189.60    74.13 / 79.01 / 71.44
+uniform   131.05 / 131.49 / 130.35    71.11 / 71.14 / 68.35
+timer     189.80 / 192.41 / 189.60    74.14 / 79.03 / 71.44
 ========  ==========================  ==========================
 
 Whole traces at the nominal rate

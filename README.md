@@ -161,10 +161,10 @@ the Verilator runs of the named tests.
 | Last gating decision with all 16 cores idle in one cycle, core / L2 | at most 96 cycles | 71 / 61 cycles | `make test` (`lat_decision`) |
 | The same with the power estimate at its shortest window and every domain active | at most 96 cycles | 71 cycles | `make test` (`lat_decision_est`) |
 | Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.4 / +0.33 / +1.7 / +1.1 % | `make quality` |
-| The same on the whole traces at 480 cycles per tick | within 10 % on every family | +1.14 / +0.15 / +1.44 / +0.99 % | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
-| Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.33 / +1.9 / +4.0 % | `make quality` |
+| The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | within 10 % on every family | +1.14 / +0.15 / +1.44 / +0.99 % | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
+| Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.33 / +2.0 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal) | `make quality` |
-| The same on the whole traces at 480 cycles per tick (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
+| The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
 | RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.9 % of 1,570 lines and 856 branches (99.2 / 98.0 % from the top-level tests alone), over the 106 Verilator runs of `make test` | `make coverage` |
 | Test plan cover points hit by the top-level tests | every point hit or listed | 79 of 79 hit | `make coverage` |
 | CI, all six targets on a clean clone, shared 8-core machine at a load average of 17 to 23 | 30 minutes on 8 cores, well inside 120 on 2 | 27.5 minutes, 7,616 CPU seconds, every target passed; 48.2 minutes pinned to 2 cores (`taskset -c 0,1`), every target passed | `.ci/run` |
@@ -246,6 +246,11 @@ The suite has 17 unit testbenches, run in both simulators, and 114 top-level tes
   running, as before. Only the L2 stops its clock there.
 - The LLC clock keeps following the requested word of a cluster whose PLL
   has timed out, which costs power only.
+- The whole-trace quality runs at 480 cycles per tick were not repeated on
+  this tree, because each takes up to two hours of processor time. Their
+  figures come from the design before the code-review fixes, whose
+  `make quality` prefix totals were 0.003 to 0.032 % below the present ones
+  in both modes. Every prefix target is met on this tree.
 - The fixed-delay whole-trace totals of the bimodal, uniform and timer
   traces come from an earlier design's runs, because a whole fixed-delay
   trace takes up to two hours of processor time and those three were not
