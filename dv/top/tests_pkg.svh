@@ -1086,7 +1086,8 @@ endfunction
 // One transfer at offset o from the predicted F. Returns the offsets of its
 // setup phase from the predicted F and, when the request fell, from the
 // measured one (else APB_NO_FALL), and whether the transfer spanned the
-// stop: 1 pending when the clock stopped, 2 started while it was stopped.
+// stop: 1 pending when the clock stopped, 2 started while it was stopped,
+// 3 when the request fell and the clock was kept.
 localparam int APB_NO_FALL = -1000;
 
 task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, input int jitter,
@@ -1215,7 +1216,7 @@ task automatic pkg_apb_stop_run(input int o, input logic wr, input int to_fall, 
   check_eq($sformatf("%s: exactly one completion on the bus", what), 64'd1, 64'(apb_done_n - done0));
   check_eq($sformatf("%s: no PREADY in a cycle without a control clock edge", what), 64'd0,
            64'(apb_early_n - early0));
-  span = 0;
+  span = (accepted && !slept) ? 3 : 0;
   if (slept && done_at > stop_at) begin
     span = (setup_at <= stop_at) ? 1 : 2;
     check(run_at >= 0 && run_at < done_at, $sformatf(
@@ -1268,6 +1269,7 @@ task automatic t_pkg_apb_stop();
   int          n_runs;
   int          n_span       [2];
   int          n_stopped    [2];
+  int          n_kept       [2];
   int          cov_nom      [2][APB_COV_N];
   int          cov_act      [2][APB_COV_N];
   logic [31:0] value;
@@ -1307,6 +1309,7 @@ task automatic t_pkg_apb_stop();
   for (int k = 0; k < 2; k++) begin
     n_span[k]    = 0;
     n_stopped[k] = 0;
+    n_kept[k]    = 0;
     for (int i = 0; i < APB_COV_N; i++) begin
       cov_nom[k][i] = 0;
       cov_act[k][i] = 0;
@@ -1333,6 +1336,7 @@ task automatic t_pkg_apb_stop();
         n_runs++;
         if (span == 1) n_span[wr]++;
         if (span == 2) n_stopped[wr]++;
+        if (span == 3) n_kept[wr]++;
         if (o_nom >= o_lo && o_nom <= o_hi) cov_nom[wr][o_nom-o_lo]++;
         if (o_act >= o_lo && o_act <= o_hi) cov_act[wr][o_act-o_lo]++;
       end
@@ -1369,6 +1373,10 @@ task automatic t_pkg_apb_stop();
   check(n_span[0] > 0 && n_span[1] > 0, "pkg_apb_stop: a read and a write were pending when the clock stopped");
   check(n_stopped[0] > 0 && n_stopped[1] > 0,
         "pkg_apb_stop: a read and a write started while the clock was stopped");
+  measure("pkg_apb_stop_reads_kept_clock", n_kept[0]);
+  measure("pkg_apb_stop_writes_kept_clock", n_kept[1]);
+  check(n_kept[0] > 0 && n_kept[1] > 0,
+        "pkg_apb_stop: a read and a write kept the clock after the request fell");
 endtask
 
 // =============================================================================
