@@ -83,9 +83,10 @@ HOLD_SLACK_MARGIN      20 ps       Detailed routing moved the register-file data
                                    ``pnc_regs`` takes 40 ps, because its event-log
                                    register file ended 3.4 ps short at the fast
                                    corner after detailed routing with 20 ps
-CORE_UTILIZATION       35 %        ``pnc_regs`` only. Its 4,061 boundary pins, which
-                                   carry the whole configuration, do not fit the
-                                   perimeter of a 45 % die at the flow's pin pitch
+CORE_UTILIZATION       32 %        ``pnc_regs`` only. Its 4,157 boundary pins, which
+                                   carry the whole configuration and every event
+                                   source, do not fit the perimeter of a die above
+                                   about 34 % at the flow's pin pitch
 =====================  ==========  ==================================================
 
 Routed units
@@ -138,11 +139,16 @@ Synthesis
 ==========================  ================================================
 Figure                      Value
 ==========================  ================================================
-Cells                       105,605, of which 13,295 flops and 12 RAM macros
-Area                        16,178 um^2, of which 4,846 um^2 in flops
+Cells                       107,746, of which 13,332 flops and 12 RAM macros
+Area                        16,356 um^2, of which 4,860 um^2 in flops
 ==========================  ================================================
 
-The cells of each unit, from ``make synth-hier`` on the final tree, are given
+The synthesized netlist, timed before any repair with ideal clocks, shows
+a worst setup slack of -803.5 ps at the slow corner on an idle-monitor path
+(a long fanout buffer chain) and a worst hold slack of -2.7 ps at the fast
+corner. Placement repairs such paths, and the placed figures below are the
+ones that count. The cells of each unit, from ``make synth-hier`` on the tree
+before the code-review fixes (not run again on this tree), are given
 below. That run keeps every module boundary, which stops some optimization
 across them. The report prints areas above 1,000 um^2 to three digits, and
 the rows that sum several modules (``pnc_regs``, ``pnc_domain_seq`` and
@@ -179,7 +185,8 @@ Placement
 
 ``make place PLACE_STEP=cts`` places the whole block with the flow's repair
 steps and goes on to clock-tree synthesis, which fits easily in memory (the
-peak was 1.7 GB). It was run on the final tree. Its figures are given below,
+peak was 1.7 GB). It was run on the tree before the code-review fixes and
+not again on this tree. Its figures are given below,
 with slacks in ps. The placed block is timed at the slow corner with ideal
 clocks and the clock tree at both corners with propagated clocks, both with
 parasitics estimated from placement.
