@@ -224,6 +224,11 @@ the abort stays low, even when a wake has ended the domain's entry. The
 request then falls with done high as after a completed flush, and the domain
 returns to running with its lines written back.
 
+Done must be low when a flush is due to start. A done that is already high,
+or rises, in the cycle in which the PMU would raise the request is a
+protocol error. The request is not raised, FLUSH_ERR is logged and the L2
+stays clock gated as after a flush timeout (domain sequencer chapter).
+
 Power domains
 -------------
 
