@@ -271,9 +271,9 @@ A test named in ``dv/known_failures.txt`` with its reason still runs in
 listed test that passes is reported as well.
 
 The suite holds 17 unit testbenches and 114 top-level tests. ``make test``
-makes 236 runs: every unit testbench in both simulators, the 111 tests of
-``dv/top/tests.list`` not marked ``icarus`` in Verilator and the 91 not
-marked ``verilator`` in Icarus. ``make long`` runs the other half of the 22
+makes 235 runs: every unit testbench in both simulators, the 111 tests of
+``dv/top/tests.list`` not marked ``icarus`` in Verilator and the 90 not
+marked ``verilator`` in Icarus. ``make long`` runs the other half of the 23
 marked tests and both runs of ``cap_step`` and ``cap_relock_traffic``. The
 run times are given in the test plan.
 

@@ -203,7 +203,7 @@ The suite has 17 unit testbenches, run in both simulators, and 114 top-level tes
 - The general random seeds `rand_s1` to `rand_s4` reach little predictor
   state. The predictor-depth seeds `rand_pred1` and `rand_pred2` exist for
   that state, and their reach is given in the verification document.
-- The Icarus runs of 21 long top-level tests (the package race sweeps, the
+- The Icarus runs of 22 long top-level tests (the package race sweeps, the
   long estimation and capping tests and every random seed) and the
   Verilator run of `pkg_sleep_long_idle` are in `make long`, not in CI, and
   some top-level tests run fewer rounds in Icarus. Every reduction is stated
