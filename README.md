@@ -150,7 +150,7 @@ the Verilator runs of the named tests.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 16,356 um^2, 107,746 cells | `make synth` |
-| Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 13 of 13 units pass (per-unit figures in the layout results) | `make pnr UNIT=name` |
+| Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 13 of 13 units passed on the tree before the code-review fixes; on this tree `pnc_domain_seq`, `pnc_flush_if` and `pnc_rst_clk` were routed again and pass, and the other changed units were not (see known issues and the layout results) | `make pnr UNIT=name` |
 | Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold, on the tree before the code-review fixes (not run again) | not negative | +134.6 / +25.0 ps, +1000.4 / +17.3 ps, 102,347 cells and 12 macros, 869 hold buffers | `make place PLACE_STEP=cts` |
 | Synthesized netlist from unknown flop and RAM state: control outputs known after reset, `core_e2e`, on the tree before the code-review fixes (not run again) | pass | 40,640 checks and 81 checks passed | `make gls` |
 | Wake from clock gate to clock enable, L2 running and L2 clock gated | at most 6 cycles | 3 and 3 cycles | `make test` (`lat_clkgate`) |
@@ -165,9 +165,9 @@ the Verilator runs of the named tests.
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.33 / +2.0 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal) | `make quality` |
 | The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
-| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.9 % of 1,570 lines and 856 branches (99.2 / 98.0 % from the top-level tests alone), over the 106 Verilator runs of `make test` | `make coverage` |
-| Test plan cover points hit by the top-level tests | every point hit or listed | 79 of 79 hit | `make coverage` |
-| CI, all six targets on a clean clone, shared 8-core machine at a load average of 17 to 23 | 30 minutes on 8 cores, well inside 120 on 2 | 27.5 minutes, 7,616 CPU seconds, every target passed; 48.2 minutes pinned to 2 cores (`taskset -c 0,1`), every target passed | `.ci/run` |
+| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches, on the tree before the code-review fixes | at least 90 % / 90 % | 99.9 / 99.9 % of 1,570 lines and 856 branches (99.2 / 98.0 % from the top-level tests alone), over the 106 Verilator runs of `make test` | `make coverage` |
+| Test plan cover points hit by the top-level tests | every point hit or listed | 79 of 79 hit on the tree before the code-review fixes; the 17 points added with the fixes are listed in `dv/known_failures.txt` until a coverage run shows them hit | `make coverage` |
+| CI, all six targets on a clean clone, shared 8-core machine at a load average of 17 to 23, on the tree before the code-review fixes (see known issues for this tree) | 30 minutes on 8 cores, well inside 120 on 2 | 27.5 minutes, 7,616 CPU seconds, every target passed; 48.2 minutes pinned to 2 cores (`taskset -c 0,1`), every target passed | `.ci/run` |
 | Formal proofs | every proof passes | 15 of 15 proofs passed, all unbounded, in 141 s of wall time on a loaded machine (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Mutants: one-line faults of `dv/mutants/table.tsv` killed by their test or proved equivalent | every row, at most two waived | 65 of 65: 56 killed, 8 proved equivalent by eqy and M04 by a SymbiYosys miter (eqy cannot prove it), none waived | `make mutants` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
@@ -246,6 +246,27 @@ The suite has 17 unit testbenches, run in both simulators, and 114 top-level tes
   running, as before. Only the L2 stops its clock there.
 - The LLC clock keeps following the requested word of a cluster whose PLL
   has timed out, which costs power only.
+- Of the units whose RTL changed with the code-review fixes, `pnc_regs`,
+  `pnc_sensor`, `pnc_dvfs`, `pnc_cap` and `pnc_pkg_seq` were not routed
+  again to completion on this tree, and the whole-block placement,
+  `make synth-hier` and `make gls` were not run again. Their figures above
+  and in the layout results are from the tree before the fixes. `pnc_regs`
+  now has 4,157 boundary pins and is placed at 32 % utilization.
+- The CI run of this tree on a clean clone passed lint, elab and formal
+  (15 of 15). Its mutant run found 61 of 65 rows resolved and 4 rows (M05,
+  M06, M14, M27) whose text had become ambiguous after the lines moved.
+  Those rows were pointed at their present lines and all four were killed in
+  a separate run. Its test and coverage targets had not finished when this
+  README was written, so the coverage and CI-time figures above are from the
+  tree before the fixes. Most new top-level tests were run in Icarus only.
+  `sensor_lost_hot` has not been seen to pass, and `flush_err_offsets` fails
+  because of a fault in the test itself (both listed in
+  `dv/known_failures.txt`).
+- The package exit overhead with PLLs enabled only when needed was measured
+  in Icarus only. It equals the release 1.0 figures there, because the
+  measure cancels the PLL locks, which are model delays. In
+  `pllwake_fabric` the fabric exit takes the same 126 cycles as before, and
+  a later NPU wake now pays its own PLL lock (33 cycles instead of 16).
 - The whole-trace quality runs at 480 cycles per tick were not repeated on
   this tree, because each takes up to two hours of processor time. Their
   figures come from the design before the code-review fixes, whose
