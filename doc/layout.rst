@@ -105,13 +105,13 @@ the detailed route step.
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 Unit              Cells    Macros  Area     Setup WC   Hold WC   Setup BC   Hold BC   DRC   Route MB   Result
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
-pnc_rst_clk       5,168    0       704      537.0      25.3      1278.7     24.0      0     2,706      pass
+pnc_rst_clk       5,187    0       707      533.2      24.4      1261.7     28.1      0     2,713      pass
 pnc_regs          22,834   3       3761     322.9      60.0      904.4      18.7      0     9,487      pass
 pnc_idle_mon      11,118   2       2063     584.4      35.8      1222.3     14.4      0     4,591      pass
 pnc_predict       12,142   4       2204     312.7      61.8      993.4      19.0      0     4,740      pass
 pnc_breakeven     6,394    0       869      795.1      58.2      1053.4     41.2      0     3,172      pass
-pnc_flush_if      511      0       63       828.5      59.1      1203.3     44.7      0     1,366      pass
-pnc_domain_seq    854      0       102      598.6      67.7      952.8      43.8      0     2,597      pass
+pnc_flush_if      535      0       65       902.2      57.2      1200.5     42.7      0     1,365      pass
+pnc_domain_seq    891      0       105      501.0      61.9      906.5      44.8      0     1,544      pass
 pnc_dep           2,285    0       241      167.5      32.8      905.4      24.2      0     1,942      pass
 pnc_dvfs          10,544   0       1215     363.5      40.7      1093.6     34.4      0     4,242      pass
 pnc_sensor        5,195    0       676      831.1      78.3      1286.0     41.1      0     3,865      pass
@@ -121,12 +121,16 @@ pnc_pkg_seq       3,110    0       330      664.9      67.2      1188.1     42.2
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 
 The table is printed by ``syn/pnr_table.py`` from the summaries that
-``make pnr`` writes. Every unit passes on the final tree with the final
-configuration. ``pnc_idle_mon`` was routed again after the last change to
-its RTL, and ``pnc_regs`` was routed last, after a first run whose event-log
-register file ended 3.4 ps short of hold at the fast corner (hence its 40 ps
-hold margin above). The other eleven units have no RTL or setting change
-since their runs.
+``make pnr`` writes. The rows of ``pnc_rst_clk``, ``pnc_flush_if`` and
+``pnc_domain_seq`` come from runs on this tree, after the code-review fixes
+to those units. The other rows come from the tree before those fixes.
+``pnc_regs``, ``pnc_sensor``, ``pnc_dvfs``, ``pnc_cap`` and ``pnc_pkg_seq``
+also changed with the fixes and were not routed again to completion, so
+their rows do not describe this tree. The first run of ``pnc_regs`` on this
+tree stopped at pin placement, because its event arguments took it to 4,157
+boundary pins, and the unit is now placed at 32 % utilization (above). The
+five units without a change (``pnc_idle_mon``, ``pnc_predict``,
+``pnc_breakeven``, ``pnc_dep`` and ``pnc_power_est``) keep their results.
 
 Whole block
 ===========
