@@ -58,10 +58,11 @@ cap_therm           ``pnc_cap_therm``  6 rails, 16-bit interval    Unbounded, ab
 Every harness starts in reset. Unless stated otherwise, every input is free
 in every cycle, and so is the reset after the first cycle.
 
-One run of ``make formal`` on the final tree, with ``FORMAL_JOBS=4`` on the
-shared 8-core machine at a load average of about 15, passed all 14 proofs in
-58 s of wall time and 102 s of processor time. Its results are given in the
-table below. The times include the sby start-up and grow several-fold with
+A run of ``make formal`` in the CI run of this tree, on the loaded 8-core
+machine, passed all 15 proofs (``cap_therm`` included) in 141 s of wall time.
+The per-proof results in the table below are from an earlier run of the 14
+proofs before the code-review fixes, with ``FORMAL_JOBS=4`` at a load average
+of about 15, which took 58 s of wall time and 102 s of processor time. The times include the sby start-up and grow several-fold with
 the load of the machine. An earlier run, with the budget proof still bounded,
 took 890 s at a load average of 24 to 41, with 592 s for ``datapath``.
 
