@@ -20,6 +20,11 @@ min=${COV_MIN:-90}
 known=dv/known_failures.txt
 exclude=dv/coverage_exclude.txt
 
+# Every entry of the known failures must be top/TEST, unit/UNIT or
+# cover/LABEL followed by its reason, or it could match nothing
+bad_known=$(grep -vE '^\s*(#|$)' "$known" | grep -vE '^(top|unit|cover)/[A-Za-z0-9_]+[[:space:]]+[^[:space:]]')
+[ -z "$bad_known" ] || { echo "$known: not an entry of the form id reason: $bad_known"; exit 1; }
+
 rm -rf "$out"
 mkdir -p "$out"
 
