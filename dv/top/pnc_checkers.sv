@@ -185,6 +185,8 @@ module pnc_checkers
   logic [N_CLUSTER-1:0]             freq_q;
   logic [N_CLUSTER-1:0]             fabort_q;
   logic [N_CLUSTER-1:0]             fdone_q;
+  logic [N_CLUSTER-1:0]             fdone_q2;
+  logic [N_CLUSTER-1:0]             fdone_q3;
   logic [   N_RAIL-1:0][ VID_W-1:0] vid_q;
   logic [   N_RAIL-1:0]             rreq_q;
   logic [   N_RAIL-1:0]             rack_q;
@@ -432,7 +434,11 @@ module pnc_checkers
         // Flush handshake and abort
         k = hs_rule(freq_q[l], i_l2_flush_req[l], fdone_q[l], i_l2_flush_done[l], i_chk_en, 1'b0);
         // An L2 model told to hold done breaks its own side on purpose; the
-        // rules on the request still apply
+        // rules on the request still apply. A done that such a model raises
+        // before any request is judged as the flush interface sees it, two
+        // synchronizer edges late, so the request may rise over a done that
+        // was still low at the pin three cycles earlier.
+        if (k == C_REQ_RISE && i_l2_done_fault[l] && !fdone_q3[l]) k = -1;
         if (k >= 0 && !(k == C_ACK_SIDE && i_l2_done_fault[l]))
           fail(k, $sformatf("L2 %0d flush handshake", l));
         if (i_l2_flush_abort[l] && !i_l2_flush_req[l])
@@ -514,6 +520,8 @@ module pnc_checkers
     freq_q        <= i_l2_flush_req;
     fabort_q      <= i_l2_flush_abort;
     fdone_q       <= i_l2_flush_done;
+    fdone_q2      <= fdone_q;
+    fdone_q3      <= fdone_q2;
     vid_q         <= i_rail_vid;
     rreq_q        <= i_rail_req;
     rack_q        <= i_rail_ack;

@@ -1275,7 +1275,7 @@ module tb_top;
   `PNC_TEST("sensor_lost_sleep", t_sensor_lost_sleep())
   `PNC_TEST("flush_err_done_high", t_flush_err_done_high())
   `PNC_TEST("flush_err_wake", t_flush_err_wake())
-  `PNC_TEST("flush_err_offsets", t_flush_err_offsets(61))
+  `PNC_TEST("flush_err_offsets", t_flush_err_offsets())
 `endif
   `PNC_TEST("pllwake_fabric", t_pllwake(PW_FABRIC, 0, WS_DEV, DOM_NPU - DEV_BASE, 1'b0, "pllwake_fabric"))
   `PNC_TEST("pllwake_dev", t_pllwake(WS_DEV, 0, WS_IRQ, 9, 1'b1, "pllwake_dev"))
