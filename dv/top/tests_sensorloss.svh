@@ -131,11 +131,13 @@ task automatic sl_set_rail_temp(input int r, input int temp);
 endtask
 
 // Stops every sensor in the mask, each just after a valid reading; last is
-// the cycle of the latest of those readings
+// the cycle of the latest of those readings. A sensor of the mask that is
+// already stopped gives no reading to wait for and is left out.
 task automatic sl_stop_sensors(input logic [N_SENSOR-1:0] mask, output int last);
   logic [N_SENSOR-1:0] left;
   left = mask;
   last = cyc;
+  for (int s = 0; s < N_SENSOR; s++) if (sensor_period[s] == 0) left[s] = 1'b0;
   while (left != '0) begin
     @(posedge i_clk);
     #1;
