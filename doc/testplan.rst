@@ -354,79 +354,89 @@ Results
 Cover point hits
 ----------------
 
-The hit counts below come from ``make coverage`` in one run of ``.ci/run``
-on a clean clone of the final tree, over the 89 top-level tests of
-``dv/top/tests.list`` that run in Verilator, all of which passed. Every one
-of the 79 points was hit, so ``dv/known_failures.txt`` lists no cover point.
-Over the same runs the RTL lines and branches of the top-level tests alone
-reach 99.2 % (1551 of 1564) and 98.0 % (835 of 852), and with the unit
-testbenches 99.9 % and 99.9 %.
+The hit counts below come from ``make coverage`` after ``make test`` on
+the final tree, over the 111 top-level tests of ``dv/top/tests.list`` that
+run in Verilator, all of which passed. Every one of the 96 points was hit,
+so ``dv/known_failures.txt`` lists no cover point. Over the same runs the RTL
+lines and branches of the top-level tests alone reach 99.4 % (1609 of 1618)
+and 97.9 % (856 of 874), and with the unit testbenches 99.9 % and 99.8 %.
 
 ==================================  ========  ==============
 Cover point                             Hits  Status
 ==================================  ========  ==============
-``cp_core_wake_clkgate``                  30  hit
+``cp_core_wake_clkgate``                  28  hit
 ``cp_core_wake_commit``                   13  hit
 ``cp_core_wake_iso``                      10  hit
 ``cp_core_wake_quiesce``                  38  hit
 ``cp_core_wake_save``                     60  hit
-``cp_core_wake_swoff``                    47  hit
-``cp_core_wake_wait``                   1591  hit
-``cp_l2_wake_clkgate``                     7  hit
+``cp_core_wake_swoff``                    45  hit
+``cp_core_wake_wait``                   1600  hit
+``cp_flush_err_done_held``                 7  hit
+``cp_l2_iso_wait_clock_off``           23327  hit
+``cp_l2_wake_clkgate``                    12  hit
 ``cp_l2_wake_commit``                      4  hit
 ``cp_l2_wake_flush``                     261  hit
 ``cp_l2_wake_flush_late``                 16  hit
 ``cp_l2_wake_hold``                        1  hit
 ``cp_l2_wake_iso``                         4  hit
-``cp_l2_wake_save``                       32  hit
+``cp_l2_wake_save``                       42  hit
 ``cp_l2_wake_swoff``                       4  hit
-``cp_l2_wake_wait``                      895  hit
-``cp_log_abort``                        8062  hit
+``cp_l2_wake_wait``                      901  hit
+``cp_log_abort``                        8125  hit
 ``cp_log_aon_reset``                       3  hit
 ``cp_log_cap_sat``                         1  hit
-``cp_log_gated``                       11192  hit
-``cp_log_pkg_refused``                   420  hit
-``cp_log_pkg_sleep``                     104  hit
-``cp_log_pkg_wake``                      104  hit
-``cp_log_running``                     11573  hit
-``cp_log_sensor_stale``                    1  hit
-``cp_log_therm_limit``                    76  hit
+``cp_log_flush_err``                       7  hit
+``cp_log_gated``                       11781  hit
+``cp_log_pkg_refused``                   460  hit
+``cp_log_pkg_sleep``                     164  hit
+``cp_log_pkg_wake``                      164  hit
+``cp_log_running``                     12115  hit
+``cp_log_sensor_lost``                     6  hit
+``cp_log_sensor_stale``                    6  hit
+``cp_log_therm_limit``                   119  hit
 ``cp_log_therm_trip``                      1  hit
-``cp_log_to_flush``                        4  hit
-``cp_log_to_flush_done_held``              3  hit
-``cp_log_to_pll``                          4  hit
+``cp_log_to_flush``                        3  hit
+``cp_log_to_flush_done_held``              2  hit
+``cp_log_to_pll``                         11  hit
+``cp_log_to_pll_arg_last``                 1  hit
+``cp_log_to_pll_arg_nonzero``             10  hit
 ``cp_log_to_quiesce``                      2  hit
-``cp_log_to_rail``                         9  hit
+``cp_log_to_rail``                        15  hit
+``cp_log_to_rail_arg_last``                1  hit
+``cp_log_to_rail_arg_nonzero``             6  hit
 ``cp_log_to_ready``                        2  hit
 ``cp_log_to_restore``                      1  hit
 ``cp_log_to_save``                         1  hit
 ``cp_log_to_switch``                       4  hit
-``cp_mode0_idle_end``                    544  hit
-``cp_mode1_core_gated``                 1818  hit
-``cp_mode1_idle_end``                   1562  hit
-``cp_mode2_core_gated``                   94  hit
-``cp_mode2_idle_end``                    151  hit
-``cp_mode3_core_gated``                  690  hit
-``cp_mode3_idle_end``                   1464  hit
-``cp_mode4_core_gated``                 2298  hit
-``cp_mode4_idle_end``                   2530  hit
+``cp_mode0_idle_end``                    550  hit
+``cp_mode1_core_gated``                 2139  hit
+``cp_mode1_idle_end``                   1719  hit
+``cp_mode2_core_gated``                   97  hit
+``cp_mode2_idle_end``                    155  hit
+``cp_mode3_core_gated``                  675  hit
+``cp_mode3_idle_end``                   1448  hit
+``cp_mode4_core_gated``                 2302  hit
+``cp_mode4_idle_end``                   2531  hit
 ``cp_mode5_core_gated``                 3737  hit
-``cp_mode5_idle_end``                   4006  hit
+``cp_mode5_idle_end``                   4016  hit
+``cp_pkg_entry_rails_only``                1  hit
 ``cp_pkg_refuse_aon_reset``                1  hit
-``cp_pkg_refuse_apb``                      1  hit
+``cp_pkg_refuse_apb``                     46  hit
 ``cp_pkg_refuse_no_pin``                   1  hit
-``cp_pkg_refuse_wake``                   341  hit
+``cp_pkg_refuse_wake``                   297  hit
 ``cp_pkg_wake_aon_reset``                  1  hit
-``cp_pkg_wake_apb``                       38  hit
-``cp_pkg_wake_ctl_reset``                  6  hit
-``cp_pkg_wake_deadline``                   4  hit
-``cp_pkg_wake_dev``                       49  hit
-``cp_pkg_wake_ext``                        2  hit
-``cp_pkg_wake_irq``                       30  hit
+``cp_pkg_wake_apb``                       45  hit
+``cp_pkg_wake_ctl_reset``                 10  hit
+``cp_pkg_wake_deadline``                  10  hit
+``cp_pkg_wake_dev``                      100  hit
+``cp_pkg_wake_ext``                        6  hit
+``cp_pkg_wake_irq``                       66  hit
+``cp_pkg_wake_npu_pll_off``               93  hit
+``cp_pkg_wake_pll_late_en``              511  hit
 ``cp_pll_enable_timeout``                680  hit
-``cp_pll_update_timeout``                  4  hit
-``cp_policy_mode_idle``                   27  hit
-``cp_policy_param_idle``                  74  hit
+``cp_pll_update_timeout``                 11  hit
+``cp_policy_mode_idle``                   30  hit
+``cp_policy_param_idle``                  84  hit
 ``cp_pstate_own_cluster_flush``            4  hit
 ``cp_pstate_uncore_flush``                 4  hit
 ``cp_rst_aon_alone``                       3  hit
@@ -435,15 +445,21 @@ Cover point                             Hits  Status
 ``cp_rst_aon_pkg_sleep``                   1  hit
 ``cp_rst_aon_traffic``                     3  hit
 ``cp_rst_both``                            1  hit
-``cp_rst_ctl_alone``                      12  hit
+``cp_rst_ctl_alone``                      17  hit
 ``cp_rst_ctl_apb``                         1  hit
 ``cp_rst_ctl_dvfs_handshake``              1  hit
-``cp_rst_ctl_first_access``              196  hit
-``cp_rst_ctl_pkg_sleep``                   6  hit
-``cp_rst_ctl_seq_handshake``              12  hit
+``cp_rst_ctl_first_access``              242  hit
+``cp_rst_ctl_pkg_sleep``                   7  hit
+``cp_rst_ctl_seq_handshake``              17  hit
+``cp_sensor_lost_cap_on``                  2  hit
+``cp_sensor_lost_stepped``                 2  hit
+``cp_sensor_lost_unmapped``                1  hit
+``cp_therm_failsafe_written``              5  hit
+``cp_therm_lost_cleared``                  5  hit
+``cp_therm_lost_read``                   186  hit
 ``cp_trip_pkg_entry``                      1  hit
-``cp_wake16_staged_done``                 15  hit
-``cp_wake16_start``                       15  hit
+``cp_wake16_staged_done``                 16  hit
+``cp_wake16_start``                       16  hit
 ==================================  ========  ==============
 
 Run time

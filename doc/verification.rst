@@ -271,9 +271,9 @@ A test named in ``dv/known_failures.txt`` with its reason still runs in
 listed test that passes is reported as well.
 
 The suite holds 17 unit testbenches and 114 top-level tests. ``make test``
-makes 235 runs: every unit testbench in both simulators, the 111 tests of
-``dv/top/tests.list`` not marked ``icarus`` in Verilator and the 90 not
-marked ``verilator`` in Icarus. ``make long`` runs the other half of the 23
+makes 236 runs: every unit testbench in both simulators, the 111 tests of
+``dv/top/tests.list`` not marked ``icarus`` in Verilator and the 91 not
+marked ``verilator`` in Icarus. ``make long`` runs the other half of the 22
 marked tests and both runs of ``cap_step`` and ``cap_relock_traffic``. The
 run times are given in the test plan.
 
@@ -539,10 +539,10 @@ The top-level tests ``cap_step`` and ``cap_relock_traffic`` run in
 ``make long`` only, so they are left out, because each runs for over 8
 minutes without coverage and ``cap_step_reset_limit`` runs the same loop.
 
-The table below gives the result of ``make coverage`` in one run of
-``.ci/run`` on a clean clone of the final tree, over the 106 passing
-Verilator runs of ``make test`` (17 unit testbenches and 89 top-level
-tests). The last two columns count the top-level tests alone.
+The table below gives the result of ``make test`` and ``make coverage`` on
+the final tree, over the 128 passing Verilator runs of ``make test`` (17 unit
+testbenches and 111 top-level tests). The last two columns count the
+top-level tests alone.
 
 ====================  =====================  ===================  ====================  ===================
 File                  Lines                  Branches             Lines, top level      Branches, top level
@@ -553,35 +553,35 @@ pnc_sync.sv           1 / 1 (100.0 %)        2 / 2 (100.0 %)      1 / 1 (100.0 %
 pnc_rst_sync.sv       1 / 1 (100.0 %)        2 / 2 (100.0 %)      1 / 1 (100.0 %)       2 / 2 (100.0 %)
 pnc_ram_sp.sv         1 / 1 (100.0 %)        4 / 4 (100.0 %)      1 / 1 (100.0 %)       4 / 4 (100.0 %)
 pnc_rf_1r1w.sv        7 / 7 (100.0 %)        8 / 8 (100.0 %)      1 / 1 (100.0 %)       4 / 4 (100.0 %)
-pnc_aon.sv            43 / 43 (100.0 %)      28 / 28 (100.0 %)    42 / 43 (97.7 %)      28 / 28 (100.0 %)
+pnc_aon.sv            46 / 46 (100.0 %)      30 / 30 (100.0 %)    45 / 46 (97.8 %)      30 / 30 (100.0 %)
 pnc_timers.sv         4 / 4 (100.0 %)        8 / 8 (100.0 %)      4 / 4 (100.0 %)       8 / 8 (100.0 %)
 pnc_rst_clk.sv        15 / 15 (100.0 %)      12 / 12 (100.0 %)    15 / 15 (100.0 %)     12 / 12 (100.0 %)
-pnc_regs_log.sv       23 / 23 (100.0 %)      30 / 30 (100.0 %)    23 / 23 (100.0 %)     30 / 30 (100.0 %)
-pnc_regs_rd.sv        182 / 182 (100.0 %)    4 / 4 (100.0 %)      182 / 182 (100.0 %)   4 / 4 (100.0 %)
-pnc_regs_cfg.sv       185 / 185 (100.0 %)    8 / 8 (100.0 %)      182 / 185 (98.4 %)    8 / 8 (100.0 %)
-pnc_regs.sv           33 / 33 (100.0 %)      28 / 28 (100.0 %)    33 / 33 (100.0 %)     28 / 28 (100.0 %)
+pnc_regs_log.sv       24 / 24 (100.0 %)      30 / 30 (100.0 %)    24 / 24 (100.0 %)     30 / 30 (100.0 %)
+pnc_regs_rd.sv        183 / 183 (100.0 %)    4 / 4 (100.0 %)      183 / 183 (100.0 %)   4 / 4 (100.0 %)
+pnc_regs_cfg.sv       187 / 187 (100.0 %)    8 / 8 (100.0 %)      186 / 187 (99.5 %)    8 / 8 (100.0 %)
+pnc_regs.sv           34 / 34 (100.0 %)      28 / 28 (100.0 %)    34 / 34 (100.0 %)     28 / 28 (100.0 %)
 pnc_idle_mon.sv       68 / 68 (100.0 %)      84 / 84 (100.0 %)    68 / 68 (100.0 %)     84 / 84 (100.0 %)
 pnc_pattern_table.sv  26 / 26 (100.0 %)      26 / 26 (100.0 %)    26 / 26 (100.0 %)     26 / 26 (100.0 %)
-pnc_predict.sv        110 / 112 (98.2 %)     66 / 66 (100.0 %)    108 / 112 (96.4 %)    66 / 66 (100.0 %)
+pnc_predict.sv        110 / 112 (98.2 %)     66 / 66 (100.0 %)    110 / 112 (98.2 %)    66 / 66 (100.0 %)
 pnc_datapath.sv       16 / 16 (100.0 %)      34 / 34 (100.0 %)    16 / 16 (100.0 %)     33 / 34 (97.1 %)
 pnc_breakeven.sv      88 / 88 (100.0 %)      36 / 36 (100.0 %)    88 / 88 (100.0 %)     36 / 36 (100.0 %)
-pnc_flush_if.sv       27 / 27 (100.0 %)      18 / 18 (100.0 %)    27 / 27 (100.0 %)     18 / 18 (100.0 %)
-pnc_domain_seq.sv     170 / 170 (100.0 %)    66 / 66 (100.0 %)    170 / 170 (100.0 %)   66 / 66 (100.0 %)
+pnc_flush_if.sv       28 / 28 (100.0 %)      20 / 20 (100.0 %)    28 / 28 (100.0 %)     20 / 20 (100.0 %)
+pnc_domain_seq.sv     176 / 176 (100.0 %)    67 / 68 (98.5 %)     176 / 176 (100.0 %)   67 / 68 (98.5 %)
 pnc_rush_arb.sv       56 / 56 (100.0 %)      17 / 18 (94.4 %)     56 / 56 (100.0 %)     17 / 18 (94.4 %)
 pnc_dep.sv            9 / 9 (100.0 %)        4 / 4 (100.0 %)      9 / 9 (100.0 %)       4 / 4 (100.0 %)
-pnc_dvfs_rail.sv      84 / 84 (100.0 %)      46 / 46 (100.0 %)    82 / 84 (97.6 %)      45 / 46 (97.8 %)
-pnc_dvfs.sv           69 / 69 (100.0 %)      52 / 52 (100.0 %)    69 / 69 (100.0 %)     51 / 52 (98.1 %)
-pnc_sensor.sv         21 / 21 (100.0 %)      14 / 14 (100.0 %)    21 / 21 (100.0 %)     14 / 14 (100.0 %)
+pnc_dvfs_rail.sv      85 / 85 (100.0 %)      50 / 50 (100.0 %)    83 / 85 (97.6 %)      49 / 50 (98.0 %)
+pnc_dvfs.sv           79 / 79 (100.0 %)      58 / 58 (100.0 %)    79 / 79 (100.0 %)     57 / 58 (98.3 %)
+pnc_sensor.sv         22 / 22 (100.0 %)      18 / 18 (100.0 %)    22 / 22 (100.0 %)     18 / 18 (100.0 %)
 pnc_est_count.sv      56 / 56 (100.0 %)      42 / 42 (100.0 %)    53 / 56 (94.6 %)      41 / 42 (97.6 %)
 pnc_est_energy.sv     76 / 76 (100.0 %)      62 / 62 (100.0 %)    76 / 76 (100.0 %)     61 / 62 (98.4 %)
 pnc_power_est.sv      none                   none                 none                  none
 pnc_cap_pi.sv         64 / 64 (100.0 %)      80 / 80 (100.0 %)    64 / 64 (100.0 %)     71 / 80 (88.8 %)
-pnc_cap_therm.sv      16 / 16 (100.0 %)      12 / 12 (100.0 %)    16 / 16 (100.0 %)     11 / 12 (91.7 %)
+pnc_cap_therm.sv      28 / 28 (100.0 %)      12 / 12 (100.0 %)    28 / 28 (100.0 %)     11 / 12 (91.7 %)
 pnc_cap_throttle.sv   16 / 16 (100.0 %)      10 / 10 (100.0 %)    16 / 16 (100.0 %)     10 / 10 (100.0 %)
-pnc_cap.sv            24 / 24 (100.0 %)      14 / 14 (100.0 %)    24 / 24 (100.0 %)     13 / 14 (92.9 %)
-pnc_pkg_seq.sv        43 / 43 (100.0 %)      36 / 36 (100.0 %)    43 / 43 (100.0 %)     36 / 36 (100.0 %)
-pnc_top.sv            34 / 34 (100.0 %)      2 / 2 (100.0 %)      34 / 34 (100.0 %)     2 / 2 (100.0 %)
-total                 1568 / 1570 (99.9 %)   855 / 856 (99.9 %)   1551 / 1564 (99.2 %)  835 / 852 (98.0 %)
+pnc_cap.sv            36 / 36 (100.0 %)      16 / 16 (100.0 %)    36 / 36 (100.0 %)     15 / 16 (93.8 %)
+pnc_pkg_seq.sv        45 / 45 (100.0 %)      36 / 36 (100.0 %)    45 / 45 (100.0 %)     36 / 36 (100.0 %)
+pnc_top.sv            35 / 35 (100.0 %)      2 / 2 (100.0 %)      35 / 35 (100.0 %)     2 / 2 (100.0 %)
+total                 1622 / 1624 (99.9 %)   876 / 878 (99.8 %)   1609 / 1618 (99.4 %)  856 / 874 (97.9 %)
 ====================  =====================  ===================  ====================  ===================
 
 The top-level tests of ``dv/top/tests_cov.svh`` were written for logic that
@@ -595,6 +595,8 @@ the top-level tests still leave to the unit tests is listed in
 ``build/coverage/uncovered_top.txt``.
 
 The Verilator build of ``tb_top`` with line and branch coverage took 11
-minutes on a lightly loaded machine and 30 minutes on a loaded one, with at
-most 2.1 GB in one process (measured with ``/usr/bin/time -v``). Its runs
-took 13 minutes with two jobs.
+minutes on a lightly loaded machine in an earlier run. On the final tree it
+took 45 minutes with three C++ jobs on a machine shared with other builds,
+and its largest processes held 3.6 GB (Verilator) and 4.7 GB (one C++
+compile) resident, as read from ``ps``. ``SIM_BUILD_JOBS`` caps its C++ jobs
+on a machine short of memory.
