@@ -165,8 +165,8 @@ the Verilator runs of the named tests.
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.33 / +2.0 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal) | `make quality` |
 | The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
-| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches, on the tree before the code-review fixes | at least 90 % / 90 % | 99.9 / 99.9 % of 1,570 lines and 856 branches (99.2 / 98.0 % from the top-level tests alone), over the 106 Verilator runs of `make test` | `make coverage` |
-| Test plan cover points hit by the top-level tests | every point hit or listed | 79 of 79 hit on the tree before the code-review fixes; the 17 points added with the fixes are listed in `dv/known_failures.txt` until a coverage run shows them hit | `make coverage` |
+| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.8 % of 1,624 lines and 878 branches (99.4 / 97.9 % from the top-level tests alone), over the 128 Verilator runs of `make test` | `make coverage` |
+| Test plan cover points hit by the top-level tests | every point hit or listed | 96 of 96 hit, none listed | `make coverage` |
 | CI, all six targets on a clean clone, shared 8-core machine at a load average of 17 to 23, on the tree before the code-review fixes (see known issues for this tree) | 30 minutes on 8 cores, well inside 120 on 2 | 27.5 minutes, 7,616 CPU seconds, every target passed; 48.2 minutes pinned to 2 cores (`taskset -c 0,1`), every target passed | `.ci/run` |
 | Formal proofs | every proof passes | 15 of 15 proofs passed, all unbounded, in 141 s of wall time on a loaded machine (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Mutants: one-line faults of `dv/mutants/table.tsv` killed by their test or proved equivalent | every row, at most two waived | 65 of 65: 56 killed, 8 proved equivalent by eqy and M04 by a SymbiYosys miter (eqy cannot prove it), none waived | `make mutants` |
@@ -174,7 +174,7 @@ the Verilator runs of the named tests.
 | Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
 | Package exit overhead beyond model delays, per wake source: interrupt / device / external / timer / APB / control reset | none | 39 / 32 / 39 / 48 / 12 / 53 cycles | `make test` (`pkg_wake_*`) |
-| The same with each PLL enabled only while a domain on it is not off, against the release 1.0 design in the same simulator | none | 39 / 32 / 39 / 48 / 13 / 53 cycles, and 39 / 32 / 39 / 48 / 13 / 53 cycles for release 1.0 (Icarus runs) | `scripts/sim.sh icarus dv/top/files.f tb_top build/i +TEST=pkg_wake_irq` and the other `pkg_wake_*` tests |
+| The same in Icarus, with each PLL enabled only while a domain on it is not off, against the design before that change in the same simulator | none | 39 / 32 / 39 / 48 / 13 / 53 cycles, and 39 / 32 / 39 / 48 / 13 / 53 cycles before the change | `scripts/sim.sh icarus dv/top/files.f tb_top build/i +TEST=pkg_wake_irq` and the other `pkg_wake_*` tests |
 
 The capping figures use windows of 256 ticks with the testbench's regulator
 slew and PLL lock times, and the package exit overhead is taken as twice the
@@ -182,7 +182,7 @@ elapsed time at one model delay less the time at twice that delay. Every
 figure of `make test` above comes from the CI run of the final tree, and
 `cap_step` was run in Verilator on the same build.
 
-The suite has 17 unit testbenches, run in both simulators, and 114 top-level tests. The 112 of `dv/top/tests.list` run in both simulators, in `make test` or in `make long`, and `cap_step` and `cap_relock_traffic` run in both simulators in `make long`. `make mutants` runs the 65 one-line faults of `dv/mutants/table.tsv`.
+The suite has 17 unit testbenches, run in both simulators, and 114 top-level tests. The 112 of `dv/top/tests.list` run in both simulators, in `make test` (236 runs) or in `make long`, and `cap_step` and `cap_relock_traffic` run in both simulators in `make long`. `make mutants` runs the 65 one-line faults of `dv/mutants/table.tsv`.
 
 ## Known issues
 
@@ -252,19 +252,10 @@ The suite has 17 unit testbenches, run in both simulators, and 114 top-level tes
   `make synth-hier` and `make gls` were not run again. Their figures above
   and in the layout results are from the tree before the fixes. `pnc_regs`
   now has 4,157 boundary pins and is placed at 32 % utilization.
-- The CI run of this tree on a clean clone passed lint, elab and formal
-  (15 of 15). Its mutant run found 61 of 65 rows resolved and 4 rows (M05,
-  M06, M14, M27) whose text had become ambiguous after the lines moved.
-  Those rows were pointed at their present lines and all four were killed in
-  a separate run. Its test and coverage targets had not finished when this
-  README was written, so the coverage and CI-time figures above are from the
-  tree before the fixes. Most new top-level tests were run in Icarus only.
-  `sensor_lost_hot` has not been seen to pass, and `flush_err_offsets` fails
-  because of a fault in the test itself (both listed in
-  `dv/known_failures.txt`).
-- The package exit overhead with PLLs enabled only when needed was measured
-  in Icarus only. It equals the release 1.0 figures there, because the
-  measure cancels the PLL locks, which are model delays. In
+- The package exit overhead with PLLs enabled only when needed equals the
+  figures from before that change, because the measure cancels the PLL
+  locks, which are model delays. Icarus gives 13 cycles for the APB wake
+  where Verilator gives 12, and the cause of that cycle was not traced. In
   `pllwake_fabric` the fabric exit takes the same 126 cycles as before, and
   a later NPU wake now pays its own PLL lock (33 cycles instead of 16).
 - The whole-trace quality runs at 480 cycles per tick were not repeated on
