@@ -117,17 +117,17 @@ pnc_dvfs          10,436   0       1209     333.7      39.2      1062.9     32.6
 pnc_sensor        5,154    0       673      875.3      81.5      1305.5     43.6      0     2,860      pass
 pnc_power_est     11,461   3       2106     798.1      65.1      1081.5     21.0      0     4,884      pass
 pnc_cap           11,709   0       1486     469.2      44.0      1036.5     34.5      0     4,277      pass
-pnc_pkg_seq       3,110    0       330      664.9      67.2      1188.1     42.2      0     2,112      pass
+pnc_pkg_seq       3,318    0       334      758.0      68.7      1187.8     41.9      0     2,113      pass
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 
 The table is printed by ``syn/pnr_table.py`` from the summaries that
 ``make pnr`` writes. The rows of ``pnc_rst_clk``, ``pnc_flush_if``,
-``pnc_domain_seq``, ``pnc_dvfs``, ``pnc_sensor`` and ``pnc_cap`` come from
-runs on this tree, after the code-review fixes to those units. The other
-rows come from the tree before those fixes. ``pnc_regs`` and
-``pnc_pkg_seq`` also changed with the fixes and were not routed again to
-completion, so their rows do not describe this tree. The first run of ``pnc_regs`` on this
-tree stopped at pin placement, because its event arguments took it to 4,157
+``pnc_domain_seq``, ``pnc_dvfs``, ``pnc_sensor``, ``pnc_cap`` and
+``pnc_pkg_seq`` come from runs on this tree, after the code-review fixes to
+those units. The other rows come from the tree before those fixes.
+``pnc_regs`` also changed with the fixes and was not routed again to
+completion, so its row does not describe this tree. The first run of
+``pnc_regs`` on this tree stopped at pin placement, because its event arguments took it to 4,157
 boundary pins, and the unit is now placed at 32 % utilization (above). The
 five units without a change (``pnc_idle_mon``, ``pnc_predict``,
 ``pnc_breakeven``, ``pnc_dep`` and ``pnc_power_est``) keep their results.
