@@ -127,10 +127,11 @@ The table is printed by ``syn/pnr_table.py`` from the summaries that
 those units. The other rows come from the tree before those fixes.
 ``pnc_regs`` also changed with the fixes and was not routed again to
 completion, so its row does not describe this tree. The first run of
-``pnc_regs`` on this tree stopped at pin placement, because its event arguments took it to 4,157
-boundary pins, and the unit is now placed at 32 % utilization (above). The
-five units without a change (``pnc_idle_mon``, ``pnc_predict``,
-``pnc_breakeven``, ``pnc_dep`` and ``pnc_power_est``) keep their results.
+``pnc_regs`` on this tree stopped at pin placement, because its event
+arguments took it to 4,157 boundary pins, and the unit is now placed at 32 %
+utilization (above). The five units without a change (``pnc_idle_mon``,
+``pnc_predict``, ``pnc_breakeven``, ``pnc_dep`` and ``pnc_power_est``) keep
+their results.
 
 Whole block
 ===========

@@ -246,11 +246,12 @@ The suite has 17 unit testbenches, run in both simulators, and 114 top-level tes
   running, as before. Only the L2 stops its clock there.
 - The LLC clock keeps following the requested word of a cluster whose PLL
   has timed out, which costs power only.
-- Of the units whose RTL changed with the code-review fixes, `pnc_regs`
-  was not routed again to completion on this tree, and the whole-block placement,
-  `make synth-hier` and `make gls` were not run again. Their figures above
-  and in the layout results are from the tree before the fixes. `pnc_regs`
-  now has 4,157 boundary pins and is placed at 32 % utilization.
+- Of the units whose RTL changed with the code-review fixes, `pnc_regs` was
+  not routed again to completion on this tree, and the whole-block
+  placement, `make synth-hier` and `make gls` were not run again. Their
+  figures above and in the layout results are from the tree before the
+  fixes. `pnc_regs` now has 4,157 boundary pins and is placed at 32 %
+  utilization.
 - The CI run of this tree on a clean clone passed lint, elab and formal
   (15 of 15). Its mutant run found 61 of 65 rows resolved and 4 rows (M05,
   M06, M14, M27) whose text had become ambiguous after the lines moved.
