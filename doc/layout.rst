@@ -106,7 +106,7 @@ the detailed route step.
 Unit              Cells    Macros  Area     Setup WC   Hold WC   Setup BC   Hold BC   DRC   Route MB   Result
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 pnc_rst_clk       5,187    0       707      533.2      24.4      1261.7     28.1      0     2,713      pass
-pnc_regs          22,834   3       3761     322.9      60.0      904.4      18.7      0     9,487      pass
+pnc_regs          22,251   3       3731     346.6      60.2      899.0      30.1      0     9,555      pass
 pnc_idle_mon      11,118   2       2063     584.4      35.8      1222.3     14.4      0     4,591      pass
 pnc_predict       12,142   4       2204     312.7      61.8      993.4      19.0      0     4,740      pass
 pnc_breakeven     6,394    0       869      795.1      58.2      1053.4     41.2      0     3,172      pass
@@ -121,17 +121,14 @@ pnc_pkg_seq       3,318    0       334      758.0      68.7      1187.8     41.9
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 
 The table is printed by ``syn/pnr_table.py`` from the summaries that
-``make pnr`` writes. The rows of ``pnc_rst_clk``, ``pnc_flush_if``,
-``pnc_domain_seq``, ``pnc_dvfs``, ``pnc_sensor``, ``pnc_cap`` and
-``pnc_pkg_seq`` come from runs on this tree, after the code-review fixes to
-those units. The other rows come from the tree before those fixes.
-``pnc_regs`` also changed with the fixes and was not routed again to
-completion, so its row does not describe this tree. The first run of
-``pnc_regs`` on this tree stopped at pin placement, because its event
-arguments took it to 4,157 boundary pins, and the unit is now placed at 32 %
-utilization (above). The five units without a change (``pnc_idle_mon``,
-``pnc_predict``, ``pnc_breakeven``, ``pnc_dep`` and ``pnc_power_est``) keep
-their results.
+``make pnr`` writes. The eight units that changed with the code-review fixes
+(``pnc_rst_clk``, ``pnc_regs``, ``pnc_flush_if``, ``pnc_domain_seq``,
+``pnc_dvfs``, ``pnc_sensor``, ``pnc_cap`` and ``pnc_pkg_seq``) were routed
+again on this tree, and their rows come from those runs. The five units
+without a change (``pnc_idle_mon``, ``pnc_predict``, ``pnc_breakeven``,
+``pnc_dep`` and ``pnc_power_est``) keep their results from the tree before
+the fixes. Since those fixes ``pnc_regs`` has 4,157 boundary pins, so it is
+placed at 32 % utilization (above).
 
 Whole block
 ===========

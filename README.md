@@ -150,7 +150,7 @@ the Verilator runs of the named tests.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 16,356 um^2, 107,746 cells | `make synth` |
-| Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 13 of 13 units passed on the tree before the code-review fixes; on this tree `pnc_domain_seq`, `pnc_flush_if`, `pnc_rst_clk`, `pnc_dvfs`, `pnc_sensor`, `pnc_cap` and `pnc_pkg_seq` were routed again and pass, and `pnc_regs` was not (see known issues and the layout results) | `make pnr UNIT=name` |
+| Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 13 of 13 units pass: the 8 units that changed with the code-review fixes were routed again on this tree, and the 5 unchanged units keep their results from the tree before the fixes (see the layout results) | `make pnr UNIT=name` |
 | Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold, on the tree before the code-review fixes (not run again) | not negative | +134.6 / +25.0 ps, +1000.4 / +17.3 ps, 102,347 cells and 12 macros, 869 hold buffers | `make place PLACE_STEP=cts` |
 | Synthesized netlist from unknown flop and RAM state: control outputs known after reset, `core_e2e`, on the tree before the code-review fixes (not run again) | pass | 40,640 checks and 81 checks passed | `make gls` |
 | Wake from clock gate to clock enable, L2 running and L2 clock gated | at most 6 cycles | 3 and 3 cycles | `make test` (`lat_clkgate`) |
@@ -246,12 +246,10 @@ The suite has 17 unit testbenches, run in both simulators, and 114 top-level tes
   running, as before. Only the L2 stops its clock there.
 - The LLC clock keeps following the requested word of a cluster whose PLL
   has timed out, which costs power only.
-- Of the units whose RTL changed with the code-review fixes, `pnc_regs` was
-  not routed again to completion on this tree, and the whole-block
-  placement, `make synth-hier` and `make gls` were not run again. Their
-  figures above and in the layout results are from the tree before the
-  fixes. `pnc_regs` now has 4,157 boundary pins and is placed at 32 %
-  utilization.
+- The whole-block placement, `make synth-hier` and `make gls` were not run
+  again on this tree, so their figures above and in the layout results are
+  from the tree before the code-review fixes. The five units whose RTL did
+  not change with the fixes keep their routed results from that tree.
 - The CI run of this tree on a clean clone passed lint, elab and formal
   (15 of 15). Its mutant run found 61 of 65 rows resolved and 4 rows (M05,
   M06, M14, M27) whose text had become ambiguous after the lines moved.
