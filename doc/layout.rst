@@ -145,34 +145,33 @@ Cells                       107,746, of which 13,332 flops and 12 RAM macros
 Area                        16,356 um^2, of which 4,860 um^2 in flops
 ==========================  ================================================
 
-The synthesized netlist, timed before any repair with ideal clocks, shows
-a worst setup slack of -803.5 ps at the slow corner on an idle-monitor path
-(a long fanout buffer chain) and a worst hold slack of -2.7 ps at the fast
+The synthesized netlist, timed before any repair with ideal clocks, shows a
+worst setup slack of -803.5 ps at the slow corner on an idle-monitor path (a
+long fanout buffer chain) and a worst hold slack of -2.7 ps at the fast
 corner. Placement repairs such paths, and the placed figures below are the
-ones that count. The cells of each unit, from ``make synth-hier`` on the tree
-before the code-review fixes (not run again on this tree), are given
-below. That run keeps every module boundary, which stops some optimization
-across them. The report prints areas above 1,000 um^2 to three digits, and
-the rows that sum several modules (``pnc_regs``, ``pnc_domain_seq`` and
-``pnc_power_est``) add those figures.
+ones that count. The cells of each unit, from ``make synth-hier`` on this
+tree, are given below. That run keeps every module boundary, which stops
+some optimization across them. The report prints areas above 1,000 um^2 to
+three digits, and the rows that sum several modules (``pnc_regs``,
+``pnc_domain_seq`` and ``pnc_power_est``) add those figures.
 
 =====================  ========  ===========
 Unit                   Cells     Area (um^2)
 =====================  ========  ===========
-pnc_rst_clk            4,071     621
-pnc_regs               20,544    3,546
-pnc_idle_mon           11,289    2,010
-pnc_predict            12,016    2,170
-pnc_breakeven          6,466     858
-pnc_domain_seq (27)    20,696    2,509
-pnc_dep                1,741     199
-pnc_dvfs               10,045    1,200
-pnc_sensor             4,830     635
-pnc_power_est          10,529    1,950
-pnc_cap                12,060    1,530
-pnc_pkg_seq            2,490     276
-Top level              2,974     398
-Whole block            119,751   17,900
+pnc_rst_clk            4,032     618
+pnc_regs               20,245    3,480
+pnc_idle_mon           11,459    2,040
+pnc_predict            12,743    2,210
+pnc_breakeven          6,360     853
+pnc_domain_seq (27)    20,101    2,487
+pnc_dep                1,772     204
+pnc_dvfs               10,159    1,210
+pnc_sensor             4,961     651
+pnc_power_est          10,664    1,972
+pnc_cap                11,919    1,520
+pnc_pkg_seq            2,465     270
+Top level              3,070     400
+Whole block            119,950   17,900
 =====================  ========  ===========
 
 The flow dissolves the smallest module boundaries, so the four flush

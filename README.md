@@ -246,10 +246,10 @@ The suite has 17 unit testbenches, run in both simulators, and 114 top-level tes
   running, as before. Only the L2 stops its clock there.
 - The LLC clock keeps following the requested word of a cluster whose PLL
   has timed out, which costs power only.
-- The whole-block placement, `make synth-hier` and `make gls` were not run
-  again on this tree, so their figures above and in the layout results are
-  from the tree before the code-review fixes. The five units whose RTL did
-  not change with the fixes keep their routed results from that tree.
+- The whole-block placement and `make gls` were not run again on this tree,
+  so their figures above and in the layout results are from the tree before
+  the code-review fixes. The five units whose RTL did not change with the
+  fixes keep their routed results from that tree.
 - The CI run of this tree on a clean clone passed lint, elab and formal
   (15 of 15). Its mutant run found 61 of 65 rows resolved and 4 rows (M05,
   M06, M14, M27) whose text had become ambiguous after the lines moved.
