@@ -106,31 +106,29 @@ the detailed route step.
 Unit              Cells    Macros  Area     Setup WC   Hold WC   Setup BC   Hold BC   DRC   Route MB   Result
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 pnc_rst_clk       5,187    0       707      533.2      24.4      1261.7     28.1      0     2,713      pass
-pnc_regs          22,834   3       3761     322.9      60.0      904.4      18.7      0     9,487      pass
+pnc_regs          22,251   3       3731     346.6      60.2      899.0      30.1      0     9,555      pass
 pnc_idle_mon      11,118   2       2063     584.4      35.8      1222.3     14.4      0     4,591      pass
 pnc_predict       12,142   4       2204     312.7      61.8      993.4      19.0      0     4,740      pass
 pnc_breakeven     6,394    0       869      795.1      58.2      1053.4     41.2      0     3,172      pass
 pnc_flush_if      535      0       65       902.2      57.2      1200.5     42.7      0     1,365      pass
 pnc_domain_seq    891      0       105      501.0      61.9      906.5      44.8      0     1,544      pass
 pnc_dep           2,285    0       241      167.5      32.8      905.4      24.2      0     1,942      pass
-pnc_dvfs          10,544   0       1215     363.5      40.7      1093.6     34.4      0     4,242      pass
+pnc_dvfs          10,436   0       1209     333.7      39.2      1062.9     32.6      0     5,557      pass
 pnc_sensor        5,154    0       673      875.3      81.5      1305.5     43.6      0     2,860      pass
 pnc_power_est     11,461   3       2106     798.1      65.1      1081.5     21.0      0     4,884      pass
-pnc_cap           11,635   0       1482     400.3      37.4      1062.2     28.4      0     4,500      pass
-pnc_pkg_seq       3,110    0       330      664.9      67.2      1188.1     42.2      0     2,112      pass
+pnc_cap           11,709   0       1486     469.2      44.0      1036.5     34.5      0     4,277      pass
+pnc_pkg_seq       3,318    0       334      758.0      68.7      1187.8     41.9      0     2,113      pass
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 
 The table is printed by ``syn/pnr_table.py`` from the summaries that
-``make pnr`` writes. The rows of ``pnc_rst_clk``, ``pnc_flush_if``,
-``pnc_domain_seq`` and ``pnc_sensor`` come from runs on this tree, after the
-code-review fixes to those units. The other rows come from the tree before
-those fixes. ``pnc_regs``, ``pnc_dvfs``, ``pnc_cap`` and ``pnc_pkg_seq``
-also changed with the fixes and were not routed again to completion, so
-their rows do not describe this tree. The first run of ``pnc_regs`` on this
-tree stopped at pin placement, because its event arguments took it to 4,157
-boundary pins, and the unit is now placed at 32 % utilization (above). The
-five units without a change (``pnc_idle_mon``, ``pnc_predict``,
-``pnc_breakeven``, ``pnc_dep`` and ``pnc_power_est``) keep their results.
+``make pnr`` writes. The eight units that changed with the code-review fixes
+(``pnc_rst_clk``, ``pnc_regs``, ``pnc_flush_if``, ``pnc_domain_seq``,
+``pnc_dvfs``, ``pnc_sensor``, ``pnc_cap`` and ``pnc_pkg_seq``) were routed
+again on this tree, and their rows come from those runs. The five units
+without a change (``pnc_idle_mon``, ``pnc_predict``, ``pnc_breakeven``,
+``pnc_dep`` and ``pnc_power_est``) keep their results from the tree before
+the fixes. Since those fixes ``pnc_regs`` has 4,157 boundary pins, so it is
+placed at 32 % utilization (above).
 
 Whole block
 ===========
@@ -147,34 +145,33 @@ Cells                       107,746, of which 13,332 flops and 12 RAM macros
 Area                        16,356 um^2, of which 4,860 um^2 in flops
 ==========================  ================================================
 
-The synthesized netlist, timed before any repair with ideal clocks, shows
-a worst setup slack of -803.5 ps at the slow corner on an idle-monitor path
-(a long fanout buffer chain) and a worst hold slack of -2.7 ps at the fast
+The synthesized netlist, timed before any repair with ideal clocks, shows a
+worst setup slack of -803.5 ps at the slow corner on an idle-monitor path (a
+long fanout buffer chain) and a worst hold slack of -2.7 ps at the fast
 corner. Placement repairs such paths, and the placed figures below are the
-ones that count. The cells of each unit, from ``make synth-hier`` on the tree
-before the code-review fixes (not run again on this tree), are given
-below. That run keeps every module boundary, which stops some optimization
-across them. The report prints areas above 1,000 um^2 to three digits, and
-the rows that sum several modules (``pnc_regs``, ``pnc_domain_seq`` and
-``pnc_power_est``) add those figures.
+ones that count. The cells of each unit, from ``make synth-hier`` on this
+tree, are given below. That run keeps every module boundary, which stops
+some optimization across them. The report prints areas above 1,000 um^2 to
+three digits, and the rows that sum several modules (``pnc_regs``,
+``pnc_domain_seq`` and ``pnc_power_est``) add those figures.
 
 =====================  ========  ===========
 Unit                   Cells     Area (um^2)
 =====================  ========  ===========
-pnc_rst_clk            4,071     621
-pnc_regs               20,544    3,546
-pnc_idle_mon           11,289    2,010
-pnc_predict            12,016    2,170
-pnc_breakeven          6,466     858
-pnc_domain_seq (27)    20,696    2,509
-pnc_dep                1,741     199
-pnc_dvfs               10,045    1,200
-pnc_sensor             4,830     635
-pnc_power_est          10,529    1,950
-pnc_cap                12,060    1,530
-pnc_pkg_seq            2,490     276
-Top level              2,974     398
-Whole block            119,751   17,900
+pnc_rst_clk            4,032     618
+pnc_regs               20,245    3,480
+pnc_idle_mon           11,459    2,040
+pnc_predict            12,743    2,210
+pnc_breakeven          6,360     853
+pnc_domain_seq (27)    20,101    2,487
+pnc_dep                1,772     204
+pnc_dvfs               10,159    1,210
+pnc_sensor             4,961     651
+pnc_power_est          10,664    1,972
+pnc_cap                11,919    1,520
+pnc_pkg_seq            2,465     270
+Top level              3,070     400
+Whole block            119,950   17,900
 =====================  ========  ===========
 
 The flow dissolves the smallest module boundaries, so the four flush
@@ -238,9 +235,10 @@ APB ready and error, the thermal trip, the cluster throttles and the clock
 request. APB read data is left out because it is only defined with
 ``o_pready`` on a read.
 
-Both tests pass on the netlist of the final tree. ``tb_gls_reset`` makes
-40,640 output checks with no X or Z, and ``core_e2e`` passes its 81 checks.
-The two runs take about 4 minutes of Icarus together.
+Both tests passed on the netlist of the tree before the code-review fixes,
+and they were not run again on this tree. ``tb_gls_reset`` makes 40,640
+output checks with no X or Z, and ``core_e2e`` passes its 81 checks. The two
+runs take about 4 minutes of Icarus together.
 
 The top-level bench reads a few signals inside the design in some of its
 tests. The netlist build (``GLS`` defined) leaves those tests out, together
