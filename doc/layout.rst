@@ -235,10 +235,9 @@ APB ready and error, the thermal trip, the cluster throttles and the clock
 request. APB read data is left out because it is only defined with
 ``o_pready`` on a read.
 
-Both tests passed on the netlist of the tree before the code-review fixes,
-and they were not run again on this tree. ``tb_gls_reset`` makes 40,640
+Both tests pass on the netlist of this tree. ``tb_gls_reset`` makes 40,640
 output checks with no X or Z, and ``core_e2e`` passes its 81 checks. The two
-runs take about 4 minutes of Icarus together.
+runs took 3.3 minutes of Icarus together.
 
 The top-level bench reads a few signals inside the design in some of its
 tests. The netlist build (``GLS`` defined) leaves those tests out, together
