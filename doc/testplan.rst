@@ -466,29 +466,33 @@ Run time
 ========
 
 One run of ``.ci/run`` on a clean clone of the final tree, with an empty
-home folder, passed every target in 27.5 minutes of wall time on the shared
-8-core machine, while decision-quality runs took five to seven cores beside
-it (load average 17 to 23). Its targets, in the order in which it runs them,
-are listed below with the wall time and the processor time (user and
-system, with every child).
+home folder, passed every target in 39.0 minutes of wall time on the shared
+8-core machine, while a whole-block placement and Icarus runs took two to
+four cores beside it. This is over the 30 minutes aimed at, and no run was
+made on an idle machine. An earlier tree of 194 test runs took 27.5 minutes
+beside decision-quality runs. The targets, in the order in which the script
+runs them, are listed below with the wall time and the processor time (user
+and system, with every child).
 
 =============  ==========  ==========
 Target         Wall s      CPU s
 =============  ==========  ==========
-``lint``               9           9
-``elab``               8           8
-``mutants``          197         904
-``formal``            48         122
-``test``           1,382       6,567
-``coverage``           7           6
-Total              1,651       7,616
+``lint``              10          10
+``elab``               7           8
+``mutants``          148         749
+``formal``            72         171
+``test``           2,090       8,774
+``coverage``          11          11
+Total              2,338       9,723
 =============  ==========  ==========
 
-``make test`` made 194 runs, all of which passed. Its longest job was the
-Verilator build of ``tb_top`` with coverage (754 s wall, 2,373 CPU seconds),
-followed by the top-level tests ``rand_pred2`` and ``rand_pred1`` and the
-unit testbench of ``pnc_idle_mon`` in Verilator (about 200 CPU seconds
-each).
+``make test`` made 236 runs, all of which passed. Its longest job was the
+Verilator build of ``tb_top`` with coverage (1,225 s wall, 2,807 CPU
+seconds). The largest process of the whole run held 7.0 GB, as GNU time
+reports it. The longest runs after it were
+the Icarus unit testbench of ``pnc_dep`` (1,087 s wall, 146 CPU seconds,
+started beside the build at a lower priority), ``pkg_sleep_long_idle`` in
+Icarus and the Verilator unit testbench of ``pnc_idle_mon``.
 
 A mutant run stops at its first failing check, so a killed row costs 1 CPU
 second or less in most cases and 39 at most (M08, whose first failure comes
@@ -502,10 +506,11 @@ build after the first.
 Two cores
 ---------
 
-A second run of ``.ci/run`` on a clean clone of the final tree, pinned to
-two cores with ``taskset -c 0,1`` while decision-quality and cap-step runs
-were pinned to the other six, passed every target in 48.2 minutes. Its
-targets are listed below.
+A run of ``.ci/run`` on a clean clone of the earlier tree of 194 test runs,
+pinned to two cores with ``taskset -c 0,1`` while decision-quality and
+cap-step runs were pinned to the other six, passed every target in 48.2
+minutes. It was not repeated on the final tree. Its targets are listed
+below.
 
 =============  ==========  ==========
 Target         Wall s      CPU s
@@ -519,6 +524,9 @@ Target         Wall s      CPU s
 Total              2,890       5,681
 =============  ==========  ==========
 
-The run is inside the 80 minutes aimed at on two cores. The two cores share
+The run is inside the 80 minutes aimed at on two cores. Scaled by the
+processor time of the final tree's run (9,723 CPU seconds against 7,616), a
+two-core run of the final tree would take about an hour, which was not
+measured. The two cores share
 memory bandwidth and caches with the other six, so a separate 2-core machine
 may differ, which was not measured.

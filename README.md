@@ -167,7 +167,7 @@ the Verilator runs of the named tests.
 | The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
 | RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.8 % of 1,624 lines and 878 branches (99.4 / 97.9 % from the top-level tests alone), over the 128 Verilator runs of `make test` | `make coverage` |
 | Test plan cover points hit by the top-level tests | every point hit or listed | 96 of 96 hit, none listed | `make coverage` |
-| CI, all six targets on a clean clone, shared 8-core machine at a load average of 17 to 23, on the tree before the code-review fixes (see known issues for this tree) | 30 minutes on 8 cores, well inside 120 on 2 | 27.5 minutes, 7,616 CPU seconds, every target passed; 48.2 minutes pinned to 2 cores (`taskset -c 0,1`), every target passed | `.ci/run` |
+| CI, all six targets on a clean clone with an empty home folder, on the shared 8-core machine while a whole-block placement and other simulations ran beside it | 30 minutes on 8 cores, well inside 120 on 2 | 39.0 minutes, 9,722 CPU seconds, every target passed; on two cores (`taskset -c 0,1`) 48.2 minutes for an earlier tree of 194 test runs, not repeated on this tree of 236 | `.ci/run` |
 | Formal proofs | every proof passes | 15 of 15 proofs passed, all unbounded, in 141 s of wall time on a loaded machine (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Mutants: one-line faults of `dv/mutants/table.tsv` killed by their test or proved equivalent | every row, at most two waived | 65 of 65: 56 killed, 8 proved equivalent by eqy and M04 by a SymbiYosys miter (eqy cannot prove it), none waived | `make mutants` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
@@ -269,8 +269,14 @@ The suite has 17 unit testbenches, run in both simulators, and 114 top-level tes
   `make quality` equal the earlier ones to the unit. On the bursty family
   table mode spends exactly what fixed-delay mode spends, so that target is
   met with no margin.
-- The two-core CI figure was taken on two cores of the shared 8-core
-  machine (`taskset -c 0,1`). No run was made on a separate 2-core machine.
+- The CI run of this tree took 39.0 minutes, over the 30 aimed at on 8
+  cores. It shared the machine with a whole-block placement and other
+  simulations, and its Verilator build of the top-level bench took 20
+  minutes against 12.6 in the earlier 27.5-minute run. No run was made on an
+  idle machine. The two-core figure comes from an earlier tree with 194
+  test runs against 236 now, on two cores of the shared 8-core machine
+  (`taskset -c 0,1`), and was not repeated. No run was made on a separate
+  2-core machine.
 - Mutant M04 is proved equivalent by a SymbiYosys miter with helper
   invariants, not by eqy or mcy, because eqy cannot match the epoch counts
   that differ between design and mutant until each context enters.
