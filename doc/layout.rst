@@ -186,27 +186,28 @@ Placement
 
 ``make place PLACE_STEP=cts`` places the whole block with the flow's repair
 steps and goes on to clock-tree synthesis, which fits easily in memory (the
-peak was 1.7 GB). It was run on the tree before the code-review fixes and
-not again on this tree. Its figures are given below,
-with slacks in ps. The placed block is timed at the slow corner with ideal
+peak was 1.7 GB). Its figures on this tree are given below, with slacks in
+ps. The placed block is timed at the slow corner with ideal
 clocks and the clock tree at both corners with propagated clocks, both with
 parasitics estimated from placement.
 
 ===================  ===========================  ==========  ========
 Figure               Value                        Corner      Stage
 ===================  ===========================  ==========  ========
-Setup slack          +167.3                       WC          Placed
-Hold slack           +38.5                        WC          Placed
-Cells                102,347 and 12 macros        none        CTS
-Area                 16,668 um^2 (46 % of core)   none        CTS
-Hold buffers added   869                          none        CTS
-Setup slack          +134.6                       WC          CTS
-Hold slack           +25.0                        WC          CTS
-Setup slack          +1000.4                      BC          CTS
-Hold slack           +17.3                        BC          CTS
+Setup slack          +212.5                       WC          Placed
+Hold slack           +38.1                        WC          Placed
+Cells                108,205 and 12 macros        none        CTS
+Area                 16,883 um^2 (46 % of core)   none        CTS
+Hold buffers added   770                          none        CTS
+Setup slack          +195.3                       WC          CTS
+Hold slack           +24.1                        WC          CTS
+Setup slack          +971.3                       BC          CTS
+Hold slack           +18.3                        BC          CTS
 ===================  ===========================  ==========  ========
 
-No slack is negative, and no routed figure exists for the whole block. With
+The cell count leaves out the 2,135 tap cells and 1,416 end caps, and the
+area includes them. No slack is negative, and no routed figure exists for
+the whole block. With
 the ports timed against an ideal clock instead of a reference flop, the same
 step had added 17,599 hold buffers on the input paths.
 

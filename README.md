@@ -151,7 +151,7 @@ the Verilator runs of the named tests.
 |---|---|---|---|
 | Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 16,356 um^2, 107,746 cells | `make synth` |
 | Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 13 of 13 units pass: the 8 units that changed with the code-review fixes were routed again on this tree, and the 5 unchanged units keep their results from the tree before the fixes (see the layout results) | `make pnr UNIT=name` |
-| Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold, on the tree before the code-review fixes (not run again) | not negative | +134.6 / +25.0 ps, +1000.4 / +17.3 ps, 102,347 cells and 12 macros, 869 hold buffers | `make place PLACE_STEP=cts` |
+| Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | +195.3 / +24.1 ps, +971.3 / +18.3 ps, 108,205 cells and 12 macros, 770 hold buffers | `make place PLACE_STEP=cts` |
 | Synthesized netlist from unknown flop and RAM state: control outputs known after reset, `core_e2e` | pass | 40,640 checks and 81 checks passed | `make gls` |
 | Wake from clock gate to clock enable, L2 running and L2 clock gated | at most 6 cycles | 3 and 3 cycles | `make test` (`lat_clkgate`) |
 | Wake from clock gate to clock enable with the idle P-state enabled | at most 6 cycles | 3 cycles, no relock | `make test` (`dvfs_dr1`) |
@@ -246,10 +246,8 @@ The suite has 17 unit testbenches, run in both simulators, and 114 top-level tes
   running, as before. Only the L2 stops its clock there.
 - The LLC clock keeps following the requested word of a cluster whose PLL
   has timed out, which costs power only.
-- The whole-block placement was not run again to completion on this tree,
-  so its figures above and in the layout results are from the tree before
-  the code-review fixes. The five units whose RTL did not change with the
-  fixes keep their routed results from that tree.
+- The five units whose RTL did not change with the code-review fixes keep
+  their routed results from the tree before the fixes.
 - The package exit overhead with PLLs enabled only when needed equals the
   figures from before that change, because the measure cancels the PLL
   locks, which are model delays. Icarus gives 13 cycles for the APB wake
