@@ -23,4 +23,5 @@ given in the Panacade-PMU Interface Specification.
 .. include:: spec/dvfs.rst
 .. include:: spec/est.rst
 .. include:: spec/cap.rst
+.. include:: spec/retention.rst
 .. include:: spec/formal.rst

@@ -22,6 +22,7 @@ package pnc_pkg;
   localparam int N_KIND = 4;
   localparam int N_BIN = 8;
   localparam int N_BE_KIND = 2;
+  localparam int N_RET = 20;
 
   // ===========================================================================
   // Widths
@@ -127,26 +128,31 @@ package pnc_pkg;
 
   // Sequencer state, also read back through DOM_STATE
   typedef enum logic [4:0] {
-    SEQ_OFF       = 5'd0,
-    SEQ_X_SEG     = 5'd1,
-    SEQ_X_CLK     = 5'd2,
-    SEQ_X_RST     = 5'd3,
-    SEQ_X_RESTORE = 5'd4,
-    SEQ_X_ISO     = 5'd5,
-    SEQ_X_QUIESCE = 5'd6,
-    SEQ_RUN       = 5'd7,
-    SEQ_N_HOLD    = 5'd8,
-    SEQ_N_QUIESCE = 5'd9,
-    SEQ_N_CLKGATE = 5'd10,
-    SEQ_N_WAIT    = 5'd11,
-    SEQ_N_FLUSH   = 5'd12,
-    SEQ_N_SAVE    = 5'd13,
-    SEQ_N_ISO     = 5'd14,
-    SEQ_N_RST     = 5'd15,
-    SEQ_N_SWOFF   = 5'd16,
-    SEQ_A_UNWIND  = 5'd17,
-    SEQ_FAULT     = 5'd18,
-    SEQ_X_HOLD    = 5'd19
+    SEQ_OFF        = 5'd0,
+    SEQ_X_SEG      = 5'd1,
+    SEQ_X_CLK      = 5'd2,
+    SEQ_X_RST      = 5'd3,
+    SEQ_X_RESTORE  = 5'd4,
+    SEQ_X_ISO      = 5'd5,
+    SEQ_X_QUIESCE  = 5'd6,
+    SEQ_RUN        = 5'd7,
+    SEQ_N_HOLD     = 5'd8,
+    SEQ_N_QUIESCE  = 5'd9,
+    SEQ_N_CLKGATE  = 5'd10,
+    SEQ_N_WAIT     = 5'd11,
+    SEQ_N_FLUSH    = 5'd12,
+    SEQ_N_SAVE     = 5'd13,
+    SEQ_N_ISO      = 5'd14,
+    SEQ_N_RST      = 5'd15,
+    SEQ_N_SWOFF    = 5'd16,
+    SEQ_A_UNWIND   = 5'd17,
+    SEQ_FAULT      = 5'd18,
+    SEQ_X_HOLD     = 5'd19,
+    SEQ_N_RETAIN   = 5'd20,
+    SEQ_RET        = 5'd21,
+    SEQ_X_RRESTORE = 5'd22,
+    SEQ_R_FAULT    = 5'd23,
+    SEQ_R_LOST     = 5'd24
   } seq_state_e;
 
   // Event log codes
@@ -172,7 +178,10 @@ package pnc_pkg;
     EVT_SENSOR_STALE = 5'd18,
     EVT_PKG_REFUSED  = 5'd19,
     EVT_FLUSH_ERR    = 5'd20,
-    EVT_SENSOR_LOST  = 5'd21
+    EVT_SENSOR_LOST  = 5'd21,
+    EVT_TO_RETAIN    = 5'd22,
+    EVT_TO_RRESTORE  = 5'd23,
+    EVT_RET_LOST     = 5'd24
   } evt_code_e;
 
   // Interrupt status bits
@@ -186,7 +195,8 @@ package pnc_pkg;
   localparam int IRQ_PKG_SLEEP = 7;
   localparam int IRQ_CAP_SAT = 8;
   localparam int IRQ_STALE = 9;
-  localparam int N_IRQ = 10;
+  localparam int IRQ_UNCORR = 10;
+  localparam int N_IRQ = 11;
 
   // Event log sources beyond the domains
   localparam int EVT_SRC_PKG = N_DOM;
@@ -259,6 +269,9 @@ package pnc_pkg;
     logic [C_LINE_W-1:0]  c_line;
     logic [K_TICK_W-1:0]  k_tick;
     logic [DUR_W-1:0]     t_restore;
+    logic [DUR_W-1:0]     t_be_ret;
+    logic [DUR_W-1:0]     x_fixed;
+    logic [DUR_W-1:0]     x_line;
   } be_coef_t;
 
   typedef struct packed {
@@ -300,6 +313,17 @@ package pnc_pkg;
     logic [TIMEOUT_W-1:0] to_ready;
     logic [TIMEOUT_W-1:0] to_rail;
     logic [TIMEOUT_W-1:0] to_pll;
+    logic [TIMEOUT_W-1:0] to_retain;
+    logic [TIMEOUT_W-1:0] to_rrestore;
+
+    // Retention
+    logic [N_BE_KIND-1:0]             ret_en;
+    logic [N_BE_KIND-1:0]             ret_deep;
+    logic [N_BE_KIND-1:0][3:0]        ret_promo_shift;
+    logic [N_BE_KIND-1:0]             ret_promo_dis;
+    logic [N_BE_KIND-1:0][DUR_W-1:0]  ret_promo;
+    logic [N_RAIL-1:0][VID_W-1:0]     ret_vid;
+    logic [N_BE_KIND-1:0][LEAK_W-1:0] ret_leak;
 
     // Rush current
     logic [COST_W-1:0]             rush_budget;
