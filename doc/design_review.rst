@@ -10,7 +10,9 @@ test added C1, a review of the predictor's table-mode choice added P1 to
 P6, the proof of the rail engine added F1, a review of the RTL added R1
 and R2, a cover of the rush arbiter's proof added R3, a review of the
 RTL before release added R4, and a code review of the release added R5 to
-R12. The plan was
+R12. The plan of partial-state retention was reviewed in the same way
+(DR12 to DR16), amended for two faults found while its RTL and models were
+built and reviewed again (DR17 to DR22). The plan was
 fixed as listed below, and the last column names the test or run that covers
 each finding. A test id is a testbench under
 ``dv/unit`` or a top-level test selected with ``+TEST`` in ``dv/top``.
@@ -438,3 +440,106 @@ fix and its covering test.
      - The output and its waiver are removed. The idle P-state vote still
        decodes the sequencer state.
      - ``make lint``
+   * - DR12
+     - Moving-average mode, the four cores of cluster 0 between ``T_be_ret``
+       and ``T_x`` enter R and the L2 above ``T_x`` switches off. The cores'
+       promotion needs a powered parent, so they stay in R, the package
+       never sleeps and the rail stays at its retention VID.
+     - high
+     - An L2 reaches OFF only when every core is OFF, cluster promotion raises
+       each core's depth to at least the L2's, and promotion inside a
+       cluster whose L2 is in R is one sequence run through the L2's flush
+       hold.
+     - ``domain_seq``, ``dep``, top ``ret_cluster_pkg`` (cluster in R
+       promoted to OFF, package sleep and wake), ``ret_dr20_a``
+   * - DR13
+     - Core 5 in R past its commit point with a segment acknowledge stuck.
+       The timed-out domain counted as off and its next wake ran the full
+       restore of an older save.
+     - high
+     - A fault after an R commit keeps the depth and the retention request,
+       the next exit runs the retention restore, and an acknowledge that
+       falls unasked is a lost retention (RET_LOST, UNCORR interrupt, the
+       domain and an L2's cores out of service until firmware retries).
+     - ``domain_seq``, top ``ret_dr13`` (token checked by the domain model),
+       ``ret_lost_ret``, ``ret_lost_iso``, ``ret_lost_xseg``
+   * - DR14
+     - L2 1's retention acknowledge stuck low. The timeout returned the L2
+       to clock gated, and a core wake enabled its clock with its arrays
+       possibly in retention.
+     - medium
+     - The timeout moves the domain to R_FAULT with quiesce held and the
+       clock off. It runs again only after a complete rise and fall of the
+       acknowledge or a firmware retry.
+     - ``domain_seq``, top ``ret_dr14_late``, ``ret_dr14_stuck``,
+       ``ret_dr14_l2``
+   * - DR15
+     - A wake in the commit cycle of an R entry. The literal reverse
+       released reset and isolation before the restore.
+     - medium
+     - Once the retain step has completed, an abort runs the R exit order:
+       restore with the reset held, then reset release, then isolation
+       release.
+     - ``domain_seq`` (every abort row), top ``ret_core_abort``,
+       ``ret_l2_abort``
+   * - DR16
+     - An L2 whose fallback wait ended before a core's raised its retention
+       request, and the core's wake from clock gate then waited for the L2's
+       restore.
+     - medium
+     - An L2 starts its retain step only when every core of its cluster is
+       past its commit point, and waits clock gated until then.
+     - ``domain_seq``, ``dep``, top ``ret_dr16`` (wake within 6 cycles)
+   * - DR17
+     - P_cg 3 mW, P_ret 2 mW, P_off near 0, flush and restore 100 us. A
+       time weight of 1 put ``T_x`` at 100 us against a true crossover of
+       150 us, so a 120 us event went OFF at a higher energy than R.
+     - medium
+     - ``T_x`` of an L2 is ``X_FIXED + dirty x X_LINE`` in one datapath
+       pass, with the time terms of the coefficients weighted by the powers
+       as the retention chapter derives.
+     - ``breakeven``, top ``ret_tx_sweep`` (timer-exact L2 events either
+       side of ``T_x`` at four dirty counts), ``make quality``
+   * - DR18
+     - Cluster 0's L2 and cores in R, the L2's promotion wait ends, and a
+       core powered up beneath an L2 whose clock was still gated.
+     - high
+     - The L2 powers up, restores and runs its clock in N_FLUSH before any
+       core is promoted, and a promoted core's power-up waits for its L2 as
+       a wake does.
+     - ``domain_seq``, top ``ret_dr18`` (slow L2 segment, restore and PLL
+       models, a bench check that no core powers up before its L2's clock)
+   * - DR19
+     - Core 0 in R with a promotion wait that ends while its L2 waits in its
+       own entry. A wake raised for the L2 aborted its entry.
+     - high
+     - The core is only marked, stays in R and counts as in R for its L2.
+       Promotion never raises a wake, and the L2 promotes its marked cores.
+     - ``domain_seq``, top ``ret_dr19``
+   * - DR20
+     - Moving-average mode, R for cores only, core promotion disabled, the
+       cluster's fallback ends with depth OFF. The L2 flushed and waited for
+       cores that nothing promoted.
+     - high
+     - An L2 leaving its wait with depth OFF raises its waiting cores to OFF
+       and promotes its cores in R before its flush, whatever their own
+       promotion waits and disable bits.
+     - ``domain_seq``, ``dep``, top ``ret_dr20_a``, ``ret_dr20_b``,
+       ``ret_dr20_c``
+   * - DR21
+     - Cluster 0 in R, the L2 up with its cores quiesced, and core 1's save
+       times out in its promotion. The L2 stayed clocked and outside every
+       decision, and a wake of core 2 had no rule.
+     - high
+     - A wake aborts the L2 to running and every other core goes on under
+       its own rules. A core that fails to reach OFF stops the sequence with
+       the L2 clock gated.
+     - ``domain_seq``, top ``ret_dr21_wake``, ``ret_dr21_save_to``
+   * - DR22
+     - A dirty L2 with ``T_be`` 900 us and ``T_be_ret`` 10 us stayed clock
+       gated through a 300 us event after a change of N, because its
+       fallback was scaled from ``T_be``.
+     - medium
+     - With R enabled for the kind the fallback wait is ``T_be_ret`` times
+       the fallback factor.
+     - ``breakeven``, ``predict``, top ``ret_fallback``
