@@ -87,7 +87,6 @@ module pnc_domain_seq
   localparam bit IS_UNCORE = KIND == KIND_UNCORE;
   localparam bit IS_BOOT = BOOT_MASK[DOM];
   localparam logic [N_SEG-1:0] SEG_USED = N_SEG'((1 << SEGS) - 1);
-  localparam int TO_CYCLE_W = 4;
 
   // Steps that follow the pre-flush wait and the isolation release
   localparam seq_state_e AFTER_WAIT = IS_L2 ? SEQ_N_FLUSH : SEQ_N_SAVE;
@@ -122,13 +121,6 @@ module pnc_domain_seq
     endcase
   endfunction
 
-  // Timeouts rank above an abort, which ranks above status events
-  function automatic logic [1:0] evt_rank(input logic [EVT_CODE_W-1:0] code);
-    if ((code >= EVT_TO_QUIESCE && code <= EVT_TO_PLL) || code == EVT_FLUSH_ERR) return 2'd2;
-    if (code == EVT_ABORT) return 2'd1;
-    return 2'd0;
-  endfunction
-
   // ===========================================================================
   // Registers
   // ===========================================================================
@@ -154,10 +146,6 @@ module pnc_domain_seq
   logic                        park_nxt;
   logic                        wake_pend_r;
   logic                        wake_pend_nxt;
-  logic       [TO_CYCLE_W-1:0] to_cycle_r;
-  logic       [ TIMEOUT_W-1:0] to_count_r;
-  logic                        evt_valid_r;
-  logic       [EVT_CODE_W-1:0] evt_code_r;
   logic       [EVT_CODE_W-1:0] evt_new;
 
   // ===========================================================================
@@ -189,41 +177,25 @@ module pnc_domain_seq
   // ===========================================================================
   // Timeout
   // ===========================================================================
-  logic [TIMEOUT_W-1:0] to_limit;
-  logic                 to_expired;
-  logic                 to_restart;
-
-  always_comb begin
-    case (state_r)
-      SEQ_N_QUIESCE, SEQ_A_UNWIND, SEQ_X_QUIESCE: to_limit = i_to_quiesce;
-      SEQ_N_SAVE:                                 to_limit = i_to_save;
-      SEQ_N_SWOFF, SEQ_X_SEG:                     to_limit = i_to_switch;
-      SEQ_X_CLK:                                  to_limit = i_to_ready;
-      SEQ_X_RESTORE:                              to_limit = i_to_restore;
-      default:                                    to_limit = '0;
-    endcase
-  end
-
-  assign to_expired = (to_limit != '0) && (to_count_r >= to_limit);
+  logic to_expired;
+  logic to_restart;
 
   // X_SEG measures from the last grant or the last cycle it awaited nothing
   assign to_restart = (state_nxt != state_r)
                     || ((state_r == SEQ_X_SEG) && (seg_take || !seg_waiting));
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      to_cycle_r <= '0;
-      to_count_r <= '0;
-    end else if (to_restart) begin
-      to_cycle_r <= '0;
-      to_count_r <= '0;
-    end else begin
-      to_cycle_r <= to_cycle_r + TO_CYCLE_W'(1);
-      if ((&to_cycle_r) && !(&to_count_r)) begin
-        to_count_r <= to_count_r + TIMEOUT_W'(1);
-      end
-    end
-  end
+  pnc_seq_timer u_timer (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_to_quiesce(i_to_quiesce),
+      .i_to_save   (i_to_save),
+      .i_to_restore(i_to_restore),
+      .i_to_switch (i_to_switch),
+      .i_to_ready  (i_to_ready),
+      .i_state     (state_r),
+      .i_restart   (to_restart),
+      .o_expired   (to_expired)
+  );
 
   // ===========================================================================
   // Step rules
@@ -554,25 +526,14 @@ module pnc_domain_seq
   // ===========================================================================
   // Event register
   // ===========================================================================
-  logic evt_take;
-
-  assign evt_take = (evt_new != EVT_NONE) && (!evt_valid_r || i_evt_ack || (evt_rank(
-      evt_new
-  ) >= evt_rank(
-      evt_code_r
-  )));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      evt_valid_r <= 1'b0;
-      evt_code_r  <= EVT_NONE;
-    end else if (evt_take) begin
-      evt_valid_r <= 1'b1;
-      evt_code_r  <= evt_new;
-    end else if (i_evt_ack) begin
-      evt_valid_r <= 1'b0;
-    end
-  end
+  pnc_seq_event u_event (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_code (evt_new),
+      .o_valid(o_evt_valid),
+      .o_code (o_evt_code),
+      .i_ack  (i_evt_ack)
+  );
 
   // ===========================================================================
   // Outputs
@@ -595,9 +556,6 @@ module pnc_domain_seq
   assign o_awake       = (state_r == SEQ_RUN) || (state_r == SEQ_N_QUIESCE);
   assign o_faulted     = (state_r == SEQ_FAULT) || (state_r == SEQ_X_HOLD);
   assign o_promote     = IS_L2 && (state_r == SEQ_N_CLKGATE) && (wait_r == '0);
-
-  assign o_evt_valid   = evt_valid_r;
-  assign o_evt_code    = evt_code_r;
 
   // ===========================================================================
   // Assertions
@@ -698,7 +656,7 @@ module pnc_domain_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == SEQ_N_FLUSH && i_flush_error && !i_wake && !(go_r && i_flush_done)
       && (go_r || i_flush_busy) |=> state_r == SEQ_N_WAIT && !go_r && wait_r == WAIT_INF
-      && evt_valid_r && (evt_code_r == ($past(
+      && o_evt_valid && (o_evt_code == ($past(
       go_r && !i_flush_busy
   ) ? EVT_FLUSH_ERR : EVT_TO_FLUSH)));
 

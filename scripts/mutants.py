@@ -84,6 +84,8 @@ UNITS = {
     "pnc_breakeven": ("rtl/pnc_breakeven.sv", "unit/breakeven"),
     "pnc_flush_if": ("rtl/pnc_flush_if.sv", "unit/flush_if"),
     "pnc_domain_seq": ("rtl/pnc_domain_seq.sv", "unit/domain_seq"),
+    "pnc_seq_timer": ("rtl/pnc_seq_timer.sv", "unit/domain_seq"),
+    "pnc_seq_event": ("rtl/pnc_seq_event.sv", "unit/domain_seq"),
     "pnc_rush_arb": ("rtl/pnc_rush_arb.sv", "unit/dep"),
     "pnc_dep": ("rtl/pnc_dep.sv", "unit/dep"),
     "pnc_dvfs": ("rtl/pnc_dvfs.sv", "unit/dvfs"),

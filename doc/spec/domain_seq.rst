@@ -10,7 +10,19 @@ section III: quiesce, clock gate, pre-flush wait, flush, state save,
 isolation, domain reset and switch-off. The exit runs them in reverse.
 
 The sequencer is a single state register with one flop for every handshake
-output to the SoC, a 16-bit wait countdown and one shared timeout counter.
+output to the SoC, a 16-bit wait countdown, one shared timeout counter and
+one pending event. It is split into the modules in the table below.
+
+===================== ========================================================
+Module                Contents
+===================== ========================================================
+``pnc_domain_seq``    State register, step rules, handshake and segment
+                      flops, wait countdown, clock and reset of the next state
+``pnc_seq_timer``     Timeout limit of the current state and the timeout
+                      counter
+``pnc_seq_event``     Ranked pending event for the event log
+===================== ========================================================
+
 The domain clock enable and domain reset are registered in ``pnc_rst_clk``
 from ``o_clk_en_nxt`` and ``o_rst_n_nxt``, which the sequencer computes as the
 clock and reset values of its next state. The clock enable and reset at the
@@ -115,13 +127,14 @@ restore        1       0              Restore request output
 go             1       0              Flush request to ``pnc_flush_if``
 seg_en         S       0              Segment enable outputs
 wait           16      0              Pre-flush wait countdown, ticks
-to_cycle       4       0              Timeout prescaler, cycles
+to_cycle       4       0              Timeout prescaler, cycles (timer)
 to_count       16      0              Timeout count, units of 16 cycles
+                                      (timer)
 saved          1       0              A save has completed since reset
 park           1       0              L2 clock stopped in N_ISO
 wake_pend      1       boot           Wake to serve once power-down ends
-evt_valid      1       0              Event pending
-evt_code       5       0              Pending event code
+evt_valid      1       0              Event pending (event module)
+evt_code       5       0              Pending event code (event module)
 ============== ======= ============== =======================================
 
 ``seg_en`` is reset by ``i_rst_sw_n``, which asserts two cycles after
@@ -129,6 +142,49 @@ evt_code       5       0              Pending event code
 enables hold their values, so that isolation, which takes its reset value at
 the first reset edge, always leads the switch-off of a control reset.
 ``wake_pend`` resets to ``BOOT_MASK[DOM]``.
+
+Timer and event modules
+-----------------------
+
+``pnc_seq_timer`` and ``pnc_seq_event`` are placed once in every sequencer, as
+``u_timer`` and ``u_event``, and are connected by name. Neither depends on
+``DOM``. The ports of ``pnc_seq_timer`` are given in the table below.
+
+================== ===== ====== ==============================================
+Port               Dir   Width  Function
+================== ===== ====== ==============================================
+i_clk              in    1      Control clock
+i_rst_n            in    1      Synchronized control reset, active low
+i_to_quiesce       in    16     Quiesce acknowledge timeout
+i_to_save          in    16     Save acknowledge timeout
+i_to_restore       in    16     Restore acknowledge timeout
+i_to_switch        in    16     Segment acknowledge timeout
+i_to_ready         in    16     Readiness timeout of the clock-on step
+i_state            in    5      Current state of the sequencer
+i_restart          in    1      The count restarts at the end of the cycle
+o_expired          out   1      The timeout of ``i_state`` has expired
+================== ===== ====== ==============================================
+
+The timeout inputs come straight from the sequencer's ports. ``i_restart`` is
+high in every cycle at whose end the state changes, and in X_SEG as the
+section on timeouts gives. ``o_expired`` is the expiry defined there, a
+decode of the counter flops and of ``i_state`` and the limits. The ports of
+``pnc_seq_event`` are given in the table below.
+
+================== ===== ====== ==============================================
+Port               Dir   Width  Function
+================== ===== ====== ==============================================
+i_clk              in    1      Control clock
+i_rst_n            in    1      Synchronized control reset, active low
+i_code             in    5      Event registered in this cycle, NONE for none
+o_valid            out   1      An event is pending (``o_evt_valid``)
+o_code             out   5      Code of the pending event (``o_evt_code``)
+i_ack              in    1      The log has taken the pending event
+================== ===== ====== ==============================================
+
+``i_code`` carries the event that the step rules log in the cycle, and the
+module keeps or replaces the pending event by the ranking given in the
+section on events. ``o_valid`` and ``o_code`` come straight from its flops.
 
 States
 ------
@@ -858,3 +914,8 @@ are disabled while ``i_rst_n`` is low.
 - Isolation rises only in N_ISO, in a cycle with ``i_iso_ok`` high, and the
   domain clock is on in every cycle of N_RST and A_UNWIND.
 - The state is legal for the domain's kind.
+
+``pnc_seq_timer`` checks that its count saturates and that a state without
+a limit never expires. ``pnc_seq_event`` checks that a pending event stays
+until it is acknowledged and is replaced only by an event of equal or higher
+rank.
