@@ -373,11 +373,12 @@ fix and its covering test.
        thermal ceiling step and no critical trip and ran unprotected.
      - high
      - A rail without a usable sensor is lost. Its thermal ceiling is the
-       firmware fail-safe P-state (THERM_CTRL.FAILSAFE, reset 0), it is shown
+       lower of the firmware fail-safe P-state (THERM_CTRL.FAILSAFE, reset 0)
+       and the ceiling it held when it became lost, it is shown
        in THERM_STATUS.LOST, SENSOR_LOST is logged with the rail and STALE is
        raised, and normal control returns with the next valid reading.
      - ``sensor``, ``cap``, top ``sensor_lost_hot``,
-       ``sensor_lost_traffic``, ``sensor_lost_traffic2``,
+       ``sensor_lost_stepped``, ``sensor_lost_traffic``, ``sensor_lost_traffic2``,
        ``sensor_lost_unmapped``, ``sensor_lost_boot``,
        ``sensor_lost_sleep``
    * - R7

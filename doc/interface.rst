@@ -334,12 +334,19 @@ A rail is lost (THERM_STATUS.LOST) when every sensor mapped to it is stale,
 or when no sensor is mapped to it. A SENSOR_CTRL.STALE value of 0 leaves
 every rail not lost. A sensor that has not reported since the control reset goes
 stale SENSOR_CTRL.STALE ticks after the reset, so no rail is lost while its
-sensors report within that time. The thermal ceiling of a lost rail is the
-P-state THERM_CTRL.FAILSAFE, and the rail logs SENSOR_LOST when it becomes
-lost, which sets the STALE interrupt. When a mapped sensor reports again,
-the rail leaves the lost state and its thermal ceiling steps on from
-FAILSAFE at the following thermal intervals. A lost rail has no reading, so
-it cannot raise the critical trip itself.
+sensors report within that time. The rail logs SENSOR_LOST when it becomes
+lost, which sets the STALE interrupt. The thermal ceiling of a lost rail is
+the lower of the P-state THERM_CTRL.FAILSAFE and the thermal ceiling
+P-state that the rail had when it became lost (its held P-state), so a loss
+never raises the ceiling of a rail that has stepped down while hot.
+THERM_PSTATE shows this value from the cycle in which LOST sets. FAILSAFE is read
+live while the rail is lost: a write below the held P-state lowers the
+ceiling, and a write at or above it returns the ceiling to the held
+P-state, never higher. When a mapped sensor reports again, the rail leaves
+the lost state, keeps the ceiling it had while lost and steps on from it at
+the following thermal intervals. A lost rail has no reading, so it cannot
+raise the critical trip itself. After a trip every ceiling stays at P-state
+0 whatever FAILSAFE is.
 
 Wake sources
 ------------
@@ -792,7 +799,7 @@ Offset  Register       Field      Bits   Access  Reset       Description
 0x720   THERM_LEVEL    CRIT       25:16  RW      0x1A4       Critical trip threshold
 \                      HOT        9:0    RW      0x168       Hot threshold
 0x724   THERM_CTRL     INTERVAL   31:16  RW      0x0400      Thermal step interval, ticks
-\                      FAILSAFE   14:12  RW      0           Thermal ceiling P-state of a rail without a usable sensor
+\                      FAILSAFE   14:12  RW      0           Highest thermal ceiling P-state of a rail without a usable sensor
 \                      HYST       9:0    RW      0x014       Hysteresis below hot
 0x728   SENSOR_MAP0    RAIL7..0   30:0   RW      0x22111000  Rail of sensor s in bits 4s+2:4s
 0x72C   SENSOR_MAP1    RAIL15..8  30:0   RW      0x55443332  Rail of sensor s in bits 4s-30:4s-32

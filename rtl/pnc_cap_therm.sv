@@ -68,7 +68,10 @@ module pnc_cap_therm
   // ===========================================================================
   logic [   N_RAIL-1:0][PSTATE_W-1:0] pstate_r;
   logic [   N_RAIL-1:0][PSTATE_W-1:0] pstate_step;
+  logic [   N_RAIL-1:0][PSTATE_W-1:0] pstate_lost;
   logic [   N_RAIL-1:0][PSTATE_W-1:0] pstate_nxt;
+  logic [   N_RAIL-1:0][PSTATE_W-1:0] held_r;
+  logic [   N_RAIL-1:0][PSTATE_W-1:0] held_nxt;
   logic [   N_RAIL-1:0]               stepped;
   logic [EVT_ARG_W-1:0]               stepped_first;
   logic                               trip_r;
@@ -88,13 +91,23 @@ module pnc_cap_therm
     end
   end
 
+  // A lost rail takes the lower of FAILSAFE and the P-state it held at the
+  // loss, so that a FAILSAFE above a stepped-down ceiling never raises it.
+  // held_r follows the ceiling outside a loss and freezes during one.
+  always_comb begin
+    for (int r = 0; r < N_RAIL; r++) begin
+      pstate_lost[r] = (i_therm_failsafe < held_r[r]) ? i_therm_failsafe : held_r[r];
+      held_nxt[r]    = i_rail_lost[r] ? held_r[r] : pstate_nxt[r];
+    end
+  end
+
   // Trip, then fail-safe, then the interval step
   always_comb begin
     for (int r = 0; r < N_RAIL; r++) begin
       if (trip_r || trip_now) begin
         pstate_nxt[r] = '0;
       end else if (i_rail_lost[r]) begin
-        pstate_nxt[r] = i_therm_failsafe;
+        pstate_nxt[r] = pstate_lost[r];
       end else if (interval_end) begin
         pstate_nxt[r] = pstate_step[r];
       end else begin
@@ -115,10 +128,12 @@ module pnc_cap_therm
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pstate_r <= {N_RAIL{PSTATE_TOP}};
+      held_r   <= {N_RAIL{PSTATE_TOP}};
       trip_r   <= 1'b0;
       hot_r    <= '0;
     end else begin
       pstate_r <= pstate_nxt;
+      held_r   <= held_nxt;
       trip_r   <= trip_r || trip_now;
       hot_r    <= hot;
     end
@@ -164,10 +179,25 @@ module pnc_cap_therm
 
     a_failsafe :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !trip_now && !trip_r && i_rail_lost[r] |=> pstate_r[r] == $past(
+      !trip_now && !trip_r && i_rail_lost[r] |=> pstate_r[r] <= $past(
         i_therm_failsafe
-    ))
-    else $error("lost rail %0d not at its fail-safe P-state", r);
+    ) && pstate_r[r] <= $past(
+        held_r[r]
+    ) && (pstate_r[r] == $past(
+        i_therm_failsafe
+    ) || pstate_r[r] == $past(
+        held_r[r]
+    )))
+    else $error("lost rail %0d not at the lower of FAILSAFE and its held P-state", r);
+
+    a_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_rail_lost[r] |=> held_r[r] == pstate_r[r])
+    else $error("rail %0d held P-state differs from its ceiling outside a loss", r);
+
+    a_held_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rail_lost[r] |=> $stable(held_r[r]))
+    else $error("rail %0d held P-state moved while the rail is lost", r);
   end
 `endif
 `endif

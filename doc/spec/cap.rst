@@ -7,8 +7,8 @@ runs one step per estimation window on package power against the firmware
 limit and turns its output, a ceiling fraction, into a frequency word per
 capped PLL on the shared datapath. A thermal controller keeps a ceiling
 P-state per rail from the rail temperatures of the sensor front end, and
-raises the sticky critical trip, and puts a rail that has lost every sensor
-at a fail-safe P-state. A current throttle sums the weighted
+raises the sticky critical trip, and holds a rail that has lost every sensor
+at or below a fail-safe P-state. A current throttle sums the weighted
 activity of each cluster's cores over a sliding window of 8 cycles and
 drives the cluster's throttle output. The ceiling of a PLL is the lower of
 its power-cap ceiling and its thermal ceiling, and ``pnc_dvfs`` applies it
@@ -293,10 +293,11 @@ every ``max(INTERVAL, 1)`` ticks after that. A write of INTERVAL at or below
 the current count ends the interval at the next tick.
 
 At the end of every cycle, each rail takes the first rule that applies.
-``FAILSAFE`` is ``i_therm_failsafe``, read live.
+``FAILSAFE`` is ``i_therm_failsafe``, read live, and ``held[r]`` is the held
+P-state of a lost rail, defined under Lost rails below.
 
 #. After a trip, or with a trip in the same cycle, ``tps[r]`` is 0.
-#. ``i_rail_lost[r]`` is high: ``tps[r]`` is ``FAILSAFE``.
+#. ``i_rail_lost[r]`` is high: ``tps[r]`` is ``min(FAILSAFE, held[r])``.
 #. An interval ends in the cycle and the rail is hot: ``tps[r]`` goes down
    by one, unless it is 0.
 #. An interval ends in the cycle and the rail is cool: ``tps[r]`` goes up by
@@ -317,23 +318,39 @@ Lost rails
 The sensor front end raises ``i_rail_lost[r]`` when no sensor mapped to rail
 r is free of the stale flag, which includes a rail with no mapped sensor.
 The rule and its timing after a reset, a map change and a package sleep are
-given with the sensor front end in the chapter on power estimation. A lost
-rail runs at the fail-safe P-state of rule 2 instead of its stepped ceiling.
+given with the sensor front end in the chapter on power estimation. A loss
+is a run of cycles with ``i_rail_lost[r]`` high, and it starts in the cycle
+in which ``i_rail_lost[r]`` rises, or in the first cycle after the reset
+when it is high from then on. ``held[r]`` is the value of ``tps[r]`` in the
+first cycle of the loss, which is the reset value 7 for a loss that starts
+in the first cycle after the reset. It does not change during the loss, and each new loss takes its own. By
+rule 2 a lost rail runs at the lower of FAILSAFE and the P-state it held
+when it became lost, so a rail that has stepped down while hot keeps its
+lower ceiling when FAILSAFE is above it, and a rail at 7 takes FAILSAFE.
+
 ``o_therm_lost`` is ``i_rail_lost`` registered, so with ``i_rail_lost[r]``
-rising in cycle t, ``o_therm_lost[r]`` is high and ``tps[r]`` is
-``FAILSAFE`` from cycle t + 1, and the ceilings of the rail's PLLs follow in
-cycle t + 2. A change of FAILSAFE while the rail is lost reaches ``tps`` in
-the next cycle. ``FAILSAFE = 7`` leaves a lost rail without a thermal
-ceiling.
+rising in cycle t, ``o_therm_lost[r]`` is high from cycle t + 1, ``tps[r]``
+is ``min(FAILSAFE, held[r])`` from cycle t + 1 with ``held[r]`` the value
+of ``tps[r]`` in cycle t, and the ceilings of the rail's PLLs follow in
+cycle t + 2. A change of FAILSAFE
+while the rail is lost reaches ``tps`` in the next cycle. A value below
+``held[r]`` lowers ``tps[r]`` to it, and a value at or above ``held[r]``
+puts ``tps[r]`` at ``held[r]``, so a write can raise the ceiling of a lost
+rail back up to its held P-state but never above it. ``FAILSAFE = 7``
+leaves a lost rail at its held P-state, and without a thermal ceiling only
+when that is 7.
 
 In the block, ``i_rail_lost[r]`` falls in the cycle in which the rail
-temperature becomes valid again. ``tps[r]`` then keeps the value ``FAILSAFE`` had in the last
-lost cycle, and the normal stepping restarts from it by rules 3 to 5 at the
-first interval end in a cycle with ``i_rail_lost[r]`` low, which can be the
-cycle of the fall itself. The interval counter runs on through the lost
-period and is not restarted. A rail that was hot before the loss therefore
-comes back at FAILSAFE and not at the P-state it had reached, and with the
-reset FAILSAFE of 0 a cool rail climbs back one P-state per interval.
+temperature becomes valid again. ``tps[r]`` then keeps the value that
+rule 2 gave it in the last lost cycle, the lower of FAILSAFE in that cycle
+and ``held[r]``, and the normal stepping restarts from it by rules 3 to 5
+at the first interval end in a cycle with ``i_rail_lost[r]`` low, which can
+be the cycle of the fall itself. ``held[r]`` has no effect once the rail is
+no longer lost. The interval counter runs on through the lost period and is
+not restarted. A rail that was hot before the loss therefore comes back no
+higher than the P-state it had reached, and lower when FAILSAFE was lower,
+and with the reset FAILSAFE of 0 a cool rail climbs back one P-state per
+interval.
 
 A lost rail has no reading, so its critical trip cannot be judged, and
 rule 1 reaches it only through a trip of another rail. Rule 1 comes before
@@ -502,8 +519,10 @@ are disabled while ``i_rst_n`` is low.
 - The trip is sticky, holds every ``tps`` at 0, and after it every ceiling
   is at or below the word of entry 0. A rail's ``tps`` moves only at an
   interval end, a trip or while the rail is lost.
-- Without a trip, a lost rail is at FAILSAFE in the next cycle, and a rail
-  that is not lost moves by at most one P-state per cycle.
+- Without a trip, a lost rail is at the lower of FAILSAFE and ``held[r]``
+  in the next cycle, ``held[r]`` is stable while the rail is lost and equals
+  ``tps[r]`` after a cycle in which it is not, and a rail that is not lost
+  moves by at most one P-state per cycle.
 - SENSOR_LOST is offered only with the ARG of a rail, and every other code
   but THERM_LIMIT with ARG 0.
 - Each sliding sum equals the sum of its delay line, and a sum above the

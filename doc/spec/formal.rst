@@ -271,16 +271,19 @@ Thermal ceilings
 The harness instantiates ``pnc_cap_therm`` at its full size with every input
 free, the rail temperatures, the valid and lost bits, the thresholds, the
 interval and FAILSAFE included. It keeps a reference of section Thermal
-limits of the capping chapter: the interval counter, the sticky trip and one
-ceiling P-state per rail, stepped by the five rules in their order. The
+limits of the capping chapter: the interval counter, the sticky trip, one
+ceiling P-state per rail stepped by the five rules in their order, and for
+each rail its lost bit of the last cycle and the ceiling of the first cycle
+of its loss. The
 properties are given in the table below and hold in every cycle out of reset.
 
 ================= ===============================================================
 Property          Statement
 ================= ===============================================================
 p_pstate          Every rail's ceiling P-state equals the reference, so a lost
-                  rail is at FAILSAFE from the next cycle unless a trip holds it
-                  at 0, and it steps on from there once it is no longer lost
+                  rail is at the lower of FAILSAFE and the ceiling it held when
+                  it became lost from the next cycle unless a trip holds it at
+                  0, and it steps on from there once it is no longer lost
 p_trip            The trip flop equals the reference sticky trip
 p_limit_cause     A THERM_LIMIT cause is raised exactly when rule 3 or 4 changes
                   some rail
@@ -376,8 +379,13 @@ pnc_dep           a_wake_parent      A wake raises the parent's wake
 pnc_dep           a_parent_status    Parent status follows the parent
 pnc_dep           a_iso_ok_dark      Isolation is allowed only with every child
                                      off and its acknowledges low
-pnc_cap_therm     a_failsafe         A lost rail without a trip is at FAILSAFE
-                                     in the next cycle
+pnc_cap_therm     a_failsafe         A lost rail without a trip is at the
+                                     lower of FAILSAFE and its held P-state in
+                                     the next cycle
+pnc_cap_therm     a_held             The held P-state equals the ceiling after
+                                     a cycle in which the rail is not lost
+pnc_cap_therm     a_held_stable      The held P-state is stable while the rail
+                                     is lost
 pnc_cap_therm     a_step_size        A rail that is not lost moves by at most
                                      one P-state per cycle
 ================= ================== ==========================================

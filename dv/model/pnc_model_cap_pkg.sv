@@ -144,17 +144,20 @@ package pnc_model_cap_pkg;
     return 1'b1;
   endfunction
 
-  // Ceiling P-state of a lost rail: the fail-safe P-state, or 0 after a trip
-  function automatic int mdl_therm_lost(input int tps, input logic trip, input int failsafe);
+  // Ceiling P-state of a lost rail: the lower of the fail-safe P-state and
+  // the P-state held in the first cycle of the loss, or 0 after a trip
+  function automatic int mdl_therm_lost(input int held, input logic trip, input int failsafe);
     if (trip) return 0;
-    return failsafe;
+    return (failsafe < held) ? failsafe : held;
   endfunction
 
-  // Thermal step at an interval end with the loss taken first
-  function automatic int mdl_therm_step_lost(input int tps, input logic trip, input logic lost,
-                                             input int failsafe, input logic valid,
-                                             input int temp, input int hot, input int hyst);
-    if (lost) return mdl_therm_lost(tps, trip, failsafe);
+  // Thermal step at an interval end with the loss taken first; held is the
+  // rail's P-state in the first cycle of the loss
+  function automatic int mdl_therm_step_lost(input int tps, input int held, input logic trip,
+                                             input logic lost, input int failsafe,
+                                             input logic valid, input int temp, input int hot,
+                                             input int hyst);
+    if (lost) return mdl_therm_lost(held, trip, failsafe);
     return mdl_therm_step(tps, trip, valid, temp, hot, hyst);
   endfunction
 

@@ -64,16 +64,19 @@ module pnc_formal_cap_therm
   // ===========================================================================
   // Reference rules
   // ===========================================================================
-  logic [ DUR_W-1:0]               count_r;
-  logic                            trip_r;
-  logic [N_RAIL-1:0][PSTATE_W-1:0] tps_r;
-  logic [N_RAIL-1:0][PSTATE_W-1:0] tps_nxt;
-  logic [ DUR_W-1:0]               span;
-  logic                            iend;
-  logic                            crit_any;
-  logic [N_RAIL-1:0]               stepped;
-  logic                            limit_expect;
-  logic [EVT_ARG_W-1:0]            rail_expect;
+  logic [    DUR_W-1:0]               count_r;
+  logic                               trip_r;
+  logic [   N_RAIL-1:0][PSTATE_W-1:0] tps_r;
+  logic [   N_RAIL-1:0][PSTATE_W-1:0] tps_nxt;
+  logic [   N_RAIL-1:0]               lost_prev_r;
+  logic [   N_RAIL-1:0][PSTATE_W-1:0] loss_start_r;
+  logic [   N_RAIL-1:0][PSTATE_W-1:0] loss_held;
+  logic [    DUR_W-1:0]               span;
+  logic                               iend;
+  logic                               crit_any;
+  logic [   N_RAIL-1:0]               stepped;
+  logic                               limit_expect;
+  logic [EVT_ARG_W-1:0]               rail_expect;
 
   assign span = (i_therm_interval == '0) ? DUR_W'(1) : i_therm_interval;
   assign iend = i_tick && ({1'b0, count_r} + 17'd1 >= {1'b0, span});
@@ -82,6 +85,11 @@ module pnc_formal_cap_therm
     crit_any = 1'b0;
     for (int r = 0; r < N_RAIL; r++)
     if (i_rail_temp_valid[r] && i_rail_temp[r] >= i_therm_crit) crit_any = 1'b1;
+  end
+
+  // The held P-state is the ceiling in the first cycle of the loss
+  always_comb begin
+    for (int r = 0; r < N_RAIL; r++) loss_held[r] = lost_prev_r[r] ? loss_start_r[r] : tps_r[r];
   end
 
   always_comb begin
@@ -93,7 +101,7 @@ module pnc_formal_cap_therm
       if (trip_r || crit_any) begin
         tps_nxt[r] = '0;
       end else if (i_rail_lost[r]) begin
-        tps_nxt[r] = i_therm_failsafe;
+        tps_nxt[r] = (i_therm_failsafe < loss_held[r]) ? i_therm_failsafe : loss_held[r];
       end else if (iend && i_rail_temp_valid[r]) begin
         if (i_rail_temp[r] >= i_therm_hot) begin
           if (tps_r[r] != '0) tps_nxt[r] = tps_r[r] - PSTATE_W'(1);
@@ -113,13 +121,17 @@ module pnc_formal_cap_therm
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r <= '0;
-      trip_r  <= 1'b0;
-      tps_r   <= {N_RAIL{PSTATE_TOP}};
+      count_r      <= '0;
+      trip_r       <= 1'b0;
+      tps_r        <= {N_RAIL{PSTATE_TOP}};
+      lost_prev_r  <= '0;
+      loss_start_r <= {N_RAIL{PSTATE_TOP}};
     end else begin
       if (i_tick) count_r <= iend ? '0 : count_r + DUR_W'(1);
-      trip_r <= trip_r || crit_any;
-      tps_r  <= tps_nxt;
+      trip_r       <= trip_r || crit_any;
+      tps_r        <= tps_nxt;
+      lost_prev_r  <= i_rail_lost;
+      loss_start_r <= loss_held;
     end
   end
 

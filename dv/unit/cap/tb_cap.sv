@@ -270,6 +270,7 @@ module tb_cap #(
   logic                                 m_hold;
   int                                   m_ceiling        [         N_PLL];
   int                                   m_tps            [        N_RAIL];
+  int                                   m_lost_held      [        N_RAIL];
   logic                                 m_trip;
   int                                   m_icnt;
   logic     [    N_RAIL-1:0]            m_hot_prev;
@@ -355,7 +356,10 @@ module tb_cap #(
       m_cap_word[p] = int'(NO_CEILING);
       m_ceiling[p]  = int'(NO_CEILING);
     end
-    for (int r = 0; r < N_RAIL; r++) m_tps[r] = PSTATE_TOP;
+    for (int r = 0; r < N_RAIL; r++) begin
+      m_tps[r] = PSTATE_TOP;
+      m_lost_held[r] = PSTATE_TOP;
+    end
     for (int i = 0; i < N_CLUSTER * HIST; i++) m_sum_hist[i] = 0;
   endtask
 
@@ -660,16 +664,18 @@ module tb_cap #(
     trip_set = 1'b0;
     for (int r = 0; r < N_RAIL; r++)
       if (rail_temp_valid[r] && rail_temp[r] >= therm_crit) trip_set = 1'b1;
-    // Rules in order: trip, lost rail at the fail-safe, interval step
+    // Rules in order: trip, lost rail at the fail-safe, interval step. A
+    // loss takes the rail's P-state of its first cycle as its held value.
     limit_change = 1'b0;
     stepped_first = -1;
     for (int r = 0; r < N_RAIL; r++) begin
       tps_new[r] = m_tps[r];
       stepped = 1'b0;
+      if (rail_lost[r] && !m_lost_prev[r]) m_lost_held[r] = m_tps[r];
       if (m_trip || trip_set) begin
         tps_new[r] = 0;
       end else if (rail_lost[r]) begin
-        tps_new[r] = int'(therm_failsafe);
+        tps_new[r] = mdl_therm_lost(m_lost_held[r], 1'b0, int'(therm_failsafe));
       end else if (interval_end) begin
         tps_new[r] = mdl_therm_step(
             m_tps[r],
@@ -1341,7 +1347,8 @@ module tb_cap #(
     check_eq("one SENSOR_LOST of rail 1", 1, count_taken(first, EVT_SENSOR_LOST, 1));
     check_eq("no other event", 1, n_taken - first);
 
-    // Rail 3 steps down while hot, then is lost at a fail-safe of 2 and of 5
+    // Rail 3 steps down to 4 while hot, then is lost under fail-safes below
+    // and above its held P-state 4, which caps it from above
     base = mon_iends;
     rail_temp[3] = 10'd380;
     wait_iends(base, 3);
@@ -1356,14 +1363,25 @@ module tb_cap #(
     check_eq("rail 1 follows the new fail-safe", 2, therm_pstate[1]);
     therm_failsafe = 3'd5;
     step(1);
-    check_eq("lost rail 3 follows a fail-safe of 5", 5, therm_pstate[3]);
+    check_eq("lost rail 3 held at 4 under a fail-safe of 5", 4, therm_pstate[3]);
+    check_eq("lost rail 1, held at 7, follows a fail-safe of 5", 5, therm_pstate[1]);
+    therm_failsafe = 3'd1;
+    step(1);
+    check_eq("lost rail 3 follows a fail-safe of 1", 1, therm_pstate[3]);
+    therm_failsafe = 3'd7;
+    step(1);
+    check_eq("lost rail 3 back at its held 4 under a fail-safe of 7", 4, therm_pstate[3]);
+    check_eq("lost rail 1 back at its held 7 under a fail-safe of 7", 7, therm_pstate[1]);
+    therm_failsafe = 3'd5;
+    step(1);
+    check_eq("lost rail 1 at a fail-safe of 5 again", 5, therm_pstate[1]);
     base = mon_iends;
     wait_iends(base, 2);
     step(4);
-    check_eq("lost rail 3 stays at the fail-safe", 5, therm_pstate[3]);
+    check_eq("lost rail 3 stays at its held P-state", 4, therm_pstate[3]);
     check_eq("no THERM_LIMIT from the fail-safe", 3, count_taken(first, EVT_THERM_LIMIT, -1));
     check_eq("one SENSOR_LOST of rail 3", 1, count_taken(first, EVT_SENSOR_LOST, 3));
-    check_eq("PLL 3 ceiling at or below entry 5", 1, int'(ceiling[3] <= pstate[3][5].freq));
+    check_eq("PLL 3 ceiling at or below entry 4", 1, int'(ceiling[3] <= pstate[3][4].freq));
 
     // Rails 0 and 4 lost and a sensor stale in one cycle, offered in order
     ack_rate = 0;
@@ -1388,8 +1406,9 @@ module tb_cap #(
     check_eq("then SENSOR_STALE with ARG 0", 1, int'(taken_code[first+2] == EVT_SENSOR_STALE &&
                                                      taken_arg[first+2] == 0));
 
-    // Cool rail 1 and hot rail 3 come back and step on from the fail-safe of 5,
-    // just after an interval end so that the next one is a full interval away
+    // Cool rail 1 and hot rail 3 come back and step on from their lost
+    // P-states 5 and 4, just after an interval end so that the next one is a
+    // full interval away
     wait_iends(mon_iends, 1);
     first = n_taken;
     rail_lost[1] = 1'b0;
@@ -1399,14 +1418,14 @@ module tb_cap #(
     base = mon_iends;
     step(1);
     check_eq("rail 1 keeps the fail-safe on recovery", 5, therm_pstate[1]);
-    check_eq("rail 3 keeps the fail-safe on recovery", 5, therm_pstate[3]);
+    check_eq("rail 3 keeps its held P-state on recovery", 4, therm_pstate[3]);
     check_eq("rails 0 and 4 still lost", 6'b010001, therm_lost);
     wait_iends(base, 1);
     check_eq("cool rail 1 one up at the first interval end", 6, therm_pstate[1]);
-    check_eq("hot rail 3 one down at the first interval end", 4, therm_pstate[3]);
+    check_eq("hot rail 3 one down at the first interval end", 3, therm_pstate[3]);
     wait_iends(base, 3);
     check_eq("cool rail 1 back at 7", 7, therm_pstate[1]);
-    check_eq("hot rail 3 at 2", 2, therm_pstate[3]);
+    check_eq("hot rail 3 at 1", 1, therm_pstate[3]);
     step(4);
     check_eq("THERM_LIMIT of rail 1 after the recovery", 2, count_taken(first, EVT_THERM_LIMIT, 1));
     check_eq("no THERM_LIMIT of rail 3 alone, the lower rail 1 is named", 1,

@@ -231,10 +231,10 @@ The suite has 17 unit testbenches, run in both simulators, and 114 top-level tes
   entries wait for a wake, and each later entry of that L2 fails again while
   its done stays high. A done stuck high before any request is not reported
   while the L2 runs, only at its next entry.
-- A rail without a usable sensor takes the fail-safe ceiling, but it has no
-  critical trip, because no reading can reach the critical threshold. A
-  FAILSAFE value above the stepped ceiling raises the ceiling of a lost
-  rail, and 7 removes it.
+- A rail without a usable sensor takes the lower of the fail-safe ceiling
+  and the ceiling it had stepped to, but it has no critical trip, because
+  no reading can reach the critical threshold. A rail that was at P-state 7
+  when it was lost has no ceiling with a FAILSAFE of 7.
 - A clock controller that never stops the clock after the request falls is
   handled, but with no wake pending the package stays in the handoff with
   the APB held until a wake, a select, the deadline or a reset arrives, and
