@@ -277,7 +277,7 @@ the table below. The hit counts are those of one ``make coverage`` run
    * - ``cp_sensor_lost_stepped``
      - SENSOR_LOST is read for a rail that a THERM_PSTATE read showed below
        P-state 7 before the loss
-     - ``sensor_lost_hot``
+     - ``sensor_lost_hot``, ``sensor_lost_stepped``
    * - ``cp_sensor_lost_unmapped``
      - SENSOR_LOST is read for a rail to which the SENSOR_MAP writes map no
        sensor
@@ -292,7 +292,7 @@ the table below. The hit counts are those of one ``make coverage`` run
    * - ``cp_therm_failsafe_written``
      - A THERM_CTRL write sets FAILSAFE to a value other than its reset
        value 0
-     - ``sensor_lost_hot``, ``sensor_lost_unmapped``
+     - ``sensor_lost_hot``, ``sensor_lost_stepped``, ``sensor_lost_unmapped``
    * - ``cp_pkg_wake_irq`` ``cp_pkg_wake_dev`` ``cp_pkg_wake_ext``
        ``cp_pkg_wake_apb`` ``cp_pkg_wake_ctl_reset``
        ``cp_pkg_wake_aon_reset`` ``cp_pkg_wake_deadline``

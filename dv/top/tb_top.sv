@@ -1270,6 +1270,7 @@ module tb_top;
   `PNC_TEST("sensor_lost_traffic", t_sensor_lost_traffic(41))
   `PNC_TEST("sensor_lost_traffic2", t_sensor_lost_traffic(42))
   `PNC_TEST("sensor_lost_hot", t_sensor_lost_hot())
+  `PNC_TEST("sensor_lost_stepped", t_sensor_lost_stepped())
   `PNC_TEST("sensor_lost_unmapped", t_sensor_lost_unmapped())
   `PNC_TEST("sensor_lost_boot", t_sensor_lost_boot())
   `PNC_TEST("sensor_lost_sleep", t_sensor_lost_sleep())

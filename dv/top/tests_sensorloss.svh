@@ -275,8 +275,9 @@ task automatic sl_lose_rail(input int r, input int failsafe, input int tps_befor
 endtask
 
 // A reading on one sensor of rail r ends the loss: LOST clears, no event,
-// and the rail steps from its fail-safe P-state under the normal rules
-task automatic sl_recover_rail(input int r, input int s, input int temp, input int failsafe,
+// and the rail steps under the normal rules from start, the P-state the
+// model gives it while lost
+task automatic sl_recover_rail(input int r, input int s, input int temp, input int start,
                                input string what);
   logic [31:0] status;
   logic [31:0] data;
@@ -297,11 +298,12 @@ task automatic sl_recover_rail(input int r, input int s, input int temp, input i
            at - from);
   reg_rd(R_THERM_PSTATE, data);
   tps = int'((data >> (4 * r)) & 32'h7);
-  check(tps == failsafe || tps == mdl_therm_step(failsafe, 1'b0, 1'b1, temp, SL_HOT, SL_HYST),
-        $sformatf("%s: rail %0d restarts from FAILSAFE %0d (reads %0d)", what, r, failsafe, tps));
+  check(tps == start || tps == mdl_therm_step(start, 1'b0, 1'b1, temp, SL_HOT, SL_HYST),
+        $sformatf("%s: rail %0d restarts from its lost P-state %0d (reads %0d)", what, r, start,
+                  tps));
 
   // Seven interval ends take any start to the end of the table
-  final_tps = failsafe;
+  final_tps = start;
   for (int k = 0; k < PSTATE_TOP; k++)
     final_tps = mdl_therm_step(final_tps, 1'b0, 1'b1, temp, SL_HOT, SL_HYST);
   sl_follow(r, temp, PSTATE_TOP + 2, what, tps);
@@ -482,18 +484,113 @@ task automatic t_sensor_lost_hot();
     sl_wait_pll_at_or_below(PLL_CL0, sl_therm_word(PLL_CL0, mdl_therm_lost(tps, 1'b0, 3)), 4000,
                             "sensor_lost_hot_written");
 
-  // FAILSAFE is read live while the rail is lost, above the stepped P-state
-  // too, and logs no THERM_LIMIT
+  // FAILSAFE is read live while the rail is lost, capped by the P-state
+  // held at the loss, and logs no THERM_LIMIT
   reg_wr(R_LOG_CTRL, 32'h1);
   reg_wr(R_THERM_CTRL, sl_therm_ctrl(6));
   reg_rd(R_THERM_PSTATE, data);
   check_eq("sensor_lost_hot: a FAILSAFE write of 6 reaches the lost rail at once",
-           mdl_therm_lost(3, 1'b0, 6), data[2:0]);
+           mdl_therm_lost(tps, 1'b0, 6), data[2:0]);
   wait_cycles(LOG_ARB + 8);
   sl_log_read();
   check_eq("sensor_lost_hot: no THERM_LIMIT for a FAILSAFE change", 0, sl_log_count(
            SL_EVT_THERM_LIMIT, -1));
-  sl_recover_rail(R, 2, SL_COOL, 6, "sensor_lost_hot_written_recover");
+  sl_recover_rail(R, 2, SL_COOL, mdl_therm_lost(tps, 1'b0, 6), "sensor_lost_hot_written_recover");
+endtask
+
+// =============================================================================
+// Test: sensor_lost_stepped
+// =============================================================================
+// Rail 0 runs hot until its ceiling is at P-state 3 or below, then holds
+// inside the hysteresis band. FAILSAFE is written to 5, above that ceiling,
+// and the rail's sensors stop. The lost rail must keep the lower, stepped
+// ceiling at THERM_PSTATE, at PLL_CEIL and at PLL 0, and a FAILSAFE of 7
+// must not lift it. A FAILSAFE of 1 then lowers it, and a reading at a cool
+// temperature returns the rail to normal control from P-state 1.
+task automatic t_sensor_lost_stepped();
+  localparam int R = 0;
+  localparam int FAILSAFE_HIGH = 5;
+  localparam int FAILSAFE_LOW = 1;
+  int          tps;
+  int          expected;
+  int          lost_at;
+  int          spent;
+  logic [31:0] data;
+
+  wd_limit = 400000;
+  sl_setup("sensor_lost_stepped");
+  reg_wr(R_PSTATE_REQ, 32'h0777_7777);
+
+  // Hot until the ceiling is four steps down, then inside the band
+  sl_set_rail_temp(R, SL_HOT + 10);
+  spent = 0;
+  do begin
+    wait_cycles(64);
+    reg_rd(R_THERM_PSTATE, data);
+    spent += 64;
+  end while (int'(data[2:0]) > 3 && spent < 12 * SL_INTERVAL * tick_cycles());
+  sl_set_rail_temp(R, SL_HOT - SL_HYST / 2);
+  wait_cycles(2 * SL_PERIOD + 64);
+  reg_rd(R_THERM_PSTATE, data);
+  tps = int'(data[2:0]);
+  note($sformatf("sensor_lost_stepped: rail 0 holds P-state %0d before the loss", tps));
+  check(tps > 0 && tps < FAILSAFE_HIGH, $sformatf(
+        "sensor_lost_stepped: hot rail 0 stepped below FAILSAFE %0d and holds (P-state %0d)",
+        FAILSAFE_HIGH, tps));
+
+  // FAILSAFE above the stepped ceiling leaves a rail that is not lost alone
+  reg_wr(R_THERM_CTRL, sl_therm_ctrl(FAILSAFE_HIGH));
+  wait_cycles(2 * SL_INTERVAL * tick_cycles());
+  reg_rd(R_THERM_PSTATE, data);
+  check_eq("sensor_lost_stepped: FAILSAFE does not move a rail that is not lost", tps,
+           data[2:0]);
+
+  // Loss: the lower of FAILSAFE and the stepped ceiling
+  reg_wr(R_LOG_CTRL, 32'h1);
+  reg_wr(R_IRQ_STATUS, 32'h3FF);
+  expected = mdl_therm_lost(tps, 1'b0, FAILSAFE_HIGH);
+  check_eq("sensor_lost_stepped: the model keeps the stepped ceiling", tps, expected);
+  sl_lose_rail(R, FAILSAFE_HIGH, tps, "sensor_lost_stepped", lost_at);
+  wait_cycles(8);
+  reg_rd(sl_ceil_addr(PLL_CL0), data);
+  check_eq("sensor_lost_stepped: PLL_CEIL of PLL 0 holds the stepped entry", sl_therm_word(
+           PLL_CL0, expected), data[11:0]);
+  if (o_pll_en[PLL_CL0])
+    sl_wait_pll_at_or_below(PLL_CL0, sl_therm_word(PLL_CL0, expected), 4000,
+                            "sensor_lost_stepped");
+  wait_cycles(3 * SL_INTERVAL * tick_cycles());
+  reg_rd(R_THERM_PSTATE, data);
+  check_eq("sensor_lost_stepped: the lost rail stays at the stepped ceiling", expected,
+           data[2:0]);
+  reg_rd(R_THERM_STATUS, data);
+  check(data[8+R] === 1'b1, "sensor_lost_stepped: rail 0 still lost");
+
+  // FAILSAFE 7 while lost lifts nothing above the held ceiling
+  reg_wr(R_LOG_CTRL, 32'h1);
+  reg_wr(R_THERM_CTRL, sl_therm_ctrl(PSTATE_TOP));
+  reg_rd(R_THERM_PSTATE, data);
+  check_eq("sensor_lost_stepped: FAILSAFE 7 leaves the lost rail at its held ceiling",
+           mdl_therm_lost(tps, 1'b0, PSTATE_TOP), data[2:0]);
+  if (o_pll_en[PLL_CL0])
+    check(int'(o_pll_freq[PLL_CL0]) <= sl_therm_word(PLL_CL0, expected),
+          "sensor_lost_stepped: PLL 0 stays at or below the held ceiling with FAILSAFE 7");
+
+  // FAILSAFE below the held ceiling lowers it at once
+  reg_wr(R_THERM_CTRL, sl_therm_ctrl(FAILSAFE_LOW));
+  reg_rd(R_THERM_PSTATE, data);
+  expected = mdl_therm_lost(tps, 1'b0, FAILSAFE_LOW);
+  check_eq("sensor_lost_stepped: FAILSAFE 1 lowers the lost rail", FAILSAFE_LOW, expected);
+  check_eq("sensor_lost_stepped: THERM_PSTATE follows FAILSAFE 1", expected, data[2:0]);
+  if (o_pll_en[PLL_CL0])
+    sl_wait_pll_at_or_below(PLL_CL0, sl_therm_word(PLL_CL0, expected), 4000,
+                            "sensor_lost_stepped_low");
+  wait_cycles(LOG_ARB + 8);
+  sl_log_read();
+  check_eq("sensor_lost_stepped: no THERM_LIMIT for the FAILSAFE changes", 0, sl_log_count(
+           SL_EVT_THERM_LIMIT, -1));
+
+  // Sensors back at a cool reading: normal control from P-state 1
+  sl_recover_rail(R, 1, SL_COOL, expected, "sensor_lost_stepped_recover");
 endtask
 
 // =============================================================================
