@@ -336,17 +336,16 @@ every rail not lost. A sensor that has not reported since the control reset goes
 stale SENSOR_CTRL.STALE ticks after the reset, so no rail is lost while its
 sensors report within that time. The rail logs SENSOR_LOST when it becomes
 lost, which sets the STALE interrupt. The thermal ceiling of a lost rail is
-the lower of the P-state THERM_CTRL.FAILSAFE and the thermal ceiling
-P-state that the rail had when it became lost (its held P-state), so a loss
-never raises the ceiling of a rail that has stepped down while hot.
-THERM_PSTATE shows this value from the cycle in which LOST sets. FAILSAFE is read
-live while the rail is lost: a write below the held P-state lowers the
-ceiling, and a write at or above it returns the ceiling to the held
-P-state, never higher. When a mapped sensor reports again, the rail leaves
-the lost state, keeps the ceiling it had while lost and steps on from it at
-the following thermal intervals. A lost rail has no reading, so it cannot
-raise the critical trip itself. After a trip every ceiling stays at P-state
-0 whatever FAILSAFE is.
+the lower of the P-state THERM_CTRL.FAILSAFE and the thermal ceiling P-state
+that the rail had when it became lost (its held P-state), so a loss never
+raises the ceiling of a rail that has stepped down while hot. THERM_PSTATE
+shows this value from the cycle in which LOST sets. FAILSAFE is read live
+while the rail is lost. A write below the held P-state lowers the ceiling, and
+a write at or above it returns the ceiling to the held P-state, never higher.
+When a mapped sensor reports again, the rail leaves the lost state, keeps the
+ceiling it had while lost and steps on from it at the following thermal
+intervals. A lost rail has no reading, so it cannot raise the critical trip
+itself. After a trip every ceiling stays at P-state 0 whatever FAILSAFE is.
 
 Wake sources
 ------------
