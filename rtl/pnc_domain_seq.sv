@@ -20,11 +20,15 @@ module pnc_domain_seq
     input logic [TIMEOUT_W-1:0] i_to_restore,
     input logic [TIMEOUT_W-1:0] i_to_switch,
     input logic [TIMEOUT_W-1:0] i_to_ready,
+    input logic [TIMEOUT_W-1:0] i_to_retain,
+    input logic [TIMEOUT_W-1:0] i_to_rrestore,
     input logic [    DUR_W-1:0] i_uncore_delay,
 
     // Decision and promotion
     input logic             i_dec_valid,
     input logic [DUR_W-1:0] i_dec_wait,
+    input logic             i_dec_deep,
+    input logic [DUR_W-1:0] i_dec_promo,
     input logic             i_promote,
 
     // Domain tree
@@ -38,12 +42,22 @@ module pnc_domain_seq
     input  logic i_seg_grant,
     input  logic i_ready,
 
+    // Retention tree
+    input logic i_ret_ok,
+    input logic i_depth_off,
+    input logic i_promote_deep,
+    input logic i_promote_now,
+    input logic i_parent_run,
+    input logic i_child_ret_fail,
+    input logic i_child_ret_busy,
+
     // Synchronized domain inputs
     input logic             i_idle,
     input logic             i_quiesce_ack,
     input logic             i_save_ack,
     input logic             i_restore_ack,
     input logic [N_SEG-1:0] i_seg_ack,
+    input logic             i_ret_ack,
 
     // L2 flush interface
     output logic o_flush_go,
@@ -58,6 +72,7 @@ module pnc_domain_seq
     output logic             o_save_req,
     output logic             o_restore_req,
     output logic [N_SEG-1:0] o_seg_en,
+    output logic             o_ret_req,
     output logic             o_clk_en_nxt,
     output logic             o_rst_n_nxt,
 
@@ -70,6 +85,19 @@ module pnc_domain_seq
     output logic       o_awake,
     output logic       o_faulted,
     output logic       o_promote,
+
+    // Retention status
+    output logic o_down,
+    output logic o_ret,
+    output logic o_ret_busy,
+    output logic o_committed,
+    output logic o_ret_fail,
+    output logic o_deep_hold,
+    output logic o_flush_hold,
+    output logic o_run,
+    output logic o_lost,
+    output logic o_ret_entry,
+    output logic o_promo_start,
 
     // Event log
     output logic                  o_evt_valid,
@@ -86,6 +114,7 @@ module pnc_domain_seq
   localparam bit IS_L2 = KIND == KIND_L2;
   localparam bit IS_UNCORE = KIND == KIND_UNCORE;
   localparam bit IS_BOOT = BOOT_MASK[DOM];
+  localparam bit HAS_RET = IS_CORE || IS_L2;
   localparam logic [N_SEG-1:0] SEG_USED = N_SEG'((1 << SEGS) - 1);
 
   // Steps that follow the pre-flush wait and the isolation release
@@ -98,7 +127,7 @@ module pnc_domain_seq
   function automatic logic clk_of(input seq_state_e s);
     case (s)
       SEQ_RUN, SEQ_N_HOLD, SEQ_N_QUIESCE, SEQ_N_FLUSH, SEQ_N_SAVE, SEQ_N_ISO, SEQ_N_RST,
-      SEQ_A_UNWIND, SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_ISO, SEQ_X_QUIESCE:
+      SEQ_A_UNWIND, SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_ISO, SEQ_X_QUIESCE, SEQ_X_RRESTORE:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -106,7 +135,8 @@ module pnc_domain_seq
 
   function automatic logic rst_of(input seq_state_e s);
     case (s)
-      SEQ_N_RST, SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_X_CLK, SEQ_X_RST, SEQ_X_HOLD:
+      SEQ_N_RST, SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_X_CLK, SEQ_X_RST, SEQ_X_HOLD,
+      SEQ_RET, SEQ_X_RRESTORE, SEQ_R_LOST:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -115,10 +145,15 @@ module pnc_domain_seq
   function automatic logic gated_of(input seq_state_e s);
     case (s)
       SEQ_N_CLKGATE, SEQ_N_WAIT, SEQ_N_FLUSH, SEQ_N_SAVE, SEQ_N_ISO, SEQ_N_RST, SEQ_N_SWOFF,
-      SEQ_OFF, SEQ_FAULT:
+      SEQ_OFF, SEQ_FAULT, SEQ_N_RETAIN, SEQ_RET, SEQ_R_FAULT:
       return 1'b1;
       default: return 1'b0;
     endcase
+  endfunction
+
+  // The R path keeps the clock off in isolation and in the commit cycle
+  function automatic logic clock_of(input seq_state_e s, input logic park, input logic ret);
+    return clk_of(s) && !park && !(ret && (s == SEQ_N_ISO || s == SEQ_N_RST));
   endfunction
 
   // ===========================================================================
@@ -146,6 +181,14 @@ module pnc_domain_seq
   logic                        park_nxt;
   logic                        wake_pend_r;
   logic                        wake_pend_nxt;
+  logic                        deep_r;
+  logic                        deep_nxt;
+  logic                        promo_r;
+  logic                        promo_nxt;
+  logic                        ret_req_r;
+  logic                        ret_req_nxt;
+  logic                        ret_r;
+  logic                        ret_nxt;
   logic       [EVT_CODE_W-1:0] evt_new;
 
   // ===========================================================================
@@ -185,26 +228,84 @@ module pnc_domain_seq
                     || ((state_r == SEQ_X_SEG) && (seg_take || !seg_waiting));
 
   pnc_seq_timer u_timer (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_to_quiesce(i_to_quiesce),
-      .i_to_save   (i_to_save),
-      .i_to_restore(i_to_restore),
-      .i_to_switch (i_to_switch),
-      .i_to_ready  (i_to_ready),
-      .i_state     (state_r),
-      .i_restart   (to_restart),
-      .o_expired   (to_expired)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_to_quiesce (i_to_quiesce),
+      .i_to_save    (i_to_save),
+      .i_to_restore (i_to_restore),
+      .i_to_switch  (i_to_switch),
+      .i_to_ready   (i_to_ready),
+      .i_to_retain  (i_to_retain),
+      .i_to_rrestore(i_to_rrestore),
+      .i_state      (state_r),
+      .i_restart    (to_restart),
+      .o_expired    (to_expired)
   );
 
   // ===========================================================================
-  // Step rules
+  // Entry trigger
   // ===========================================================================
   logic entry_trigger;
   logic entry_start;
 
   assign entry_trigger = (IS_CORE || IS_L2) ? i_dec_valid : i_entry_ok;
   assign entry_start   = entry_trigger && !i_wake && !i_sw_on && i_idle;
+
+  // ===========================================================================
+  // Retention handshake
+  // ===========================================================================
+  logic ret_lost;
+  logic ret_quiet;
+  logic promo_due;
+  logic ret_busy;
+  logic ret_fail;
+  logic ret_entry;
+  logic promo_start;
+
+  pnc_seq_ret #(
+      .EN(HAS_RET)
+  ) u_ret (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tick       (i_tick),
+      .i_state      (state_r),
+      .i_state_nxt  (state_nxt),
+      .i_req_nxt    (ret_req_nxt),
+      .i_ret_nxt    (ret_nxt),
+      .i_promo_nxt  (promo_nxt),
+      .i_evt        (evt_new),
+      .i_promo_load (state_r == SEQ_RUN && entry_start),
+      .i_promo_wait (i_dec_promo),
+      .i_ret_ack    (i_ret_ack),
+      .o_req        (ret_req_r),
+      .o_ret        (ret_r),
+      .o_lost       (ret_lost),
+      .o_quiet      (ret_quiet),
+      .o_promo_due  (promo_due),
+      .o_busy       (ret_busy),
+      .o_fail       (ret_fail),
+      .o_entry      (ret_entry),
+      .o_promo_start(promo_start)
+  );
+
+  // ===========================================================================
+  // Step rules
+  // ===========================================================================
+  seq_state_e restore_step;
+  logic       deep_now;
+  logic       wait_done;
+  logic       promo_go;
+
+  // Exit tail of the depth held, retention restore or X_RST
+  assign restore_step = ret_r ? SEQ_X_RRESTORE : SEQ_X_RST;
+
+  // Depth at the wait end, raised by the L2's depth hold and promotion
+  assign deep_now = deep_r || (IS_CORE && (i_depth_off || (i_promote && i_promote_deep)));
+  assign wait_done = deep_now || !IS_L2 || i_ret_ok;
+
+  // A core promotes once its own wait has ended and its L2 runs, or when its
+  // L2 holds at the start of its flush. The LLC of an L2 in R always runs.
+  assign promo_go = IS_CORE ? (promo_due && i_parent_run) || i_promote_now : promo_due;
 
   always_comb begin
     state_nxt     = state_r;
@@ -218,6 +319,10 @@ module pnc_domain_seq
     saved_nxt     = saved_r;
     park_nxt      = park_r;
     wake_pend_nxt = wake_pend_r;
+    deep_nxt      = deep_r;
+    promo_nxt     = promo_r;
+    ret_req_nxt   = ret_req_r;
+    ret_nxt       = ret_r;
     evt_new       = EVT_NONE;
 
     case (state_r)
@@ -227,9 +332,11 @@ module pnc_domain_seq
           if (IS_CORE) begin
             state_nxt = SEQ_N_QUIESCE;
             wait_nxt  = i_dec_wait;
+            deep_nxt  = i_dec_deep;
           end else if (IS_L2) begin
             state_nxt = SEQ_N_HOLD;
             wait_nxt  = i_dec_wait;
+            deep_nxt  = i_dec_deep;
           end else begin
             state_nxt = SEQ_N_CLKGATE;
             wait_nxt  = IS_UNCORE ? i_uncore_delay : '0;
@@ -262,24 +369,29 @@ module pnc_domain_seq
         end
       end
 
-      // Clock gate and pre-flush wait
+      // Clock gate and pre-flush wait. The step after the wait takes the
+      // depth of this cycle, and an L2 retains only once its cores committed.
       SEQ_N_CLKGATE: begin
+        deep_nxt = deep_now;
         if (i_wake) begin
           state_nxt = SEQ_A_UNWIND;
           evt_new   = EVT_ABORT;
-        end else if (wait_r == '0 || i_promote) begin
-          state_nxt = AFTER_WAIT;
+        end else if ((wait_r == '0 || i_promote) && wait_done) begin
+          state_nxt = deep_now ? AFTER_WAIT : SEQ_N_RETAIN;
         end else begin
           state_nxt = SEQ_N_WAIT;
         end
       end
 
       SEQ_N_WAIT: begin
+        deep_nxt = deep_now;
         if (i_wake) begin
           state_nxt = SEQ_A_UNWIND;
           evt_new   = EVT_ABORT;
         end else if (wait_r == '0) begin
-          state_nxt = AFTER_WAIT;
+          if (wait_done) begin
+            state_nxt = deep_now ? AFTER_WAIT : SEQ_N_RETAIN;
+          end
         end else if (i_promote) begin
           wait_nxt = '0;
         end else if (i_tick && wait_r != WAIT_INF) begin
@@ -298,13 +410,16 @@ module pnc_domain_seq
           state_nxt = SEQ_N_SAVE;
         end else if (go_r && i_flush_done) begin
           go_nxt = 1'b0;
-        end else if (!go_r && !i_flush_busy) begin
+        end else if (!go_r && !i_flush_busy && !i_child_ret_busy) begin
           go_nxt = 1'b1;
         end else if (IS_L2 && i_flush_error) begin
           go_nxt    = 1'b0;
           wait_nxt  = WAIT_INF;
           state_nxt = SEQ_N_WAIT;
           evt_new   = (go_r && !i_flush_busy) ? EVT_FLUSH_ERR : EVT_TO_FLUSH;
+        end else if (!go_r && i_child_ret_fail) begin
+          wait_nxt  = WAIT_INF;
+          state_nxt = SEQ_N_WAIT;
         end
       end
 
@@ -328,11 +443,63 @@ module pnc_domain_seq
         end
       end
 
+      // Retain. A wake before the acknowledge withdraws the request, and the
+      // withdrawal (wake_pend set) ends only once the acknowledge has stayed
+      // low, because the domain may still take a request seen as it fell.
+      SEQ_N_RETAIN: begin
+        if (wake_pend_r) begin
+          if (ret_quiet) begin
+            state_nxt     = SEQ_A_UNWIND;
+            wake_pend_nxt = 1'b0;
+          end else if (to_expired) begin
+            state_nxt = SEQ_R_FAULT;
+            evt_new   = EVT_TO_RETAIN;
+          end
+        end else if (i_wake && ret_req_r && i_ret_ack) begin
+          ret_nxt   = 1'b1;
+          state_nxt = SEQ_X_RRESTORE;
+          evt_new   = EVT_ABORT;
+        end else if (i_wake) begin
+          ret_req_nxt   = 1'b0;
+          wake_pend_nxt = 1'b1;
+          evt_new       = EVT_ABORT;
+        end else if (ret_req_r && i_ret_ack) begin
+          ret_nxt   = 1'b1;
+          state_nxt = SEQ_N_ISO;
+        end else if (to_expired) begin
+          state_nxt = SEQ_R_FAULT;
+          evt_new   = EVT_TO_RETAIN;
+        end else if (!ret_req_r && !i_ret_ack) begin
+          ret_req_nxt = 1'b1;
+        end
+      end
+
+      // Retain timeout. The domain may have changed mode, so it returns to
+      // service only after the acknowledge has settled low or a retry.
+      SEQ_R_FAULT: begin
+        if (i_wake) begin
+          wake_pend_nxt = 1'b1;
+        end
+        if (ret_req_r && (i_ret_ack || i_retry)) begin
+          ret_req_nxt = 1'b0;
+        end else if (ret_quiet && (i_wake || wake_pend_r)) begin
+          state_nxt     = SEQ_A_UNWIND;
+          wake_pend_nxt = 1'b0;
+        end else if (ret_quiet) begin
+          wait_nxt  = WAIT_INF;
+          state_nxt = SEQ_N_WAIT;
+        end
+      end
+
       // Isolation, held one full cycle before the domain reset. An L2 whose
       // cores are not yet off parks with its clock stopped, and raises
       // isolation before the clock runs again so that its save stays valid.
+      // The R path has its clock off already and never parks.
       SEQ_N_ISO: begin
-        if (i_wake) begin
+        if (i_wake && ret_r) begin
+          state_nxt = SEQ_X_RRESTORE;
+          evt_new   = EVT_ABORT;
+        end else if (i_wake) begin
           park_nxt  = 1'b0;
           state_nxt = SEQ_A_UNWIND;
           evt_new   = EVT_ABORT;
@@ -341,7 +508,7 @@ module pnc_domain_seq
           state_nxt = SEQ_N_RST;
         end else if (i_iso_ok) begin
           iso_nxt = 1'b1;
-        end else if (IS_L2) begin
+        end else if (IS_L2 && !ret_r) begin
           park_nxt = 1'b1;
         end
       end
@@ -350,7 +517,7 @@ module pnc_domain_seq
       // here must restore state through the exit tail.
       SEQ_N_RST: begin
         if (i_wake) begin
-          state_nxt = SEQ_X_RST;
+          state_nxt = restore_step;
           evt_new   = EVT_ABORT;
         end else begin
           seg_en_nxt = '0;
@@ -364,7 +531,7 @@ module pnc_domain_seq
           if (i_wake || wake_pend_r) begin
             state_nxt = SEQ_X_SEG;
           end else begin
-            state_nxt = SEQ_OFF;
+            state_nxt = ret_r ? SEQ_RET : SEQ_OFF;
           end
           wake_pend_nxt = 1'b0;
           evt_new       = EVT_GATED;
@@ -385,13 +552,33 @@ module pnc_domain_seq
         end
       end
 
+      // Retained. A promotion never starts under a parent that is not running.
+      SEQ_RET: begin
+        if (i_wake) begin
+          state_nxt = SEQ_X_SEG;
+        end else if (promo_go) begin
+          promo_nxt = 1'b1;
+          deep_nxt  = 1'b1;
+          state_nxt = SEQ_X_SEG;
+        end
+      end
+
+      // State lost: isolated, then switched off, out of service until a retry
+      SEQ_R_LOST: begin
+        seg_en_nxt = '0;
+        if (i_retry) begin
+          saved_nxt = 1'b0;
+          state_nxt = SEQ_OFF;
+        end
+      end
+
       // Switch-on through the rush arbiter
       SEQ_X_SEG: begin
         if (seg_take) begin
           seg_en_nxt = seg_en_r | seg_next;
         end
         if (seg_all_on && i_ready && i_parent_clk) begin
-          state_nxt = SEQ_X_RST;
+          state_nxt = restore_step;
         end else if (seg_all_on) begin
           state_nxt = SEQ_X_CLK;
         end else if (to_expired && !seg_take) begin
@@ -404,10 +591,23 @@ module pnc_domain_seq
       // Clock on with reset held
       SEQ_X_CLK: begin
         if (i_ready && i_parent_clk) begin
-          state_nxt = SEQ_X_RST;
+          state_nxt = restore_step;
         end else if (to_expired) begin
           state_nxt = SEQ_X_HOLD;
           evt_new   = EVT_TO_READY;
+        end
+      end
+
+      // Retention restore with the clock on and the reset held
+      SEQ_X_RRESTORE: begin
+        if (ret_req_r) begin
+          ret_req_nxt = 1'b0;
+        end else if (!i_ret_ack) begin
+          ret_nxt   = 1'b0;
+          state_nxt = SEQ_X_ISO;
+        end else if (to_expired) begin
+          state_nxt = SEQ_X_HOLD;
+          evt_new   = EVT_TO_RRESTORE;
         end
       end
 
@@ -439,8 +639,12 @@ module pnc_domain_seq
         end
       end
 
+      // A promotion goes on with the OFF entry once isolation is released
       SEQ_X_ISO: begin
-        if (i_parent_iso_off) begin
+        if (i_parent_iso_off && promo_r && !i_wake) begin
+          iso_nxt   = 1'b0;
+          state_nxt = AFTER_WAIT;
+        end else if (i_parent_iso_off) begin
           iso_nxt   = 1'b0;
           state_nxt = AFTER_ISO;
           evt_new   = IS_CORE ? EVT_NONE : EVT_RUNNING;
@@ -483,6 +687,27 @@ module pnc_domain_seq
       save_nxt = 1'b0;
       go_nxt   = 1'b0;
     end
+
+    // A wake in the power-up of a promotion ends it as an ordinary exit
+    if (i_wake && (state_r inside {SEQ_X_SEG, SEQ_X_CLK, SEQ_X_RRESTORE, SEQ_X_ISO, SEQ_X_HOLD})) begin
+      promo_nxt = 1'b0;
+    end
+    if (state_nxt == SEQ_RUN || state_nxt == SEQ_OFF) begin
+      promo_nxt = 1'b0;
+    end
+
+    // Retained state lost, in whatever state it happens
+    if (ret_lost) begin
+      state_nxt     = SEQ_R_LOST;
+      iso_nxt       = 1'b1;
+      seg_en_nxt    = seg_en_r;
+      park_nxt      = 1'b0;
+      wake_pend_nxt = 1'b0;
+      promo_nxt     = 1'b0;
+      ret_req_nxt   = 1'b0;
+      ret_nxt       = 1'b0;
+      evt_new       = EVT_RET_LOST;
+    end
   end
 
   // ===========================================================================
@@ -500,6 +725,8 @@ module pnc_domain_seq
       saved_r     <= 1'b0;
       park_r      <= 1'b0;
       wake_pend_r <= IS_BOOT;
+      deep_r      <= 1'b1;
+      promo_r     <= 1'b0;
     end else begin
       state_r     <= state_nxt;
       iso_r       <= iso_nxt;
@@ -511,6 +738,8 @@ module pnc_domain_seq
       saved_r     <= saved_nxt;
       park_r      <= IS_L2 && park_nxt;
       wake_pend_r <= wake_pend_nxt;
+      deep_r      <= !HAS_RET || deep_nxt;
+      promo_r     <= HAS_RET && promo_nxt;
     end
   end
 
@@ -539,23 +768,38 @@ module pnc_domain_seq
   // Outputs
   // ===========================================================================
   assign o_quiesce_req = quiesce_r;
-  assign o_iso         = iso_r;
-  assign o_save_req    = save_r;
+  assign o_iso = iso_r;
+  assign o_save_req = save_r;
   assign o_restore_req = restore_r;
-  assign o_seg_en      = seg_en_r;
-  assign o_flush_go    = go_r;
+  assign o_seg_en = seg_en_r;
+  assign o_ret_req = ret_req_r;
+  assign o_flush_go = go_r;
 
-  assign o_clk_en_nxt  = clk_of(state_nxt) && !(IS_L2 && park_nxt);
-  assign o_rst_n_nxt   = !rst_of(state_nxt);
+  assign o_clk_en_nxt = clock_of(state_nxt, IS_L2 && park_nxt, ret_nxt);
+  assign o_rst_n_nxt = !rst_of(state_nxt);
 
-  assign o_state       = state_r;
-  assign o_off         = (state_r == SEQ_OFF) || (state_r == SEQ_FAULT);
-  assign o_gated       = gated_of(state_r);
-  assign o_pwr_good    = seg_all_on;
-  assign o_clk_on      = clk_of(state_r) && !park_r;
-  assign o_awake       = (state_r == SEQ_RUN) || (state_r == SEQ_N_QUIESCE);
-  assign o_faulted     = (state_r == SEQ_FAULT) || (state_r == SEQ_X_HOLD);
-  assign o_promote     = IS_L2 && (state_r == SEQ_N_CLKGATE) && (wait_r == '0);
+  assign o_state = state_r;
+  assign o_off = (state_r inside {SEQ_OFF, SEQ_FAULT, SEQ_R_LOST}) && !ret_r;
+  assign o_gated = gated_of(state_r);
+  assign o_pwr_good = seg_all_on;
+  assign o_clk_on = clock_of(state_r, park_r, ret_r);
+  assign o_awake = (state_r == SEQ_RUN) || (state_r == SEQ_N_QUIESCE);
+  assign o_faulted = state_r inside {SEQ_FAULT, SEQ_X_HOLD, SEQ_R_FAULT, SEQ_R_LOST};
+  assign o_promote = IS_L2 && (state_r == SEQ_N_CLKGATE) && (wait_r == '0);
+
+  assign o_down = state_r inside {SEQ_OFF, SEQ_FAULT, SEQ_RET, SEQ_R_LOST};
+  assign o_ret = ret_r;
+  assign o_ret_busy = ret_busy;
+  assign o_committed   = HAS_RET
+                         && (state_r inside {SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_RET, SEQ_R_LOST});
+  assign o_ret_fail = ret_fail;
+  assign o_deep_hold   = IS_L2 && deep_r
+                         && (state_r inside {SEQ_N_FLUSH, SEQ_N_SAVE, SEQ_N_ISO, SEQ_N_RST, SEQ_N_SWOFF});
+  assign o_flush_hold = IS_L2 && (state_r == SEQ_N_FLUSH) && !go_r;
+  assign o_run = HAS_RET && (state_r == SEQ_RUN);
+  assign o_lost = HAS_RET && (state_r == SEQ_R_LOST);
+  assign o_ret_entry = ret_entry;
+  assign o_promo_start = promo_start;
 
   // ===========================================================================
   // Assertions
@@ -575,6 +819,39 @@ module pnc_domain_seq
     end
   end
 
+  // Restore of the current exit: OFF's since the last X_RST, or a
+  // retention restore since the last RUN or OFF
+  logic sva_flushed_r;
+  logic sva_restored_r;
+  logic sva_rrestored_r;
+  logic sva_rst_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == SEQ_RUN) begin
+      sva_flushed_r <= 1'b0;
+    end else if (state_r == SEQ_N_FLUSH && go_r && i_flush_done && i_dirty_zero) begin
+      sva_flushed_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == SEQ_X_RST) begin
+      sva_restored_r <= 1'b0;
+    end else if (state_r == SEQ_X_RESTORE && restore_r && i_restore_ack) begin
+      sva_restored_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r inside {SEQ_RUN, SEQ_OFF, SEQ_X_RST}) begin
+      sva_rrestored_r <= 1'b0;
+    end else if (state_r == SEQ_X_RRESTORE && state_nxt == SEQ_X_ISO) begin
+      sva_rrestored_r <= 1'b1;
+    end
+  end
+
+  assign sva_rst_now = rst_of(state_r);
+
   function automatic logic legal_of(input seq_state_e s);
     case (s)
       SEQ_OFF, SEQ_X_SEG, SEQ_X_CLK, SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_ISO, SEQ_RUN,
@@ -583,6 +860,7 @@ module pnc_domain_seq
       return 1'b1;
       SEQ_N_QUIESCE, SEQ_X_QUIESCE: return IS_CORE;
       SEQ_N_HOLD, SEQ_N_FLUSH: return IS_L2;
+      SEQ_N_RETAIN, SEQ_RET, SEQ_X_RRESTORE, SEQ_R_FAULT, SEQ_R_LOST: return HAS_RET;
       default: return 1'b0;
     endcase
   endfunction
@@ -596,8 +874,10 @@ module pnc_domain_seq
   a_iso_exit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r inside {SEQ_N_RST, SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_X_CLK,
-                     SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_HOLD}) |-> iso_r);
+                     SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_HOLD, SEQ_RET, SEQ_R_LOST}) |-> iso_r);
 
+  // Switch-off only at the commit edge with a save or a retention
+  // acknowledge held, at an exit timeout, or once the retained state is lost
   a_seg_fall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|($past(
       seg_en_r
@@ -605,13 +885,19 @@ module pnc_domain_seq
       state_r
   ) == SEQ_X_SEG) || ($past(
       state_r
+  ) == SEQ_R_LOST && $past(
+      iso_r
+  )) || ($past(
+      state_r
   ) == SEQ_N_RST && $past(
       iso_r
-  ) && $past(
+  ) && (($past(
       i_dirty_zero
   ) && $past(
       sva_saved_r
-  )));
+  )) || $past(
+      ret_r && ret_req_r && i_ret_ack
+  ))));
 
   a_seg_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(seg_en_r & ~$past(
@@ -650,7 +936,13 @@ module pnc_domain_seq
   ));
 
   a_go_rise :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(go_r) |-> !$past(i_flush_busy));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      go_r
+  ) |-> !$past(
+      i_flush_busy
+  ) && !$past(
+      i_child_ret_busy
+  ));
 
   a_flush_error_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -663,12 +955,13 @@ module pnc_domain_seq
   a_clock_for_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (save_r || restore_r || go_r) |-> o_clk_on);
 
+  // A lost retention may meet a restore running unisolated after an abort
   a_clock_iso_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !($changed(
       iso_r
   ) && $changed(
       o_clk_on
-  )));
+  )) || state_r == SEQ_R_LOST);
 
   // Park only in N_ISO of an L2, entered from a cycle whose children were not all off
   a_park_state :
@@ -678,74 +971,61 @@ module pnc_domain_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       park_r
   ) |-> $past(
-      state_r == SEQ_N_ISO && !iso_r && !i_iso_ok && !i_wake
+      state_r == SEQ_N_ISO && !iso_r && !i_iso_ok && !i_wake && !ret_r
   ));
 
   a_park_clock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_r |-> !o_clk_on
-                                                                       && (o_clk_en_nxt == (state_nxt != SEQ_N_ISO)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_r |-> !o_clk_on && (o_clk_en_nxt == (state_nxt != SEQ_N_ISO)));
 
-  // Isolation rises only with every child off, and the clock runs in the reset cycle
+  // Isolation rises only with every child off or on a lost retention, and
+  // the clock runs in the reset cycle of an OFF entry
   a_iso_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       iso_r
   ) |-> $past(
       state_r == SEQ_N_ISO && i_iso_ok && !i_wake
-  ));
+  ) || state_r == SEQ_R_LOST);
 
   a_clock_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r inside {SEQ_N_RST, SEQ_A_UNWIND} |-> o_clk_on);
-
-  // Clean flush in the current entry, and restore since the last X_RST
-  logic sva_flushed_r;
-  logic sva_restored_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r == SEQ_RUN) begin
-      sva_flushed_r <= 1'b0;
-    end else if (state_r == SEQ_N_FLUSH && go_r && i_flush_done && i_dirty_zero) begin
-      sva_flushed_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r == SEQ_X_RST) begin
-      sva_restored_r <= 1'b0;
-    end else if (state_r == SEQ_X_RESTORE && restore_r && i_restore_ack) begin
-      sva_restored_r <= 1'b1;
-    end
-  end
+    (state_r == SEQ_N_RST && !ret_r) || state_r == SEQ_A_UNWIND |-> o_clk_on);
 
   a_commit_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == SEQ_N_RST && !i_wake |-> iso_r && $past(
+    state_r == SEQ_N_RST && !i_wake && !ret_lost |-> iso_r && $past(
       iso_r
-  ) && sva_saved_r && i_dirty_zero && (!IS_L2 || sva_flushed_r));
+  ) && ((sva_saved_r && i_dirty_zero && (!IS_L2 || sva_flushed_r)) ||
+        (ret_r && ret_req_r && i_ret_ack)));
 
   a_commit_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == SEQ_N_RST && !i_wake |=> state_r == SEQ_N_SWOFF && seg_en_r == '0);
+    state_r == SEQ_N_RST && !i_wake && !ret_lost |=> state_r == SEQ_N_SWOFF && seg_en_r == '0);
 
   a_commit_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == SEQ_N_RST && i_wake |=> state_r == SEQ_X_RST);
+    state_r == SEQ_N_RST && i_wake && !ret_lost |=> state_r == ($past(
+      ret_r
+  ) ? SEQ_X_RRESTORE : SEQ_X_RST));
 
+  // Nothing aborts after the commit point
   a_no_abort_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == SEQ_N_SWOFF |=> state_r inside {SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG});
+    state_r inside {SEQ_N_SWOFF, SEQ_RET} |=> state_r inside {SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT,
+                                                             SEQ_X_SEG, SEQ_RET, SEQ_R_LOST});
 
   a_swoff_ends_unpowered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == SEQ_N_SWOFF && state_nxt inside {SEQ_OFF, SEQ_X_SEG} |-> seg_all_off);
+    state_r == SEQ_N_SWOFF && state_nxt inside {SEQ_OFF, SEQ_X_SEG, SEQ_RET} |-> seg_all_off);
 
   a_swoff_wake_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r inside {SEQ_N_SWOFF, SEQ_FAULT} && i_wake |-> wake_pend_nxt || state_nxt == SEQ_X_SEG);
+    state_r inside {SEQ_N_SWOFF, SEQ_FAULT} && i_wake |-> wake_pend_nxt || state_nxt == SEQ_X_SEG
+      || state_nxt == SEQ_R_LOST);
 
   a_off_without_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == SEQ_N_SWOFF && state_nxt == SEQ_OFF |-> !i_wake && !wake_pend_r);
+    state_r == SEQ_N_SWOFF && state_nxt inside {SEQ_OFF, SEQ_RET} |-> !i_wake && !wake_pend_r);
 
   a_iso_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
@@ -756,19 +1036,77 @@ module pnc_domain_seq
       seg_all_on
   ) && $past(
       i_parent_iso_off
-  ) && (!$past(
+  ) && !$past(
+      ret_r
+  ) && ($past(
+      sva_rrestored_r
+  ) || !$past(
       saved_r
   ) || $past(
       sva_restored_r
   ) || $past(
       restore_r && i_restore_ack
   ))) || ($past(
-      state_r
-  ) == SEQ_N_ISO && $past(
-      i_wake
+      state_r == SEQ_N_ISO && i_wake && !ret_r
   )) || ($past(
       state_r
   ) == SEQ_A_UNWIND && IS_L2));
+
+  // ===========================================================================
+  // Retention
+  // ===========================================================================
+  // The request is high from before isolation until after power good
+  a_ret_req_unpowered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_r && !seg_all_on |-> ret_req_r);
+
+  a_ret_req_before_iso :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      iso_r
+  ) && state_r != SEQ_R_LOST |-> !ret_r || $past(
+      ret_req_r && ret_r
+  ));
+
+  a_ret_req_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+      ret_req_r
+  ) |-> $past(
+      state_r
+  ) inside {SEQ_N_RETAIN, SEQ_R_FAULT} || state_r == SEQ_R_LOST || ($past(
+      state_r
+  ) == SEQ_X_RRESTORE && $past(
+      seg_all_on
+  )));
+
+  // Isolation held through the retention restore, and the reset released
+  // only after it completed
+  a_iso_rrestore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == SEQ_X_RRESTORE && iso_r |=> iso_r);
+
+  a_rst_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+      sva_rst_now
+  ) |-> !$past(
+      ret_r
+  ) || $past(
+      state_r == SEQ_X_RRESTORE && !ret_req_r && !i_ret_ack
+  ));
+
+  // Clock off through the R path
+  a_ret_clock_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {SEQ_N_RETAIN, SEQ_RET, SEQ_R_FAULT, SEQ_R_LOST}
+      || (ret_r && state_r inside {SEQ_N_ISO, SEQ_N_RST, SEQ_N_SWOFF}) |-> !o_clk_on);
+
+  // No switch-off from the retain step, and a withdrawal ends only once the
+  // acknowledge has stayed low
+  a_retain_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == SEQ_N_RETAIN && state_nxt == SEQ_A_UNWIND |-> ret_quiet && !ret_req_r);
+
+  a_ret_kinds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !HAS_RET |-> !ret_req_r && !ret_r && deep_r && !promo_r && o_down == o_off);
 `endif
 `endif
 

@@ -17,9 +17,13 @@ module pnc_seq_event
     input  logic                  i_ack
 );
 
-  // Timeouts rank above an abort, which ranks above status events
+  // A lost retention ranks above timeouts, which rank above an abort, which
+  // ranks above status events
   function automatic logic [1:0] rank_of(input logic [EVT_CODE_W-1:0] code);
-    if ((code >= EVT_TO_QUIESCE && code <= EVT_TO_PLL) || code == EVT_FLUSH_ERR) return 2'd2;
+    if (code == EVT_RET_LOST) return 2'd3;
+    if ((code >= EVT_TO_QUIESCE && code <= EVT_TO_PLL) || code == EVT_FLUSH_ERR
+        || code == EVT_TO_RETAIN || code == EVT_TO_RRESTORE)
+      return 2'd2;
     if (code == EVT_ABORT) return 2'd1;
     return 2'd0;
   endfunction

@@ -14,6 +14,8 @@ module pnc_seq_timer
     input logic [TIMEOUT_W-1:0] i_to_restore,
     input logic [TIMEOUT_W-1:0] i_to_switch,
     input logic [TIMEOUT_W-1:0] i_to_ready,
+    input logic [TIMEOUT_W-1:0] i_to_retain,
+    input logic [TIMEOUT_W-1:0] i_to_rrestore,
 
     // Sequencer step
     input  seq_state_e i_state,
@@ -35,6 +37,8 @@ module pnc_seq_timer
       SEQ_N_SWOFF, SEQ_X_SEG:                     limit = i_to_switch;
       SEQ_X_CLK:                                  limit = i_to_ready;
       SEQ_X_RESTORE:                              limit = i_to_restore;
+      SEQ_N_RETAIN:                               limit = i_to_retain;
+      SEQ_X_RRESTORE:                             limit = i_to_rrestore;
       default:                                    limit = '0;
     endcase
   end

@@ -86,6 +86,7 @@ UNITS = {
     "pnc_domain_seq": ("rtl/pnc_domain_seq.sv", "unit/domain_seq"),
     "pnc_seq_timer": ("rtl/pnc_seq_timer.sv", "unit/domain_seq"),
     "pnc_seq_event": ("rtl/pnc_seq_event.sv", "unit/domain_seq"),
+    "pnc_seq_ret": ("rtl/pnc_seq_ret.sv", "unit/domain_seq"),
     "pnc_rush_arb": ("rtl/pnc_rush_arb.sv", "unit/dep"),
     "pnc_dep": ("rtl/pnc_dep.sv", "unit/dep"),
     "pnc_dvfs": ("rtl/pnc_dvfs.sv", "unit/dvfs"),

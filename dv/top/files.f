@@ -20,6 +20,7 @@ rtl/pnc_breakeven.sv
 rtl/pnc_flush_if.sv
 rtl/pnc_seq_timer.sv
 rtl/pnc_seq_event.sv
+rtl/pnc_seq_ret.sv
 rtl/pnc_domain_seq.sv
 rtl/pnc_rush_arb.sv
 rtl/pnc_dep.sv
