@@ -458,6 +458,22 @@ module pnc_top
     logic             flush_go_d;
     // verilator lint_on UNUSEDSIGNAL
 
+    // Retention status, not yet wired to the other units
+    // verilator lint_off UNUSEDSIGNAL
+    logic             ret_req;
+    logic             ret_down;
+    logic             ret_held;
+    logic             ret_busy;
+    logic             ret_committed;
+    logic             ret_fail;
+    logic             ret_deep_hold;
+    logic             ret_flush_hold;
+    logic             ret_run;
+    logic             ret_lost;
+    logic             ret_entry;
+    logic             ret_promo_start;
+    // verilator lint_on UNUSEDSIGNAL
+
     logic             promote;
     logic             idle;
     logic             quiesce_ack;
@@ -505,9 +521,13 @@ module pnc_top
         .i_to_restore    (cfg.to_restore),
         .i_to_switch     (cfg.to_switch),
         .i_to_ready      (cfg.to_ready),
+        .i_to_retain     (cfg.to_retain),
+        .i_to_rrestore   (cfg.to_rrestore),
         .i_uncore_delay  (cfg.uncore_delay),
         .i_dec_valid     (dec_hit),
         .i_dec_wait      (dec_wait),
+        .i_dec_deep      (1'b1),
+        .i_dec_promo     (WAIT_INF),
         .i_promote       (promote),
         .i_wake          (dom_wake[d]),
         .i_entry_ok      (dom_entry_ok[d]),
@@ -518,11 +538,19 @@ module pnc_top
         .o_seg_req       (dom_seg_req[d]),
         .i_seg_grant     (dom_seg_grant[d]),
         .i_ready         (dom_ready[d]),
+        .i_ret_ok        (1'b0),
+        .i_depth_off     (1'b0),
+        .i_promote_deep  (1'b0),
+        .i_promote_now   (1'b0),
+        .i_parent_run    (1'b0),
+        .i_child_ret_fail(1'b0),
+        .i_child_ret_busy(1'b0),
         .i_idle          (idle),
         .i_quiesce_ack   (quiesce_ack),
         .i_save_ack      (dom_save_ack_s[d]),
         .i_restore_ack   (dom_restore_ack_s[d]),
         .i_seg_ack       (dom_seg_ack_s[d]),
+        .i_ret_ack       (1'b0),
         .o_flush_go      (flush_go_d),
         .i_flush_busy    (flush_busy_d),
         .i_flush_done    (flush_done_d),
@@ -533,6 +561,7 @@ module pnc_top
         .o_save_req      (o_dom_save_req[d]),
         .o_restore_req   (o_dom_restore_req[d]),
         .o_seg_en        (seg_en),
+        .o_ret_req       (ret_req),
         .o_clk_en_nxt    (dom_clk_en_nxt[d]),
         .o_rst_n_nxt     (dom_rst_n_nxt[d]),
         .o_state         (dom_state[d]),
@@ -543,6 +572,17 @@ module pnc_top
         .o_awake         (dom_awake[d]),
         .o_faulted       (dom_faulted[d]),
         .o_promote       (dom_promote[d]),
+        .o_down          (ret_down),
+        .o_ret           (ret_held),
+        .o_ret_busy      (ret_busy),
+        .o_committed     (ret_committed),
+        .o_ret_fail      (ret_fail),
+        .o_deep_hold     (ret_deep_hold),
+        .o_flush_hold    (ret_flush_hold),
+        .o_run           (ret_run),
+        .o_lost          (ret_lost),
+        .o_ret_entry     (ret_entry),
+        .o_promo_start   (ret_promo_start),
         .o_evt_valid     (evt_valid[d]),
         .o_evt_code      (evt_code[d]),
         .i_evt_ack       (evt_ack[d])
