@@ -151,6 +151,27 @@ module pnc_domain_seq
     endcase
   endfunction
 
+  function automatic logic down_of(input seq_state_e s);
+    case (s)
+      SEQ_OFF, SEQ_FAULT, SEQ_RET, SEQ_R_LOST: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic faulted_of(input seq_state_e s);
+    case (s)
+      SEQ_FAULT, SEQ_X_HOLD, SEQ_R_FAULT, SEQ_R_LOST: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic power_up_of(input seq_state_e s);
+    case (s)
+      SEQ_X_SEG, SEQ_X_CLK, SEQ_X_RRESTORE, SEQ_X_ISO, SEQ_X_HOLD: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // The R path keeps the clock off in isolation and in the commit cycle
   function automatic logic clock_of(input seq_state_e s, input logic park, input logic ret);
     return clk_of(s) && !park && !(ret && (s == SEQ_N_ISO || s == SEQ_N_RST));
@@ -247,9 +268,11 @@ module pnc_domain_seq
   // ===========================================================================
   logic entry_trigger;
   logic entry_start;
+  logic promo_load;
 
   assign entry_trigger = (IS_CORE || IS_L2) ? i_dec_valid : i_entry_ok;
   assign entry_start   = entry_trigger && !i_wake && !i_sw_on && i_idle;
+  assign promo_load    = (state_r == SEQ_RUN) && entry_start;
 
   // ===========================================================================
   // Retention handshake
@@ -274,7 +297,7 @@ module pnc_domain_seq
       .i_ret_nxt    (ret_nxt),
       .i_promo_nxt  (promo_nxt),
       .i_evt        (evt_new),
-      .i_promo_load (state_r == SEQ_RUN && entry_start),
+      .i_promo_load (promo_load),
       .i_promo_wait (i_dec_promo),
       .i_ret_ack    (i_ret_ack),
       .o_req        (ret_req_r),
@@ -292,20 +315,35 @@ module pnc_domain_seq
   // Step rules
   // ===========================================================================
   seq_state_e restore_step;
+  seq_state_e off_step;
+  seq_state_e wait_step;
   logic       deep_now;
   logic       wait_done;
   logic       promo_go;
 
-  // Exit tail of the depth held, retention restore or X_RST
-  assign restore_step = ret_r ? SEQ_X_RRESTORE : SEQ_X_RST;
+  // Steps that depend on the depth held
+  always_comb begin
+    if (ret_r) begin
+      restore_step = SEQ_X_RRESTORE;
+      off_step     = SEQ_RET;
+    end else begin
+      restore_step = SEQ_X_RST;
+      off_step     = SEQ_OFF;
+    end
+    if (deep_now) begin
+      wait_step = AFTER_WAIT;
+    end else begin
+      wait_step = SEQ_N_RETAIN;
+    end
+  end
 
   // Depth at the wait end, raised by the L2's depth hold and promotion
-  assign deep_now = deep_r || (IS_CORE && (i_depth_off || (i_promote && i_promote_deep)));
+  assign deep_now  = deep_r || (IS_CORE && (i_depth_off || (i_promote && i_promote_deep)));
   assign wait_done = deep_now || !IS_L2 || i_ret_ok;
 
   // A core promotes once its own wait has ended and its L2 runs, or when its
   // L2 holds at the start of its flush. The LLC of an L2 in R always runs.
-  assign promo_go = IS_CORE ? (promo_due && i_parent_run) || i_promote_now : promo_due;
+  assign promo_go  = IS_CORE ? (promo_due && i_parent_run) || i_promote_now : promo_due;
 
   always_comb begin
     state_nxt     = state_r;
@@ -377,7 +415,7 @@ module pnc_domain_seq
           state_nxt = SEQ_A_UNWIND;
           evt_new   = EVT_ABORT;
         end else if ((wait_r == '0 || i_promote) && wait_done) begin
-          state_nxt = deep_now ? AFTER_WAIT : SEQ_N_RETAIN;
+          state_nxt = wait_step;
         end else begin
           state_nxt = SEQ_N_WAIT;
         end
@@ -390,7 +428,7 @@ module pnc_domain_seq
           evt_new   = EVT_ABORT;
         end else if (wait_r == '0) begin
           if (wait_done) begin
-            state_nxt = deep_now ? AFTER_WAIT : SEQ_N_RETAIN;
+            state_nxt = wait_step;
           end
         end else if (i_promote) begin
           wait_nxt = '0;
@@ -531,7 +569,7 @@ module pnc_domain_seq
           if (i_wake || wake_pend_r) begin
             state_nxt = SEQ_X_SEG;
           end else begin
-            state_nxt = ret_r ? SEQ_RET : SEQ_OFF;
+            state_nxt = off_step;
           end
           wake_pend_nxt = 1'b0;
           evt_new       = EVT_GATED;
@@ -689,7 +727,7 @@ module pnc_domain_seq
     end
 
     // A wake in the power-up of a promotion ends it as an ordinary exit
-    if (i_wake && (state_r inside {SEQ_X_SEG, SEQ_X_CLK, SEQ_X_RRESTORE, SEQ_X_ISO, SEQ_X_HOLD})) begin
+    if (i_wake && power_up_of(state_r)) begin
       promo_nxt = 1'b0;
     end
     if (state_nxt == SEQ_RUN || state_nxt == SEQ_OFF) begin
@@ -767,38 +805,46 @@ module pnc_domain_seq
   // ===========================================================================
   // Outputs
   // ===========================================================================
+  logic leave_wait;
+  logic past_wait;
+  logic past_commit;
+
+  // Steps of an L2 with its depth held, and the committed steps
+  assign leave_wait    = (state_r == SEQ_N_CLKGATE || state_r == SEQ_N_WAIT) && (wait_r == '0);
+  assign past_wait     = (state_r >= SEQ_N_FLUSH) && (state_r <= SEQ_N_SWOFF);
+  assign past_commit   = (state_r == SEQ_N_SWOFF) || down_of(state_r);
+
+  // Handshake flops
   assign o_quiesce_req = quiesce_r;
-  assign o_iso = iso_r;
-  assign o_save_req = save_r;
+  assign o_iso         = iso_r;
+  assign o_save_req    = save_r;
   assign o_restore_req = restore_r;
-  assign o_seg_en = seg_en_r;
-  assign o_ret_req = ret_req_r;
-  assign o_flush_go = go_r;
+  assign o_seg_en      = seg_en_r;
+  assign o_ret_req     = ret_req_r;
+  assign o_flush_go    = go_r;
 
-  assign o_clk_en_nxt = clock_of(state_nxt, IS_L2 && park_nxt, ret_nxt);
-  assign o_rst_n_nxt = !rst_of(state_nxt);
+  assign o_clk_en_nxt  = clock_of(state_nxt, IS_L2 && park_nxt, ret_nxt);
+  assign o_rst_n_nxt   = !rst_of(state_nxt);
 
-  assign o_state = state_r;
-  assign o_off = (state_r inside {SEQ_OFF, SEQ_FAULT, SEQ_R_LOST}) && !ret_r;
-  assign o_gated = gated_of(state_r);
-  assign o_pwr_good = seg_all_on;
-  assign o_clk_on = clock_of(state_r, park_r, ret_r);
-  assign o_awake = (state_r == SEQ_RUN) || (state_r == SEQ_N_QUIESCE);
-  assign o_faulted = state_r inside {SEQ_FAULT, SEQ_X_HOLD, SEQ_R_FAULT, SEQ_R_LOST};
-  assign o_promote = IS_L2 && (state_r == SEQ_N_CLKGATE) && (wait_r == '0);
+  assign o_state       = state_r;
+  assign o_off         = down_of(state_r) && (state_r != SEQ_RET) && !ret_r;
+  assign o_gated       = gated_of(state_r);
+  assign o_pwr_good    = seg_all_on;
+  assign o_clk_on      = clock_of(state_r, park_r, ret_r);
+  assign o_awake       = (state_r == SEQ_RUN) || (state_r == SEQ_N_QUIESCE);
+  assign o_faulted     = faulted_of(state_r);
+  assign o_promote     = IS_L2 && (state_r == SEQ_N_CLKGATE) && (wait_r == '0);
 
-  assign o_down = state_r inside {SEQ_OFF, SEQ_FAULT, SEQ_RET, SEQ_R_LOST};
-  assign o_ret = ret_r;
-  assign o_ret_busy = ret_busy;
-  assign o_committed   = HAS_RET
-                         && (state_r inside {SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_RET, SEQ_R_LOST});
-  assign o_ret_fail = ret_fail;
-  assign o_deep_hold   = IS_L2 && deep_r
-                         && (state_r inside {SEQ_N_FLUSH, SEQ_N_SAVE, SEQ_N_ISO, SEQ_N_RST, SEQ_N_SWOFF});
-  assign o_flush_hold = IS_L2 && (state_r == SEQ_N_FLUSH) && !go_r;
-  assign o_run = HAS_RET && (state_r == SEQ_RUN);
-  assign o_lost = HAS_RET && (state_r == SEQ_R_LOST);
-  assign o_ret_entry = ret_entry;
+  assign o_down        = down_of(state_r);
+  assign o_ret         = ret_r;
+  assign o_ret_busy    = ret_busy;
+  assign o_committed   = HAS_RET && past_commit;
+  assign o_ret_fail    = ret_fail;
+  assign o_deep_hold   = IS_L2 && deep_r && (leave_wait || past_wait);
+  assign o_flush_hold  = IS_L2 && (state_r == SEQ_N_FLUSH) && !go_r;
+  assign o_run         = HAS_RET && (state_r == SEQ_RUN);
+  assign o_lost        = HAS_RET && (state_r == SEQ_R_LOST);
+  assign o_ret_entry   = ret_entry;
   assign o_promo_start = promo_start;
 
   // ===========================================================================

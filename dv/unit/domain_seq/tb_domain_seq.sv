@@ -71,7 +71,18 @@ module tb_domain_seq;
   logic [TIMEOUT_W-1:0] to_restore;
   logic [TIMEOUT_W-1:0] to_switch;
   logic [TIMEOUT_W-1:0] to_ready;
+  logic [TIMEOUT_W-1:0] to_retain;
+  logic [TIMEOUT_W-1:0] to_rrestore;
   logic [DUR_W-1:0] uncore_delay;
+
+  // Retention decision and domain model: ret_delay cycles from the request
+  // to the acknowledge at the pin, ret_mode as the other handshakes, and
+  // ret_lose forcing the acknowledge low
+  logic [NI-1:0] dec_deep;
+  logic [DUR_W-1:0] dec_promo[NI];
+  int ret_mode[NI];
+  int ret_delay[NI];
+  logic [NI-1:0] ret_lose;
 
   // Domain model faults: 0 answers, 1 never raises, 2 stuck high
   int save_mode[NI];
@@ -113,6 +124,18 @@ module tb_domain_seq;
   wire [NI-1:0] awake;
   wire [NI-1:0] faulted;
   wire [NI-1:0] promote;
+  wire [NI-1:0] ret_req;
+  wire [NI-1:0] down;
+  wire [NI-1:0] retained;
+  wire [NI-1:0] ret_busy;
+  wire [NI-1:0] committed;
+  wire [NI-1:0] ret_fail;
+  wire [NI-1:0] deep_hold;
+  wire [NI-1:0] flush_hold;
+  wire [NI-1:0] run;
+  wire [NI-1:0] lost;
+  wire [NI-1:0] ret_entry;
+  wire [NI-1:0] promo_start;
   wire [NI-1:0] evt_valid;
   wire [EVT_CODE_W-1:0] evt_code[NI];
   logic [NI-1:0] evt_ack;
@@ -126,9 +149,12 @@ module tb_domain_seq;
   logic [NI-1:0] parent_pg;
   logic [NI-1:0] parent_clk;
   logic [NI-1:0] parent_iso_off;
+  logic [NI-1:0] parent_run;
+  logic core_acks_low;
 
+  // A core whose L2 lost its retained state gets no wake
   always @* begin
-    wake[CORE]    = own_wake[CORE] | sw_on[CORE] | (!core_idle & awake[CORE]);
+    wake[CORE]    = (own_wake[CORE] | sw_on[CORE] | (!core_idle & awake[CORE])) & !lost[L2];
     wake[L2]      = own_wake[L2] | sw_on[L2] | wake[CORE];
     wake[LLC]     = own_wake[LLC] | sw_on[LLC] | wake[L2];
     wake[NPU]     = own_wake[NPU] | sw_on[NPU];
@@ -139,7 +165,7 @@ module tb_domain_seq;
     entry_ok[LLC] = off[L2];
     entry_ok[FAB] = off[LLC] & off[NPU];
     iso_ok        = '1;
-    iso_ok[L2]    = off[CORE];
+    iso_ok[L2]    = off[CORE] | (down[CORE] & core_acks_low);
     iso_ok[LLC]   = off[L2];
     iso_ok[FAB]   = off[LLC] & off[NPU];
 
@@ -148,10 +174,12 @@ module tb_domain_seq;
         parent_pg[i]      = 1'b1;
         parent_clk[i]     = 1'b1;
         parent_iso_off[i] = 1'b1;
+        parent_run[i]     = 1'b1;
       end else begin
         parent_pg[i]      = pwr_good[parent_of(i)];
         parent_clk[i]     = clk_on[parent_of(i)];
         parent_iso_off[i] = !iso[parent_of(i)];
+        parent_run[i]     = state[parent_of(i)] == SEQ_RUN;
       end
     end
   end
@@ -186,6 +214,10 @@ module tb_domain_seq;
   logic [N_SEG-1:0] seg_ack_s[NI];
   logic [NI-1:0] save_ack_s;
   logic [NI-1:0] restore_ack_s;
+  logic [NI-1:0] ret_ack_s;
+  logic [NI-1:0] ret_ack_pin;
+
+  assign core_acks_low = (seg_ack_s[CORE] & 4'b0011) == '0;
   logic core_quiesce_ack_s;
   logic [NI-1:0] save_ack_pin;
   logic [NI-1:0] restore_ack_pin;
@@ -221,6 +253,14 @@ module tb_domain_seq;
     logic [N_SEG-1:0] ack_meta;
     logic [1:0] hs_meta;
     logic [1:0] hs_sync;
+    logic [15:0] ret_hist;
+    logic ret_meta;
+    wire ret_late = (ret_delay[g] == 0) ? ret_req[g] : ret_hist[ret_delay[g]-1];
+    wire ret_ok_in = (D == DOM_L2_0) ? committed[CORE] : 1'b0;
+    wire depth_off_in = (D == DOM_CORE0) ? deep_hold[L2] : 1'b0;
+    wire promote_now_in = (D == DOM_CORE0) ? flush_hold[L2] : 1'b0;
+    wire child_fail_in = (D == DOM_L2_0) ? ret_fail[CORE] : 1'b0;
+    wire child_busy_in = (D == DOM_L2_0) ? ret_busy[CORE] : 1'b0;
     wire promote_in = (D == DOM_CORE0) ? promote[L2] : 1'b0;
     wire idle_in = (D == DOM_CORE0) ? core_idle : 1'b1;
     wire quiesce_ack_in = (D == DOM_CORE0) ? core_quiesce_ack_s : 1'b0;
@@ -245,11 +285,16 @@ module tb_domain_seq;
     assign save_ack_pin[g] = answer(save_mode[g], save_req[g]);
     assign restore_ack_pin[g] = answer(restore_mode[g], restore_req[g]);
 
+    assign ret_ack_pin[g] = answer(ret_mode[g], ret_late) & !ret_lose[g];
+
     always @(posedge clk) begin
       ack_meta     <= seg_ack_pin[g];
       seg_ack_s[g] <= ack_meta;
       hs_meta      <= {save_ack_pin[g], restore_ack_pin[g]};
       hs_sync      <= hs_meta;
+      ret_hist     <= {ret_hist[14:0], ret_req[g]};
+      ret_meta     <= ret_ack_pin[g];
+      ret_ack_s[g] <= ret_meta;
     end
 
     assign save_ack_s[g]    = hs_sync[1];
@@ -269,9 +314,13 @@ module tb_domain_seq;
         .i_to_restore    (to_restore),
         .i_to_switch     (to_switch),
         .i_to_ready      (to_ready),
+        .i_to_retain     (to_retain),
+        .i_to_rrestore   (to_rrestore),
         .i_uncore_delay  (uncore_delay),
         .i_dec_valid     (dec_valid[g]),
         .i_dec_wait      (dec_wait[g]),
+        .i_dec_deep      (dec_deep[g]),
+        .i_dec_promo     (dec_promo[g]),
         .i_promote       (promote_in),
         .i_wake          (wake[g]),
         .i_entry_ok      (entry_ok[g]),
@@ -282,11 +331,19 @@ module tb_domain_seq;
         .o_seg_req       (seg_req[g]),
         .i_seg_grant     (seg_grant[g]),
         .i_ready         (ready[g]),
+        .i_ret_ok        (ret_ok_in),
+        .i_depth_off     (depth_off_in),
+        .i_promote_deep  (depth_off_in),
+        .i_promote_now   (promote_now_in),
+        .i_parent_run    (parent_run[g]),
+        .i_child_ret_fail(child_fail_in),
+        .i_child_ret_busy(child_busy_in),
         .i_idle          (idle_in),
         .i_quiesce_ack   (quiesce_ack_in),
         .i_save_ack      (save_ack_s[g]),
         .i_restore_ack   (restore_ack_s[g]),
         .i_seg_ack       (seg_ack_s[g]),
+        .i_ret_ack       (ret_ack_s[g]),
         .o_flush_go      (flush_go[g]),
         .i_flush_busy    (flush_busy_in),
         .i_flush_done    (flush_done_in),
@@ -297,6 +354,7 @@ module tb_domain_seq;
         .o_save_req      (save_req[g]),
         .o_restore_req   (restore_req[g]),
         .o_seg_en        (seg_en[g]),
+        .o_ret_req       (ret_req[g]),
         .o_clk_en_nxt    (clk_en_nxt[g]),
         .o_rst_n_nxt     (rst_n_nxt[g]),
         .o_state         (state[g]),
@@ -307,6 +365,17 @@ module tb_domain_seq;
         .o_awake         (awake[g]),
         .o_faulted       (faulted[g]),
         .o_promote       (promote[g]),
+        .o_down          (down[g]),
+        .o_ret           (retained[g]),
+        .o_ret_busy      (ret_busy[g]),
+        .o_committed     (committed[g]),
+        .o_ret_fail      (ret_fail[g]),
+        .o_deep_hold     (deep_hold[g]),
+        .o_flush_hold    (flush_hold[g]),
+        .o_run           (run[g]),
+        .o_lost          (lost[g]),
+        .o_ret_entry     (ret_entry[g]),
+        .o_promo_start   (promo_start[g]),
         .o_evt_valid     (evt_valid[g]),
         .o_evt_code      (evt_code[g]),
         .i_evt_ack       (evt_ack[g])
@@ -1814,6 +1883,10 @@ module tb_domain_seq;
     to_restore     = '0;
     to_switch      = '0;
     to_ready       = '0;
+    to_retain      = '0;
+    to_rrestore    = '0;
+    dec_deep       = '1;
+    ret_lose       = '0;
     uncore_delay   = 16'd1;
     quiesce_mode   = 0;
     evt_auto_ack   = '1;
@@ -1834,6 +1907,9 @@ module tb_domain_seq;
       seg_stuck_low[i]  = '0;
       seg_stuck_high[i] = '0;
       evt_count[i]      = 0;
+      dec_promo[i]      = WAIT_INF;
+      ret_mode[i]       = 0;
+      ret_delay[i]      = 0;
     end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
