@@ -543,10 +543,19 @@ module tb_domain_seq;
   logic [NI-1:0] state_live;
   logic [NI-1:0] saved_ok;
   logic [NI-1:0] need_rest;
+  logic [NI-1:0] need_rrest;
+  logic [NI-1:0] ret_req_q;
+  logic [NI-1:0] ret_ack_pin_q;
   logic [N_SEG-1:0] seg_en_q[NI];
   logic [NI-1:0] iso_q;
   logic [NI-1:0] rst_n_pin_q;
   int inv_fail;
+
+  // need_rrest: the state is held in retention and must be put back by the
+  // retention handshake before reset release and isolation release
+  function automatic logic ret_held(input int i);
+    return ret_req[i] && ret_ack_pin[i];
+  endfunction
 
   function automatic logic powered(input int i);
     logic [N_SEG-1:0] used;
@@ -565,6 +574,7 @@ module tb_domain_seq;
       state_live = '0;
       saved_ok   = '0;
       need_rest  = '0;
+      need_rrest = '0;
     end else begin
       for (int i = 0; i < NI; i++) begin
         // Isolation holds whenever any segment is not powered
@@ -582,18 +592,36 @@ module tb_domain_seq;
         // A segment falls only with isolation on and the state saved
         if ((seg_en_q[i] & ~seg_en[i]) != '0) begin
           if (!iso_q[i]) inv_error("segment off without isolation", i);
-          if (state_live[i] && !saved_ok[i]) inv_error("segment off with unsaved state", i);
-          if (i == L2 && dirty != '0) inv_error("segment off with dirty lines", i);
-          if (state_live[i]) need_rest[i] = 1'b1;
+          if (state_live[i] && !saved_ok[i] && !ret_held(i) && !ret_lose[i])
+            inv_error("segment off with unsaved state", i);
+          if (i == L2 && dirty != '0 && !ret_held(i) && !ret_lose[i])
+            inv_error("segment off with dirty lines", i);
+          if (state_live[i] && ret_held(i)) need_rrest[i] = 1'b1;
+          else if (state_live[i]) need_rest[i] = 1'b1;
           state_live[i] = 1'b0;
         end
 
         // Reset asserted on a live, saved domain also loses its state
         if (rst_n_pin_q[i] && !rst_n_pin[i] && state_live[i]) begin
-          if (!saved_ok[i]) inv_error("domain reset with unsaved state", i);
-          need_rest[i]  = 1'b1;
+          if (!saved_ok[i] && !ret_held(i) && !ret_lose[i])
+            inv_error("domain reset with unsaved state", i);
+          if (ret_held(i)) need_rrest[i] = 1'b1;
+          else need_rest[i] = 1'b1;
           state_live[i] = 1'b0;
         end
+
+        // Retention: the clock is stopped when the request rises, the
+        // restore is asked with the clock on and the reset held, and the
+        // reset is released only once the acknowledge has fallen
+        if (ret_req[i] && !ret_req_q[i] && clk_pin[i]) inv_error("retention request with clock", i);
+        if (!ret_req[i] && ret_req_q[i] && need_rrest[i] && !ret_lose[i]
+            && (!clk_pin[i] || rst_n_pin[i] || !powered(i)))
+          inv_error("retention restore without clock or out of reset", i);
+        if (!ret_ack_pin[i] && ret_ack_pin_q[i] && !ret_req[i] && clk_pin[i] && !rst_n_pin[i])
+          need_rrest[i] = 1'b0;
+        if (ret_lose[i]) need_rrest[i] = 1'b0;
+        if (!rst_n_pin_q[i] && rst_n_pin[i] && need_rrest[i])
+          inv_error("reset released before retention restore", i);
 
         // A segment rises only under a powered parent
         if ((seg_en[i] & ~seg_en_q[i]) != '0 && parent_of(i) >= 0)
@@ -605,6 +633,7 @@ module tb_domain_seq;
         // Isolation release: restored, out of reset, clocked, parent first
         if (iso_q[i] && !iso[i]) begin
           if (need_rest[i]) inv_error("isolation released before restore", i);
+          if (need_rrest[i]) inv_error("isolation released before retention restore", i);
           if (!rst_n_pin[i] || !clk_pin[i])
             inv_error("isolation released in reset or without clock", i);
           if (parent_of(i) >= 0 && iso[parent_of(i)])
@@ -619,6 +648,8 @@ module tb_domain_seq;
       seg_en_q[i]    = seg_en[i];
       iso_q[i]       = iso[i];
       rst_n_pin_q[i] = rst_n_pin[i];
+      ret_req_q[i] = ret_req[i];
+      ret_ack_pin_q[i] = ret_ack_pin[i];
     end
   end
 
@@ -1862,6 +1893,763 @@ module tb_domain_seq;
   endtask
 
   // ===========================================================================
+  // Retention tests
+  // ===========================================================================
+  // Expected cycles below come from the sequencer chapter's R entry and exit
+  // tables: every domain model answers in its cycle and each acknowledge
+  // crosses two synchronizer flops.
+  localparam int SYNC = 2;
+
+  task automatic ret_decide(input int i, input logic [DUR_W-1:0] w, input logic [DUR_W-1:0] promo,
+                            output int at);
+    dec_deep[i]  = 1'b0;
+    dec_promo[i] = promo;
+    decide(i, w, at);
+    dec_deep[i]  = 1'b1;
+    dec_promo[i] = WAIT_INF;
+  endtask
+
+  // Core into RET with its L2 held running
+  task automatic core_ret(input logic [DUR_W-1:0] promo);
+    int at;
+    ret_decide(CORE, '0, promo, at);
+    expect_state("core reaches RET", CORE, SEQ_RET, 400, at);
+  endtask
+
+  // R exit of the core from the wake at w: power good, clock, request fall,
+  // reset release, isolation release and RUN, as offsets from w
+  task automatic measure_rexit(input string name, input int s, input logic is_core);
+    int w;
+    int t_pg;
+    int t_clk;
+    int t_req;
+    int t_rst;
+    int t_iso;
+    int t_run;
+    int offs;
+    int n;
+    t_pg  = -1;
+    t_clk = -1;
+    t_req = -1;
+    t_rst = -1;
+    t_iso = -1;
+    t_run = -1;
+    offs  = 0;
+    @(negedge clk);
+    wake_pulse(CORE, SEQ_RUN, w);
+    n = 0;
+    while (t_run < 0 && n < 400) begin
+      @(negedge clk);
+      if (t_pg < 0 && pwr_good[CORE]) t_pg = cyc - w;
+      if (t_clk < 0 && clk_pin[CORE]) t_clk = cyc - w;
+      if (t_req < 0 && !ret_req[CORE]) t_req = cyc - w;
+      if (t_rst < 0 && rst_n_pin[CORE]) t_rst = cyc - w;
+      if (t_iso < 0 && !iso[CORE]) t_iso = cyc - w;
+      if (t_run < 0 && state[CORE] == SEQ_RUN) t_run = cyc - w;
+      if (state[CORE] == SEQ_X_RST || state[CORE] == SEQ_X_RESTORE || restore_req[CORE]) offs++;
+      n++;
+    end
+    // Power good at w + S + 3, clock one cycle later with the reset held,
+    // request fall the cycle after, its acknowledge seen low SYNC cycles
+    // after that, then X_ISO and the isolation release
+    check({name, " power good"}, s + 3, t_pg);
+    check({name, " clock at pin"}, s + 4, t_clk);
+    check({name, " request fall at pin"}, s + 5, t_req);
+    check({name, " reset release at pin"}, s + 6 + SYNC, t_rst);
+    check({name, " isolation release at pin"}, s + 7 + SYNC, t_iso);
+    check({name, " RUN"}, is_core ? s + 11 + SYNC : s + 7 + SYNC, t_run);
+    check({name, " no full restore"}, 0, offs);
+    $display("INFO %s: pg w+%0d clock w+%0d request w+%0d reset w+%0d iso w+%0d RUN w+%0d", name,
+             t_pg, t_clk, t_req, t_rst, t_iso, t_run);
+  endtask
+
+  // R entry of a core with wait 0, and its R exit
+  task automatic test_ret_entry_exit();
+    int d;
+    int t_clk_off;
+    int t_retain;
+    int t_req;
+    int t_ack;
+    int t_held;
+    int t_iso;
+    int t_rst;
+    int t_seg;
+    int t_ret;
+    int clock_runs;
+    int entries;
+    int first;
+    int n;
+    sw_on[L2] = 1'b1;
+    first     = evt_count[CORE];
+    t_clk_off = -1;
+    t_retain  = -1;
+    t_req     = -1;
+    t_ack     = -1;
+    t_held    = -1;
+    t_iso     = -1;
+    t_rst     = -1;
+    t_seg     = -1;
+    t_ret     = -1;
+    clock_runs = 0;
+    entries   = 0;
+    ret_decide(CORE, '0, WAIT_INF, d);
+    n = 0;
+    while (t_ret < 0 && n < 200) begin
+      if (t_clk_off < 0 && !clk_pin[CORE]) t_clk_off = cyc - d;
+      if (t_clk_off >= 0 && clk_pin[CORE]) clock_runs++;
+      if (t_retain < 0 && state[CORE] == SEQ_N_RETAIN) t_retain = cyc - d;
+      if (t_req < 0 && ret_req[CORE]) t_req = cyc - d;
+      if (t_ack < 0 && ret_ack_s[CORE]) t_ack = cyc - d;
+      if (t_held < 0 && retained[CORE]) t_held = cyc - d;
+      if (t_iso < 0 && iso[CORE]) t_iso = cyc - d;
+      if (t_rst < 0 && !rst_n_pin[CORE]) t_rst = cyc - d;
+      if (t_seg < 0 && seg_en[CORE][1:0] == 2'b00) t_seg = cyc - d;
+      if (t_ret < 0 && state[CORE] == SEQ_RET) t_ret = cyc - d;
+      @(negedge clk);
+      if (ret_entry[CORE]) entries++;
+      n++;
+    end
+    check("R entry clock stopped d+5", 5, t_clk_off);
+    check("R entry N_RETAIN d+6", 6, t_retain);
+    check("R entry request d+7", 7, t_req);
+    check("R entry acknowledge seen d+9", 7 + SYNC, t_ack);
+    check("R entry retained d+10", 8 + SYNC, t_held);
+    check("R entry isolation d+11", 9 + SYNC, t_iso);
+    check("R entry reset d+12", 10 + SYNC, t_rst);
+    check("R entry switch-off d+13", 11 + SYNC, t_seg);
+    check("R entry RET d+16", 12 + 2 * SYNC, t_ret);
+    check("R entry clock stays off", 0, clock_runs);
+    cycles(3);
+    check("R entry count pulse", 1, entries);
+    check("R entry one event", 1, evt_count[CORE] - first);
+    check("R entry GATED", EVT_GATED, log_last(CORE));
+    check("R in RET clock off", 0, clk_pin[CORE]);
+    check("R in RET request high", 1, ret_req[CORE]);
+    check("R in RET quiesce high", 1, quiesce_req[CORE]);
+    check("R in RET isolated", 1, iso[CORE]);
+    check("R in RET reset", 0, rst_n_pin[CORE]);
+    check("R in RET down", 1, down[CORE]);
+    check("R in RET not off", 0, off[CORE]);
+    check("R in RET committed", 1, committed[CORE]);
+    check("R in RET gated", 1, gated[CORE]);
+    check("R in RET busy", 1, ret_busy[CORE]);
+    check("R in RET no fail", 0, ret_fail[CORE]);
+    cycles(40);
+    check("R in RET holds", SEQ_RET, state[CORE]);
+
+    first = evt_count[CORE];
+    measure_rexit("R exit core", 2, 1'b1);
+    cycles(3);
+    check("R exit one event", 1, evt_count[CORE] - first);
+    check("R exit RUNNING", EVT_RUNNING, log_last(CORE));
+    check("R exit not retained", 0, retained[CORE]);
+    check("R exit busy cleared", 0, ret_busy[CORE]);
+    sw_on[L2] = 1'b0;
+    cycles(5);
+  endtask
+
+  // A wake in each step of the R path. Step st is found at a negedge, with
+  // iso_phase asking for isolation high and ack_phase for the acknowledge
+  // seen high (N_RETAIN). The expected path is the abort table of the
+  // retention chapter.
+  task automatic ret_wake_in_step(input string name, input logic [4:0] st, input logic iso_phase,
+                                  input logic ack_phase, input logic [4:0] next_exp,
+                                  input logic expect_gated);
+    int at;
+    int w;
+    int n;
+    int falls;
+    int restores;
+    int first;
+    int iso_fell_early;
+    logic iso_at_wake;
+    logic [N_SEG-1:0] en_prev;
+    first = evt_count[CORE];
+    ret_decide(CORE, '0, WAIT_INF, at);
+    n = 0;
+    while (!(state[CORE] == st && (!iso_phase || iso[CORE]) && (!ack_phase || ret_ack_s[CORE]))
+           && n < 400) begin
+      @(negedge clk);
+      n++;
+    end
+    iso_at_wake = iso[CORE];
+    wake_pulse(CORE, SEQ_RUN, w);
+    @(negedge clk);
+    check({name, " next state"}, next_exp, state[CORE]);
+    falls          = 0;
+    restores       = 0;
+    iso_fell_early = 0;
+    en_prev        = seg_en[CORE];
+    if (en_prev[1:0] != 2'b11) falls++;
+    n = 0;
+    while (state[CORE] != SEQ_RUN && n < 400) begin
+      if (state[CORE] == SEQ_X_RRESTORE && iso[CORE] != iso_at_wake && !expect_gated)
+        iso_fell_early++;
+      if (restore_req[CORE]) restores++;
+      @(negedge clk);
+      if ((en_prev & ~seg_en[CORE]) != '0) falls++;
+      en_prev = seg_en[CORE];
+      n++;
+    end
+    check({name, " reaches RUN"}, SEQ_RUN, state[CORE]);
+    check({name, " switched off"}, expect_gated, falls > 0);
+    check({name, " isolation kept through the restore"}, 0, iso_fell_early);
+    check({name, " no full restore"}, 0, restores);
+    check({name, " request low"}, 0, ret_req[CORE]);
+    cycles(6);
+    check({name, " events"}, 2, evt_count[CORE] - first);
+    check({name, " first event"}, expect_gated ? EVT_GATED : EVT_ABORT, evt_log[CORE][first]);
+    check({name, " last event"}, EVT_RUNNING, log_last(CORE));
+  endtask
+
+  // Withdrawal: a wake before the acknowledge drops the request, and the
+  // clock runs again only after three consecutive low acknowledge cycles.
+  // The model answers late, so its acknowledge comes after the withdrawal.
+  task automatic test_ret_withdraw(input int delay);
+    int at;
+    int w;
+    int n;
+    int last_high;
+    int t_unwind;
+    int clock_early;
+    int rerise;
+    int first;
+    sw_on[L2]        = 1'b1;
+    ret_delay[CORE]  = delay;
+    first            = evt_count[CORE];
+    ret_decide(CORE, '0, WAIT_INF, at);
+    n = 0;
+    while (!(state[CORE] == SEQ_N_RETAIN && ret_req[CORE]) && n < 400) begin
+      @(negedge clk);
+      n++;
+    end
+    wake_pulse(CORE, SEQ_RUN, w);
+    last_high   = w;
+    t_unwind    = -1;
+    clock_early = 0;
+    rerise      = 0;
+    n           = 0;
+    while (t_unwind < 0 && n < 200) begin
+      @(negedge clk);
+      if (ret_ack_s[CORE]) last_high = cyc;
+      if (ret_req[CORE]) rerise++;
+      if (state[CORE] == SEQ_A_UNWIND) t_unwind = cyc;
+      else if (clk_pin[CORE]) clock_early++;
+      n++;
+    end
+    check($sformatf("withdraw %0d reaches A_UNWIND", delay), 1, t_unwind > 0);
+    check($sformatf("withdraw %0d unwind after three low cycles", delay), last_high + 4, t_unwind);
+    check($sformatf("withdraw %0d clock off until unwind", delay), 0, clock_early);
+    check($sformatf("withdraw %0d request stays low", delay), 0, rerise);
+    expect_state("withdraw runs", CORE, SEQ_RUN, 50, at);
+    cycles(4);
+    check($sformatf("withdraw %0d one event", delay), 1, evt_count[CORE] - first);
+    check($sformatf("withdraw %0d ABORT", delay), EVT_ABORT, log_last(CORE));
+    check($sformatf("withdraw %0d never isolated", delay), 0, iso[CORE]);
+    ret_delay[CORE] = 0;
+    sw_on[L2]       = 1'b0;
+    cycles(4);
+  endtask
+
+  task automatic test_ret_aborts();
+    sw_on[L2] = 1'b1;
+    ret_wake_in_step("R abort N_RETAIN acknowledged", SEQ_N_RETAIN, 1'b0, 1'b1, SEQ_X_RRESTORE,
+                     1'b0);
+    ret_wake_in_step("R abort N_ISO", SEQ_N_ISO, 1'b0, 1'b0, SEQ_X_RRESTORE, 1'b0);
+    ret_wake_in_step("R abort N_ISO isolated", SEQ_N_ISO, 1'b1, 1'b0, SEQ_X_RRESTORE, 1'b0);
+    ret_wake_in_step("R abort commit cycle", SEQ_N_RST, 1'b0, 1'b0, SEQ_X_RRESTORE, 1'b0);
+    ret_wake_in_step("R wake after commit", SEQ_N_SWOFF, 1'b0, 1'b0, SEQ_N_SWOFF, 1'b1);
+    sw_on[L2] = 1'b0;
+    cycles(4);
+    test_ret_withdraw(0);
+    test_ret_withdraw(1);
+    test_ret_withdraw(3);
+  endtask
+
+  // Promotion of a core under a running L2: P ticks counted in RET, the
+  // power-up of an R exit with quiesce held, then the OFF entry from N_SAVE
+  task automatic test_ret_promote_core();
+    int at;
+    int ticks;
+    int last_tick;
+    int t_seg;
+    int starts;
+    int qdrops;
+    int seen_xq;
+    int restores;
+    int first;
+    sw_on[L2] = 1'b1;
+    first     = evt_count[CORE];
+    core_ret(16'd3);
+    ticks     = 0;
+    last_tick = -1;
+    t_seg     = -1;
+    while (t_seg < 0) begin
+      if (tick && state[CORE] == SEQ_RET) begin
+        ticks++;
+        last_tick = cyc;
+      end
+      @(negedge clk);
+      if (state[CORE] == SEQ_X_SEG) t_seg = cyc;
+    end
+    check("promote core ticks counted", 3, ticks);
+    check("promote core starts two cycles after the last tick", 2, t_seg - last_tick);
+    check("promote core start pulse", 1, promo_start[CORE]);
+    check("promote core busy", 1, ret_busy[CORE]);
+    starts  = 0;
+    qdrops  = 0;
+    seen_xq = 0;
+    while (state[CORE] != SEQ_OFF) begin
+      @(negedge clk);
+      if (promo_start[CORE]) starts++;
+      if (!quiesce_req[CORE]) qdrops++;
+      if (state[CORE] == SEQ_X_QUIESCE || state[CORE] == SEQ_RUN) seen_xq++;
+    end
+    check("promote core one start pulse", 0, starts);
+    check("promote core quiesce held", 0, qdrops);
+    check("promote core skips the quiesce release", 0, seen_xq);
+    check("promote core busy cleared at OFF", 0, ret_busy[CORE]);
+    check("promote core off", 1, off[CORE]);
+    cycles(3);
+    check("promote core events", 2, evt_count[CORE] - first);
+    check("promote core R event", EVT_GATED, evt_log[CORE][first]);
+    check("promote core OFF event", EVT_GATED, log_last(CORE));
+
+    // The next exit restores the save of the promotion
+    restores = 0;
+    wake_pulse(CORE, SEQ_RUN, at);
+    while (state[CORE] != SEQ_RUN) begin
+      @(negedge clk);
+      if (restore_req[CORE]) restores++;
+    end
+    check_true("promote core exit restores", restores > 0);
+    sw_on[L2] = 1'b0;
+    cycles(4);
+  endtask
+
+  // A core whose promotion wait ends while its L2 is clock gated is only
+  // marked, and promotes in the first cycle its L2 is in RUN
+  task automatic test_ret_promote_marked();
+    int at;
+    int t_run;
+    int t_seg;
+    int n;
+    core_ret(16'd2);
+    decide(L2, WAIT_INF, at);
+    expect_state("marked L2 in wait", L2, SEQ_N_WAIT, 200, at);
+    cycles(TICK_PERIOD * 6);
+    check("marked core stays in RET", SEQ_RET, state[CORE]);
+    check("marked L2 stays clock gated", SEQ_N_WAIT, state[L2]);
+    check("marked no promotion", 0, promo_start[CORE]);
+    wake_pulse(L2, SEQ_RUN, at);
+    t_run = -1;
+    t_seg = -1;
+    n     = 0;
+    while (t_seg < 0 && n < 200) begin
+      @(negedge clk);
+      if (t_run < 0 && state[L2] == SEQ_RUN) t_run = cyc;
+      if (state[CORE] == SEQ_X_SEG) t_seg = cyc;
+      n++;
+    end
+    check("marked core promotes the cycle after its L2 runs", t_run + 1, t_seg);
+    expect_state("marked core reaches OFF", CORE, SEQ_OFF, 400, at);
+    cycles(4);
+    check("marked L2 still running", SEQ_RUN, state[L2]);
+    go_home();
+  endtask
+
+  // An L2 leaving its wait with depth OFF holds its flush while its core is
+  // in R, promotes the core, and flushes once the core is OFF
+  task automatic test_ret_l2_deep();
+    int at;
+    int early;
+    int core_up_unclocked;
+    int t_core_off;
+    int t_go;
+    sw_on[LLC] = 1'b1;
+    core_ret(WAIT_INF);
+    decide(L2, '0, at);
+    early             = 0;
+    core_up_unclocked = 0;
+    t_core_off        = -1;
+    t_go              = -1;
+    while (state[L2] != SEQ_OFF && early < 1000000) begin
+      @(negedge clk);
+      if (flush_go[L2] && t_go < 0) t_go = cyc;
+      if (state[CORE] == SEQ_OFF && t_core_off < 0) t_core_off = cyc;
+      if ((seg_en[CORE] & ~seg_en_q[CORE]) != '0 && !clk_pin[L2]) core_up_unclocked++;
+      if (flush_go[L2] && ret_busy[CORE]) early++;
+    end
+    check("L2 deep reaches OFF", SEQ_OFF, state[L2]);
+    check("L2 deep no flush while the core is busy", 0, early);
+    check_true("L2 deep core OFF before the flush", t_core_off > 0 && t_core_off < t_go);
+    check("L2 deep core powered only under a clocked L2", 0, core_up_unclocked);
+    check("L2 deep core off", SEQ_OFF, state[CORE]);
+    go_home();
+    sw_on[LLC] = 1'b0;
+  endtask
+
+  // Depth raised to OFF for a core still in its wait when the L2 promotes
+  task automatic test_ret_depth_raise();
+    int at;
+    int retains;
+    ret_decide(CORE, 16'd1000, WAIT_INF, at);
+    expect_state("depth core waits", CORE, SEQ_N_WAIT, 200, at);
+    sw_on[LLC] = 1'b1;
+    decide(L2, '0, at);
+    retains = 0;
+    while (state[CORE] != SEQ_OFF) begin
+      @(negedge clk);
+      if (state[CORE] == SEQ_N_RETAIN || ret_req[CORE]) retains++;
+    end
+    check("depth core takes the OFF path", 0, retains);
+    expect_state("depth L2 off", L2, SEQ_OFF, 2000, at);
+    go_home();
+    sw_on[LLC] = 1'b0;
+  endtask
+
+  // The L2 waits in N_WAIT for its core to commit, the core's clock-gate
+  // wake keeps its latency, and both then enter and leave R
+  task automatic test_ret_l2_retain();
+    int at;
+    int w;
+    int t_swoff;
+    int t_retain;
+    int early;
+    int n;
+    sw_on[LLC] = 1'b1;
+    ret_decide(CORE, WAIT_INF, WAIT_INF, at);
+    expect_state("L2 R core waits", CORE, SEQ_N_WAIT, 200, at);
+    // A nonzero wait, so that no cluster promotion cuts the core's wait
+    ret_decide(L2, 16'd1, WAIT_INF, at);
+    expect_state("L2 R waits gated", L2, SEQ_N_WAIT, 200, at);
+    cycles(TICK_PERIOD * 4);
+    check("L2 R still waits", SEQ_N_WAIT, state[L2]);
+    check("L2 R no request", 0, ret_req[L2]);
+    check("L2 R clock off", 0, clk_pin[L2]);
+    @(negedge clk);
+    wake_pulse(CORE, SEQ_RUN, w);
+    @(negedge clk);
+    check("L2 R core clock w+1", 1, clk_pin[CORE]);
+    check("L2 R L2 clock w+1", 1, clk_pin[L2]);
+    expect_state("L2 R core back", CORE, SEQ_RUN, 50, at);
+    expect_state("L2 R L2 back", L2, SEQ_RUN, 50, at);
+    cycles(4);
+
+    // Both in R: the L2 retains the cycle after the core commits
+    ret_decide(L2, '0, WAIT_INF, at);
+    ret_decide(CORE, '0, WAIT_INF, at);
+    dirty    = 17'd100;
+    t_swoff  = -1;
+    t_retain = -1;
+    early    = 0;
+    n        = 0;
+    while (state[L2] != SEQ_RET && n < 1000) begin
+      @(negedge clk);
+      if (t_swoff < 0 && state[CORE] == SEQ_N_SWOFF) t_swoff = cyc;
+      if (t_retain < 0 && state[L2] == SEQ_N_RETAIN) t_retain = cyc;
+      if (iso[L2] && !down[CORE]) early++;
+      n++;
+    end
+    check("L2 R reaches RET", SEQ_RET, state[L2]);
+    check("L2 R retains the cycle after the core commits", t_swoff + 1, t_retain);
+    check("L2 R isolation only over a core down", 0, early);
+    check("L2 R core in RET", SEQ_RET, state[CORE]);
+    check("L2 R counts as on for the LLC", 0, off[L2]);
+    cycles(20);
+
+    // A core wake brings the L2 up first
+    early = 0;
+    wake_pulse(CORE, SEQ_RUN, w);
+    while (state[CORE] != SEQ_RUN) begin
+      @(negedge clk);
+      if ((seg_en[CORE] & ~seg_en_q[CORE]) != '0 && !pwr_good[L2]) early++;
+    end
+    check("L2 R wake core under a powered L2", 0, early);
+    check("L2 R wake L2 runs", SEQ_RUN, state[L2]);
+    dirty = '0;
+    sw_on[LLC] = 1'b0;
+    cycles(4);
+  endtask
+
+  // Cluster sequence: L2 and core in R, the L2's promotion wait ends, the L2
+  // powers up and holds at its flush, the core is promoted beneath it, then
+  // the L2 flushes and reaches OFF
+  task automatic test_ret_cluster();
+    int at;
+    int core_up_early;
+    int early_go;
+    int l2_starts;
+    int core_starts;
+    sw_on[LLC] = 1'b1;
+    core_ret(WAIT_INF);
+    ret_decide(L2, '0, 16'd3, at);
+    expect_state("cluster L2 in RET", L2, SEQ_RET, 400, at);
+    dirty         = 17'd50;
+    core_up_early = 0;
+    early_go      = 0;
+    l2_starts     = 0;
+    core_starts   = 0;
+    while (state[L2] != SEQ_OFF) begin
+      @(negedge clk);
+      if (promo_start[L2]) l2_starts++;
+      if (promo_start[CORE]) core_starts++;
+      if ((seg_en[CORE] & ~seg_en_q[CORE]) != '0 && (!clk_pin[L2] || iso[L2])) core_up_early++;
+      if (flush_go[L2] && state[CORE] != SEQ_OFF) early_go++;
+    end
+    check("cluster L2 promoted once", 1, l2_starts);
+    check("cluster core promoted once", 1, core_starts);
+    check("cluster core powered after its L2 runs", 0, core_up_early);
+    check("cluster flush only once the core is OFF", 0, early_go);
+    check("cluster core OFF", SEQ_OFF, state[CORE]);
+    check("cluster L2 OFF", 1, off[L2]);
+    go_home();
+    sw_on[LLC] = 1'b0;
+  endtask
+
+  // A promoted core that times out in its save stops the flush hold: the L2
+  // is left clock gated with an infinite wait and never flushes
+  task automatic test_ret_cluster_fail();
+    int at;
+    int gos;
+    sw_on[LLC]      = 1'b1;
+    core_ret(WAIT_INF);
+    to_save         = 16'd1;
+    save_mode[CORE] = 1;
+    decide(L2, '0, at);
+    gos = 0;
+    at  = 0;
+    while (!(state[L2] == SEQ_N_WAIT && state[CORE] == SEQ_N_WAIT) && at < 1000) begin
+      @(negedge clk);
+      if (flush_go[L2]) gos++;
+      at++;
+    end
+    check("fail core gated", SEQ_N_WAIT, state[CORE]);
+    check("fail core marked", 1, ret_fail[CORE]);
+    check_event("fail core event", CORE, EVT_TO_SAVE);
+    check("fail L2 gated", SEQ_N_WAIT, state[L2]);
+    check("fail L2 never flushed", 0, gos);
+    cycles(40);
+    check("fail L2 stays gated", SEQ_N_WAIT, state[L2]);
+    check("fail L2 clock off", 0, clk_pin[L2]);
+    check("fail core quiesced", 1, quiesce_req[CORE]);
+    save_mode[CORE] = 0;
+    to_save         = '0;
+    wake_pulse(CORE, SEQ_RUN, at);
+    expect_state("fail core wakes", CORE, SEQ_RUN, 100, at);
+    check("fail L2 wakes", SEQ_RUN, state[L2]);
+    check("fail cleared", 0, ret_fail[CORE]);
+    sw_on[LLC] = 1'b0;
+    cycles(4);
+  endtask
+
+  // Retain timeout: R_FAULT with the request held, a wake kept until a full
+  // rise and fall of a late acknowledge; then a retry without a wake
+  task automatic test_ret_retain_timeout();
+    int at;
+    int t_retain;
+    int last_high;
+    int t_unwind;
+    int clock_on;
+    sw_on[L2]       = 1'b1;
+    to_retain       = 16'd1;
+    ret_mode[CORE]  = 1;
+    ret_decide(CORE, '0, WAIT_INF, at);
+    expect_state("retain timeout in N_RETAIN", CORE, SEQ_N_RETAIN, 100, t_retain);
+    expect_state("retain timeout faults", CORE, SEQ_R_FAULT, 100, at);
+    check("retain timeout cycle", 17, at - t_retain);
+    check_event("retain timeout event", CORE, EVT_TO_RETAIN);
+    check("R_FAULT clock off", 0, clk_pin[CORE]);
+    check("R_FAULT request held", 1, ret_req[CORE]);
+    check("R_FAULT quiesce held", 1, quiesce_req[CORE]);
+    check("R_FAULT faulted", 1, faulted[CORE]);
+    check("R_FAULT gated", 1, gated[CORE]);
+    check("R_FAULT fail", 1, ret_fail[CORE]);
+    check("R_FAULT not isolated", 0, iso[CORE]);
+    wake_pulse(CORE, SEQ_RUN, at);
+    clock_on = 0;
+    repeat (30) begin
+      @(negedge clk);
+      if (clk_pin[CORE]) clock_on++;
+    end
+    check("R_FAULT wake kept", SEQ_R_FAULT, state[CORE]);
+    check("R_FAULT wake no clock", 0, clock_on);
+
+    // The late acknowledge rises and falls, then the wake is served
+    ret_mode[CORE] = 0;
+    last_high      = cyc;
+    t_unwind       = -1;
+    at             = 0;
+    while (t_unwind < 0 && at < 200) begin
+      @(negedge clk);
+      if (ret_ack_s[CORE]) last_high = cyc;
+      if (state[CORE] == SEQ_A_UNWIND) t_unwind = cyc;
+      else if (clk_pin[CORE]) clock_on++;
+      at++;
+    end
+    check("R_FAULT late acknowledge unwinds after three low cycles", last_high + 4, t_unwind);
+    check("R_FAULT late acknowledge no clock before", 0, clock_on);
+    expect_state("R_FAULT wake runs", CORE, SEQ_RUN, 50, at);
+    check("R_FAULT fail cleared", 0, ret_fail[CORE]);
+    cycles(4);
+
+    // Retry without a wake: clock gated with an infinite wait
+    ret_mode[CORE] = 1;
+    ret_decide(CORE, '0, WAIT_INF, at);
+    expect_state("retain timeout again", CORE, SEQ_R_FAULT, 200, at);
+    cycles(10);
+    pulse_retry(CORE);
+    @(negedge clk);
+    check("R_FAULT retry drops the request", 0, ret_req[CORE]);
+    expect_state("R_FAULT retry gated", CORE, SEQ_N_WAIT, 20, at);
+    check("R_FAULT retry clock off", 0, clk_pin[CORE]);
+    cycles(20);
+    check("R_FAULT retry stays gated", SEQ_N_WAIT, state[CORE]);
+    ret_mode[CORE] = 0;
+    wake_pulse(CORE, SEQ_RUN, at);
+    expect_state("R_FAULT retry wakes", CORE, SEQ_RUN, 50, at);
+    to_retain = '0;
+    sw_on[L2] = 1'b0;
+    cycles(4);
+  endtask
+
+  // Restore timeout: the acknowledge stays high, X_HOLD, retry from X_CLK
+  task automatic test_ret_restore_timeout();
+    int at;
+    int x;
+    int offs;
+    sw_on[L2]      = 1'b1;
+    to_rrestore    = 16'd1;
+    core_ret(WAIT_INF);
+    ret_mode[CORE] = 2;
+    wake_pulse(CORE, SEQ_RUN, at);
+    expect_state("rrestore timeout restores", CORE, SEQ_X_RRESTORE, 100, x);
+    expect_state("rrestore timeout holds", CORE, SEQ_X_HOLD, 100, at);
+    check("rrestore timeout cycle", 17, at - x);
+    check_event("rrestore timeout event", CORE, EVT_TO_RRESTORE);
+    check("rrestore hold clock off", 0, clk_pin[CORE]);
+    check("rrestore hold reset", 0, rst_n_pin[CORE]);
+    check("rrestore hold isolated", 1, iso[CORE]);
+    check("rrestore hold faulted", 1, faulted[CORE]);
+    check("rrestore hold retained", 1, retained[CORE]);
+    cycles(20);
+    check("rrestore hold waits", SEQ_X_HOLD, state[CORE]);
+
+    // The domain puts its state back once its clock runs again
+    pulse_retry(CORE);
+    expect_state("rrestore retry restores", CORE, SEQ_X_RRESTORE, 50, at);
+    ret_mode[CORE] = 0;
+    offs = 0;
+    while (state[CORE] != SEQ_RUN && offs < 1000) begin
+      @(negedge clk);
+      if (state[CORE] == SEQ_X_RESTORE || state[CORE] == SEQ_X_RST) offs = 1000;
+      offs++;
+    end
+    check("rrestore retry runs", SEQ_RUN, state[CORE]);
+    check_true("rrestore retry no full restore", offs < 1000);
+    to_rrestore = '0;
+    sw_on[L2]   = 1'b0;
+    cycles(4);
+  endtask
+
+  // Lost retention in RET: R_LOST, isolation then segments dropped, wakes
+  // ignored, a retry to OFF and a cold exit with no restore
+  task automatic test_ret_lost();
+    int t;
+    int at;
+    int restores;
+    sw_on[L2] = 1'b1;
+    core_ret(WAIT_INF);
+    cycles(10);
+    @(negedge clk);
+    ret_lose[CORE] = 1'b1;
+    t              = cyc;
+    expect_state("lost R_LOST", CORE, SEQ_R_LOST, 20, at);
+    check("lost three cycles after the pin", 3, at - t);
+    check_event("lost event", CORE, EVT_RET_LOST);
+    check("lost request low", 0, ret_req[CORE]);
+    check("lost isolated", 1, iso[CORE]);
+    check("lost reset", 0, rst_n_pin[CORE]);
+    check("lost clock off", 0, clk_pin[CORE]);
+    check("lost enables low", 0, seg_en[CORE]);
+    check("lost off", 1, off[CORE]);
+    check("lost down", 1, down[CORE]);
+    check("lost faulted", 1, faulted[CORE]);
+    check("lost status", 1, lost[CORE]);
+    check("lost not retained", 0, retained[CORE]);
+    check("lost fail", 1, ret_fail[CORE]);
+    wake_pulse(CORE, WAKE_ONE_CYCLE, at);
+    own_wake[CORE] = 1'b1;
+    cycles(30);
+    check("lost wake ignored", SEQ_R_LOST, state[CORE]);
+    own_wake[CORE] = 1'b0;
+    ret_lose[CORE] = 1'b0;
+    pulse_retry(CORE);
+    expect_state("lost retry OFF", CORE, SEQ_OFF, 10, at);
+    check("lost retry fail cleared", 0, ret_fail[CORE]);
+    restores = 0;
+    wake_pulse(CORE, SEQ_RUN, at);
+    while (state[CORE] != SEQ_RUN) begin
+      @(negedge clk);
+      if (restore_req[CORE] || state[CORE] == SEQ_X_RRESTORE) restores++;
+    end
+    check("lost cold exit without restore", 0, restores);
+    sw_on[L2] = 1'b0;
+    cycles(4);
+  endtask
+
+  // Switch-off timeout after an R commit: FAULT keeps the depth, the next
+  // exit runs the retention restore; a loss in FAULT ranks above the timeout
+  task automatic test_ret_fault();
+    int at;
+    int offs;
+    sw_on[L2]            = 1'b1;
+    to_switch            = 16'd1;
+    seg_stuck_high[CORE] = 4'b0010;
+    ret_decide(CORE, '0, WAIT_INF, at);
+    expect_state("R fault", CORE, SEQ_FAULT, 200, at);
+    check_event("R fault event", CORE, EVT_TO_SWITCH);
+    check("R fault retained", 1, retained[CORE]);
+    check("R fault request held", 1, ret_req[CORE]);
+    check("R fault not off", 0, off[CORE]);
+    check("R fault down", 1, down[CORE]);
+    check("R fault committed", 1, committed[CORE]);
+    check("R fault fail", 1, ret_fail[CORE]);
+    seg_stuck_high[CORE] = '0;
+    wake_pulse(CORE, SEQ_RUN, at);
+    offs = 0;
+    while (state[CORE] != SEQ_RUN && offs < 1000) begin
+      @(negedge clk);
+      if (state[CORE] == SEQ_X_RESTORE || state[CORE] == SEQ_X_RST) offs = 1000;
+      offs++;
+    end
+    check("R fault exit runs", SEQ_RUN, state[CORE]);
+    check_true("R fault exit uses the retention restore", offs < 1000);
+    cycles(4);
+
+    // RET_LOST replaces a pending timeout
+    evt_auto_ack[CORE]   = 1'b0;
+    seg_stuck_high[CORE] = 4'b0010;
+    ret_decide(CORE, '0, WAIT_INF, at);
+    expect_state("R fault again", CORE, SEQ_FAULT, 200, at);
+    check("R fault timeout pending", EVT_TO_SWITCH, evt_code[CORE]);
+    ret_lose[CORE] = 1'b1;
+    expect_state("R fault lost", CORE, SEQ_R_LOST, 20, at);
+    @(negedge clk);
+    check("R fault RET_LOST replaces the timeout", EVT_RET_LOST, evt_code[CORE]);
+    evt_auto_ack[CORE]   = 1'b1;
+    seg_stuck_high[CORE] = '0;
+    ret_lose[CORE]       = 1'b0;
+    pulse_retry(CORE);
+    expect_state("R fault lost retry", CORE, SEQ_OFF, 10, at);
+    to_switch = '0;
+    wake_pulse(CORE, SEQ_RUN, at);
+    expect_state("R fault lost wakes", CORE, SEQ_RUN, 200, at);
+    sw_on[L2] = 1'b0;
+    cycles(4);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -1938,6 +2726,19 @@ module tb_domain_seq;
     test_parent_iso_late();
     test_unwind_timeout();
     test_reset_mid_entry();
+    test_ret_entry_exit();
+    test_ret_aborts();
+    test_ret_promote_core();
+    test_ret_promote_marked();
+    test_ret_l2_deep();
+    test_ret_depth_raise();
+    test_ret_l2_retain();
+    test_ret_cluster();
+    test_ret_cluster_fail();
+    test_ret_retain_timeout();
+    test_ret_restore_timeout();
+    test_ret_lost();
+    test_ret_fault();
 
     $display("RESULT tb_domain_seq: %0d passed, %0d failed", passed, failed);
     $finish;
