@@ -165,13 +165,6 @@ module pnc_domain_seq
     endcase
   endfunction
 
-  function automatic logic power_up_of(input seq_state_e s);
-    case (s)
-      SEQ_X_SEG, SEQ_X_CLK, SEQ_X_RRESTORE, SEQ_X_ISO, SEQ_X_HOLD: return 1'b1;
-      default: return 1'b0;
-    endcase
-  endfunction
-
   // The R path keeps the clock off in isolation and in the commit cycle
   function automatic logic clock_of(input seq_state_e s, input logic park, input logic ret);
     return clk_of(s) && !park && !(ret && (s == SEQ_N_ISO || s == SEQ_N_RST));
@@ -636,9 +629,12 @@ module pnc_domain_seq
         end
       end
 
-      // Retention restore with the clock on and the reset held
+      // Retention restore with the clock on and the reset held. An abort from
+      // N_ISO may arrive unisolated, so isolation is raised before the restore.
       SEQ_X_RRESTORE: begin
-        if (ret_req_r) begin
+        if (!iso_r) begin
+          iso_nxt = 1'b1;
+        end else if (ret_req_r) begin
           ret_req_nxt = 1'b0;
         end else if (!i_ret_ack) begin
           ret_nxt   = 1'b0;
@@ -726,8 +722,8 @@ module pnc_domain_seq
       go_nxt   = 1'b0;
     end
 
-    // A wake in the power-up of a promotion ends it as an ordinary exit
-    if (i_wake && power_up_of(state_r)) begin
+    // A wake ends a promotion, whose exit or abort then ends in RUN
+    if (i_wake) begin
       promo_nxt = 1'b0;
     end
     if (state_nxt == SEQ_RUN || state_nxt == SEQ_OFF) begin
@@ -994,9 +990,11 @@ module pnc_domain_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == SEQ_N_FLUSH && i_flush_error && !i_wake && !(go_r && i_flush_done)
       && (go_r || i_flush_busy) |=> state_r == SEQ_N_WAIT && !go_r && wait_r == WAIT_INF
-      && o_evt_valid && (o_evt_code == ($past(
+      && o_evt_valid && ((o_evt_code == ($past(
       go_r && !i_flush_busy
-  ) ? EVT_FLUSH_ERR : EVT_TO_FLUSH)));
+  ) ? EVT_FLUSH_ERR : EVT_TO_FLUSH)) || $past(
+      o_evt_valid && o_evt_code == EVT_RET_LOST && !i_evt_ack
+  )));
 
   a_clock_for_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (save_r || restore_r || go_r) |-> o_clk_on);
@@ -1031,6 +1029,8 @@ module pnc_domain_seq
       iso_r
   ) |-> $past(
       state_r == SEQ_N_ISO && i_iso_ok && !i_wake
+  ) || $past(
+      state_r == SEQ_X_RRESTORE
   ) || state_r == SEQ_R_LOST);
 
   a_clock_in_reset :
@@ -1126,8 +1126,7 @@ module pnc_domain_seq
   // Isolation held through the retention restore, and the reset released
   // only after it completed
   a_iso_rrestore :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == SEQ_X_RRESTORE && iso_r |=> iso_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == SEQ_X_RRESTORE |=> iso_r);
 
   a_rst_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(

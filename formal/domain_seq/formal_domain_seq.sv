@@ -19,9 +19,13 @@ module pnc_formal_domain_seq
     input logic [TIMEOUT_W-1:0] i_to_restore,
     input logic [TIMEOUT_W-1:0] i_to_switch,
     input logic [TIMEOUT_W-1:0] i_to_ready,
+    input logic [TIMEOUT_W-1:0] i_to_retain,
+    input logic [TIMEOUT_W-1:0] i_to_rrestore,
     input logic [    DUR_W-1:0] i_uncore_delay,
     input logic                 i_dec_valid,
     input logic [    DUR_W-1:0] i_dec_wait,
+    input logic                 i_dec_deep,
+    input logic [    DUR_W-1:0] i_dec_promo,
     input logic                 i_promote,
 
     // Domain tree
@@ -34,12 +38,22 @@ module pnc_formal_domain_seq
     input logic i_seg_grant,
     input logic i_ready,
 
+    // Retention tree
+    input logic i_ret_ok,
+    input logic i_depth_off,
+    input logic i_promote_deep,
+    input logic i_promote_now,
+    input logic i_parent_run,
+    input logic i_child_ret_fail,
+    input logic i_child_ret_busy,
+
     // Domain and L2
     input logic             i_idle,
     input logic             i_quiesce_ack,
     input logic             i_save_ack,
     input logic             i_restore_ack,
     input logic [N_SEG-1:0] i_seg_ack,
+    input logic             i_ret_ack,
     input logic             i_flush_busy,
     input logic             i_flush_done,
     input logic             i_flush_error,
@@ -61,6 +75,12 @@ module pnc_formal_domain_seq
   logic       idle;
   logic       quiesce_ack;
   logic       dirty_zero;
+  logic       ret_ok;
+  logic       depth_off;
+  logic       promote_deep;
+  logic       promote_now;
+  logic       child_ret_fail;
+  logic       child_ret_busy;
 
   // Switch reset lags the control reset by two edges, as in pnc_rst_clk
   always_ff @(posedge i_clk) begin
@@ -72,6 +92,15 @@ module pnc_formal_domain_seq
   assign idle        = IS_CORE ? i_idle : 1'b1;
   assign quiesce_ack = IS_CORE ? i_quiesce_ack : 1'b0;
   assign dirty_zero  = IS_L2 ? i_dirty_zero : 1'b1;
+
+  // Retention tree inputs of a core come from its L2, those of an L2 from
+  // its cores
+  assign ret_ok         = IS_L2 && i_ret_ok;
+  assign depth_off      = IS_CORE && i_depth_off;
+  assign promote_deep   = IS_CORE && i_promote_deep;
+  assign promote_now    = IS_CORE && i_promote_now;
+  assign child_ret_fail = IS_L2 && i_child_ret_fail;
+  assign child_ret_busy = IS_L2 && i_child_ret_busy;
 
   // ===========================================================================
   // Unit
@@ -95,6 +124,20 @@ module pnc_formal_domain_seq
   logic                        promote_out;
   logic                        evt_valid;
   logic       [EVT_CODE_W-1:0] evt_code;
+  logic                        ret_req;
+  logic                        ret_held;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                        ret_down;
+  logic                        ret_busy;
+  logic                        ret_committed;
+  logic                        ret_fail;
+  logic                        ret_deep_hold;
+  logic                        ret_flush_hold;
+  logic                        ret_run;
+  logic                        ret_lost;
+  logic                        ret_entry;
+  logic                        ret_promo_start;
+  // verilator lint_on UNUSEDSIGNAL
 
   pnc_domain_seq #(
       .DOM(DOM)
@@ -110,9 +153,13 @@ module pnc_formal_domain_seq
       .i_to_restore    (i_to_restore),
       .i_to_switch     (i_to_switch),
       .i_to_ready      (i_to_ready),
+      .i_to_retain     (i_to_retain),
+      .i_to_rrestore   (i_to_rrestore),
       .i_uncore_delay  (i_uncore_delay),
       .i_dec_valid     (i_dec_valid),
       .i_dec_wait      (i_dec_wait),
+      .i_dec_deep      (i_dec_deep),
+      .i_dec_promo     (i_dec_promo),
       .i_promote       (promote),
       .i_wake          (i_wake),
       .i_entry_ok      (i_entry_ok),
@@ -123,11 +170,19 @@ module pnc_formal_domain_seq
       .o_seg_req       (seg_req),
       .i_seg_grant     (i_seg_grant),
       .i_ready         (i_ready),
+      .i_ret_ok        (ret_ok),
+      .i_depth_off     (depth_off),
+      .i_promote_deep  (promote_deep),
+      .i_promote_now   (promote_now),
+      .i_parent_run    (i_parent_run),
+      .i_child_ret_fail(child_ret_fail),
+      .i_child_ret_busy(child_ret_busy),
       .i_idle          (idle),
       .i_quiesce_ack   (quiesce_ack),
       .i_save_ack      (i_save_ack),
       .i_restore_ack   (i_restore_ack),
       .i_seg_ack       (i_seg_ack),
+      .i_ret_ack       (i_ret_ack),
       .o_flush_go      (flush_go),
       .i_flush_busy    (i_flush_busy),
       .i_flush_done    (i_flush_done),
@@ -138,6 +193,7 @@ module pnc_formal_domain_seq
       .o_save_req      (save_req),
       .o_restore_req   (restore_req),
       .o_seg_en        (seg_en),
+      .o_ret_req       (ret_req),
       .o_clk_en_nxt    (clk_en_nxt),
       .o_rst_n_nxt     (rst_n_nxt),
       .o_state         (state),
@@ -148,6 +204,17 @@ module pnc_formal_domain_seq
       .o_awake         (awake),
       .o_faulted       (faulted),
       .o_promote       (promote_out),
+      .o_down          (ret_down),
+      .o_ret           (ret_held),
+      .o_ret_busy      (ret_busy),
+      .o_committed     (ret_committed),
+      .o_ret_fail      (ret_fail),
+      .o_deep_hold     (ret_deep_hold),
+      .o_flush_hold    (ret_flush_hold),
+      .o_run           (ret_run),
+      .o_lost          (ret_lost),
+      .o_ret_entry     (ret_entry),
+      .o_promo_start   (ret_promo_start),
       .o_evt_valid     (evt_valid),
       .o_evt_code      (evt_code),
       .i_evt_ack       (i_evt_ack)
@@ -159,12 +226,13 @@ module pnc_formal_domain_seq
   // Spec clock and reset columns of each state
   function automatic logic clock_col(input seq_state_e s);
     return s inside {SEQ_RUN, SEQ_N_HOLD, SEQ_N_QUIESCE, SEQ_N_FLUSH, SEQ_N_SAVE, SEQ_N_ISO,
-                     SEQ_N_RST, SEQ_A_UNWIND, SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_ISO, SEQ_X_QUIESCE};
+                     SEQ_N_RST, SEQ_A_UNWIND, SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_ISO, SEQ_X_QUIESCE,
+                     SEQ_X_RRESTORE};
   endfunction
 
   function automatic logic reset_col(input seq_state_e s);
     return s inside {SEQ_N_RST, SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_X_CLK, SEQ_X_RST,
-                     SEQ_X_HOLD};
+                     SEQ_X_HOLD, SEQ_RET, SEQ_X_RRESTORE, SEQ_R_LOST};
   endfunction
 
   logic seg_all_on;
@@ -172,12 +240,16 @@ module pnc_formal_domain_seq
   logic save_done;
   logic flush_clean;
   logic restore_done;
+  logic rrestore_done;
 
   assign seg_all_on   = (seg_en & i_seg_ack & SEG_USED) == SEG_USED;
   assign ack_all_off  = (i_seg_ack & SEG_USED) == '0;
   assign save_done    = (state == SEQ_N_SAVE) && save_req && i_save_ack;
   assign flush_clean  = (state == SEQ_N_FLUSH) && flush_go && i_flush_done && dirty_zero;
   assign restore_done = (state == SEQ_X_RESTORE) && restore_req && i_restore_ack;
+
+  // Retention restore complete, and an acknowledge lost while held
+  assign rrestore_done = (state == SEQ_X_RRESTORE) && !ret_req && !i_ret_ack;
 
   // Past values, valid once live_r is set
   logic       [      1:0] init_r = 2'd3;
@@ -201,13 +273,24 @@ module pnc_formal_domain_seq
   logic                   iso_ok_r;
   logic                   clk_pin;
   logic                   clk_pin_r;
+  logic                   ret_req_r;
+  logic                   ret_ack_r;
+  logic                   ret_held_r;
+  logic                   lost_r;
+  logic                   lost_kept_r;
+  logic                   ack_held_r;
 
   // Entry and exit history
   logic                   entry_saved_r;
   logic                   entry_flushed_r;
   logic                   ever_saved_r;
   logic                   exit_restored_r;
+  logic                   exit_rrestored_r;
   logic                   wake_kept_r;
+  logic                   lost_now;
+
+  // The retained state is lost when the acknowledge falls while held
+  assign lost_now = ret_req && ack_held_r && !i_ret_ack;
 
   always_ff @(posedge i_clk) begin
     init_r           <= (init_r != '0) ? init_r - 2'd1 : '0;
@@ -230,6 +313,18 @@ module pnc_formal_domain_seq
     flush_error_r    <= i_flush_error;
     iso_ok_r         <= i_iso_ok;
     clk_pin_r        <= clk_pin;
+    ret_req_r        <= ret_req;
+    ret_ack_r        <= i_ret_ack;
+    ret_held_r       <= ret_held;
+    lost_r           <= lost_now;
+    lost_kept_r      <= evt_valid && (evt_code == EVT_RET_LOST) && !i_evt_ack;
+
+    // The acknowledge has been high since the request rose
+    if (!i_rst_n) begin
+      ack_held_r <= 1'b0;
+    end else begin
+      ack_held_r <= ret_req && (ack_held_r || (ret_req_r && i_ret_ack));
+    end
 
     if (!i_rst_n || state == SEQ_RUN) begin
       entry_saved_r   <= 1'b0;
@@ -242,11 +337,15 @@ module pnc_formal_domain_seq
     if (!i_rst_n) begin
       ever_saved_r    <= 1'b0;
       exit_restored_r <= 1'b0;
+      exit_rrestored_r <= 1'b0;
       wake_kept_r     <= 1'b0;
     end else begin
-      ever_saved_r <= ever_saved_r || save_done;
+      // A lost retention discards the save area with its retry
+      ever_saved_r <= (state != SEQ_R_LOST) && (ever_saved_r || save_done);
       exit_restored_r <= (state != SEQ_X_RST) && (exit_restored_r || restore_done);
-      wake_kept_r     <= (state != SEQ_X_SEG) && (wake_kept_r
+      exit_rrestored_r <= !(state inside {SEQ_X_RST, SEQ_RUN, SEQ_OFF})
+                        && (exit_rrestored_r || rrestore_done);
+      wake_kept_r     <= (state != SEQ_X_SEG) && (state != SEQ_R_LOST) && (wake_kept_r
                        || (i_wake && (state == SEQ_N_SWOFF || state == SEQ_FAULT)));
     end
   end
@@ -278,64 +377,92 @@ module pnc_formal_domain_seq
   logic commit_edge;
 
   assign seg_fell    = |(seg_en_r & ~seg_en);
-  assign commit_edge = live_r && rst_n_r && (state_r == SEQ_N_RST) && !wake_r;
+  assign commit_edge = live_r && rst_n_r && (state_r == SEQ_N_RST) && !wake_r && !lost_r;
 
   always_comb begin
     if (live_r && i_rst_n && rst_n_r) begin
-      // Switch-off only at the commit edge, with isolation held two cycles,
-      // the state saved and the L2 flushed clean, or for segments never
-      // acknowledged at an exit timeout
+      // Switch-off only at the commit edge, with isolation held two cycles
+      // and either the state saved (and an L2 flushed clean) or the
+      // retention request and acknowledge held in the commit cycle; or for
+      // segments never acknowledged at an exit timeout; or once the
+      // retained state is lost, with isolation high
       if (seg_fell) begin
-        assert ((commit_edge && iso_r && iso_rr && entry_saved_r
-                 && (!IS_L2 || (entry_flushed_r && dirty_zero_r)))
-                || ((state_r == SEQ_X_SEG) && ((seg_en_r & ~seg_en & ack_r) == '0) && iso_r));
+        assert ((commit_edge && iso_r && iso_rr
+                 && ((entry_saved_r && (!IS_L2 || (entry_flushed_r && dirty_zero_r)))
+                     || (ret_req_r && ret_ack_r && ret_held_r)))
+                || ((state_r == SEQ_X_SEG) && ((seg_en_r & ~seg_en & ack_r) == '0) && iso_r)
+                || (state_r == SEQ_R_LOST && iso_r));
       end
 
-      // The commit edge switches every segment off, and nothing aborts after it
+      // The commit edge switches every segment off, and nothing aborts after
+      // it: from N_SWOFF and RET only power-down, the exit or a lost state
       if (commit_edge) assert (state == SEQ_N_SWOFF && seg_en == '0);
       if (state_r == SEQ_N_SWOFF) begin
-        assert (state inside {SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG});
-        if (state != SEQ_N_SWOFF && state != SEQ_FAULT) assert ((ack_r & SEG_USED) == '0);
+        assert (state inside {SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_RET, SEQ_R_LOST});
+        if (state inside {SEQ_OFF, SEQ_X_SEG, SEQ_RET}) assert ((ack_r & SEG_USED) == '0);
       end
+      if (state_r == SEQ_RET) assert (state inside {SEQ_RET, SEQ_X_SEG, SEQ_R_LOST});
       if (state == SEQ_N_SWOFF) assert (state_r inside {SEQ_N_RST, SEQ_N_SWOFF} && seg_en == '0);
+      if (state == SEQ_RET) assert (state_r inside {SEQ_N_SWOFF, SEQ_RET} && ret_held);
 
       // A flush error ends the flush step unless a wake, a done or a go
       // rise takes the cycle, so a stuck done cannot hold N_FLUSH
       if (state_r == SEQ_N_FLUSH && flush_error_r && !wake_r && !(flush_go_r && flush_done_r)
           && (flush_go_r || flush_busy_r)) begin
         assert (state == SEQ_N_WAIT && !flush_go && evt_valid);
-        assert (evt_code == ((flush_go_r && !flush_busy_r) ? EVT_FLUSH_ERR : EVT_TO_FLUSH));
+        assert (evt_code == ((flush_go_r && !flush_busy_r) ? EVT_FLUSH_ERR : EVT_TO_FLUSH)
+                || lost_kept_r);
       end
 
-      // A wake in the commit cycle runs the exit tail
-      if (state_r == SEQ_N_RST && wake_r) assert (state == SEQ_X_RST);
+      // A wake in the commit cycle runs the exit tail of its depth
+      if (state_r == SEQ_N_RST && wake_r && !lost_r) begin
+        assert (state == (ret_held_r ? SEQ_X_RRESTORE : SEQ_X_RST));
+      end
 
       // A wake after the commit cycle is kept and served
-      if (state_r == SEQ_N_SWOFF && state == SEQ_OFF) assert (!wake_kept_r && !wake_r);
-      if (state_r == SEQ_FAULT && (wake_kept_r || wake_r)) assert (state == SEQ_X_SEG);
+      if (state_r == SEQ_N_SWOFF && state inside {SEQ_OFF, SEQ_RET}) assert (!wake_kept_r && !wake_r);
+      if (state_r == SEQ_FAULT && (wake_kept_r || wake_r) && !lost_r) assert (state == SEQ_X_SEG);
       if (state == SEQ_OFF) assert (!wake_kept_r);
 
       // Isolation released only once powered, clocked, out of reset and
-      // restored when a save exists, or by an abort before the commit cycle
+      // restored when a save exists or the state was retained, or by an
+      // abort before the commit cycle
       if (iso_r && !iso) begin
         assert (((state_r inside {SEQ_X_RESTORE, SEQ_X_ISO}) && seg_all_on_r && parent_iso_off_r
-                 && clock_col(state_r) && !reset_col(state_r) &&
-            (!ever_saved_r || exit_restored_r || restore_done_r)) ||
-            (state_r == SEQ_N_ISO && wake_r) || (IS_L2 && state_r == SEQ_A_UNWIND));
+                 && clock_col(state_r) && !reset_col(state_r) && !ret_held_r
+                 && (!ever_saved_r || exit_restored_r || restore_done_r || exit_rrestored_r))
+                || (state_r == SEQ_N_ISO && wake_r && !ret_held_r)
+                || (IS_L2 && state_r == SEQ_A_UNWIND));
       end
 
-      // Isolation rises only in N_ISO with every child off
-      if (!iso_r && iso) assert (state_r == SEQ_N_ISO && iso_ok_r && !wake_r);
+      // Isolation held through the retention restore, and the restore asked
+      // only while isolated
+      if (state_r == SEQ_X_RRESTORE) assert (iso);
+      if (state_r == SEQ_X_RRESTORE && ret_req_r && !ret_req && state != SEQ_R_LOST) assert (iso_r);
+
+      // Isolation rises only in N_ISO with every child off, or once the
+      // retained state is lost
+      if (!iso_r && iso) begin
+        assert ((state_r == SEQ_N_ISO && iso_ok_r && !wake_r) || state_r == SEQ_X_RRESTORE
+                || state == SEQ_R_LOST);
+      end
 
       // The pin clock leaves its state column only while an L2 parks in
-      // N_ISO, where it is stopped. It runs in the reset and unwind cycles,
-      // never changes with isolation, and restarts after a save only while
-      // isolated or on an abort.
+      // N_ISO and in the R path's N_ISO and N_RST, where it is stopped. It
+      // runs in the reset and unwind cycles of an OFF entry, never changes
+      // with isolation except on a lost state, and restarts after a save
+      // only while isolated or on an abort.
       assert (clk_on == clk_pin);
-      if (clk_pin != clock_col(state)) assert (IS_L2 && state == SEQ_N_ISO && !clk_pin);
-      if (state == SEQ_N_RST || state == SEQ_A_UNWIND) assert (clk_pin);
-      assert (!((iso != iso_r) && (clk_pin != clk_pin_r)));
+      if (clk_pin != clock_col(state)) begin
+        assert (!clk_pin && ((IS_L2 && state == SEQ_N_ISO)
+                             || (ret_held && state inside {SEQ_N_ISO, SEQ_N_RST})));
+      end
+      if (state == SEQ_A_UNWIND || (state == SEQ_N_RST && !ret_held)) assert (clk_pin);
+      if (state != SEQ_R_LOST) assert (!((iso != iso_r) && (clk_pin != clk_pin_r)));
       if (clk_pin && !clk_pin_r && entry_saved_r && state != SEQ_A_UNWIND) assert (iso);
+
+      // Clock off through the R path
+      if (state inside {SEQ_N_RETAIN, SEQ_RET, SEQ_R_FAULT, SEQ_R_LOST}) assert (!clk_pin);
     end
 
     // Isolation whenever the domain is not fully powered, and from the
@@ -343,7 +470,7 @@ module pnc_formal_domain_seq
     if (live_r && i_rst_n) begin
       if (!seg_all_on) assert (iso);
       if (state inside {SEQ_N_RST, SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_X_CLK,
-                        SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_HOLD}) begin
+                        SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_HOLD, SEQ_RET, SEQ_R_LOST}) begin
         assert (iso);
       end
     end

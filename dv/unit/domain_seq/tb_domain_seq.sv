@@ -2062,8 +2062,8 @@ module tb_domain_seq;
     int restores;
     int first;
     int iso_fell_early;
-    logic iso_at_wake;
     logic [N_SEG-1:0] en_prev;
+    logic req_prev;
     first = evt_count[CORE];
     ret_decide(CORE, '0, WAIT_INF, at);
     n = 0;
@@ -2072,19 +2072,20 @@ module tb_domain_seq;
       @(negedge clk);
       n++;
     end
-    iso_at_wake = iso[CORE];
     wake_pulse(CORE, SEQ_RUN, w);
     @(negedge clk);
     check({name, " next state"}, next_exp, state[CORE]);
     falls          = 0;
     restores       = 0;
     iso_fell_early = 0;
+    req_prev       = ret_req[CORE];
     en_prev        = seg_en[CORE];
     if (en_prev[1:0] != 2'b11) falls++;
     n = 0;
     while (state[CORE] != SEQ_RUN && n < 400) begin
-      if (state[CORE] == SEQ_X_RRESTORE && iso[CORE] != iso_at_wake && !expect_gated)
+      if (state[CORE] == SEQ_X_RRESTORE && req_prev && !ret_req[CORE] && !iso[CORE])
         iso_fell_early++;
+      req_prev = ret_req[CORE];
       if (restore_req[CORE]) restores++;
       @(negedge clk);
       if ((en_prev & ~seg_en[CORE]) != '0) falls++;
@@ -2093,7 +2094,7 @@ module tb_domain_seq;
     end
     check({name, " reaches RUN"}, SEQ_RUN, state[CORE]);
     check({name, " switched off"}, expect_gated, falls > 0);
-    check({name, " isolation kept through the restore"}, 0, iso_fell_early);
+    check({name, " isolation through the restore"}, 0, iso_fell_early);
     check({name, " no full restore"}, 0, restores);
     check({name, " request low"}, 0, ret_req[CORE]);
     cycles(6);
