@@ -21,7 +21,16 @@ Module                Contents
 ``pnc_seq_timer``     Timeout limit of the current state and the timeout
                       counter
 ``pnc_seq_event``     Ranked pending event for the event log
+``pnc_seq_ret``       Retention request, held and retained flags, quiet
+                      count, promotion wait, R busy and fail status, and the
+                      count pulses of R entries and promotions
 ===================== ========================================================
+
+Partial-state retention (R) adds a second, shallower end to the entry for
+cores and L2s. Its rules are given in the section on retention below, and
+every rule elsewhere in this chapter applies to R except where that section
+says otherwise. With ``i_dec_deep`` held at 1 no R state is ever reached, and
+the sequencer behaves exactly as without retention, cycle for cycle.
 
 The domain clock enable and domain reset are registered in ``pnc_rst_clk``
 from ``o_clk_en_nxt`` and ``o_rst_n_nxt``, which the sequencer computes as the
@@ -57,9 +66,13 @@ i_to_save          in    16     Save acknowledge timeout
 i_to_restore       in    16     Restore acknowledge timeout
 i_to_switch        in    16     Segment acknowledge timeout
 i_to_ready         in    16     Readiness timeout of the clock-on step
+i_to_retain        in    16     Retention acknowledge timeout (TIMEOUT4)
+i_to_rrestore      in    16     Retention restore timeout (TIMEOUT4)
 i_uncore_delay     in    16     Entry delay of the LLC and fabric, ticks
 i_dec_valid        in    1      Decision for this domain's context
 i_dec_wait         in    16     Pre-flush wait of the decision, ticks
+i_dec_deep         in    1      Depth of the decision, 1 = OFF, 0 = R
+i_dec_promo        in    16     Promotion wait of the decision, ticks
 i_promote          in    1      Cluster promotion (cores only)
 i_wake             in    1      Wake of the domain or a descendant
 i_entry_ok         in    1      Children allow entry
@@ -70,11 +83,22 @@ i_parent_iso_off   in    1      Parent isolation is released
 o_seg_req          out   1      Request for a grant of the next segment
 i_seg_grant        in    1      Grant from the rush arbiter
 i_ready            in    1      Rail and PLL of the domain are ready
+i_ret_ok           in    1      Every core of the cluster committed (L2)
+i_depth_off        in    1      The L2 holds its depth at OFF (cores)
+i_promote_deep     in    1      Depth of the cluster promotion (cores)
+i_promote_now      in    1      The L2 holds at the start of its flush
+                                (cores)
+i_parent_run       in    1      Parent in RUN
+i_child_ret_fail   in    1      A core of the cluster has ``o_ret_fail``
+                                (L2)
+i_child_ret_busy   in    1      A core of the cluster has ``o_ret_busy``
+                                (L2)
 i_idle             in    1      Core in WFI (1 for other kinds)
 i_quiesce_ack      in    1      Quiesce acknowledge (0 for other kinds)
 i_save_ack         in    1      Retention save acknowledge
 i_restore_ack      in    1      Retention restore acknowledge
 i_seg_ack          in    4      Segment acknowledges
+i_ret_ack          in    1      Retention acknowledge, synchronized
 o_flush_go         out   1      Flush wanted, to ``pnc_flush_if`` (L2 only)
 i_flush_busy       in    1      Flush handshake not at rest
 i_flush_done       in    1      Flush completed, one-cycle pulse
@@ -85,25 +109,42 @@ o_iso              out   1      Isolation, 1 = outputs clamped
 o_save_req         out   1      Retention save request
 o_restore_req      out   1      Retention restore request
 o_seg_en           out   4      Segment enables
+o_ret_req          out   1      Retention request, to the pin
 o_clk_en_nxt       out   1      Next value of the domain clock enable flop
 o_rst_n_nxt        out   1      Next value of the domain reset flop
 o_state            out   5      Current state (``seq_state_e``)
-o_off              out   1      Unpowered (OFF or FAULT)
+o_off              out   1      Unpowered with its state given up
 o_gated            out   1      Clock gated in entry, or later, or off
 o_pwr_good         out   1      Every used segment enabled and acknowledged
 o_clk_on           out   1      Domain clock enable at the pin
 o_awake            out   1      Running or quiescing
-o_faulted          out   1      In FAULT or X_HOLD
+o_faulted          out   1      In FAULT, X_HOLD, R_FAULT or R_LOST
 o_promote          out   1      L2 promotes its cores (one-cycle pulse)
+o_down             out   1      In OFF, FAULT, RET or R_LOST
+o_ret              out   1      State held in retention
+o_ret_busy         out   1      Busy with R, from N_RETAIN to RUN or OFF
+o_committed        out   1      Past the commit point
+o_ret_fail         out   1      An R entry or promotion has failed
+o_deep_hold        out   1      L2 leaving or past its wait with depth OFF
+o_flush_hold       out   1      L2 at the start of a flush, go low
+o_run              out   1      State is RUN
+o_lost             out   1      State is R_LOST
+o_ret_entry        out   1      R switch-off completed (one-cycle pulse)
+o_promo_start      out   1      Promotion started (one-cycle pulse)
 o_evt_valid        out   1      An event is pending
 o_evt_code         out   5      Code of the pending event (``evt_code_e``)
 i_evt_ack          in    1      The log has taken the pending event
 ================== ===== ====== ==============================================
 
 ``o_iso``, ``o_quiesce_req``, ``o_save_req``, ``o_restore_req``,
-``o_seg_en``, ``o_flush_go``, ``o_evt_valid`` and ``o_evt_code`` come straight
-from flops. ``o_off``, ``o_gated``, ``o_clk_on``, ``o_awake``, ``o_faulted``,
-``o_promote`` and ``o_state`` are decodes of flops.
+``o_ret_req``, ``o_seg_en``, ``o_flush_go``, ``o_evt_valid``, ``o_evt_code``,
+``o_ret``, ``o_ret_busy``, ``o_ret_fail``, ``o_ret_entry`` and
+``o_promo_start`` come straight from flops. ``o_off``, ``o_gated``,
+``o_clk_on``, ``o_awake``, ``o_faulted``, ``o_promote``, ``o_state``,
+``o_down``, ``o_committed``, ``o_deep_hold``, ``o_flush_hold``, ``o_run`` and
+``o_lost`` are decodes of flops. For the LLC, fabric and device domains every
+retention output is constant 0, except ``o_down``, which equals ``o_off``
+there.
 ``o_pwr_good`` is a function of the segment enable flops and the synchronized
 acknowledges. ``o_seg_req`` depends on flops, the synchronized acknowledges
 and ``i_parent_pg``. None of these depends on ``i_wake`` or ``i_seg_grant``.
@@ -132,10 +173,28 @@ to_count       16      0              Timeout count, units of 16 cycles
                                       (timer)
 saved          1       0              A save has completed since reset
 park           1       0              L2 clock stopped in N_ISO
-wake_pend      1       boot           Wake to serve once power-down ends
+wake_pend      1       boot           Wake to serve once power-down ends,
+                                      or the retain step withdrawn
+deep           1       1              Depth of the entry, 1 = OFF
+promo          1       0              Promotion in progress
 evt_valid      1       0              Event pending (event module)
 evt_code       5       0              Pending event code (event module)
+ret_req        1       0              Retention request output (ret module)
+held           1       0              Acknowledge seen high since the
+                                      request rose (ret module)
+ret            1       0              State held in retention (ret module)
+quiet          2       0              Cycles with request and acknowledge
+                                      low, saturating at 2 (ret module)
+promo_wait     16      0              Promotion wait countdown, ticks (ret
+                                      module)
+busy           1       0              ``o_ret_busy`` (ret module)
+fail           1       0              ``o_ret_fail`` (ret module)
+entry          1       0              ``o_ret_entry`` (ret module)
+promo_start    1       0              ``o_promo_start`` (ret module)
 ============== ======= ============== =======================================
+
+For the LLC, fabric and device domains ``deep`` is constant 1 and every
+register of the ret module is constant 0.
 
 ``seg_en`` is reset by ``i_rst_sw_n``, which asserts two cycles after
 ``i_rst_n``. While ``i_rst_n`` is low and ``i_rst_sw_n`` is still high the
@@ -143,12 +202,12 @@ enables hold their values, so that isolation, which takes its reset value at
 the first reset edge, always leads the switch-off of a control reset.
 ``wake_pend`` resets to ``BOOT_MASK[DOM]``.
 
-Timer and event modules
------------------------
+Timer, event and retention modules
+----------------------------------
 
-``pnc_seq_timer`` and ``pnc_seq_event`` are placed once in every sequencer, as
-``u_timer`` and ``u_event``, and are connected by name. Neither depends on
-``DOM``. The ports of ``pnc_seq_timer`` are given in the table below.
+``pnc_seq_timer``, ``pnc_seq_event`` and ``pnc_seq_ret`` are placed once in
+every sequencer, as ``u_timer``, ``u_event`` and ``u_ret``, and are connected
+by name. The timer and event modules do not depend on ``DOM``. The ports of ``pnc_seq_timer`` are given in the table below.
 
 ================== ===== ====== ==============================================
 Port               Dir   Width  Function
@@ -160,6 +219,8 @@ i_to_save          in    16     Save acknowledge timeout
 i_to_restore       in    16     Restore acknowledge timeout
 i_to_switch        in    16     Segment acknowledge timeout
 i_to_ready         in    16     Readiness timeout of the clock-on step
+i_to_retain        in    16     Retention acknowledge timeout
+i_to_rrestore      in    16     Retention restore timeout
 i_state            in    5      Current state of the sequencer
 i_restart          in    1      The count restarts at the end of the cycle
 o_expired          out   1      The timeout of ``i_state`` has expired
@@ -185,6 +246,58 @@ i_ack              in    1      The log has taken the pending event
 ``i_code`` carries the event that the step rules log in the cycle, and the
 module keeps or replaces the pending event by the ranking given in the
 section on events. ``o_valid`` and ``o_code`` come straight from its flops.
+
+``pnc_seq_ret`` holds the retention handshake and the R status registers. Its
+parameter ``EN`` is 1 for cores and L2s and 0 for every other kind, which
+holds all its flops at 0. The step rules compute the next values of the
+request and of the retained flag, and the module registers them. Its ports
+are given in the table below.
+
+================== ===== ====== ==============================================
+Port               Dir   Width  Function
+================== ===== ====== ==============================================
+i_clk              in    1      Control clock
+i_rst_n            in    1      Synchronized control reset, active low
+i_tick             in    1      One-cycle pulse per time-base tick
+i_state            in    5      Current state of the sequencer
+i_state_nxt        in    5      Next state of the sequencer
+i_req_nxt          in    1      Next value of the retention request
+i_ret_nxt          in    1      Next value of the retained flag
+i_promo_nxt        in    1      Next value of promo
+i_evt              in    5      Event registered in this cycle
+i_promo_load       in    1      Entry starts, load the promotion wait
+i_promo_wait       in    16     Promotion wait of the decision
+i_ret_ack          in    1      Retention acknowledge, synchronized
+o_req              out   1      Retention request flop (``o_ret_req``)
+o_ret              out   1      Retained flag (``o_ret``)
+o_lost             out   1      Request and held high, acknowledge low
+o_quiet            out   1      Request and acknowledge low for the third
+                                cycle running
+o_promo_due        out   1      Promotion wait reads 0
+o_busy             out   1      ``o_ret_busy``
+o_fail             out   1      ``o_ret_fail``
+o_entry            out   1      ``o_ret_entry``
+o_promo_start      out   1      ``o_promo_start``
+================== ===== ====== ==============================================
+
+The registers of the module change as follows, at the end of every cycle.
+
+* ``held`` is set when the request and the acknowledge are high together and
+  cleared when the request is registered low.
+* ``quiet`` counts the cycles in which the request and the acknowledge are
+  both low, up to 2, and restarts at 0 in any other cycle. ``o_quiet`` is
+  high in a cycle with both low and ``quiet`` at 2, which is the third such
+  cycle in a row.
+* ``promo_wait`` is loaded from ``i_promo_wait`` when an entry starts from
+  RUN. In RET it is lowered by one in each cycle with ``i_tick`` high,
+  unless it reads 0 or WAIT_INF, and it holds in every other state.
+* ``busy`` is set when the next state is N_RETAIN and cleared when the next
+  state is RUN or OFF.
+* ``fail`` is set in a cycle with ``busy`` high that logs a timeout,
+  FLUSH_ERR or RET_LOST, and cleared when the next state is RUN or OFF.
+* ``entry`` is set for one cycle at the end of N_SWOFF when ``ret`` is high
+  and the next state is RET or X_SEG. ``promo_start`` is set for one cycle
+  when RET moves to X_SEG with promo set.
 
 States
 ------
@@ -214,19 +327,34 @@ N_WAIT     11    0     0     0     1     0       Pre-flush wait
 N_FLUSH    12    1     0     0     1     0       L2 flush
 N_SAVE     13    1     0     0     1     0       Retention save
 N_ISO      14    1 (a) 0     0     1     0       Isolation
-N_RST      15    1     1     0     1     0       Domain reset, commit cycle
+N_RST      15    1 (b) 1     0     1     0       Domain reset, commit cycle
 N_SWOFF    16    0     1     0     1     0       Switching segments off
 A_UNWIND   17    1     0     0     0     0       Entry aborted
-FAULT      18    0     1     1     1     0       Timed out after commit
+FAULT      18    0     1     1 (c) 1     0       Timed out after commit
 X_HOLD     19    0     1     0     0     0       Exit held until retried
+N_RETAIN   20    0     0     0     1     0       Retention request and
+                                                 acknowledge
+RET        21    0     1     0     1     0       In retention, segments
+                                                 off
+X_RRESTORE 22    1     1     0     0     0       Retention restore, reset
+                                                 held
+R_FAULT    23    0     0     0     1     0       Retention acknowledge
+                                                 missing at entry
+R_LOST     24    0     1     1     0     0       Retained state lost
 ========== ===== ===== ===== ===== ===== ======= ==========================
 
-(a) The clock of N_ISO is 0 while park is set, which only an L2 does.
+(a) The clock of N_ISO is 0 while park is set, which only an L2 does, and
+while ret is set.
 
-``o_clk_on`` is the clock of the current state and park, and ``o_clk_en_nxt``
-is the clock of the next state and next park. ``o_rst_n_nxt`` is the inverse
-of the reset column of the next state. ``o_faulted`` is high in FAULT and X_HOLD.
-The other outputs follow their registers.
+(b) The clock of N_RST is 0 while ret is set.
+
+(c) ``o_off`` is 0 in FAULT while ret is set.
+
+``o_clk_on`` is the clock of the current state, park and ret, and
+``o_clk_en_nxt`` is the clock of the next state, next park and next ret.
+``o_rst_n_nxt`` is the inverse of the reset column of the next state.
+``o_faulted`` is high in FAULT, X_HOLD, R_FAULT and R_LOST. The other outputs
+follow their registers.
 
 Only some states are reached by each kind, as the table below shows. Every
 other encoding is illegal and is checked by an assertion.
@@ -236,8 +364,10 @@ Kind        States never reached
 =========== ================================================================
 Core        N_HOLD, N_FLUSH
 L2          N_QUIESCE, X_QUIESCE
-LLC, fabric N_HOLD, N_QUIESCE, N_FLUSH, X_QUIESCE
-Device      N_HOLD, N_QUIESCE, N_FLUSH, X_QUIESCE
+LLC, fabric N_HOLD, N_QUIESCE, N_FLUSH, X_QUIESCE, N_RETAIN, RET, X_RRESTORE,
+            R_FAULT, R_LOST
+Device      N_HOLD, N_QUIESCE, N_FLUSH, X_QUIESCE, N_RETAIN, RET, X_RRESTORE,
+            R_FAULT, R_LOST
 =========== ================================================================
 
 Step rules
@@ -257,7 +387,8 @@ That wait happens before the next request of the same handshake.
 ``next`` is the lowest-numbered used segment whose enable is low, and
 "all on" means every used segment has its enable and its acknowledge high.
 After the wait, the entry goes to N_FLUSH for an L2 and to N_SAVE for every
-other kind. "Timeout" is the expiry defined in the section on timeouts.
+other kind when its depth is OFF, and to N_RETAIN when its depth is R (see
+the section on retention, which also gives when an L2 may take that step). "Timeout" is the expiry defined in the section on timeouts.
 
 Entry
 ~~~~~
@@ -266,7 +397,8 @@ Entry starts from RUN when the trigger of the domain's kind holds together
 with ``i_wake`` low, ``i_sw_on`` low and ``i_idle`` high. The triggers are
 given in the table below. A decision and a wake in the same cycle leave the
 domain in RUN, and the decision is dropped. A decision in any other state is
-ignored.
+ignored. A core or L2 that starts its entry also loads ``deep`` from
+``i_dec_deep`` and the promotion wait from ``i_dec_promo``.
 
 ========= ===================== ========== ==================================
 Kind      Trigger               Next state ``wait`` loaded with
@@ -300,11 +432,13 @@ N_FLUSH     1. ``i_wake``                             drop go, A_UNWIND, log ABO
             2. go high, ``i_flush_done``,             drop go, N_SAVE
                ``i_dirty_zero``
             3. go high, ``i_flush_done``              drop go (flush again)
-            4. go low, ``i_flush_busy`` low           raise go
+            4. go low, ``i_flush_busy`` low,          raise go
+               ``i_child_ret_busy`` low
             5. ``i_flush_error``, go high,            drop go, wait = WAIT_INF,
                ``i_flush_busy`` low                   N_WAIT, log FLUSH_ERR
             6. ``i_flush_error``                      drop go, wait = WAIT_INF,
                                                       N_WAIT, log TO_FLUSH
+            7. go low, ``i_child_ret_fail``           wait = WAIT_INF, N_WAIT
 N_SAVE      1. ``i_wake``                             drop save, A_UNWIND,
                                                       log ABORT
             2. save high, ``i_save_ack``              drop save, set saved, N_ISO
@@ -312,18 +446,22 @@ N_SAVE      1. ``i_wake``                             drop save, A_UNWIND,
                                                       N_WAIT, log TO_SAVE
             4. save low, ``i_save_ack`` low,          raise save
                ``i_dirty_zero``
-N_ISO       1. ``i_wake``, park and iso high          clear park, A_UNWIND,
+N_ISO       1. ``i_wake``, ret high                   X_RRESTORE, log ABORT
+            2. ``i_wake``, park and iso high          clear park, A_UNWIND,
                                                       log ABORT
-            2. ``i_wake``                             drop iso, clear park,
+            3. ``i_wake``                             drop iso, clear park,
                                                       A_UNWIND, log ABORT
-            3. iso high                               clear park, N_RST
-            4. ``i_iso_ok``                           raise iso
-            5. L2                                     set park
-N_RST       1. ``i_wake``                             X_RST, log ABORT
+            4. iso high                               clear park, N_RST
+            5. ``i_iso_ok``                           raise iso
+            6. L2, ret low                            set park
+N_RST       1. ``i_wake``                             X_RST (ret low) or
+                                                      X_RRESTORE (ret high),
+                                                      log ABORT
             2. otherwise                              drop every seg_en, N_SWOFF
 N_SWOFF     1. every used ``i_seg_ack`` low,          clear wake_pend, X_SEG,
                ``i_wake`` or wake_pend                log GATED
-            2. every used ``i_seg_ack`` low           OFF, log GATED
+            2. every used ``i_seg_ack`` low           OFF (ret low) or RET (ret
+                                                      high), log GATED
             3. timeout                                FAULT, log TO_SWITCH, set
                                                       wake_pend if ``i_wake``
             4. ``i_wake``                             set wake_pend
@@ -525,13 +663,15 @@ clears wake_pend. Its steps are given in the table below.
 State       Condition                                 Action and next state
 =========== ========================================= ==========================
 OFF, FAULT  1. ``i_wake`` or wake_pend                clear wake_pend, X_SEG
-X_SEG       1. all on, ``i_ready``, ``i_parent_clk``  X_RST
+X_SEG       1. all on, ``i_ready``, ``i_parent_clk``  X_RST (ret low) or
+                                                      X_RRESTORE (ret high)
             2. all on                                 X_CLK
             3. timeout, no grant                      drop every seg_en whose
                                                       ack is low, X_HOLD, log
                                                       TO_SWITCH
             (every cycle) ``i_seg_grant``             raise seg_en[next]
-X_CLK       1. ``i_ready``, ``i_parent_clk``          X_RST
+X_CLK       1. ``i_ready``, ``i_parent_clk``          X_RST (ret low) or
+                                                      X_RRESTORE (ret high)
             2. timeout                                X_HOLD, log TO_READY
 X_RST       1. saved                                  X_RESTORE
             2. otherwise                              X_ISO
@@ -542,7 +682,9 @@ X_RESTORE   1. restore high, ``i_restore_ack``,       drop restore, drop iso,
             3. timeout                                drop restore, X_HOLD, log
                                                       TO_RESTORE
             4. restore low, ``i_restore_ack`` low     raise restore
-X_ISO       1. ``i_parent_iso_off``                   drop iso, X_QUIESCE (core)
+X_ISO       1. ``i_parent_iso_off``, promo high,       drop iso, N_SAVE (core) or
+               ``i_wake`` low                         N_FLUSH (L2)
+            2. ``i_parent_iso_off``                   drop iso, X_QUIESCE (core)
                                                       or RUN with RUNNING logged
 X_QUIESCE   1. quiesce high                           drop quiesce
             2. quiesce low, ``i_quiesce_ack`` low     RUN, log RUNNING
@@ -581,6 +723,8 @@ N_SAVE                         ``i_to_save``
 N_SWOFF, X_SEG                 ``i_to_switch``
 X_CLK                          ``i_to_ready``
 X_RESTORE                      ``i_to_restore``
+N_RETAIN                       ``i_to_retain``
+X_RRESTORE                     ``i_to_rrestore``
 ============================== ==============
 
 The counter restarts at the edge at which the state changes. In X_SEG it also
@@ -612,6 +756,9 @@ X_CLK           TO_READY         X_HOLD
 X_RESTORE       TO_RESTORE       X_HOLD, clock stopped and reset asserted again
 X_QUIESCE       TO_QUIESCE       RUN
 A_UNWIND        TO_QUIESCE       RUN
+N_RETAIN        TO_RETAIN        R_FAULT, clock off, request held
+X_RRESTORE      TO_RRESTORE      X_HOLD, clock stopped and reset asserted
+                                 again, state still retained
 =============== ================ ==============================================
 
 A timeout before the commit point abandons the entry and leaves the domain
@@ -651,9 +798,9 @@ transition named.
 =============== ========================================================
 Event           Logged when
 =============== ========================================================
-GATED           N_SWOFF completes (every acknowledge low)
+GATED           N_SWOFF completes (every acknowledge low), for OFF and R
 RUNNING         RUN is entered from X_RESTORE, X_ISO or X_QUIESCE
-ABORT           A wake aborts the entry (N_HOLD to N_RST)
+ABORT           A wake aborts the entry (N_HOLD to N_RST, N_RETAIN)
 TO_QUIESCE      A quiesce timeout in N_QUIESCE, A_UNWIND or X_QUIESCE
 TO_FLUSH        ``i_flush_error`` in N_FLUSH, except as below
 FLUSH_ERR       ``i_flush_error`` in N_FLUSH with go high and
@@ -662,22 +809,291 @@ TO_SAVE         A save timeout
 TO_SWITCH       A segment timeout in X_SEG or N_SWOFF
 TO_RESTORE      A restore timeout
 TO_READY        A readiness timeout in X_CLK
+TO_RETAIN       A retention acknowledge timeout in N_RETAIN
+TO_RRESTORE     A retention restore timeout in X_RRESTORE
+RET_LOST        The retained state is lost (section on retention)
 =============== ========================================================
 
 One event is held at a time in ``evt_code``, with ``evt_valid`` high until
 ``i_evt_ack``. The log takes the event presented in the cycle of the
 acknowledge. A new event is taken when nothing is pending or the pending one
-is acknowledged in the same cycle. Otherwise the events are ranked: a
-timeout or FLUSH_ERR ranks above ABORT, which ranks above GATED and RUNNING. The new event
-replaces the pending one when its rank is equal or higher, and is dropped
-when it is lower. An abort in the commit cycle therefore logs ABORT and
+is acknowledged in the same cycle. Otherwise the events are ranked: RET_LOST
+ranks highest, then every timeout (TO_RETAIN and TO_RRESTORE included) and
+FLUSH_ERR, then ABORT, then GATED and RUNNING. The new event replaces the
+pending one when its rank is equal or higher, and is dropped when it is
+lower. RET_LOST ranks above the timeouts because it is the only
+uncorrectable error, so a pending RET_LOST is never replaced before the log
+takes it. An abort in the commit cycle therefore logs ABORT and
 then RUNNING, and RUNNING is dropped if ABORT has not yet been taken.
+
+Retention
+---------
+
+This section gives the sequencer's side of partial-state retention, as the
+retention chapter defines it at the ports and in the tree. A core or L2
+enters R when its entry leaves the pre-flush wait with depth R. The R path
+replaces the flush and the save with the retain step, N_RETAIN, and keeps the
+clock off from N_CLKGATE until the exit. The domain then sits in RET with its
+segments off, its request high, isolation high and its reset asserted. Its R
+exit runs the exit of the table above with X_RRESTORE in place of X_RST and
+X_RESTORE.
+
+Depth
+~~~~~
+
+``deep`` is loaded from ``i_dec_deep`` when an entry starts. The depth of a
+cycle of N_CLKGATE or N_WAIT is OFF when ``deep`` is set, and for a core also
+when ``i_depth_off`` is high or when ``i_promote`` and ``i_promote_deep`` are
+both high. ``deep`` takes the depth of the cycle at the end of every cycle of
+N_CLKGATE and N_WAIT, so that a raise seen once holds, and it is set when a
+promotion starts. The step after the wait takes the depth of the cycle in
+which it is decided.
+
+With depth R a core goes to N_RETAIN. An L2 goes to N_RETAIN only in a cycle
+with ``i_ret_ok`` high. An L2 whose wait ends without it goes from N_CLKGATE
+to N_WAIT, or stays in N_WAIT, with its wait at 0 and its clock gated, and
+leaves in the first cycle with ``i_ret_ok`` high. Its cores are then all in a
+state in which they cannot wake from clock gate, so a core's wake from clock
+gate keeps the latency given below.
+
+R steps
+~~~~~~~
+
+The steps of the R states are given in the table below, in the form of the
+entry and exit tables. N_ISO, N_RST, N_SWOFF, X_SEG, X_CLK and X_ISO follow
+those tables, whose rules name ret and promo where R changes them.
+
+=========== ========================================= =============================
+State       Condition                                 Action and next state
+=========== ========================================= =============================
+N_RETAIN    1. wake_pend, quiet                       clear wake_pend, A_UNWIND
+            2. wake_pend, timeout                     R_FAULT, log TO_RETAIN
+            3. wake_pend                              hold (withdrawal)
+            4. ``i_wake``, request high,              set ret, X_RRESTORE,
+               ``i_ret_ack``                          log ABORT
+            5. ``i_wake``                             drop the request, set
+                                                      wake_pend, log ABORT
+            6. request high, ``i_ret_ack``            set ret, N_ISO
+            7. timeout                                R_FAULT, log TO_RETAIN
+            8. request low, ``i_ret_ack`` low         raise the request
+R_FAULT     (every cycle) ``i_wake``                  set wake_pend
+            1. request high, ``i_ret_ack`` or         drop the request
+               ``i_retry``
+            2. quiet, ``i_wake`` or wake_pend         clear wake_pend, A_UNWIND
+            3. quiet                                  wait = WAIT_INF, N_WAIT
+RET         1. ``i_wake``                             X_SEG
+            2. promotion start (below)                set promo, set deep, X_SEG
+            (every cycle) ``i_tick``, promotion       promotion wait - 1
+            wait neither 0 nor WAIT_INF
+X_RRESTORE  1. iso low                                raise iso
+            2. request high                           drop the request
+            3. ``i_ret_ack`` low                      clear ret, X_ISO
+            4. timeout                                X_HOLD, log TO_RRESTORE
+R_LOST      (every cycle)                             drop every seg_en
+            1. ``i_retry``                            clear saved, OFF
+=========== ========================================= =============================
+
+"Quiet" is ``o_quiet`` of ``pnc_seq_ret``: the request and the acknowledge
+read low in this cycle and in the two before it. A withdrawal therefore ends
+in the cycle after the third consecutive cycle with the acknowledge low,
+counted from the cycle after the request was dropped, and an acknowledge
+that rises in that time starts the count again. The retain timeout keeps
+counting through a withdrawal, because the state does not change, and a
+withdrawal that times out goes to R_FAULT with its wake kept in wake_pend.
+
+R_FAULT ends only through the quiet count, also after a retry. A retry can
+withdraw a request that the domain saw high at the edge at which it fell, and
+the count covers the late acknowledge of such a domain, as for a withdrawal.
+A wake in R_FAULT is kept until the count has run, so the domain reaches
+running only after a full rise and fall of its acknowledge or a retry.
+
+X_RRESTORE raises isolation in its first cycle when it was entered
+unisolated, which only an abort from N_RETAIN or from the first cycle of
+N_ISO does, and drops the request only once isolation is high. The domain
+reset is therefore asserted without isolation for one cycle in those two
+aborts only, while the clock runs and the outputs of the domain still hold
+their values from before the retain step. A request that is already low,
+after a restore timeout and a retry, is not raised again: the step waits for
+the acknowledge to fall.
+
+Two rules apply in every state, after the rules of the state.
+
+* Lost retention. In a cycle in which the request and ``held`` are high and
+  ``i_ret_ack`` is low, the next state is R_LOST whatever rule the state
+  applied. Isolation is raised, the segment enables keep their values, park,
+  wake_pend, promo, the request and ret are cleared, and RET_LOST is logged.
+  The enables fall at the end of the first cycle of R_LOST, with isolation
+  already high. R_LOST ignores ``i_wake``.
+* A cycle with ``i_wake`` high clears promo, and so does every transition to
+  RUN or OFF.
+
+The entry to A_UNWIND from N_RETAIN or R_FAULT undoes the outputs as any
+abort does. Isolation, save and go are already low there, so A_UNWIND only
+turns the clock on and releases quiesce.
+
+Promotion
+~~~~~~~~~
+
+The promotion wait counts down in RET as the pre-flush wait does in N_WAIT.
+With a wait P between 1 and 0xFFFE it reads 0 in the cycle after the P-th
+tick pulse seen in RET. A core starts its promotion in a RET cycle without
+``i_wake`` in which the wait reads 0 and ``i_parent_run`` is high, or in which
+``i_promote_now`` is high whatever its wait. A core whose wait reads 0 under
+a parent that is not in RUN is marked: it stays in RET and promotes in the
+first cycle with ``i_parent_run`` high. An L2 starts its promotion in the
+first RET cycle without ``i_wake`` in which its wait reads 0. Its parent, the
+LLC, is always in RUN then, because the LLC enters only once every L2 is
+off, and ``i_parent_run`` is not used for an L2. A promotion whose wait is 0
+in the cycle RET is entered starts in the next cycle. With the parent
+running, a promotion with wait P therefore leaves RET two cycles after the
+P-th tick.
+
+A promotion leaves RET for X_SEG with promo and deep set and runs the R
+exit. In X_ISO, once isolation is released with promo still set and no wake
+in that cycle, a core goes to N_SAVE and an L2 to N_FLUSH, without a cycle in
+X_QUIESCE or RUN and without the RUNNING event. A core keeps its quiesce
+request high throughout. The entry then continues as an OFF entry with its
+depth at OFF. A wake in any cycle of the promotion clears promo, so the
+power-up ends in RUN and an abort of the OFF part ends in RUN as in any OFF
+entry.
+
+Flush hold
+~~~~~~~~~~
+
+An L2 in N_FLUSH has depth OFF, because the R path never reaches N_FLUSH. It
+raises go only while ``i_child_ret_busy`` is low (rule 4 of N_FLUSH), so it
+holds at the start of its flush, and after every round of it, while any core
+of its cluster is busy with R. ``o_flush_hold`` is high in N_FLUSH with go
+low, and ``pnc_dep`` gives it to the cores of the cluster as
+``i_promote_now``, which promotes each core in RET. When a core of the
+cluster has ``o_ret_fail`` high and go is low, and no earlier rule of
+N_FLUSH applies, the L2 goes to N_WAIT with an infinite wait and logs
+nothing, because the core has logged its own event (rule 7). With R disabled
+for cores ``i_child_ret_busy`` is always low and the hold never applies.
+
+Faults
+~~~~~~
+
+A switch-off timeout after an R commit goes to FAULT as in any entry. ret and
+the request stay high there, so ``o_off`` is low and the next exit from FAULT
+runs X_RRESTORE, and never X_RESTORE, whether saved is set or not. A lost
+retention in FAULT goes to R_LOST. The retry of R_LOST clears saved, so the
+next exit from OFF skips every restore and releases isolation from X_ISO.
+
+``o_ret_fail`` is set by every timeout, FLUSH_ERR or RET_LOST logged while
+``o_ret_busy`` is high. This covers the retain timeout, a lost retention, a
+timeout of a promotion before or after its commit point, and a switch-off
+timeout after an R commit, which leaves a core that no promotion can bring to
+OFF. It clears when the domain reaches RUN or OFF.
+
+R status outputs
+~~~~~~~~~~~~~~~~
+
+The retention outputs are decodes of registers as follows.
+
+* ``o_down`` is high in OFF, FAULT, RET and R_LOST.
+* ``o_ret`` is ret. It rises in the cycle after the acknowledge is first
+  seen high in N_RETAIN, which is the first cycle of N_ISO or of X_RRESTORE,
+  and falls in the first cycle of X_ISO after the restore, or of R_LOST. It is
+  high in FAULT and X_HOLD while the state is still retained.
+* ``o_off`` is high in OFF, FAULT and R_LOST while ret is low.
+* ``o_committed`` is high in N_SWOFF, OFF, FAULT, RET and R_LOST.
+* ``o_ret_busy`` is high from the first cycle of N_RETAIN until the first
+  cycle of RUN or OFF, through every promotion and fault.
+* ``o_deep_hold`` is high for an L2 with deep set in N_CLKGATE and N_WAIT
+  while its wait reads 0, and in N_FLUSH, N_SAVE, N_ISO, N_RST and N_SWOFF.
+  It is therefore high in the cycle of the L2's ``o_promote`` exactly when the
+  L2's depth is OFF, and ``pnc_dep`` can give it to the cores as both
+  ``i_depth_off`` and ``i_promote_deep``.
+* ``o_flush_hold`` is high for an L2 in N_FLUSH with go low.
+* ``o_run`` is high in RUN and ``o_lost`` in R_LOST.
+* ``o_ret_entry`` is high for one cycle, the first cycle of RET, or of X_SEG
+  when a wake kept in N_SWOFF skips RET. ``o_promo_start`` is high for one
+  cycle, the first X_SEG cycle of a promotion.
+
+R timing
+~~~~~~~~
+
+The cycle counts below assume the conditions of the latency section. The
+table below gives the R entry of a core with a decision of wait 0 and depth R
+in cycle d.
+
+=================================== ================ ==================
+Step                                Cycle (state)    Pin change
+=================================== ================ ==================
+Decision seen in RUN                d                -
+N_QUIESCE, quiesce raised           d + 1            request in d + 2
+Quiesce acknowledge seen            d + 4            clock stopped in
+                                                     d + 5
+N_CLKGATE                           d + 5            -
+N_RETAIN, retention request raised  d + 6            request in d + 7
+Retention acknowledge seen          d + 9            -
+N_ISO, isolation raised, ret set    d + 10           isolation in d + 11
+N_RST (commit cycle)                d + 12           reset in d + 12
+N_SWOFF                             d + 13           enables low in d + 13
+Every acknowledge seen low, RET     d + 16           -
+=================================== ================ ==================
+
+The clock enable reads low at the pin from d + 5 until the exit. The table
+below gives the R exit of one domain with S segments from RET, with the wake
+seen in cycle w, its parent running and a rush budget that admits all S
+segments at once.
+
+=================================== ================ ================
+Step                                Cycle (state)    Pin change
+=================================== ================ ================
+Wake seen in RET                    w                -
+Grant of segment i (i = 0 to S - 1) w + 1 + i        enable in
+                                                     w + 2 + i
+Last acknowledge seen, X_SEG ends   w + S + 3        -
+X_RRESTORE, clock on, reset held    w + S + 4        clock in w + S + 4
+Request dropped                     w + S + 4        request low in
+                                                     w + S + 5
+Acknowledge seen low                w + S + 7        -
+X_ISO                               w + S + 8        reset released in
+                                                     w + S + 8
+Isolation released                  w + S + 8        isolation low in
+                                                     w + S + 9
+X_QUIESCE (core)                    w + S + 9        quiesce released
+                                                     in w + S + 10
+RUN (core)                          w + S + 13       -
+RUN (other kinds)                   w + S + 9        -
+=================================== ================ ================
+
+Every cycle of the table is that of the OFF exit with a restore, so the
+cases of the exit overhead table hold for an R exit as well, and a
+retention acknowledge delay of D adds D. A promotion runs the same steps up
+to the isolation release, and its N_SAVE or N_FLUSH starts in w + S + 9.
+
+The aborts of the R path are given in the table below. Cycle a is the cycle
+with ``i_wake`` high, every model answers at once, and RUN is given for a
+core. L is the last cycle from a on in which ``i_ret_ack`` reads high, or a
+when there is none.
+
+=================== ============================ ========= ==================
+Abort in            Path                         Clock on  RUN (core)
+=================== ============================ ========= ==================
+N_RETAIN, request   X_RRESTORE, X_ISO,           a + 1     a + 11
+and ack high        X_QUIESCE, RUN
+N_RETAIN, ack low   withdrawal, A_UNWIND, RUN    L + 4     L + 8
+N_ISO, iso low      X_RRESTORE, X_ISO,           a + 1     a + 11
+                    X_QUIESCE, RUN
+N_ISO, iso high     X_RRESTORE, X_ISO,           a + 1     a + 10
+                    X_QUIESCE, RUN
+N_RST               X_RRESTORE, X_ISO,           a + 1     a + 10
+                    X_QUIESCE, RUN
+N_SWOFF             switch-off, X_SEG, R exit    R exit    R exit
+=================== ============================ ========= ==================
+
+An abort never releases isolation before the restore has completed, and
+never releases the reset before the acknowledge has read low.
 
 Status outputs
 --------------
 
 ``o_gated`` is high from the first cycle with the clock stopped in entry
-(N_CLKGATE) through N_SWOFF, and in OFF and FAULT. ``o_awake`` is high in RUN
+(N_CLKGATE) through N_SWOFF, in OFF and FAULT, and in N_RETAIN, RET and
+R_FAULT. ``o_awake`` is high in RUN
 and N_QUIESCE, so that a core that leaves WFI while its quiesce is pending
 raises its own wake through ``pnc_dep`` and aborts the entry. Between them
 the two cover every cycle of an entry from RUN to OFF, so the idle context of
@@ -882,6 +1298,14 @@ The sequencer relies on the following behaviour of the units around it.
   that includes every line the L2 cleaned before raising done.
 - ``pnc_dep`` gives the fabric 1 on ``i_parent_pg``, ``i_parent_clk`` and
   ``i_parent_iso_off``, and includes ``i_sw_on`` in every domain's wake.
+- ``pnc_dep`` drives the retention tree inputs from the status outputs of
+  the other sequencers as the retention chapter gives them: a core's
+  ``i_depth_off`` and ``i_promote_deep`` from its L2's ``o_deep_hold``, its
+  ``i_promote_now`` from its L2's ``o_flush_hold`` and its ``i_parent_run``
+  from its L2's ``o_run``, and an L2's ``i_ret_ok``, ``i_child_ret_fail``
+  and ``i_child_ret_busy`` from its cores' ``o_committed``, ``o_ret_fail``
+  and ``o_ret_busy``. With R disabled every one of them is 0 except
+  ``i_parent_run``, and ``i_dec_deep`` is 1.
 - ``pnc_regs`` presents DOM_RETRY as a one-cycle pulse and resets DOM_ON with
   the I/O bit set.
 - ``pnc_rst_clk`` resets the domain clock enable flop to 0 and the domain
@@ -896,10 +1320,11 @@ are disabled while ``i_rst_n`` is low.
 
 - Isolation is high whenever a used segment is not both enabled and
   acknowledged, and in N_RST, N_SWOFF, OFF, FAULT, X_SEG, X_CLK, X_RST,
-  X_RESTORE and X_HOLD.
-- No segment enable falls except at the commit edge or at a segment-on
-  timeout, and at the commit edge isolation is high, the dirty count is zero
-  and a save has completed in the current entry.
+  X_RESTORE, X_HOLD, RET and R_LOST.
+- No segment enable falls except at the commit edge, at a segment-on
+  timeout or in R_LOST. At the commit edge isolation is high, and either the
+  dirty count is zero and a save has completed in the current entry, or ret,
+  the retention request and its acknowledge are high.
 - Each of the quiesce, save, restore, flush and segment requests rises only
   while its acknowledge (for the flush, ``i_flush_busy``) is low.
 - A segment enable rises only after a grant in X_SEG, and at most one per
@@ -908,14 +1333,36 @@ are disabled while ``i_rst_n`` is low.
 - A flush error in N_FLUSH that no earlier rule takes leads to N_WAIT with
   go low, an infinite wait and FLUSH_ERR pending when go was high and
   ``i_flush_busy`` low, and TO_FLUSH pending otherwise.
-- Isolation and the domain clock never change at the same edge.
+- Isolation and the domain clock never change at the same edge, except at
+  the entry to R_LOST.
 - Park is high only in N_ISO of an L2, and only after a cycle of N_ISO with
-  ``i_iso_ok`` low. While it is high the clock at the pin is low.
-- Isolation rises only in N_ISO, in a cycle with ``i_iso_ok`` high, and the
-  domain clock is on in every cycle of N_RST and A_UNWIND.
-- The state is legal for the domain's kind.
+  ``i_iso_ok`` low and ret low. While it is high the clock at the pin is low.
+- Isolation rises only in N_ISO, in a cycle with ``i_iso_ok`` high, in
+  X_RRESTORE or at the entry to R_LOST, and the domain clock is on in every
+  cycle of A_UNWIND and of N_RST with ret low.
+- The commit cycle leads to N_SWOFF, or on a wake to X_RST or X_RRESTORE by
+  ret, unless the retained state is lost in it. After the commit point
+  nothing aborts: N_SWOFF and RET lead only to N_SWOFF, OFF, FAULT, X_SEG,
+  RET or R_LOST.
+- The retention request is high whenever ret is high and the domain is not
+  fully powered, and isolation rises with ret set only while the request is
+  high, so the request stays high from before isolation until after power
+  good. The request falls only in N_RETAIN, R_FAULT or X_RRESTORE with every
+  segment on, or at the entry to R_LOST.
+- Isolation stays high from the first X_RRESTORE cycle through the restore,
+  and the domain reset is released with ret set only at the end of
+  X_RRESTORE, with the request and the acknowledge low.
+- The clock is off in N_RETAIN, RET, R_FAULT and R_LOST, and in N_ISO, N_RST
+  and N_SWOFF while ret is set.
+- A withdrawal or R_FAULT reaches A_UNWIND only with the quiet count run and
+  the request low.
+- The state is legal for the domain's kind, and a kind without retention
+  never raises the request or sets ret or promo, and its ``o_down`` equals
+  ``o_off``.
 
 ``pnc_seq_timer`` checks that its count saturates and that a state without
 a limit never expires. ``pnc_seq_event`` checks that a pending event stays
 until it is acknowledged and is replaced only by an event of equal or higher
-rank.
+rank. ``pnc_seq_ret`` checks that the request rises only with the
+acknowledge low, that held is set only with the request high, that fail is
+set only with busy, and that with ``EN`` at 0 its outputs stay low.

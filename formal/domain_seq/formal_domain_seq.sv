@@ -5,7 +5,8 @@
 module pnc_formal_domain_seq
   import pnc_pkg::*;
 #(
-    parameter int DOM = DOM_L2_0
+    parameter int DOM = DOM_L2_0,
+    parameter bit RET = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -368,6 +369,9 @@ module pnc_formal_domain_seq
     // only while it is low, as the staged switches answer
     if (live_r) assume (((i_seg_ack & ~ack_r & ~seg_en_r) | (~i_seg_ack & ack_r & seg_en_r)) == '0);
     if (IS_L2 && entry_flushed_r && !i_wake) assume (dirty_zero);
+
+    // Without RET every decision has depth OFF, as with R disabled
+    if (!RET) assume (i_dec_deep);
   end
 
   // ===========================================================================

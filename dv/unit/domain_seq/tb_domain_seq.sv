@@ -2054,7 +2054,7 @@ module tb_domain_seq;
   // retention chapter.
   task automatic ret_wake_in_step(input string name, input logic [4:0] st, input logic iso_phase,
                                   input logic ack_phase, input logic [4:0] next_exp,
-                                  input logic expect_gated);
+                                  input logic expect_gated, input int run_exp);
     int at;
     int w;
     int n;
@@ -2093,6 +2093,7 @@ module tb_domain_seq;
       n++;
     end
     check({name, " reaches RUN"}, SEQ_RUN, state[CORE]);
+    if (run_exp > 0) check({name, " RUN cycle"}, run_exp, cyc - w);
     check({name, " switched off"}, expect_gated, falls > 0);
     check({name, " isolation through the restore"}, 0, iso_fell_early);
     check({name, " no full restore"}, 0, restores);
@@ -2143,6 +2144,7 @@ module tb_domain_seq;
     check($sformatf("withdraw %0d clock off until unwind", delay), 0, clock_early);
     check($sformatf("withdraw %0d request stays low", delay), 0, rerise);
     expect_state("withdraw runs", CORE, SEQ_RUN, 50, at);
+    check($sformatf("withdraw %0d RUN four cycles after the unwind", delay), t_unwind + 4, at);
     cycles(4);
     check($sformatf("withdraw %0d one event", delay), 1, evt_count[CORE] - first);
     check($sformatf("withdraw %0d ABORT", delay), EVT_ABORT, log_last(CORE));
@@ -2154,12 +2156,15 @@ module tb_domain_seq;
 
   task automatic test_ret_aborts();
     sw_on[L2] = 1'b1;
+    // RUN of a core from the abort table of the chapter: a restore that
+    // first raises isolation, or one that starts isolated
     ret_wake_in_step("R abort N_RETAIN acknowledged", SEQ_N_RETAIN, 1'b0, 1'b1, SEQ_X_RRESTORE,
-                     1'b0);
-    ret_wake_in_step("R abort N_ISO", SEQ_N_ISO, 1'b0, 1'b0, SEQ_X_RRESTORE, 1'b0);
-    ret_wake_in_step("R abort N_ISO isolated", SEQ_N_ISO, 1'b1, 1'b0, SEQ_X_RRESTORE, 1'b0);
-    ret_wake_in_step("R abort commit cycle", SEQ_N_RST, 1'b0, 1'b0, SEQ_X_RRESTORE, 1'b0);
-    ret_wake_in_step("R wake after commit", SEQ_N_SWOFF, 1'b0, 1'b0, SEQ_N_SWOFF, 1'b1);
+                     1'b0, 9 + SYNC);
+    ret_wake_in_step("R abort N_ISO", SEQ_N_ISO, 1'b0, 1'b0, SEQ_X_RRESTORE, 1'b0, 9 + SYNC);
+    ret_wake_in_step("R abort N_ISO isolated", SEQ_N_ISO, 1'b1, 1'b0, SEQ_X_RRESTORE, 1'b0,
+                     8 + SYNC);
+    ret_wake_in_step("R abort commit cycle", SEQ_N_RST, 1'b0, 1'b0, SEQ_X_RRESTORE, 1'b0, 8 + SYNC);
+    ret_wake_in_step("R wake after commit", SEQ_N_SWOFF, 1'b0, 1'b0, SEQ_N_SWOFF, 1'b1, -1);
     sw_on[L2] = 1'b0;
     cycles(4);
     test_ret_withdraw(0);
@@ -2179,6 +2184,7 @@ module tb_domain_seq;
     int seen_xq;
     int restores;
     int first;
+    int t_save;
     sw_on[L2] = 1'b1;
     first     = evt_count[CORE];
     core_ret(16'd3);
@@ -2200,13 +2206,16 @@ module tb_domain_seq;
     starts  = 0;
     qdrops  = 0;
     seen_xq = 0;
+    t_save  = -1;
     while (state[CORE] != SEQ_OFF) begin
       @(negedge clk);
+      if (t_save < 0 && state[CORE] == SEQ_N_SAVE) t_save = cyc;
       if (promo_start[CORE]) starts++;
       if (!quiesce_req[CORE]) qdrops++;
       if (state[CORE] == SEQ_X_QUIESCE || state[CORE] == SEQ_RUN) seen_xq++;
     end
     check("promote core one start pulse", 0, starts);
+    check("promote core N_SAVE at w + S + 9", 2 + 8, t_save - t_seg);
     check("promote core quiesce held", 0, qdrops);
     check("promote core skips the quiesce release", 0, seen_xq);
     check("promote core busy cleared at OFF", 0, ret_busy[CORE]);
