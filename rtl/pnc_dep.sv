@@ -29,6 +29,18 @@ module pnc_dep
     input logic [N_DOM-1:0] i_iso,
     input logic [N_DOM-1:0] i_awake,
     input logic [N_DOM-1:0] i_promote,
+
+    // Retention status
+    input logic [N_DOM-1:0] i_down,
+    input logic [N_DOM-1:0] i_ret,
+    input logic [N_DOM-1:0] i_ret_busy,
+    input logic [N_DOM-1:0] i_committed,
+    input logic [N_DOM-1:0] i_ret_fail,
+    input logic [N_DOM-1:0] i_deep,
+    input logic [N_DOM-1:0] i_deep_hold,
+    input logic [N_DOM-1:0] i_flush_hold,
+    input logic [N_DOM-1:0] i_run,
+    input logic [N_DOM-1:0] i_lost,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Switch segments
@@ -44,7 +56,16 @@ module pnc_dep
     output logic [ N_DOM-1:0] o_parent_clk,
     output logic [ N_DOM-1:0] o_parent_iso_off,
     output logic [N_CORE-1:0] o_core_promote,
-    output logic [ N_DOM-1:0] o_seg_grant
+    output logic [ N_DOM-1:0] o_seg_grant,
+
+    // Retention outputs to the sequencers
+    output logic [ N_DOM-1:0] o_ret_ok,
+    output logic [ N_DOM-1:0] o_depth_off,
+    output logic [N_CORE-1:0] o_promote_deep,
+    output logic [ N_DOM-1:0] o_promote_now,
+    output logic [ N_DOM-1:0] o_parent_run,
+    output logic [ N_DOM-1:0] o_child_ret_fail,
+    output logic [ N_DOM-1:0] o_child_ret_busy
 );
 
   // ===========================================================================
@@ -62,12 +83,18 @@ module pnc_dep
   // ===========================================================================
   logic [N_DOM-1:0] own_wake;
 
+  // A lost domain and the cores of a lost L2 drop their wakes, so that
+  // nothing above them is woken for a wake that no sequencer takes.
   for (genvar d = 0; d < N_DOM; d++) begin : g_own_wake
     if (d < N_CORE) begin : g_core
       logic external;
+      logic source;
       assign external = (d == DOM_CORE0) ? i_ext_wake : 1'b0;
-      assign own_wake[d] = i_core_irq[d] | i_timer_fire[d] | i_sw_on[d]
-                         | (~i_core_idle[d] & i_awake[d]) | external;
+      assign source = i_core_irq[d] | i_timer_fire[d] | i_sw_on[d]
+                    | (~i_core_idle[d] & i_awake[d]) | external;
+      assign own_wake[d] = source & ~i_lost[d] & ~i_lost[dom_parent(d)];
+    end else if (dom_kind(d) == KIND_L2) begin : g_l2
+      assign own_wake[d] = ~i_lost[d] & i_sw_on[d];
     end else if (dom_kind(d) == KIND_DEVICE) begin : g_device
       assign own_wake[d] = i_dev_wake[d-DEV_BASE] | i_sw_on[d];
     end else begin : g_shared
@@ -105,12 +132,18 @@ module pnc_dep
   // Entry and isolation permission
   // ===========================================================================
   // A faulted child counts as off but may still hold a switch on, so a parent
-  // also waits for every used acknowledge of its children to read low.
+  // also waits for every used acknowledge of its children to read low. A
+  // retained core is dark for its L2, while an L2 is dark for the LLC only
+  // once it has given up its state.
   logic [N_DOM-1:0] dark;
 
   for (genvar d = 0; d < N_DOM; d++) begin : g_dark
     localparam logic [N_SEG-1:0] USED = N_SEG'((1 << dom_segs(d)) - 1);
-    assign dark[d] = i_off[d] && ((i_seg_ack[d] & USED) == '0);
+    if (d < N_CORE) begin : g_core
+      assign dark[d] = i_down[d] && ((i_seg_ack[d] & USED) == '0);
+    end else begin : g_other
+      assign dark[d] = i_off[d] && ((i_seg_ack[d] & USED) == '0);
+    end
   end
 
   for (genvar d = 0; d < N_DOM; d++) begin : g_permit
@@ -148,6 +181,36 @@ module pnc_dep
   // ===========================================================================
   for (genvar i = 0; i < N_CORE; i++) begin : g_promote
     assign o_core_promote[i] = i_promote[dom_parent(i)];
+  end
+
+  // ===========================================================================
+  // Retention rules
+  // ===========================================================================
+  for (genvar d = 0; d < N_DOM; d++) begin : g_ret_child
+    localparam logic [N_DOM-1:0] CHILDREN = children_of(d);
+
+    assign o_ret_ok[d]         = &(i_committed | ~CHILDREN);
+    assign o_child_ret_fail[d] = |(i_ret_fail & CHILDREN);
+    assign o_child_ret_busy[d] = |(i_ret_busy & CHILDREN);
+  end
+
+  for (genvar d = 0; d < N_DOM; d++) begin : g_ret_parent
+    localparam int PARENT = dom_parent(d);
+
+    if (PARENT == DOM_NONE) begin : g_root
+      assign o_parent_run[d] = 1'b1;
+    end else begin : g_child
+      assign o_parent_run[d] = i_run[PARENT];
+    end
+
+    if (d < N_CORE) begin : g_core
+      assign o_depth_off[d]    = i_deep_hold[PARENT];
+      assign o_promote_now[d]  = i_flush_hold[PARENT];
+      assign o_promote_deep[d] = i_deep[PARENT];
+    end else begin : g_other
+      assign o_depth_off[d]   = 1'b0;
+      assign o_promote_now[d] = 1'b0;
+    end
   end
 
   // ===========================================================================
@@ -209,7 +272,7 @@ module pnc_dep
     always_comb begin
       children_dark = 1'b1;
       for (int c = 0; c < N_DOM; c++) begin
-        if (CHILDREN[c] && (!i_off[c] || (i_seg_ack[c] & N_SEG'((1 << dom_segs(
+        if (CHILDREN[c] && (!((c < N_CORE) ? i_down[c] : i_off[c]) || (i_seg_ack[c] & N_SEG'((1 << dom_segs(
                 c
             )) - 1)) != '0)) begin
           children_dark = 1'b0;
@@ -237,6 +300,63 @@ module pnc_dep
       else $error("dep: parent %0d isolated while a child switch was on", p);
     end
   end
+
+  // Retention: a core is powered only under an L2 that is up and not down
+  for (genvar d = 0; d < N_CORE; d++) begin : g_assert_core_ret
+    localparam int PARENT = dom_parent(d);
+
+    a_core_parent_up :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_seg_en[d] != '0) |-> i_pwr_good[PARENT] && !i_down[PARENT] && !i_lost[PARENT])
+    else $error("dep: core %0d has a segment on while L2 %0d is not up", d, PARENT);
+
+    a_lost_core_no_wake :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_lost[d] || i_lost[PARENT]) |-> !o_wake[d])
+    else $error("dep: wake passed to core %0d that is lost or under a lost L2", d);
+  end
+
+  for (genvar c = 0; c < N_CLUSTER; c++) begin : g_assert_l2_ret
+    localparam int L2 = DOM_L2_0 + c;
+    localparam logic [N_DOM-1:0] CORES = children_of(L2);
+
+    a_l2_iso_cores_down :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        i_iso[L2]
+    ) && $past(
+        i_rst_n
+    ) |-> $past(
+        &(i_down | ~CORES)
+    ))
+    else $error("dep: L2 %0d isolated while a core was not down", c);
+
+    a_lost_l2_no_wake :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lost[L2] |-> !o_wake[L2])
+    else $error("dep: wake passed to lost L2 %0d", c);
+  end
+
+  // The LLC and fabric never isolate over a retained L2
+  localparam logic [N_DOM-1:0] L2S = N_DOM'(((1 << N_CLUSTER) - 1) << DOM_L2_0);
+
+  a_llc_iso_no_ret :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      i_iso[DOM_LLC]
+  ) && $past(
+      i_rst_n
+  ) |-> $past(
+      (i_ret & L2S) == '0
+  ))
+  else $error("dep: LLC isolated while an L2 was retained");
+
+  a_fabric_iso_no_ret :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      i_iso[DOM_FABRIC]
+  ) && $past(
+      i_rst_n
+  ) |-> $past(
+      (i_ret & L2S) == '0
+  ))
+  else $error("dep: fabric isolated while an L2 was retained");
 `endif
 `endif
 
