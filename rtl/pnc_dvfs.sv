@@ -25,6 +25,11 @@ module pnc_dvfs
     input logic       [N_PLL-1:0][FREQ_W-1:0] i_ceiling,
     input logic                               i_pkg_sleep,
 
+    // Retention
+    input logic [ N_DOM-1:0]            i_dom_down,
+    input logic [ N_DOM-1:0]            i_dom_ret,
+    input logic [N_RAIL-1:0][VID_W-1:0] i_ret_vid,
+
     // Regulators
     output logic [N_RAIL-1:0][VID_W-1:0] o_rail_vid,
     output logic [N_RAIL-1:0]            o_rail_req,
@@ -77,6 +82,12 @@ module pnc_dvfs
     end
   endfunction
 
+  function automatic logic [N_DOM-1:0] rail_doms(input int r);
+    for (int d = 0; d < N_DOM; d++) begin
+      rail_doms[d] = dom_rail(d) == r;
+    end
+  endfunction
+
   // VID of the lowest entry whose word reaches the given word, else the top entry's
   function automatic logic [VID_W-1:0] need_of(input pstate_t [N_PSTATE-1:0] table_in,
                                                input logic [FREQ_W-1:0] word);
@@ -94,19 +105,21 @@ module pnc_dvfs
   // ===========================================================================
   // Domain decode
   // ===========================================================================
-  logic [N_DOM-1:0] dom_on;
-  logic [N_DOM-1:0] dom_past;
-  logic [N_PLL-1:0] pll_on;
-  logic [N_PLL-1:0] pll_idle;
-  logic             io_on;
+  logic [ N_DOM-1:0] dom_on;
+  logic [ N_DOM-1:0] dom_past;
+  logic [ N_PLL-1:0] pll_on;
+  logic [ N_PLL-1:0] pll_idle;
+  logic              io_on;
+  logic [N_RAIL-1:0] rail_ret;
 
-  // Not off, and off or past the pre-flush wait
+  // Not down, and down or past the pre-flush wait
   always_comb begin
     for (int d = 0; d < N_DOM; d++) begin
-      dom_on[d] = !(i_dom_state[d] == SEQ_OFF || i_dom_state[d] == SEQ_FAULT);
+      dom_on[d] = !i_dom_down[d];
       dom_past[d] = !dom_on[d]
                  || (i_dom_state[d] == SEQ_N_FLUSH)
                  || (i_dom_state[d] == SEQ_N_SAVE)
+                 || (i_dom_state[d] == SEQ_N_RETAIN)
                  || (i_dom_state[d] == SEQ_N_ISO)
                  || (i_dom_state[d] == SEQ_N_RST)
                  || (i_dom_state[d] == SEQ_N_SWOFF);
@@ -121,12 +134,18 @@ module pnc_dvfs
 
   assign io_on = dom_on[DOM_IO];
 
+  for (genvar r = 0; r < N_RAIL; r++) begin : g_rail_dec
+    localparam logic [N_DOM-1:0] DOMS = rail_doms(r);
+    assign rail_ret[r] = |(i_dom_ret & DOMS);
+  end
+
   // ===========================================================================
   // Stage 1: P-state vote, LLC follow and ceiling
   // ===========================================================================
   logic [    N_PLL-1:0][  FREQ_W-1:0] word1_r;
   logic [    N_PLL-1:0]               on1_r;
   logic                               io_on1_r;
+  logic [   N_RAIL-1:0]               ret1_r;
   logic [    N_PLL-1:0][PSTATE_W-1:0] vote;
   logic [    N_PLL-1:0][  FREQ_W-1:0] vote_word;
   logic [    N_PLL-1:0][  FREQ_W-1:0] req_word;
@@ -170,6 +189,7 @@ module pnc_dvfs
       word1_r  <= '0;
       on1_r    <= '0;
       io_on1_r <= 1'b0;
+      ret1_r   <= '0;
       follow_r <= '0;
     end else begin
       for (int p = 0; p < N_PLL; p++) begin
@@ -177,6 +197,7 @@ module pnc_dvfs
       end
       on1_r    <= pll_on;
       io_on1_r <= io_on;
+      ret1_r   <= rail_ret;
       follow_r <= follow_word;
     end
   end
@@ -184,10 +205,11 @@ module pnc_dvfs
   // ===========================================================================
   // Stage 2: VID need of each word
   // ===========================================================================
-  logic [N_PLL-1:0][FREQ_W-1:0] word2_r;
-  logic [N_PLL-1:0][ VID_W-1:0] need2_r;
-  logic [N_PLL-1:0]             on2_r;
-  logic                         io_on2_r;
+  logic [ N_PLL-1:0][FREQ_W-1:0] word2_r;
+  logic [ N_PLL-1:0][ VID_W-1:0] need2_r;
+  logic [ N_PLL-1:0]             on2_r;
+  logic                          io_on2_r;
+  logic [N_RAIL-1:0]             ret2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -195,6 +217,7 @@ module pnc_dvfs
       need2_r  <= '0;
       on2_r    <= '0;
       io_on2_r <= 1'b0;
+      ret2_r   <= '0;
     end else begin
       for (int p = 0; p < N_PLL; p++) begin
         need2_r[p] <= need_of(i_pstate[p], word1_r[p]);
@@ -202,6 +225,7 @@ module pnc_dvfs
       word2_r  <= word1_r;
       on2_r    <= on1_r;
       io_on2_r <= io_on1_r;
+      ret2_r   <= ret1_r;
     end
   end
 
@@ -239,6 +263,9 @@ module pnc_dvfs
         target[r] = top;
       end else begin
         target[r] = i_rail_floor[r];
+      end
+      if (ret2_r[r] && (i_ret_vid[r] > target[r])) begin
+        target[r] = i_ret_vid[r];
       end
     end
   end
@@ -437,10 +464,11 @@ module pnc_dvfs
   // ===========================================================================
 `ifndef SYNTHESIS
 `ifdef VERILATOR
-  // Domains whose clock can run: every state but OFF, FAULT and the exit
-  // steps that still wait for readiness
+  // Domains whose clock can run: every state but OFF, FAULT, RET, R_LOST and
+  // the exit steps that still wait for readiness
   function automatic logic clocked_of(input seq_state_e s);
-    return !(s == SEQ_OFF || s == SEQ_FAULT || s == SEQ_X_SEG || s == SEQ_X_CLK || s == SEQ_X_HOLD);
+    return !(s == SEQ_OFF || s == SEQ_FAULT || s == SEQ_RET || s == SEQ_R_LOST
+             || s == SEQ_X_SEG || s == SEQ_X_CLK || s == SEQ_X_HOLD);
   endfunction
 
   // Word each enabled PLL ran at before its current update
