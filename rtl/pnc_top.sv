@@ -182,6 +182,16 @@ module pnc_top
   // verilator lint_off UNUSEDSIGNAL
   logic       [      N_DOM-1:0]              dom_quiesce_req;
   // verilator lint_on UNUSEDSIGNAL
+  // Retention status of the tree, not yet taken by the sequencers
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [      N_DOM-1:0]              dep_ret_ok;
+  logic       [      N_DOM-1:0]              dep_depth_off;
+  logic       [     N_CORE-1:0]              dep_promote_deep;
+  logic       [      N_DOM-1:0]              dep_promote_now;
+  logic       [      N_DOM-1:0]              dep_parent_run;
+  logic       [      N_DOM-1:0]              dep_child_ret_fail;
+  logic       [      N_DOM-1:0]              dep_child_ret_busy;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Event log sources: one per domain, the package and the limits
   localparam int N_EVT_SRC = N_LOG_SRC;
@@ -581,6 +591,16 @@ module pnc_top
       .i_iso           (o_dom_iso),
       .i_awake         (dom_awake),
       .i_promote       (dom_promote),
+      .i_down          (dom_off),
+      .i_ret           ('0),
+      .i_ret_busy      ('0),
+      .i_committed     ('0),
+      .i_ret_fail      ('0),
+      .i_deep          ('0),
+      .i_deep_hold     ('0),
+      .i_flush_hold    ('0),
+      .i_run           ('0),
+      .i_lost          ('0),
       .i_seg_req       (dom_seg_req),
       .i_seg_en        (o_dom_seg_en),
       .i_seg_ack       (dom_seg_ack_s),
@@ -591,7 +611,14 @@ module pnc_top
       .o_parent_clk    (dom_parent_clk),
       .o_parent_iso_off(dom_parent_iso_off),
       .o_core_promote  (core_promote),
-      .o_seg_grant     (dom_seg_grant)
+      .o_seg_grant     (dom_seg_grant),
+      .o_ret_ok        (dep_ret_ok),
+      .o_depth_off     (dep_depth_off),
+      .o_promote_deep  (dep_promote_deep),
+      .o_promote_now   (dep_promote_now),
+      .o_parent_run    (dep_parent_run),
+      .o_child_ret_fail(dep_child_ret_fail),
+      .o_child_ret_busy(dep_child_ret_busy)
   );
 
   // ===========================================================================
@@ -613,6 +640,9 @@ module pnc_top
       .i_dom_state     (dom_state),
       .i_ceiling       (ceiling),
       .i_pkg_sleep     (pkg_dvfs_sleep),
+      .i_dom_down      (dom_off),
+      .i_dom_ret       ('0),
+      .i_ret_vid       ('0),
       .o_rail_vid      (o_rail_vid),
       .o_rail_req      (o_rail_req),
       .i_rail_ack      (rail_ack_s),
