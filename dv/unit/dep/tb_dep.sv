@@ -91,6 +91,18 @@ module tb_dep;
   logic [      N_DOM-1:0]             st_iso;
   logic [      N_DOM-1:0]             st_awake;
   logic [      N_DOM-1:0]             st_promote;
+  logic [      N_DOM-1:0]             st_down;
+  logic [      N_DOM-1:0]             st_down_set;
+  logic                               ret_on;
+  logic [      N_DOM-1:0]             st_ret;
+  logic [      N_DOM-1:0]             st_ret_busy;
+  logic [      N_DOM-1:0]             st_committed;
+  logic [      N_DOM-1:0]             st_ret_fail;
+  logic [      N_DOM-1:0]             st_deep;
+  logic [      N_DOM-1:0]             st_deep_hold;
+  logic [      N_DOM-1:0]             st_flush_hold;
+  logic [      N_DOM-1:0]             st_run;
+  logic [      N_DOM-1:0]             st_lost;
   logic [      N_DOM-1:0]             seg_req;
   logic [      N_DOM-1:0][ N_SEG-1:0] seg_en;
   logic [      N_DOM-1:0][ N_SEG-1:0] seg_ack;
@@ -99,6 +111,9 @@ module tb_dep;
 
   assign seg_en  = en_bits;
   assign seg_ack = ack_bits;
+
+  // With retention off, down follows off as the sequencers give it
+  assign st_down = ret_on ? st_down_set : st_off;
   logic [ N_DOM-1:0] wake;
   logic [ N_DOM-1:0] entry_ok;
   logic [ N_DOM-1:0] iso_ok;
@@ -107,6 +122,13 @@ module tb_dep;
   logic [ N_DOM-1:0] parent_iso_off;
   logic [N_CORE-1:0] core_promote;
   logic [ N_DOM-1:0] grant;
+  logic [ N_DOM-1:0] ret_ok;
+  logic [ N_DOM-1:0] depth_off;
+  logic [N_CORE-1:0] promote_deep;
+  logic [ N_DOM-1:0] promote_now;
+  logic [ N_DOM-1:0] parent_run;
+  logic [ N_DOM-1:0] child_ret_fail;
+  logic [ N_DOM-1:0] child_ret_busy;
 
   pnc_dep u_dep (
       .i_clk           (clk),
@@ -126,6 +148,16 @@ module tb_dep;
       .i_iso           (st_iso),
       .i_awake         (st_awake),
       .i_promote       (st_promote),
+      .i_down          (st_down),
+      .i_ret           (st_ret),
+      .i_ret_busy      (st_ret_busy),
+      .i_committed     (st_committed),
+      .i_ret_fail      (st_ret_fail),
+      .i_deep          (st_deep),
+      .i_deep_hold     (st_deep_hold),
+      .i_flush_hold    (st_flush_hold),
+      .i_run           (st_run),
+      .i_lost          (st_lost),
       .i_seg_req       (seg_req),
       .i_seg_en        (seg_en),
       .i_seg_ack       (seg_ack),
@@ -136,7 +168,14 @@ module tb_dep;
       .o_parent_clk    (parent_clk),
       .o_parent_iso_off(parent_iso_off),
       .o_core_promote  (core_promote),
-      .o_seg_grant     (grant)
+      .o_seg_grant     (grant),
+      .o_ret_ok        (ret_ok),
+      .o_depth_off     (depth_off),
+      .o_promote_deep  (promote_deep),
+      .o_promote_now   (promote_now),
+      .o_parent_run    (parent_run),
+      .o_child_ret_fail(child_ret_fail),
+      .o_child_ret_busy(child_ret_busy)
   );
 
   // ===========================================================================
@@ -182,6 +221,13 @@ module tb_dep;
     return sw_on[d];
   endfunction
 
+  // A lost core or L2 and every core of a lost L2 drop their wakes
+  function automatic logic tb_wake_dropped(input int d);
+    if (d < 16) return st_lost[d] || st_lost[tb_parent(d)];
+    if (d < 20) return st_lost[d];
+    return 1'b0;
+  endfunction
+
   function automatic logic tb_is_ancestor_or_self(input int a, input int d);
     int x;
     x = d;
@@ -202,18 +248,25 @@ module tb_dep;
   logic [ N_DOM-1:0] exp_parent_clk;
   logic [ N_DOM-1:0] exp_parent_iso_off;
   logic [N_CORE-1:0] exp_core_promote;
+  logic [ N_DOM-1:0] exp_ret_ok;
+  logic [ N_DOM-1:0] exp_depth_off;
+  logic [N_CORE-1:0] exp_promote_deep;
+  logic [ N_DOM-1:0] exp_promote_now;
+  logic [ N_DOM-1:0] exp_parent_run;
+  logic [ N_DOM-1:0] exp_child_ret_fail;
+  logic [ N_DOM-1:0] exp_child_ret_busy;
 
   // Coverage of each expected bit at 0 and at 1
-  localparam int N_TREE_OUT = 6 * N_DOM + N_CORE;
+  localparam int N_TREE_OUT = 12 * N_DOM + 2 * N_CORE;
   logic [N_TREE_OUT-1:0] seen_zero;
   logic [N_TREE_OUT-1:0] seen_one;
 
-  // Off with no used switch acknowledge high
+  // Off, or for a core down, with no used switch acknowledge high
   function automatic logic tb_dark(input int e);
     logic acks;
     acks = 1'b0;
     for (int s = 0; s < tb_segs(e); s++) acks = acks | ack_bits[e*N_SEG+s];
-    return st_off[e] && !acks;
+    return ((e < 16) ? st_down[e] : st_off[e]) && !acks;
   endfunction
 
   task automatic tree_model();
@@ -223,8 +276,23 @@ module tb_dep;
     for (int d = 0; d < N_DOM; d++) begin
       exp_wake[d] = 1'b0;
       for (int e = 0; e < N_DOM; e++) begin
-        if (tb_is_ancestor_or_self(d, e) && tb_own_wake(e)) exp_wake[d] = 1'b1;
+        if (tb_is_ancestor_or_self(d, e) && tb_own_wake(e) && !tb_wake_dropped(e))
+          exp_wake[d] = 1'b1;
       end
+
+      exp_ret_ok[d]         = 1'b1;
+      exp_child_ret_fail[d] = 1'b0;
+      exp_child_ret_busy[d] = 1'b0;
+      for (int e = 0; e < N_DOM; e++) begin
+        if (tb_parent(e) == d) begin
+          if (!st_committed[e]) exp_ret_ok[d] = 1'b0;
+          if (st_ret_fail[e]) exp_child_ret_fail[d] = 1'b1;
+          if (st_ret_busy[e]) exp_child_ret_busy[d] = 1'b1;
+        end
+      end
+      exp_depth_off[d]   = (d < 16) ? st_deep_hold[tb_parent(d)] : 1'b0;
+      exp_promote_now[d] = (d < 16) ? st_flush_hold[tb_parent(d)] : 1'b0;
+      exp_parent_run[d]  = (tb_parent(d) == NONE) ? 1'b1 : st_run[tb_parent(d)];
 
       all_gated = 1'b1;
       all_off   = 1'b1;
@@ -250,7 +318,10 @@ module tb_dep;
         exp_parent_iso_off[d] = !st_iso[tb_parent(d)];
       end
     end
-    for (int i = 0; i < N_CORE; i++) exp_core_promote[i] = st_promote[16+i/4];
+    for (int i = 0; i < N_CORE; i++) begin
+      exp_core_promote[i] = st_promote[16+i/4];
+      exp_promote_deep[i] = st_deep[16+i/4];
+    end
   endtask
 
   task automatic tree_compare(input string tag);
@@ -258,6 +329,13 @@ module tb_dep;
     logic [N_TREE_OUT-1:0] seen_all;
     tree_model();
     expect_all = {
+      exp_child_ret_busy,
+      exp_child_ret_fail,
+      exp_parent_run,
+      exp_promote_now,
+      exp_promote_deep,
+      exp_depth_off,
+      exp_ret_ok,
       exp_core_promote,
       exp_parent_iso_off,
       exp_parent_clk,
@@ -266,7 +344,22 @@ module tb_dep;
       exp_entry_ok,
       exp_wake
     };
-    seen_all = {core_promote, parent_iso_off, parent_clk, parent_pg, iso_ok, entry_ok, wake};
+    seen_all = {
+      child_ret_busy,
+      child_ret_fail,
+      parent_run,
+      promote_now,
+      promote_deep,
+      depth_off,
+      ret_ok,
+      core_promote,
+      parent_iso_off,
+      parent_clk,
+      parent_pg,
+      iso_ok,
+      entry_ok,
+      wake
+    };
     seen_zero = seen_zero | ~expect_all;
     seen_one = seen_one | expect_all;
     if (seen_all === expect_all) begin
@@ -299,6 +392,13 @@ module tb_dep;
         $display("  pg/clk/iso expected %h/%h/%h seen %h/%h/%h", exp_parent_pg, exp_parent_clk,
                  exp_parent_iso_off, parent_pg, parent_clk, parent_iso_off);
         $display("  promote  expected %h seen %h", exp_core_promote, core_promote);
+        $display("  down=%h ret=%h busy=%h committed=%h fail=%h deep=%h hold=%h flush=%h run=%h lost=%h",
+                 st_down, st_ret, st_ret_busy, st_committed, st_ret_fail, st_deep, st_deep_hold,
+                 st_flush_hold, st_run, st_lost);
+        $display("  ret_ok %h/%h depth_off %h/%h deep %h/%h now %h/%h run %h/%h fail %h/%h busy %h/%h",
+                 exp_ret_ok, ret_ok, exp_depth_off, depth_off, exp_promote_deep, promote_deep,
+                 exp_promote_now, promote_now, exp_parent_run, parent_run, exp_child_ret_fail,
+                 child_ret_fail, exp_child_ret_busy, child_ret_busy);
       end
     end
   endtask
@@ -317,6 +417,22 @@ module tb_dep;
     st_iso      = '0;
     st_awake    = '0;
     st_promote  = '0;
+    clear_ret_inputs();
+  endtask
+
+  // Retention disabled: down equals off and every other retention input is 0
+  task automatic clear_ret_inputs();
+    ret_on        = 1'b0;
+    st_down_set   = '0;
+    st_ret        = '0;
+    st_ret_busy   = '0;
+    st_committed  = '0;
+    st_ret_fail   = '0;
+    st_deep       = '0;
+    st_deep_hold  = '0;
+    st_flush_hold = '0;
+    st_run        = '0;
+    st_lost       = '0;
   endtask
 
   // Random vector, each bit set with probability num/1024
@@ -367,6 +483,23 @@ module tb_dep;
       st_pwr_good = N_DOM'(sparse(N_DOM, 512));
       st_clk_on   = N_DOM'(sparse(N_DOM, 512));
       st_promote  = N_DOM'(sparse(N_DOM, 256));
+      // Retention status in half of the vectors. A retained domain is not
+      // off, and a lost one is off.
+      if (chance(512)) begin
+        ret_on        = 1'b1;
+        st_down_set   = st_off | N_DOM'(sparse(N_DOM, 400));
+        st_ret        = N_DOM'(sparse(N_DOM, 300)) & ~st_off;
+        // No L2 is retained under an LLC that is off
+        if (st_off[20]) st_ret[19:16] = 4'h0;
+        st_ret_busy   = N_DOM'(sparse(N_DOM, 400));
+        st_committed  = st_down_set | N_DOM'(sparse(N_DOM, 200));
+        st_ret_fail   = N_DOM'(sparse(N_DOM, 200));
+        st_deep       = N_DOM'(sparse(N_DOM, 512));
+        st_deep_hold  = N_DOM'(sparse(N_DOM, 300));
+        st_flush_hold = N_DOM'(sparse(N_DOM, 300));
+        st_run        = N_DOM'(sparse(N_DOM, 512));
+        st_lost       = N_DOM'(sparse(N_DOM, (mode == 0) ? 40 : 100)) & st_off;
+      end
       // Switch acknowledges, unused segments included, so faulted children
       // with a switch still on appear among the off ones
       for (int d = 0; d < N_DOM; d++) ack_bits[d*N_SEG+:N_SEG] = N_SEG'(sparse(N_SEG, 160));
@@ -488,6 +621,154 @@ module tb_dep;
     ack_bits = '0;
   endtask
 
+  // Retention rules, each case with its expected values from the tree table
+  task automatic tree_directed_ret();
+    logic [N_DOM-1:0] chain;
+
+    // Cores of cluster 2 retained: dark for the L2, which may then retain
+    @(negedge clk);
+    clear_tree_inputs();
+    ret_on             = 1'b1;
+    st_gated[11:8]     = 4'hF;
+    st_down_set[11:8]  = 4'hF;
+    st_committed[11:8] = 4'b0111;
+    #1;
+    check(entry_ok[18] && iso_ok[18] && !ret_ok[18],
+          "L2 2 with cores retained, core 11 not committed: entry and iso high, ret_ok low");
+    tree_compare("cores retained");
+    st_committed[11] = 1'b1;
+    ack_bits[10*N_SEG+1] = 1'b1;
+    #1;
+    check(ret_ok[18] && !iso_ok[18],
+          "L2 2 with cores committed, core 10 switch on: ret_ok high and iso_ok low expected");
+    tree_compare("retained core switch on");
+    ack_bits = '0;
+    #1;
+    check(iso_ok[18] && ret_ok[18] && ret_ok[17] == 1'b0,
+          "L2 2 with cores retained and dark: iso_ok and ret_ok high, L2 1 ret_ok low");
+    check(ret_ok[11:0] == 12'hFFF, "cores have no children: ret_ok high expected");
+
+    // A retained L2 keeps the LLC and so the fabric on
+    st_off[19:16]      = 4'b1011;
+    st_down_set[19:16] = 4'hF;
+    st_ret[18]         = 1'b1;
+    st_off[26:22]      = 5'h1F;
+    #1;
+    check(!iso_ok[20] && !entry_ok[20], "LLC with L2 2 retained: entry_ok and iso_ok low expected");
+    tree_compare("L2 retained");
+    st_off[18] = 1'b1;
+    st_ret[18] = 1'b0;
+    #1;
+    check(iso_ok[20] && entry_ok[20], "LLC with every L2 off: entry_ok and iso_ok high expected");
+    tree_compare("L2 off");
+
+    // Child failure and busy status reach only the core's own L2
+    @(negedge clk);
+    clear_tree_inputs();
+    ret_on          = 1'b1;
+    st_ret_fail[5]  = 1'b1;
+    st_ret_busy[12] = 1'b1;
+    #1;
+    chain     = '0;
+    chain[17] = 1'b1;
+    check(child_ret_fail === chain, $sformatf(
+          "core 5 failed: child_ret_fail expected %h seen %h", chain, child_ret_fail));
+    chain     = '0;
+    chain[19] = 1'b1;
+    check(child_ret_busy === chain, $sformatf(
+          "core 12 busy: child_ret_busy expected %h seen %h", chain, child_ret_busy));
+    tree_compare("child status");
+
+    // Parent depth, flush hold and deep bit reach the four cores only
+    @(negedge clk);
+    clear_tree_inputs();
+    ret_on            = 1'b1;
+    st_deep_hold[17]  = 1'b1;
+    st_flush_hold[19] = 1'b1;
+    st_deep[16]       = 1'b1;
+    st_deep_hold[20]  = 1'b1;
+    st_flush_hold[20] = 1'b1;
+    #1;
+    check(depth_off === N_DOM'(16'h00F0), $sformatf(
+          "L2 1 deep hold: depth_off expected 00000f0 seen %h", depth_off));
+    check(promote_now === N_DOM'(16'hF000), $sformatf(
+          "L2 3 flush hold: promote_now expected 000f000 seen %h", promote_now));
+    check(promote_deep === 16'h000F, $sformatf(
+          "L2 0 deep: promote_deep expected 000f seen %h", promote_deep));
+    check(wake === '0, $sformatf("promotion status raised a wake: %h", wake));
+    tree_compare("parent depth");
+
+    // Parent in RUN
+    @(negedge clk);
+    clear_tree_inputs();
+    ret_on     = 1'b1;
+    st_run[20] = 1'b1;
+    st_run[18] = 1'b1;
+    #1;
+    chain            = '0;
+    chain[19:16]     = 4'hF;
+    chain[11:8]      = 4'hF;
+    chain[DOM_FABRIC] = 1'b1;
+    check(parent_run === chain, $sformatf(
+          "LLC and L2 2 running: parent_run expected %h seen %h", chain, parent_run));
+    tree_compare("parent run");
+
+    // Lost L2: no wake reaches it, its cores or, through them, any ancestor
+    @(negedge clk);
+    clear_tree_inputs();
+    ret_on       = 1'b1;
+    st_off[17]   = 1'b1;
+    st_lost[17]  = 1'b1;
+    core_irq[5]  = 1'b1;
+    timer_fire[6] = 1'b1;
+    sw_on[17]    = 1'b1;
+    #1;
+    check(wake === '0, $sformatf("wakes under lost L2 1: expected none seen %h", wake));
+    tree_compare("lost L2");
+    core_irq[0] = 1'b1;
+    #1;
+    chain     = '0;
+    chain[0]  = 1'b1;
+    chain[16] = 1'b1;
+    chain[20] = 1'b1;
+    chain[21] = 1'b1;
+    check(wake === chain, $sformatf(
+          "core 0 wake beside lost L2 1: expected %h seen %h", chain, wake));
+
+    // Lost core: its own wake is dropped, its neighbours still wake the L2
+    @(negedge clk);
+    clear_tree_inputs();
+    ret_on      = 1'b1;
+    st_off[3]   = 1'b1;
+    st_lost[3]  = 1'b1;
+    core_irq[3] = 1'b1;
+    #1;
+    check(wake === '0, $sformatf("lost core 3 wake: expected none seen %h", wake));
+    core_irq[2] = 1'b1;
+    #1;
+    chain     = '0;
+    chain[2]  = 1'b1;
+    chain[16] = 1'b1;
+    chain[20] = 1'b1;
+    chain[21] = 1'b1;
+    check(wake === chain, $sformatf("core 2 wake beside lost core 3: expected %h seen %h", chain,
+                                    wake));
+    tree_compare("lost core");
+
+    // Retention off: a core that is down but reported off only then is dark
+    @(negedge clk);
+    clear_tree_inputs();
+    st_gated[15:12] = 4'hF;
+    st_off[15:12]   = 4'b0111;
+    #1;
+    check(!iso_ok[19], "L2 3 with retention off and core 15 on: iso_ok low expected");
+    ret_on             = 1'b1;
+    st_down_set[15:12] = 4'hF;
+    #1;
+    check(iso_ok[19], "L2 3 with core 15 retained: iso_ok high expected");
+    tree_compare("down against off");
+  endtask
+
   task automatic tree_coverage();
     logic [N_TREE_OUT-1:0] constant_bits;
     // Outputs fixed by the tree: entry and iso of childless domains, parent of the fabric
@@ -504,6 +785,18 @@ module tb_dep;
         constant_bits[3*N_DOM+d] = 1'b1;
         constant_bits[4*N_DOM+d] = 1'b1;
         constant_bits[5*N_DOM+d] = 1'b1;
+        constant_bits[9*N_DOM+2*N_CORE+d] = 1'b1;
+      end
+      // Retention outputs fixed by the tree: child rules of childless
+      // domains, parent rules of domains other than cores
+      if (!has_child) begin
+        constant_bits[6*N_DOM+N_CORE+d]    = 1'b1;
+        constant_bits[10*N_DOM+2*N_CORE+d] = 1'b1;
+        constant_bits[11*N_DOM+2*N_CORE+d] = 1'b1;
+      end
+      if (d >= N_CORE) begin
+        constant_bits[7*N_DOM+N_CORE+d]   = 1'b1;
+        constant_bits[8*N_DOM+2*N_CORE+d] = 1'b1;
       end
     end
     check(((seen_zero & seen_one) | constant_bits) === '1, $sformatf(
@@ -1127,14 +1420,16 @@ module tb_dep;
 
     // Tree rules
     tree_directed();
+    tree_directed_ret();
     tree_random(4000 / TRAFFIC_DIV);
     @(negedge clk);
     ack_bits = '0;
     tree_coverage();
     $display("tree rules done: %0d passed, %0d failed", passed, failed);
 
-    // Arbiter
+    // Arbiter, with every domain powered good so that any segment may be on
     clear_tree_inputs();
+    st_pwr_good = '1;
     @(posedge clk);
     arb_on = 1'b1;
     arb_reset(3);
