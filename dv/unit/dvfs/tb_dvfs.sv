@@ -112,13 +112,18 @@ module tb_dvfs;
     return s == SEQ_OFF || s == SEQ_FAULT;
   endfunction
 
+  // Down: switched off with the state given up or retained
+  function automatic logic st_down(input logic [4:0] s);
+    return st_off(s) || s == SEQ_RET || s == SEQ_R_LOST;
+  endfunction
+
   function automatic logic st_past(input logic [4:0] s);
-    return st_off(s) || s == SEQ_N_FLUSH || s == SEQ_N_SAVE || s == SEQ_N_ISO || s == SEQ_N_RST ||
-        s == SEQ_N_SWOFF;
+    return st_down(s) || s == SEQ_N_FLUSH || s == SEQ_N_SAVE || s == SEQ_N_RETAIN ||
+        s == SEQ_N_ISO || s == SEQ_N_RST || s == SEQ_N_SWOFF;
   endfunction
 
   function automatic logic st_clocked(input logic [4:0] s);
-    return !(st_off(s) || s == SEQ_X_SEG || s == SEQ_X_CLK || s == SEQ_X_HOLD);
+    return !(st_down(s) || s == SEQ_X_SEG || s == SEQ_X_CLK || s == SEQ_X_HOLD);
   endfunction
 
   // ===========================================================================
@@ -139,6 +144,9 @@ module tb_dvfs;
   logic    [     N_DOM-1:0][         4:0] dstate;
   logic    [     N_PLL-1:0][  FREQ_W-1:0] ceiling;
   logic                                   pkg_sleep;
+  logic    [     N_DOM-1:0]               ddown;
+  logic    [     N_DOM-1:0]               dret;
+  logic    [    N_RAIL-1:0][   VID_W-1:0] ret_vid;
   logic    [    N_RAIL-1:0][   VID_W-1:0] rail_vid;
   logic    [    N_RAIL-1:0]               rail_req;
   logic    [    N_RAIL-1:0]               rail_ack_s;
@@ -171,6 +179,9 @@ module tb_dvfs;
       .i_dom_state     (dstate),
       .i_ceiling       (ceiling),
       .i_pkg_sleep     (pkg_sleep),
+      .i_dom_down      (ddown),
+      .i_dom_ret       (dret),
+      .i_ret_vid       (ret_vid),
       .o_rail_vid      (rail_vid),
       .o_rail_req      (rail_req),
       .i_rail_ack      (rail_ack_s),
@@ -187,6 +198,11 @@ module tb_dvfs;
       .o_evt_code      (evt_code),
       .i_evt_ack       (evt_ack)
   );
+
+  // The sequencer's down status is a decode of its state
+  always @* begin
+    for (int d = 0; d < N_DOM; d++) ddown[d] = st_down(dstate[d]);
+  end
 
   // The table is kept as integers and packed for the DUT
   localparam int ENTRY_W = FREQ_W + VID_W;
@@ -538,6 +554,8 @@ module tb_dvfs;
   int   m_need2       [ N_PLL];
   logic m_on2         [ N_PLL];
   logic m_ion2;
+  logic m_ret1        [N_RAIL];
+  logic m_ret2        [N_RAIL];
   int   m_tgt         [N_RAIL];
 
   int   m_st          [N_RAIL];
@@ -598,6 +616,8 @@ module tb_dvfs;
     m_ion2   = 1'b0;
     m_follow = 0;
     for (int r = 0; r < N_RAIL; r++) begin
+      m_ret1[r]  = 1'b0;
+      m_ret2[r]  = 1'b0;
       m_tgt[r]   = 0;
       m_st[r]    = M_IDLE;
       m_k[r]     = 0;
@@ -640,6 +660,7 @@ module tb_dvfs;
   logic n_ready [ N_PLL];
   logic on_now  [ N_PLL];
   logic idle_now[ N_PLL];
+  logic ret_now [N_RAIL];
 
   task automatic model_step();
     logic io_now;
@@ -653,13 +674,15 @@ module tb_dvfs;
       on_now[p]   = 1'b0;
       idle_now[p] = 1'b1;
     end
+    for (int r = 0; r < N_RAIL; r++) ret_now[r] = 1'b0;
     for (int d = 0; d < N_DOM; d++) begin
       if (pll_of(d) >= 0) begin
-        if (!st_off(dstate[d])) on_now[pll_of(d)] = 1'b1;
+        if (!st_down(dstate[d])) on_now[pll_of(d)] = 1'b1;
         if (!st_past(dstate[d])) idle_now[pll_of(d)] = 1'b0;
       end
+      if (dret[d]) ret_now[rail_of(d)] = 1'b1;
     end
-    io_now = !st_off(dstate[TB_IO]);
+    io_now = !st_down(dstate[TB_IO]);
 
     // Stage 1, with the follow word registered from the stage-1 words and
     // limited to the word of the top uncore entry
@@ -702,6 +725,8 @@ module tb_dvfs;
       if (m_sleep_tgt) n_tgt[r] = int'(sleep_vid[r]);
       else if (any) n_tgt[r] = top;
       else n_tgt[r] = int'(floor_vid[r]);
+      // Retention VID above every other rule
+      if (m_ret2[r] && int'(ret_vid[r]) > n_tgt[r]) n_tgt[r] = int'(ret_vid[r]);
     end
 
     // Readiness, from the engine registers of this cycle
@@ -903,6 +928,8 @@ module tb_dvfs;
       m_cur[r]   = n_cur[r];
       m_turn[r]  = n_turn[r];
       m_tgt[r]   = n_tgt[r];
+      m_ret2[r]  = m_ret1[r];
+      m_ret1[r]  = ret_now[r];
     end
     for (int p = 0; p < N_PLL; p++) begin
       m_en[p]    = n_en[p];
@@ -1229,6 +1256,8 @@ module tb_dvfs;
     to_rail    = 16'h1000;
     to_pll     = 16'h0800;
     pkg_sleep  = 1'b0;
+    ret_vid    = {N_RAIL{8'h30}};
+    dret       = '0;
   endtask
 
   task automatic set_models(input int slew, input int settle, input int lockc);
@@ -2162,6 +2191,140 @@ module tb_dvfs;
     fault_on = 1'b0;
   endtask
 
+  // Retention: a retained domain holds its rail at RET_VID or above, and a
+  // down domain counts as off for its PLL and for the idle vote
+  task automatic set_retained(input logic [N_DOM-1:0] mask, input logic [4:0] state,
+                              input logic ret);
+    for (int d = 0; d < N_DOM; d++) begin
+      if (mask[d]) begin
+        manual[d] = 1'b1;
+        dman[d]   = state;
+        dret[d]   = ret;
+      end
+    end
+  endtask
+
+  task automatic release_manual(input logic [N_DOM-1:0] mask);
+    for (int d = 0; d < N_DOM; d++) begin
+      if (mask[d]) begin
+        want[d]   = 1'b0;
+        dman[d]   = SEQ_OFF;
+        dret[d]   = 1'b0;
+      end
+    end
+    step(2);
+    for (int d = 0; d < N_DOM; d++) if (mask[d]) manual[d] = 1'b0;
+  endtask
+
+  task automatic test_retention();
+    logic [N_DOM-1:0] m1;
+    logic [N_DOM-1:0] m2;
+    logic [N_DOM-1:0] core4_l2;
+    int               t_ret;
+    $display("test retention");
+    m1       = cluster_mask(1);
+    m2       = cluster_mask(2);
+    core4_l2 = (27'(1) << 4) | (27'(1) << 17);
+
+    // From a package sleep every PLL is disabled
+    sleep_then_wake("retention", TB_BOOT);
+    wait_running("retention boot", TB_BOOT, 4000);
+    wait_quiet("retention boot", 3000);
+
+    // Cluster 2 retained: its rail rises to RET_VID, its PLL stays disabled
+    clear_hist();
+    ret_vid[2] = 8'h38;
+    set_retained(m2, SEQ_RET, 1'b1);
+    t_ret = cycle;
+    wait_quiet("cluster 2 retained", 3000);
+    check("retained: rail 2 request in t + 4", t_ret + 4, rq_at[2][0]);
+    check("retained: rail 2 requested at RET_VID", 'h38, rq_vid[2][0]);
+    check("retained: rail 2 at RET_VID", 'h38, int'(rail_vid_now[2]));
+    check("retained: cluster 2 PLL never enabled", 0, en_n[2]);
+    check("retained: cluster 2 not ready", 0, int'(dom_ready[18]));
+
+    // A RET_VID below the floor leaves the floor
+    ret_vid[2] = 8'h28;
+    wait_quiet("RET_VID below floor", 3000);
+    check("RET_VID below floor: rail 2 at its floor", 'h30, int'(rail_vid_now[2]));
+    ret_vid[2] = 8'h38;
+    wait_quiet("RET_VID raised", 3000);
+    check("RET_VID raised: rail 2 at RET_VID", 'h38, int'(rail_vid_now[2]));
+
+    // Retention above the sleep VID
+    want = '0;
+    wait_off("retention sleep", ~m2, 4000);
+    wait_quiet("retention sleep", 3000);
+    pkg_sleep = 1'b1;
+    wait_quiet("retention sleep", 3000);
+    check("sleep: rail 2 held at RET_VID", 'h38, int'(rail_vid_now[2]));
+    check("sleep: rail 1 at its sleep VID", 'h20, int'(rail_vid_now[1]));
+    check("sleep: sleep reached with rail 2 at RET_VID", 1, int'(sleep_ready));
+    pkg_sleep = 1'b0;
+    want      = TB_BOOT;
+    wait_running("retention wake", TB_BOOT, 4000);
+    wait_quiet("retention wake", 3000);
+
+    // Release of the retained state: back to the floor
+    clear_hist();
+    release_manual(m2);
+    t_ret = cycle - 2;
+    wait_quiet("cluster 2 released", 3000);
+    check("released: rail 2 request in t + 4", t_ret + 4, rq_at[2][0]);
+    check("released: rail 2 at its floor", 'h30, int'(rail_vid_now[2]));
+    ret_vid[2] = 8'h30;
+
+    // RET_VID above the need of a running cluster
+    clear_hist();
+    ret_vid[0] = 8'h58;
+    set_retained(27'(1) << 1, SEQ_RET, 1'b1);
+    wait_quiet("core 1 retained", 3000);
+    check("core 1 retained: rail 0 at RET_VID above the need", 'h58, int'(rail_vid_now[0]));
+    check("core 1 retained: core 0 still ready", 1, int'(dom_ready[0]));
+    ret_vid[0] = 8'h30;
+    wait_quiet("core 1 retained, RET_VID low", 3000);
+    check("core 1 retained, RET_VID low: rail 0 at the need", 'h50, int'(rail_vid_now[0]));
+    release_manual(27'(1) << 1);
+    wait_quiet("core 1 released", 3000);
+
+    // Idle vote: a retained core and an L2 in its retain step vote idle
+    idle_en[1]     = 1'b1;
+    idle_pstate[1] = 3'd0;
+    floor_vid[1]   = 8'h34;
+    ret_vid[1]     = 8'h2C;
+    want[4]        = 1'b1;
+    want[17]       = 1'b1;
+    wait_running("cluster 1", core4_l2, 3000);
+    wait_quiet("cluster 1 up", 3000);
+    check("cluster 1 at P-state 4", 'h280, int'(pll_freq_now[1]));
+    clear_hist();
+    set_retained(27'(1) << 4, SEQ_RET, 1'b1);
+    set_retained(27'(1) << 17, SEQ_N_WAIT, 1'b0);
+    step(300);
+    check("core retained, L2 waiting: no update", 0, up_n[1]);
+    set_retained(27'(1) << 17, SEQ_N_RETAIN, 1'b0);
+    wait_quiet("L2 retaining", 3000);
+    check("L2 retaining: one update", 1, up_n[1]);
+    check("L2 retaining: idle word", 'h080, up_word[1][0]);
+    check("L2 retaining: rail at the idle need", 'h30, int'(rail_vid_now[1]));
+
+    // Cluster retained: the PLL is not on, so the floor applies
+    set_retained(27'(1) << 17, SEQ_RET, 1'b1);
+    wait_quiet("cluster 1 retained", 3000);
+    check("cluster 1 retained: rail 1 at its floor", 'h34, int'(rail_vid_now[1]));
+    ret_vid[1] = 8'h3C;
+    wait_quiet("cluster 1 RET_VID", 3000);
+    check("cluster 1 retained: rail 1 at RET_VID", 'h3C, int'(rail_vid_now[1]));
+    check("cluster 1 retained: PLL stays enabled", 1, int'(pll_en[1]));
+
+    release_manual(m1);
+    idle_en[1]   = 1'b0;
+    floor_vid[1] = 8'h30;
+    ret_vid[1]   = 8'h30;
+    wait_quiet("cluster 1 released", 3000);
+    check("cluster 1 released: rail 1 at its floor", 'h30, int'(rail_vid_now[1]));
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -2207,6 +2370,7 @@ module tb_dvfs;
     test_timeouts();
     test_ack_race();
     test_reset_mid();
+    test_retention();
     // Icarus runs about a tenth of the random traffic to keep its run short
 `ifdef VERILATOR
     random_traffic(60000, 40);
