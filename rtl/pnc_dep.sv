@@ -310,7 +310,7 @@ module pnc_dep
       (i_seg_en[d] != '0) |-> i_pwr_good[PARENT] && !i_down[PARENT] && !i_lost[PARENT])
     else $error("dep: core %0d has a segment on while L2 %0d is not up", d, PARENT);
 
-    a_lost_core_no_wake :
+    a_core_lost_wake :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_lost[d] || i_lost[PARENT]) |-> !o_wake[d])
     else $error("dep: wake passed to core %0d that is lost or under a lost L2", d);
@@ -320,7 +320,7 @@ module pnc_dep
     localparam int L2 = DOM_L2_0 + c;
     localparam logic [N_DOM-1:0] CORES = children_of(L2);
 
-    a_l2_iso_cores_down :
+    a_l2_iso_down :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
         i_iso[L2]
     ) && $past(
@@ -330,7 +330,7 @@ module pnc_dep
     ))
     else $error("dep: L2 %0d isolated while a core was not down", c);
 
-    a_lost_l2_no_wake :
+    a_l2_lost_wake :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lost[L2] |-> !o_wake[L2])
     else $error("dep: wake passed to lost L2 %0d", c);
   end
@@ -338,7 +338,7 @@ module pnc_dep
   // The LLC and fabric never isolate over a retained L2
   localparam logic [N_DOM-1:0] L2S = N_DOM'(((1 << N_CLUSTER) - 1) << DOM_L2_0);
 
-  a_llc_iso_no_ret :
+  a_llc_iso_ret :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       i_iso[DOM_LLC]
   ) && $past(
@@ -348,7 +348,7 @@ module pnc_dep
   ))
   else $error("dep: LLC isolated while an L2 was retained");
 
-  a_fabric_iso_no_ret :
+  a_fabric_iso_ret :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       i_iso[DOM_FABRIC]
   ) && $past(

@@ -6,7 +6,9 @@ switch-on current of the die. It carries every wake up the tree to the
 ancestors of the woken domain, tells each sequencer when its children allow
 entry and isolation, passes each parent's power-good, clock and isolation
 status down to its children, and routes cluster promotion from each L2 to its
-four cores. These functions are combinational. The die-wide rush-current
+four cores. It also carries the retention (R) status of chapter
+Partial-state retention between the cores and their L2s. These functions
+are combinational. The die-wide rush-current
 arbiter (``pnc_rush_arb``) is the only part with state. It grants at most one
 switch segment per cycle, round robin among the sequencers that request one,
 while the cost of the segments still switching on stays within the firmware
@@ -43,6 +45,17 @@ i_clk_on           in    N_DOM             Sequencer status: clock enabled
 i_iso              in    N_DOM             Isolation output of each domain
 i_awake            in    N_DOM             Sequencer status: core awake
 i_promote          in    N_DOM             L2 promotion pulse
+i_down             in    N_DOM             Sequencer status: down (``o_down``)
+i_ret              in    N_DOM             Sequencer status: retained (``o_ret``)
+i_ret_busy         in    N_DOM             Sequencer status: busy with R
+i_committed        in    N_DOM             Sequencer status: past the commit point
+i_ret_fail         in    N_DOM             Sequencer status: R failure
+i_deep             in    N_DOM             Sequencer status: depth of the entry, 1 = OFF
+i_deep_hold        in    N_DOM             Sequencer status: L2 past its wait with
+                                           depth OFF
+i_flush_hold       in    N_DOM             Sequencer status: L2 holding at its flush
+i_run              in    N_DOM             Sequencer status: state is RUN
+i_lost             in    N_DOM             Sequencer status: state is R_LOST
 i_seg_req          in    N_DOM             Request for the next segment
 i_seg_en           in    N_DOM x N_SEG     Segment enable outputs
 i_seg_ack          in    N_DOM x N_SEG     Segment acknowledges (synchronized)
@@ -54,7 +67,18 @@ o_parent_clk       out   N_DOM             Parent clock is enabled
 o_parent_iso_off   out   N_DOM             Parent isolation is released
 o_core_promote     out   N_CORE            Promotion of the core by its L2
 o_seg_grant        out   N_DOM             Segment grant, at most one bit set
+o_ret_ok           out   N_DOM             Every child is committed
+o_depth_off        out   N_DOM             Depth of the core raised to OFF
+o_promote_deep     out   N_CORE            Depth of a cluster promotion
+o_promote_now      out   N_DOM             Promotion of the core by its holding L2
+o_parent_run       out   N_DOM             Parent is in RUN
+o_child_ret_fail   out   N_DOM             A child has an R failure
+o_child_ret_busy   out   N_DOM             A child is busy with R
 ================== ===== ================= ==========================================
+
+``i_deep`` is the depth bit that the sequencer registers at the start of an
+entry (chapter Partial-state retention, section Entry). It is read for the
+L2s only, in the cycle of their promotion pulse.
 
 Domain tree
 -----------
@@ -94,10 +118,17 @@ L2, LLC, fabric  ``i_sw_on[d]``
 Device d         ``i_dev_wake[d - DEV_BASE] | i_sw_on[d]``
 ================ ==========================================================
 
-The wake is not qualified by the state of the domain that receives it. A
-running core that has left WFI holds the wake of its L2, the LLC and the
-fabric high, which keeps them from starting an entry beneath it. Each
-sequencer decides what a wake means in its current step.
+The wake is not qualified by the state of the domain that receives it, with
+one exception below. A running core that has left WFI holds the wake of its
+L2, the LLC and the fabric high, which keeps them from starting an entry
+beneath it. Each sequencer decides what a wake means in its current step.
+
+The exception is lost retention. The own wake of a core is forced to 0 while
+``i_lost`` of the core or of its L2 is high, and the own wake of an L2 while
+its own ``i_lost`` is high. Such a wake is dropped, not kept, and it reaches
+no ancestor, so a lost L2 and its cores stay out of service and nothing above
+them is woken for them. ``i_lost`` of the other domains is not read. A wake
+that is still present when ``i_lost`` falls passes from that cycle on.
 
 Entry and isolation permission
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -105,9 +136,12 @@ Entry and isolation permission
 ``o_entry_ok`` lets a sequencer start or continue its entry, and ``o_iso_ok``
 lets it assert isolation.
 
-A child is dark when ``i_off`` is high and every one of its used segment
-acknowledges ``i_seg_ack`` is low. The values are given in the table below.
-A domain without children gets 1 on both.
+A core is dark when ``i_down`` is high and every one of its used segment
+acknowledges ``i_seg_ack`` is low. Any other child is dark when ``i_off`` is
+high and every one of its used acknowledges is low. A retained core therefore
+counts as powered down for its L2, while a retained L2 is not off and keeps
+the LLC, and through it the fabric, on. The values are given in the table
+below. A domain without children gets 1 on both.
 
 ================ ================================== ==========================
 Domain           ``o_entry_ok``                     ``o_iso_ok``
@@ -120,7 +154,8 @@ Every other      1                                  1
 ================ ================================== ==========================
 
 An L2 therefore holds at its first entry step until all four of its cores are
-clock gated or off.
+clock gated or off. With R disabled ``i_down`` equals ``i_off``, and both
+outputs are those of release 1.0.
 
 Faulted children
 ~~~~~~~~~~~~~~~~
@@ -150,6 +185,53 @@ has no parent and gets 1 on all three. Cluster promotion is routed as
 None of these adds a cycle. A child sees its parent's power good in the cycle
 in which the parent's sequencer reports it, so a chain of four levels adds no
 latency in ``pnc_dep`` at any handoff.
+
+Retention status
+~~~~~~~~~~~~~~~~
+
+The retention outputs are given in the table below, with ``p = dom_parent(d)``
+and the children of the domain table. The child rules are computed for every
+domain and the parent rules for the cores, but only the sequencers of the
+cores and L2s read them.
+
+================== ================================== ==============================
+Output             Domain d                           Value
+================== ================================== ==============================
+o_ret_ok           every domain                       ``i_committed`` of every child,
+                                                      1 without children
+o_child_ret_fail   every domain                       OR of ``i_ret_fail`` of the
+                                                      children, 0 without children
+o_child_ret_busy   every domain                       OR of ``i_ret_busy`` of the
+                                                      children, 0 without children
+o_depth_off        core                               ``i_deep_hold[p]``
+o_promote_now      core                               ``i_flush_hold[p]``
+o_promote_deep     core                               ``i_deep[p]``
+o_depth_off        every other                        0
+o_promote_now      every other                        0
+o_parent_run       every domain but the fabric        ``i_run[p]``
+o_parent_run       fabric                             1
+================== ================================== ==============================
+
+An L2's ``o_ret_ok`` is thus high when all four of its cores are past their
+commit point, which is the condition of its retain step. ``o_promote_deep``
+gives a core the depth of its L2 together with ``o_core_promote``: an L2 in the
+R path of its entry gives 0, one in the OFF path 1. ``o_promote_now`` is the
+promotion of every core of an L2 that holds at the start of its flush, and
+``o_depth_off`` raises the depth of every core of an L2 that has left its wait
+with depth OFF. No retention output is a wake, and no wake depends on a
+retention input other than ``i_lost``, so a promotion never raises a wake.
+
+Every retention output is combinational and follows its inputs in the same
+cycle. Because the sequencers drive the retention status from their flops,
+a status change that a sequencer registers at the end of cycle t reaches the
+other sequencers in cycle t + 1, and their reaction is registered at the end
+of that cycle.
+
+With R disabled ``i_down`` equals ``i_off`` and the other retention inputs are
+0. Every output of release 1.0 then has its release 1.0 value, and the
+retention outputs are constant: ``o_ret_ok`` is 1 for the domains without
+children and 0 elsewhere, ``o_parent_run`` is 1 for the fabric, and the
+others are 0.
 
 Rush-current arbiter
 --------------------
@@ -338,19 +420,26 @@ the arbiter's registers. No output depends on another output.
 Output                Depends on
 ===================== ==================================================
 o_wake                i_sw_on, i_core_irq, i_timer_fire, i_dev_wake,
-                      i_ext_wake, i_core_idle, i_awake
-o_entry_ok            i_gated, i_off, i_seg_ack
-o_iso_ok              i_off, i_seg_ack
+                      i_ext_wake, i_core_idle, i_awake, i_lost
+o_entry_ok            i_gated, i_off, i_down, i_seg_ack
+o_iso_ok              i_off, i_down, i_seg_ack
 o_parent_pg           i_pwr_good
 o_parent_clk          i_clk_on
 o_parent_iso_off      i_iso
 o_core_promote        i_promote
 o_seg_grant           i_seg_req, arbiter registers
+o_ret_ok              i_committed
+o_child_ret_fail      i_ret_fail
+o_child_ret_busy      i_ret_busy
+o_depth_off           i_deep_hold
+o_promote_now         i_flush_hold
+o_promote_deep        i_deep
+o_parent_run          i_run
 ===================== ==================================================
 
 To avoid a combinational loop through ``pnc_domain_seq``, the sequencer must
-drive ``i_off``, ``i_gated``, ``i_pwr_good``, ``i_clk_on`` and ``i_awake`` from
-its flops only. ``i_seg_req`` and ``i_promote`` may also depend on the
+drive ``i_off``, ``i_gated``, ``i_pwr_good``, ``i_clk_on``, ``i_awake`` and
+every retention input from its flops only. ``i_seg_req`` and ``i_promote`` may also depend on the
 sequencer's own ``i_parent_pg`` and ``i_entry_ok``, but never on ``i_wake`` or
 ``i_seg_grant``. The wake path is combinational into the sequencer for the
 clock-gate wake, and nothing that the sequencer derives from ``i_wake``
@@ -380,8 +469,15 @@ are disabled while ``i_rst_n`` is low.
 - No release exceeds the charged cost, and the charged cost never passes 255.
 - No charged count exceeds the number of used segments of its kind.
 - No domain has a segment enabled while its parent is off.
-- A parent's isolation rises only when no used segment acknowledge of any of
-  its children was high in the cycle before.
+- A parent's isolation rises only when every child was dark in the cycle
+  before.
+- No core has a segment enabled while its L2 is not at power good, or is
+  down (RET, OFF, FAULT) or lost (R_LOST).
+- An L2's isolation rises only when all four of its cores were down in the
+  cycle before.
+- The isolation of the LLC or the fabric rises only when no L2 was retained
+  in the cycle before.
+- No wake is given to a lost core or L2, or to a core of a lost L2.
 
 Package sleep sequence (pnc_pkg_seq)
 ------------------------------------

@@ -56,6 +56,9 @@ i_to_pll           in    16                    PLL handshake timeout
 i_dom_state        in    27 x 5                Sequencer state (``seq_state_e``)
 i_ceiling          in    7 x 12                Frequency ceiling per PLL
 i_pkg_sleep        in    1                     Package sleep request
+i_dom_down         in    27                    Domain down (``o_down`` of its sequencer)
+i_dom_ret          in    27                    Domain retained (``o_ret`` of its sequencer)
+i_ret_vid          in    6 x 8                 Retention VID per rail (RET_VID)
 o_rail_vid         out   6 x 8                 Requested VID, to the regulator
 o_rail_req         out   6                     VID change request
 i_rail_ack         in    6                     Regulator acknowledge (synchronized)
@@ -83,33 +86,43 @@ combinationally on an input.
 Domain classes
 --------------
 
-Three classes of sequencer state are used, as the table below gives. A
-domain that is clock gated or in its pre-flush wait is neither off nor past
-the wait, so its PLL keeps its frequency and its rail keeps its VID, and a
-wake from clock gate never waits for a relock or a regulator.
+Three classes of domain are used, as the table below gives. A domain is
+down while ``i_dom_down`` is high, which its sequencer sets in OFF, FAULT, RET
+and R_LOST (chapter Partial-state retention). The other classes are decoded
+from ``i_dom_state``. A domain that is clock gated or in its pre-flush wait is
+neither down nor past the wait, so its PLL keeps its frequency and its rail
+keeps its VID, and a wake from clock gate never waits for a relock or a
+regulator.
 
-============================== ======= ========= =======
-State                          Not off Past the  Clocked
-                                       wait
-============================== ======= ========= =======
-OFF, FAULT                     0       1         0
-X_SEG, X_CLK, X_HOLD           1       0         0
-N_FLUSH, N_SAVE, N_ISO, N_RST, 1       1         1
-N_SWOFF
-Every other state              1       0         1
-============================== ======= ========= =======
+================================ ======== ========= =======
+Domain                           Not down Past the  Clocked
+                                          wait
+================================ ======== ========= =======
+Down (OFF, FAULT, RET, R_LOST)   0        1         0
+X_SEG, X_CLK, X_HOLD             1        0         0
+N_FLUSH, N_SAVE, N_RETAIN,       1        1         1
+N_ISO, N_RST, N_SWOFF
+Every other state                1        0         1
+================================ ======== ========= =======
 
-A PLL is on when any of its domains is not off, and votes idle when each of
-its domains is past the wait. Clocked marks the states in which the domain's
-clock can run without a further readiness check. It is used only by the rail
+A PLL is on when any of its domains is not down, and votes idle when each of
+its domains is past the wait. A retained domain is therefore off for its PLL,
+and a cluster whose domains are all retained, or retained and past their
+waits, votes idle. Clocked marks the states in which the domain's clock can
+run without a further readiness check. It is used only by the rail
 invariant.
 
 A PLL is needed in cycle t when its stage-2 on bit is set in t, that is when
-at least one of its domains showed a state other than OFF and FAULT on
-``i_dom_state`` in cycle t - 2. A waking domain (X_SEG, X_CLK, X_HOLD and
-the later exit steps) and a running or entering domain (RUN, the N_ steps and
-A_UNWIND) therefore both make their PLL needed. A domain in FAULT does not.
-The I/O domain has no PLL and is never counted.
+at least one of its domains had ``i_dom_down`` low in cycle t - 2. A waking
+domain (X_SEG, X_CLK, X_HOLD and the later exit steps) and a running or
+entering domain (RUN, the ``N_`` steps and A_UNWIND) therefore both make their
+PLL needed. A domain in FAULT, RET or R_LOST does not. The I/O domain has no
+PLL and is never counted.
+
+A rail is retained in cycle t when any domain on it, as the rail table
+gives, has ``i_dom_ret`` high in t. With R disabled ``i_dom_down`` is high
+exactly in OFF and FAULT and ``i_dom_ret`` is 0, so every class, target and
+cycle count is that of release 1.0.
 
 Selection pipeline
 ------------------
@@ -118,8 +131,8 @@ Stage 1: P-state vote and ceiling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 At the end of cycle t, stage 1 registers for each PLL p a word ``word1`` and
-its on bit, and the not-off bit of the I/O domain, all from the inputs of
-cycle t. The vote of p is ``i_idle_pstate[p]`` when ``i_idle_pstate_en[p]``
+its on bit, the not-down bit of the I/O domain and the retained bit of each
+rail, all from the inputs of cycle t. The vote of p is ``i_idle_pstate[p]`` when ``i_idle_pstate_en[p]``
 is set and p votes idle, and ``i_pstate_req[p]`` otherwise. The vote word is
 the word of that entry of p's table. The requested word is the vote word,
 except for the uncore PLL while ``i_llc_follow`` is set, whose requested word
@@ -145,8 +158,8 @@ uncore at most to entry 7 and never past the VIDs that firmware gave it.
 Stage 2: VID need
 ~~~~~~~~~~~~~~~~~
 
-At the end of cycle t + 1, stage 2 copies ``word1`` and the on bits and
-registers the need ``need2`` of each PLL from its table as read in that
+At the end of cycle t + 1, stage 2 copies ``word1``, the on bits and the
+retained bits and registers the need ``need2`` of each PLL from its table as read in that
 cycle. The need of a word w is the VID of the lowest-numbered entry whose
 word is at least w. When no entry qualifies, the need is the VID of entry 7.
 A ``word1`` is at most the word of the voted entry, and for the uncore while
@@ -170,14 +183,32 @@ that applies.
 2. When any PLL of the rail has its stage-2 on bit set, or for SOC the
    stage-2 I/O bit is set, the target is the largest need among those PLLs,
    together with ``i_io_vid`` when the I/O bit is set.
-3. Otherwise every domain on the rail is off, and the target is
+3. Otherwise every domain on the rail is down, and the target is
    ``i_rail_floor[r]``.
+
+The retention rule is then applied above the rule that was taken. When the
+stage-2 retained bit of rail r is set and ``i_ret_vid[r]`` is above that
+target, the target is ``i_ret_vid[r]``. ``i_ret_vid`` is read in the stage-3
+cycle, like the floor and sleep VIDs. A domain that is retained in cycle t
+therefore holds the stage-3 target of its rail at RET_VID or above from the
+end of cycle t + 2, and its engine sees it from cycle t + 3. A raise to
+RET_VID from an idle engine has ``o_rail_req`` high in t + 4. The rail is
+released with the same latency after the last retained domain of the rail
+drops ``i_dom_ret``.
+
+A domain is retained from the cycle in which its retention acknowledge is
+seen until its retention restore completes, which covers every cycle in which
+it is down in R, so the rail never falls below RET_VID while a retained state
+is held. A retained domain is not off for ``pnc_pkg_seq``, which therefore
+never requests package sleep with one. The rule still holds while the
+request is high, so rule 1 never takes such a rail below RET_VID.
 
 The engines start in the fourth cycle after reset (cycle 3 when the first
 cycle with ``i_rst_n`` high is cycle 0), once every stage holds data computed
 after reset. An engine reads the stage-3 target and the stage-2 word and need
-of its PLLs, so in cycle u it sees the domain states of cycle u - 3 through
-the target and those of cycle u - 2 through the words and needs.
+of its PLLs, so in cycle u it sees the domain states, down bits and retained
+bits of cycle u - 3 through the target and those of cycle u - 2 through the
+words and needs.
 
 Rail engine
 -----------
@@ -307,7 +338,7 @@ A PLL is enabled only when it is needed.
 The rail is lowered (rule 4) only when no PLL step is eligible and every
 enabled PLL that is on needs no more than the new VID, so a frequency falls
 before the rail does. A PLL whose rail is at its floor because all of its
-domains are off may be left above what the floor supports, because none of
+domains are down may be left above what the floor supports, because none of
 its domains can be clocked. When one of them wakes, the PLL is on again, the
 target includes its need, and the rail is raised before the domain is ready.
 
@@ -318,7 +349,7 @@ A PLL is enabled outside package sleep once it is needed, its rail has
 completed a handshake since reset, and the rail supports the PLL's word. A
 PLL that is not needed is never enabled, whatever its rail supports. After
 reset and after every package sleep, each PLL therefore stays disabled until
-the first of its domains leaves OFF or FAULT, and is then enabled through
+the first of its domains is no longer down, and is then enabled through
 the normal steps: the rail is raised to the new target if it must be, then
 the PLL is enabled and waits in EN_LOCK, and its domains become ready once
 it has locked.
@@ -535,14 +566,16 @@ Latency
 
 The counts in the table below assume a change of the inputs in cycle t and
 an idle engine. For the enable of a PLL that is not yet needed, t is the
-first cycle in which one of its domains shows a state other than OFF and
-FAULT. A count after a handshake is given from the cycle in which the DUT
+first cycle in which one of its domains has ``i_dom_down`` low. For a raise
+to RET_VID, t is the first cycle in which a domain on the rail has
+``i_dom_ret`` high. A count after a handshake is given from the cycle in which the DUT
 first sees the acknowledge or lock change.
 
 ============================================ =========================================
 Case                                         Output at the flop
 ============================================ =========================================
 Raise (target above vid)                     ``o_rail_req`` high in t + 4
+Raise to RET_VID (RET_VID above vid)         ``o_rail_req`` high in t + 4
 PLL step when the rail already supports it   ``o_pll_update`` or ``o_pll_en`` in t + 3
 Request fall after a raise                   ``o_rail_req`` low one cycle after the
                                              acknowledge is first seen high

@@ -135,32 +135,54 @@ abstract one that follows only the power rules of the sequencer chapter:
   switched off or faults with any set of its acknowledges stuck high, which
   can then only fall;
 - a faulted domain restarts its exit on a wake while its parent has power
-  good.
+  good;
+- a core or an L2 with isolation raised may instead retain, an L2 only while
+  ``o_ret_ok`` is high, and a retained domain restarts its exit on a wake
+  while its parent has power good;
+- a core or an L2 that is retained, in RET or in its exit before power good,
+  may lose its state. Its acknowledges can then only fall, it takes no wake,
+  and a retry takes it to OFF once they are all low.
 
 Power good is high while the domain is running or isolating, ``i_off`` is
-high when the domain is off or faulted, and every wake source and sequencer
-status that the rules above do not drive is free. The properties are given in
-the table below.
+high when the domain is off, faulted or lost, ``i_down`` also in RET,
+``i_committed`` equals ``i_down``, and ``i_ret`` is high from RET until the
+exit reaches power good. Every wake source and sequencer status that the
+rules above do not drive is free. The harness does not let a domain lose its
+state while it has power good, as it can in X_CLK and X_RRESTORE. The
+properties are given in the table below.
 
 ================= ===============================================================
 Property          Statement
 ================= ===============================================================
-p_parent_powered  A domain that is powered, that is not off or with a used
+p_parent_powered  A domain that is powered, that is not down or with a used
                   acknowledge high, has a parent with power good
+p_core_parent_up  A core with a segment on or switching on has an L2 with power
+                  good that is neither down nor lost
+p_l2_iso_down     An L2 that is isolated or powered down has all four cores
+                  down
+p_no_iso_over_ret The LLC and the fabric are isolated or powered down only
+                  while no L2 is retained
+p_core_lost_wake  A lost core, and a core of a lost L2, have no wake
+p_l2_lost_wake    A lost L2 has no wake
 p_wake_tree       ``o_wake`` of a domain is the OR of the own wakes of the domain
                   and all its descendants, so a wake reaches every ancestor in
                   the same cycle
-p_iso_ok          ``o_iso_ok`` is high exactly when every child is off with all
-                  its used acknowledges low
+p_iso_ok          ``o_iso_ok`` is high exactly when every child is dark: a core
+                  down, any other child off, with all its used acknowledges low
 p_entry_ok        ``o_entry_ok`` of an L2 is high exactly when its four cores are
                   gated, and of every other domain it equals ``o_iso_ok``
 p_parent_status   ``o_parent_pg``, ``o_parent_clk`` and ``o_parent_iso_off``
                   follow the parent, and are 1 for the fabric
 p_promote         ``o_core_promote`` of a core follows the promotion of its L2
+p_ret_status      The retention outputs follow the table of section Retention
+                  status of the domain tree chapter
 ================= ===============================================================
 
 The own wake of each domain is computed in the harness from the table of
-section Wake propagation, and the descendants from ``dom_parent()``.
+section Wake propagation, with the lost wakes dropped, and the descendants
+from ``dom_parent()``. p_ret_status stands for p_ret_ok, p_child_ret_fail,
+p_child_ret_busy, p_parent_run, p_root_run, p_depth_off, p_promote_now,
+p_promote_deep and p_depth_off_zero in the harness.
 
 Rush-current arbiter
 --------------------
@@ -375,7 +397,18 @@ pnc_dep           a_own_wake         An own wake raises the domain's wake
 pnc_dep           a_wake_parent      A wake raises the parent's wake
 pnc_dep           a_parent_status    Parent status follows the parent
 pnc_dep           a_iso_ok_dark      Isolation is allowed only with every child
-                                     off and its acknowledges low
+                                     dark
+pnc_dep           a_core_parent_up   No core segment on under an L2 that is not
+                                     at power good, is down or is lost
+pnc_dep           a_l2_iso_down      An L2's isolation rises only with its four
+                                     cores down
+pnc_dep           a_llc_iso_ret      The LLC's isolation rises only with no L2
+                                     retained
+pnc_dep           a_fabric_iso_ret   The fabric's isolation rises only with no
+                                     L2 retained
+pnc_dep           a_core_lost_wake   No wake to a lost core or a core of a lost
+                                     L2
+pnc_dep           a_l2_lost_wake     No wake to a lost L2
 pnc_cap_therm     a_failsafe         A lost rail without a trip is at FAILSAFE
                                      in the next cycle
 pnc_cap_therm     a_step_size        A rail that is not lost moves by at most

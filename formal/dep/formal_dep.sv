@@ -317,13 +317,13 @@ module pnc_formal_dep
           p_promote_deep : assert (promote_deep[d] == i_deep[PARENT]);
           p_core_parent_up :
           assert (!switch_on[d] || (pwr_good[PARENT] && !down[PARENT] && !lost[PARENT]));
-          p_lost_core_no_wake : assert (!(lost[d] || lost[PARENT]) || !wake[d]);
+          p_core_lost_wake : assert (!(lost[d] || lost[PARENT]) || !wake[d]);
         end else begin
           p_depth_off_zero : assert (!depth_off[d] && !promote_now[d]);
         end
         if (d >= DOM_L2_0 && d < DOM_LLC) begin
-          p_l2_iso_cores_down : assert (state_r[d] == ABS_ON || &(down | ~CORES));
-          p_lost_l2_no_wake : assert (!lost[d] || !wake[d]);
+          p_l2_iso_down : assert (state_r[d] == ABS_ON || &(down | ~CORES));
+          p_l2_lost_wake : assert (!lost[d] || !wake[d]);
         end
         if (d == DOM_LLC || d == DOM_FABRIC) begin
           p_no_iso_over_ret : assert (state_r[d] == ABS_ON || (ret_r & L2S) == '0);
