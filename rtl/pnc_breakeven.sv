@@ -18,10 +18,14 @@ module pnc_breakeven
     // Requests and results
     input  logic             i_req,
     input  logic [CTX_W-1:0] i_req_ctx,
+    input  logic             i_req_ret,
     output logic             o_res_valid,
     output logic [CTX_W-1:0] o_res_ctx,
     output logic [DUR_W-1:0] o_res_tbe,
     output logic [DUR_W-1:0] o_res_fallback,
+    output logic [DUR_W-1:0] o_res_tx,
+    output logic [DUR_W-1:0] o_res_tbe_ret,
+    output logic [DUR_W-1:0] o_core_tx,
 
     // Datapath clients
     input  logic   [N_DP_CLIENT-1:0] i_dp_req,
@@ -41,19 +45,22 @@ module pnc_breakeven
   localparam int CLIENT_W = (N_DP_CLIENT > 1) ? $clog2(N_DP_CLIENT) : 1;
   localparam int PICK_W = 16;
 
-  // Chain passes in order; a core chain runs T and FB only
+  // Chain passes in order; a core chain runs T and FB only, and a cluster
+  // chain with retention starts with TX
   typedef enum logic [2:0] {
     STEP_F  = 3'd0,
     STEP_G  = 3'd1,
     STEP_E  = 3'd2,
     STEP_T  = 3'd3,
-    STEP_FB = 3'd4
+    STEP_FB = 3'd4,
+    STEP_TX = 3'd5
   } step_e;
 
   typedef struct packed {
     logic             client;
     logic [CTX_W-1:0] id;
     step_e            step;
+    logic             ret;
     logic [DUR_W-1:0] tbe;
   } tag_t;
 
@@ -62,6 +69,7 @@ module pnc_breakeven
   localparam logic [DP_SHIFT_W-1:0] SHIFT_E = DP_SHIFT_W'(8);
   localparam logic [DP_SHIFT_W-1:0] SHIFT_T = DP_SHIFT_W'(16);
   localparam logic [DP_SHIFT_W-1:0] SHIFT_FB = DP_SHIFT_W'(4);
+  localparam logic [DP_SHIFT_W-1:0] SHIFT_TX = DP_SHIFT_W'(16);
 
   // A zero factor adds this to the fallback pass so that it saturates
   localparam logic [DP_C_W-1:0] C_INFINITE = DP_C_W'(1) << DUR_W;
@@ -90,6 +98,8 @@ module pnc_breakeven
   logic     [E_FIXED_W-1:0] core_e_fixed_r;
   logic     [  RECIP_W-1:0] core_recip_r;
   logic     [    DUR_W-1:0] core_t_restore_r;
+  logic     [    DUR_W-1:0] core_t_be_ret_r;
+  logic     [    DUR_W-1:0] core_x_fixed_r;
   be_coef_t                 l2_coef_r;
   logic                     boot_r;
   logic                     committed_r;
@@ -119,6 +129,8 @@ module pnc_breakeven
       core_e_fixed_r   <= i_be_shadow[BE_CORE].e_fixed;
       core_recip_r     <= i_be_shadow[BE_CORE].recip;
       core_t_restore_r <= i_be_shadow[BE_CORE].t_restore;
+      core_t_be_ret_r  <= i_be_shadow[BE_CORE].t_be_ret;
+      core_x_fixed_r   <= i_be_shadow[BE_CORE].x_fixed;
       l2_coef_r        <= i_be_shadow[BE_L2];
     end
   end
@@ -138,6 +150,8 @@ module pnc_breakeven
   step_e                 next_step;
   logic                  res_kind;
   logic  [ FACTOR_W-1:0] res_factor;
+  logic  [    DUR_W-1:0] res_tbe_ret;
+  logic  [    DUR_W-1:0] tx_r        [N_CLUSTER];
 
   assign chain_res   = dp_valid && !dp_tag.client;
   assign chain_cont  = chain_res && (dp_tag.step != STEP_FB);
@@ -145,9 +159,11 @@ module pnc_breakeven
   assign res_sat     = (dp_res[DP_R_W-1:DUR_W] != '0) ? WAIT_INF : dp_res[DUR_W-1:0];
   assign res_kind    = (dp_tag.id >= CTX_W'(N_CORE));
   assign res_factor  = i_fallback_factor[res_kind];
+  assign res_tbe_ret = res_kind ? l2_coef_r.t_be_ret : core_t_be_ret_r;
 
   always_comb begin
     unique case (dp_tag.step)
+      STEP_TX: next_step = STEP_F;
       STEP_F:  next_step = STEP_G;
       STEP_G:  next_step = STEP_E;
       STEP_E:  next_step = STEP_T;
@@ -159,6 +175,19 @@ module pnc_breakeven
   assign o_res_ctx      = dp_tag.id;
   assign o_res_tbe      = dp_tag.tbe;
   assign o_res_fallback = res_sat;
+  assign o_res_tbe_ret  = res_tbe_ret;
+  assign o_core_tx      = core_x_fixed_r;
+
+  // A cluster chain without retention has no T_x
+  always_comb begin
+    if (!res_kind) begin
+      o_res_tx = core_x_fixed_r;
+    end else if (dp_tag.ret) begin
+      o_res_tx = tx_r[res_cluster];
+    end else begin
+      o_res_tx = WAIT_INF;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < N_DP_CLIENT; i++) begin
@@ -172,6 +201,7 @@ module pnc_breakeven
   // Chain starts
   // ===========================================================================
   logic [    N_CTX-1:0] pending_r;
+  logic [    N_CTX-1:0] pending_ret_r;
   logic [    N_CTX-1:0] eligible;
   logic [   CORE_W-1:0] core_rr_r;
   logic [CLUSTER_W-1:0] l2_rr_r;
@@ -237,7 +267,13 @@ module pnc_breakeven
       iss_valid = 1'b1;
       iss_tag.id = dp_tag.id;
       iss_tag.step = next_step;
+      iss_tag.ret = dp_tag.ret;
       unique case (next_step)
+        STEP_F: begin
+          iss_op.a     = DP_A_W'(hold_r[res_cluster]);
+          iss_op.b     = DP_B_W'(l2_coef_r.c_line);
+          iss_op.shift = SHIFT_F;
+        end
         STEP_G: begin
           iss_op.a     = dp_res[DP_A_W-1:0];
           iss_op.b     = l2_coef_r.k_tick;
@@ -257,7 +293,7 @@ module pnc_breakeven
           iss_op.c     = DP_C_W'(hold_r[res_cluster]);
         end
         default: begin
-          iss_op.a     = DP_A_W'(res_sat);
+          iss_op.a     = DP_A_W'(dp_tag.ret ? res_tbe_ret : res_sat);
           iss_op.b     = DP_B_W'(res_factor);
           iss_op.shift = SHIFT_FB;
           iss_op.c     = (res_factor == '0) ? C_INFINITE : '0;
@@ -265,15 +301,24 @@ module pnc_breakeven
         end
       endcase
     end else if (start_l2) begin
-      iss_valid    = 1'b1;
-      iss_tag.id   = CTX_W'(N_CORE) + CTX_W'(l2_pick);
-      iss_tag.step = STEP_F;
-      iss_op.a     = DP_A_W'(i_l2_dirty[l2_pick]);
-      iss_op.b     = DP_B_W'(l2_coef_r.c_line);
-      iss_op.shift = SHIFT_F;
+      iss_valid   = 1'b1;
+      iss_tag.id  = CTX_W'(N_CORE) + CTX_W'(l2_pick);
+      iss_tag.ret = pending_ret_r[N_CORE+int'(l2_pick)];
+      iss_op.a    = DP_A_W'(i_l2_dirty[l2_pick]);
+      if (iss_tag.ret) begin
+        iss_tag.step = STEP_TX;
+        iss_op.b     = l2_coef_r.x_line;
+        iss_op.shift = SHIFT_TX;
+        iss_op.c     = DP_C_W'(l2_coef_r.x_fixed);
+      end else begin
+        iss_tag.step = STEP_F;
+        iss_op.b     = DP_B_W'(l2_coef_r.c_line);
+        iss_op.shift = SHIFT_F;
+      end
     end else if (start_core) begin
       iss_valid    = 1'b1;
       iss_tag.id   = CTX_W'(core_pick);
+      iss_tag.ret  = pending_ret_r[CTX_W'(core_pick)];
       iss_tag.step = STEP_T;
       iss_op.a     = DP_A_W'(core_e_fixed_r);
       iss_op.b     = core_recip_r;
@@ -319,13 +364,21 @@ module pnc_breakeven
 
   // A request meeting its own start merges, so pending is kept or cleared by
   // the start and set only from idle.
+  // The retention bit follows the latest request that is not merged into a
+  // starting chain.
+  logic [N_CTX-1:0] ret_load;
+
+  assign ret_load = req_vec & ~start_vec;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r <= '0;
-      busy_r    <= '0;
+      pending_r     <= '0;
+      pending_ret_r <= '0;
+      busy_r        <= '0;
     end else begin
-      pending_r <= (pending_r & ~start_vec) | (req_vec & ~pending_r);
-      busy_r    <= (busy_r | start_vec) & ~done_vec;
+      pending_r     <= (pending_r & ~start_vec) | (req_vec & ~pending_r);
+      pending_ret_r <= (pending_ret_r & ~ret_load) | (ret_load & {N_CTX{i_req_ret}});
+      busy_r        <= (busy_r | start_vec) & ~done_vec;
     end
   end
 
@@ -356,11 +409,18 @@ module pnc_breakeven
     end
   end
 
+  // T_x of a retention chain, held until its result
+  always_ff @(posedge i_clk) begin
+    if (chain_cont && (dp_tag.step == STEP_TX)) begin
+      tx_r[res_cluster] <= res_sat;
+    end
+  end
+
   // Core set fields that a zero dirty count never reaches
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_core_coef;
   assign unused_core_coef = ^{i_be_shadow[BE_CORE].e_line, i_be_shadow[BE_CORE].c_line,
-                              i_be_shadow[BE_CORE].k_tick};
+                              i_be_shadow[BE_CORE].k_tick, i_be_shadow[BE_CORE].x_line};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -377,6 +437,8 @@ module pnc_breakeven
   logic     [E_FIXED_W-1:0] core_e_fixed_q;
   logic     [  RECIP_W-1:0] core_recip_q;
   logic     [    DUR_W-1:0] core_t_restore_q;
+  logic     [    DUR_W-1:0] core_t_be_ret_q;
+  logic     [    DUR_W-1:0] core_x_fixed_q;
   logic                     coef_stable;
   logic                     core_result;
   logic                     be_issue;
@@ -392,10 +454,13 @@ module pnc_breakeven
     core_e_fixed_q   <= core_e_fixed_r;
     core_recip_q     <= core_recip_r;
     core_t_restore_q <= core_t_restore_r;
+    core_t_be_ret_q  <= core_t_be_ret_r;
+    core_x_fixed_q   <= core_x_fixed_r;
   end
 
   assign coef_stable = (l2_coef_r == l2_coef_q) && (core_e_fixed_r == core_e_fixed_q)
-                    && (core_recip_r == core_recip_q) && (core_t_restore_r == core_t_restore_q);
+                    && (core_recip_r == core_recip_q) && (core_t_restore_r == core_t_restore_q)
+                    && (core_t_be_ret_r == core_t_be_ret_q) && (core_x_fixed_r == core_x_fixed_q);
   assign core_result = chain_res && (dp_tag.id < CTX_W'(N_CORE));
   assign be_issue = chain_cont || (start_vec != '0);
   assign results_one = $onehot0({o_dp_res_valid, o_res_valid});
@@ -422,8 +487,14 @@ module pnc_breakeven
   else $error("context still in flight after its result");
 
   a_core_steps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !core_result || (dp_tag.step >= STEP_T))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !core_result ||
+                   (dp_tag.step == STEP_T) || (dp_tag.step == STEP_FB))
   else $error("core chain ran a cluster pass");
+
+  a_tx_ret :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !chain_res || (dp_tag.step != STEP_TX) || (dp_tag.ret && res_kind))
+  else $error("TX pass of context %0d without retention", dp_tag.id);
 
   a_commit_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !run_q || !busy_any_q || coef_stable)

@@ -14,6 +14,13 @@ module pnc_predict
     input logic [    DUR_W-1:0]             i_fixed_delay,
     input logic [    N_BIN-2:0][ DUR_W-1:0] i_bin_edge,
 
+    // Retention policy of each kind
+    input logic [N_BE_KIND-1:0]            i_ret_en,
+    input logic [N_BE_KIND-1:0]            i_ret_deep,
+    input logic [N_BE_KIND-1:0][      3:0] i_ret_promo_shift,
+    input logic [N_BE_KIND-1:0]            i_ret_promo_dis,
+    input logic [N_BE_KIND-1:0][DUR_W-1:0] i_ret_promo,
+
     // Wake timers and time base
     input logic [N_CORE-1:0][TICK_W-1:0] i_timer_deadline,
     input logic [N_CORE-1:0]             i_timer_arm,
@@ -36,15 +43,21 @@ module pnc_predict
     // Break-even
     output logic             o_be_req,
     output logic [CTX_W-1:0] o_be_ctx,
+    output logic             o_be_ret,
     input  logic             i_be_valid,
     input  logic [CTX_W-1:0] i_be_ctx,
     input  logic [DUR_W-1:0] i_be_tbe,
     input  logic [DUR_W-1:0] i_be_fallback,
+    input  logic [DUR_W-1:0] i_be_tx,
+    input  logic [DUR_W-1:0] i_be_tbe_ret,
+    input  logic [DUR_W-1:0] i_core_tx,
 
     // Decisions
     output logic             o_dec_valid,
     output logic [CTX_W-1:0] o_dec_ctx,
     output logic [DUR_W-1:0] o_dec_wait,
+    output logic             o_dec_deep,
+    output logic [DUR_W-1:0] o_dec_promo,
 
     output logic o_init_done
 );
@@ -334,13 +347,17 @@ module pnc_predict
   assign g_wait_be   = g_use_be_r && !g_settled && !g_untrusted;
   assign g_request   = g_use_be_r && !g_settled;
 
+  logic g_ret;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_be_req <= 1'b0;
       o_be_ctx <= '0;
+      o_be_ret <= 1'b0;
     end else begin
       o_be_req <= g_write && g_request;
       o_be_ctx <= g_ctx_r;
+      o_be_ret <= g_ret;
     end
   end
 
@@ -375,21 +392,27 @@ module pnc_predict
   // ===========================================================================
   logic                  result_gate;
   logic                  result_exact;
+  logic                  result_ret;
+  logic                  result_now;
+  logic                  result_zero;
   logic      [DUR_W-1:0] result_value;
   wait_src_e             result_src;
 
   assign result_gate  = dec_pred_ok_r[i_be_ctx] && dec_value_r[i_be_ctx] >= i_be_tbe;
   assign result_exact = dec_exact_r[i_be_ctx];
 
+  // With retention the wait is 0 for OFF at once and for R at once
+  assign result_zero  = result_ret ? result_now : result_gate;
+
   // Table mode keeps T_be in the value register for the score at exit. Only
   // trusted events wait here, and trust cannot change before their exit.
   always_comb begin
     if (!dec_table_r[i_be_ctx]) begin
-      result_value = result_gate ? '0 : i_be_fallback;
+      result_value = result_zero ? '0 : i_be_fallback;
       result_src   = SRC_VALUE;
     end else begin
       result_value = i_be_tbe;
-      if (result_gate) begin
+      if (result_zero) begin
         result_src = SRC_ZERO;
       end else if (result_exact) begin
         result_src = SRC_NONE;
@@ -550,6 +573,40 @@ module pnc_predict
       end
     end
   end
+
+  // ===========================================================================
+  // Retention depth and promotion wait
+  // ===========================================================================
+  pnc_predict_depth u_depth (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_ret_en         (i_ret_en),
+      .i_ret_deep       (i_ret_deep),
+      .i_ret_promo_shift(i_ret_promo_shift),
+      .i_ret_promo_dis  (i_ret_promo_dis),
+      .i_ret_promo      (i_ret_promo),
+      .i_core_tx        (i_core_tx),
+      .i_entry_valid    (f_valid_r),
+      .i_entry_ctx      (f_ctx_r),
+      .i_entry_table    (f_mode == MODE_TABLE),
+      .i_write          (g_write),
+      .i_write_ctx      (g_ctx_r),
+      .o_write_ret      (g_ret),
+      .i_res_take       (|result_taken),
+      .i_res_ctx        (i_be_ctx),
+      .i_res_table      (dec_table_r[i_be_ctx]),
+      .i_res_pred_ok    (dec_pred_ok_r[i_be_ctx]),
+      .i_res_pred       (dec_value_r[i_be_ctx]),
+      .i_be_tbe         (i_be_tbe),
+      .i_be_tx          (i_be_tx),
+      .i_be_tbe_ret     (i_be_tbe_ret),
+      .o_res_ret        (result_ret),
+      .o_res_now        (result_now),
+      .i_issue          (issue_any),
+      .i_issue_ctx      (issue_pick),
+      .o_dec_deep       (o_dec_deep),
+      .o_dec_promo      (o_dec_promo)
+  );
 
   // ===========================================================================
   // Decision issue

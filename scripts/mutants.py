@@ -80,6 +80,7 @@ UNITS = {
     "pnc_idle_mon": ("rtl/pnc_idle_mon.sv", "unit/idle_mon"),
     "pnc_predict": ("rtl/pnc_predict.sv", "unit/predict"),
     "pnc_pattern_table": ("rtl/pnc_pattern_table.sv", "unit/predict"),
+    "pnc_predict_depth": ("rtl/pnc_predict_depth.sv", "unit/predict"),
     "pnc_datapath": ("rtl/pnc_datapath.sv", "unit/breakeven"),
     "pnc_breakeven": ("rtl/pnc_breakeven.sv", "unit/breakeven"),
     "pnc_flush_if": ("rtl/pnc_flush_if.sv", "unit/flush_if"),

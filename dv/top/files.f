@@ -14,6 +14,7 @@ rtl/pnc_regs_cfg.sv
 rtl/pnc_regs.sv
 rtl/pnc_idle_mon.sv
 rtl/pnc_pattern_table.sv
+rtl/pnc_predict_depth.sv
 rtl/pnc_predict.sv
 rtl/pnc_datapath.sv
 rtl/pnc_breakeven.sv
