@@ -131,6 +131,15 @@ module pnc_top
   logic       [      CTX_W-1:0]              be_res_ctx;
   logic       [      DUR_W-1:0]              be_res_tbe;
   logic       [      DUR_W-1:0]              be_res_fallback;
+  logic                                      be_req_ret;
+  logic       [      DUR_W-1:0]              be_res_tx;
+  logic       [      DUR_W-1:0]              be_res_tbe_ret;
+  logic       [      DUR_W-1:0]              be_core_tx;
+  // The sequencers do not take the retention depth yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                      dec_deep;
+  logic       [      DUR_W-1:0]              dec_promo;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                      dec_valid;
   logic       [      CTX_W-1:0]              dec_ctx;
   logic       [      DUR_W-1:0]              dec_wait;
@@ -366,37 +375,48 @@ module pnc_top
   );
 
   pnc_predict u_predict (
-      .i_clk           (i_clk),
-      .i_rst_n         (rst_n),
-      .i_mode          (cfg.mode),
-      .i_conf_thresh   (cfg.conf_thresh),
-      .i_fixed_delay   (cfg.fixed_delay),
-      .i_bin_edge      (cfg.bin_edge),
-      .i_timer_deadline(cfg.timer_deadline),
-      .i_timer_arm     (cfg.timer_arm),
-      .i_now           (now),
-      .i_ctx_idle      (ctx_idle),
-      .i_ctx_tag       (ctx_tag),
-      .i_evt_valid     (ievt_valid),
-      .i_evt_ctx       (ievt_ctx),
-      .i_evt_entry     (ievt_entry),
-      .i_evt_tag       (ievt_tag),
-      .i_evt_dur       (ievt_dur),
-      .i_evt_bin       (ievt_bin),
-      .i_evt_hist      (ievt_hist),
-      .i_evt_ma        (ievt_ma),
-      .i_evt_ma_valid  (ievt_ma_valid),
-      .i_evt_demoted   (ievt_demoted),
-      .o_be_req        (be_req),
-      .o_be_ctx        (be_req_ctx),
-      .i_be_valid      (be_res_valid),
-      .i_be_ctx        (be_res_ctx),
-      .i_be_tbe        (be_res_tbe),
-      .i_be_fallback   (be_res_fallback),
-      .o_dec_valid     (dec_valid),
-      .o_dec_ctx       (dec_ctx),
-      .o_dec_wait      (dec_wait),
-      .o_init_done     (predict_init_done)
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_mode           (cfg.mode),
+      .i_conf_thresh    (cfg.conf_thresh),
+      .i_fixed_delay    (cfg.fixed_delay),
+      .i_bin_edge       (cfg.bin_edge),
+      .i_ret_en         ('0),
+      .i_ret_deep       ('1),
+      .i_ret_promo_shift('0),
+      .i_ret_promo_dis  ('0),
+      .i_ret_promo      ('0),
+      .i_timer_deadline (cfg.timer_deadline),
+      .i_timer_arm      (cfg.timer_arm),
+      .i_now            (now),
+      .i_ctx_idle       (ctx_idle),
+      .i_ctx_tag        (ctx_tag),
+      .i_evt_valid      (ievt_valid),
+      .i_evt_ctx        (ievt_ctx),
+      .i_evt_entry      (ievt_entry),
+      .i_evt_tag        (ievt_tag),
+      .i_evt_dur        (ievt_dur),
+      .i_evt_bin        (ievt_bin),
+      .i_evt_hist       (ievt_hist),
+      .i_evt_ma         (ievt_ma),
+      .i_evt_ma_valid   (ievt_ma_valid),
+      .i_evt_demoted    (ievt_demoted),
+      .o_be_req         (be_req),
+      .o_be_ctx         (be_req_ctx),
+      .o_be_ret         (be_req_ret),
+      .i_be_valid       (be_res_valid),
+      .i_be_ctx         (be_res_ctx),
+      .i_be_tbe         (be_res_tbe),
+      .i_be_fallback    (be_res_fallback),
+      .i_be_tx          (be_res_tx),
+      .i_be_tbe_ret     (be_res_tbe_ret),
+      .i_core_tx        (be_core_tx),
+      .o_dec_valid      (dec_valid),
+      .o_dec_ctx        (dec_ctx),
+      .o_dec_wait       (dec_wait),
+      .o_dec_deep       (dec_deep),
+      .o_dec_promo      (dec_promo),
+      .o_init_done      (predict_init_done)
   );
 
   pnc_breakeven u_breakeven (
@@ -409,10 +429,14 @@ module pnc_top
       .i_l2_dirty       (l2_dirty),
       .i_req            (be_req),
       .i_req_ctx        (be_req_ctx),
+      .i_req_ret        (be_req_ret),
       .o_res_valid      (be_res_valid),
       .o_res_ctx        (be_res_ctx),
       .o_res_tbe        (be_res_tbe),
       .o_res_fallback   (be_res_fallback),
+      .o_res_tx         (be_res_tx),
+      .o_res_tbe_ret    (be_res_tbe_ret),
+      .o_core_tx        (be_core_tx),
       .i_dp_req         (dp_req),
       .i_dp_op          (dp_op),
       .o_dp_gnt         (dp_gnt),
