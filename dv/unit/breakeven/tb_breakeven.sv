@@ -15,6 +15,11 @@ module tb_breakeven;
   localparam int CLUSTER_LATENCY = 26;
   localparam int COMMIT_BOUND = 26;
 
+  // Retention figures of the specification
+  localparam int CLUSTER_RET_LATENCY = 31;
+  localparam int COMMIT_RET_BOUND = 31;
+  localparam int BURST_RET_CYCLES = 63;
+
   // ===========================================================================
   // Clock, reset and device under test
   // ===========================================================================
@@ -27,6 +32,10 @@ module tb_breakeven;
   logic     [  N_CLUSTER-1:0][ DIRTY_W-1:0] dirty;
   logic                                     req;
   logic     [      CTX_W-1:0]               req_ctx;
+  logic                                     req_ret;
+  logic     [      DUR_W-1:0]               res_tx;
+  logic     [      DUR_W-1:0]               res_tbe_ret;
+  logic     [      DUR_W-1:0]               core_tx;
   logic                                     res_valid;
   logic     [      CTX_W-1:0]               res_ctx;
   logic     [      DUR_W-1:0]               res_tbe;
@@ -50,10 +59,14 @@ module tb_breakeven;
       .i_l2_dirty       (dirty),
       .i_req            (req),
       .i_req_ctx        (req_ctx),
+      .i_req_ret        (req_ret),
       .o_res_valid      (res_valid),
       .o_res_ctx        (res_ctx),
       .o_res_tbe        (res_tbe),
       .o_res_fallback   (res_fallback),
+      .o_res_tx         (res_tx),
+      .o_res_tbe_ret    (res_tbe_ret),
+      .o_core_tx        (core_tx),
       .i_dp_req         (dp_req),
       .i_dp_op          (dp_op),
       .o_dp_gnt         (dp_gnt),
@@ -71,8 +84,10 @@ module tb_breakeven;
   string             test_name;
   logic  [     31:0] rng_state;
 
-  // Mirror comparison is suspended while the reset is asserted
+  // Mirror comparison is suspended while the reset is asserted, and while
+  // retention requests run, which the mirror does not know
   logic              mirror_on;
+  logic              mirror_off;
 
   // Observations of the current test
   int                res_count;
@@ -80,11 +95,14 @@ module tb_breakeven;
   int                res_seen              [      N_CTX];
   logic  [DUR_W-1:0] res_tbe_of            [      N_CTX];
   logic  [DUR_W-1:0] res_fb_of             [      N_CTX];
+  logic  [DUR_W-1:0] res_tx_of             [      N_CTX];
+  logic  [DUR_W-1:0] res_tbe_ret_of        [      N_CTX];
   int                res_gen_of            [      N_CTX];
   int                req_cycle             [      N_CTX];
   int                commit_first_cycle;
   int                commit_pulse_cycle;
   int                last_res_cycle;
+  int                last_res_ctx;
   logic              gnt_seen              [N_DP_CLIENT];
   int                client_ops;
 
@@ -164,7 +182,7 @@ module tb_breakeven;
       if (commit && !committed && bs_busy()) cov_commit_blocked = cov_commit_blocked + 1;
       bs_step(req, int'(req_ctx), commit, shadow[0], shadow[1], dirty, factor, dp_req, dp_op[0],
               dp_op[1]);
-      mirror_compare();
+      if (!mirror_off) mirror_compare();
       observe();
       if (bs_dp_gnt != '0 && bs_busy()) cov_client_under_load = cov_client_under_load + 1;
       if (bs_res_valid && factor[mdl_ctx_kind(bs_res_ctx)] == '0)
@@ -235,7 +253,10 @@ module tb_breakeven;
       res_cycle[res_ctx] = cyc;
       res_tbe_of[res_ctx] = res_tbe;
       res_fb_of[res_ctx] = res_fallback;
+      res_tx_of[res_ctx] = res_tx;
+      res_tbe_ret_of[res_ctx] = res_tbe_ret;
       res_gen_of[res_ctx] = bs_res_gen;
+      last_res_ctx = int'(res_ctx);
       last_res_cycle = cyc;
     end
     if (commit && !committed && commit_first_cycle < 0) commit_first_cycle = cyc;
@@ -252,6 +273,7 @@ module tb_breakeven;
   task automatic tick();
     @(negedge clk);
     req = 1'b0;
+    req_ret = 1'b0;
     if (committed) commit = 1'b0;
     for (int k = 0; k < N_DP_CLIENT; k++) begin
       if (gnt_seen[k] || !dp_req[k]) begin
@@ -758,6 +780,410 @@ module tb_breakeven;
   endtask
 
   // ===========================================================================
+  // Retention requests
+  // ===========================================================================
+  // The mirror runs chains without retention only, so these tests check every
+  // result against the closed forms of the result definition instead.
+  function automatic logic [DUR_W-1:0] sat16(input longint unsigned value);
+    return (value > 64'd65535) ? 16'hFFFF : DUR_W'(value);
+  endfunction
+
+  function automatic logic [DUR_W-1:0] ret_fallback(input be_coef_t c,
+                                                    input logic [FACTOR_W-1:0] f);
+    if (f == '0) return WAIT_INF;
+    return sat16((longint'(c.t_be_ret) * longint'(f)) >> 4);
+  endfunction
+
+  function automatic logic [DUR_W-1:0] ret_tx(input int ctx, input be_coef_t c,
+                                              input logic [DIRTY_W-1:0] d);
+    if (ctx < N_CORE) return c.x_fixed;
+    return sat16(((longint'(d) * longint'(c.x_line)) >> 16) + longint'(c.x_fixed));
+  endfunction
+
+  function automatic be_coef_t with_ret(input be_coef_t c, input logic [DUR_W-1:0] t_be_ret,
+                                        input logic [DUR_W-1:0] x_fixed,
+                                        input logic [DUR_W-1:0] x_line);
+    c.t_be_ret = t_be_ret;
+    c.x_fixed  = x_fixed;
+    c.x_line   = x_line;
+    return c;
+  endfunction
+
+  function automatic logic [DUR_W-1:0] random_dur();
+    return (rand_below(5) == 0) ? '1 : DUR_W'(rand32() >> rand_below(16));
+  endfunction
+
+  function automatic be_coef_t random_ret_set();
+    return with_ret(random_set(), random_dur(), random_dur(), random_dur());
+  endfunction
+
+  task automatic request_ret(input int ctx, input logic ret);
+    req = 1'b1;
+    req_ctx = CTX_W'(ctx);
+    req_ret = ret;
+  endtask
+
+  // The last result of ctx against its set, dirty sample and R enable
+  task automatic check_result(input string label, input int ctx, input be_coef_t coef,
+                              input logic [DIRTY_W-1:0] d, input logic ret);
+    logic [   DUR_W-1:0] tbe;
+    logic [   DUR_W-1:0] fb;
+    logic [FACTOR_W-1:0] f;
+    f   = factor[mdl_ctx_kind(ctx)];
+    tbe = mdl_be_tbe(coef, d);
+    fb  = ret ? ret_fallback(coef, f) : mdl_be_fallback(tbe, f);
+    check_eq($sformatf("%s ctx %0d R %0b d=%0d: T_be", label, ctx, ret, d), tbe, res_tbe_of[ctx]);
+    check_eq($sformatf("%s ctx %0d R %0b d=%0d factor=%0h t_be_ret=%0d: fallback", label, ctx, ret,
+                       d, f, coef.t_be_ret), fb, res_fb_of[ctx]);
+    check_eq($sformatf("%s ctx %0d R %0b: T_be_ret", label, ctx, ret), coef.t_be_ret,
+             res_tbe_ret_of[ctx]);
+    check_eq($sformatf("%s ctx %0d R %0b d=%0d x_fixed=%0d x_line=%0h: T_x", label, ctx, ret, d,
+                       coef.x_fixed, coef.x_line),
+             (ret || ctx < N_CORE) ? ret_tx(ctx, coef, d) : WAIT_INF, res_tx_of[ctx]);
+  endtask
+
+  function automatic int chain_latency(input int ctx, input logic ret);
+    if (ctx < N_CORE) return CORE_LATENCY;
+    return ret ? CLUSTER_RET_LATENCY : CLUSTER_LATENCY;
+  endfunction
+
+  // One request into an idle unit: values and latency
+  task automatic single_ret(input int ctx, input logic ret, input be_coef_t core_set,
+                            input be_coef_t l2_set, input string label);
+    clear_observations();
+    request_ret(ctx, ret);
+    ticks(chain_latency(ctx, ret) + 2);
+    if (res_seen[ctx] != 1) begin
+      fail_check($sformatf("%s ctx %0d: %0d results, expected 1", label, ctx, res_seen[ctx]));
+      return;
+    end
+    check_result(label, ctx, (ctx >= N_CORE) ? l2_set : core_set, mdl_ctx_dirty(ctx, dirty), ret);
+    check_eq($sformatf("%s ctx %0d R %0b: latency", label, ctx, ret), chain_latency(ctx, ret),
+             res_cycle[ctx] - req_cycle[ctx]);
+  endtask
+
+  task automatic test_ret_values();
+    be_coef_t            core_set;
+    be_coef_t            l2_set;
+    logic [ DIRTY_W-1:0] corner_dirty [6];
+    logic [   DUR_W-1:0] corner_value [4];
+    logic [FACTOR_W-1:0] corner_factor[4];
+    test_name        = "ret_values";
+    mirror_off       = 1'b1;
+    corner_dirty     = '{17'd0, 17'd1, 17'd40000, 17'd65535, 17'd65536, 17'd131071};
+    corner_value     = '{16'd0, 16'd1, 16'h8000, 16'hFFFF};
+    corner_factor    = '{8'h00, 8'h01, 8'h10, 8'hFF};
+    core_set         = with_ret(mdl_example_core_set(), 16'd4, 16'd64, 16'h1234);
+    l2_set           = with_ret(mdl_example_l2_set(), 16'd16, 16'd256, 16'd256);
+    commit_sets(core_set, l2_set);
+    check_eq("core T_x of the active set", core_set.x_fixed, core_tx);
+    factor = {N_BE_KIND{8'h20}};
+
+    // Each context with and without retention
+    dirty  = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
+    for (int x = 0; x < N_CTX; x++) begin
+      single_ret(x, 1'b1, core_set, l2_set, "each context");
+      single_ret(x, 1'b0, core_set, l2_set, "each context");
+    end
+
+    // T_x corners of the slope, the fixed part and the dirty count
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        l2_set = with_ret(mdl_example_l2_set(), 16'd16, corner_value[i], corner_value[j]);
+        commit_sets(core_set, l2_set);
+        for (int di = 0; di < 6; di++) begin
+          dirty = {N_CLUSTER{corner_dirty[di]}};
+          single_ret(N_CORE + rand_below(N_CLUSTER), 1'b1, core_set, l2_set, "T_x corners");
+        end
+      end
+    end
+
+    // T_x sums at 65534, 65535 and 65536
+    dirty = {N_CLUSTER{17'd100000}};
+    for (int target = 65534; target <= 65536; target++) begin
+      logic [DUR_W-1:0] slope_part;
+      slope_part = DUR_W'((longint'(100000) * 64'h8000) >> 16);
+      l2_set = with_ret(mdl_example_l2_set(), 16'd16, DUR_W'(target - int'(slope_part)), 16'h8000);
+      commit_sets(core_set, l2_set);
+      check_eq($sformatf("T_x construction for %0d", target), longint'(target),
+               longint'(slope_part) + longint'(l2_set.x_fixed));
+      single_ret(N_CORE + rand_below(N_CLUSTER), 1'b1, core_set, l2_set, $sformatf(
+                 "T_x summing to %0d", target));
+    end
+
+    // Fallback from T_be_ret, with the limits of the product
+    dirty = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        factor   = {N_BE_KIND{corner_factor[j]}};
+        core_set = with_ret(mdl_example_core_set(), corner_value[i], 16'd64, 16'd0);
+        l2_set   = with_ret(mdl_example_l2_set(), corner_value[3-i], 16'd256, 16'd256);
+        commit_sets(core_set, l2_set);
+        single_ret(rand_below(N_CORE), 1'b1, core_set, l2_set, "fallback corners");
+        single_ret(N_CORE + rand_below(N_CLUSTER), 1'b1, core_set, l2_set, "fallback corners");
+      end
+    end
+    factor   = {N_BE_KIND{8'hFF}};
+    core_set = with_ret(mdl_example_core_set(), 16'd4112, 16'd64, 16'd0);
+    l2_set   = with_ret(mdl_example_l2_set(), 16'd4096, 16'd256, 16'd256);
+    commit_sets(core_set, l2_set);
+    single_ret(3, 1'b1, core_set, l2_set, "fallback 4112 x 15.9375 saturates");
+    single_ret(18, 1'b1, core_set, l2_set, "fallback 4096 x 15.9375 below limit");
+
+    // Each kind reads its own factor and its own T_be_ret
+    factor[0] = 8'h30;
+    factor[1] = 8'h08;
+    core_set  = with_ret(mdl_example_core_set(), 16'd700, 16'd64, 16'd0);
+    l2_set    = with_ret(mdl_example_l2_set(), 16'd900, 16'd256, 16'd256);
+    commit_sets(core_set, l2_set);
+    single_ret(9, 1'b1, core_set, l2_set, "kind factors");
+    single_ret(19, 1'b1, core_set, l2_set, "kind factors");
+    factor = {N_BE_KIND{8'h20}};
+  endtask
+
+  // The retention fields are committed with the rest of the sets
+  task automatic test_ret_commit();
+    be_coef_t old_core;
+    be_coef_t old_l2;
+    be_coef_t new_core;
+    be_coef_t new_l2;
+    test_name  = "ret_commit";
+    mirror_off = 1'b1;
+    dirty      = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
+    old_core   = with_ret(mdl_example_core_set(), 16'd4, 16'd64, 16'd0);
+    old_l2     = with_ret(mdl_example_l2_set(), 16'd16, 16'd256, 16'd256);
+    new_core   = with_ret(old_core, 16'd9, 16'd77, 16'd0);
+    new_l2     = with_ret(old_l2, 16'd23, 16'd300, 16'd1000);
+    commit_sets(old_core, old_l2);
+
+    // Shadow changes alone do nothing until the commit
+    shadow[0] = new_core;
+    shadow[1] = new_l2;
+    ticks(3);
+    check_eq("core T_x before the commit", old_core.x_fixed, core_tx);
+    single_ret(2, 1'b1, old_core, old_l2, "shadow written, not committed");
+    single_ret(17, 1'b1, old_core, old_l2, "shadow written, not committed");
+    commit_sets(new_core, new_l2);
+    check_eq("core T_x after the commit", new_core.x_fixed, core_tx);
+    single_ret(2, 1'b1, new_core, new_l2, "committed");
+    single_ret(17, 1'b1, new_core, new_l2, "committed");
+
+    // Commits that meet bursts of retention requests: each result is from one set
+    for (int offset = -2; offset < 40; offset += 3) begin
+      be_coef_t a_core;
+      be_coef_t a_l2;
+      be_coef_t b_core;
+      be_coef_t b_l2;
+      a_core = (offset % 2 == 0) ? old_core : new_core;
+      a_l2   = (offset % 2 == 0) ? old_l2 : new_l2;
+      b_core = (offset % 2 == 0) ? new_core : old_core;
+      b_l2   = (offset % 2 == 0) ? new_l2 : old_l2;
+      commit_sets(a_core, a_l2);
+      clear_observations();
+      shadow[0] = b_core;
+      shadow[1] = b_l2;
+      for (int i = 0; i < N_CTX + 20; i++) begin
+        if (i == offset + 2) commit = 1'b1;
+        if (i < N_CTX) request_ret((i * 7) % N_CTX, 1'b1);
+        else if (i % 3 == 0) request_ret(rand_below(N_CTX), 1'b1);
+        tick();
+      end
+      ticks(90);
+      for (int x = 0; x < N_CTX; x++) begin
+        logic     match_a;
+        logic     match_b;
+        be_coef_t ca;
+        be_coef_t cb;
+        logic [DIRTY_W-1:0] d;
+        ca = (x >= N_CORE) ? a_l2 : a_core;
+        cb = (x >= N_CORE) ? b_l2 : b_core;
+        d = mdl_ctx_dirty(x, dirty);
+        match_a = res_tbe_ret_of[x] == ca.t_be_ret && res_tx_of[x] == ret_tx(x, ca, d)
+            && res_fb_of[x] == ret_fallback(ca, factor[mdl_ctx_kind(x)])
+            && res_tbe_of[x] == mdl_be_tbe(ca, d);
+        match_b = res_tbe_ret_of[x] == cb.t_be_ret && res_tx_of[x] == ret_tx(x, cb, d)
+            && res_fb_of[x] == ret_fallback(cb, factor[mdl_ctx_kind(x)])
+            && res_tbe_of[x] == mdl_be_tbe(cb, d);
+        check(res_seen[x] >= 1, $sformatf("offset %0d ctx %0d: result delivered", offset, x));
+        check(match_a != match_b, $sformatf(
+              "offset %0d ctx %0d: T_be %0d, fallback %0d, T_x %0d, T_be_ret %0d from one set",
+              offset,
+              x,
+              res_tbe_of[x],
+              res_fb_of[x],
+              res_tx_of[x],
+              res_tbe_ret_of[x]
+              ));
+      end
+      check(commit_pulse_cycle >= 0, $sformatf("offset %0d: commit pulse seen", offset));
+      check(commit_pulse_cycle - commit_first_cycle <= COMMIT_RET_BOUND, $sformatf(
+            "offset %0d: commit seen at %0d, pulse at %0d, bound %0d",
+            offset,
+            commit_first_cycle,
+            commit_pulse_cycle,
+            COMMIT_RET_BOUND
+            ));
+    end
+  endtask
+
+  be_coef_t burst_core_set;
+  be_coef_t burst_l2_set;
+
+  function automatic be_coef_t bs_active_set(input int x);
+    return (x >= N_CORE) ? burst_l2_set : burst_core_set;
+  endfunction
+
+  // Burst of the 20 contexts in 20 cycles with the R enable per kind
+  task automatic burst_ret(input string label, input logic core_ret, input logic l2_ret,
+                           output int span);
+    int first;
+    clear_observations();
+    for (int i = 0; i < N_CTX; i++) begin
+      request_ret(order[i], (order[i] >= N_CORE) ? l2_ret : core_ret);
+      tick();
+      if (i == 0) first = req_cycle[order[0]];
+    end
+    ticks(75);
+    check_eq($sformatf("%s: results", label), N_CTX, res_count);
+    for (int x = 0; x < N_CTX; x++) begin
+      check_eq($sformatf("%s ctx %0d: one result", label, x), 1, res_seen[x]);
+      check_result(label, x, bs_active_set(x), mdl_ctx_dirty(x, dirty),
+                   (x >= N_CORE) ? l2_ret : core_ret);
+    end
+    span = last_res_cycle - first;
+  endtask
+
+  task automatic test_ret_burst();
+    int span_none;
+    int span_core;
+    int span_l2;
+    int span_all;
+    test_name      = "ret_burst";
+    mirror_off     = 1'b1;
+    burst_core_set = with_ret(mdl_example_core_set(), 16'd4, 16'd64, 16'd0);
+    burst_l2_set   = with_ret(mdl_example_l2_set(), 16'd16, 16'd256, 16'd256);
+    commit_sets(burst_core_set, burst_l2_set);
+    dirty = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
+    for (int r = 0; r < 12; r++) begin
+      string label;
+      for (int i = 0; i < N_CTX; i++) order[i] = i;
+      if (r == 1) for (int i = 0; i < N_CTX; i++) order[i] = N_CTX - 1 - i;
+      if (r == 2)
+        for (int i = 0; i < N_CTX; i++) order[i] = (i < N_CLUSTER) ? N_CORE + i : i - N_CLUSTER;
+      if (r == 3) order = '{7, 1, 13, 16, 10, 9, 12, 6, 14, 4, 11, 15, 3, 5, 18, 2, 19, 17, 8, 0};
+      if (r >= 4) begin
+        for (int i = N_CTX - 1; i > 0; i--) begin
+          int j;
+          int t;
+          j = rand_below(i + 1);
+          t = order[i];
+          order[i] = order[j];
+          order[j] = t;
+        end
+      end
+      label = $sformatf("order %0d", r);
+      burst_ret({label, ", no R"}, 1'b0, 1'b0, span_none);
+      burst_ret({label, ", R for cores"}, 1'b1, 1'b0, span_core);
+      burst_ret({label, ", R for L2s"}, 1'b0, 1'b1, span_l2);
+      burst_ret({label, ", R for both"}, 1'b1, 1'b1, span_all);
+      check_eq($sformatf("%s: R for cores keeps the issue cycles", label), span_none, span_core);
+      check_eq($sformatf("%s: last result with R for L2s", label), BURST_RET_CYCLES, span_l2);
+      check_eq($sformatf("%s: last result with R for both", label), BURST_RET_CYCLES, span_all);
+      $display("MEASURE breakeven burst %s: last result %0d cycles after first request without R, %0d with R",
+               label, span_none, span_all);
+    end
+  endtask
+
+  // The R enable of a pending context follows its latest request, except one
+  // that merges into the chain starting in its cycle
+  task automatic test_ret_merge();
+    be_coef_t core_set;
+    be_coef_t l2_set;
+    test_name  = "ret_merge";
+    mirror_off = 1'b1;
+    core_set   = with_ret(mdl_example_core_set(), 16'd4, 16'd64, 16'd0);
+    l2_set     = with_ret(mdl_example_l2_set(), 16'd16, 16'd256, 16'd256);
+    commit_sets(core_set, l2_set);
+    dirty = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
+    for (int k = 0; k < 4; k++) begin
+      logic first_ret;
+      logic last_ret;
+      first_ret = logic'(k[0]);
+      last_ret  = !first_ret;
+
+      // A waiting commit holds the context pending behind a core chain
+      clear_observations();
+      request_ret(0, 1'b0);
+      tick();
+      tick();
+      shadow[0] = core_set;
+      shadow[1] = l2_set;
+      commit = 1'b1;
+      request_ret((k < 2) ? 17 : 5, first_ret);
+      tick();
+      request_ret((k < 2) ? 17 : 5, last_ret);
+      tick();
+      ticks(45);
+      check_eq($sformatf("merge %0d: results of the held context", k), 1, res_seen[(k<2)?17:5]);
+      check_result($sformatf("merge %0d, latest R %0b", k, last_ret), (k < 2) ? 17 : 5,
+                   (k < 2) ? l2_set : core_set, mdl_ctx_dirty((k < 2) ? 17 : 5, dirty), last_ret);
+    end
+
+    // A request in the start cycle merges into the started chain
+    for (int k = 0; k < 2; k++) begin
+      clear_observations();
+      request_ret(18, logic'(k));
+      tick();
+      request_ret(18, !logic'(k));
+      tick();
+      ticks(CLUSTER_RET_LATENCY + 4);
+      check_eq($sformatf("start merge %0d: results", k), 1, res_seen[18]);
+      check_result($sformatf("start merge %0d", k), 18, l2_set, dirty[2], logic'(k));
+      check_eq($sformatf("start merge %0d: latency", k), chain_latency(18, logic'(k)),
+               res_cycle[18] - req_cycle[18] + 1);
+    end
+  endtask
+
+  // Random requests with the R enable fixed per context in each phase
+  task automatic test_ret_random(input int phases, input int cycles);
+    logic     ret_of[N_CTX];
+    be_coef_t core_set;
+    be_coef_t l2_set;
+    test_name  = "ret_random";
+    mirror_off = 1'b1;
+    for (int p = 0; p < phases; p++) begin
+      core_set = random_ret_set();
+      l2_set   = random_ret_set();
+      commit_sets(core_set, l2_set);
+      for (int k = 0; k < N_CLUSTER; k++) dirty[k] = random_dirty();
+      for (int k = 0; k < N_BE_KIND; k++)
+        factor[k] = (rand_below(4) == 0) ? 8'h00 : FACTOR_W'(rand32());
+      for (int x = 0; x < N_CTX; x++) ret_of[x] = logic'(rand_below(3) != 0);
+      clear_observations();
+      clients_on = 1'b1;
+      for (int i = 0; i < cycles + 60; i++) begin
+        int seen;
+        if (i == cycles) clients_on = 1'b0;
+        if (i < cycles && rand_below(3) == 0) begin
+          int x;
+          x = rand_below(N_CTX);
+          request_ret(x, ret_of[x]);
+        end
+        seen = res_count;
+        tick();
+        if (res_count != seen) begin
+          int x;
+          x = last_res_ctx;
+          check_result($sformatf("random phase %0d", p), x, (x >= N_CORE) ? l2_set : core_set,
+                       mdl_ctx_dirty(x, dirty), ret_of[x]);
+        end
+      end
+      check(res_count > cycles / 6, $sformatf("random phase %0d: %0d results", p, res_count));
+    end
+    factor = {N_BE_KIND{8'h20}};
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -775,6 +1201,8 @@ module tb_breakeven;
     dirty = '0;
     req = 1'b0;
     req_ctx = '0;
+    req_ret = 1'b0;
+    mirror_off = 1'b0;
     dp_req = '0;
     dp_op = '0;
     for (int k = 0; k < N_DP_CLIENT; k++) gnt_seen[k] = 1'b0;
@@ -801,6 +1229,19 @@ module tb_breakeven;
     test_random(6000);
     test_reset_traffic();
     test_random(3000);
+    test_ret_values();
+    test_ret_commit();
+    test_ret_burst();
+    test_ret_merge();
+    test_ret_random(12, 800);
+
+    // The mirror takes up again after a reset
+    mirror_off = 1'b0;
+    test_name  = "after_ret";
+    shadow[0]  = mdl_example_core_set();
+    shadow[1]  = mdl_example_l2_set();
+    do_reset();
+    test_random(2000);
 
     $display("COVER merged requests %0d, requests while in flight %0d, commit cycles blocked %0d",
              cov_merge, cov_rerequest, cov_commit_blocked);
