@@ -13,6 +13,7 @@ module pnc_formal_datapath
     input logic     [  N_CLUSTER-1:0][ DIRTY_W-1:0] i_l2_dirty,
     input logic                                     i_req,
     input logic     [      CTX_W-1:0]               i_req_ctx,
+    input logic                                     i_req_ret,
     input logic     [N_DP_CLIENT-1:0]               i_dp_req,
     input dp_op_t   [N_DP_CLIENT-1:0]               i_dp_op
 );
@@ -20,11 +21,14 @@ module pnc_formal_datapath
   localparam int LATENCY = 5;
   localparam int CORE_CHAIN = 10;
   localparam int CLUSTER_CHAIN = 25;
+  localparam int CLUSTER_RET_CHAIN = 30;
 
   // Pass numbers of the issue tag, in the unit's order
   localparam logic [2:0] STEP_F = 3'd0;
+  localparam logic [2:0] STEP_E = 3'd2;
   localparam logic [2:0] STEP_T = 3'd3;
   localparam logic [2:0] STEP_FB = 3'd4;
+  localparam logic [2:0] STEP_TX = 3'd5;
 
   // ===========================================================================
   // Unit
@@ -34,6 +38,9 @@ module pnc_formal_datapath
   logic [      CTX_W-1:0] res_ctx;
   logic [      DUR_W-1:0] res_tbe;
   logic [      DUR_W-1:0] res_fallback;
+  logic [      DUR_W-1:0] res_tx;
+  logic [      DUR_W-1:0] res_tbe_ret;
+  logic [      DUR_W-1:0] core_tx;
   logic [N_DP_CLIENT-1:0] dp_gnt;
   logic [N_DP_CLIENT-1:0] dp_res_valid;
   logic [     DP_R_W-1:0] dp_res;
@@ -48,10 +55,14 @@ module pnc_formal_datapath
       .i_l2_dirty       (i_l2_dirty),
       .i_req            (i_req),
       .i_req_ctx        (i_req_ctx),
+      .i_req_ret        (i_req_ret),
       .o_res_valid      (res_valid),
       .o_res_ctx        (res_ctx),
       .o_res_tbe        (res_tbe),
       .o_res_fallback   (res_fallback),
+      .o_res_tx         (res_tx),
+      .o_res_tbe_ret    (res_tbe_ret),
+      .o_core_tx        (core_tx),
       .i_dp_req         (i_dp_req),
       .i_dp_op          (i_dp_op),
       .o_dp_gnt         (dp_gnt),
@@ -62,31 +73,35 @@ module pnc_formal_datapath
   // ===========================================================================
   // Datapath issue and result, seen at its ports
   // ===========================================================================
-  // The tag is the unit's own: client flag, context or client, pass, and a
-  // time field that does not take part here.
-  localparam int TAG_W = 1 + CTX_W + 3 + DUR_W;
+  // The tag is the unit's own: client flag, context or client, pass, the
+  // retention bit, and a time field that does not take part here.
+  localparam int TAG_W = 1 + CTX_W + 3 + 1 + DUR_W;
 
   logic             issue;
   logic [TAG_W-1:0] issue_tag;
   logic             issue_client;
   logic [CTX_W-1:0] issue_id;
   logic [      2:0] issue_step;
+  logic             issue_ret;
   logic             result;
   logic [TAG_W-1:0] result_tag;
   logic             result_client;
   logic [CTX_W-1:0] result_id;
   logic [      2:0] result_step;
+  logic             result_ret;
 
   assign issue         = u_be.u_datapath.i_valid;
   assign issue_tag     = u_be.u_datapath.i_tag;
   assign issue_client  = issue_tag[TAG_W-1];
   assign issue_id      = issue_tag[TAG_W-2-:CTX_W];
   assign issue_step    = issue_tag[TAG_W-2-CTX_W-:3];
+  assign issue_ret     = issue_tag[DUR_W];
   assign result        = u_be.u_datapath.o_valid;
   assign result_tag    = u_be.u_datapath.o_tag;
   assign result_client = result_tag[TAG_W-1];
   assign result_id     = result_tag[TAG_W-2-:CTX_W];
   assign result_step   = result_tag[TAG_W-2-CTX_W-:3];
+  assign result_ret    = result_tag[DUR_W];
 
   // ===========================================================================
   // Reference state
@@ -100,6 +115,8 @@ module pnc_formal_datapath
   end
 
   logic [  N_CTX-1:0]                  pending_r;
+  logic [  N_CTX-1:0]                  pending_ret_r;
+  logic [  N_CTX-1:0]                  chain_ret_r;
   logic [  N_CTX-1:0]                  busy_r;
   logic [LATENCY-1:0]                  issue_hist_r;
   logic [LATENCY-1:0][      TAG_W-1:0] tag_hist_r;
@@ -110,6 +127,8 @@ module pnc_formal_datapath
   logic [  N_CTX-1:0]                  start;
   logic [  N_CTX-1:0]                  done;
   logic                                chain_next;
+  logic [        2:0]                  next_step;
+  logic [  N_CTX-1:0]                  ret_load;
   logic                                commit_wait;
   logic                                run_long;
 
@@ -118,8 +137,10 @@ module pnc_formal_datapath
     start   = '0;
     done    = '0;
     if (i_req && i_req_ctx < CTX_W'(N_CTX)) request[i_req_ctx] = 1'b1;
+    // A cluster chain starts with TX when it has retention and with F otherwise
     if (issue && !issue_client && issue_id < CTX_W'(N_CTX)) begin
-      if ((issue_id < CTX_W'(N_CORE)) ? issue_step == STEP_T : issue_step == STEP_F) begin
+      if ((issue_id < CTX_W'(N_CORE)) ? issue_step == STEP_T
+                                      : (issue_step == STEP_TX || (issue_step == STEP_F && !issue_ret))) begin
         start[issue_id] = 1'b1;
       end
     end
@@ -127,24 +148,34 @@ module pnc_formal_datapath
   end
 
   assign chain_next  = result && !result_client && result_step != STEP_FB;
+  assign next_step   = (result_step == STEP_TX) ? STEP_F : result_step + 3'd1;
+  assign ret_load    = request & ~start;
   assign commit_wait = i_be_commit && !be_committed;
   assign run_long    = &run_hist_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r    <= '0;
+      pending_r     <= '0;
+      pending_ret_r <= '0;
       busy_r       <= '0;
       issue_hist_r <= '0;
       gnt_hist_r   <= '0;
       run_hist_r   <= '0;
     end else begin
       pending_r    <= (pending_r & ~start) | (request & ~pending_r);
+      pending_ret_r <= (pending_ret_r & ~ret_load) | (ret_load & {N_CTX{i_req_ret}});
       busy_r       <= (busy_r | start) & ~done;
       issue_hist_r <= {issue_hist_r[LATENCY-2:0], issue};
       gnt_hist_r   <= {gnt_hist_r[LATENCY-2:0], dp_gnt};
       run_hist_r   <= {run_hist_r[LATENCY-2:0], 1'b1};
     end
     tag_hist_r <= {tag_hist_r[LATENCY-2:0], issue_tag};
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int x = 0; x < N_CTX; x++) begin
+      if (start[x]) chain_ret_r[x] <= pending_ret_r[x];
+    end
   end
 
   // Position of each chain in flight: its pass and the stage of that pass
@@ -195,8 +226,10 @@ module pnc_formal_datapath
       p_chain_next :
       assert (!chain_next || (issue && !issue_client
                                               && issue_id == result_id
-                                              && issue_step == result_step + 3'd1));
+                                              && issue_step == next_step
+                                              && issue_ret == result_ret));
       p_start_eligible : assert ((start & ~eligible) == '0);
+      p_start_ret : assert (start == '0 || issue_ret == pending_ret_r[issue_id]);
       p_start_commit : assert (start == '0 || !commit_wait);
       p_start_taken : assert (chain_next || commit_wait || eligible == '0 || start != '0);
       p_cluster_first : assert (eligible[N_CTX-1:N_CORE] == '0 || start[N_CORE-1:0] == '0);
@@ -240,6 +273,7 @@ module pnc_formal_datapath
   always_comb begin
     if (check) begin
       l_pending : assert (u_be.pending_r == pending_r);
+      l_pending_ret : assert (u_be.pending_ret_r == pending_ret_r);
       l_busy : assert (u_be.busy_r == busy_r);
       if (!run_long) l_stage_reset : assert (stage_valid == issue_hist_r);
     end
@@ -253,7 +287,7 @@ module pnc_formal_datapath
         l_stage_step :
         assert (!stage_chain[i] || (stage_id[i] < CTX_W'(N_CORE)
                                ? stage_step[i] == STEP_T || stage_step[i] == STEP_FB
-                               : stage_step[i] <= STEP_FB));
+                               : stage_step[i] <= STEP_FB || stage_step[i] == STEP_TX));
       end
     end
 
@@ -266,22 +300,102 @@ module pnc_formal_datapath
     end
   end
 
-  // A chain of P passes delivers its result 5P cycles after its start
+  // A chain of P passes delivers its result 5P cycles after its start. A
+  // cluster chain with retention runs TX and then the passes of one without.
   for (genvar x = 0; x < N_CTX; x++) begin : g_check_ctx
-    localparam logic [2:0] PASSES = (x < N_CORE) ? 3'(CORE_CHAIN / LATENCY) : 3'(CLUSTER_CHAIN / LATENCY);
-    localparam logic [2:0] FIRST = (x < N_CORE) ? STEP_T : STEP_F;
+    localparam bit IS_CORE = x < N_CORE;
+    localparam logic [2:0] PASSES = IS_CORE ? 3'(CORE_CHAIN / LATENCY) : 3'(CLUSTER_CHAIN / LATENCY);
+    localparam logic [2:0] RET_PASSES = IS_CORE ? PASSES : 3'(CLUSTER_RET_CHAIN / LATENCY);
+    localparam logic [2:0] FIRST = IS_CORE ? STEP_T : STEP_F;
+
+    logic       ret_chain;
+    logic [2:0] passes;
+    logic [2:0] step_now;
+
+    assign ret_chain = !IS_CORE && chain_ret_r[x];
+    assign passes    = ret_chain ? RET_PASSES : PASSES;
+    assign step_now  = !ret_chain ? FIRST + pass_r[x]
+                     : (pass_r[x] == '0) ? STEP_TX : STEP_F + pass_r[x] - 3'd1;
 
     always_comb begin
       if (check) begin
         p_chain_time :
         assert (!busy_r[x]
-                               || done[x] == (pass_r[x] == PASSES - 3'd1
+                               || done[x] == (pass_r[x] == passes - 3'd1
                                               && stage_r[x] == 3'(LATENCY - 1)));
-        p_chain_bound : assert (!busy_r[x] || (pass_r[x] < PASSES && stage_r[x] < 3'(LATENCY)));
+        p_chain_bound : assert (!busy_r[x] || (pass_r[x] < passes && stage_r[x] < 3'(LATENCY)));
         l_chain_stage :
         assert (!busy_r[x]
                                 || (stage_chain[stage_r[x]] && stage_id[stage_r[x]] == CTX_W'(x)
-                                    && stage_step[stage_r[x]] == FIRST + pass_r[x]));
+                                    && stage_step[stage_r[x]] == step_now
+                                    && stage_tag[stage_r[x]][DUR_W] == chain_ret_r[x]));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Retention routing: operands of TX, F and E, and T_x of the result
+  // ===========================================================================
+  logic [N_CLUSTER-1:0][DIRTY_W-1:0] dirty_ref_r;
+  logic [N_CLUSTER-1:0][  DUR_W-1:0] tx_ref_r;
+  logic [      DUR_W-1:0]            result_sat;
+  logic [    CTX_W-1:0]              issue_cluster_ctx;
+  logic [      1:0]                  issue_cluster;
+  logic [      1:0]                  result_cluster;
+  dp_op_t                            issue_op;
+
+  assign result_sat     = (u_be.u_datapath.o_res[DP_R_W-1:DUR_W] != '0) ? WAIT_INF
+                                                                          : u_be.u_datapath.o_res[DUR_W-1:0];
+  assign issue_op       = u_be.u_datapath.i_op;
+  assign issue_cluster_ctx = issue_id - CTX_W'(N_CORE);
+  assign issue_cluster  = issue_cluster_ctx[1:0];
+  assign result_cluster = result_id[1:0];
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < N_CLUSTER; k++) begin
+      if (start[N_CORE+k]) dirty_ref_r[k] <= i_l2_dirty[k];
+      if (result && !result_client && result_step == STEP_TX && result_cluster == 2'(k)) begin
+        tx_ref_r[k] <= result_sat;
+      end
+    end
+  end
+
+  logic issue_cluster_chain;
+
+  assign issue_cluster_chain = issue && !issue_client && issue_id >= CTX_W'(N_CORE)
+                            && issue_id < CTX_W'(N_CTX);
+
+  always_comb begin
+    if (check) begin
+      p_tx_operands :
+      assert (!issue_cluster_chain || issue_step != STEP_TX
+              || (issue_op.a == DP_A_W'(i_l2_dirty[issue_cluster])
+                  && issue_op.b == u_be.l2_coef_r.x_line && issue_op.shift == 5'd16
+                  && issue_op.c == DP_C_W'(u_be.l2_coef_r.x_fixed)));
+      p_dirty_sample :
+      assert (!issue_cluster_chain || !((issue_step == STEP_F && issue_ret) || issue_step == STEP_E)
+              || issue_op.a == DP_A_W'(dirty_ref_r[issue_cluster]));
+      p_fb_ret :
+      assert (!issue || issue_client || issue_step != STEP_FB || !issue_ret
+              || issue_op.a == DP_A_W'((issue_id < CTX_W'(N_CORE)) ? u_be.core_t_be_ret_r
+                                                                  : u_be.l2_coef_r.t_be_ret));
+      p_res_tx :
+      assert (!res_valid || res_ctx < CTX_W'(N_CORE) || res_ctx >= CTX_W'(N_CTX)
+              || res_tx == (result_ret ? tx_ref_r[result_cluster] : WAIT_INF));
+    end
+  end
+
+  // Each cluster chain holds its dirty sample until E, and a chain with
+  // retention its T_x from the TX result on
+  for (genvar k = 0; k < N_CLUSTER; k++) begin : g_check_cluster
+    always_comb begin
+      if (check) begin
+        l_hold_dirty :
+        assert (!busy_r[N_CORE+k] || pass_r[N_CORE+k] > (chain_ret_r[N_CORE+k] ? 3'd2 : 3'd1)
+                || u_be.hold_r[k] == dirty_ref_r[k]);
+        l_hold_tx :
+        assert (!busy_r[N_CORE+k] || !chain_ret_r[N_CORE+k] || pass_r[N_CORE+k] == '0
+                || u_be.tx_r[k] == tx_ref_r[k]);
       end
     end
   end
