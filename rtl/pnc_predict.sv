@@ -577,6 +577,18 @@ module pnc_predict
   // ===========================================================================
   // Retention depth and promotion wait
   // ===========================================================================
+  logic             f_table;
+  logic             result_take;
+  logic             result_table;
+  logic             result_pred_ok;
+  logic [DUR_W-1:0] result_pred;
+
+  assign f_table        = f_mode == MODE_TABLE;
+  assign result_take    = |result_taken;
+  assign result_table   = dec_table_r[i_be_ctx];
+  assign result_pred_ok = dec_pred_ok_r[i_be_ctx];
+  assign result_pred    = dec_value_r[i_be_ctx];
+
   pnc_predict_depth u_depth (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -588,15 +600,15 @@ module pnc_predict
       .i_core_tx        (i_core_tx),
       .i_entry_valid    (f_valid_r),
       .i_entry_ctx      (f_ctx_r),
-      .i_entry_table    (f_mode == MODE_TABLE),
+      .i_entry_table    (f_table),
       .i_write          (g_write),
       .i_write_ctx      (g_ctx_r),
       .o_write_ret      (g_ret),
-      .i_res_take       (|result_taken),
+      .i_res_take       (result_take),
       .i_res_ctx        (i_be_ctx),
-      .i_res_table      (dec_table_r[i_be_ctx]),
-      .i_res_pred_ok    (dec_pred_ok_r[i_be_ctx]),
-      .i_res_pred       (dec_value_r[i_be_ctx]),
+      .i_res_table      (result_table),
+      .i_res_pred_ok    (result_pred_ok),
+      .i_res_pred       (result_pred),
       .i_be_tbe         (i_be_tbe),
       .i_be_tx          (i_be_tx),
       .i_be_tbe_ret     (i_be_tbe_ret),

@@ -17,6 +17,12 @@ module tb_predict;
   // Decision budget of 71 cycles from the pins, less the two synchronizer cycles
   localparam int ALL_IDLE_BOUND = 69;
 
+  // The same with retention enabled for both kinds: 74 cycles from the pins
+  localparam int ALL_IDLE_RET_BOUND = 72;
+
+  // Break-even latency of a cluster request with retention
+  localparam int CLUSTER_RET_LATENCY = 31;
+
   localparam int D_EMPTY = 0;
   localparam int D_WAIT = 1;
   localparam int D_READY = 2;
@@ -61,6 +67,25 @@ module tb_predict;
   logic     [    DUR_W-1:0]               dec_wait;
   logic                                   init_done;
 
+  // Retention policy and results
+  logic     [N_BE_KIND-1:0]               ret_en;
+  logic     [N_BE_KIND-1:0]               ret_deep;
+  logic     [N_BE_KIND-1:0][         3:0] ret_promo_shift;
+  logic     [N_BE_KIND-1:0]               ret_promo_dis;
+  logic     [N_BE_KIND-1:0][   DUR_W-1:0] ret_promo;
+  logic                                   be_ret;
+  logic     [    DUR_W-1:0]               be_tx;
+  logic     [    DUR_W-1:0]               be_tbe_ret;
+  logic     [    DUR_W-1:0]               core_tx;
+  logic                                   dec_deep;
+  logic     [    DUR_W-1:0]               dec_promo;
+  logic     [    DUR_W-1:0]               resp_tx_out;
+  logic     [    DUR_W-1:0]               resp_tbe_ret_out;
+  logic     [    DUR_W-1:0]               resp_core_tx;
+  logic     [    DUR_W-1:0]               real_tx;
+  logic     [    DUR_W-1:0]               real_tbe_ret;
+  logic     [    DUR_W-1:0]               real_core_tx;
+
   // Behavioural responder and the real break-even unit, one of them selected
   logic                                   use_real_be;
   logic                                   resp_valid;
@@ -79,6 +104,9 @@ module tb_predict;
   assign be_res_ctx  = use_real_be ? real_ctx : resp_ctx;
   assign be_tbe      = use_real_be ? real_tbe : resp_tbe_out;
   assign be_fallback = use_real_be ? real_fb : resp_fb_out;
+  assign be_tx       = use_real_be ? real_tx : resp_tx_out;
+  assign be_tbe_ret  = use_real_be ? real_tbe_ret : resp_tbe_ret_out;
+  assign core_tx     = use_real_be ? real_core_tx : resp_core_tx;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -90,6 +118,11 @@ module tb_predict;
       .i_conf_thresh   (conf_thresh),
       .i_fixed_delay   (fixed_delay),
       .i_bin_edge      (bin_edge),
+      .i_ret_en        (ret_en),
+      .i_ret_deep      (ret_deep),
+      .i_ret_promo_shift(ret_promo_shift),
+      .i_ret_promo_dis (ret_promo_dis),
+      .i_ret_promo     (ret_promo),
       .i_timer_deadline(timer_deadline),
       .i_timer_arm     (timer_arm),
       .i_now           (now),
@@ -107,13 +140,19 @@ module tb_predict;
       .i_evt_demoted   (evt_demoted),
       .o_be_req        (be_req),
       .o_be_ctx        (be_ctx),
+      .o_be_ret        (be_ret),
       .i_be_valid      (be_valid),
       .i_be_ctx        (be_res_ctx),
       .i_be_tbe        (be_tbe),
       .i_be_fallback   (be_fallback),
+      .i_be_tx         (be_tx),
+      .i_be_tbe_ret    (be_tbe_ret),
+      .i_core_tx       (core_tx),
       .o_dec_valid     (dec_valid),
       .o_dec_ctx       (dec_ctx),
       .o_dec_wait      (dec_wait),
+      .o_dec_deep      (dec_deep),
+      .o_dec_promo     (dec_promo),
       .o_init_done     (init_done)
   );
 
@@ -127,10 +166,14 @@ module tb_predict;
       .i_l2_dirty       (real_dirty),
       .i_req            (be_req && use_real_be),
       .i_req_ctx        (be_ctx),
+      .i_req_ret        (be_ret),
       .o_res_valid      (real_valid),
       .o_res_ctx        (real_ctx),
       .o_res_tbe        (real_tbe),
       .o_res_fallback   (real_fb),
+      .o_res_tx         (real_tx),
+      .o_res_tbe_ret    (real_tbe_ret),
+      .o_core_tx        (real_core_tx),
       .i_dp_req         ('0),
       .i_dp_op          ('0),
       .o_dp_gnt         (),
@@ -156,6 +199,9 @@ module tb_predict;
   int                dec_count          [N_CTX];
   int                dec_cycle          [N_CTX];
   logic  [DUR_W-1:0] dec_wait_of        [N_CTX];
+  logic              dec_deep_of        [N_CTX];
+  logic  [DUR_W-1:0] dec_promo_of       [N_CTX];
+  logic              req_ret_of         [N_CTX];
   int                entry_count;
 
   // Coverage of the mirror
@@ -176,6 +222,10 @@ module tb_predict;
   int                cov_short_veto;
   int                cov_exact_inf;
   int                cov_case           [    5];
+  int                cov_ret_case       [    5];
+  int                cov_ret_mavg       [    3];
+  int                cov_ret_deep;
+  int                cov_ret_pw_sat;
 
   function automatic logic [31:0] rand32();
     rng_state = rng_state ^ (rng_state << 13);
@@ -389,6 +439,23 @@ module tb_predict;
   logic             spurious_on;
   logic [DUR_W-1:0] resp_tbe    [      N_CTX];
   logic [DUR_W-1:0] resp_fb     [      N_CTX];
+  logic             q_ret       [QUEUE_DEPTH];
+
+  // Retention values of the responder: T_x of each L2, T_be_ret of each kind,
+  // and the fallback factor behind each context's values
+  logic [   DUR_W-1:0] resp_tx      [N_CTX];
+  logic [   DUR_W-1:0] resp_tbe_ret [N_BE_KIND];
+  logic [FACTOR_W-1:0] resp_factor  [N_CTX];
+
+  // Result values of a request, as the break-even chapter defines them
+  function automatic logic [DUR_W-1:0] resp_fb_of(input int x, input logic ret);
+    return ret ? mdl_be_fallback(resp_tbe_ret[x>=N_CORE], resp_factor[x]) : resp_fb[x];
+  endfunction
+
+  function automatic logic [DUR_W-1:0] resp_tx_of(input int x, input logic ret);
+    if (x < N_CORE) return resp_core_tx;
+    return ret ? resp_tx[x] : WAIT_INF;
+  endfunction
 
   task automatic responder_step();
     int pick;
@@ -400,8 +467,10 @@ module tb_predict;
       else begin
         q_valid[slot] = 1'b1;
         q_ctx[slot]   = int'(be_ctx);
+        q_ret[slot]   = be_ret;
         case (resp_mode)
-          RESP_FIXED: q_due[slot] = cyc + ((be_ctx >= N_CORE) ? 26 : 11);
+          RESP_FIXED:
+          q_due[slot] = cyc + ((be_ctx < N_CORE) ? 11 : be_ret ? CLUSTER_RET_LATENCY : 26);
           RESP_RANDOM: q_due[slot] = cyc + resp_min + rand_below(resp_max - resp_min + 1);
           default: q_due[slot] = NEVER;
         endcase
@@ -417,19 +486,27 @@ module tb_predict;
       resp_valid   <= 1'b1;
       resp_ctx     <= CTX_W'(q_ctx[pick]);
       resp_tbe_out <= resp_tbe[q_ctx[pick]];
-      resp_fb_out  <= resp_fb[q_ctx[pick]];
+      resp_fb_out  <= resp_fb_of(q_ctx[pick], q_ret[pick]);
+      resp_tx_out  <= resp_tx_of(q_ctx[pick], q_ret[pick]);
+      resp_tbe_ret_out <= resp_tbe_ret[q_ctx[pick]>=N_CORE];
     end else if (spurious_on && rand_below(150) == 0) begin
       int x;
+      logic r;
       x = rand_below(N_CTX);
+      r = logic'(rand_below(2));
       resp_valid   <= 1'b1;
       resp_ctx     <= CTX_W'(x);
       resp_tbe_out <= resp_tbe[x];
-      resp_fb_out  <= resp_fb[x];
+      resp_fb_out  <= resp_fb_of(x, r);
+      resp_tx_out  <= resp_tx_of(x, r);
+      resp_tbe_ret_out <= resp_tbe_ret[x>=N_CORE];
     end else begin
       resp_valid   <= 1'b0;
       resp_ctx     <= '0;
       resp_tbe_out <= '0;
       resp_fb_out  <= '0;
+      resp_tx_out  <= '0;
+      resp_tbe_ret_out <= '0;
     end
   endtask
 
@@ -442,8 +519,9 @@ module tb_predict;
                         input logic [N_CLUSTER-1:0][DIRTY_W-1:0] dirty,
                         input logic [FACTOR_W-1:0] factor);
     for (int x = 0; x < N_CTX; x++) begin
-      resp_tbe[x] = mdl_be_tbe((x >= N_CORE) ? l2_set : core_set, mdl_ctx_dirty(x, dirty));
-      resp_fb[x]  = mdl_be_fallback(resp_tbe[x], factor);
+      resp_tbe[x]    = mdl_be_tbe((x >= N_CORE) ? l2_set : core_set, mdl_ctx_dirty(x, dirty));
+      resp_fb[x]     = mdl_be_fallback(resp_tbe[x], factor);
+      resp_factor[x] = factor;
     end
   endtask
 
@@ -455,6 +533,7 @@ module tb_predict;
     c.t_restore = tbe;
     resp_tbe[ctx] = mdl_be_tbe(c, '0);
     resp_fb[ctx] = mdl_be_fallback(resp_tbe[ctx], factor);
+    resp_factor[ctx] = factor;
   endtask
 
   task automatic set_tbe_all(input logic [DUR_W-1:0] tbe, input logic [FACTOR_W-1:0] factor);
@@ -488,6 +567,9 @@ module tb_predict;
   logic        [MODE_W-1:0]             m2_mode;
   logic        [   DUR_W:0]             m2_value;
   logic                                 m2_exact;
+  logic                                 m2_ret;
+  logic                                 m2_deep;
+  logic        [ DUR_W-1:0]             m2_promo;
 
   // Decision registers
   int                                   m_state       [N_CTX];
@@ -497,6 +579,9 @@ module tb_predict;
   logic                                 m_exact       [N_CTX];
   wait_src_e                            m_src         [N_CTX];
   table_case_e                          m_case        [N_CTX];
+  logic                                 m_ret         [N_CTX];
+  logic                                 m_deep        [N_CTX];
+  logic        [ DUR_W-1:0]             m_promo       [N_CTX];
   int                                   m_ptr;
 
   // Chooser state
@@ -505,6 +590,9 @@ module tb_predict;
   // Registered outputs
   logic                                 m_be_req;
   int                                   m_be_ctx;
+  logic                                 m_be_ret;
+  logic                                 m_out_deep;
+  logic        [ DUR_W-1:0]             m_out_promo;
   logic                                 m_out_valid;
   int                                   m_out_ctx;
   logic        [ DUR_W-1:0]             m_out_wait;
@@ -534,6 +622,18 @@ module tb_predict;
     return table_wait(x, {1'b1, DUR_W'(1)}, exact, gate ? DUR_W'(1) : DUR_W'(2));
   endfunction
 
+  // Retention rules of the decision: PW and PC of a kind, read now
+  function automatic logic [DUR_W-1:0] exp_pw(input logic [DUR_W-1:0] tx, input int kind);
+    longint unsigned v;
+    if (ret_promo_dis[kind]) return WAIT_INF;
+    v = longint'(tx) << ret_promo_shift[kind];
+    return (v > 64'd65535) ? WAIT_INF : DUR_W'(v);
+  endfunction
+
+  function automatic logic [DUR_W-1:0] exp_pc(input int kind);
+    return ret_promo_dis[kind] ? WAIT_INF : ret_promo[kind];
+  endfunction
+
   task automatic mirror_reset();
     m_since_reset = 0;
     pt_clear();
@@ -548,13 +648,19 @@ module tb_predict;
       m_src[x] = SRC_FIXED;
       m_case[x] = CASE_B;
       m_ch[x] = mdl_chooser_reset();
+      m_ret[x] = 1'b0;
+      m_deep[x] = 1'b1;
+      m_promo[x] = WAIT_INF;
     end
     m1_valid = 1'b0;
     m2_valid = 1'b0;
     m_ptr = 0;
     m_be_req = 1'b0;
     m_be_ctx = 0;
+    m_be_ret = 1'b0;
     m_out_valid = 1'b0;
+    m_out_deep = 1'b1;
+    m_out_promo = WAIT_INF;
   endtask
 
   task automatic mirror_step();
@@ -567,31 +673,39 @@ module tb_predict;
     // Outputs of this cycle
     exp_dec_valid = m_out_valid && live(m_out_ctx, m_out_tag);
     if (m_be_req || be_req) begin
-      if (m_be_req !== be_req || (m_be_req && m_be_ctx != int'(be_ctx)))
+      if (m_be_req !== be_req || (m_be_req && (m_be_ctx != int'(be_ctx) || m_be_ret !== be_ret)))
         fail_check($sformatf(
-                   "break-even request: expected req=%0b ctx=%0d, seen req=%0b ctx=%0d",
+                   "break-even request: expected req=%0b ctx=%0d R=%0b, seen req=%0b ctx=%0d R=%0b",
                    m_be_req,
                    m_be_ctx,
+                   m_be_ret,
                    be_req,
-                   be_ctx
+                   be_ctx,
+                   be_ret
                    ));
       else pass_check();
     end
     if (exp_dec_valid || dec_valid) begin
       if (exp_dec_valid !== dec_valid || (exp_dec_valid && (m_out_ctx != int'(dec_ctx)
-                                                             || m_out_wait !== dec_wait)))
+                                                             || m_out_wait !== dec_wait
+                                                             || m_out_deep !== dec_deep
+                                                             || m_out_promo !== dec_promo)))
         fail_check($sformatf(
                    {
-                     "decision: expected valid=%0b ctx=%0d wait=%0d (mode %0d), ",
-                     "seen valid=%0b ctx=%0d wait=%0d"
+                     "decision: expected valid=%0b ctx=%0d wait=%0d deep=%0b promo=%0d (mode %0d), ",
+                     "seen valid=%0b ctx=%0d wait=%0d deep=%0b promo=%0d"
                    },
                    exp_dec_valid,
                    m_out_ctx,
                    m_out_wait,
+                   m_out_deep,
+                   m_out_promo,
                    m_out_mode,
                    dec_valid,
                    dec_ctx,
-                   dec_wait
+                   dec_wait,
+                   dec_deep,
+                   dec_promo
                    ));
       else pass_check();
     end
@@ -620,6 +734,9 @@ module tb_predict;
           m_value[sel][DUR_W-1:0];
       m_out_tag = m_tag[sel];
       m_out_mode = m_mode[sel];
+      m_out_deep = m_deep[sel];
+      m_out_promo = m_promo[sel];
+      if (m_ret[sel] && !m_deep[sel]) cov_ret_deep = cov_ret_deep + 1;
       m_ptr = (sel + 1) % N_CTX;
     end
 
@@ -653,6 +770,10 @@ module tb_predict;
         m_src[x] = mdl_table_src(c, m2_value, '0);
         m_case[x] = c;
         m_ch[x] = mdl_chooser_entry(m_ch[x], m2_mode == MODE_TABLE, c);
+        m_ret[x] = m2_ret;
+        m_deep[x] = m2_deep;
+        m_promo[x] = m2_promo;
+        if (m2_ret && m2_mode == MODE_TABLE) cov_ret_case[c] = cov_ret_case[c] + 1;
         continue;
       end
 
@@ -671,6 +792,29 @@ module tb_predict;
       if (m_state[x] != D_EMPTY && !live(x, m_tag[x])) begin
         if (m_state[x] == D_WAIT) cov_emptied_wait = cov_emptied_wait + 1;
         m_state[x] = D_EMPTY;
+      end else if (m_state[x] == D_WAIT && res && m_ret[x]) begin
+        logic             present;
+        logic [DUR_W-1:0] p;
+        logic             off;
+        logic             at_once;
+        logic [DUR_W-1:0] pw;
+        m_state[x] = D_READY;
+        present = m_value[x][DUR_W];
+        p = m_value[x][DUR_W-1:0];
+        off = present && p >= be_tbe && p >= be_tx;
+        at_once = off || (present && p >= be_tbe_ret);
+        pw = exp_pw(be_tx, (x >= N_CORE) ? 1 : 0);
+        if (pw == WAIT_INF && !ret_promo_dis[x>=N_CORE]) cov_ret_pw_sat = cov_ret_pw_sat + 1;
+        m_deep[x] = off;
+        if (m_mode[x] == MODE_TABLE) begin
+          m_src[x] = at_once ? SRC_ZERO : (m_case[x] == CASE_A) ? SRC_INF : SRC_FIXED;
+          m_value[x] = {m_value[x][DUR_W], be_tbe};
+          m_promo[x] = pw;
+        end else begin
+          cov_ret_mavg[off ? 0 : at_once ? 1 : 2] = cov_ret_mavg[off ? 0 : at_once ? 1 : 2] + 1;
+          m_value[x] = {1'b0, at_once ? DUR_W'(0) : be_fallback};
+          m_promo[x] = off ? WAIT_INF : pw;
+        end
       end else if (m_state[x] == D_WAIT && res) begin
         m_state[x] = D_READY;
         if (m_mode[x] == MODE_TABLE) begin
@@ -688,6 +832,7 @@ module tb_predict;
     // Break-even request of the entry checked in this cycle
     m_be_req = m2_valid && live(m2_ctx, m2_tag) && m2_req;
     m_be_ctx = m2_ctx;
+    m_be_ret = m2_ret;
 
     // Entry one cycle old: mode and policy sampled now
     m2_valid = m1_valid;
@@ -698,6 +843,19 @@ module tb_predict;
       m2_tag = m1_tag;
       m2_mode = mode_now;
       m2_exact = exact_of(m1_ctx, m1_arm);
+
+      // R enable, default depth and promotion constant of the kind, in e + 1
+      m2_ret = ret_en[m1_ctx>=N_CORE];
+      if (!m2_ret) begin
+        m2_deep  = 1'b1;
+        m2_promo = WAIT_INF;
+      end else if (mode_now == MODE_TABLE) begin
+        m2_deep  = 1'b0;
+        m2_promo = (m1_ctx < N_CORE) ? exp_pw(core_tx, 0) : exp_pc(1);
+      end else begin
+        m2_deep  = ret_deep[m1_ctx>=N_CORE];
+        m2_promo = exp_pc((m1_ctx >= N_CORE) ? 1 : 0);
+      end
       if (mdl_uses_be(mode_now)) begin
         prediction = mdl_predict(
             mode_now,
@@ -810,17 +968,31 @@ module tb_predict;
       dec_count[dec_ctx]   = dec_count[dec_ctx] + 1;
       dec_cycle[dec_ctx]   = cyc;
       dec_wait_of[dec_ctx] = dec_wait;
+      dec_deep_of[dec_ctx] = dec_deep;
+      dec_promo_of[dec_ctx] = dec_promo;
     end
     if (use_real_be && real_valid) begin
-      logic [DUR_W-1:0] tbe;
-      tbe = mdl_be_tbe(real_shadow[real_ctx>=N_CORE], mdl_ctx_dirty(int'(real_ctx), real_dirty));
+      logic [  DUR_W-1:0] tbe;
+      logic [DIRTY_W-1:0] d;
+      be_coef_t           c;
+      logic               r;
+      c = real_shadow[real_ctx>=N_CORE];
+      d = mdl_ctx_dirty(int'(real_ctx), real_dirty);
+      r = req_ret_of[real_ctx];
+      tbe = mdl_be_tbe(c, d);
       check_eq($sformatf("break-even unit T_be of context %0d", real_ctx), tbe, real_tbe);
       check_eq($sformatf("break-even unit fallback of context %0d", real_ctx), mdl_be_fallback(
-               tbe, real_factor[real_ctx>=N_CORE]), real_fb);
+               r ? c.t_be_ret : tbe, real_factor[real_ctx>=N_CORE]), real_fb);
+      if (r)
+        check_eq($sformatf("break-even unit T_x of context %0d", real_ctx),
+                 (real_ctx < N_CORE) ? c.x_fixed :
+                 mdl_sat16(((longint'(d) * longint'(c.x_line)) >> 16) + longint'(c.x_fixed)),
+                 real_tx);
     end
     if (be_req) begin
       req_count[be_ctx] = req_count[be_ctx] + 1;
       req_cycle[be_ctx] = cyc;
+      req_ret_of[be_ctx] = be_ret;
     end
     if (evt_valid && evt_entry) begin
       entry_cycle[evt_ctx] = cyc;
@@ -861,6 +1033,8 @@ module tb_predict;
       dec_count[x]   = 0;
       dec_cycle[x]   = -1;
       dec_wait_of[x] = '0;
+      dec_deep_of[x] = 1'b1;
+      dec_promo_of[x] = WAIT_INF;
     end
     entry_count = 0;
   endtask
@@ -1929,6 +2103,425 @@ module tb_predict;
   endtask
 
   // ===========================================================================
+  // Retention decisions
+  // ===========================================================================
+  // Expected values below are worked from the tables of the Decision section
+  // of the retention chapter; the mirror checks every other decision.
+  task automatic expect_ret(input int x, input logic [DUR_W-1:0] wait_value, input logic deep,
+                            input logic [DUR_W-1:0] promo, input string label);
+    expect_decision(x, wait_value, label);
+    if (dec_count[x] != 0) begin
+      check_eq($sformatf("%s: depth of context %0d", label, x), deep, dec_deep_of[x]);
+      check_eq($sformatf("%s: promotion wait of context %0d", label, x), promo, dec_promo_of[x]);
+    end
+  endtask
+
+  task automatic idle_cluster(input int k);
+    want_idle[k*CORES_PER_CLUSTER+:CORES_PER_CLUSTER] = '1;
+  endtask
+
+  // Modes 0 to 3 and the reserved codes: the wait of release 1.0, the default
+  // depth and PC
+  task automatic test_ret_modes();
+    test_name   = "ret_modes";
+    timer_arm = '0;
+    fixed_delay = 16'd77;
+    set_tbe_all(16'd100, 8'h30);
+    ret_promo   = {16'h0345, 16'h0123};
+    for (int m = 0; m < 8; m++) begin
+      if (m == MODE_MAVG || m == MODE_TABLE) continue;
+      for (int v = 0; v < 5; v++) begin
+        logic [DUR_W-1:0] wait_value;
+        // v: 0 R off, 1 R with depth R, 2 R with depth OFF, 3 promotion disabled,
+        // 4 R for the other kind only
+        ret_en        = (v == 0) ? 2'b00 : (v == 4) ? 2'b01 : 2'b11;
+        ret_deep      = (v == 2) ? 2'b11 : 2'b00;
+        ret_promo_dis = (v == 3) ? 2'b11 : 2'b00;
+        clear_observations();
+        set_mode_all(MODE_W'(m));
+        override(2, 9'd0, 16'd500, 1'b1, 1'b1);
+        override(N_CORE + 3, 9'd0, 16'd50, 1'b1, 1'b1);
+        wait_value = mdl_mode_wait(MODE_W'(m), fixed_delay, 1'b1);
+        want_idle[2] = 1'b1;
+        idle_cluster(3);
+        expect_ret(2, wait_value, (v == 0) ? 1'b1 : (v == 2), (v == 0) ? WAIT_INF :
+                   (v == 3) ? WAIT_INF : 16'h0123, $sformatf("mode %0d case %0d core", m, v));
+        expect_ret(N_CORE + 3, wait_value, (v == 0 || v == 4) ? 1'b1 : (v == 2),
+                   (v == 0 || v == 4 || v == 3) ? WAIT_INF : 16'h0345, $sformatf(
+                   "mode %0d case %0d cluster", m, v));
+        check_eq($sformatf("mode %0d case %0d: no request", m, v), 0, req_count[2] + req_count[19]
+                 );
+        settle();
+      end
+    end
+    ret_en        = '0;
+    ret_deep      = '1;
+    ret_promo_dis = '0;
+    ret_promo     = {16'h0400, 16'h0200};
+    override_off();
+  endtask
+
+  // Moving average: the three rows, PW with its shift, saturation and disable
+  task automatic test_ret_mavg();
+    logic [DUR_W-1:0] preds  [5];
+    logic             present[5];
+    test_name = "ret_mavg";
+    timer_arm = '0;
+    set_mode_all(MODE_MAVG);
+    ret_en = 2'b11;
+    resp_core_tx = 16'd300;
+    resp_tbe_ret[0] = 16'd20;
+    resp_tbe_ret[1] = 16'd40;
+    resp_tx[N_CORE+1] = 16'd700;
+    set_tbe_all(16'd100, 8'h30);
+    // Predictions: above T_be and T_x, above T_be but below T_x, between
+    // T_be_ret and T_be, below T_be_ret, absent
+    preds   = '{16'd800, 16'd150, 16'd50, 16'd10, 16'd999};
+    present = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
+    for (int sh = 0; sh < 4; sh++) begin
+      logic [3:0] shift;
+      shift = (sh == 0) ? 4'd0 : (sh == 1) ? 4'd2 : (sh == 2) ? 4'd8 : 4'd15;
+      ret_promo_shift = {shift, shift};
+      ret_promo_dis   = (sh == 3) ? 2'b01 : 2'b00;
+      for (int r = 0; r < 5; r++) begin
+        logic             off_core;
+        logic             now_core;
+        logic             off_l2;
+        logic             now_l2;
+        logic [DUR_W-1:0] pw_core;
+        logic [DUR_W-1:0] pw_l2;
+        longint unsigned  v;
+        clear_observations();
+        override(2, 9'd0, preds[r], present[r], 1'b0);
+        override(N_CORE + 1, 9'd0, preds[r], present[r], 1'b0);
+        off_core = present[r] && preds[r] >= 16'd100 && preds[r] >= 16'd300;
+        now_core = present[r] && preds[r] >= 16'd20;
+        off_l2   = present[r] && preds[r] >= 16'd100 && preds[r] >= 16'd700;
+        now_l2   = present[r] && preds[r] >= 16'd40;
+        v        = 64'd300 << shift;
+        pw_core  = (sh == 3) ? WAIT_INF : (v > 65535) ? WAIT_INF : DUR_W'(v);
+        v        = 64'd700 << shift;
+        pw_l2    = (v > 65535) ? WAIT_INF : DUR_W'(v);
+        want_idle[2] = 1'b1;
+        idle_cluster(1);
+        expect_ret(2, (off_core || now_core) ? 16'd0 : mdl_be_fallback(16'd20, 8'h30), off_core,
+                   off_core ? WAIT_INF : pw_core, $sformatf(
+                   "moving average, shift %0d, prediction %0d of %0b, core", shift, preds[r],
+                   present[r]));
+        expect_ret(N_CORE + 1, (off_l2 || now_l2) ? 16'd0 : mdl_be_fallback(16'd40, 8'h30),
+                   off_l2, off_l2 ? WAIT_INF : pw_l2, $sformatf(
+                   "moving average, shift %0d, prediction %0d of %0b, cluster", shift, preds[r],
+                   present[r]));
+        check_eq("request of the core carries R", 1, req_ret_of[2]);
+        check_eq("request of the cluster carries R", 1, req_ret_of[N_CORE+1]);
+        settle();
+      end
+    end
+
+    // R disabled for the L2s alone: the release 1.0 decision with depth OFF
+    ret_en = 2'b01;
+    ret_promo_shift = {4'd2, 4'd2};
+    ret_promo_dis = '0;
+    clear_observations();
+    override(N_CORE + 1, 9'd0, 16'd50, 1'b1, 1'b0);
+    idle_cluster(1);
+    expect_ret(N_CORE + 1, mdl_be_fallback(16'd100, 8'h30), 1'b1, WAIT_INF,
+               "moving average, R for cores only, cluster");
+    check_eq("request of the cluster without R", 0, req_ret_of[N_CORE+1]);
+    settle();
+    ret_en = '0;
+    resp_core_tx = 16'd64;
+    resp_tbe_ret[0] = 16'd4;
+    resp_tbe_ret[1] = 16'd16;
+    resp_tx[N_CORE+1] = 16'd256;
+    override_off();
+  endtask
+
+  // Table mode with R: cases A to E
+  task automatic test_ret_table();
+    test_name = "ret_table";
+    timer_arm = '0;
+    set_mode_all(MODE_TABLE);
+    ret_en = 2'b11;
+    ret_promo = {16'h0345, 16'h0123};
+    // Shift 3 for the cores and 1 for the L2s
+    ret_promo_shift = {4'd1, 4'd3};
+    resp_core_tx = 16'd300;
+    resp_tbe_ret[0] = 16'd20;
+    resp_tbe_ret[1] = 16'd40;
+    set_tbe_all(16'd100, 8'h30);
+    fixed_delay = 16'd33;
+    now_run = 1'b0;
+
+    // Case A on core 9 with its timer: OFF, R at once and clock gated
+    for (int r = 0; r < 3; r++) begin
+      logic [DUR_W-1:0] remain;
+      remain = (r == 0) ? 16'd500 : (r == 1) ? 16'd60 : 16'd10;
+      clear_observations();
+      timer_arm = '0;
+      timer_arm[9] = 1'b1;
+      timer_deadline[9] = now + 32'(remain);
+      override(9, 9'd0, 16'd0, 1'b0, 1'b0);
+      want_idle[9] = 1'b1;
+      expect_ret(9, (r < 2) ? 16'd0 : WAIT_INF, r == 0, 16'd2400, $sformatf(
+                 "case A, deadline %0d", remain));
+      settle();
+    end
+
+    // Case E: a deadline already passed
+    clear_observations();
+    timer_deadline[9] = now - 32'd5;
+    want_idle[9] = 1'b1;
+    expect_ret(9, WAIT_INF, 1'b0, 16'd2400, "case E, core");
+    settle();
+
+    // Cluster 2 with every timer armed: case A goes OFF above T_be and T_x
+    // (256) with PW, case E takes PC
+    for (int r = 0; r < 2; r++) begin
+      clear_observations();
+      for (int j = 0; j < CORES_PER_CLUSTER; j++) begin
+        timer_arm[8+j] = 1'b1;
+        timer_deadline[8+j] = now + ((r == 0) ? 32'd900 : -32'sd3);
+      end
+      override(N_CORE + 2, 9'd0, 16'd0, 1'b0, 1'b0);
+      idle_cluster(2);
+      expect_ret(N_CORE + 2, (r == 0) ? 16'd0 : WAIT_INF, r == 0, (r == 0) ? 16'd512 : 16'h0345,
+                 $sformatf("case %0s, cluster", (r == 0) ? "A" : "E"));
+      settle();
+    end
+    timer_arm = '0;
+
+    // Case B: no prediction; case D: a prediction that the chooser does not trust
+    for (int r = 0; r < 2; r++) begin
+      clear_observations();
+      override(5, 9'd0, 16'd500, r == 1, 1'b0);
+      override(N_CORE + 1, 9'd0, 16'd500, r == 1, 1'b0);
+      want_idle[5] = 1'b1;
+      idle_cluster(1);
+      expect_ret(5, fixed_delay, 1'b0, 16'd2400, $sformatf("case %0s, core", r ? "D" : "B"));
+      expect_ret(N_CORE + 1, fixed_delay, 1'b0, 16'h0345, $sformatf("case %0s, cluster", r ? "D" :
+                 "B"));
+      settle();
+    end
+    now_run = 1'b1;
+    override_off();
+
+    // Case C needs a trusted chooser: trained events, checked by the mirror
+    conf_thresh = 2'd3;
+    now_div = 16;
+    for (int k = 0; k < 2; k++) begin
+      int x;
+      logic [HIST_W-1:0] h;
+      x = (k == 0) ? 6 : N_CORE + 2;
+      h = '0;
+      for (int i = 511; i >= 0; i--) if (pt_read(x, HIST_W'(i)) == '0) h = HIST_W'(i);
+      override(x, h, 16'd5000, 1'b1, 1'b0);
+      ovr_bin_on[x] = 1'b1;
+      ovr_bin[x] = 3'd7;
+      set_tbe(x, 16'd30, 8'h20);
+      fixed_delay = 16'd40;
+      for (int e = 0; e < 6; e++) begin
+        clear_observations();
+        if (x < N_CORE) want_idle[x] = 1'b1;
+        else idle_cluster(2);
+        wait_decision(x, 80);
+        check_eq($sformatf("trained events of context %0d: decisions", x), 1, dec_count[x]);
+        ticks(800);
+        want_idle = '0;
+        ticks(12);
+      end
+      override_off();
+    end
+    check(cov_ret_case[CASE_C] > 0, "case C reached with R");
+    now_div = 4;
+    conf_thresh = 2'd2;
+    fixed_delay = 16'd64;
+    ret_en = '0;
+    ret_promo = {16'h0400, 16'h0200};
+    ret_promo_shift = {4'd2, 4'd2};
+    resp_core_tx = 16'd64;
+    resp_tbe_ret[0] = 16'd4;
+    resp_tbe_ret[1] = 16'd16;
+    settle();
+  endtask
+
+  // The R enable, the default depth and PC are those of cycle e + 1
+  task automatic test_ret_sampling();
+    int t;
+    test_name = "ret_sampling";
+    timer_arm = '0;
+    set_mode_all(MODE_FIXED);
+    fixed_delay = 16'd21;
+    ret_promo = {16'h0400, 16'h0200};
+    for (int what = 0; what < 3; what++) begin
+      for (int k = -1; k <= 3; k++) begin
+        logic seen_new;
+        clear_observations();
+        ret_en   = (what == 0) ? 2'b00 : 2'b11;
+        ret_deep = (what == 1) ? 2'b11 : 2'b00;
+        ret_promo[0] = 16'h0200;
+        t = cyc;
+        want_idle[11] = 1'b1;
+        while (cyc < t + 4 + k) tick();
+        case (what)
+          0: ret_en = 2'b01;
+          1: ret_deep = 2'b00;
+          default: ret_promo[0] = 16'h0111;
+        endcase
+        seen_new = k <= 1;
+        expect_ret(11, 16'd21, (what == 0) ? !seen_new : (what == 1) ? !seen_new : 1'b0,
+                   (what == 0) ? (seen_new ? 16'h0200 : WAIT_INF) :
+                   (what == 1) ? 16'h0200 : (seen_new ? 16'h0111 : 16'h0200), $sformatf(
+                   "%0s written to be seen from cycle e %0s %0d",
+                   (what == 0) ? "R enable" : (what == 1) ? "default depth" : "promotion constant",
+                   (k < 0) ? "-" : "+",
+                   (k < 0) ? -k : k
+                   ));
+        check_eq("entry arrived four cycles after the idle input", t + 4, entry_cycle[11]);
+        settle();
+      end
+    end
+
+    // The same in the moving-average mode, where the request carries the bit
+    set_mode_all(MODE_MAVG);
+    for (int k = -1; k <= 3; k++) begin
+      clear_observations();
+      ret_en = 2'b00;
+      override(11, 9'd0, 16'd5, 1'b1, 1'b0);
+      t = cyc;
+      want_idle[11] = 1'b1;
+      while (cyc < t + 4 + k) tick();
+      ret_en = 2'b01;
+      wait_decision(11, 80);
+      check_eq($sformatf("R enable written at e %0d: request R bit", k), k <= 1, req_ret_of[11]);
+      check_eq($sformatf("R enable written at e %0d: depth", k), k > 1, dec_deep_of[11]);
+      settle();
+    end
+    ret_en = '0;
+    ret_deep = '1;
+    override_off();
+  endtask
+
+  // Writes while a decision waits for break-even: the enable, default depth
+  // and PC of the entry stay, PROMO_SHIFT and PROMO_DIS of the result cycle
+  // apply
+  task automatic test_ret_mid_event();
+    test_name = "ret_mid_event";
+    timer_arm = '0;
+    set_mode_all(MODE_MAVG);
+    resp_mode = RESP_HOLD;
+    resp_core_tx = 16'd300;
+    resp_tbe_ret[0] = 16'd20;
+    set_tbe_all(16'd100, 8'h30);
+    for (int v = 0; v < 4; v++) begin
+      clear_observations();
+      ret_en = 2'b11;
+      ret_deep = 2'b11;
+      ret_promo_shift = {4'd2, 4'd2};
+      ret_promo_dis = '0;
+      override(3, 9'd0, 16'd50, 1'b1, 1'b0);
+      want_idle[3] = 1'b1;
+      ticks(12);
+      check_eq($sformatf("write %0d: request sent", v), 1, req_count[3]);
+      case (v)
+        0: ret_en = 2'b00;
+        1: ret_promo_shift = {4'd2, 4'd5};
+        2: ret_promo_dis = 2'b01;
+        default: begin
+          ret_deep = 2'b00;
+          set_mode_all(MODE_NEVER);
+        end
+      endcase
+      ticks(5);
+      release_held();
+      expect_ret(3, 16'd0, 1'b0, (v == 1) ? 16'd9600 : (v == 2) ? WAIT_INF : 16'd1200, $sformatf(
+                 "write %0d while waiting for break-even", v));
+      set_mode_all(MODE_MAVG);
+      settle();
+    end
+    resp_mode = RESP_FIXED;
+    ret_en = '0;
+    ret_deep = '1;
+    ret_promo_shift = {4'd2, 4'd2};
+    ret_promo_dis = '0;
+    resp_core_tx = 16'd64;
+    resp_tbe_ret[0] = 16'd4;
+    override_off();
+  endtask
+
+  // Every context idle at once with R for both kinds and the real break-even unit
+  task automatic test_ret_all_idle();
+    int t0;
+    int last;
+    test_name = "ret_all_idle";
+    timer_arm = '0;
+    set_mode_all(MODE_MAVG);
+    use_real_be = 1'b1;
+    ret_en = 2'b11;
+    for (int r = 0; r < 4; r++) begin
+      clear_observations();
+      for (int x = 0; x < N_CTX; x++) override(x, 9'd0, 16'(rand_below(3000)), 1'b1, 1'b0);
+      t0 = cyc;
+      want_idle = '1;
+      ticks(95);
+      last = 0;
+      for (int x = 0; x < N_CTX; x++) begin
+        check_eq($sformatf("all idle with R %0d: decisions of context %0d", r, x), 1, dec_count[x]);
+        if (dec_cycle[x] - t0 > last) last = dec_cycle[x] - t0;
+      end
+      check(last <= ALL_IDLE_RET_BOUND, $sformatf(
+            "all idle with R %0d: last decision %0d cycles after the idle flags changed, bound %0d",
+            r,
+            last,
+            ALL_IDLE_RET_BOUND
+            ));
+      $display(
+          "MEASURE predict all idle with R and pnc_breakeven: last decision %0d cycles from the pins",
+          last + 2);
+      settle();
+    end
+    use_real_be = 1'b0;
+    ret_en = '0;
+    override_off();
+  endtask
+
+  // Random traffic with random retention policy writes and results
+  task automatic test_ret_random(input int cycles);
+    test_name = "ret_random";
+    resp_mode = RESP_RANDOM;
+    resp_min = 2;
+    resp_max = 70;
+    spurious_on = 1'b1;
+    for (int i = 0; i < cycles; i++) begin
+      if (rand_below(8) == 0) want_idle[rand_below(N_CORE)] = logic'(rand_below(2));
+      if (rand_below(300) == 0) mode[rand_below(N_CLUSTER)] = MODE_W'(rand32());
+      if (rand_below(200) == 0) ret_en = 2'(rand32());
+      if (rand_below(200) == 0) ret_deep = 2'(rand32());
+      if (rand_below(200) == 0) ret_promo_shift[rand_below(2)] = 4'(rand32());
+      if (rand_below(300) == 0) ret_promo_dis = 2'(rand32() & rand32());
+      if (rand_below(200) == 0) ret_promo[rand_below(2)] = DUR_W'(rand32() >> rand_below(16));
+      if (rand_below(150) == 0) resp_core_tx = DUR_W'(rand32() >> rand_below(16));
+      if (rand_below(150) == 0) resp_tbe_ret[rand_below(2)] = DUR_W'(rand32() >> rand_below(8));
+      if (rand_below(100) == 0) resp_tx[N_CORE+rand_below(N_CLUSTER)] = DUR_W'(rand32() >> rand_below(16));
+      if (rand_below(400) == 0) fixed_delay = DUR_W'(rand32());
+      if (rand_below(200) == 0) begin
+        int core;
+        core = rand_below(N_CORE);
+        timer_arm[core] = logic'(rand_below(2));
+        timer_deadline[core] = now + 32'(rand_below(2000)) - 32'd100;
+      end
+      if (rand_below(100) == 0)
+        set_tbe(rand_below(N_CTX), DUR_W'(rand_below(300)), FACTOR_W'(rand32()));
+      tick();
+    end
+    spurious_on = 1'b0;
+    resp_mode   = RESP_FIXED;
+    settle();
+    check(cov_ret_deep > 0, "random: decisions with depth R");
+    ret_en = '0;
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -1976,6 +2569,28 @@ module tb_predict;
     use_real_be = 1'b0;
     real_shadow[0] = mdl_example_core_set();
     real_shadow[1] = mdl_example_l2_set();
+    real_shadow[0].t_be_ret = 16'd4;
+    real_shadow[0].x_fixed = 16'd64;
+    real_shadow[0].x_line = 16'd0;
+    real_shadow[1].t_be_ret = 16'd16;
+    real_shadow[1].x_fixed = 16'd256;
+    real_shadow[1].x_line = 16'd256;
+    ret_en = '0;
+    ret_deep = '1;
+    ret_promo_shift = {4'd2, 4'd2};
+    ret_promo_dis = '0;
+    ret_promo = {16'h0400, 16'h0200};
+    resp_core_tx = 16'd64;
+    resp_tbe_ret[0] = 16'd4;
+    resp_tbe_ret[1] = 16'd16;
+    for (int x = 0; x < N_CTX; x++) resp_tx[x] = 16'd256;
+    for (int i = 0; i < QUEUE_DEPTH; i++) q_ret[i] = 1'b0;
+    resp_tx_out = '0;
+    resp_tbe_ret_out = '0;
+    for (int i = 0; i < 5; i++) cov_ret_case[i] = 0;
+    for (int i = 0; i < 3; i++) cov_ret_mavg[i] = 0;
+    cov_ret_deep = 0;
+    cov_ret_pw_sat = 0;
     real_dirty = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
     real_factor = {N_BE_KIND{8'h20}};
     for (int i = 0; i < 8; i++) cov_dec_mode[i] = 0;
@@ -2018,6 +2633,13 @@ module tb_predict;
     test_reset_traffic();
     test_random(10000);
     test_reset_alone();
+    test_ret_modes();
+    test_ret_mavg();
+    test_ret_table();
+    test_ret_sampling();
+    test_ret_mid_event();
+    test_ret_all_idle();
+    test_ret_random(20000);
 
     $display("COVER decisions by mode: %0d %0d %0d %0d %0d %0d %0d %0d", cov_dec_mode[0],
              cov_dec_mode[1], cov_dec_mode[2], cov_dec_mode[3], cov_dec_mode[4], cov_dec_mode[5],
@@ -2032,6 +2654,12 @@ module tb_predict;
              cov_score_win, cov_score_loss, cov_veto, cov_exact_inf);
     $display("COVER table cases A %0d, B %0d, C %0d, D %0d, E %0d, D by the short bit %0d",
              cov_case[0], cov_case[1], cov_case[2], cov_case[3], cov_case[4], cov_short_veto);
+    $display("COVER retention table cases A %0d, B %0d, C %0d, D %0d, E %0d", cov_ret_case[0],
+             cov_ret_case[1], cov_ret_case[2], cov_ret_case[3], cov_ret_case[4]);
+    $display("COVER retention moving-average rows OFF %0d, R at once %0d, fallback %0d",
+             cov_ret_mavg[0], cov_ret_mavg[1], cov_ret_mavg[2]);
+    $display("COVER retention decisions with depth R %0d, saturated PW %0d", cov_ret_deep,
+             cov_ret_pw_sat);
     $display("RESULT predict: %0d passed, %0d failed", n_pass, n_fail);
     $finish;
   end
