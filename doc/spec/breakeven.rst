@@ -16,6 +16,12 @@ idle-behavior and power-gating study, section III: a fixed entry and exit
 energy, a flush energy and time that grow with the number of dirty lines, and
 the restore time.
 
+A request made with retention (R) enabled for its kind also returns ``T_x``,
+the duration beyond which OFF beats R, and the fallback wait before R, as the
+Decision section of the retention chapter defines them. An L2 request with R
+takes one more pass for ``T_x``. A request without R runs exactly as in
+release 1.0.
+
 Ports
 -----
 
@@ -53,6 +59,10 @@ The unit has the following ports. All are synchronous to ``i_clk``.
      - in
      - 1, 5
      - Break-even request for a context (0-15 cores, 16-19 clusters)
+   * - ``i_req_ret``
+     - in
+     - 1
+     - R enable of the request, as sampled by the predictor
    * - ``o_res_valid``
      - out
      - 1
@@ -69,6 +79,18 @@ The unit has the following ports. All are synchronous to ``i_clk``.
      - out
      - 16
      - Fallback wait in ticks, ``WAIT_INF`` for infinite
+   * - ``o_res_tx``
+     - out
+     - 16
+     - ``T_x`` of the result in ticks, saturated
+   * - ``o_res_tbe_ret``
+     - out
+     - 16
+     - ``t_be_ret`` of the active set of the result's kind
+   * - ``o_core_tx``
+     - out
+     - 16
+     - ``x_fixed`` of the active core set, the ``T_x`` of every core
    * - ``i_dp_req``, ``i_dp_op``
      - in
      - 2, 2 x ``dp_op_t``
@@ -92,7 +114,10 @@ Coefficients
 There are two coefficient sets, one for core contexts and one for cluster
 contexts. The fields below are unsigned. A core decision uses only
 ``e_fixed``, ``recip`` and ``t_restore`` of the core set, because its dirty
-count is zero, so the other three fields of the core set have no effect.
+count is zero, so ``e_line``, ``c_line``, ``k_tick`` and ``x_line`` of the
+core set have no effect. The last three fields serve requests with R. They
+are the RET_TBE, RET_TX and RET_X registers of the retention chapter, and
+the core's ``T_x`` (RET_TX.CORE) is the ``x_fixed`` of the core set.
 
 .. list-table::
    :header-rows: 1
@@ -126,6 +151,18 @@ count is zero, so the other three fields of the core set have no effect.
      - 16
      - integer
      - Restore time in ticks
+   * - ``t_be_ret``
+     - 16
+     - integer
+     - Break-even time of R against clock gating, in ticks
+   * - ``x_fixed``
+     - 16
+     - integer
+     - ``T_x`` of a clean L2, and the ``T_x`` of a core, in ticks
+   * - ``x_line``
+     - 16
+     - Q0.16
+     - Slope of an L2's ``T_x``, in ticks per dirty line
 
 There is one fallback factor per context kind, element 0 of
 ``i_fallback_factor`` for core contexts and element 1 for cluster contexts.
@@ -161,16 +198,44 @@ infinite wait. The three terms of ``T_be`` are floored separately and added
 before the saturation. No other rounding or saturation takes place, because
 no intermediate value can overflow its field (table below).
 
+A chain runs with R when the R enable kept with its request is set (section
+Requests). With R, the fallback is scaled from ``t_be_ret`` instead of
+``T_be``, and a cluster chain computes ``T_x``:
+
+::
+
+   fallback = 65535                              if factor == 0
+              sat16( (t_be_ret * factor) >> 4 )  otherwise
+   T_x      = sat16( ((d * x_line) >> 16) + x_fixed )
+
+``T_be`` is the same with and without R. The two retention outputs are
+defined as follows, with every field taken from the active set of the
+context's kind.
+
+============================  ===================  ===================
+Result                        ``o_res_tx``         ``o_res_tbe_ret``
+============================  ===================  ===================
+Core, with or without R       ``x_fixed``          ``t_be_ret``
+Cluster with R                ``T_x``              ``t_be_ret``
+Cluster without R             65535                ``t_be_ret``
+============================  ===================  ===================
+
+``o_core_tx`` is ``x_fixed`` of the active core set in every cycle, so that
+the predictor can form the promotion wait of a core decided without a
+result.
+
 Passes
 ~~~~~~
 
 The result is computed as a chain of datapath operations, each of the form
-``((a * b) >> shift) + c``. A cluster decision takes the five passes below in
-this order, and a core decision takes only the pass ``T`` (with
-``E = e_fixed``, ``G = t_restore``) and the pass ``FB``. Each pass depends on
-the one before it, so a decision is a chain of five or two passes. The table
-gives the operands and the largest value of each result. ``R`` is the result
-of the previous pass of the same chain.
+``((a * b) >> shift) + c``. A cluster decision takes the passes F, G, E, T
+and FB below in this order, and a core decision takes only the pass ``T``
+(with ``E = e_fixed``, ``G = t_restore``) and the pass ``FB``. A cluster
+chain with R issues the pass TX first and then the five passes of a chain
+without R. Each pass issues when the one before it has its result, so a
+decision is a chain of two, five or six passes. The table gives the operands
+and the largest value of each result. ``R`` is the result of the previous
+pass of the same chain.
 
 .. list-table::
    :header-rows: 1
@@ -212,17 +277,29 @@ of the previous pass of the same chain.
      - ``T``, then ``T_be = sat16(T)``
      - below 2^27
    * - FB
-     - ``T_be``
+     - ``T_be``, or ``t_be_ret`` with R
      - factor
      - 4
      - 0, or 2^16 for a zero factor
      - ``sat16`` gives ``fallback`` (65535 for a zero factor)
      - below 2^20
+   * - TX
+     - ``d``
+     - ``x_line``
+     - 16
+     - ``x_fixed``
+     - ``sat16`` gives ``T_x``, kept until the result
+     - below 2^18
 
 Because ``(F * k_tick) >> 28`` equals ``(d * c_line * k_tick) >> 28`` exactly,
-the chain gives the result definition above bit for bit. The pass E reads the
-same sample of ``d`` as the pass F, which is kept in a per-cluster register.
-The datapath saturates at 32 bits, which none of these passes reaches.
+the chain gives the result definition above bit for bit. The passes TX, F and
+E read one sample of ``d``, which is kept in a per-cluster register, and the
+saturated TX result is kept in a second per-cluster register until the
+chain's result. The datapath saturates at 32 bits, which none of these
+passes reaches. TX is issued first because the dirty sample register holds
+``G`` from the pass E on. The fallback pass with R does not depend on ``T``,
+but it stays last, because the result leaves with the last pass and the
+chain has no other slot.
 
 Datapath
 --------
@@ -274,6 +351,13 @@ and a new chain for it starts after the current one has delivered its result.
 Each chain delivers exactly one result, so a context gets at most one result
 per request.
 
+Each context keeps an R enable beside its pending bit. Every request of the
+context writes ``i_req_ret`` into it, except a request in the cycle in which
+the context's chain starts, which merges into that chain and leaves the bit
+alone. A chain runs with the bit it finds at its start, so a pending context
+runs with the R enable of its latest request. Its result then serves the
+newest event of the context.
+
 A chain starts when its first pass issues. Starting clears the pending bit and
 sets the in-flight bit, and the result cycle clears the in-flight bit. A
 context is eligible to start when it is pending and not in flight.
@@ -298,20 +382,23 @@ priority.
    clients in the same way, starting with client 0 after reset.
 
 A core chain that starts in cycle ``s`` issues ``FB`` in ``s + 5`` and
-delivers its result in cycle ``s + 10``. A cluster chain that starts in cycle
-``s`` issues ``G``, ``E``, ``T`` and ``FB`` in ``s + 5``, ``s + 10``,
-``s + 15`` and ``s + 20`` and delivers its result in cycle ``s + 25``. With an
-idle unit, a request in cycle ``r`` starts in ``r + 1``, so the shortest
-latency is 11 cycles for a core and 26 cycles for a cluster.
+delivers its result in cycle ``s + 10``, with or without R. A cluster chain
+without R that starts in cycle ``s`` issues ``G``, ``E``, ``T`` and ``FB`` in
+``s + 5``, ``s + 10``, ``s + 15`` and ``s + 20`` and delivers its result in
+cycle ``s + 25``. A cluster chain with R issues ``TX`` in ``s``, ``F``,
+``G``, ``E``, ``T`` and ``FB`` in ``s + 5`` to ``s + 25``, and delivers its
+result in cycle ``s + 30``. With an idle unit, a request in cycle ``r``
+starts in ``r + 1``, so the shortest latency is 11 cycles for a core, 26
+cycles for a cluster and 31 cycles for a cluster with R.
 
 Operand sampling
 ~~~~~~~~~~~~~~~~
 
 The dirty count ``d`` of a cluster chain is ``i_l2_dirty`` in its start cycle
-``s``. The factor is the element of ``i_fallback_factor`` for the chain's kind
-in the issue cycle of ``FB``, which is five cycles before the result.
-Coefficients are read from the active set, which cannot change while any
-chain is in flight.
+``s``, for every pass of the chain. The factor is the element of
+``i_fallback_factor`` for the chain's kind in the issue cycle of ``FB``,
+which is five cycles before the result. Coefficients are read from the
+active set, which cannot change while any chain is in flight.
 
 Latency under load
 ~~~~~~~~~~~~~~~~~~
@@ -325,6 +412,17 @@ floor of 57 cycles, most orders take 58, and the slowest order known takes 59
 (contexts 7, 1, 13, 16, 10, 9, 12, 6, 14, 4, 11, 15, 3, 5, 18, 2, 19, 17, 8,
 0). A commit that arrives during a burst blocks starts for up to 26 cycles,
 and client operations are not granted while break-even work can issue.
+
+With R enabled for the L2s the 20 chains need 16 x 2 + 4 x 6 = 56 slots, and
+the last result is delivered exactly 63 cycles after the cycle of the first
+request, for every order of the 20 requests. The slot count sets a floor of
+61. The timing of a burst depends only on the positions of the four cluster
+requests in it, because chains of one kind are alike and the round robin only
+chooses among them. The unit testbench runs all 4,845 placements of the four
+with R for both kinds, and each one takes 63 cycles. Every seventh placement
+is also run without R and takes 58 or 59 cycles. R for the cores alone
+changes no issue cycle, because a core chain has two passes either way. A commit that arrives during a burst with R
+blocks starts for up to 31 cycles.
 
 Coefficient commit
 ------------------
@@ -341,8 +439,10 @@ sets. The register file clears the commit bit on the pulse, so
 it again.
 
 Pending requests do not delay a commit. The active sets are loaded at most 25
-cycles after the commit is first seen, because no chain is longer, so a
-commit cannot starve under steady traffic. Every pass of every chain reads one coefficient set, and a
+cycles after the commit is first seen, or 30 cycles while cluster chains with
+R run, because no chain is longer, so a commit cannot starve under steady
+traffic. The retention fields ``t_be_ret``, ``x_fixed`` and ``x_line`` are
+loaded with the rest of each set. Every pass of every chain reads one coefficient set, and a
 result equals the definition above evaluated with either the sets before the
 commit or the sets after it, never a mix.
 

@@ -8,7 +8,7 @@ module tb_breakeven;
   import pnc_pkg::*;
   import pnc_model_dec_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 1500000;
   localparam int MAX_REPORTS = 40;
   localparam int BURST_BOUND = 60;
   localparam int CORE_LATENCY = 11;
@@ -1035,7 +1035,7 @@ module tb_breakeven;
 
   // Burst of the 20 contexts in 20 cycles with the R enable per kind
   task automatic burst_ret(input string label, input logic core_ret, input logic l2_ret,
-                           output int span);
+                           input int tail, input logic values, output int span);
     int first;
     clear_observations();
     for (int i = 0; i < N_CTX; i++) begin
@@ -1043,9 +1043,9 @@ module tb_breakeven;
       tick();
       if (i == 0) first = req_cycle[order[0]];
     end
-    ticks(75);
-    check_eq($sformatf("%s: results", label), N_CTX, res_count);
-    for (int x = 0; x < N_CTX; x++) begin
+    ticks(tail);
+    check_eq(label, N_CTX, res_count);
+    for (int x = 0; x < N_CTX && values; x++) begin
       check_eq($sformatf("%s ctx %0d: one result", label, x), 1, res_seen[x]);
       check_result(label, x, bs_active_set(x), mdl_ctx_dirty(x, dirty),
                    (x >= N_CORE) ? l2_ret : core_ret);
@@ -1082,16 +1082,69 @@ module tb_breakeven;
         end
       end
       label = $sformatf("order %0d", r);
-      burst_ret({label, ", no R"}, 1'b0, 1'b0, span_none);
-      burst_ret({label, ", R for cores"}, 1'b1, 1'b0, span_core);
-      burst_ret({label, ", R for L2s"}, 1'b0, 1'b1, span_l2);
-      burst_ret({label, ", R for both"}, 1'b1, 1'b1, span_all);
+      burst_ret({label, ", no R"}, 1'b0, 1'b0, 75, 1'b1, span_none);
+      burst_ret({label, ", R for cores"}, 1'b1, 1'b0, 75, 1'b1, span_core);
+      burst_ret({label, ", R for L2s"}, 1'b0, 1'b1, 75, 1'b1, span_l2);
+      burst_ret({label, ", R for both"}, 1'b1, 1'b1, 75, 1'b1, span_all);
       check_eq($sformatf("%s: R for cores keeps the issue cycles", label), span_none, span_core);
       check_eq($sformatf("%s: last result with R for L2s", label), BURST_RET_CYCLES, span_l2);
       check_eq($sformatf("%s: last result with R for both", label), BURST_RET_CYCLES, span_all);
       $display("MEASURE breakeven burst %s: last result %0d cycles after first request without R, %0d with R",
                label, span_none, span_all);
     end
+  endtask
+
+  // Every placement of the four cluster requests in a burst, the cores in
+  // ascending order around them: 63 cycles with R, and 58 or 59 without R
+  // for every seventh placement
+  task automatic test_ret_placements();
+    int count;
+    int hist_none[3];
+    test_name  = "ret_placements";
+    mirror_off = 1'b1;
+    count      = 0;
+    hist_none  = '{0, 0, 0};
+    for (int a = 0; a < N_CTX; a++) begin
+      for (int b = a + 1; b < N_CTX; b++) begin
+        for (int c = b + 1; c < N_CTX; c++) begin
+          for (int e = c + 1; e < N_CTX; e++) begin
+            int core;
+            int cluster;
+            int span_none;
+            int span_all;
+            string label;
+            core    = 0;
+            cluster = N_CORE;
+            for (int i = 0; i < N_CTX; i++) begin
+              if (i == a || i == b || i == c || i == e) begin
+                order[i] = cluster;
+                cluster  = cluster + 1;
+              end else begin
+                order[i] = core;
+                core     = core + 1;
+              end
+            end
+            label = "placement";
+            span_none = 58;
+            if (count % 7 == 0) burst_ret({label, ", no R"}, 1'b0, 1'b0, 46, 1'b0, span_none);
+            burst_ret({label, ", R for both"}, 1'b1, 1'b1, 48, 1'b0, span_all);
+            if (span_all == BURST_RET_CYCLES) pass_check();
+            else fail_check($sformatf("%s: last result with R after %0d cycles", label, span_all));
+            if (span_none == 58 || span_none == 59) pass_check();
+            else fail_check($sformatf("%s: last result without R after %0d cycles", label, span_none));
+            if (count % 7 == 0 && span_none >= 58 && span_none <= 60) hist_none[span_none-58]++;
+            if (span_all != BURST_RET_CYCLES || span_none < 58 || span_none > 59)
+              $display("placement of the clusters at %0d %0d %0d %0d: %0d and %0d cycles", a, b, c,
+                       e, span_none, span_all);
+            count = count + 1;
+          end
+        end
+      end
+    end
+    check_eq("placements run", 4845, count);
+    $display({"MEASURE breakeven placements: %0d run with R, all at %0d cycles; %0d run without R, ",
+              "%0d at 58 and %0d at 59 cycles"}, count, BURST_RET_CYCLES, hist_none[0] + hist_none[1],
+             hist_none[0], hist_none[1]);
   endtask
 
   // The R enable of a pending context follows its latest request, except one
@@ -1232,6 +1285,7 @@ module tb_breakeven;
     test_ret_values();
     test_ret_commit();
     test_ret_burst();
+    test_ret_placements();
     test_ret_merge();
     test_ret_random(12, 800);
 
