@@ -15,6 +15,13 @@ average reported by the idle monitor, from a history-pattern table, or from
 the deadline of an armed wake timer. The predictor keeps one decision
 register per context and issues at most one decision per cycle.
 
+With retention (R) enabled for the kind of a context, a decision also
+carries the depth of the event, R or OFF, and the promotion wait of an R
+entry, following the Decision section of the retention chapter. The depth
+and promotion wait are kept by ``pnc_predict_depth``, which is placed inside
+the unit. With R disabled every decision has the depth OFF and the waits and
+cycles of release 1.0.
+
 Ports
 -----
 
@@ -49,6 +56,26 @@ inputs are the event outputs of the idle monitor of the same name.
      - in
      - 7 x 16
      - Bin edges, as in the idle monitor
+   * - ``i_ret_en``
+     - in
+     - 2
+     - R enable of each kind (index 0 core, 1 L2), RET_CTRL.EN_CORE and EN_L2
+   * - ``i_ret_deep``
+     - in
+     - 2
+     - Default depth of each kind, 1 = OFF (RET_CTRL.DEPTH_CORE, DEPTH_L2)
+   * - ``i_ret_promo_shift``
+     - in
+     - 2 x 4
+     - Shift of ``T_x`` for PW of each kind (RET_CTRL.PROMO_SHIFT_CR, _L2)
+   * - ``i_ret_promo_dis``
+     - in
+     - 2
+     - No promotion for the kind (RET_CTRL.PROMO_DIS_CORE, _L2)
+   * - ``i_ret_promo``
+     - in
+     - 2 x 16
+     - Promotion constant PC of each kind (RET_PROMO), in ticks
    * - ``i_timer_deadline``, ``i_timer_arm``
      - in
      - 16 x 32, 16
@@ -70,6 +97,10 @@ inputs are the event outputs of the idle monitor of the same name.
      - out
      - 1, 5
      - Break-even request for a context
+   * - ``o_be_ret``
+     - out
+     - 1
+     - R enable of the request, valid with ``o_be_req``
    * - ``i_be_valid``, ``i_be_ctx``
      - in
      - 1, 5
@@ -78,10 +109,22 @@ inputs are the event outputs of the idle monitor of the same name.
      - in
      - 16, 16
      - Break-even time and fallback wait, in ticks
+   * - ``i_be_tx``, ``i_be_tbe_ret``
+     - in
+     - 16, 16
+     - ``T_x`` and ``T_be_ret`` of the result, in ticks
+   * - ``i_core_tx``
+     - in
+     - 16
+     - ``T_x`` of the cores in the active coefficient set, in ticks
    * - ``o_dec_valid``, ``o_dec_ctx``, ``o_dec_wait``
      - out
      - 1, 5, 16
      - Decision strobe, its context and its wait
+   * - ``o_dec_deep``, ``o_dec_promo``
+     - out
+     - 1, 16
+     - Depth of the decision (1 = OFF) and its promotion wait, in ticks
    * - ``o_init_done``
      - out
      - 1
@@ -261,6 +304,77 @@ break-even, because the sequencer starts its entry only on the decision and
 the domain runs until then. A case D request serves only the chooser and the
 short bit. Cases B and E are decided without ``T_be``, even for a
 coefficient set that gives ``T_be = 0``.
+
+Depth and promotion wait
+------------------------
+
+Sampling
+~~~~~~~~
+
+The R enable of an event is ``i_ret_en`` of its context's kind in cycle
+``e + 1`` of its entry, like the mode. It is kept in the decision register
+and sent as ``o_be_ret`` with the break-even request. With it 0, the
+decision is that of release 1.0, with ``o_dec_deep`` = 1 and
+``o_dec_promo`` = ``WAIT_INF``, whatever the mode. With it 1, the depth and
+promotion wait follow the tables below. A depth of 1 is OFF and 0 is R, and a
+promotion wait of ``WAIT_INF`` never ends.
+
+The values in the tables are these, for the kind of the context:
+
+* ``PC`` is ``i_ret_promo`` in cycle ``e + 1``, or ``WAIT_INF`` when
+  ``i_ret_promo_dis`` is 1 in that cycle.
+* ``PW`` is ``sat16(T_x << i_ret_promo_shift)``, or ``WAIT_INF`` when
+  ``i_ret_promo_dis`` is 1. For a decision made when its break-even result
+  arrives in cycle ``x``, ``T_x`` is ``i_be_tx`` and the shift and disable
+  bit are those of cycle ``x``. For a core decided at once (table mode cases
+  B, D and E), ``T_x`` is ``i_core_tx`` and the shift and disable bit are
+  those of cycle ``e + 1``.
+* ``FR`` is ``i_be_fallback`` of the result, which the break-even unit scales
+  from ``T_be_ret`` for a request with ``o_be_ret`` set.
+* ``T_be``, ``T_x`` and ``T_be_ret`` are ``i_be_tbe``, ``i_be_tx`` and
+  ``i_be_tbe_ret`` of the result. Every compare is unsigned, on 16 bits.
+
+Moving-average mode
+~~~~~~~~~~~~~~~~~~~
+
+The decision is made when the result arrives, by the first row of the table
+below that applies.
+
+=============================================  ======  =====  ==============
+Condition on the prediction p                  Wait    Depth  Promotion wait
+=============================================  ======  =====  ==============
+Present, ``p >= T_be`` and ``p >= T_x``        0       1      ``WAIT_INF``
+Present, ``p >= T_be_ret``                     0       0      PW
+Otherwise                                      FR      0      PW
+=============================================  ======  =====  ==============
+
+Table mode
+~~~~~~~~~~
+
+The cases of section Table-mode decision keep their conditions, their
+break-even requests and the cycles in which they decide. Their waits and
+depths with R are given below. In cases A and C, ``G`` is ``P >= T_be`` and
+``P >= T_x``, and ``N`` is ``P >= T_be_ret``.
+
+====  ======================================  =====  ======================
+Case  Wait                                    Depth  Promotion wait
+====  ======================================  =====  ======================
+A     0 if G or N, else ``WAIT_INF``          G      PW
+B     ``i_fixed_delay``                       0      PC, a core PW
+C     0 if G or N, else ``i_fixed_delay``     G      PW
+D     ``i_fixed_delay``                       0      PC, a core PW
+E     ``WAIT_INF``                            0      PC, a core PW
+====  ======================================  =====  ======================
+
+The chooser is not changed by R. Its gate bit ``g`` is still ``P >= T_be``,
+and the score accounts only for gating at once against the fixed delay.
+
+Other modes
+~~~~~~~~~~~
+
+In the modes 0 to 3 and the reserved codes the wait is that of the mode, the
+depth is ``i_ret_deep`` of the kind in cycle ``e + 1`` and the promotion wait
+is PC. These modes make no break-even request.
 
 Chooser
 -------
@@ -462,6 +576,11 @@ started when a new request for the same context arrived can reach the
 register or the chooser state of the newer event. The newer event then uses
 a ``T_be`` computed up to one break-even latency earlier, and its own result
 is ignored.
+Such a result carries the values of the R enable that its chain ran with
+(section Requests of the break-even chapter). The register decides with its
+own R enable and the values of the result, and a cluster result without R
+has ``T_x`` = ``WAIT_INF``, so such a cluster decision takes OFF at once only
+for a prediction of 65535.
 
 Decision registers
 ------------------
@@ -471,7 +590,9 @@ States
 
 Each context has one decision register with a state (empty, waiting for
 break-even, ready), a 16-bit value, a wait source, a prediction-present bit,
-a table bit (mode 5), an exact bit and the 2-bit tag of its event. The value
+a table bit (mode 5), an exact bit, the 2-bit tag of its event, and the R
+enable, the depth and the 16-bit promotion wait of section Depth and
+promotion wait. The value
 holds the prediction while waiting. When ready it holds the wait in modes 0
 to 4. In mode 5 the wait source selects the issued wait (0,
 ``i_fixed_delay`` or ``WAIT_INF``), and the value holds ``P`` until the
@@ -491,12 +612,14 @@ in section Chooser.
        Mode 5 in cases B and D: ready, with the prediction (any value if
        absent) and the wait source ``i_fixed_delay``. Mode 5 in case E:
        ready, with the wait source ``WAIT_INF``. Other modes: ready, with the
-       wait of the mode. The tag is the entry's.
+       wait of the mode. The tag, R enable, and the depth and promotion wait
+       of a decision made at once are the entry's.
    * - The register is not empty and its event is not live
      - Empty
    * - Waiting, and a result for the context arrives
      - Ready, with the wait of section Moving-average decision or Table-mode
-       decision
+       decision, or with R the wait, depth and promotion wait of section
+       Depth and promotion wait
    * - Ready, and the context is selected for issue
      - Empty
 
@@ -513,10 +636,10 @@ the idle monitor: the first eligible context in the order ``p``, ``p + 1``,
 ..., 19, 0, ..., ``p - 1``, after which the pointer moves to the context
 after it. The pointer resets to 0.
 
-A context selected in cycle ``x`` drives ``o_dec_ctx`` and ``o_dec_wait`` in
-cycle ``x + 1``, and ``o_dec_valid`` is high in ``x + 1`` only if the event is
-still live in ``x + 1``. ``o_dec_ctx`` and ``o_dec_wait`` hold their values in
-cycles without a selection. A wait taken from ``i_fixed_delay`` is the value
+A context selected in cycle ``x`` drives ``o_dec_ctx``, ``o_dec_wait``,
+``o_dec_deep`` and ``o_dec_promo`` in cycle ``x + 1``, and ``o_dec_valid`` is
+high in ``x + 1`` only if the event is still live in ``x + 1``. These four
+outputs hold their values in cycles without a selection. A wait taken from ``i_fixed_delay`` is the value
 of cycle ``x``. A decision is therefore never issued for a context that is no
 longer idle, nor for a later event of the context. A register is emptied in
 the cycle after its event ends, so it never carries a decision into the next
@@ -548,6 +671,16 @@ every table-mode decision not yet issued, including one waiting for
 break-even, and to the score of every event that exits after the write,
 even if its issued wait used the earlier value.
 
+The R enable, the default depth and the promotion constant are sampled in
+cycle ``e + 1`` as well, so a write to them takes effect for the entries that
+arrive after it and leaves registers already written, and every issued
+depth and promotion wait, alone. The shift and disable bit of PW are read
+when PW is formed: in cycle ``e + 1`` for a core decided at once in the
+table mode, and in the result cycle for a decision that waits for
+break-even. A write to them therefore applies to every waiting decision of
+its kind, and a disable bit written while a decision waits makes its
+promotion wait ``WAIT_INF``.
+
 The chooser state follows the event, not the current mode. The fields ``b``
 and ``g`` are set by the table-mode entry of the event and by its result,
 and the exit applies them even if the mode of the cluster has changed since.
@@ -564,7 +697,8 @@ inputs of that cycle have no effect. The reset empties every decision
 register, every record and the entry pipeline, clears every score ``s``,
 gate bit ``g`` and short bit ``h``, sets every break-even status ``b`` to
 none, clears the break-even request and decision outputs, and returns the
-issue pointer to 0. An entry for which ``i_rst_n`` is low in any of the
+issue pointer to 0. ``o_be_ret`` resets to 0, ``o_dec_deep`` to 1 and
+``o_dec_promo`` to ``WAIT_INF``, and every decision register to R disabled. An entry for which ``i_rst_n`` is low in any of the
 cycles ``e`` to ``e + 2`` therefore makes no request, no decision and no
 valid record, and an exit in a reset cycle trains nothing and scores
 nothing.
@@ -597,11 +731,12 @@ an entry arrives and ``x`` the cycle in which its break-even result arrives.
      - Cycle
    * - Timers and ``i_now`` sampled, table read or trained
      - ``e``
-   * - Mode, threshold, fixed delay and bin edges sampled
+   * - Mode, threshold, fixed delay, bin edges, R enable, default depth and
+       PC sampled
      - ``e + 1``
    * - Liveness checked, decision register written
      - ``e + 2``
-   * - ``o_be_req`` (mode 4, mode 5 cases A, C and D)
+   * - ``o_be_req`` and ``o_be_ret`` (mode 4, mode 5 cases A, C and D)
      - ``e + 3``
    * - Earliest ``o_dec_valid``, modes 0 to 3, mode 5 cases B, D and E
      - ``e + 4``
@@ -634,6 +769,12 @@ later than 60 cycles after the first request.
    * - Last decision
      - 71 at most
 
+With R enabled for the L2s, the break-even unit delivers the last result of
+the burst 63 cycles after the first request, so the last result is at cycle
+72 and the last decision at cycle 74. The unit testbench measures 74 cycles
+with R enabled for both kinds and the break-even unit in the loop, against
+69 without R.
+
 Modes 0 to 3 have their last decision at cycle 29. When the issue of ready
 registers meets a burst of results, a decision can wait one cycle for each
 ready register ahead of it. With all contexts in the moving-average mode at
@@ -642,4 +783,6 @@ the registers of cases B, D and E become ready without a result and can delay
 the issue of those that receive one. Issue selects a context in every cycle
 in which one is eligible, and at most 20 registers are ready in the burst,
 so the last of them, ready no later than cycle 70, is selected no later than
-cycle 89 and its decision is out in cycle 90.
+cycle 89 and its decision is out in cycle 90. With R enabled for the L2s the
+last register is ready no later than cycle 73 and its decision is out no
+later than cycle 93.
