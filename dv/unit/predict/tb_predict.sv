@@ -2163,8 +2163,8 @@ module tb_predict;
 
   // Moving average: the three rows, PW with its shift, saturation and disable
   task automatic test_ret_mavg();
-    logic [DUR_W-1:0] preds  [5];
-    logic             present[5];
+    logic [DUR_W-1:0] preds  [10];
+    logic             present[10];
     test_name = "ret_mavg";
     timer_arm = '0;
     set_mode_all(MODE_MAVG);
@@ -2175,15 +2175,16 @@ module tb_predict;
     resp_tx[N_CORE+1] = 16'd700;
     set_tbe_all(16'd100, 8'h30);
     // Predictions: above T_be and T_x, above T_be but below T_x, between
-    // T_be_ret and T_be, below T_be_ret, absent
-    preds   = '{16'd800, 16'd150, 16'd50, 16'd10, 16'd999};
-    present = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
+    // T_be_ret and T_be, below T_be_ret, absent, and each threshold exactly
+    // (T_x 300 and 700, T_be_ret 20 and 40, T_be 100)
+    preds = '{16'd800, 16'd150, 16'd50, 16'd10, 16'd999, 16'd300, 16'd700, 16'd20, 16'd40, 16'd100};
+    present = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1};
     for (int sh = 0; sh < 4; sh++) begin
       logic [3:0] shift;
       shift = (sh == 0) ? 4'd0 : (sh == 1) ? 4'd2 : (sh == 2) ? 4'd8 : 4'd15;
       ret_promo_shift = {shift, shift};
       ret_promo_dis   = (sh == 3) ? 2'b01 : 2'b00;
-      for (int r = 0; r < 5; r++) begin
+      for (int r = 0; r < 10; r++) begin
         logic             off_core;
         logic             now_core;
         logic             off_l2;
