@@ -221,11 +221,12 @@ Shared datapath
 ---------------
 
 The harness instantiates ``pnc_breakeven`` with its datapath at full size:
-20 contexts and two clients. Requests, contexts, client requests and
-operations, commits, coefficients and dirty counts are free. The harness
-observes the datapath issue and result ports and keeps the pending and in-flight bits of
-section Scheduling of the break-even chapter. A chain starts when a core
-context issues its pass T or a cluster context its pass F. The properties are
+20 contexts and two clients. Requests, their R enables, contexts, client
+requests and operations, commits, coefficients and dirty counts are free.
+The harness observes the datapath issue and result ports and keeps the
+pending and in-flight bits and the R enables of section Scheduling of the
+break-even chapter. A chain starts when a core context issues its pass T, or
+a cluster context its pass TX, or its pass F without R. The properties are
 given in the table below. Result values are not part of the proof, because
 the multiplier is too large for the solvers. The concurrent assertion
 ``a_result`` checks them against the definition in simulation.
@@ -244,9 +245,11 @@ p_client_result   A client's result strobe is high exactly five cycles after its
                   grant, so every grant returns one result, to that client, in
                   grant order
 p_chain_next      A pass result of a chain that is not finished issues the next
-                  pass of the same chain in the same cycle
+                  pass of the same chain, with the same R enable, in the same
+                  cycle
 p_start_eligible  A chain starts only for a context that is pending and not in
                   flight
+p_start_ret       A chain starts with the R enable kept for its context
 p_start_commit    No chain starts while a commit is waiting
 p_start_taken     When no chain goes on, no commit is waiting and a context is
                   eligible, a chain starts
@@ -254,16 +257,27 @@ p_cluster_first   A core chain does not start while a cluster context is eligibl
 p_gnt_priority    A client is granted only when no chain goes on, no chain starts
                   and no context is eligible without a waiting commit
 p_res_in_flight   A break-even result is for a context in flight
-p_chain_time      A core chain delivers its result 10 cycles and a cluster chain
-                  25 cycles after its start, and in no other cycle
+p_chain_time      A core chain delivers its result 10 cycles, a cluster chain
+                  25 cycles and a cluster chain with R 30 cycles after its
+                  start, and in no other cycle
 p_chain_bound     No chain stays in flight longer than that
+p_tx_operands     A pass TX takes the live dirty count of its start cycle,
+                  ``x_line``, shift 16 and ``x_fixed`` of the active L2 set
+p_dirty_sample    The passes E, and F after TX, take the dirty count sampled
+                  at the start of their chain
+p_fb_ret          A pass FB with R takes ``t_be_ret`` of its kind
+p_res_tx          A cluster result carries the saturated TX result of its own
+                  chain with R, and 65535 without R
 ================= ===============================================================
 
 The induction uses lemmas over the unit's own pending and in-flight
 registers and its pipeline stages: both bit vectors equal the reference, each
 valid pipeline stage that holds a chain pass belongs to a context in flight
 with a pass of its kind, no context has two passes in the pipeline, and a
-chain in flight holds the pipeline stage and pass given by its age.
+chain in flight holds the pipeline stage, pass and R enable given by its age.
+Two more lemmas keep a cluster chain's dirty sample in its register until
+its pass E issues and its T_x from its TX result on. The extended proof
+passed by k-induction at depth 6 in 43 s on the loaded machine.
 
 Thermal ceilings
 ----------------
