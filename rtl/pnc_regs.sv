@@ -49,7 +49,11 @@ module pnc_regs
     input  logic [N_LOG_SRC-1:0][ EVT_ARG_W-1:0] i_evt_arg,
     output logic [N_LOG_SRC-1:0]                 o_evt_ack,
     input  logic [    N_IRQ-1:0]                 i_irq_set,
-    output logic                                 o_irq
+    output logic                                 o_irq,
+
+    // Retention entry and promotion pulses of contexts 0 to 19
+    input logic [N_RET-1:0] i_ret_entry,
+    input logic [N_RET-1:0] i_promo_start
 );
 
   // Leakage RAM, one 8-bit lane per write strobe
@@ -136,16 +140,18 @@ module pnc_regs
   // ===========================================================================
   // Register state
   // ===========================================================================
-  cfg_t                     cfg_r;
-  logic [        N_IRQ-1:0] irq_status_r;
-  logic [        N_IRQ-1:0] irq_status_nxt;
-  logic [        N_IRQ-1:0] irq_enable_r;
-  logic                     irq_r;
-  logic [  LOG_COUNT_W-1:0] log_count;
-  logic [  LOG_DROPS_W-1:0] log_drops;
-  logic [  PKG_ENTRY_W-1:0] pkg_entries_r;
-  logic                     pkg_sleep_set_r;
-  logic [ENERGY_HIGH_W-1:0] energy_high_r;
+  cfg_t                                      cfg_r;
+  logic [        N_IRQ-1:0]                  irq_status_r;
+  logic [        N_IRQ-1:0]                  irq_status_nxt;
+  logic [        N_IRQ-1:0]                  irq_enable_r;
+  logic                                      irq_r;
+  logic [  LOG_COUNT_W-1:0]                  log_count;
+  logic [  LOG_DROPS_W-1:0]                  log_drops;
+  logic [  PKG_ENTRY_W-1:0]                  pkg_entries_r;
+  logic                                      pkg_sleep_set_r;
+  logic [ENERGY_HIGH_W-1:0]                  energy_high_r;
+  logic [        N_RET-1:0][RET_COUNT_W-1:0] ret_entries_r;
+  logic [        N_RET-1:0][RET_COUNT_W-1:0] ret_promos_r;
 
   // ===========================================================================
   // Read decode
@@ -160,6 +166,8 @@ module pnc_regs
       .i_log_drops  (log_drops),
       .i_pkg_entries(pkg_entries_r),
       .i_energy_high(energy_high_r),
+      .i_ret_entries(ret_entries_r),
+      .i_ret_promos (ret_promos_r),
       .o_rd_word    (rd_word),
       .o_hit        (hit),
       .o_writable   (writable),
@@ -211,6 +219,25 @@ module pnc_regs
   end
 
   // ===========================================================================
+  // Retention counters
+  // ===========================================================================
+  for (genvar x = 0; x < N_RET; x++) begin : g_ret_count
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ret_entries_r[x] <= '0;
+        ret_promos_r[x]  <= '0;
+      end else begin
+        if (i_ret_entry[x]) begin
+          ret_entries_r[x] <= ret_entries_r[x] + RET_COUNT_W'(1);
+        end
+        if (i_promo_start[x]) begin
+          ret_promos_r[x] <= ret_promos_r[x] + RET_COUNT_W'(1);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Event log
   // ===========================================================================
   logic                   log_pop;
@@ -221,6 +248,7 @@ module pnc_regs
   logic                   log_dropped;
   logic                   log_timeout;
   logic                   log_lost;
+  logic                   log_uncorr;
   logic [     DATA_W-1:0] log_word;
 
   assign log_pop   = rd_en && is_log;
@@ -247,7 +275,8 @@ module pnc_regs
       .o_first      (log_first),
       .o_dropped    (log_dropped),
       .o_timeout    (log_timeout),
-      .o_lost       (log_lost)
+      .o_lost       (log_lost),
+      .o_uncorr     (log_uncorr)
   );
 
   always_comb begin
@@ -374,6 +403,7 @@ module pnc_regs
     irq_set[IRQ_LOG_OVF] = irq_set[IRQ_LOG_OVF] | log_dropped;
     irq_set[IRQ_TIMEOUT] = irq_set[IRQ_TIMEOUT] | log_timeout;
     irq_set[IRQ_STALE]   = irq_set[IRQ_STALE] | log_lost;
+    irq_set[IRQ_UNCORR]  = irq_set[IRQ_UNCORR] | log_uncorr;
   end
 
   assign irq_clear      = (wr_en && (addr == A_IRQ_STATUS)) ? wbits[N_IRQ-1:0] : '0;

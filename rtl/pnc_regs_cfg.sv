@@ -25,8 +25,10 @@ module pnc_regs_cfg
   // Reset values
   // ===========================================================================
   function automatic cfg_t cfg_reset();
-    cfg_t                                        c;
-    logic [N_PLL*N_PSTATE-1:0][FREQ_W+VID_W-1:0] table_init;
+    cfg_t                                            c;
+    be_coef_t                                        be_core;
+    be_coef_t                                        be_l2;
+    logic     [N_PLL*N_PSTATE-1:0][FREQ_W+VID_W-1:0] table_init;
 
     for (int i = 0; i < N_PLL * N_PSTATE; i++) begin
       table_init[i] = {FREQ_W'(12'h080 * (i % N_PSTATE + 1)), VID_W'(8'h30 + 8 * (i % N_PSTATE))};
@@ -43,10 +45,28 @@ module pnc_regs_cfg
     c.storm_thresh = 8'h10;
     c.uncore_delay = 16'h0080;
 
-    c.be_shadow = {
-      {24'h00_4000, 16'h0100, 16'h0100, 8'h40, 16'h8889, 16'h0010},
-      {24'h00_0800, 16'h0100, 16'h0200, 8'h10, 16'h8889, 16'h0004}
-    };
+    be_core = '0;
+    be_core.e_fixed = 24'h00_0800;
+    be_core.e_line = 16'h0100;
+    be_core.recip = 16'h0200;
+    be_core.c_line = 8'h10;
+    be_core.k_tick = 16'h8889;
+    be_core.t_restore = 16'h0004;
+    be_core.t_be_ret = 16'h0004;
+    be_core.x_fixed = 16'h0040;
+
+    be_l2 = '0;
+    be_l2.e_fixed = 24'h00_4000;
+    be_l2.e_line = 16'h0100;
+    be_l2.recip = 16'h0100;
+    be_l2.c_line = 8'h40;
+    be_l2.k_tick = 16'h8889;
+    be_l2.t_restore = 16'h0010;
+    be_l2.t_be_ret = 16'h0010;
+    be_l2.x_fixed = 16'h0100;
+    be_l2.x_line = 16'h0100;
+
+    c.be_shadow = {be_l2, be_core};
 
     c.sw_on = N_DOM'(1) << DOM_IO;
 
@@ -58,6 +78,13 @@ module pnc_regs_cfg
     c.to_ready = 16'h1000;
     c.to_rail = 16'h1000;
     c.to_pll = 16'h0800;
+    c.to_retain = 16'h0100;
+    c.to_rrestore = 16'h0100;
+
+    c.ret_deep = '1;
+    c.ret_promo_shift = {N_BE_KIND{4'h2}};
+    c.ret_promo = {16'h0400, 16'h0200};
+    c.ret_vid = {N_RAIL{8'h30}};
 
     c.rush_budget = 8'h10;
     c.seg_cost = {8'h08, 8'h08, 8'h08, 8'h04};
@@ -108,6 +135,7 @@ module pnc_regs_cfg
   be_coef_t [     N_BE_KIND-1:0]                     be_new;
   be_coef_t                                          be_sel;
   be_coef_t                                          be_upd;
+  be_coef_t [     N_BE_KIND-1:0]                     be_ret_new;
   logic     [N_PLL*N_PSTATE-1:0][PSTATE_ENTRY_W-1:0] pstate_view;
   logic     [N_PLL*N_PSTATE-1:0][PSTATE_ENTRY_W-1:0] pstate_new;
   logic     [N_KIND*N_CLASS-1:0][      WEIGHT_W-1:0] weight_view;
@@ -161,6 +189,20 @@ module pnc_regs_cfg
         be_upd.c_line = i_merged[23:16];
       end
       default: be_upd.t_restore = i_merged[15:0];
+    endcase
+
+    // The core set has no slope: its T_x is the constant RET_TX.CORE
+    be_ret_new = be_view;
+    case (i_addr)
+      A_RET_TBE: begin
+        be_ret_new[0].t_be_ret = i_merged[15:0];
+        be_ret_new[1].t_be_ret = i_merged[31:16];
+      end
+      A_RET_TX: be_ret_new[0].x_fixed = i_merged[15:0];
+      default: begin
+        be_ret_new[1].x_fixed = i_merged[15:0];
+        be_ret_new[1].x_line  = i_merged[31:16];
+      end
     endcase
 
     deadline_new                    = deadline_view;
@@ -257,9 +299,27 @@ module pnc_regs_cfg
           cfg_nxt.to_rail = i_merged[15:0];
           cfg_nxt.to_pll  = i_merged[31:16];
         end
+        A_TIMEOUT4: begin
+          cfg_nxt.to_retain   = i_merged[15:0];
+          cfg_nxt.to_rrestore = i_merged[31:16];
+        end
         A_RUSH_BUDGET: cfg_nxt.rush_budget = i_merged[COST_W-1:0];
         A_SEG_COST:    cfg_nxt.seg_cost = i_merged;
         A_PKG_CTRL:    cfg_nxt.pkg_sleep_en = i_merged[0];
+
+        // Retention
+        A_RET_CTRL: begin
+          cfg_nxt.ret_en             = i_merged[1:0];
+          cfg_nxt.ret_deep           = i_merged[5:4];
+          cfg_nxt.ret_promo_shift[0] = i_merged[11:8];
+          cfg_nxt.ret_promo_shift[1] = i_merged[15:12];
+          cfg_nxt.ret_promo_dis      = i_merged[17:16];
+        end
+        A_RET_TBE, A_RET_TX, A_RET_X: cfg_nxt.be_shadow = be_ret_new;
+        A_RET_PROMO: cfg_nxt.ret_promo = i_merged;
+        A_RET_VID0: cfg_nxt.ret_vid[3:0] = i_merged;
+        A_RET_VID1: cfg_nxt.ret_vid[5:4] = i_merged[15:0];
+        A_RET_LEAK: cfg_nxt.ret_leak = i_merged;
 
         // DVFS
         A_PSTATE_REQ:  cfg_nxt.pstate_req = pstate_req_new;

@@ -36,7 +36,8 @@ module pnc_regs_log
     output logic o_first,
     output logic o_dropped,
     output logic o_timeout,
-    output logic o_lost
+    output logic o_lost,
+    output logic o_uncorr
 );
 
   // ===========================================================================
@@ -163,8 +164,10 @@ module pnc_regs_log
   assign o_first = push_ok && ((count_r == '0) || i_clear);
   assign o_dropped = push && full;
   assign o_timeout     = push && ((code >= EVT_TO_QUIESCE) && (code <= EVT_TO_PLL)
-                               || (code == EVT_FLUSH_ERR));
+                               || (code == EVT_FLUSH_ERR) || (code == EVT_TO_RETAIN)
+                               || (code == EVT_TO_RRESTORE));
   assign o_lost = push && (code == EVT_SENSOR_LOST);
+  assign o_uncorr = push && (code == EVT_RET_LOST);
 
   // ===========================================================================
   // Assertions

@@ -53,12 +53,24 @@ package pnc_regs_pkg;
   localparam logic [ADDR_W-1:0] A_TIMEOUT3 = 12'h1CC;
   localparam logic [ADDR_W-1:0] A_RUSH_BUDGET = 12'h1D0;
   localparam logic [ADDR_W-1:0] A_SEG_COST = 12'h1D4;
+  localparam logic [ADDR_W-1:0] A_TIMEOUT4 = 12'h1D8;
   localparam logic [ADDR_W-1:0] A_PKG_CTRL = 12'h1E0;
   localparam logic [ADDR_W-1:0] A_PKG_STATUS = 12'h1E4;
   localparam logic [ADDR_W-1:0] A_PKG_RESIDENCY = 12'h1E8;
 
   // L2
   localparam logic [ADDR_W-1:0] A_L2_DIRTY = 12'h200;
+
+  // Retention
+  localparam logic [ADDR_W-1:0] A_RET_CTRL = 12'h300;
+  localparam logic [ADDR_W-1:0] A_RET_TBE = 12'h304;
+  localparam logic [ADDR_W-1:0] A_RET_TX = 12'h308;
+  localparam logic [ADDR_W-1:0] A_RET_X = 12'h30C;
+  localparam logic [ADDR_W-1:0] A_RET_PROMO = 12'h310;
+  localparam logic [ADDR_W-1:0] A_RET_VID0 = 12'h314;
+  localparam logic [ADDR_W-1:0] A_RET_VID1 = 12'h318;
+  localparam logic [ADDR_W-1:0] A_RET_LEAK = 12'h31C;
+  localparam logic [ADDR_W-1:0] A_RET_COUNT = 12'h340;
 
   // DVFS
   localparam logic [ADDR_W-1:0] A_PSTATE_REQ = 12'h400;
@@ -135,5 +147,6 @@ package pnc_regs_pkg;
   localparam int SNAP_VALID_BIT = 31;
   localparam int PKG_ENTRY_W = 16;
   localparam int ENERGY_HIGH_W = ENERGY_W - DATA_W;
+  localparam int RET_COUNT_W = 16;
 
 endpackage

@@ -10,15 +10,17 @@ module pnc_regs_rd
 
     // Register and status sources
     /* verilator lint_off UNUSEDSIGNAL */  // pulse fields and retry read back as 0
-    input cfg_t                     i_cfg,
+    input cfg_t                                      i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input sts_t                     i_sts,
-    input logic [        N_IRQ-1:0] i_irq_status,
-    input logic [        N_IRQ-1:0] i_irq_enable,
-    input logic [  LOG_COUNT_W-1:0] i_log_count,
-    input logic [  LOG_DROPS_W-1:0] i_log_drops,
-    input logic [  PKG_ENTRY_W-1:0] i_pkg_entries,
-    input logic [ENERGY_HIGH_W-1:0] i_energy_high,
+    input sts_t                                      i_sts,
+    input logic [        N_IRQ-1:0]                  i_irq_status,
+    input logic [        N_IRQ-1:0]                  i_irq_enable,
+    input logic [  LOG_COUNT_W-1:0]                  i_log_count,
+    input logic [  LOG_DROPS_W-1:0]                  i_log_drops,
+    input logic [  PKG_ENTRY_W-1:0]                  i_pkg_entries,
+    input logic [ENERGY_HIGH_W-1:0]                  i_energy_high,
+    input logic [        N_RET-1:0][RET_COUNT_W-1:0] i_ret_entries,
+    input logic [        N_RET-1:0][RET_COUNT_W-1:0] i_ret_promos,
 
     // Decoded access
     output logic [DATA_W-1:0] o_rd_word,
@@ -35,7 +37,9 @@ module pnc_regs_rd
   // member selects with a variable index are not portable.
   logic     [        N_CORE-1:0][        TICK_W-1:0] deadline_view;
   be_coef_t [     N_BE_KIND-1:0]                     be_view;
+  /* verilator lint_off UNUSEDSIGNAL */  // retention fields read through their own registers
   be_coef_t                                          be_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     [N_PLL*N_PSTATE-1:0][PSTATE_ENTRY_W-1:0] pstate_view;
   logic     [N_KIND*N_CLASS-1:0][      WEIGHT_W-1:0] weight_view;
   logic     [        DATA_W-1:0]                     rd_word;
@@ -75,6 +79,9 @@ module pnc_regs_rd
   logic [                 DATA_W-1:0]               cur_weight_word;
   logic [                 N_RAIL-1:0][PSTATE_W-1:0] therm_pstate;
   logic [                 DATA_W-1:0]               therm_pstate_word;
+  logic [                 DATA_W-1:0]               ret_ctrl_word;
+  logic                                             ret_count_hit;
+  logic [                  DOM_W-1:0]               ret_count_idx;
 
   assign dom_state      = i_sts.dom_state;
   assign pll_freq       = i_sts.pll_freq;
@@ -127,11 +134,23 @@ module pnc_regs_rd
       cur_weight_word[8*a+:6] = cur_weight[a];
     end
 
-    therm_pstate_word = '0;
+    ret_ctrl_word        = '0;
+    ret_ctrl_word[1:0]   = i_cfg.ret_en;
+    ret_ctrl_word[5:4]   = i_cfg.ret_deep;
+    ret_ctrl_word[11:8]  = i_cfg.ret_promo_shift[0];
+    ret_ctrl_word[15:12] = i_cfg.ret_promo_shift[1];
+    ret_ctrl_word[17:16] = i_cfg.ret_promo_dis;
+
+    therm_pstate_word    = '0;
     for (int r = 0; r < N_RAIL; r++) begin
       therm_pstate_word[4*r+:PSTATE_W] = therm_pstate[r];
     end
   end
+
+  // Retention counters of contexts 0 to 19, one word each
+  assign ret_count_hit = (i_addr[11:2] >= A_RET_COUNT[11:2])
+                      && (i_addr[11:2] < A_RET_COUNT[11:2] + 10'(N_RET));
+  assign ret_count_idx = DOM_W'(i_addr[11:2] - A_RET_COUNT[11:2]);
 
   // ===========================================================================
   // Read decode
@@ -181,6 +200,9 @@ module pnc_regs_rd
       end else begin
         hit = 1'b0;
       end
+    end else if (ret_count_hit) begin
+      writable = 1'b0;
+      rd_word  = {i_ret_promos[ret_count_idx], i_ret_entries[ret_count_idx]};
     end else if (i_addr[11:5] == A_ACT_WEIGHT[11:5]) begin
       rd_word = {4'h0, weight_view[{i_addr[4:2], 1'b1}], 4'h0, weight_view[{i_addr[4:2], 1'b0}]};
     end else begin
@@ -238,6 +260,7 @@ module pnc_regs_rd
         A_TIMEOUT1:          rd_word = {i_cfg.to_restore, i_cfg.to_save};
         A_TIMEOUT2:          rd_word = {i_cfg.to_ready, i_cfg.to_switch};
         A_TIMEOUT3:          rd_word = {i_cfg.to_pll, i_cfg.to_rail};
+        A_TIMEOUT4:          rd_word = {i_cfg.to_rrestore, i_cfg.to_retain};
         A_RUSH_BUDGET:       rd_word = DATA_W'(i_cfg.rush_budget);
         A_SEG_COST:          rd_word = i_cfg.seg_cost;
 
@@ -251,6 +274,16 @@ module pnc_regs_rd
           writable = 1'b0;
           rd_word  = i_sts.pkg_residency;
         end
+
+        // Retention
+        A_RET_CTRL:  rd_word = ret_ctrl_word;
+        A_RET_TBE:   rd_word = {be_view[1].t_be_ret, be_view[0].t_be_ret};
+        A_RET_TX:    rd_word = DATA_W'(be_view[0].x_fixed);
+        A_RET_X:     rd_word = {be_view[1].x_line, be_view[1].x_fixed};
+        A_RET_PROMO: rd_word = i_cfg.ret_promo;
+        A_RET_VID0:  rd_word = i_cfg.ret_vid[3:0];
+        A_RET_VID1:  rd_word = DATA_W'(i_cfg.ret_vid[5:4]);
+        A_RET_LEAK:  rd_word = i_cfg.ret_leak;
 
         // DVFS
         A_PSTATE_REQ:  rd_word = pstate_req_word;

@@ -30,12 +30,18 @@ module tb_regs;
   localparam logic [11:0] R_DOM_OFF = 12'h184;
   localparam logic [11:0] R_DOM_RETRY = 12'h188;
   localparam logic [11:0] R_DOM_FAULT = 12'h18C;
+  localparam logic [11:0] R_RET_CTRL = 12'h300;
+  localparam logic [11:0] R_RET_TBE = 12'h304;
+  localparam logic [11:0] R_RET_TX = 12'h308;
+  localparam logic [11:0] R_RET_X = 12'h30C;
+  localparam logic [11:0] R_RET_COUNT = 12'h340;
   localparam logic [11:0] R_LEAK = 12'hC00;
+  localparam int N_RET_CTX = 20;
 
   localparam int N_SRC = 29;
   localparam int CLEAR_CYCLES = 256;
   localparam int MAX_REGS = 256;
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = 600000;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -67,6 +73,8 @@ module tb_regs;
   logic    [N_SRC-1:0]      evt_ack;
   logic    [N_IRQ-1:0]      irq_set;
   logic                     irq;
+  logic    [N_RET_CTX-1:0]  ret_entry;
+  logic    [N_RET_CTX-1:0]  promo_start;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -98,7 +106,9 @@ module tb_regs;
       .i_evt_arg     (evt_arg),
       .o_evt_ack     (evt_ack),
       .i_irq_set     (irq_set),
-      .o_irq         (irq)
+      .o_irq         (irq),
+      .i_ret_entry   (ret_entry),
+      .i_promo_start (promo_start)
   );
 
   // ===========================================================================
@@ -133,6 +143,8 @@ module tb_regs;
   logic [       3:0]       s_throttle;
 
   // Register-side model state read by the expected status words
+  int                      m_ret_entries[N_RET_CTX];
+  int                      m_ret_promos [N_RET_CTX];
   int                      m_entries;
   logic                    m_sleep_set;
   logic [      31:0]       m_energy_high;
@@ -191,6 +203,10 @@ module tb_regs;
   logic     [ 3:0][ 7:0] c_seg_cost;
   be_coef_t              c_be0;
   be_coef_t              c_be1;
+  logic     [ 1:0][ 3:0] c_ret_shift;
+  logic     [ 1:0][15:0] c_ret_promo;
+  logic     [ 5:0][ 7:0] c_ret_vid;
+  logic     [ 1:0][15:0] c_ret_leak;
 
   assign c_mode        = cfg.mode;
   assign c_bin_edge    = cfg.bin_edge;
@@ -208,6 +224,10 @@ module tb_regs;
   assign c_seg_cost    = cfg.seg_cost;
   assign c_be0         = cfg.be_shadow[0];
   assign c_be1         = cfg.be_shadow[1];
+  assign c_ret_shift   = cfg.ret_promo_shift;
+  assign c_ret_promo   = cfg.ret_promo;
+  assign c_ret_vid     = cfg.ret_vid;
+  assign c_ret_leak    = cfg.ret_leak;
 
   // Register word rebuilt from o_cfg following the field tables
   function automatic logic [31:0] cfg_word(input logic [11:0] a);
@@ -252,6 +272,21 @@ module tb_regs;
         12'h1CC: w = {cfg.to_pll, cfg.to_rail};
         12'h1D0: w = {24'h0, cfg.rush_budget};
         12'h1D4: w = {c_seg_cost[3], c_seg_cost[2], c_seg_cost[1], c_seg_cost[0]};
+        12'h1D8: w = {cfg.to_rrestore, cfg.to_retain};
+        12'h300: begin
+          w[1:0]   = cfg.ret_en;
+          w[5:4]   = cfg.ret_deep;
+          w[11:8]  = c_ret_shift[0];
+          w[15:12] = c_ret_shift[1];
+          w[17:16] = cfg.ret_promo_dis;
+        end
+        12'h304: w = {c_be1.t_be_ret, c_be0.t_be_ret};
+        12'h308: w = {16'h0, c_be0.x_fixed};
+        12'h30C: w = {c_be1.x_line, c_be1.x_fixed};
+        12'h310: w = {c_ret_promo[1], c_ret_promo[0]};
+        12'h314: w = {c_ret_vid[3], c_ret_vid[2], c_ret_vid[1], c_ret_vid[0]};
+        12'h318: w = {16'h0, c_ret_vid[5], c_ret_vid[4]};
+        12'h31C: w = {c_ret_leak[1], c_ret_leak[0]};
         12'h1E0: w = {31'h0, cfg.pkg_sleep_en};
         12'h400: begin
           for (int p = 0; p < 7; p++) w[4*p+:3] = c_pstate_req[p];
@@ -311,6 +346,9 @@ module tb_regs;
       i = (a - 12'h440) >> 2;
       w[11:0] = s_pll_ceil[2*i];
       if (2 * i + 1 < 7) w[27:16] = s_pll_ceil[2*i+1];
+    end else if (a >= R_RET_COUNT && a < R_RET_COUNT + 12'(4 * N_RET_CTX)) begin
+      i = (a - R_RET_COUNT) >> 2;
+      w = {16'(m_ret_promos[i]), 16'(m_ret_entries[i])};
     end else if (a >= 12'h734 && a <= 12'h73C) begin
       i = (a - 12'h734) >> 2;
       w = {6'h0, s_rail_temp[2*i+1], 6'h0, s_rail_temp[2*i]};
@@ -363,8 +401,8 @@ module tb_regs;
     n_regs = 0;
     // Block
     add_reg(12'h000, 32'h504E_0100, 32'h0, ACC_RO);
-    add_reg(12'h004, 32'h0, 32'h3FF, ACC_W1C);
-    add_reg(12'h008, 32'h0, 32'h3FF, ACC_RW);
+    add_reg(12'h004, 32'h0, 32'h7FF, ACC_W1C);
+    add_reg(12'h008, 32'h0, 32'h7FF, ACC_RW);
     add_reg(12'h010, 32'h0, 32'h0, ACC_RP);
     add_reg(12'h014, 32'h0, 32'h0, ACC_RO);
     add_reg(12'h018, 32'h0, 32'h1, ACC_W1P);
@@ -405,11 +443,22 @@ module tb_regs;
     add_reg(12'h1CC, 32'h0800_1000, 32'hFFFF_FFFF, ACC_RW);
     add_reg(12'h1D0, 32'h0000_0010, 32'h0000_00FF, ACC_RW);
     add_reg(12'h1D4, 32'h0808_0804, 32'hFFFF_FFFF, ACC_RW);
+    add_reg(12'h1D8, 32'h0100_0100, 32'hFFFF_FFFF, ACC_RW);
     add_reg(12'h1E0, 32'h0, 32'h1, ACC_RW);
     add_reg(12'h1E4, 32'h0, 32'h0, ACC_RO);
     add_reg(12'h1E8, 32'h0, 32'h0, ACC_RO);
     // L2
     for (int i = 0; i < 4; i++) add_reg(12'h200 + 12'(4 * i), 32'h0, 32'h0, ACC_RO);
+    // Retention
+    add_reg(12'h300, 32'h0000_2230, 32'h0003_FF33, ACC_RW);
+    add_reg(12'h304, 32'h0010_0004, 32'hFFFF_FFFF, ACC_RW);
+    add_reg(12'h308, 32'h0000_0040, 32'h0000_FFFF, ACC_RW);
+    add_reg(12'h30C, 32'h0100_0100, 32'hFFFF_FFFF, ACC_RW);
+    add_reg(12'h310, 32'h0400_0200, 32'hFFFF_FFFF, ACC_RW);
+    add_reg(12'h314, 32'h3030_3030, 32'hFFFF_FFFF, ACC_RW);
+    add_reg(12'h318, 32'h0000_3030, 32'h0000_FFFF, ACC_RW);
+    add_reg(12'h31C, 32'h0, 32'hFFFF_FFFF, ACC_RW);
+    for (int i = 0; i < N_RET_CTX; i++) add_reg(R_RET_COUNT + 12'(4 * i), 32'h0, 32'h0, ACC_RO);
     // DVFS
     add_reg(12'h400, 32'h0444_4444, 32'h0777_7777, ACC_RW);
     add_reg(12'h404, 32'h0, 32'h0FFF_FFFF, ACC_RW);
@@ -527,8 +576,17 @@ module tb_regs;
   int               src_seq  [N_SRC];
   logic [N_SRC-1:0] ack_seen;
 
+  logic [4:0] src_force[N_SRC];
+
   function automatic logic [4:0] src_code(input int s, input int n);
-    return 5'(1 + ((s * 7 + n * 3) % 21));
+    if (src_force[s] != 5'd0) return src_force[s];
+    return 5'(1 + ((s * 7 + n * 3) % 24));
+  endfunction
+
+  // Codes that set the TIMEOUT interrupt: 4 to 11, FLUSH_ERR, TO_RETAIN and
+  // TO_RRESTORE
+  function automatic logic timeout_code(input logic [4:0] code);
+    return (code >= 5'd4 && code <= 5'd11) || code == 5'd20 || code == 5'd22 || code == 5'd23;
   endfunction
 
   function automatic logic [2:0] src_arg(input int s, input int n);
@@ -564,8 +622,8 @@ module tb_regs;
   logic [ 2:0] m_arg        [32];
   logic [ 4:0] m_src        [32];
   logic [17:0] m_time       [32];
-  logic [ 9:0] m_status;
-  logic [ 9:0] m_enable;
+  logic [N_IRQ-1:0] m_status;
+  logic [N_IRQ-1:0] m_enable;
   logic        m_irq;
   logic [31:0] exp_log_word;
   int          m_pushed;
@@ -590,8 +648,8 @@ module tb_regs;
     logic             acc;
     logic             pop;
     logic             clear;
-    logic [      9:0] set;
-    logic [      9:0] w1c;
+    logic [N_IRQ-1:0] set;
+    logic [N_IRQ-1:0] w1c;
     logic             en_wr;
     logic [N_SRC-1:0] grant;
     int               g;
@@ -608,6 +666,17 @@ module tb_regs;
     end else begin
       if (irq_set[IRQ_PKG_SLEEP] && !m_sleep_set) m_entries = (m_entries + 1) % 65536;
       m_sleep_set = irq_set[IRQ_PKG_SLEEP];
+    end
+
+    // Retention counters: one count per pulse cycle, wrapping at 2^16
+    for (int x = 0; x < N_RET_CTX; x++) begin
+      if (!rst_n) begin
+        m_ret_entries[x] = 0;
+        m_ret_promos[x]  = 0;
+      end else begin
+        if (ret_entry[x]) m_ret_entries[x] = (m_ret_entries[x] + 1) % 65536;
+        if (promo_start[x]) m_ret_promos[x] = (m_ret_promos[x] + 1) % 65536;
+      end
     end
 
     if (!rst_n) begin
@@ -638,7 +707,7 @@ module tb_regs;
       if (acc && !pwrite && paddr[11:2] == 10'(12'h608 >> 2)) m_energy_high = s_energy[63:32];
       pop = acc && !pwrite && (paddr[11:2] == R_LOG_DATA[11:2]);
       clear = acc && pwrite && (paddr[11:2] == R_LOG_CTRL[11:2]) && pwdata[0] && pstrb[0];
-      w1c = (acc && pwrite && paddr[11:2] == R_IRQ_STATUS[11:2]) ? 10'(pwdata & wmask) : 10'h0;
+      w1c = (acc && pwrite && paddr[11:2] == R_IRQ_STATUS[11:2]) ? N_IRQ'(pwdata & wmask) : '0;
       en_wr = acc && pwrite && (paddr[11:2] == R_IRQ_ENABLE[11:2]);
       set = irq_set;
 
@@ -673,15 +742,15 @@ module tb_regs;
           m_pushed       = m_pushed + 1;
           if (count0 == 0) set[IRQ_LOG] = 1'b1;
         end
-        if (evt_code[g] >= 5'd4 && evt_code[g] <= 5'd11 || evt_code[g] == 5'd20)
-          set[IRQ_TIMEOUT] = 1'b1;
+        if (timeout_code(evt_code[g])) set[IRQ_TIMEOUT] = 1'b1;
         if (evt_code[g] == 5'd21) set[IRQ_STALE] = 1'b1;
+        if (evt_code[g] == 5'd24) set[IRQ_UNCORR] = 1'b1;
         m_last = g;
       end
 
       m_irq    = (m_status & m_enable) != '0;
       m_status = (m_status & ~w1c) | set;
-      if (en_wr) m_enable = (m_enable & ~10'(wmask)) | 10'(pwdata & wmask);
+      if (en_wr) m_enable = (m_enable & ~N_IRQ'(wmask)) | N_IRQ'(pwdata & wmask);
     end
     m_req = rst_n && psel && !pready;
   end
@@ -696,7 +765,7 @@ module tb_regs;
   logic [15:0] hook_fire;
   logic        hook_committed;
   logic [ 4:0] hook_dev_wake;
-  logic [ 9:0] hook_irq_set;
+  logic [N_IRQ-1:0] hook_irq_set;
   int          hook_src;
   int          hook_rst_setup;
   int          hook_rst_access;
@@ -976,7 +1045,7 @@ module tb_regs;
       8:       return 12'h190;
       9:       return 12'h19C;
       10:      return 12'h1BC;
-      11:      return 12'h1D8;
+      11:      return 12'h1DC;
       12:      return 12'h210;
       13:      return 12'h3FC;
       14:      return 12'h41C;
@@ -990,12 +1059,17 @@ module tb_regs;
       22:      return 12'h764;
       23:      return 12'h1EC;
       24:      return 12'h7FC;
+      25:      return 12'h2FC;
+      26:      return 12'h320;
+      27:      return 12'h33C;
+      28:      return 12'h390;
+      29:      return 12'h3F8;
       default: return 12'hBFC;
     endcase
   endfunction
 
   task automatic test_unmapped();
-    for (int i = 0; i < 26; i++) begin
+    for (int i = 0; i < 31; i++) begin
       expect_err(1'b0, hole(i), 32'h0, 3'b001, "unmapped");
       expect_err(1'b1, hole(i), 32'hFFFF_FFFF, 3'b001, "unmapped");
     end
@@ -1027,7 +1101,7 @@ module tb_regs;
     wr(12'h108, 32'h0080_0040);
     exp_img[12'h108>>2] = 32'h0080_0040;
     check_image("PPROT");
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
   endtask
 
   task automatic apb_xfer_chk_ok(input logic write, input logic [11:0] a, input logic [31:0] d,
@@ -1118,9 +1192,9 @@ module tb_regs;
     rd_chk(R_DOM_RETRY, 32'h0, "DOM_RETRY reads 0");
 
     // Interrupt status clear
-    irq_set = 10'h355;
+    irq_set = 11'h355;
     idle(1);
-    irq_set = 10'h000;
+    irq_set = 11'h000;
     rd_chk(R_IRQ_STATUS, 32'h355, "IRQ_STATUS set by inputs");
     wr(R_IRQ_STATUS, 32'h0000_0114);
     rd_chk(R_IRQ_STATUS, 32'h241, "IRQ_STATUS W1C");
@@ -1249,15 +1323,15 @@ module tb_regs;
     wr(R_DOM_OFF, 32'h0040_0000);
 
     // Interrupt set and clear of the same bit: set
-    irq_set = 10'h303;
+    irq_set = 11'h303;
     idle(1);
     irq_set       = '0;
     hook_en       = 1'b1;
     hook_dev_wake = '0;
-    hook_irq_set  = 10'h201;
+    hook_irq_set  = 11'h201;
     apb_xfer(1'b1, R_IRQ_STATUS, 32'h303, 4'hF, 3'b001, r, e, w);
     rd_chk(R_IRQ_STATUS, 32'h201, "interrupt set with clear: set bits stay, others cleared");
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
   endtask
 
   task automatic test_status();
@@ -1290,6 +1364,158 @@ module tb_regs;
         end
       end
     end
+  endtask
+
+  // ===========================================================================
+  // Retention registers
+  // ===========================================================================
+  // The coefficient words write only their own fields of the two break-even
+  // sets, and the core set keeps a slope of 0
+  task automatic test_ret_sets();
+    be_coef_t core_before;
+    be_coef_t l2_before;
+    core_before = c_be0;
+    l2_before   = c_be1;
+    wr(R_RET_TX, 32'hFFFF_FFFF);
+    chk(c_be0.x_fixed == 16'hFFFF && c_be0.x_line == 16'h0, $sformatf(
+        "RET_TX: core x_fixed %h x_line %h", c_be0.x_fixed, c_be0.x_line));
+    chk(c_be1 == l2_before, "RET_TX leaves the L2 set alone");
+    wr(R_RET_X, 32'h1234_5678);
+    chk(c_be1.x_fixed == 16'h5678 && c_be1.x_line == 16'h1234, $sformatf(
+        "RET_X: L2 x_fixed %h x_line %h", c_be1.x_fixed, c_be1.x_line));
+    wr(R_RET_TBE, 32'h9ABC_DEF0);
+    chk(c_be0.t_be_ret == 16'hDEF0 && c_be1.t_be_ret == 16'h9ABC, $sformatf(
+        "RET_TBE: t_be_ret %h %h", c_be0.t_be_ret, c_be1.t_be_ret));
+    chk(c_be0.x_line == 16'h0, "core x_line after every retention write");
+    chk({c_be0.e_fixed, c_be0.e_line, c_be0.recip, c_be0.c_line, c_be0.k_tick, c_be0.t_restore}
+        == {core_before.e_fixed, core_before.e_line, core_before.recip, core_before.c_line,
+            core_before.k_tick, core_before.t_restore}, "retention writes keep the core set");
+    chk({c_be1.e_fixed, c_be1.e_line, c_be1.recip, c_be1.c_line, c_be1.k_tick, c_be1.t_restore}
+        == {l2_before.e_fixed, l2_before.e_line, l2_before.recip, l2_before.c_line,
+            l2_before.k_tick, l2_before.t_restore}, "retention writes keep the L2 set");
+
+    // A write of the break-even words leaves the retention fields alone
+    wr(12'h14C, 32'h0000_0777);
+    wr(12'h15C, 32'h0000_0888);
+    chk(c_be0.t_be_ret == 16'hDEF0 && c_be0.x_fixed == 16'hFFFF && c_be1.t_be_ret == 16'h9ABC
+        && c_be1.x_fixed == 16'h5678 && c_be1.x_line == 16'h1234,
+        "BE_RESTORE writes keep the retention fields");
+
+    wr(12'h14C, 32'h0000_0004);
+    wr(12'h15C, 32'h0000_0010);
+    wr(R_RET_TX, 32'h0000_0040);
+    wr(R_RET_X, 32'h0100_0100);
+    wr(R_RET_TBE, 32'h0010_0004);
+    check_image("retention coefficient writes");
+  endtask
+
+  task automatic check_ret_counts(input string what);
+    for (int x = 0; x < N_RET_CTX; x++) begin
+      rd_chk(R_RET_COUNT + 12'(4 * x), {16'(m_ret_promos[x]), 16'(m_ret_entries[x])}, $sformatf(
+             "%s: RET_COUNT[%0d]", what, x));
+    end
+  endtask
+
+  task automatic test_ret_counters();
+    int          least;
+    logic [31:0] r;
+    logic [15:0] entries5;
+    logic [15:0] promos19;
+
+    // Random pulses, several contexts in one cycle, some back to back
+    for (int k = 0; k < 400; k++) begin
+      ret_entry   = N_RET_CTX'(rnd()) & N_RET_CTX'(rnd());
+      promo_start = N_RET_CTX'(rnd()) & N_RET_CTX'(rnd()) & N_RET_CTX'(rnd());
+      idle(1);
+    end
+    ret_entry   = '0;
+    promo_start = '0;
+    idle(1);
+    least = 65536;
+    for (int x = 0; x < N_RET_CTX; x++) begin
+      if (m_ret_entries[x] < least) least = m_ret_entries[x];
+      if (m_ret_promos[x] < least) least = m_ret_promos[x];
+    end
+    chk(least > 20, $sformatf("every counter pulsed, fewest pulses %0d", least));
+    check_ret_counts("random pulses");
+
+    // Both halves wrap at 2^16, each context on its own
+    rd_val(R_RET_COUNT + 12'(4 * 5), r);
+    entries5 = r[15:0];
+    rd_val(R_RET_COUNT + 12'(4 * 19), r);
+    promos19 = r[31:16];
+    ret_entry   = 20'h0_0020;
+    promo_start = 20'h8_0000;
+    idle(65536 + 3);
+    ret_entry   = '0;
+    promo_start = '0;
+    idle(1);
+    rd_chk(R_RET_COUNT + 12'(4 * 5), {16'(m_ret_promos[5]), entries5 + 16'd3},
+           "RET_COUNT[5].ENTRIES after 65539 entries");
+    rd_val(R_RET_COUNT + 12'(4 * 19), r);
+    chk(r[31:16] == promos19 + 16'd3, $sformatf(
+        "RET_COUNT[19].PROMOTIONS after 65539 promotions: %h from %h", r[31:16], promos19));
+    check_ret_counts("wrap");
+
+    // A control reset clears them
+    reset_dut(3);
+    wait_ready();
+    image_reset();
+    check_ret_counts("after reset");
+    for (int x = 0; x < N_RET_CTX; x++) begin
+      chk(m_ret_entries[x] == 0 && m_ret_promos[x] == 0, "counter model cleared by reset");
+    end
+  endtask
+
+  task automatic test_ret_irq();
+    int n;
+
+    wr(R_LOG_CTRL, 32'h1);
+    wr(R_IRQ_STATUS, 32'h7FF);
+    wr(R_IRQ_ENABLE, 32'(1 << IRQ_UNCORR));
+
+    // RET_LOST stored: UNCORR and LOG
+    src_force[3] = 5'd24;
+    src_pend[3]  = 1;
+    idle(4);
+    rd_chk(R_IRQ_STATUS, 32'h401, "IRQ_STATUS after RET_LOST");
+    chk(irq, "o_irq from UNCORR");
+    drain_log(4, n);
+    chk(n == 1, $sformatf("RET_LOST entries: %0d", n));
+    wr(R_IRQ_STATUS, 32'h400);
+    idle(2);
+    chk(!irq, "o_irq after UNCORR clear");
+
+    // TO_RETAIN and TO_RRESTORE: TIMEOUT only
+    src_force[4] = 5'd22;
+    src_pend[4]  = 1;
+    idle(4);
+    rd_chk(R_IRQ_STATUS, 32'h005, "IRQ_STATUS after TO_RETAIN");
+    chk(!irq, "o_irq with only UNCORR enabled");
+    wr(R_LOG_CTRL, 32'h1);
+    wr(R_IRQ_STATUS, 32'h7FF);
+    src_force[5] = 5'd23;
+    src_pend[5]  = 1;
+    idle(4);
+    rd_chk(R_IRQ_STATUS, 32'h005, "IRQ_STATUS after TO_RRESTORE");
+
+    // RET_LOST dropped by a full log: UNCORR and LOG_OVF
+    wr(R_LOG_CTRL, 32'h1);
+    src_force[6] = 5'd1;
+    src_pend[6]  = 32;
+    idle(40);
+    rd_chk(R_LOG_STATUS, 32'h0000_0020, "log filled with GATED");
+    wr(R_IRQ_STATUS, 32'h7FF);
+    src_pend[3] = 1;
+    idle(4);
+    rd_chk(R_IRQ_STATUS, 32'h402, "IRQ_STATUS after a dropped RET_LOST");
+    rd_chk(R_LOG_STATUS, 32'h0000_0120, "dropped RET_LOST counted");
+    chk(irq, "o_irq from a dropped RET_LOST");
+
+    for (int s = 0; s < N_SRC; s++) src_force[s] = 5'd0;
+    wr(R_LOG_CTRL, 32'h1);
+    wr(R_IRQ_STATUS, 32'h7FF);
+    wr(R_IRQ_ENABLE, 32'h0);
   endtask
 
   task automatic test_leak();
@@ -1371,8 +1597,8 @@ module tb_regs;
     logic        e;
     int          w;
 
-    wr(R_IRQ_ENABLE, 32'h3FF);
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_ENABLE, 32'h7FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
 
     // All sources at once: round-robin order, one per cycle
     for (int s = 0; s < N_SRC; s++) src_pend[s] = 1;
@@ -1380,7 +1606,7 @@ module tb_regs;
     rd_chk(R_LOG_STATUS, 32'(N_SRC), "log count after one event of every source");
     drain_log(40, n);
     chk(n == N_SRC, $sformatf("drained %0d entries, expected %0d", n, N_SRC));
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
 
     // Uneven sources, pops interleaved with pushes
     for (int k = 0; k < 6; k++) begin
@@ -1395,7 +1621,7 @@ module tb_regs;
     drain_log(64, n);
 
     // Overflow: 32 kept, the rest dropped and counted
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
     for (int s = 0; s < N_SRC; s++) src_pend[s] = 2;
     idle(2 * N_SRC + 4);
     rd_chk(R_LOG_STATUS, {16'h0, 8'(2 * N_SRC - 32), 2'b0, 6'd32}, "log full with its drops");
@@ -1434,7 +1660,7 @@ module tb_regs;
     drain_log(8, n);
 
     // Read of an empty log with a push in the same cycle
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
     hook_en  = 1'b1;
     hook_src = N_SRC - 1;
     apb_xfer(1'b0, R_LOG_DATA, 32'h0, 4'h0, 3'b001, r, e, w);
@@ -1453,7 +1679,7 @@ module tb_regs;
     chk(n == 1, $sformatf("entries after clear with push: %0d", n));
     chk(m_pushed > 0 && m_dropped > 200, $sformatf(
         "model saw %0d pushes and %0d drops", m_pushed, m_dropped));
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
   endtask
 
   task automatic test_irq();
@@ -1462,7 +1688,7 @@ module tb_regs;
 
     // Enable gating and the two-cycle output delay
     wr(R_IRQ_ENABLE, 32'h0);
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
     for (int b = 0; b < N_IRQ; b++) begin
       irq_set = N_IRQ'(1 << b);
       idle(1);
@@ -1479,23 +1705,23 @@ module tb_regs;
     end
 
     // Log interrupts: first entry and timeout codes
-    wr(R_IRQ_ENABLE, 32'h3FF);
+    wr(R_IRQ_ENABLE, 32'h7FF);
     src_pend[0] = 1;
     idle(4);
     code = src_code(0, src_seq[0] - 1);
-    rd_chk(R_IRQ_STATUS, (32'h1 << IRQ_LOG) | ((code >= 5'd4 && code <= 5'd11) ? 32'h4 : 32'h0),
-           "IRQ_STATUS after first event");
-    wr(R_IRQ_STATUS, 32'h3FF);
+    rd_chk(R_IRQ_STATUS, (32'h1 << IRQ_LOG) | (timeout_code(code) ? 32'h4 : 32'h0)
+           | ((code == 5'd24) ? 32'h400 : 32'h0), "IRQ_STATUS after first event");
+    wr(R_IRQ_STATUS, 32'h7FF);
     src_pend[0] = 1;
     idle(4);
     rd_val(R_IRQ_STATUS, status);
     chk(!status[IRQ_LOG], "IRQ_LOG not set by an event into a non-empty log");
     wr(R_LOG_CTRL, 32'h1);
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
     for (int s = 0; s < 20; s++) src_pend[s%N_SRC] = 1;
     idle(24);
     wr(R_LOG_CTRL, 32'h1);
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
     wr(R_IRQ_ENABLE, 32'h0);
   endtask
 
@@ -1628,7 +1854,7 @@ module tb_regs;
       idle(1);
     end
     rd_chk(12'h1E4, entries_after, "PKG_STATUS.ENTRIES wraps after 65536 entries");
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
     s_pkg_state = '0;
   endtask
 
@@ -1921,7 +2147,7 @@ module tb_regs;
 
     // Log and interrupts hold state before the reset
     src_pend[2] = 3;
-    irq_set     = 10'h3FF;
+    irq_set     = 11'h3FF;
     idle(1);
     irq_set = '0;
     wr(12'h70C, 32'h0ABC_0012);
@@ -1999,6 +2225,8 @@ module tb_regs;
     hw_committed    = 1'b0;
     hw_dev_wake     = '0;
     irq_set         = '0;
+    ret_entry       = '0;
+    promo_start     = '0;
     evt_valid       = '0;
     evt_code        = '0;
     evt_arg         = '0;
@@ -2041,8 +2269,9 @@ module tb_regs;
     s_frac          = 16'hFFFF;
     s_therm_ps      = {6{3'd7}};
     for (int s = 0; s < N_SRC; s++) begin
-      src_pend[s] = 0;
-      src_seq[s]  = 0;
+      src_pend[s]  = 0;
+      src_seq[s]   = 0;
+      src_force[s] = 5'd0;
     end
     model_reset();
     build_table();
@@ -2061,10 +2290,13 @@ module tb_regs;
     test_hw_updates();
     test_collisions();
     test_status();
+    test_ret_sets();
+    test_ret_counters();
     test_leak();
     test_back_to_back();
     test_log();
     test_irq();
+    test_ret_irq();
     test_est_pulses();
     test_energy_snapshot();
     test_pkg_entries();
