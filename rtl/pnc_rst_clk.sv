@@ -35,6 +35,7 @@ module pnc_rst_clk
     input logic [N_CLUSTER-1:0]              i_l2_flush_done,
     input logic [    N_DOM-1:0]              i_dom_save_ack,
     input logic [    N_DOM-1:0]              i_dom_restore_ack,
+    input logic [    N_RET-1:0]              i_dom_ret_ack,
     input logic [    N_DOM-1:0][  N_SEG-1:0] i_dom_seg_ack,
     input logic [   N_RAIL-1:0]              i_rail_ack,
     input logic [    N_PLL-1:0]              i_pll_lock,
@@ -49,6 +50,7 @@ module pnc_rst_clk
     output logic [N_CLUSTER-1:0]              o_l2_flush_done_s,
     output logic [    N_DOM-1:0]              o_dom_save_ack_s,
     output logic [    N_DOM-1:0]              o_dom_restore_ack_s,
+    output logic [    N_RET-1:0]              o_dom_ret_ack_s,
     output logic [    N_DOM-1:0][  N_SEG-1:0] o_dom_seg_ack_s,
     output logic [   N_RAIL-1:0]              o_rail_ack_s,
     output logic [    N_PLL-1:0]              o_pll_lock_s,
@@ -353,6 +355,16 @@ module pnc_rst_clk
       .i_rst_n(rst_early_n),
       .i_async(i_dom_restore_ack),
       .o_sync (o_dom_restore_ack_s)
+  );
+
+  pnc_sync #(
+      .WIDTH      (N_RET),
+      .RESET_VALUE('0)
+  ) u_sync_dom_ret_ack (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_early_n),
+      .i_async(i_dom_ret_ack),
+      .o_sync (o_dom_ret_ack_s)
   );
 
   pnc_sync #(

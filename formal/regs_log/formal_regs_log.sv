@@ -36,6 +36,7 @@ module pnc_formal_regs_log
   logic               dropped;
   logic               timeout;
   logic               lost;
+  logic               uncorr;
 
   pnc_regs_log #(
       .N_SRC (N_SRC),
@@ -58,7 +59,8 @@ module pnc_formal_regs_log
       .o_first      (first),
       .o_dropped    (dropped),
       .o_timeout    (timeout),
-      .o_lost       (lost)
+      .o_lost       (lost),
+      .o_uncorr     (uncorr)
   );
 
   // ===========================================================================
@@ -173,8 +175,11 @@ module pnc_formal_regs_log
       p_dropped : assert (dropped == lose);
       p_timeout :
       assert (timeout == (taken && (taken_code >= EVT_CODE_W'(4) && taken_code <= EVT_CODE_W'(11)
-                                    || taken_code == EVT_CODE_W'(20))));
+                                    || taken_code == EVT_CODE_W'(20)
+                                    || taken_code == EVT_CODE_W'(22)
+                                    || taken_code == EVT_CODE_W'(23))));
       p_lost : assert (lost == (taken && taken_code == EVT_CODE_W'(21)));
+      p_uncorr : assert (uncorr == (taken && taken_code == EVT_CODE_W'(24)));
     end
   end
 

@@ -76,6 +76,7 @@ module tb_rst_clk;
   logic [N_CLUSTER-1:0]              l2_flush_done;
   logic [    N_DOM-1:0]              dom_save_ack;
   logic [    N_DOM-1:0]              dom_restore_ack;
+  logic [    N_RET-1:0]              dom_ret_ack;
   logic [    N_DOM-1:0][  N_SEG-1:0] dom_seg_ack;
   logic [   N_RAIL-1:0]              rail_ack;
   logic [    N_PLL-1:0]              pll_lock;
@@ -112,6 +113,7 @@ module tb_rst_clk;
   logic [N_CLUSTER-1:0]              l2_flush_done_s;
   logic [    N_DOM-1:0]              dom_save_ack_s;
   logic [    N_DOM-1:0]              dom_restore_ack_s;
+  logic [    N_RET-1:0]              dom_ret_ack_s;
   logic [    N_DOM-1:0][  N_SEG-1:0] dom_seg_ack_s;
   logic [   N_RAIL-1:0]              rail_ack_s;
   logic [    N_PLL-1:0]              pll_lock_s;
@@ -161,6 +163,7 @@ module tb_rst_clk;
       .i_l2_flush_done     (l2_flush_done),
       .i_dom_save_ack      (dom_save_ack),
       .i_dom_restore_ack   (dom_restore_ack),
+      .i_dom_ret_ack       (dom_ret_ack),
       .i_dom_seg_ack       (dom_seg_ack),
       .i_rail_ack          (rail_ack),
       .i_pll_lock          (pll_lock),
@@ -173,6 +176,7 @@ module tb_rst_clk;
       .o_l2_flush_done_s   (l2_flush_done_s),
       .o_dom_save_ack_s    (dom_save_ack_s),
       .o_dom_restore_ack_s (dom_restore_ack_s),
+      .o_dom_ret_ack_s     (dom_ret_ack_s),
       .o_dom_seg_ack_s     (dom_seg_ack_s),
       .o_rail_ack_s        (rail_ack_s),
       .o_pll_lock_s        (pll_lock_s),
@@ -217,6 +221,7 @@ module tb_rst_clk;
       .i_l2_flush_done     (l2_flush_done),
       .i_dom_save_ack      (dom_save_ack),
       .i_dom_restore_ack   (dom_restore_ack),
+      .i_dom_ret_ack       (dom_ret_ack),
       .i_dom_seg_ack       (dom_seg_ack),
       .i_rail_ack          (rail_ack),
       .i_pll_lock          (pll_lock),
@@ -229,6 +234,7 @@ module tb_rst_clk;
       .o_l2_flush_done_s   (),
       .o_dom_save_ack_s    (),
       .o_dom_restore_ack_s (),
+      .o_dom_ret_ack_s     (),
       .o_dom_seg_ack_s     (),
       .o_rail_ack_s        (),
       .o_pll_lock_s        (),
@@ -632,6 +638,7 @@ module tb_rst_clk;
       l2_flush_done    = N_CLUSTER'($urandom);
       dom_save_ack     = N_DOM'($urandom);
       dom_restore_ack  = N_DOM'($urandom);
+      dom_ret_ack      = N_RET'($urandom);
       dom_seg_ack      = {$urandom, $urandom, $urandom, $urandom};
       rail_ack         = N_RAIL'($urandom);
       pll_lock         = N_PLL'($urandom);
@@ -649,6 +656,7 @@ module tb_rst_clk;
       if (core_idle_s !== core_idle || core_quiesce_ack_s !== core_quiesce_ack ||
           l2_dirty_gray_s !== l2_dirty_gray || l2_flush_done_s !== l2_flush_done ||
           dom_save_ack_s !== dom_save_ack || dom_restore_ack_s !== dom_restore_ack ||
+          dom_ret_ack_s !== dom_ret_ack ||
           dom_seg_ack_s !== dom_seg_ack || rail_ack_s !== rail_ack ||
           pll_lock_s !== pll_lock || dev_wake_s !== dev_wake || ext_wake_s !== ext_wake ||
           core_irq_s !== core_irq) begin
@@ -663,6 +671,7 @@ module tb_rst_clk;
     l2_flush_done    = '0;
     dom_save_ack     = '0;
     dom_restore_ack  = '0;
+    dom_ret_ack      = '0;
     dom_seg_ack      = '0;
     rail_ack         = '0;
     pll_lock         = '0;
@@ -814,6 +823,7 @@ module tb_rst_clk;
     // Acknowledges left high across the reset must show in the first cycle
     #0.3;
     dom_seg_ack   = {$urandom, $urandom, $urandom, $urandom};
+    dom_ret_ack   = N_RET'($urandom);
     l2_dirty_gray = {$urandom, $urandom, $urandom};
     core_idle     = N_CORE'($urandom);
 
@@ -844,9 +854,10 @@ module tb_rst_clk;
           "o_now valid and continuous in the first cycle after the control reset");
     check(
         dom_seg_ack_s === dom_seg_ack && l2_dirty_gray_s === l2_dirty_gray &&
-          core_idle_s === core_idle,
+          core_idle_s === core_idle && dom_ret_ack_s === dom_ret_ack,
         "synchronized inputs live in the first cycle after reset");
     dom_seg_ack   = '0;
+    dom_ret_ack   = '0;
     l2_dirty_gray = '0;
     core_idle     = '0;
     f5            = u_timers.fire_count[5];
@@ -1552,6 +1563,7 @@ module tb_rst_clk;
     l2_flush_done      = '0;
     dom_save_ack       = '0;
     dom_restore_ack    = '0;
+    dom_ret_ack        = '0;
     dom_seg_ack        = '0;
     rail_ack           = '0;
     pll_lock           = '0;
