@@ -20,6 +20,7 @@ module pnc_est_count
     input logic       [WINDOW_W-1:0]              i_window_log2,
     input logic       [   N_DOM-1:0][N_CLASS-1:0] i_dom_activity,
     input seq_state_e [   N_DOM-1:0]              i_dom_state,
+    input logic       [   N_RET-1:0]              i_retained,
 
     // Processing side
     output logic                o_rd_slot,
@@ -47,7 +48,7 @@ module pnc_est_count
     unique case (state)
       SEQ_X_CLK, SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_ISO, SEQ_X_QUIESCE, SEQ_RUN, SEQ_N_HOLD,
       SEQ_N_QUIESCE, SEQ_N_CLKGATE, SEQ_N_WAIT, SEQ_N_FLUSH, SEQ_N_SAVE, SEQ_N_ISO, SEQ_N_RST,
-      SEQ_A_UNWIND, SEQ_X_HOLD:
+      SEQ_A_UNWIND, SEQ_X_HOLD, SEQ_N_RETAIN, SEQ_X_RRESTORE, SEQ_R_FAULT:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -80,7 +81,9 @@ module pnc_est_count
   logic [ N_PAIR-1:0] visit;
   logic [SMALL_W-1:0] act_cnt_r [N_DOM] [N_CLASS];
   logic [SMALL_W-1:0] leak_cnt_r[N_DOM];
+  logic [SMALL_W-1:0] ret_cnt_r [N_RET];
   logic [  N_DOM-1:0] leak_evt;
+  logic [  N_RET-1:0] ret_evt;
   logic [SMALL_W-1:0] take_lo;
   logic [SMALL_W-1:0] take_hi;
   logic [SMALL_W-1:0] take_leak;
@@ -93,6 +96,21 @@ module pnc_est_count
 
   for (genvar d = 0; d < N_DOM; d++) begin : g_leak_evt
     assign leak_evt[d] = i_tick && leaking(i_dom_state[d]);
+  end
+
+  assign ret_evt = i_tick ? i_retained : '0;
+
+  // Retained ticks are drained with the second row of the domain
+  for (genvar d = 0; d < N_RET; d++) begin : g_ret_count
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ret_cnt_r[d] <= '0;
+      end else if (visit[2*d+1]) begin
+        ret_cnt_r[d] <= SMALL_W'(ret_evt[d]);
+      end else begin
+        ret_cnt_r[d] <= ret_cnt_r[d] + SMALL_W'(ret_evt[d]);
+      end
+    end
   end
 
   for (genvar d = 0; d < N_DOM; d++) begin : g_count
@@ -133,6 +151,11 @@ module pnc_est_count
       if (visit[2*d+1]) begin
         take_lo = take_lo | act_cnt_r[d][2];
         take_hi = take_hi | act_cnt_r[d][3];
+      end
+    end
+    for (int d = 0; d < N_RET; d++) begin
+      if (visit[2*d+1]) begin
+        take_leak = take_leak | ret_cnt_r[d];
       end
     end
   end

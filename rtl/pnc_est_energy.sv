@@ -28,13 +28,14 @@ module pnc_est_energy
     input  logic [ ROW_W-1:0] i_rd_data,
 
     // Coefficients and leakage buckets
-    input  logic [N_KIND-1:0][N_CLASS-1:0][WEIGHT_W-1:0] i_act_weight,
-    input  logic [N_RAIL-1:0][  VID_W-1:0]               i_rail_vid,
-    input  logic [N_RAIL-1:0][ TEMP_W-1:0]               i_rail_temp,
-    input  logic [N_RAIL-1:0]                            i_rail_temp_valid,
-    output logic                                         o_leak_rd_en,
-    output logic [       7:0]                            o_leak_rd_addr,
-    input  logic [LEAK_W-1:0]                            i_leak_rd_data,
+    input  logic [   N_KIND-1:0][N_CLASS-1:0][WEIGHT_W-1:0] i_act_weight,
+    input  logic [   N_RAIL-1:0][  VID_W-1:0]               i_rail_vid,
+    input  logic [   N_RAIL-1:0][ TEMP_W-1:0]               i_rail_temp,
+    input  logic [   N_RAIL-1:0]                            i_rail_temp_valid,
+    output logic                                            o_leak_rd_en,
+    output logic [          7:0]                            o_leak_rd_addr,
+    input  logic [   LEAK_W-1:0]                            i_leak_rd_data,
+    input  logic [N_BE_KIND-1:0][ LEAK_W-1:0]               i_ret_leak,
 
     // Shared datapath client
     output logic                o_dp_req,
@@ -139,10 +140,18 @@ module pnc_est_energy
   logic [  OP_W-1:0] ops_left_r;
   logic              rd_go;
   logic [RAIL_W-1:0] rd_rail;
+  logic              rd_ret;
+  logic [       1:0] extra_r;
 
   assign rd_go = active_r && !reads_done_r && i_rd_slot && !cap_r && (ops_left_r <= OP_W'(1));
   assign cap_take = cap_r && (ops_left_r == '0);
   assign rd_rail = rail_of(rd_dom_r);
+
+  // The second row of a core or L2 holds its retained ticks in the field
+  // that holds the leaking ticks in the first row. A nonzero count adds a
+  // third operation to the row, so with retention unused every domain keeps
+  // its five operations and the release timing.
+  assign rd_ret = rd_half_r && (rd_dom_r < DOM_W'(N_RET)) && (i_rd_data[ROW_W-1-:LTICK_W] != '0);
 
   assign o_rd_en = rd_go;
   assign o_rd_bank = bank_r;
@@ -199,9 +208,11 @@ module pnc_est_energy
       buf_half_r <= rd_half_r;
       buf_dom_r  <= rd_dom_r;
       op_idx_r   <= '0;
-      ops_left_r <= rd_half_r ? OP_W'(2) : OP_W'(3);
+      ops_left_r <= (rd_half_r && !rd_ret) ? OP_W'(2) : OP_W'(3);
       if (!rd_half_r) begin
         leak_r <= i_leak_rd_data;
+      end else if (rd_dom_r < DOM_W'(N_RET)) begin
+        leak_r <= i_ret_leak[kind_of(rd_dom_r)==KIND_L2];
       end
     end else if (o_dp_req && i_dp_gnt) begin
       op_idx_r   <= op_idx_r + OP_W'(1);
@@ -256,7 +267,17 @@ module pnc_est_energy
   logic             upd0;
   logic [  E_W-1:0] upd0_energy;
 
-  assign upd0        = i_dp_res_valid && (res_idx_r == RES_W'(4));
+  // A domain with retained ticks returns a sixth result. The flag is kept
+  // per domain parity, because the issue side runs at most one domain ahead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      extra_r <= '0;
+    end else if (cap_take && rd_half_r) begin
+      extra_r[rd_dom_r[0]] <= rd_ret;
+    end
+  end
+
+  assign upd0 = i_dp_res_valid && (res_idx_r == RES_W'(4) + RES_W'(extra_r[res_dom_r[0]]));
   assign upd0_energy = acc_r + E_W'(i_dp_res);
 
   always_ff @(posedge i_clk) begin
@@ -528,6 +549,11 @@ module pnc_est_energy
   a_read_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_take |-> !o_dp_req)
   else $error("row captured over operations still waiting");
+
+  a_extra_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   cap_take && rd_half_r |-> int'(res_dom_r) + 2 > int'(rd_dom_r))
+  else $error("result count flag reused before its domain finished");
 
   a_update_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) upd0 |-> !u1_r)

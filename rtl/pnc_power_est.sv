@@ -23,6 +23,13 @@ module pnc_power_est
     input logic       [N_RAIL-1:0][ TEMP_W-1:0] i_rail_temp,
     input logic       [N_RAIL-1:0]              i_rail_temp_valid,
 
+    // Retention
+    /* verilator lint_off UNUSEDSIGNAL */  // domains 20 to 26 have no retention
+    input logic [    N_DOM-1:0]             i_dom_ret,
+    input logic [    N_DOM-1:0]             i_dom_down,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [N_BE_KIND-1:0][LEAK_W-1:0] i_ret_leak,
+
     // Leakage table read port
     output logic              o_leak_rd_en,
     output logic [       7:0] o_leak_rd_addr,
@@ -55,6 +62,10 @@ module pnc_power_est
   logic              flip;
   logic              flip_bank;
   logic [       3:0] flip_k;
+  logic [ N_RET-1:0] retained;
+
+  // A domain leaks at its retention rate while it is retained and down
+  assign retained = i_dom_ret[N_RET-1:0] & i_dom_down[N_RET-1:0];
 
   // ===========================================================================
   // Counters, drain and windows
@@ -66,6 +77,7 @@ module pnc_power_est
       .i_window_log2 (i_window_log2),
       .i_dom_activity(i_dom_activity),
       .i_dom_state   (i_dom_state),
+      .i_retained    (retained),
       .o_rd_slot     (rd_slot),
       .i_rd_en       (rd_en),
       .i_rd_bank     (rd_bank),
@@ -98,6 +110,7 @@ module pnc_power_est
       .o_leak_rd_en       (o_leak_rd_en),
       .o_leak_rd_addr     (o_leak_rd_addr),
       .i_leak_rd_data     (i_leak_rd_data),
+      .i_ret_leak         (i_ret_leak),
       .o_dp_req           (o_dp_req),
       .o_dp_op            (o_dp_op),
       .i_dp_gnt           (i_dp_gnt),

@@ -82,6 +82,15 @@ The estimation unit has the following ports. All are synchronous to
      - in
      - 6 x 10, 6
      - Rail temperatures from ``pnc_sensor``
+   * - ``i_dom_ret``, ``i_dom_down``
+     - in
+     - 27, 27
+     - Retained (``o_ret``) and down (``o_down``) of each sequencer, bits 0
+       to 19 used
+   * - ``i_ret_leak``
+     - in
+     - 2 x 16
+     - Retention leakage of kind k, core 0 and L2 1 (RET_LEAK)
    * - ``o_leak_rd_en``, ``o_leak_rd_addr``
      - out
      - 1, 8
@@ -182,6 +191,14 @@ number, and every ``>>`` is a floor division by a power of two.
      - 13
      - integer
      - Ticks in which domain d leaked, saturating at 2^13 - 1
+   * - Retention leakage ``R[k]``
+     - 16
+     - integer
+     - EU per tick of one retained domain of kind k (0 or 1)
+   * - Retained ticks ``r[d]``
+     - 13
+     - integer
+     - Ticks in which core or L2 d was retained, saturating at 2^13 - 1
    * - Domain window energy ``E[d]``
      - 33
      - integer
@@ -209,18 +226,21 @@ of a window is
 
    E[d] = sum over c = 0..3 of ((n[d][c] * W[k][c]) >> 4)
         + m[d] * L[k][v][t]
+        + r[d] * R[k]
 
 where ``v`` is ``VID[7:5]`` of rail r and ``t`` is ``TEMP[9:7]`` of rail r,
 or 7 when the rail temperature is not valid, both sampled in the flip cycle
-that ends the window (section Windows). The four class terms are
-floored separately. No term or sum saturates: a class term is below 2^30,
-the leakage term below 2^29 and ``E[d]`` below 2^33.
+that ends the window (section Windows). The term ``r[d] * R[k]`` exists
+for the cores and L2s (domains 0 to 19) only, and is 0 for the others. The
+four class terms are floored separately. No term or sum saturates: a class
+term is below 2^30, the leakage and retention terms below 2^29 and ``E[d]``
+below 2^33.
 
 The weights are read from ``i_act_weight`` and the leakage entries from the
 table while the window is processed, which is during the next window
 (section Processing). A weight is taken in the first cycle of the request of
-its operation and held until the grant, and a leakage entry when its row is
-read. A weight or table entry written by firmware during the processing of a
+its operation and held until the grant, and a leakage entry and ``R[k]``
+(``i_ret_leak``) when their row is read. A weight or table entry written by firmware during the processing of a
 window is therefore used by the operations requested after the write.
 
 The package window energy is ``P = sum over d of E[d]``, and the package
@@ -240,7 +260,8 @@ Domain states
 A domain leaks in a tick when its sequencer state in the tick cycle is one
 in which its switches are closed. The table below gives the mapping. Every
 activity pulse is counted whatever the state, so a clock-gated domain, which
-raises no activity, adds leakage only.
+raises no activity, adds leakage only. A retained domain leaks at its own
+rate instead (section Retained ticks).
 
 .. list-table::
    :header-rows: 1
@@ -250,15 +271,27 @@ raises no activity, adds leakage only.
      - States (``i_dom_state``)
    * - Powered, clock on
      - X_RST, X_RESTORE, X_ISO, X_QUIESCE, RUN, N_HOLD, N_QUIESCE, N_FLUSH,
-       N_SAVE, N_ISO, N_RST, A_UNWIND
+       N_SAVE, N_ISO, N_RST, A_UNWIND, X_RRESTORE
    * - Powered, clock gated
-     - X_CLK, N_CLKGATE, N_WAIT, X_HOLD
-   * - Power gated (no leakage)
-     - OFF, X_SEG, N_SWOFF, FAULT, and the unused encodings 20 to 31
+     - X_CLK, N_CLKGATE, N_WAIT, X_HOLD, N_RETAIN, R_FAULT
+   * - Power gated (no leakage from the table)
+     - OFF, X_SEG, N_SWOFF, FAULT, RET, R_LOST, and the unused encodings 25
+       to 31
 
 A domain is leaking in a tick when it is in one of the first two classes.
 X_SEG and N_SWOFF count as power gated because the switches are still
 opening or closing.
+
+Retained ticks
+~~~~~~~~~~~~~~
+
+Core or L2 d (0 to 19) is retained in a tick when ``i_dom_ret[d]`` and
+``i_dom_down[d]`` are both high in the tick cycle. The sequencer has both
+high in RET, and in FAULT after a switch-off timeout of a retention entry.
+Its states there are power gated, so a tick is never both leaking and
+retained. Bits 20 to 26 of both inputs are ignored. With retention disabled
+no domain is ever retained, and every rule of this chapter gives the
+figures of release 1.0.
 
 Counting and drain
 ------------------
@@ -266,14 +299,17 @@ Counting and drain
 Counters
 ~~~~~~~~
 
-Each domain has four class counters and one leak counter, 7 bits each. A
+Each domain has four class counters and one leak counter, 7 bits each, and
+each core and L2 one retention counter of 7 bits more. A
 class counter counts the cycles in which ``i_dom_activity[d][c]`` is high.
 The input must come straight from a flop, because it feeds the counter's
 increment. In the block it is the activity register of ``pnc_top``, so a
 pulse on the ``i_dom_activity`` pins in cycle t is an event of cycle t + 1
 for every rule of this section.
 The leak counter counts the cycles in which ``i_tick`` is high and the
-domain is leaking. The counters are cleared by reset and count from cycle 0.
+domain is leaking, and the retention counter the cycles in which ``i_tick``
+is high and the domain is retained. The counters are cleared by reset and
+count from cycle 0.
 
 Rows and banks
 ~~~~~~~~~~~~~~
@@ -296,11 +332,14 @@ table below.
      - ``n[d][1]``
      - ``n[d][0]``
    * - 1
-     - 0
+     - ``r[d]``, 0 for d >= 20
      - ``n[d][3]``
      - ``n[d][2]``
 
-The row index ``q = 2d + h`` (0 to 53) names a row pair, one row in each bank.
+The row index ``q = 2d + h`` (0 to 53) names a row pair, one row in each
+bank. The retention counter of domain d belongs to row pair 2d + 1 and is
+drained into its top field, so a retained tick follows the drain and window
+rules below like every other event of that row pair.
 
 Drain schedule
 ~~~~~~~~~~~~~~
@@ -367,10 +406,10 @@ sweeps as needed also drain into the bank of window n, and the flip happens
 at the start of the first sweep that begins after the processing has
 finished. Window n then holds the events of the extra sweeps, so nothing is
 lost, and its power is still divided by its nominal N. With the datapath free
-of break-even work, processing takes at most 230 cycles (section
-Processing), so deferral cannot happen while ticks are at least 33 cycles
-apart and break-even takes fewer than 90 datapath slots during the
-processing. A boundary tick that comes while an earlier window is still closing
+of break-even work and retained ticks, processing takes at most 230 cycles
+(section Processing), so deferral cannot happen while ticks are at least 33
+cycles apart and break-even and retention operations together take fewer
+than 90 datapath slots during the processing. A boundary tick that comes while an earlier window is still closing
 makes the window after the flip a closing window at once.
 
 Processing
@@ -380,7 +419,8 @@ Processing of window n starts in the cycle of the flip that ends it. The
 domains are processed in order 0 to 26. Each domain takes two register file
 reads in odd cycles (row pair 2d + 1, then 2d, in the bank of window n), one
 read of the leakage table together with the second row read, and five
-datapath operations in the order below. A row is read in an odd cycle in
+datapath operations in the order below, or six for a core or L2 with
+``r[d]`` other than 0. A row is read in an odd cycle in
 which at most one operation of the row before it is still waiting. If that
 operation has not been granted by the end of the read cycle, the row is
 dropped and read again in the next odd cycle, together with its leakage
@@ -408,6 +448,12 @@ entry.
      - 4
      - 0
      - class 3 term
+   * - R
+     - ``r[d]``
+     - ``R[k]``
+     - 0
+     - 0
+     - retention term, only when ``r[d]`` is not 0
    * - 2
      - ``n[d][0]``
      - ``W[k][0]``
@@ -427,12 +473,18 @@ entry.
      - 0
      - leakage term
 
-The leakage read uses address ``64k + 8v + t`` on ``o_leak_rd_addr``. The
-results return in grant order and are summed into ``E[d]``. The operations
-of every domain issue even when their counts are 0, so each domain takes
-exactly five datapath slots. With no break-even work a domain takes 8
-cycles, and ``o_pkg_power_valid`` comes at most 230 cycles after the flip.
-Each slot taken by break-even can delay it by up to two more cycles.
+The leakage read uses address ``64k + 8v + t`` on ``o_leak_rd_addr``.
+``R[k]`` is taken from ``i_ret_leak`` in the cycle after the read of row
+pair 2d + 1, when that row is captured, and holds until the retention
+operation is granted. The results return in grant order and are summed into
+``E[d]``. Operations 0 to 4 of every domain issue even when their counts are
+0, and operation R issues only when ``r[d]`` is not 0, so a window without
+retained ticks takes exactly five datapath slots per domain, as in release
+1.0. With no break-even work a domain takes 8 cycles, and
+``o_pkg_power_valid`` comes at most 230 cycles after the flip. Each slot
+taken by break-even or by operation R can delay it by up to two more cycles,
+so a window in which all 20 cores and L2s were retained ends at most 270
+cycles after the flip.
 
 Running energy
 --------------

@@ -55,6 +55,8 @@ package pnc_model_est_pkg;
           SEQ_N_FLUSH, SEQ_N_SAVE, SEQ_N_ISO, SEQ_N_RST, SEQ_A_UNWIND:
       return 1'b1;
       SEQ_X_CLK, SEQ_N_CLKGATE, SEQ_N_WAIT, SEQ_X_HOLD: return 1'b1;
+      SEQ_X_RRESTORE: return 1'b1;
+      SEQ_N_RETAIN, SEQ_R_FAULT: return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -74,6 +76,17 @@ package pnc_model_est_pkg;
     longint unsigned top;
     top = (64'd1 << width) - 1;
     return (value > top) ? top : value;
+  endfunction
+
+  // Retained ticks of a core or L2 are drained with its second row pair
+  function automatic int mdl_ret_row_pair(input int dom);
+    return 2 * dom + 1;
+  endfunction
+
+  // Retention term of a core or L2 from its raw retained ticks of one window
+  function automatic longint unsigned mdl_ret_energy(input longint unsigned ticks,
+                                                     input logic [LEAK_W-1:0] ret_leak);
+    return mdl_sat_count(ticks, LEAK_COUNT_W) * longint'(ret_leak);
   endfunction
 
   // E[d] from the raw drained totals of one window

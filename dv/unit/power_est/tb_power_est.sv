@@ -41,6 +41,9 @@ module tb_power_est #(
   logic       [     N_RAIL-1:0][  VID_W-1:0]               rail_vid;
   logic       [     N_RAIL-1:0][ TEMP_W-1:0]               rail_temp;
   logic       [     N_RAIL-1:0]                            rail_temp_valid;
+  logic       [      N_DOM-1:0]                            dom_ret;
+  logic       [      N_DOM-1:0]                            dom_down;
+  logic       [  N_BE_KIND-1:0][   LEAK_W-1:0]             ret_leak;
   logic                                                    leak_rd_en;
   logic       [            7:0]                            leak_rd_addr;
   logic       [     LEAK_W-1:0]                            leak_rd_data;
@@ -81,6 +84,9 @@ module tb_power_est #(
       .i_rail_vid         (rail_vid),
       .i_rail_temp        (rail_temp),
       .i_rail_temp_valid  (rail_temp_valid),
+      .i_dom_ret          (dom_ret),
+      .i_dom_down         (dom_down),
+      .i_ret_leak         (ret_leak),
       .o_leak_rd_en       (leak_rd_en),
       .o_leak_rd_addr     (leak_rd_addr),
       .i_leak_rd_data     (leak_rd_data),
@@ -248,6 +254,16 @@ module tb_power_est #(
   longint unsigned m_term_old[N_DOM*N_SLOT];
   longint unsigned m_term_new[N_DOM*N_SLOT];
 
+  // Retained ticks of the cores and L2s, drained with the second row pair
+  longint unsigned m_ret_prefix[PREFIX_RING*N_RET];
+  longint unsigned m_ret_acc[ACC_RING*N_RET];
+  longint unsigned m_ret_term[N_DOM];
+  int m_ret_ops;
+  int m_ret_windows;
+  int est_grants;
+  int proc_start;
+  int proc_worst;
+
   // Running energy
   longint unsigned m_dom_run[N_DOM];
   longint unsigned m_pkg_run;
@@ -273,10 +289,20 @@ module tb_power_est #(
     return ((sweep % ACC_RING) * N_DOM + dom) * N_SLOT + slot;
   endfunction
 
+  function automatic int ridx(input int sweep, input int dom);
+    return (sweep % PREFIX_RING) * N_RET + dom;
+  endfunction
+
+  function automatic int racc(input int sweep, input int dom);
+    return (sweep % ACC_RING) * N_RET + dom;
+  endfunction
+
   task automatic model_reset();
     mc = 0;
     m_sweeps_done = 0;
     for (int i = 0; i < ACC_RING * N_DOM * N_SLOT; i++) m_acc[i] = 0;
+    for (int i = 0; i < ACC_RING * N_RET; i++) m_ret_acc[i] = 0;
+    for (int d = 0; d < N_RET; d++) m_ret_prefix[ridx(0, d)] = 0;
     for (int d = 0; d < N_DOM; d++) begin
       for (int s = 0; s < N_SLOT; s++) m_prefix[pidx(0, d, s)] = 0;
       m_dom_run[d] = 0;
@@ -307,6 +333,9 @@ module tb_power_est #(
       end
       if (tick && mdl_leaking(dom_state[d])) begin
         m_acc[aidx(mdl_drain_sweep(mc, mdl_row_pair(d, SLOT_LEAK)), d, SLOT_LEAK)] += 1;
+      end
+      if (d < N_RET && tick && dom_ret[d] && dom_down[d]) begin
+        m_ret_acc[racc(mdl_drain_sweep(mc, mdl_ret_row_pair(d)), d)] += 1;
       end
     end
   endtask
@@ -362,6 +391,10 @@ module tb_power_est #(
         m_acc[aidx(sweep, d, s)] = 0;
       end
     end
+    for (int d = 0; d < N_RET; d++) begin
+      m_ret_prefix[ridx(sweep+1, d)] = m_ret_prefix[ridx(sweep, d)] + m_ret_acc[racc(sweep, d)];
+      m_ret_acc[racc(sweep, d)] = 0;
+    end
     m_sweeps_done = sweep + 1;
   endtask
 
@@ -378,6 +411,15 @@ module tb_power_est #(
     last = m_flip_sweep[n%WIN_RING];
     f = last % PREFIX_RING;
     pkg = 0;
+    m_ret_ops = 0;
+    for (int d = 0; d < N_DOM; d++) begin
+      m_ret_term[d] = 0;
+      if (d < N_RET) begin
+        m_ret_term[d] = mdl_ret_energy(
+            m_ret_prefix[ridx(last, d)] - m_ret_prefix[ridx(first, d)], ret_leak[dom_kind(d)]);
+        if (m_ret_prefix[ridx(last, d)] != m_ret_prefix[ridx(first, d)]) m_ret_ops = m_ret_ops + 1;
+      end
+    end
     for (int d = 0; d < N_DOM; d++) begin
       kind = int'(dom_kind(d));
       rail = dom_rail(d);
@@ -389,7 +431,7 @@ module tb_power_est #(
           m_sweep_temp[f*N_RAIL+rail],
           m_sweep_tvalid[f*N_RAIL+rail]
       );
-      m_energy[d] = mdl_dom_energy(count, act_weight[kind], leak_mem[addr]);
+      m_energy[d] = mdl_dom_energy(count, act_weight[kind], leak_mem[addr]) + m_ret_term[d];
       pkg = pkg + m_energy[d];
 
       // Terms in issue order under the settings before and after a live write
@@ -425,6 +467,7 @@ module tb_power_est #(
     found_mask = 0;
     for (int d0 = 0; d0 < N_DOM && found_dom < 0; d0++) begin
       base = 0;
+      for (int d = 0; d < N_DOM; d++) base = base + m_ret_term[d];
       for (int d = 0; d < N_DOM; d++)
       for (int i = 0; i < N_SLOT; i++)
       if (d < d0) base = base + m_term_old[d*N_SLOT+i];
@@ -450,7 +493,7 @@ module tb_power_est #(
     end
     pkg = 0;
     for (int d = 0; d < N_DOM; d++) begin
-      m_energy[d] = 0;
+      m_energy[d] = m_ret_term[d];
       for (int i = 0; i < N_SLOT; i++) begin
         if (d < found_dom) m_energy[d] = m_energy[d] + m_term_old[d*N_SLOT+i];
         else if (d > found_dom + 1) m_energy[d] = m_energy[d] + m_term_new[d*N_SLOT+i];
@@ -486,6 +529,13 @@ module tb_power_est #(
              m_start_sweep[n%WIN_RING],
              m_flip_sweep[n%WIN_RING] - 1
              ), mdl_pkg_power(pkg, m_code[n%WIN_RING]), pkg_power);
+
+    // Five operations per domain, and one more for each domain with retained
+    // ticks in the window
+    check_eq($sformatf("window %0d estimation operations", n), N_DOM * N_SLOT + m_ret_ops,
+             est_grants);
+    if (m_ret_ops > 0) m_ret_windows = m_ret_windows + 1;
+    if (mc - proc_start > proc_worst) proc_worst = mc - proc_start;
 
     // A clear during processing drops the domains updated before it
     first_kept = 0;
@@ -619,6 +669,16 @@ module tb_power_est #(
     end
   end
 
+  // Estimation grants and cycles of the window in processing, from its flip
+  always @(posedge clk) begin
+    if (!rst_n || u_dut.flip) begin
+      est_grants = 0;
+      proc_start = mc;
+    end else if (est_req && dp_gnt[DP_EST]) begin
+      est_grants = est_grants + 1;
+    end
+  end
+
   // Package energy outside processing and after a clear
   logic clear_seen;
   always @(posedge clk) begin
@@ -630,6 +690,25 @@ module tb_power_est #(
   // ===========================================================================
   // Activity, domain state, rail VID and temperature
   // ===========================================================================
+  // A core or L2 is down in OFF, FAULT, RET and R_LOST, and retained by its
+  // coin (always in RET, never in R_LOST); the other domains have no
+  // retention
+  int               ret_rate;
+  logic [N_DOM-1:0] ret_coin;
+
+  task automatic set_ret_inputs();
+    for (int d = 0; d < N_DOM; d++) begin
+      dom_down[d] = dom_state[d] == SEQ_OFF || dom_state[d] == SEQ_FAULT
+          || dom_state[d] == SEQ_RET || dom_state[d] == SEQ_R_LOST;
+      dom_ret[d] = d < N_RET && dom_state[d] != SEQ_R_LOST && (dom_state[d] == SEQ_RET || ret_coin[d]);
+    end
+  endtask
+
+  task automatic random_ret_leak();
+    for (int k = 0; k < N_BE_KIND; k++)
+      ret_leak[k] = (chance(100) != 0) ? '1 : LEAK_W'($urandom >> $urandom_range(31, 16));
+  endtask
+
   int                       act_rate;
   int                       act_boundary_rate;
   int                       state_rate;
@@ -655,8 +734,15 @@ module tb_power_est #(
       end
     end
     activity = activity_flat;
-    if (state_rate > 0)
-      for (int d = 0; d < N_DOM; d++) if (chance(state_rate) != 0) dom_state[d] = random_state();
+    if (state_rate > 0) begin
+      for (int d = 0; d < N_DOM; d++) begin
+        if (chance(state_rate) != 0) begin
+          dom_state[d] = random_state();
+          ret_coin[d]  = chance(ret_rate) != 0;
+        end
+      end
+    end
+    set_ret_inputs();
     if (vid_rate > 0 || temp_rate > 0) begin
       for (int r = 0; r < N_RAIL; r++) begin
         if (chance(vid_rate) != 0) rail_vid[r] = VID_W'($urandom);
@@ -675,6 +761,7 @@ module tb_power_est #(
       0: return SEQ_OFF;
       1, 2: return SEQ_RUN;
       3: return seq_state_e'($urandom_range(31, 0));
+      4: return (chance(500) != 0) ? SEQ_RET : seq_state_e'($urandom_range(24, 20));
       default: return seq_state_e'($urandom_range(19, 0));
     endcase
   endfunction
@@ -739,6 +826,7 @@ module tb_power_est #(
         if (chance(change_rate) != 0) begin
           random_weights();
           random_leak();
+          random_ret_leak();
         end
         if (chance(clear_rate) != 0) energy_clear = 1'b1;
       end
@@ -947,6 +1035,64 @@ module tb_power_est #(
     end
   endtask
 
+  // Every core and L2 retained for whole windows, with no activity: each
+  // window energy is the window's ticks times the retention leakage of the
+  // kind. One window then runs with retention off again.
+  task automatic test_retention();
+    longint unsigned run_before[N_DOM];
+    int ticks;
+    test_name = "retention";
+    $display("TEST %s from cycle %0d", test_name, cyc);
+    set_traffic(0, 0, 0, 0);
+    be_load = 0;
+    other_client = 0;
+    window_log2 = 4'd0;
+    tick_period = 150;
+    ret_leak[0] = 16'h0123;
+    ret_leak[1] = 16'hF00D;
+    for (int d = 0; d < N_DOM; d++) dom_state[d] = (d < N_RET) ? SEQ_RET : SEQ_OFF;
+    set_ret_inputs();
+    run_windows(2, 0, 0);
+    for (int d = 0; d < N_DOM; d++) run_before[d] = m_dom_run[d];
+    proc_worst = 0;
+    run_windows(1, 0, 0);
+    ticks = mdl_window_ticks(0);
+    for (int d = 0; d < N_DOM; d++) begin
+      snap_next_dom = d;
+      step(SNAP_BOUND + 2);
+      check_eq($sformatf("retained window of domain %0d", d),
+               run_before[d] + ((d < N_RET) ? longint'(ticks) * longint'(ret_leak[dom_kind(d)]) : 0),
+               energy_snap);
+    end
+    $display("COVER processing of a window with 20 retained domains %0d cycles", proc_worst);
+    check_eq("processing of a window with 20 retained domains within 270 cycles", 1,
+             proc_worst <= 270);
+
+    // Down without retention, and retention while powered, leak nothing
+    for (int d = 0; d < N_RET; d++) begin
+      dom_state[d] = (d % 2 == 0) ? SEQ_OFF : SEQ_X_SEG;
+      ret_coin[d]  = 1'b1;
+    end
+    for (int d = 0; d < N_RET; d++) if (d % 4 == 0) ret_coin[d] = 1'b0;
+    for (int d = 0; d < N_RET; d++) if (d % 2 == 0 && ret_coin[d]) dom_state[d] = SEQ_R_LOST;
+    set_ret_inputs();
+    run_windows(1, 0, 0);
+    for (int d = 0; d < N_DOM; d++) run_before[d] = m_dom_run[d];
+    proc_worst = 0;
+    run_windows(1, 0, 0);
+    for (int d = 0; d < N_DOM; d++) begin
+      snap_next_dom = d;
+      step(SNAP_BOUND + 2);
+      check_eq($sformatf("window of domain %0d neither leaking nor retained", d), run_before[d],
+               energy_snap);
+    end
+    check_eq("operations of a window without retained ticks", N_DOM * N_SLOT, est_grants);
+    check_eq("processing without retained ticks within 230 cycles", 1, proc_worst <= 230);
+    for (int d = 0; d < N_DOM; d++) ret_coin[d] = 1'b0;
+    for (int d = 0; d < N_DOM; d++) dom_state[d] = SEQ_RUN;
+    set_ret_inputs();
+  endtask
+
   // Every class of every domain pulses in every cycle of a 4096-tick window
   // with all weights and leakage entries at their maximum, so every class
   // count saturates at 2^22 - 1 and every E[d] is 2^32 EU or more: the high
@@ -1032,6 +1178,12 @@ module tb_power_est #(
     rail_temp_valid = '0;
     random_weights();
     random_leak();
+    random_ret_leak();
+    ret_rate = 300;
+    ret_coin = '0;
+    set_ret_inputs();
+    m_ret_windows = 0;
+    proc_worst = 0;
     step(2);
     do_reset();
 
@@ -1045,11 +1197,15 @@ module tb_power_est #(
       if (LIVE_SETTINGS) test_live_settings(SHORT ? 2 : 12);
       test_reset();
       test_random(SHORT ? 2 : 30);
+      test_retention();
     end
 
     $display("COVER windows checked %0d, deferred flips %0d, snapshots checked %0d",
              m_windows_checked, m_deferred, snaps_checked);
     $display("COVER windows with settings written during processing %0d", live_splits);
+    $display("COVER windows with retained ticks %0d, longest processing %0d cycles", m_ret_windows,
+             proc_worst);
+    if (!BIG_WINDOW) check_eq("windows with retained ticks seen", 1, m_ret_windows > 4);
     $display("RESULT power_est: %0d passed, %0d failed", n_pass, n_fail);
     $finish;
   end
