@@ -49,6 +49,10 @@ module pnc_top
     output logic [N_DOM-1:0][N_SEG-1:0] o_dom_seg_en,
     input  logic [N_DOM-1:0][N_SEG-1:0] i_dom_seg_ack,
 
+    // Retention handshake of the cores and L2s
+    output logic [N_RET-1:0] o_dom_ret_req,
+    input  logic [N_RET-1:0] i_dom_ret_ack,
+
     // Voltage regulators
     output logic [N_RAIL-1:0][VID_W-1:0] o_rail_vid,
     output logic [N_RAIL-1:0]            o_rail_req,
@@ -105,6 +109,7 @@ module pnc_top
   logic       [      N_DOM-1:0]              dom_save_ack_s;
   logic       [      N_DOM-1:0]              dom_restore_ack_s;
   logic       [      N_DOM-1:0][  N_SEG-1:0] dom_seg_ack_s;
+  logic       [      N_RET-1:0]              dom_ret_ack_s;
   logic       [     N_RAIL-1:0]              rail_ack_s;
   logic       [      N_PLL-1:0]              pll_lock_s;
   logic       [      N_DEV-1:0]              dev_wake_s;
@@ -131,9 +136,15 @@ module pnc_top
   logic       [      CTX_W-1:0]              be_res_ctx;
   logic       [      DUR_W-1:0]              be_res_tbe;
   logic       [      DUR_W-1:0]              be_res_fallback;
+  logic                                      be_req_ret;
+  logic       [      DUR_W-1:0]              be_res_tx;
+  logic       [      DUR_W-1:0]              be_res_tbe_ret;
+  logic       [      DUR_W-1:0]              be_core_tx;
   logic                                      dec_valid;
   logic       [      CTX_W-1:0]              dec_ctx;
   logic       [      DUR_W-1:0]              dec_wait;
+  logic                                      dec_deep;
+  logic       [      DUR_W-1:0]              dec_promo;
 
   // Shared datapath clients
   logic       [N_DP_CLIENT-1:0]              dp_req;
@@ -178,6 +189,27 @@ module pnc_top
   logic       [      N_DOM-1:0]              dom_clk_en_nxt;
   logic       [      N_DOM-1:0]              dom_rst_n_nxt;
   seq_state_e [      N_DOM-1:0]              dom_state;
+
+  // Retention status of the sequencers and retention rules of the tree
+  logic       [      N_DOM-1:0]              dom_down;
+  logic       [      N_DOM-1:0]              dom_ret;
+  logic       [      N_DOM-1:0]              dom_ret_busy;
+  logic       [      N_DOM-1:0]              dom_committed;
+  logic       [      N_DOM-1:0]              dom_ret_fail;
+  logic       [      N_DOM-1:0]              dom_deep;
+  logic       [      N_DOM-1:0]              dom_deep_hold;
+  logic       [      N_DOM-1:0]              dom_flush_hold;
+  logic       [      N_DOM-1:0]              dom_run;
+  logic       [      N_DOM-1:0]              dom_lost;
+  logic       [      N_RET-1:0]              ret_entry;
+  logic       [      N_RET-1:0]              promo_start;
+  logic       [      N_DOM-1:0]              dep_ret_ok;
+  logic       [      N_DOM-1:0]              dep_depth_off;
+  logic       [     N_CORE-1:0]              dep_promote_deep;
+  logic       [      N_DOM-1:0]              dep_promote_now;
+  logic       [      N_DOM-1:0]              dep_parent_run;
+  logic       [      N_DOM-1:0]              dep_child_ret_fail;
+  logic       [      N_DOM-1:0]              dep_child_ret_busy;
   // Only the core sequencers drive a quiesce request
   // verilator lint_off UNUSEDSIGNAL
   logic       [      N_DOM-1:0]              dom_quiesce_req;
@@ -260,6 +292,7 @@ module pnc_top
       .i_l2_flush_done     (i_l2_flush_done),
       .i_dom_save_ack      (i_dom_save_ack),
       .i_dom_restore_ack   (i_dom_restore_ack),
+      .i_dom_ret_ack       (i_dom_ret_ack),
       .i_dom_seg_ack       (i_dom_seg_ack),
       .i_rail_ack          (i_rail_ack),
       .i_pll_lock          (i_pll_lock),
@@ -272,6 +305,7 @@ module pnc_top
       .o_l2_flush_done_s   (l2_flush_done_s),
       .o_dom_save_ack_s    (dom_save_ack_s),
       .o_dom_restore_ack_s (dom_restore_ack_s),
+      .o_dom_ret_ack_s     (dom_ret_ack_s),
       .o_dom_seg_ack_s     (dom_seg_ack_s),
       .o_rail_ack_s        (rail_ack_s),
       .o_pll_lock_s        (pll_lock_s),
@@ -330,7 +364,9 @@ module pnc_top
       .i_evt_arg     (evt_arg),
       .o_evt_ack     (evt_ack),
       .i_irq_set     (irq_set),
-      .o_irq         (o_irq)
+      .o_irq         (o_irq),
+      .i_ret_entry   (ret_entry),
+      .i_promo_start (promo_start)
   );
 
   // ===========================================================================
@@ -366,37 +402,48 @@ module pnc_top
   );
 
   pnc_predict u_predict (
-      .i_clk           (i_clk),
-      .i_rst_n         (rst_n),
-      .i_mode          (cfg.mode),
-      .i_conf_thresh   (cfg.conf_thresh),
-      .i_fixed_delay   (cfg.fixed_delay),
-      .i_bin_edge      (cfg.bin_edge),
-      .i_timer_deadline(cfg.timer_deadline),
-      .i_timer_arm     (cfg.timer_arm),
-      .i_now           (now),
-      .i_ctx_idle      (ctx_idle),
-      .i_ctx_tag       (ctx_tag),
-      .i_evt_valid     (ievt_valid),
-      .i_evt_ctx       (ievt_ctx),
-      .i_evt_entry     (ievt_entry),
-      .i_evt_tag       (ievt_tag),
-      .i_evt_dur       (ievt_dur),
-      .i_evt_bin       (ievt_bin),
-      .i_evt_hist      (ievt_hist),
-      .i_evt_ma        (ievt_ma),
-      .i_evt_ma_valid  (ievt_ma_valid),
-      .i_evt_demoted   (ievt_demoted),
-      .o_be_req        (be_req),
-      .o_be_ctx        (be_req_ctx),
-      .i_be_valid      (be_res_valid),
-      .i_be_ctx        (be_res_ctx),
-      .i_be_tbe        (be_res_tbe),
-      .i_be_fallback   (be_res_fallback),
-      .o_dec_valid     (dec_valid),
-      .o_dec_ctx       (dec_ctx),
-      .o_dec_wait      (dec_wait),
-      .o_init_done     (predict_init_done)
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_mode           (cfg.mode),
+      .i_conf_thresh    (cfg.conf_thresh),
+      .i_fixed_delay    (cfg.fixed_delay),
+      .i_bin_edge       (cfg.bin_edge),
+      .i_ret_en         (cfg.ret_en),
+      .i_ret_deep       (cfg.ret_deep),
+      .i_ret_promo_shift(cfg.ret_promo_shift),
+      .i_ret_promo_dis  (cfg.ret_promo_dis),
+      .i_ret_promo      (cfg.ret_promo),
+      .i_timer_deadline (cfg.timer_deadline),
+      .i_timer_arm      (cfg.timer_arm),
+      .i_now            (now),
+      .i_ctx_idle       (ctx_idle),
+      .i_ctx_tag        (ctx_tag),
+      .i_evt_valid      (ievt_valid),
+      .i_evt_ctx        (ievt_ctx),
+      .i_evt_entry      (ievt_entry),
+      .i_evt_tag        (ievt_tag),
+      .i_evt_dur        (ievt_dur),
+      .i_evt_bin        (ievt_bin),
+      .i_evt_hist       (ievt_hist),
+      .i_evt_ma         (ievt_ma),
+      .i_evt_ma_valid   (ievt_ma_valid),
+      .i_evt_demoted    (ievt_demoted),
+      .o_be_req         (be_req),
+      .o_be_ctx         (be_req_ctx),
+      .o_be_ret         (be_req_ret),
+      .i_be_valid       (be_res_valid),
+      .i_be_ctx         (be_res_ctx),
+      .i_be_tbe         (be_res_tbe),
+      .i_be_fallback    (be_res_fallback),
+      .i_be_tx          (be_res_tx),
+      .i_be_tbe_ret     (be_res_tbe_ret),
+      .i_core_tx        (be_core_tx),
+      .o_dec_valid      (dec_valid),
+      .o_dec_ctx        (dec_ctx),
+      .o_dec_wait       (dec_wait),
+      .o_dec_deep       (dec_deep),
+      .o_dec_promo      (dec_promo),
+      .o_init_done      (predict_init_done)
   );
 
   pnc_breakeven u_breakeven (
@@ -409,10 +456,14 @@ module pnc_top
       .i_l2_dirty       (l2_dirty),
       .i_req            (be_req),
       .i_req_ctx        (be_req_ctx),
+      .i_req_ret        (be_req_ret),
       .o_res_valid      (be_res_valid),
       .o_res_ctx        (be_res_ctx),
       .o_res_tbe        (be_res_tbe),
       .o_res_fallback   (be_res_fallback),
+      .o_res_tx         (be_res_tx),
+      .o_res_tbe_ret    (be_res_tbe_ret),
+      .o_core_tx        (be_core_tx),
       .i_dp_req         (dp_req),
       .i_dp_op          (dp_op),
       .o_dp_gnt         (dp_gnt),
@@ -458,6 +509,15 @@ module pnc_top
     logic             flush_go_d;
     // verilator lint_on UNUSEDSIGNAL
 
+    // Only the core and L2 sequencers retain
+    // verilator lint_off UNUSEDSIGNAL
+    logic             ret_req;
+    logic             ret_entry_d;
+    logic             promo_start_d;
+    // verilator lint_on UNUSEDSIGNAL
+    logic             ret_ack;
+    logic             promote_deep;
+
     logic             promote;
     logic             idle;
     logic             quiesce_ack;
@@ -470,13 +530,24 @@ module pnc_top
 
     // Core-only and L2-only inputs
     if (d < N_CORE) begin : g_core_in
-      assign promote     = core_promote[d];
-      assign idle        = core_idle_s[d];
-      assign quiesce_ack = core_quiesce_ack_s[d];
+      assign promote      = core_promote[d];
+      assign promote_deep = dep_promote_deep[d];
+      assign idle         = core_idle_s[d];
+      assign quiesce_ack  = core_quiesce_ack_s[d];
     end else begin : g_other_in
-      assign promote     = 1'b0;
-      assign idle        = 1'b1;
-      assign quiesce_ack = 1'b0;
+      assign promote      = 1'b0;
+      assign promote_deep = 1'b0;
+      assign idle         = 1'b1;
+      assign quiesce_ack  = 1'b0;
+    end
+
+    if (d < N_RET) begin : g_ret
+      assign ret_ack          = dom_ret_ack_s[d];
+      assign o_dom_ret_req[d] = ret_req;
+      assign ret_entry[d]     = ret_entry_d;
+      assign promo_start[d]   = promo_start_d;
+    end else begin : g_no_ret
+      assign ret_ack = 1'b0;
     end
 
     if (IS_L2) begin : g_l2_in
@@ -505,9 +576,13 @@ module pnc_top
         .i_to_restore    (cfg.to_restore),
         .i_to_switch     (cfg.to_switch),
         .i_to_ready      (cfg.to_ready),
+        .i_to_retain     (cfg.to_retain),
+        .i_to_rrestore   (cfg.to_rrestore),
         .i_uncore_delay  (cfg.uncore_delay),
         .i_dec_valid     (dec_hit),
         .i_dec_wait      (dec_wait),
+        .i_dec_deep      (dec_deep),
+        .i_dec_promo     (dec_promo),
         .i_promote       (promote),
         .i_wake          (dom_wake[d]),
         .i_entry_ok      (dom_entry_ok[d]),
@@ -518,11 +593,19 @@ module pnc_top
         .o_seg_req       (dom_seg_req[d]),
         .i_seg_grant     (dom_seg_grant[d]),
         .i_ready         (dom_ready[d]),
+        .i_ret_ok        (dep_ret_ok[d]),
+        .i_depth_off     (dep_depth_off[d]),
+        .i_promote_deep  (promote_deep),
+        .i_promote_now   (dep_promote_now[d]),
+        .i_parent_run    (dep_parent_run[d]),
+        .i_child_ret_fail(dep_child_ret_fail[d]),
+        .i_child_ret_busy(dep_child_ret_busy[d]),
         .i_idle          (idle),
         .i_quiesce_ack   (quiesce_ack),
         .i_save_ack      (dom_save_ack_s[d]),
         .i_restore_ack   (dom_restore_ack_s[d]),
         .i_seg_ack       (dom_seg_ack_s[d]),
+        .i_ret_ack       (ret_ack),
         .o_flush_go      (flush_go_d),
         .i_flush_busy    (flush_busy_d),
         .i_flush_done    (flush_done_d),
@@ -533,6 +616,7 @@ module pnc_top
         .o_save_req      (o_dom_save_req[d]),
         .o_restore_req   (o_dom_restore_req[d]),
         .o_seg_en        (seg_en),
+        .o_ret_req       (ret_req),
         .o_clk_en_nxt    (dom_clk_en_nxt[d]),
         .o_rst_n_nxt     (dom_rst_n_nxt[d]),
         .o_state         (dom_state[d]),
@@ -543,6 +627,18 @@ module pnc_top
         .o_awake         (dom_awake[d]),
         .o_faulted       (dom_faulted[d]),
         .o_promote       (dom_promote[d]),
+        .o_down          (dom_down[d]),
+        .o_ret           (dom_ret[d]),
+        .o_ret_busy      (dom_ret_busy[d]),
+        .o_committed     (dom_committed[d]),
+        .o_ret_fail      (dom_ret_fail[d]),
+        .o_deep          (dom_deep[d]),
+        .o_deep_hold     (dom_deep_hold[d]),
+        .o_flush_hold    (dom_flush_hold[d]),
+        .o_run           (dom_run[d]),
+        .o_lost          (dom_lost[d]),
+        .o_ret_entry     (ret_entry_d),
+        .o_promo_start   (promo_start_d),
         .o_evt_valid     (evt_valid[d]),
         .o_evt_code      (evt_code[d]),
         .i_evt_ack       (evt_ack[d])
@@ -581,6 +677,16 @@ module pnc_top
       .i_iso           (o_dom_iso),
       .i_awake         (dom_awake),
       .i_promote       (dom_promote),
+      .i_down          (dom_down),
+      .i_ret           (dom_ret),
+      .i_ret_busy      (dom_ret_busy),
+      .i_committed     (dom_committed),
+      .i_ret_fail      (dom_ret_fail),
+      .i_deep          (dom_deep),
+      .i_deep_hold     (dom_deep_hold),
+      .i_flush_hold    (dom_flush_hold),
+      .i_run           (dom_run),
+      .i_lost          (dom_lost),
       .i_seg_req       (dom_seg_req),
       .i_seg_en        (o_dom_seg_en),
       .i_seg_ack       (dom_seg_ack_s),
@@ -591,7 +697,14 @@ module pnc_top
       .o_parent_clk    (dom_parent_clk),
       .o_parent_iso_off(dom_parent_iso_off),
       .o_core_promote  (core_promote),
-      .o_seg_grant     (dom_seg_grant)
+      .o_seg_grant     (dom_seg_grant),
+      .o_ret_ok        (dep_ret_ok),
+      .o_depth_off     (dep_depth_off),
+      .o_promote_deep  (dep_promote_deep),
+      .o_promote_now   (dep_promote_now),
+      .o_parent_run    (dep_parent_run),
+      .o_child_ret_fail(dep_child_ret_fail),
+      .o_child_ret_busy(dep_child_ret_busy)
   );
 
   // ===========================================================================
@@ -613,6 +726,9 @@ module pnc_top
       .i_dom_state     (dom_state),
       .i_ceiling       (ceiling),
       .i_pkg_sleep     (pkg_dvfs_sleep),
+      .i_dom_down      (dom_down),
+      .i_dom_ret       (dom_ret),
+      .i_ret_vid       (cfg.ret_vid),
       .o_rail_vid      (o_rail_vid),
       .o_rail_req      (o_rail_req),
       .i_rail_ack      (rail_ack_s),
@@ -677,6 +793,9 @@ module pnc_top
       .i_rail_vid         (rail_vid_now),
       .i_rail_temp        (rail_temp),
       .i_rail_temp_valid  (rail_temp_valid),
+      .i_dom_ret          (dom_ret),
+      .i_dom_down         (dom_down),
+      .i_ret_leak         (cfg.ret_leak),
       .o_leak_rd_en       (leak_rd_en),
       .o_leak_rd_addr     (leak_rd_addr),
       .i_leak_rd_data     (leak_rd_data),
