@@ -92,6 +92,7 @@ module pnc_domain_seq
     output logic o_ret_busy,
     output logic o_committed,
     output logic o_ret_fail,
+    output logic o_deep,
     output logic o_deep_hold,
     output logic o_flush_hold,
     output logic o_run,
@@ -836,6 +837,7 @@ module pnc_domain_seq
   assign o_ret_busy    = ret_busy;
   assign o_committed   = HAS_RET && past_commit;
   assign o_ret_fail    = ret_fail;
+  assign o_deep        = deep_r;
   assign o_deep_hold   = IS_L2 && deep_r && (leave_wait || past_wait);
   assign o_flush_hold  = IS_L2 && (state_r == SEQ_N_FLUSH) && !go_r;
   assign o_run         = HAS_RET && (state_r == SEQ_RUN);
