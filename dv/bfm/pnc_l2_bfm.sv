@@ -16,6 +16,7 @@ module pnc_l2_bfm
     input logic i_rst_n,
     input logic i_iso,
     input logic i_pwr_good,
+    input logic i_ret_hold,
 
     // L2 port group
     output logic [DIRTY_W-1:0] o_dirty_gray,
@@ -123,11 +124,15 @@ module pnc_l2_bfm
   // ===========================================================================
   // Dirty count
   // ===========================================================================
-  // An unpowered L2 holds no lines; the checkers flag a switch-off that
-  // drops any.
+  // An unpowered L2 holds no lines unless its arrays are in retention, which
+  // keeps them through the switch-off; the checkers flag a switch-off that
+  // drops any. The count port reads 0 while the L2 is unpowered.
   always_ff @(posedge i_clk) begin
-    if (!i_cold_rst_n || !i_pwr_good) begin
+    if (!i_cold_rst_n) begin
       count_r      <= '0;
+      o_dirty_gray <= '0;
+    end else if (!i_pwr_good) begin
+      if (!i_ret_hold) count_r <= '0;
       o_dirty_gray <= '0;
     end else begin
       count_r      <= count_nxt;

@@ -31,6 +31,8 @@ package pnc_model_seq_pkg;
   localparam int ST_SEG_ON = 15;
   localparam int ST_RESTORE_1 = 16;
   localparam int ST_RESTORE_0 = 17;
+  localparam int ST_RET_1 = 18;
+  localparam int ST_RET_0 = 19;
   localparam int ST_ACK_BASE = 32;
   localparam int ST_QACK_1 = 32;
   localparam int ST_QACK_0 = 33;
@@ -39,6 +41,8 @@ package pnc_model_seq_pkg;
   localparam int ST_RESTORE_ACK_1 = 36;
   localparam int ST_OFF = 37;
   localparam int ST_PG = 38;
+  localparam int ST_RET_ACK_1 = 39;
+  localparam int ST_RET_ACK_0 = 40;
 
   function automatic string step_name(input int s);
     /* verilator no_inline_task */
@@ -61,6 +65,10 @@ package pnc_model_seq_pkg;
       ST_SEG_ON:        return "seg_on";
       ST_RESTORE_1:     return "restore_req+";
       ST_RESTORE_0:     return "restore_req-";
+      ST_RET_1:         return "ret_req+";
+      ST_RET_0:         return "ret_req-";
+      ST_RET_ACK_1:     return "ret_ack+";
+      ST_RET_ACK_0:     return "ret_ack-";
       ST_QACK_1:        return "quiesce_ack+";
       ST_QACK_0:        return "quiesce_ack-";
       ST_FDONE_1:       return "flush_done+";

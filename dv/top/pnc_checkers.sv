@@ -20,6 +20,8 @@ module pnc_checkers
     input logic [N_DOM-1:0]            i_dom_save_ack,
     input logic [N_DOM-1:0]            i_dom_restore_req,
     input logic [N_DOM-1:0]            i_dom_restore_ack,
+    input logic [N_RET-1:0]            i_dom_ret_req,
+    input logic [N_RET-1:0]            i_dom_ret_ack,
     input logic [N_DOM-1:0][N_SEG-1:0] i_dom_seg_en,
     input logic [N_DOM-1:0][N_SEG-1:0] i_dom_seg_ack,
 
@@ -31,6 +33,14 @@ module pnc_checkers
     input logic [N_CLUSTER-1:0]              i_l2_flush_done,
     input logic [N_CLUSTER-1:0][DIRTY_W-1:0] i_l2_dirty,
     input logic [N_CLUSTER-1:0]              i_l2_done_fault,
+
+    // Retention: models' held state and errors, firmware enables and VIDs
+    input logic [    N_DOM-1:0]             i_ret_held,
+    input logic [    N_DOM-1:0][      15:0] i_err_ret_order,
+    input logic [    N_DOM-1:0][      15:0] i_err_token,
+    input logic [N_BE_KIND-1:0]             i_ret_en,
+    input logic [   N_RAIL-1:0][VID_W-1:0]  i_ret_vid,
+    input logic                             i_promo_chk_off,
 
     // Rails, PLLs and clock request
     input logic [N_RAIL-1:0][ VID_W-1:0] i_rail_vid,
@@ -109,7 +119,14 @@ module pnc_checkers
   localparam int C_PLL_TIMEOUT = 20;
   localparam int C_APB_SEL_HELD = 21;
   localparam int C_FAILSAFE = 22;
-  localparam int N_CHECK = 23;
+  localparam int C_RET_ORDER = 23;
+  localparam int C_RET_TOKEN = 24;
+  localparam int C_ISO_RET = 25;
+  localparam int C_RET_REQ = 26;
+  localparam int C_RET_VID = 27;
+  localparam int C_PROMO_PARENT = 28;
+  localparam int C_CLK_CAUSE = 29;
+  localparam int N_CHECK = 30;
 
   int n_err;
   int n_kind    [N_CHECK];
@@ -142,6 +159,13 @@ module pnc_checkers
       C_PLL_TIMEOUT:  return "pll_timeout_as_specified";
       C_APB_SEL_HELD: return "apb_select_held_while_clock_stopped";
       C_FAILSAFE:     return "pll_at_failsafe_when_sensors_lost";
+      C_RET_ORDER:    return "retention_pin_order";
+      C_RET_TOKEN:    return "retained_state_token_returns";
+      C_ISO_RET:      return "iso_held_until_retention_restore";
+      C_RET_REQ:      return "retention_request_held_until_power_good";
+      C_RET_VID:      return "rail_at_or_above_retention_vid";
+      C_PROMO_PARENT: return "core_power_up_after_l2_clock";
+      C_CLK_CAUSE:    return "clock_enable_rises_for_a_cause";
       default:        return "unknown";
     endcase
   endfunction
@@ -427,7 +451,7 @@ module pnc_checkers
       // L2 switch-off with dirty lines
       for (int l = 0; l < N_CLUSTER; l++) begin
         if (i_chk_en && ((seg_en_q[DOM_L2_0+l] & ~i_dom_seg_en[DOM_L2_0+l]) != '0)
-            && i_l2_dirty[l] != 0)
+            && i_l2_dirty[l] != 0 && !i_ret_held[DOM_L2_0+l])
           fail(C_DIRTY_OFF, $sformatf("L2 %0d switched off with %0d dirty lines", l, i_l2_dirty[l]
                ));
 
@@ -779,6 +803,141 @@ module pnc_checkers
   always @(posedge i_bus_clk) begin
     if (i_por_n === 1'b1 && psel_ref_q && i_clk_run === 1'b0 && i_psel !== 1'b1)
       fail(C_APB_SEL_HELD, "APB select fell while the control clock was stopped");
+  end
+
+  // ===========================================================================
+  // Retention
+  // ===========================================================================
+  // Checked in every cycle. The order and token rules are judged by the
+  // domain models and counted here. Isolation never falls while a retention
+  // request or acknowledge is high, a request never rises over isolation
+  // and never falls over a high acknowledge before power good. A rail with
+  // a retained domain (acknowledge high) is never requested below its
+  // RET_VID and sits at or above it except while a regulator request is in
+  // flight or for RET_VID_LAG cycles with none. With R enabled for a kind,
+  // a core's switch-on starts with its L2 clock off only for a wake, and the
+  // clock of a core or L2 rises out of reset only for a wake of the domain
+  // or a descendant since its clock last fell, one of its save or flush
+  // requests within CAUSE_LAG cycles, or, for an L2, a core of its cluster
+  // with its retention request high (the hold at the start of the flush).
+  localparam int RET_VID_LAG = 32;
+  localparam int CAUSE_LAG = 4;
+
+  logic [N_RET-1:0]            r_req_q;
+  logic [N_RET-1:0]            r_iso_q;
+  logic [N_RET-1:0]            r_clk_q;
+  logic [N_RET-1:0]            r_core_on_q;
+  logic [N_RET-1:0]            r_save_q;
+  logic [N_CLUSTER-1:0]        r_flush_q;
+  logic [N_RAIL-1:0]           r_rreq_q;
+  logic [N_DOM-1:0][15:0]      r_order_q;
+  logic [N_DOM-1:0][15:0]      r_token_q;
+  logic [N_RET-1:0]            r_wake_seen;
+  int                          r_cause_wait [N_RET];
+  int                          r_low_cnt    [N_RAIL];
+  logic [N_RAIL-1:0]           r_low_flagged;
+
+  function automatic logic r_wake_pin(input int d);
+    logic w;
+    if (d < N_CORE) return dom_wake_src(d);
+    w = (d == DOM_L2_0) && i_ext_wake;
+    for (int c = 0; c < CORES_PER_CLUSTER; c++)
+      if (i_core_irq[CORES_PER_CLUSTER*(d-DOM_L2_0)+c]) w = 1'b1;
+    return w;
+  endfunction
+
+  always @(posedge i_clk) begin
+    logic [N_RAIL-1:0] retained;
+    logic              any_on;
+    logic              cause;
+    int                l;
+    if (i_por_n !== 1'b1) begin
+      r_wake_seen <= '0;
+      for (int d = 0; d < N_RET; d++) r_cause_wait[d] = 0;
+      for (int r = 0; r < N_RAIL; r++) begin
+        r_low_cnt[r]     = 0;
+        r_low_flagged[r] = 1'b0;
+      end
+    end else begin
+      retained = '0;
+      for (int d = 0; d < N_RET; d++) begin
+        if (i_dom_ret_ack[d]) retained[dom_rail(d)] = 1'b1;
+        any_on = (i_dom_seg_en[d] & used_mask(d)) != '0;
+
+        if (i_chk_en) begin
+          if (r_iso_q[d] && !i_dom_iso[d] && (i_dom_ret_req[d] || i_dom_ret_ack[d]))
+            fail(C_ISO_RET, $sformatf("dom %0d isolation released with retention req %b ack %b", d,
+                                      i_dom_ret_req[d], i_dom_ret_ack[d]));
+          if (!r_req_q[d] && i_dom_ret_req[d] && i_dom_iso[d])
+            fail(C_RET_REQ, $sformatf("dom %0d retention request rose while isolated", d));
+          if (r_req_q[d] && !i_dom_ret_req[d] && i_dom_ret_ack[d] && !dom_pg(d))
+            fail(C_RET_REQ, $sformatf("dom %0d retention request fell before power good", d));
+        end
+
+        // Core switch-on under an L2 whose clock is off
+        if (d < N_CORE && i_chk_en && i_ret_en != '0 && !i_promo_chk_off && !r_core_on_q[d]
+            && any_on && !i_dom_clk_en[dom_parent(d)] && !r_wake_seen[d] && !r_wake_pin(d))
+          fail(C_PROMO_PARENT, $sformatf("core %0d switch-on started with L2 %0d clock off", d,
+                                         dom_parent(d) - DOM_L2_0));
+
+        // Cause of a clock enable rise out of reset
+        cause = r_wake_seen[d] || r_wake_pin(d);
+        if (d >= DOM_L2_0) begin
+          for (int c = 0; c < CORES_PER_CLUSTER; c++)
+            if (i_dom_ret_req[CORES_PER_CLUSTER*(d-DOM_L2_0)+c]) cause = 1'b1;
+        end
+        if (r_cause_wait[d] > 0) begin
+          l = (d >= DOM_L2_0) ? d - DOM_L2_0 : 0;
+          if ((!r_save_q[d] && i_dom_save_req[d])
+              || (d >= DOM_L2_0 && !r_flush_q[l] && i_l2_flush_req[l]) || cause)
+            r_cause_wait[d] = 0;
+          else if (r_cause_wait[d] == 1) begin
+            r_cause_wait[d] = 0;
+            if (i_chk_en)
+              fail(C_CLK_CAUSE, $sformatf(
+                   "dom %0d clock enabled out of reset with no wake, save, flush or hold", d));
+          end else r_cause_wait[d]--;
+        end
+        if (i_ret_en != '0 && !i_promo_chk_off && !r_clk_q[d] && i_dom_clk_en[d]
+            && i_dom_rst_n[d] && !cause)
+          r_cause_wait[d] = CAUSE_LAG;
+
+        if (r_clk_q[d] && !i_dom_clk_en[d]) r_wake_seen[d] <= r_wake_pin(d);
+        else if (r_wake_pin(d)) r_wake_seen[d] <= 1'b1;
+      end
+
+      for (int d = 0; d < N_DOM; d++) begin
+        if (i_err_ret_order[d] != r_order_q[d])
+          fail(C_RET_ORDER, $sformatf("dom %0d broke the retention pin order", d));
+        if (i_err_token[d] != r_token_q[d])
+          fail(C_RET_TOKEN, $sformatf("dom %0d ran with a lost or stale state token", d));
+      end
+
+      // Rails under retained domains
+      for (int r = 0; r < N_RAIL; r++) begin
+        if (i_chk_en && retained[r] && !r_rreq_q[r] && i_rail_req[r]
+            && i_rail_vid[r] < i_ret_vid[r])
+          fail(C_RET_VID, $sformatf("rail %0d requested at VID 0x%02h below RET_VID 0x%02h", r,
+                                    i_rail_vid[r], i_ret_vid[r]));
+        if (i_chk_en && retained[r] && !i_rail_req[r] && i_rail_vout[r] < i_ret_vid[r])
+          r_low_cnt[r]++;
+        else r_low_cnt[r] = 0;
+        if (r_low_cnt[r] > RET_VID_LAG && !r_low_flagged[r]) begin
+          r_low_flagged[r] = 1'b1;
+          fail(C_RET_VID, $sformatf("rail %0d at VID 0x%02h below RET_VID 0x%02h, domain retained",
+                                    r, i_rail_vout[r], i_ret_vid[r]));
+        end else if (r_low_cnt[r] == 0) r_low_flagged[r] = 1'b0;
+      end
+    end
+    r_req_q   <= i_dom_ret_req;
+    r_iso_q   <= i_dom_iso[N_RET-1:0];
+    r_clk_q   <= i_dom_clk_en[N_RET-1:0];
+    r_save_q  <= i_dom_save_req[N_RET-1:0];
+    r_flush_q <= i_l2_flush_req;
+    r_rreq_q  <= i_rail_req;
+    r_order_q <= i_err_ret_order;
+    r_token_q <= i_err_token;
+    for (int d = 0; d < N_RET; d++) r_core_on_q[d] <= (i_dom_seg_en[d] & used_mask(d)) != '0;
   end
 
 endmodule

@@ -52,6 +52,8 @@ module pnc_harness
     output logic [     N_DOM-1:0]              i_dom_save_ack,
     output logic [     N_DOM-1:0]              o_dom_restore_req,
     output logic [     N_DOM-1:0]              i_dom_restore_ack,
+    output logic [     N_RET-1:0]              o_dom_ret_req,
+    output logic [     N_RET-1:0]              i_dom_ret_ack,
     output logic [     N_DOM-1:0][  N_SEG-1:0] o_dom_seg_en,
     output logic [     N_DOM-1:0][  N_SEG-1:0] i_dom_seg_ack,
     output logic [    N_RAIL-1:0][  VID_W-1:0] o_rail_vid,
@@ -79,6 +81,13 @@ module pnc_harness
     input logic [      15:0]              dom_release_delay[ N_DOM],
     input logic [ N_DOM-1:0]              dom_save_stuck,
     input logic [ N_DOM-1:0]              dom_restore_stuck,
+    input logic [      15:0]              dom_ret_delay    [ N_DOM],
+    input logic [      15:0]              dom_ret_rel_delay[ N_DOM],
+    input logic [ N_DOM-1:0]              dom_ret_stuck_low,
+    input logic [ N_DOM-1:0]              dom_ret_stuck_high,
+    input logic [      15:0]              dom_ret_drop_after[N_DOM],
+    input logic [ N_DOM-1:0]              dom_ret_drop,
+    input logic [ N_DOM-1:0]              dom_ret_take_late,
     input logic [ VID_W-1:0]              rail_boot_vid    [N_RAIL],
     input logic [      15:0]              rail_slew        [N_RAIL],
     input logic [      15:0]              rail_settle      [N_RAIL],
@@ -105,6 +114,13 @@ module pnc_harness
     output logic [ N_DOM-1:0][      15:0] dom_err_exposed,
     output logic [ N_DOM-1:0][      15:0] dom_saves,
     output logic [ N_DOM-1:0][      15:0] dom_restores,
+    output logic [ N_DOM-1:0]             dom_ret_held,
+    output logic [ N_DOM-1:0][      15:0] dom_ret_captures,
+    output logic [ N_DOM-1:0][      15:0] dom_ret_puts,
+    output logic [ N_DOM-1:0][      15:0] dom_ret_drops,
+    output logic [ N_DOM-1:0][      15:0] dom_err_ret_order,
+    output logic [ N_DOM-1:0][      15:0] dom_err_token,
+    output logic [ N_DOM-1:0][      15:0] dom_token_checks,
     output logic [N_RAIL-1:0][ VID_W-1:0] rail_vout,
     output logic [N_RAIL-1:0][      15:0] rail_moves,
     output logic [ N_PLL-1:0][FREQ_W-1:0] pll_freq_out,
@@ -160,6 +176,8 @@ module pnc_harness
       .i_dom_save_ack    (i_dom_save_ack),
       .o_dom_restore_req (o_dom_restore_req),
       .i_dom_restore_ack (i_dom_restore_ack),
+      .o_dom_ret_req     (o_dom_ret_req),
+      .i_dom_ret_ack     (i_dom_ret_ack),
       .o_dom_seg_en      (o_dom_seg_en),
       .i_dom_seg_ack     (i_dom_seg_ack),
       .o_rail_vid        (o_rail_vid),
@@ -234,6 +252,13 @@ module pnc_harness
   // ===========================================================================
   // Domain models
   // ===========================================================================
+  // Domains without retention see a request that never rises
+  logic [N_DOM-1:0] dom_ret_req;
+  logic [N_DOM-1:0] dom_ret_ack;
+
+  assign dom_ret_req   = N_DOM'(o_dom_ret_req);
+  assign i_dom_ret_ack = dom_ret_ack[N_RET-1:0];
+
   for (genvar d = 0; d < N_DOM; d++) begin : g_dom
     pnc_domain_bfm #(
         .ID(d)
@@ -251,6 +276,8 @@ module pnc_harness
         .o_save_ack         (i_dom_save_ack[d]),
         .i_restore_req      (o_dom_restore_req[d]),
         .o_restore_ack      (i_dom_restore_ack[d]),
+        .i_ret_req          (dom_ret_req[d]),
+        .o_ret_ack          (dom_ret_ack[d]),
         .i_seg_on_delay     (dom_on_delay[d]),
         .i_seg_off_delay    (dom_off_delay[d]),
         .i_seg_stuck_on     (dom_stuck_on[d]),
@@ -262,6 +289,13 @@ module pnc_harness
         .i_restore_stuck    (dom_restore_stuck[d]),
         .i_rand_en          (bfm_rand_en),
         .i_seed             (bfm_seed),
+        .i_ret_delay        (dom_ret_delay[d]),
+        .i_ret_rel_delay    (dom_ret_rel_delay[d]),
+        .i_ret_stuck_low    (dom_ret_stuck_low[d]),
+        .i_ret_stuck_high   (dom_ret_stuck_high[d]),
+        .i_ret_drop_after   (dom_ret_drop_after[d]),
+        .i_ret_drop         (dom_ret_drop[d]),
+        .i_ret_take_late    (dom_ret_take_late[d]),
         .o_pwr_good         (dom_pg[d]),
         .o_pwr_off          (dom_off[d]),
         .o_saved            (dom_saved[d]),
@@ -272,6 +306,13 @@ module pnc_harness
         .o_err_exposed      (dom_err_exposed[d]),
         .o_saves            (dom_saves[d]),
         .o_restores         (dom_restores[d]),
+        .o_ret_held         (dom_ret_held[d]),
+        .o_ret_captures     (dom_ret_captures[d]),
+        .o_ret_puts         (dom_ret_puts[d]),
+        .o_ret_drops        (dom_ret_drops[d]),
+        .o_err_ret_order    (dom_err_ret_order[d]),
+        .o_err_token        (dom_err_token[d]),
+        .o_token_checks     (dom_token_checks[d]),
         .o_seg_busy         (dom_seg_busy[d]),
         .o_save_busy        (dom_save_busy[d]),
         .o_restore_busy     (dom_restore_busy[d]),

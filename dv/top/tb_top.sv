@@ -79,6 +79,8 @@ module tb_top;
   logic [     N_DOM-1:0]              i_dom_save_ack;
   logic [     N_DOM-1:0]              o_dom_restore_req;
   logic [     N_DOM-1:0]              i_dom_restore_ack;
+  logic [     N_RET-1:0]              o_dom_ret_req;
+  logic [     N_RET-1:0]              i_dom_ret_ack;
   logic [     N_DOM-1:0][  N_SEG-1:0] o_dom_seg_en;
   logic [     N_DOM-1:0][  N_SEG-1:0] i_dom_seg_ack;
   logic [    N_RAIL-1:0][  VID_W-1:0] o_rail_vid;
@@ -124,6 +126,14 @@ module tb_top;
   logic [          15:0]              dom_release_delay     [    N_DOM];
   logic [     N_DOM-1:0]              dom_save_stuck;
   logic [     N_DOM-1:0]              dom_restore_stuck;
+  logic [          15:0]              dom_ret_delay         [    N_DOM];
+  logic [          15:0]              dom_ret_rel_delay     [    N_DOM];
+  logic [     N_DOM-1:0]              dom_ret_stuck_low;
+  logic [     N_DOM-1:0]              dom_ret_stuck_high;
+  logic [          15:0]              dom_ret_drop_after    [    N_DOM];
+  logic [     N_DOM-1:0]              dom_ret_drop;
+  logic [     N_DOM-1:0]              dom_ret_take_late;
+  logic                               promo_chk_off;
   logic [     VID_W-1:0]              rail_boot_vid         [   N_RAIL];
   logic [          15:0]              rail_slew             [   N_RAIL];
   logic [          15:0]              rail_settle           [   N_RAIL];
@@ -161,6 +171,13 @@ module tb_top;
   logic [     N_DOM-1:0][       15:0] dom_err_exposed;
   logic [     N_DOM-1:0][       15:0] dom_saves;
   logic [     N_DOM-1:0][       15:0] dom_restores;
+  logic [     N_DOM-1:0]              dom_ret_held;
+  logic [     N_DOM-1:0][       15:0] dom_ret_captures;
+  logic [     N_DOM-1:0][       15:0] dom_ret_puts;
+  logic [     N_DOM-1:0][       15:0] dom_ret_drops;
+  logic [     N_DOM-1:0][       15:0] dom_err_ret_order;
+  logic [     N_DOM-1:0][       15:0] dom_err_token;
+  logic [     N_DOM-1:0][       15:0] dom_token_checks;
   logic [    N_RAIL-1:0][  VID_W-1:0] rail_vout;
   logic [    N_RAIL-1:0][       15:0] rail_moves;
   logic [     N_PLL-1:0][ FREQ_W-1:0] pll_freq_out;
@@ -213,6 +230,7 @@ module tb_top;
         .i_rst_n       (o_dom_rst_n[DOM_L2_0+l]),
         .i_iso         (o_dom_iso[DOM_L2_0+l]),
         .i_pwr_good    (dom_pg[DOM_L2_0+l]),
+        .i_ret_hold    (dom_ret_held[DOM_L2_0+l]),
         .o_dirty_gray  (i_l2_dirty_gray[l]),
         .i_flush_req   (o_l2_flush_req[l]),
         .i_flush_abort (o_l2_flush_abort[l]),
@@ -533,6 +551,9 @@ module tb_top;
   localparam int SENSOR_MAP0_ADDR = 12'h728;
   localparam int SENSOR_MAP1_ADDR = 12'h72C;
   localparam int SENSOR_CTRL_ADDR = 12'h758;
+  localparam int RET_CTRL_ADDR = 12'h300;
+  localparam int RET_VID0_ADDR = 12'h314;
+  localparam int RET_VID1_ADDR = 12'h318;
   localparam logic [63:0] SENSOR_MAP_RESET = 64'h5544_3332_2211_1000;
 
   logic [N_PLL*N_PSTATE*FREQ_W-1:0] tbl_word;
@@ -547,6 +568,8 @@ module tb_top;
   logic [                     15:0] pol_mode;
   logic [                     15:0] pol_fixed;
   int                               pol_write_cyc;
+  logic [           N_BE_KIND-1:0] tbl_ret_en;
+  logic [   N_RAIL-1:0][VID_W-1:0] tbl_ret_vid;
   logic [               FREQ_W-1:0] tbl_word_u    [N_PLL][N_PSTATE];
   logic [                VID_W-1:0] tbl_vid_u     [N_PLL][N_PSTATE];
 
@@ -570,6 +593,8 @@ module tb_top;
       pol_mode      <= 16'h2222;
       pol_fixed     <= 16'h0040;
       pol_write_cyc <= cyc;
+      tbl_ret_en    <= '0;
+      for (int r = 0; r < N_RAIL; r++) tbl_ret_vid[r] <= 8'h30;
     end else if (i_psel && i_penable && o_pready && i_pwrite && !o_pslverr) begin
       a = int'(i_paddr);
       p = (a - PSTATE_BASE) / 32;
@@ -599,6 +624,11 @@ module tb_top;
       end
       if (a == 12'h100 || a == 12'h104 || a == 12'h108) pol_write_cyc <= cyc;
       if (a == 12'h100) pol_mode <= i_pwdata[15:0];
+      if (a == RET_CTRL_ADDR && i_pstrb[0]) tbl_ret_en <= i_pwdata[1:0];
+      for (int r = 0; r < N_RAIL; r++) begin
+        if (a == ((r < 4) ? RET_VID0_ADDR : RET_VID1_ADDR) && i_pstrb[r%4])
+          tbl_ret_vid[r] <= i_pwdata[8*(r%4)+:8];
+      end
       if (a == 12'h108) pol_fixed <= i_pwdata[15:0];
     end
   end
@@ -627,6 +657,8 @@ module tb_top;
       .i_dom_save_ack    (i_dom_save_ack),
       .i_dom_restore_req (o_dom_restore_req),
       .i_dom_restore_ack (i_dom_restore_ack),
+      .i_dom_ret_req     (o_dom_ret_req),
+      .i_dom_ret_ack     (i_dom_ret_ack),
       .i_dom_seg_en      (o_dom_seg_en),
       .i_dom_seg_ack     (i_dom_seg_ack),
       .i_core_quiesce_req(o_core_quiesce_req),
@@ -635,6 +667,12 @@ module tb_top;
       .i_l2_flush_abort  (o_l2_flush_abort),
       .i_l2_flush_done   (i_l2_flush_done),
       .i_l2_dirty        (l2_dirty),
+      .i_ret_held        (dom_ret_held),
+      .i_err_ret_order   (dom_err_ret_order),
+      .i_err_token       (dom_err_token),
+      .i_ret_en          (tbl_ret_en),
+      .i_ret_vid         (tbl_ret_vid),
+      .i_promo_chk_off   (promo_chk_off),
       .i_l2_done_fault   (l2_done_fault),
       .i_rail_vid        (o_rail_vid),
       .i_rail_req        (o_rail_req),
@@ -732,6 +770,8 @@ module tb_top;
   logic [    N_DOM-1:0] rec_save_ack_q;
   logic [    N_DOM-1:0] rec_restore_q;
   logic [    N_DOM-1:0] rec_restore_ack_q;
+  logic [    N_RET-1:0] rec_ret_q;
+  logic [    N_RET-1:0] rec_ret_ack_q;
   logic [    N_DOM-1:0] rec_all_en_q;
   logic [    N_DOM-1:0] rec_any_en_q;
   logic [    N_DOM-1:0] rec_pg_q;
@@ -778,6 +818,8 @@ module tb_top;
       i_dom_save_ack,
       o_dom_restore_req,
       i_dom_restore_ack,
+      o_dom_ret_req,
+      i_dom_ret_ack,
       o_dom_seg_en,
       dom_pg,
       dom_off,
@@ -811,6 +853,10 @@ module tb_top;
         if (!rec_save_q[d] && o_dom_save_req[d]) rec_push(d, ST_SAVE_1);
         if (!rec_save_ack_q[d] && i_dom_save_ack[d]) rec_push(d, ST_SAVE_ACK_1);
         if (rec_save_q[d] && !o_dom_save_req[d]) rec_push(d, ST_SAVE_0);
+        if (d < N_RET) begin
+          if (!rec_ret_q[d] && o_dom_ret_req[d]) rec_push(d, ST_RET_1);
+          if (!rec_ret_ack_q[d] && i_dom_ret_ack[d]) rec_push(d, ST_RET_ACK_1);
+        end
         if (!rec_iso_q[d] && o_dom_iso[d]) rec_push(d, ST_ISO_1);
         if (rec_rst_q[d] && !o_dom_rst_n[d]) rec_push(d, ST_RST_0);
         if (rec_all_en_q[d] && !all_en) rec_push(d, ST_SEG_OFF);
@@ -821,6 +867,10 @@ module tb_top;
         if (!rec_restore_q[d] && o_dom_restore_req[d]) rec_push(d, ST_RESTORE_1);
         if (!rec_restore_ack_q[d] && i_dom_restore_ack[d]) rec_push(d, ST_RESTORE_ACK_1);
         if (rec_restore_q[d] && !o_dom_restore_req[d]) rec_push(d, ST_RESTORE_0);
+        if (d < N_RET) begin
+          if (rec_ret_q[d] && !o_dom_ret_req[d]) rec_push(d, ST_RET_0);
+          if (rec_ret_ack_q[d] && !i_dom_ret_ack[d]) rec_push(d, ST_RET_ACK_0);
+        end
         if (rec_iso_q[d] && !o_dom_iso[d]) rec_push(d, ST_ISO_0);
         rec_all_en_q[d] = all_en;
         rec_any_en_q[d] = any_en;
@@ -835,6 +885,8 @@ module tb_top;
     rec_save_ack_q    = i_dom_save_ack;
     rec_restore_q     = o_dom_restore_req;
     rec_restore_ack_q = i_dom_restore_ack;
+    rec_ret_q         = o_dom_ret_req;
+    rec_ret_ack_q     = i_dom_ret_ack;
     rec_qreq_q        = o_core_quiesce_req;
     rec_qack_q        = i_core_quiesce_ack;
     rec_freq_q        = o_l2_flush_req;

@@ -166,9 +166,17 @@ task automatic harness_defaults();
     dom_restore_delay[d] = 16'd5;
     dom_release_delay[d] = 16'd1;
     wake_bound[d]        = 1000;
+    dom_ret_delay[d]      = 16'd3;
+    dom_ret_rel_delay[d]  = 16'd3;
+    dom_ret_drop_after[d] = 16'd0;
   end
-  dom_save_stuck    = '0;
-  dom_restore_stuck = '0;
+  dom_save_stuck     = '0;
+  dom_restore_stuck  = '0;
+  dom_ret_stuck_low  = '0;
+  dom_ret_stuck_high = '0;
+  dom_ret_drop       = '0;
+  dom_ret_take_late  = '0;
+  promo_chk_off      = 1'b0;
   wake_chk_mask     = '0;
   for (int r = 0; r < N_RAIL; r++) begin
     rail_boot_vid[r] = 8'h30;
