@@ -124,6 +124,20 @@ package pnc_model_seq_pkg;
   localparam int SC_PARK_ENTRY_EXIT = 13;  // RUN to OFF through the park and back to RUN
   localparam int SC_PARK_WAKE = 14;  // RUN, L2 parked and woken before isolation
   localparam int SC_PARK_ABORT = 15;  // RUN, L2 parked and isolated, aborted in abort_at
+  localparam int SC_R_ENTRY = 16;  // RUN to RET
+  localparam int SC_R_EXIT = 17;  // RET to RUN, also a wake in a promotion's power-up
+  localparam int SC_R_ABORT = 18;  // RUN, R entry aborted in abort_at
+  localparam int SC_R_WITHDRAW = 19;  // RUN, wake in N_RETAIN before the acknowledge
+  localparam int SC_R_ABORT_ISO0 = 20;  // RUN, wake in N_ISO before isolation rose
+  localparam int SC_R_PROMO = 21;  // RET to OFF by promotion
+  localparam int SC_R_PROMO_ABORT = 22;  // RET, promoted, wake in the OFF part at abort_at
+  localparam int SC_R_TO_RETAIN = 23;  // RUN, acknowledge missing, R_FAULT
+  localparam int SC_R_FAULT_WAKE = 24;  // R_FAULT cleared by the acknowledge, wake kept, RUN
+  localparam int SC_R_FAULT_GATE = 25;  // R_FAULT cleared by the acknowledge, clock gated
+  localparam int SC_R_LOST = 26;  // RET, acknowledge fell unasked, R_LOST
+  localparam int SC_R_TO_RRESTORE = 27;  // RET, wake, restore acknowledge stuck, X_HOLD
+  localparam int SC_R_SWFAULT = 28;  // RUN, R entry, switch-off timeout, FAULT kept retained
+  localparam int SC_R_LAST = 28;
 
   localparam int MAX_STEPS = 40;
 
@@ -304,6 +318,7 @@ package pnc_model_seq_pkg;
     int base;
     n = 0;
     for (int i = 0; i < MAX_STEPS; i++) l[i] = ST_END;
+    if (scen >= SC_R_ENTRY) return r_exp_step(kind, scen, abort_at, idx);
     if (!park_legal(kind, scen, abort_at)) return ST_END;
     base = park_base(scen);
 
@@ -457,6 +472,7 @@ package pnc_model_seq_pkg;
   // Final state of a scenario: RUN, OFF or the clock-gated wait
   function automatic int exp_final_state(input int scen, input int abort_at);
     /* verilator no_inline_task */
+    if (scen >= SC_R_ENTRY) return r_final_state(scen, abort_at);
     case (park_base(scen))
       SC_GATE, SC_TO_SAVE, SC_TO_FLUSH, SC_TO_FLUSH_IDLE, SC_FLUSH_ERR: return SEQ_N_WAIT;
       SC_ENTRY:                                           return SEQ_OFF;
@@ -472,6 +488,7 @@ package pnc_model_seq_pkg;
     int n;
     n = 0;
     for (int i = 0; i < 3; i++) l[i] = EVT_NONE;
+    if (scen >= SC_R_ENTRY) return r_exp_event(scen, abort_at, idx);
     case (park_base(scen))
       SC_ENTRY: begin
         l[n] = EVT_GATED;
@@ -530,6 +547,366 @@ package pnc_model_seq_pkg;
       default: ;
     endcase
     return (idx < 3) ? l[idx] : EVT_NONE;
+  endfunction
+
+  // ===========================================================================
+  // Retention scenarios
+  // ===========================================================================
+  // R entry steps up to and including a state. The clock stays off from the
+  // clock gate to the switch-off, so no clock step follows N_CLKGATE.
+  function automatic int r_entry_do(input kind_e kind, input int state, input int idx);
+    /* verilator no_inline_task */
+    int l [2];
+    int n;
+    n = 0;
+    case (state)
+      SEQ_N_QUIESCE:
+      if (kind == KIND_CORE) begin
+        l[n] = ST_QREQ_1;
+        n++;
+      end
+      SEQ_N_CLKGATE: begin
+        l[n] = ST_CLK_0;
+        n++;
+      end
+      SEQ_N_RETAIN: begin
+        l[n] = ST_RET_1;
+        n++;
+      end
+      SEQ_N_ISO: begin
+        l[n] = ST_ISO_1;
+        n++;
+      end
+      SEQ_N_RST: begin
+        l[n] = ST_RST_0;
+        n++;
+      end
+      SEQ_N_SWOFF: begin
+        l[n] = ST_SEG_OFF;
+        n++;
+      end
+      default: ;
+    endcase
+    return (idx < n) ? l[idx] : ST_END;
+  endfunction
+
+  function automatic int r_entry_state(input kind_e kind, input int idx);
+    /* verilator no_inline_task */
+    int l [8];
+    int n;
+    n = 0;
+    if (kind == KIND_L2) begin
+      l[n] = SEQ_N_HOLD;
+      n++;
+    end
+    if (kind == KIND_CORE) begin
+      l[n] = SEQ_N_QUIESCE;
+      n++;
+    end
+    l[n] = SEQ_N_CLKGATE;
+    n++;
+    l[n] = SEQ_N_WAIT;
+    n++;
+    l[n] = SEQ_N_RETAIN;
+    n++;
+    l[n] = SEQ_N_ISO;
+    n++;
+    l[n] = SEQ_N_RST;
+    n++;
+    l[n] = SEQ_N_SWOFF;
+    n++;
+    return (idx < n) ? l[idx] : -1;
+  endfunction
+
+  // Builds the list of an R scenario and returns entry idx
+  function automatic int r_exp_step(input kind_e kind, input int scen, input int abort_at,
+                                    input int idx);
+    /* verilator no_inline_task */
+    int   l        [MAX_STEPS];
+    int   n;
+    int   st;
+    int   upto;
+    logic exit_tail;
+    logic rst_tail;
+    logic iso_tail;
+    n         = 0;
+    exit_tail = 1'b0;
+    rst_tail  = 1'b0;
+    iso_tail  = 1'b0;
+    for (int i = 0; i < MAX_STEPS; i++) l[i] = ST_END;
+
+    // Aborts before the retain step are those of release 1.0
+    if (scen == SC_R_ABORT && (abort_at == SEQ_N_QUIESCE || abort_at == SEQ_N_CLKGATE
+                               || abort_at == SEQ_N_WAIT || abort_at == SEQ_N_HOLD))
+      return exp_step(kind, SC_ABORT, abort_at, 1'b0, idx);
+
+    // Entry prefix
+    upto = -1;
+    case (scen)
+      SC_R_ENTRY, SC_R_SWFAULT: upto = SEQ_N_SWOFF;
+      SC_R_ABORT:               upto = abort_at;
+      SC_R_WITHDRAW, SC_R_ABORT_ISO0, SC_R_TO_RETAIN, SC_R_FAULT_WAKE, SC_R_FAULT_GATE:
+      upto = SEQ_N_RETAIN;
+      default: ;
+    endcase
+    if (upto >= 0) begin
+      for (int i = 0; r_entry_state(kind, i) >= 0; i++) begin
+        st = r_entry_state(kind, i);
+        for (int j = 0; r_entry_do(kind, st, j) != ST_END; j++) begin
+          l[n] = r_entry_do(kind, st, j);
+          n++;
+        end
+        if (st == upto) break;
+      end
+    end
+
+    case (scen)
+      // Abort through X_RRESTORE: clock on with the reset asserted at one
+      // edge, then the restore, reset release and isolation release
+      SC_R_ABORT, SC_R_ABORT_ISO0: begin
+        if (abort_at == SEQ_N_SWOFF) begin
+          exit_tail = 1'b1;
+        end else begin
+          l[n] = ST_CLK_1;
+          n++;
+          if (abort_at != SEQ_N_RST) begin
+            l[n] = ST_RST_0;
+            n++;
+          end
+          l[n] = ST_RET_0;
+          n++;
+          l[n] = ST_RST_1;
+          n++;
+          if (scen == SC_R_ABORT && (abort_at == SEQ_N_ISO || abort_at == SEQ_N_RST)) begin
+            l[n] = ST_ISO_0;
+            n++;
+          end
+          rst_tail = 1'b1;
+        end
+      end
+      SC_R_WITHDRAW, SC_R_FAULT_WAKE: begin
+        l[n] = ST_RET_0;
+        n++;
+        l[n] = ST_CLK_1;
+        n++;
+        rst_tail = 1'b1;
+      end
+      SC_R_FAULT_GATE, SC_R_LOST: begin
+        l[n] = ST_RET_0;
+        n++;
+      end
+      SC_R_EXIT: exit_tail = 1'b1;
+      SC_R_PROMO, SC_R_PROMO_ABORT: begin
+        l[n] = ST_SEG_ON;
+        n++;
+        l[n] = ST_CLK_1;
+        n++;
+        l[n] = ST_RET_0;
+        n++;
+        l[n] = ST_RST_1;
+        n++;
+        l[n] = ST_ISO_0;
+        n++;
+        // OFF entry from the flush (L2) or the save (core)
+        if (kind == KIND_L2 && !(scen == SC_R_PROMO_ABORT && abort_at == SEQ_N_HOLD)) begin
+          l[n] = ST_FLUSH_1;
+          n++;
+          if (scen == SC_R_PROMO_ABORT && abort_at == SEQ_N_FLUSH) begin
+            l[n] = ST_ABORT_1;
+            n++;
+          end
+          l[n] = ST_FLUSH_0;
+          n++;
+        end
+        if (!(scen == SC_R_PROMO_ABORT && (abort_at == SEQ_N_FLUSH || abort_at == SEQ_N_HOLD))) begin
+          l[n] = ST_SAVE_1;
+          n++;
+          l[n] = ST_SAVE_0;
+          n++;
+          if (scen == SC_R_PROMO || abort_at != SEQ_N_SAVE) begin
+            l[n] = ST_ISO_1;
+            n++;
+          end
+          if (scen == SC_R_PROMO || abort_at == SEQ_N_RST || abort_at == SEQ_N_SWOFF) begin
+            l[n] = ST_RST_0;
+            n++;
+          end
+          if (scen == SC_R_PROMO || abort_at == SEQ_N_SWOFF) begin
+            l[n] = ST_CLK_0;
+            n++;
+            l[n] = ST_SEG_OFF;
+            n++;
+          end
+        end
+        // OFF aborts: the unwind of N_ISO drops isolation, and a wake in
+        // the commit cycle or later runs the OFF exit with its restore
+        if (scen == SC_R_PROMO_ABORT) begin
+          if (abort_at == SEQ_N_ISO) begin
+            l[n] = ST_ISO_0;
+            n++;
+          end
+          if (abort_at == SEQ_N_SWOFF) begin
+            l[n] = ST_SEG_ON;
+            n++;
+            l[n] = ST_CLK_1;
+            n++;
+          end
+          if (abort_at == SEQ_N_RST || abort_at == SEQ_N_SWOFF) begin
+            l[n] = ST_RST_1;
+            n++;
+            l[n] = ST_RESTORE_1;
+            n++;
+            l[n] = ST_ISO_0;
+            n++;
+          end
+          if (kind == KIND_CORE) begin
+            l[n] = ST_QREQ_0;
+            n++;
+          end
+        end
+      end
+      SC_R_TO_RRESTORE: begin
+        l[n] = ST_SEG_ON;
+        n++;
+        l[n] = ST_CLK_1;
+        n++;
+        l[n] = ST_RET_0;
+        n++;
+        l[n] = ST_CLK_0;
+        n++;
+      end
+      default: ;
+    endcase
+
+    // R exit after a completed switch-off
+    if (exit_tail) begin
+      l[n] = ST_SEG_ON;
+      n++;
+      l[n] = ST_CLK_1;
+      n++;
+      l[n] = ST_RET_0;
+      n++;
+      l[n] = ST_RST_1;
+      n++;
+      l[n] = ST_ISO_0;
+      n++;
+      rst_tail = 1'b1;
+    end
+    if (rst_tail && kind == KIND_CORE) begin
+      l[n] = ST_QREQ_0;
+      n++;
+    end
+    return (idx < MAX_STEPS) ? l[idx] : ST_END;
+  endfunction
+
+  function automatic int r_exp_event(input int scen, input int abort_at, input int idx);
+    /* verilator no_inline_task */
+    int l [3];
+    int n;
+    n = 0;
+    for (int i = 0; i < 3; i++) l[i] = EVT_NONE;
+    case (scen)
+      SC_R_ENTRY, SC_R_PROMO: begin
+        l[n] = EVT_GATED;
+        n++;
+      end
+      SC_R_EXIT: begin
+        l[n] = EVT_RUNNING;
+        n++;
+      end
+      SC_R_ABORT, SC_R_ABORT_ISO0: begin
+        if (abort_at == SEQ_N_SWOFF) begin
+          l[n] = EVT_GATED;
+          n++;
+          l[n] = EVT_RUNNING;
+          n++;
+        end else if (abort_at == SEQ_N_RETAIN || abort_at == SEQ_N_ISO
+                     || abort_at == SEQ_N_RST) begin
+          l[n] = EVT_ABORT;
+          n++;
+          l[n] = EVT_RUNNING;
+          n++;
+        end else begin
+          l[n] = EVT_ABORT;
+          n++;
+        end
+      end
+      SC_R_WITHDRAW: begin
+        l[n] = EVT_ABORT;
+        n++;
+      end
+      SC_R_PROMO_ABORT: begin
+        if (abort_at == SEQ_N_SWOFF) begin
+          l[n] = EVT_GATED;
+          n++;
+        end else begin
+          l[n] = EVT_ABORT;
+          n++;
+        end
+        if (abort_at == SEQ_N_RST || abort_at == SEQ_N_SWOFF) begin
+          l[n] = EVT_RUNNING;
+          n++;
+        end
+      end
+      SC_R_TO_RETAIN: begin
+        l[n] = EVT_TO_RETAIN;
+        n++;
+      end
+      SC_R_LOST: begin
+        l[n] = EVT_RET_LOST;
+        n++;
+      end
+      SC_R_TO_RRESTORE: begin
+        l[n] = EVT_TO_RRESTORE;
+        n++;
+      end
+      SC_R_SWFAULT: begin
+        l[n] = EVT_TO_SWITCH;
+        n++;
+      end
+      default: ;
+    endcase
+    return (idx < 3) ? l[idx] : EVT_NONE;
+  endfunction
+
+  // State read through DOM_STATE once the scenario has settled
+  function automatic int r_final_state(input int scen, input int abort_at);
+    /* verilator no_inline_task */
+    case (scen)
+      SC_R_ENTRY:       return SEQ_RET;
+      SC_R_PROMO:       return SEQ_OFF;
+      SC_R_TO_RETAIN:   return SEQ_R_FAULT;
+      SC_R_FAULT_GATE:  return SEQ_N_WAIT;
+      SC_R_LOST:        return SEQ_R_LOST;
+      SC_R_TO_RRESTORE: return SEQ_X_HOLD;
+      SC_R_SWFAULT:     return SEQ_FAULT;
+      default:          return SEQ_RUN;
+    endcase
+  endfunction
+
+  // Depth and promotion wait of a decision in the modes 0 to 3 (and the
+  // reserved codes): the default depth of the kind, and the promotion
+  // constant or WAIT_INF when promotion is disabled. With R disabled for the
+  // kind the depth is OFF.
+  function automatic logic r_mode_deep(input logic ret_en, input logic depth_default);
+    /* verilator no_inline_task */
+    return !ret_en || depth_default;
+  endfunction
+
+  function automatic logic [15:0] r_mode_promo(input logic promo_dis, input logic [15:0] promo);
+    /* verilator no_inline_task */
+    return promo_dis ? WAIT_INF : promo;
+  endfunction
+
+  // RET_CTRL word
+  function automatic logic [31:0] r_ctrl_word(input logic en_core, input logic en_l2,
+                                              input logic depth_core, input logic depth_l2,
+                                              input logic [3:0] shift_core,
+                                              input logic [3:0] shift_l2,
+                                              input logic dis_core, input logic dis_l2);
+    /* verilator no_inline_task */
+    return {14'h0, dis_l2, dis_core, shift_l2, shift_core, 2'b00, depth_l2, depth_core, 2'b00,
+            en_l2, en_core};
   endfunction
 
   // ===========================================================================
