@@ -1209,6 +1209,7 @@ module tb_top;
   `include "tests_soak.svh"
   `include "tests_sensorloss.svh"
   `include "tests_flusherr.svh"
+  `include "tests_ret.svh"
 `endif
 
   // ===========================================================================
@@ -1328,6 +1329,33 @@ module tb_top;
   `PNC_TEST("flush_err_done_high", t_flush_err_done_high())
   `PNC_TEST("flush_err_wake", t_flush_err_wake())
   `PNC_TEST("flush_err_offsets", t_flush_err_offsets())
+  `PNC_TEST("ret_core_entry", t_ret_core_entry())
+  `PNC_TEST("ret_core_abort", t_ret_core_abort())
+  `PNC_TEST("ret_l2_abort", t_ret_l2_abort())
+  `PNC_TEST("ret_promo_wake", t_ret_promo_wake())
+  `PNC_TEST("ret_wake16", t_ret_wake16())
+  `PNC_TEST("ret_cluster_pkg", t_ret_cluster_pkg())
+  `PNC_TEST("ret_dr20_a", t_ret_dr20(0))
+  `PNC_TEST("ret_dr20_b", t_ret_dr20(1))
+  `PNC_TEST("ret_dr20_c", t_ret_dr20(2))
+  `PNC_TEST("ret_dr16", t_ret_dr16())
+  `PNC_TEST("ret_dr18", t_ret_dr18())
+  `PNC_TEST("ret_dr19", t_ret_dr19())
+  `PNC_TEST("ret_dr21_wake", t_ret_dr21_wake())
+  `PNC_TEST("ret_dr21_save_to", t_ret_dr21_save_to())
+  `PNC_TEST("ret_pstate_flush", t_ret_pstate_flush())
+  `PNC_TEST("ret_trip", t_ret_disturb(0))
+  `PNC_TEST("ret_ctl_reset", t_ret_disturb(1))
+  `PNC_TEST("ret_aon_reset", t_ret_disturb(2))
+  `PNC_TEST("ret_dr13", t_ret_dr13())
+  `PNC_TEST("ret_lost_ret", t_ret_lost(0))
+  `PNC_TEST("ret_lost_iso", t_ret_lost(1))
+  `PNC_TEST("ret_lost_xseg", t_ret_lost(2))
+  `PNC_TEST("ret_dr14_late", t_ret_dr14(0))
+  `PNC_TEST("ret_dr14_stuck", t_ret_dr14(1))
+  `PNC_TEST("ret_dr14_l2", t_ret_dr14(2))
+  `PNC_TEST("ret_rrestore_stuck", t_ret_rrestore_stuck())
+  `PNC_TEST("ret_lat_exit", t_ret_lat_exit())
 `endif
   `PNC_TEST("pllwake_fabric", t_pllwake(PW_FABRIC, 0, WS_DEV, DOM_NPU - DEV_BASE, 1'b0, "pllwake_fabric"))
   `PNC_TEST("pllwake_dev", t_pllwake(WS_DEV, 0, WS_IRQ, 9, 1'b1, "pllwake_dev"))
