@@ -204,6 +204,91 @@ synchronizer cycles, the PLL_ACK cycle that sees the lock low and the
 16 x TIMEOUT3.PLL + 1 cycles of PLL_LOCK, as the DVFS specification gives
 them.
 
+Retention
+---------
+
+Each core and L2 domain model answers the retention handshake of the
+retention chapter and keeps a state token for the domain. The token steps
+at every release of the domain (isolation released, or the clock enabled
+outside isolation), is destroyed by a reset or a loss of power, comes back
+from a completed save through the full restore, and is captured when the
+retention acknowledge rises. When the request falls over a high
+acknowledge after the live token was destroyed, the model needs power good
+and a running clock, writes the held token back and drops the acknowledge.
+At each release it checks that the token is the one the domain last ran
+with, so a state that was lost, restored from an older save or never put
+back is a failure. A loss that the model caused itself, by dropping its
+acknowledge, is accepted. The L2 model keeps its dirty lines through a
+switch-off while its domain's retention acknowledge is high.
+
+A test sets the retention behaviour of each domain model as the table
+below gives it.
+
+==================  ============================================================
+Setting             Behaviour
+==================  ============================================================
+Capture delay       The acknowledge rises this many cycles after the request
+Put-back delay      The acknowledge falls this many cycles after the request
+                    falls, counted with power good and the clock on when the
+                    state must be written back
+Stuck low           The acknowledge never rises
+Stuck high          The acknowledge never falls
+Drop after N        The acknowledge falls unasked N cycles after it rose
+Drop now            The acknowledge falls unasked while the input is high
+Late take           A request withdrawn before its acknowledge is still taken,
+                    and its acknowledge rises and falls late
+==================  ============================================================
+
+The model also checks the order of the pins given in the Ports section of
+the retention chapter: the clock is low when the request rises and rises
+while the request or acknowledge is high, or within 3 cycles of the
+acknowledge falling, only with power good and the domain reset asserted;
+isolation rises only after the acknowledge; the reset is asserted after
+isolation and the segments switch off after the reset; the request falls
+over a state to put back only with power good, the clock on and the reset
+asserted; the reset is released only with the acknowledge low and the state
+put back, and isolation falls at least one cycle after the reset release.
+
+The checkers add the rules in the table below.
+
+=============================================  ======================================================================
+Rule                                           Failure
+=============================================  ======================================================================
+``retention_pin_order``                        The domain model reports a step out of the order above
+``retained_state_token_returns``               The domain model reports a lost or stale token at a release
+``iso_held_until_retention_restore``           Isolation falls while a retention request or acknowledge is high
+``retention_request_held_until_power_good``    A retention request rises while isolated, or falls over a high
+                                               acknowledge before power good
+``rail_at_or_above_retention_vid``             A rail with a domain whose acknowledge is high is requested below
+                                               its RET_VID, or sits below it for 32 cycles with no request in flight
+``core_power_up_after_l2_clock``               With R enabled, a core's first segment enable rises while its L2's
+                                               clock is off and no wake pin of the core has been high since its
+                                               clock fell
+``clock_enable_rises_for_a_cause``             With R enabled, a core or L2 clock enable rises with its reset
+                                               released and none of the causes below
+=============================================  ======================================================================
+
+``no_power_loss_with_dirty_lines`` does not apply to an L2 whose retention
+acknowledge is high, and ``no_power_loss_with_unsaved_state`` accepts a
+switch-off while the retention acknowledge is high.
+
+The clock enable rule is the checkable form of the requirement that a
+clock runs only for a wake, a handshake step or a rule of the tree. Out of
+reset, a core or L2 clock enable may rise only when one of these holds:
+
+* a wake pin of the domain or of one of its cores has been high since the
+  domain's clock last fell (an unwind or a kept wake);
+* the domain's save request or, for an L2, its flush request rises within
+  4 cycles (the clock of N_SAVE or N_FLUSH);
+* for an L2, a core of its cluster holds its retention request high (the
+  hold at the start of the flush, which promotes those cores).
+
+Exits and the single reset cycle of a parked L2 raise the clock with the
+reset asserted and are judged by the pin order rules. Both R-only rules
+apply while RET_CTRL.EN_CORE or EN_L2, as written at the pins, is set, so
+release 1.0 tests are unaffected. Tests that wake a domain by a timer or by
+DOM_ON with R enabled set the harness input that suspends them.
+
 Test runs
 =========
 

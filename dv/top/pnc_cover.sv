@@ -37,6 +37,8 @@ module pnc_cover
     input logic [N_DOM-1:0]            i_dom_save_ack,
     input logic [N_DOM-1:0]            i_dom_restore_req,
     input logic [N_DOM-1:0]            i_dom_restore_ack,
+    input logic [N_RET-1:0]            i_dom_ret_req,
+    input logic [N_RET-1:0]            i_dom_ret_ack,
     input logic [N_DOM-1:0][N_SEG-1:0] i_dom_seg_en,
     input logic [N_DOM-1:0][N_SEG-1:0] i_dom_seg_ack,
 
@@ -647,6 +649,149 @@ module pnc_cover
   end
 
   // ===========================================================================
+  // Retention
+  // ===========================================================================
+  // Each core and L2 retention is followed from its request rise to the
+  // request fall, with the deepest pin step seen: acknowledge, isolation,
+  // reset, a segment switched off, every segment off (RET). The request
+  // falling ends it: over a low acknowledge that never rose it is a
+  // withdrawal; with every segment still on it is an abort in the deepest
+  // step; past the switch-off it is the restore of an R exit or promotion.
+  // The acknowledge falling with the request high is a lost retention, in
+  // the step of the pins at that time. A promotion is a restore followed by
+  // a save request (core) or flush request (L2) before the domain runs, and
+  // it ends at a switch-off or, woken, in a run before or after that save
+  // or flush. DOM_STATE reads show the R states themselves.
+  localparam logic [2:0] RD_REQ = 3'd0;
+  localparam logic [2:0] RD_ACK = 3'd1;
+  localparam logic [2:0] RD_ISO = 3'd2;
+  localparam logic [2:0] RD_RST = 3'd3;
+  localparam logic [2:0] RD_SWOFF = 3'd4;
+  localparam logic [2:0] RD_RET = 3'd5;
+  localparam logic [APB_ADDR_W-1:0] A_DOM_STATE0 = 12'h1A0;
+  localparam logic [APB_ADDR_W-1:0] A_DOM_STATE6 = 12'h1B8;
+
+  logic [N_RET-1:0] r_withdraw;
+  logic [N_RET-1:0] r_late_ack;
+  logic [N_RET-1:0] r_abort_ack;
+  logic [N_RET-1:0] r_abort_iso;
+  logic [N_RET-1:0] r_abort_commit;
+  logic [N_RET-1:0] r_abort_swoff;
+  logic [N_RET-1:0] r_restore;
+  logic [N_RET-1:0] r_lost_ret;
+  logic [N_RET-1:0] r_lost_iso;
+  logic [N_RET-1:0] r_lost_xseg;
+  logic [N_RET-1:0] r_in_ret;
+  logic [N_RET-1:0] r_promo_start;
+  logic [N_RET-1:0] r_promo_off;
+  logic [N_RET-1:0] r_promo_wake_up;
+  logic [N_RET-1:0] r_promo_wake_off;
+  logic [N_RET-1:0] r_seq_flush;
+  logic [N_RET-1:0] r_seq_stop;
+
+  for (genvar d = 0; d < N_RET; d++) begin : g_ret
+    localparam bit IS_CORE = d < DOM_L2_0;
+    localparam int CLUSTER = dom_cluster(d);
+    logic       open_r;
+    logic [2:0] depth_r;
+    logic       acked_r;
+    logic       wake_r;
+    logic       req_q;
+    logic       ack_q;
+    logic       promo_r;
+    logic       promo_step_r;
+    logic       after_r;
+    logic       step_rise;
+    logic       req_fall;
+
+    assign req_fall = req_q && !i_dom_ret_req[d];
+    assign step_rise = IS_CORE ? (!save_q[d] && i_dom_save_req[d])
+                               : (!freq_q[CLUSTER] && i_l2_flush_req[CLUSTER]);
+    assign r_withdraw[d] = open_r && req_fall && !acked_r && !i_dom_ret_ack[d];
+    assign r_late_ack[d] = !ack_q && i_dom_ret_ack[d] && !i_dom_ret_req[d];
+    assign r_abort_ack[d] = open_r && req_fall && i_dom_ret_ack[d] && depth_r == RD_ACK;
+    assign r_abort_iso[d] = open_r && req_fall && i_dom_ret_ack[d] && depth_r == RD_ISO;
+    assign r_abort_commit[d] = open_r && req_fall && i_dom_ret_ack[d] && depth_r == RD_RST;
+    assign r_restore[d] = open_r && req_fall && i_dom_ret_ack[d] && depth_r == RD_RET
+        && i_dom_clk_en[d] && !i_dom_rst_n[d];
+    assign r_abort_swoff[d] = r_restore[d] && wake_r;
+    assign r_lost_ret[d] = open_r && ack_q && !i_dom_ret_ack[d] && i_dom_ret_req[d]
+        && segs_off[d];
+    assign r_lost_iso[d] = open_r && ack_q && !i_dom_ret_ack[d] && i_dom_ret_req[d]
+        && segs_on[d] && i_dom_iso[d] && depth_r <= RD_RST;
+    assign r_lost_xseg[d] = open_r && ack_q && !i_dom_ret_ack[d] && i_dom_ret_req[d]
+        && !segs_off[d] && depth_r == RD_RET;
+    assign r_in_ret[d] = open_r && depth_r != RD_RET && segs_off[d] && i_dom_ret_ack[d];
+    assign r_promo_start[d] = after_r && !promo_r && step_rise;
+    assign r_promo_off[d] = promo_r && !segs_off_q[d] && segs_off[d];
+    assign r_promo_wake_up[d] = after_r && !promo_r && run_pins[d];
+    assign r_promo_wake_off[d] = promo_r && promo_step_r && run_pins[d];
+    // L2 of a cluster sequence: flush after its own restore, or clock
+    // stopped again after the restore with no flush (a core failed)
+    assign r_seq_flush[d] = !IS_CORE && r_promo_start[d];
+    assign r_seq_stop[d] = !IS_CORE && after_r && !promo_r && clk_q[d] && !i_dom_clk_en[d]
+        && i_dom_rst_n[d];
+
+    always_ff @(posedge i_clk) begin
+      req_q <= i_dom_ret_req[d];
+      ack_q <= i_dom_ret_ack[d];
+      if (!i_rst_n) begin
+        open_r       <= 1'b0;
+        depth_r      <= RD_REQ;
+        acked_r      <= 1'b0;
+        wake_r       <= 1'b0;
+        promo_r      <= 1'b0;
+        promo_step_r <= 1'b0;
+        after_r      <= 1'b0;
+      end else begin
+        if (!req_q && i_dom_ret_req[d]) begin
+          open_r  <= 1'b1;
+          depth_r <= RD_REQ;
+          acked_r <= i_dom_ret_ack[d];
+          wake_r  <= 1'b0;
+        end else if (open_r) begin
+          if (i_dom_ret_ack[d]) acked_r <= 1'b1;
+          if (i_dom_ret_ack[d] && depth_r < RD_ACK) depth_r <= RD_ACK;
+          if (!iso_q[d] && i_dom_iso[d] && depth_r < RD_ISO) depth_r <= RD_ISO;
+          if (rst_q[d] && !i_dom_rst_n[d] && depth_r < RD_RST) depth_r <= RD_RST;
+          if (!segs_on[d] && depth_r < RD_SWOFF) depth_r <= RD_SWOFF;
+          if (segs_off[d] && depth_r == RD_SWOFF) depth_r <= RD_RET;
+          if (wake_pin[d] && depth_r == RD_SWOFF) wake_r <= 1'b1;
+          if (req_fall || (ack_q && !i_dom_ret_ack[d])) open_r <= 1'b0;
+        end
+
+        // Promotion after a restore
+        if (r_restore[d]) begin
+          after_r <= 1'b1;
+          promo_r <= 1'b0;
+        end else if (after_r && !promo_r && step_rise) begin
+          promo_r      <= 1'b1;
+          promo_step_r <= 1'b1;
+        end else if (run_pins[d] || segs_off[d] || (!IS_CORE && r_seq_stop[d])) begin
+          after_r      <= 1'b0;
+          promo_r      <= 1'b0;
+          promo_step_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // R states in a DOM_STATE read
+  logic [4:0] state_seen;
+
+  always_comb begin
+    state_seen = '0;
+    if (apb_rd && apb_addr >= A_DOM_STATE0 && apb_addr <= A_DOM_STATE6)
+      for (int b = 0; b < 4; b++) begin
+        if (i_prdata[8*b+:5] == 5'(SEQ_N_RETAIN)) state_seen[0] = 1'b1;
+        if (i_prdata[8*b+:5] == 5'(SEQ_RET)) state_seen[1] = 1'b1;
+        if (i_prdata[8*b+:5] == 5'(SEQ_X_RRESTORE)) state_seen[2] = 1'b1;
+        if (i_prdata[8*b+:5] == 5'(SEQ_R_FAULT)) state_seen[3] = 1'b1;
+        if (i_prdata[8*b+:5] == 5'(SEQ_R_LOST)) state_seen[4] = 1'b1;
+      end
+  end
+
+  // ===========================================================================
   // Cover points
   // ===========================================================================
   // Each point below is one row of the test plan. make coverage reports the
@@ -897,6 +1042,81 @@ module pnc_cover
   cp_rst_aon_first_access :
   cover property (@(posedge i_clk) i_psel && i_ref_rst_n && i_rst_n
                   && (!aon_rst_q || !aon_rst_qq));
+
+  // Retention steps, aborts, promotion, faults and cluster sequence ends.
+  // Cores and L2s are separate points; the DOM_STATE points count any
+  // domain.
+  cp_state_n_retain :
+  cover property (@(posedge i_clk) state_seen[0]);
+  cp_state_ret :
+  cover property (@(posedge i_clk) state_seen[1]);
+  cp_state_x_rrestore :
+  cover property (@(posedge i_clk) state_seen[2]);
+  cp_state_r_fault :
+  cover property (@(posedge i_clk) state_seen[3]);
+  cp_state_r_lost :
+  cover property (@(posedge i_clk) state_seen[4]);
+  cp_core_ret_reached :
+  cover property (@(posedge i_clk) |r_in_ret[N_CORE-1:0]);
+  cp_l2_ret_reached :
+  cover property (@(posedge i_clk) |r_in_ret[N_RET-1:N_CORE]);
+  cp_core_ret_restore :
+  cover property (@(posedge i_clk) |r_restore[N_CORE-1:0]);
+  cp_l2_ret_restore :
+  cover property (@(posedge i_clk) |r_restore[N_RET-1:N_CORE]);
+  cp_core_ret_wake_retain :
+  cover property (@(posedge i_clk) |r_withdraw[N_CORE-1:0]);
+  cp_l2_ret_wake_retain :
+  cover property (@(posedge i_clk) |r_withdraw[N_RET-1:N_CORE]);
+  cp_core_ret_wake_retain_ack :
+  cover property (@(posedge i_clk) |r_abort_ack[N_CORE-1:0]);
+  cp_l2_ret_wake_retain_ack :
+  cover property (@(posedge i_clk) |r_abort_ack[N_RET-1:N_CORE]);
+  cp_core_ret_wake_iso :
+  cover property (@(posedge i_clk) |r_abort_iso[N_CORE-1:0]);
+  cp_l2_ret_wake_iso :
+  cover property (@(posedge i_clk) |r_abort_iso[N_RET-1:N_CORE]);
+  cp_core_ret_wake_commit :
+  cover property (@(posedge i_clk) |r_abort_commit[N_CORE-1:0]);
+  cp_l2_ret_wake_commit :
+  cover property (@(posedge i_clk) |r_abort_commit[N_RET-1:N_CORE]);
+  cp_core_ret_wake_swoff :
+  cover property (@(posedge i_clk) |r_abort_swoff[N_CORE-1:0]);
+  cp_l2_ret_wake_swoff :
+  cover property (@(posedge i_clk) |r_abort_swoff[N_RET-1:N_CORE]);
+  cp_core_promo_start :
+  cover property (@(posedge i_clk) |r_promo_start[N_CORE-1:0]);
+  cp_core_promo_off :
+  cover property (@(posedge i_clk) |r_promo_off[N_CORE-1:0]);
+  cp_core_promo_wake_power_up :
+  cover property (@(posedge i_clk) |r_promo_wake_up[N_CORE-1:0]);
+  cp_core_promo_wake_off_part :
+  cover property (@(posedge i_clk) |r_promo_wake_off[N_CORE-1:0]);
+  cp_l2_promo_off :
+  cover property (@(posedge i_clk) |r_promo_off[N_RET-1:N_CORE]);
+  cp_ret_late_ack :
+  cover property (@(posedge i_clk) |r_late_ack);
+  cp_ret_lost_in_ret :
+  cover property (@(posedge i_clk) |r_lost_ret);
+  cp_ret_lost_in_iso :
+  cover property (@(posedge i_clk) |r_lost_iso);
+  cp_ret_lost_in_xseg :
+  cover property (@(posedge i_clk) |r_lost_xseg);
+  cp_log_to_retain :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(22));
+  cp_log_to_rrestore :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(23));
+  cp_log_ret_lost :
+  cover property (@(posedge i_clk) log_valid && log_code == EVT_CODE_W'(24));
+  cp_cluster_seq_flush :
+  cover property (@(posedge i_clk) |r_seq_flush[N_RET-1:N_CORE]);
+  cp_cluster_seq_off :
+  cover property (@(posedge i_clk) |r_promo_off[N_RET-1:N_CORE]);
+  cp_cluster_seq_wake :
+  cover property (@(posedge i_clk) |r_promo_wake_up[N_RET-1:N_CORE]
+                  || |r_promo_wake_off[N_RET-1:N_CORE]);
+  cp_cluster_seq_stop :
+  cover property (@(posedge i_clk) |r_seq_stop[N_RET-1:N_CORE]);
 `endif
 
 endmodule

@@ -333,6 +333,8 @@ module tb_top;
       .i_dom_save_ack    (i_dom_save_ack),
       .i_dom_restore_req (o_dom_restore_req),
       .i_dom_restore_ack (i_dom_restore_ack),
+      .i_dom_ret_req     (o_dom_ret_req),
+      .i_dom_ret_ack     (i_dom_ret_ack),
       .i_dom_seg_en      (o_dom_seg_en),
       .i_dom_seg_ack     (i_dom_seg_ack),
       .i_rail_vid        (o_rail_vid),
