@@ -502,7 +502,8 @@ module pnc_domain_bfm
           $display("%0t BFM dom %0d: state lost, %s with unsaved state", $time, ID,
                    (rst_q_r && !i_rst_n) ? "reset asserted" : "power dropped");
         end
-        need_restore_r <= saved_r && !unsaved_r;
+        // A held retention supersedes the save, which is older
+        need_restore_r <= saved_r && !unsaved_r && !ret_ack_r;
         unsaved_r      <= 1'b0;
       end else if (restore_done) begin
         need_restore_r <= 1'b0;

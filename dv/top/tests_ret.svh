@@ -138,6 +138,40 @@ task automatic show_steps(input int d, input int from_idx, input string what);
   $display("  %s dom %0d steps:%s", what, d, s);
 endtask
 
+// Compares the steps of d with two scenarios in a row
+task automatic compare_chain(input int d, input int s1, input int a1, input int s2, input int a2,
+                             input string what);
+  int    n1;
+  int    n2;
+  int    ng;
+  logic  ok;
+  string s_exp;
+  n1 = exp_count(dom_kind(d), s1, a1, 1'b0);
+  n2 = exp_count(dom_kind(d), s2, a2, 1'b0);
+  ng = 0;
+  ok = 1'b1;
+  for (int i = 0; i < rec_n[d]; i++) begin
+    if (is_order_step(rec_step[d][i])) begin
+      if (ng >= n1 + n2) ok = 1'b0;
+      else if (rec_step[d][i] != ((ng < n1) ? exp_step(dom_kind(d), s1, a1, 1'b0, ng)
+                                            : exp_step(dom_kind(d), s2, a2, 1'b0, ng - n1)))
+        ok = 1'b0;
+      ng++;
+    end
+  end
+  if (ng != n1 + n2) ok = 1'b0;
+  if (!ok) begin
+    s_exp = "";
+    for (int i = 0; i < n1; i++)
+      s_exp = {s_exp, " ", step_name(exp_step(dom_kind(d), s1, a1, 1'b0, i))};
+    for (int i = 0; i < n2; i++)
+      s_exp = {s_exp, " ", step_name(exp_step(dom_kind(d), s2, a2, 1'b0, i))};
+    $display("  expected:%s", s_exp);
+    show_steps(d, 0, what);
+  end
+  check(ok, $sformatf("%s: dom %0d steps match the model chain (%0d steps)", what, d, n1 + n2));
+endtask
+
 // Abort outcomes of an R entry, in the order they are tried
 localparam int R_OUT_N = 10;
 
@@ -183,7 +217,9 @@ endfunction
 // steps match. A wake in N_CLKGATE and one in N_WAIT show the same steps,
 // so the clock gap tells them apart; a wake in N_SWOFF and one after RET
 // show the same steps too, so the wake pin time against the switch-off
-// tells those apart. Returns -1 when nothing matches.
+// tells those apart: the sequencer sees the acknowledges low two cycles
+// after the pins, and the wake three cycles after its pin. Returns -1 when
+// nothing matches.
 function automatic int r_classify(input int d, input int wake_at);
   int   gap;
   int   off_at;
@@ -198,7 +234,7 @@ function automatic int r_classify(input int d, input int wake_at);
       end
       if (o == 8) begin
         off_at = rec_find(d, 0, ST_OFF, 0);
-        return (off_at < 0 || wake_at + 2 < off_at) ? 8 : 9;
+        return (off_at < 0 || wake_at + 1 <= off_at) ? 8 : 9;
       end
       return o;
     end
@@ -254,7 +290,7 @@ task automatic t_ret_core_entry();
   check(dom_token_checks[5] != checks0, "core 5 state token checked at its release");
   check_eq("core 5 put its retained state back once", 1, dom_ret_puts[5]);
   check_eq("core 5 ran no full restore", 0, dom_restores[5]);
-  log_check(5, SC_R_ENTRY, 0, "R entry and exit (GATED)");
+  log_check(5, SC_R_ABORT, SEQ_N_SWOFF, "R entry and exit (GATED, RUNNING)");
 endtask
 
 // =============================================================================
@@ -267,9 +303,9 @@ endtask
 // and end in RUN, and every target step must be hit by some offset. The
 // domain models check the pin order of each restore, and the checkers the
 // isolation and token invariants.
-task automatic ret_abort_sweep(input int d, input int wake_core, input int anchor,
-                               input int k_lo, input int k_hi, inout logic [R_OUT_N-1:0] hit,
-                               input string what);
+task automatic ret_abort_sweep(input int d, input int wake_core, input int adom,
+                               input int anchor, input int k_lo, input int k_hi,
+                               inout logic [R_OUT_N-1:0] hit, input string what);
   int          idle_at;
   int          a;
   int          o;
@@ -281,7 +317,7 @@ task automatic ret_abort_sweep(input int d, input int wake_core, input int ancho
   for (int k = k_lo; k <= k_hi; k++) begin
     rec_clear_all();
     core_enter_wfi(m, idle_at);
-    wait_ret_probe(anchor, d, (anchor == P_CLK) ? 1'b0 : 1'b1, 4000, a);
+    wait_ret_probe(anchor, adom, (anchor == P_CLK) ? 1'b0 : 1'b1, 4000, a);
     check(a > 0, $sformatf("%s k %0d: anchor seen", what, k));
     irq_after(wake_core, k);
     wake_at = cyc;
@@ -310,8 +346,8 @@ task automatic t_ret_core_abort();
   ret_start("ret_core_abort", MODE_FIXED, 16'd1);
   ret_cfg(1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 16'h0200, 16'h0400);
   hit = '0;
-  ret_abort_sweep(5, 5, P_QREQ, 0, 9, hit, "core 5 early");
-  ret_abort_sweep(5, 5, P_RET, 0, 14, hit, "core 5 late");
+  ret_abort_sweep(5, 5, 5, P_QREQ, 0, 9, hit, "core 5 early");
+  ret_abort_sweep(5, 5, 5, P_RET, 0, 14, hit, "core 5 late");
   for (int o = 0; o < R_OUT_N; o++)
   if (o != 6)
     check(hit[o], $sformatf("core 5: some wake offset lands in %s", r_out_name(o)));
@@ -324,8 +360,8 @@ task automatic t_ret_l2_abort();
   ret_start("ret_l2_abort", MODE_FIXED, 16'd1);
   ret_cfg(1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 16'h0200, 16'h0400);
   hit = '0;
-  ret_abort_sweep(DOM_L2_0 + 1, 4, P_CLK, 0, 3, hit, "L2 1 early");
-  ret_abort_sweep(DOM_L2_0 + 1, 4, P_RET, 0, 14, hit, "L2 1 late");
+  ret_abort_sweep(DOM_L2_0 + 1, 4, 4, P_CLK, 0, 6, hit, "L2 1 early");
+  ret_abort_sweep(DOM_L2_0 + 1, 4, DOM_L2_0 + 1, P_RET, 0, 14, hit, "L2 1 late");
   for (int o = 1; o < R_OUT_N; o++)
   if (o != 6)
     check(hit[o], $sformatf("L2 1: some wake offset lands in %s", r_out_name(o)));
@@ -370,7 +406,7 @@ function automatic int p_classify(input int d, input int wake_at);
   if (steps_are(d, 0, SC_R_PROMO_ABORT, SEQ_N_RST, 1'b0)) return 5;
   if (steps_are(d, 0, SC_R_PROMO_ABORT, SEQ_N_SWOFF, 1'b0)) begin
     off_at = rec_find(d, 0, ST_OFF, 0);
-    return (off_at < 0 || wake_at + 2 < off_at) ? 6 : 7;
+    return (off_at < 0 || wake_at + 1 <= off_at) ? 6 : 7;
   end
   return -1;
 endfunction
@@ -390,6 +426,7 @@ task automatic t_ret_promo_wake();
   ret_start("ret_promo_wake", MODE_ALWAYS, 16'd4);
   ret_cfg(1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 16'd2, 16'h0400);
   dom_save_delay[5] = 16'd8;
+  for (int s = 0; s < N_SEG; s++) dom_off_delay[5][s] = 16'd8;
   check_eq("model: promotion wait of a core in always mode is RET_PROMO.CORE", 2,
            r_mode_promo(1'b0, 16'd2));
   hit = '0;
@@ -401,7 +438,9 @@ task automatic t_ret_promo_wake();
   wait_in_ret(N_DOM'(1) << 5, 2000, spent);
   check(dom_in_ret(5), "core 5 in R before its promotion");
   rec_clear_all();
-  wait_off(5, 8 * tick_cycles() + 400, spent);
+  wait_ret_probe(P_SEG0, 5, 1'b1, 8 * tick_cycles() + 400, a);
+  check(a > 0, "promotion switch-on seen");
+  wait_off(5, 2000, spent);
   wait_cycles(20);
   compare_steps(5, 0, KIND_CORE, SC_R_PROMO, 0, 1'b0, "promotion to OFF");
   read_dom_state(5, st);
@@ -414,7 +453,7 @@ task automatic t_ret_promo_wake();
   check_eq("core 5 saved once in its promotion", 1, dom_saves[5]);
   ret_wake(16'h0020, 2000, "exit after the promotion");
 
-  for (int k = 0; k <= 34; k += 2) begin
+  for (int k = 0; k <= 36; k += (k < 12) ? 3 : 1) begin
     rec_clear_all();
     core_enter_wfi(16'h0020, idle_at);
     wait_in_ret(N_DOM'(1) << 5, 2000, spent);
@@ -514,7 +553,7 @@ endtask
 // Cluster helpers
 // =============================================================================
 // Puts the four cores of cluster 1 into WFI and waits for them, and with
-// with_l2 for L2 1 too, to reach R
+// with_l2 for L2 1 too, to reach R. wait_all_off waits for OFF, not R.
 task automatic cluster1_to_ret(input logic with_l2, input string what);
   int idle_at;
   int spent;
@@ -533,7 +572,8 @@ task automatic wait_all_off(input logic [N_DOM-1:0] m, input int max_cycles, out
   spent = 0;
   forever begin
     all_off = 1'b1;
-    for (int d = 0; d < N_DOM; d++) if (m[d] && !dom_is_off(d)) all_off = 1'b0;
+    for (int d = 0; d < N_DOM; d++)
+      if (m[d] && (!dom_is_off(d) || (d < N_RET && o_dom_ret_req[d]))) all_off = 1'b0;
     if (all_off || spent >= max_cycles) break;
     @(posedge i_clk);
     #1;
@@ -576,7 +616,9 @@ task automatic t_ret_cluster_pkg();
   check(seen_ret, "cluster 0 cores and L2 were all in R together");
   check(o_clk_req === 1'b0, "package sleep reached after the cluster promotion");
   for (int d = 0; d < N_DOM; d++) check(dom_is_off(d), $sformatf("dom %0d off in package sleep", d));
-  compare_steps(DOM_L2_0, 0, KIND_L2, SC_R_ENTRY, 0, 1'b0, "L2 0 R entry");
+  compare_chain(DOM_L2_0, SC_R_ENTRY, 0, SC_R_PROMO, 0, "L2 0 R entry and promotion");
+  for (int c = 0; c < 4; c++)
+    compare_chain(c, SC_R_ENTRY, 0, SC_R_PROMO, 0, $sformatf("core %0d R entry and promotion", c));
   for (int c = 0; c < 4; c++)
     check(rec_find(c, 0, ST_SAVE_1, 0) > rec_find(DOM_L2_0, 0, ST_ISO_0, 0),
           $sformatf("core %0d promoted only after L2 0 released isolation", c));
@@ -633,10 +675,20 @@ task automatic t_ret_dr20(input int variant);
     note($sformatf("%s: model core wait %0d ticks (R), L2 T_be %0d, L2 wait %0d ticks (OFF)", what,
                    fr_core, tbe_l2, fb_l2));
   rec_clear_all();
-  core_enter_wfi(16'h00F0, idle_at);
-  wait_in_ret(N_DOM'(16'h00F0), 20 * tick_cycles() + 2000, spent);
-  check(dom_in_ret(4) && dom_in_ret(5) && dom_in_ret(6) && dom_in_ret(7),
-        $sformatf("%s: cores 4 to 7 in R", what));
+  // In fixed-delay mode the cores and the L2 wait equally long, so cores 5
+  // to 7 go first and core 4, whose idle starts the L2's event, may meet the
+  // L2's wait end and go to OFF at once
+  if (variant == 2) begin
+    core_enter_wfi(16'h00E0, idle_at);
+    wait_in_ret(N_DOM'(16'h00E0), 20 * tick_cycles() + 2000, spent);
+    check(dom_in_ret(5) && dom_in_ret(6) && dom_in_ret(7), $sformatf("%s: cores 5 to 7 in R", what));
+    core_enter_wfi(16'h0010, idle_at);
+  end else begin
+    core_enter_wfi(16'h00F0, idle_at);
+    wait_in_ret(N_DOM'(16'h00F0), 20 * tick_cycles() + 2000, spent);
+    check(dom_in_ret(4) && dom_in_ret(5) && dom_in_ret(6) && dom_in_ret(7),
+          $sformatf("%s: cores 4 to 7 in R", what));
+  end
   if (variant < 2) begin
     ticks = rec_ticks_between(4, ST_CLK_0, 0, ST_RET_1, 0);
     check(ticks >= int'(fr_core) - 1 && ticks <= int'(fr_core) + 2, $sformatf(
