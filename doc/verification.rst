@@ -240,14 +240,20 @@ Late take           A request withdrawn before its acknowledge is still taken,
 ==================  ============================================================
 
 The model also checks the order of the pins given in the Ports section of
-the retention chapter: the clock is low when the request rises and rises
-while the request or acknowledge is high, or within 3 cycles of the
-acknowledge falling, only with power good and the domain reset asserted;
-isolation rises only after the acknowledge; the reset is asserted after
-isolation and the segments switch off after the reset; the request falls
-over a state to put back only with power good, the clock on and the reset
-asserted; the reset is released only with the acknowledge low and the state
-put back, and isolation falls at least one cycle after the reset release.
+the retention chapter. A failure is counted when:
+
+* the request rises with the clock enabled;
+* the clock rises while the request or acknowledge is high, or within 3
+  cycles of the acknowledge falling, other than with power good and the
+  domain reset asserted;
+* isolation rises before the acknowledge;
+* the reset is asserted before isolation, or a segment switches off before
+  the reset;
+* the request falls over a state to put back without power good, the clock
+  and the reset asserted;
+* the reset is released before the acknowledge has fallen and the state is
+  back;
+* isolation falls in the same cycle as the reset release or before it.
 
 The checkers add the rules in the table below.
 

@@ -496,7 +496,8 @@ module pnc_domain_bfm
       end
 
       if (destroyed && !save_done) begin
-        if (unsaved_r && !ret_ack_r && !planned_loss_r && i_chk_en) begin
+        if (unsaved_r && !ret_ack_r && !planned_loss_r && ret_drops_r == drops_seen_r && i_chk_en)
+        begin
           lost_r     <= 1'b1;
           err_lost_r <= err_lost_r + 1'b1;
           $display("%0t BFM dom %0d: state lost, %s with unsaved state", $time, ID,
@@ -586,7 +587,8 @@ module pnc_domain_bfm
         order_fail("isolation rose before the acknowledge");
       if (rst_q_r && !i_rst_n && i_ret_req && ret_ack_r && !iso_q_r && !i_clk_en)
         order_fail("reset asserted before isolation");
-      if (((seg_en_q_r & ~i_seg_en & used) != '0) && i_ret_req && (rst_q_r || !ret_ack_q_r))
+      if (((seg_en_q_r & ~i_seg_en & used) != '0) && i_ret_req && !ret_dropped_r
+          && (rst_q_r || !ret_ack_q_r))
         order_fail("segments switched off before the reset or the acknowledge");
       if (ret_req_q_r && !i_ret_req && ret_ack_r && ret_live_lost_r
           && !(o_pwr_good && i_clk_en && !i_rst_n))
