@@ -66,6 +66,15 @@ package pnc_model_dec_pkg;
     return mdl_sat16((longint'(tbe) * longint'(factor)) >> 4);
   endfunction
 
+  // T_x of a context: the core constant, or the L2's TX pass with a = d,
+  // b = X_LINE, shift 16 and c = X_FIXED, saturated to 16 bits
+  function automatic logic [DUR_W-1:0] mdl_tx(input be_coef_t coef, input int kind,
+                                              input logic [DIRTY_W-1:0] dirty);
+    if (kind == 0) return coef.x_fixed;
+    return mdl_sat16(longint'(mdl_dp(DP_A_W'(dirty), DP_B_W'(coef.x_line), 5'd16,
+                                     DP_C_W'(coef.x_fixed))));
+  endfunction
+
   // ===========================================================================
   // Break-even unit, cycle by cycle
   // ===========================================================================
@@ -107,6 +116,8 @@ package pnc_model_dec_pkg;
   int bs_res_ctx;
   logic [DUR_W-1:0] bs_res_tbe;
   logic [DUR_W-1:0] bs_res_fallback;
+  logic [DUR_W-1:0] bs_res_tx;
+  logic [DUR_W-1:0] bs_res_tbe_ret;
   int bs_res_gen;
   logic [N_DP_CLIENT-1:0] bs_dp_gnt;
   logic [N_DP_CLIENT-1:0] bs_dp_res_valid;
@@ -208,6 +219,8 @@ package pnc_model_dec_pkg;
     bs_res_ctx       = 0;
     bs_res_tbe       = '0;
     bs_res_fallback  = '0;
+    bs_res_tx        = '0;
+    bs_res_tbe_ret   = '0;
     bs_res_gen       = 0;
     bs_dp_gnt        = '0;
     bs_dp_res_valid  = '0;
@@ -232,6 +245,9 @@ package pnc_model_dec_pkg;
         bs_res_ctx      = done_ctx;
         bs_res_tbe      = bs_tbe[done_ctx];
         bs_res_fallback = DUR_W'(done_res);
+        bs_res_tx       = mdl_tx(bs_active[mdl_ctx_kind(done_ctx)], mdl_ctx_kind(done_ctx),
+                                 bs_dirty[done_ctx]);
+        bs_res_tbe_ret  = bs_active[mdl_ctx_kind(done_ctx)].t_be_ret;
         bs_res_gen      = bs_gen[done_ctx];
       end else begin
         issue_kind = SLOT_CHAIN;
@@ -822,6 +838,152 @@ package pnc_model_dec_pkg;
     return t;
   endfunction
 
+  // ===========================================================================
+  // Retention decision
+  // ===========================================================================
+  // Firmware fields of RET_CTRL, per kind (0 core, 1 L2)
+  typedef struct packed {
+    logic [N_BE_KIND-1:0]            en;
+    logic [N_BE_KIND-1:0]            deep;
+    logic [N_BE_KIND-1:0][3:0]       promo_shift;
+    logic [N_BE_KIND-1:0]            promo_dis;
+    logic [N_BE_KIND-1:0][DUR_W-1:0] promo;
+  } ret_cfg_t;
+
+  // Outcome of one decision: pre-flush wait, depth (1 = OFF) and promotion wait
+  typedef struct packed {
+    logic [DUR_W-1:0] wait_ticks;
+    logic             deep;
+    logic [DUR_W-1:0] promo;
+  } ret_dec_t;
+
+  localparam logic [31:0] RET_CTRL_RESET = 32'h0000_2230;
+  localparam logic [31:0] RET_PROMO_RESET = 32'h0400_0200;
+
+  function automatic ret_cfg_t mdl_ret_cfg(input logic [31:0] ret_ctrl,
+                                           input logic [31:0] ret_promo);
+    ret_cfg_t c;
+    c.en[0]          = ret_ctrl[0];
+    c.en[1]          = ret_ctrl[1];
+    c.deep[0]        = ret_ctrl[4];
+    c.deep[1]        = ret_ctrl[5];
+    c.promo_shift[0] = ret_ctrl[11:8];
+    c.promo_shift[1] = ret_ctrl[15:12];
+    c.promo_dis[0]   = ret_ctrl[16];
+    c.promo_dis[1]   = ret_ctrl[17];
+    c.promo[0]       = ret_promo[15:0];
+    c.promo[1]       = ret_promo[31:16];
+    return c;
+  endfunction
+
+  function automatic logic [31:0] mdl_ret_ctrl_word(input ret_cfg_t c);
+    return {14'h0, c.promo_dis[1], c.promo_dis[0], c.promo_shift[1], c.promo_shift[0], 2'b00,
+            c.deep[1], c.deep[0], 2'b00, c.en[1], c.en[0]};
+  endfunction
+
+  // Fallback wait before R: the fallback pass with T_be_ret as operand a
+  function automatic logic [DUR_W-1:0] mdl_fr(input logic [DUR_W-1:0] tbe_ret,
+                                              input logic [FACTOR_W-1:0] factor);
+    return mdl_be_fallback(tbe_ret, factor);
+  endfunction
+
+  // Promotion wait from T_x, or never with the disable bit
+  function automatic logic [DUR_W-1:0] mdl_pw(input logic [DUR_W-1:0] tx, input logic [3:0] shift,
+                                              input logic dis);
+    if (dis) return WAIT_INF;
+    return mdl_sat16(longint'(tx) << shift);
+  endfunction
+
+  function automatic logic [DUR_W-1:0] mdl_pc(input ret_cfg_t c, input int kind);
+    return c.promo_dis[kind] ? WAIT_INF : c.promo[kind];
+  endfunction
+
+  // Decision of one entry. prediction is {present, P} after the timer
+  // override, tcase the table case (mode 5), wait10 the wait of release 1.0
+  // for the mode (modes 0 to 3 and reserved codes). tbe, tx, tbe_ret and fr
+  // come from the context's result, or are unused where the mode does not
+  // wait for it.
+  function automatic ret_dec_t mdl_ret_decide(
+      input logic [MODE_W-1:0] mode, input int kind, input ret_cfg_t c, input logic en,
+      input logic [DUR_W:0] prediction, input table_case_e tcase, input logic [DUR_W-1:0] tbe,
+      input logic [DUR_W-1:0] tx, input logic [DUR_W-1:0] tbe_ret, input logic [DUR_W-1:0] fr,
+      input logic [DUR_W-1:0] fallback, input logic [DUR_W-1:0] fixed_delay,
+      input logic [DUR_W-1:0] wait10);
+    ret_dec_t         r;
+    logic             present;
+    logic [DUR_W-1:0] p;
+    logic [DUR_W-1:0] pw;
+    logic [DUR_W-1:0] pc;
+    present = prediction[DUR_W];
+    p       = prediction[DUR_W-1:0];
+    pw      = mdl_pw(tx, c.promo_shift[kind], c.promo_dis[kind]);
+    pc      = mdl_pc(c, kind);
+    r.promo = WAIT_INF;
+    r.deep  = 1'b1;
+
+    // R disabled: release 1.0
+    if (!en) begin
+      case (mode)
+        MODE_MAVG:  r.wait_ticks = mdl_decide(prediction, tbe, fallback);
+        MODE_TABLE: r.wait_ticks = mdl_src_wait(mdl_table_src(tcase, prediction, tbe), fixed_delay);
+        default:    r.wait_ticks = wait10;
+      endcase
+      return r;
+    end
+
+    case (mode)
+      MODE_MAVG: begin
+        if (present && p >= tbe && p >= tx) begin
+          r.wait_ticks = '0;
+          r.deep       = 1'b1;
+        end else if (present && p >= tbe_ret) begin
+          r.wait_ticks = '0;
+          r.deep       = 1'b0;
+          r.promo      = pw;
+        end else begin
+          r.wait_ticks = fr;
+          r.deep       = 1'b0;
+          r.promo      = pw;
+        end
+      end
+      MODE_TABLE: begin
+        r.deep = 1'b0;
+        case (tcase)
+          CASE_A, CASE_C: begin
+            r.promo = pw;
+            if (present && p >= tbe && p >= tx) begin
+              r.wait_ticks = '0;
+              r.deep       = 1'b1;
+            end else if (present && p >= tbe_ret) begin
+              r.wait_ticks = '0;
+            end else begin
+              r.wait_ticks = (tcase == CASE_A) ? WAIT_INF : fixed_delay;
+            end
+          end
+          CASE_E: begin
+            r.wait_ticks = WAIT_INF;
+            r.promo      = (kind == 0) ? pw : pc;
+          end
+          default: begin
+            r.wait_ticks = fixed_delay;
+            r.promo      = (kind == 0) ? pw : pc;
+          end
+        endcase
+      end
+      default: begin
+        r.wait_ticks = wait10;
+        r.deep       = c.deep[kind];
+        r.promo      = pc;
+      end
+    endcase
+    return r;
+  endfunction
+
+  // Cluster promotion raises a core's depth to at least its L2's
+  function automatic logic mdl_promote_deep(input logic core_deep, input logic l2_deep);
+    return core_deep | l2_deep;
+  endfunction
+
   // Example coefficient sets shared by the unit testbenches
   function automatic be_coef_t mdl_example_core_set();
     be_coef_t c;
@@ -831,6 +993,9 @@ package pnc_model_dec_pkg;
     c.c_line    = 8'h10;
     c.k_tick    = 16'h8889;
     c.t_restore = 16'h0004;
+    c.t_be_ret  = 16'h0004;
+    c.x_fixed   = 16'h0040;
+    c.x_line    = 16'h0000;
     return c;
   endfunction
 
@@ -842,6 +1007,9 @@ package pnc_model_dec_pkg;
     c.c_line    = 8'h40;
     c.k_tick    = 16'h8889;
     c.t_restore = 16'h0010;
+    c.t_be_ret  = 16'h0010;
+    c.x_fixed   = 16'h0100;
+    c.x_line    = 16'h0100;
     return c;
   endfunction
 
