@@ -200,6 +200,7 @@ package pnc_model_dec_pkg;
     int                  done_ctx;
     int                  done_pass;
     logic   [DP_R_W-1:0] done_res;
+    be_coef_t            done_coef;
     int                  issue_kind;
     int                  issue_ctx;
     int                  issue_pass;
@@ -245,9 +246,9 @@ package pnc_model_dec_pkg;
         bs_res_ctx      = done_ctx;
         bs_res_tbe      = bs_tbe[done_ctx];
         bs_res_fallback = DUR_W'(done_res);
-        bs_res_tx       = mdl_tx(bs_active[mdl_ctx_kind(done_ctx)], mdl_ctx_kind(done_ctx),
-                                 bs_dirty[done_ctx]);
-        bs_res_tbe_ret  = bs_active[mdl_ctx_kind(done_ctx)].t_be_ret;
+        done_coef       = bs_active[mdl_ctx_kind(done_ctx)];
+        bs_res_tx       = mdl_tx(done_coef, mdl_ctx_kind(done_ctx), bs_dirty[done_ctx]);
+        bs_res_tbe_ret  = done_coef.t_be_ret;
         bs_res_gen      = bs_gen[done_ctx];
       end else begin
         issue_kind = SLOT_CHAIN;
@@ -894,8 +895,26 @@ package pnc_model_dec_pkg;
     return mdl_sat16(longint'(tx) << shift);
   endfunction
 
+  // Fields of one kind, selected with constant indices for Icarus
+  function automatic logic mdl_ret_en(input ret_cfg_t c, input int kind);
+    return (kind == 0) ? c.en[0] : c.en[1];
+  endfunction
+
+  function automatic logic mdl_ret_deep(input ret_cfg_t c, input int kind);
+    return (kind == 0) ? c.deep[0] : c.deep[1];
+  endfunction
+
+  function automatic logic [3:0] mdl_ret_shift(input ret_cfg_t c, input int kind);
+    return (kind == 0) ? c.promo_shift[0] : c.promo_shift[1];
+  endfunction
+
+  function automatic logic mdl_ret_dis(input ret_cfg_t c, input int kind);
+    return (kind == 0) ? c.promo_dis[0] : c.promo_dis[1];
+  endfunction
+
   function automatic logic [DUR_W-1:0] mdl_pc(input ret_cfg_t c, input int kind);
-    return c.promo_dis[kind] ? WAIT_INF : c.promo[kind];
+    if (mdl_ret_dis(c, kind)) return WAIT_INF;
+    return (kind == 0) ? c.promo[0] : c.promo[1];
   endfunction
 
   // Decision of one entry. prediction is {present, P} after the timer
@@ -916,7 +935,7 @@ package pnc_model_dec_pkg;
     logic [DUR_W-1:0] pc;
     present = prediction[DUR_W];
     p       = prediction[DUR_W-1:0];
-    pw      = mdl_pw(tx, c.promo_shift[kind], c.promo_dis[kind]);
+    pw      = mdl_pw(tx, mdl_ret_shift(c, kind), mdl_ret_dis(c, kind));
     pc      = mdl_pc(c, kind);
     r.promo = WAIT_INF;
     r.deep  = 1'b1;
@@ -972,7 +991,7 @@ package pnc_model_dec_pkg;
       end
       default: begin
         r.wait_ticks = wait10;
-        r.deep       = c.deep[kind];
+        r.deep       = mdl_ret_deep(c, kind);
         r.promo      = pc;
       end
     endcase

@@ -1157,6 +1157,7 @@ module tb_top;
   `include "tests_soak.svh"
   `include "tests_sensorloss.svh"
   `include "tests_flusherr.svh"
+  `include "tests_retdec.svh"
 `endif
 
   // ===========================================================================
@@ -1276,6 +1277,12 @@ module tb_top;
   `PNC_TEST("flush_err_done_high", t_flush_err_done_high())
   `PNC_TEST("flush_err_wake", t_flush_err_wake())
   `PNC_TEST("flush_err_offsets", t_flush_err_offsets())
+  `PNC_TEST("ret_dec_modes", t_ret_dec_modes())
+  `PNC_TEST("ret_tx_sweep", t_ret_tx_sweep())
+  `PNC_TEST("ret_fallback", t_ret_fallback())
+  `PNC_TEST("ret_disabled_same", t_ret_disabled_same())
+  `PNC_TEST("ret_enable_mid", t_ret_enable_mid())
+  `PNC_TEST("lat_decision_ret", t_lat_decision_ret())
 `endif
   `PNC_TEST("pllwake_fabric", t_pllwake(PW_FABRIC, 0, WS_DEV, DOM_NPU - DEV_BASE, 1'b0, "pllwake_fabric"))
   `PNC_TEST("pllwake_dev", t_pllwake(WS_DEV, 0, WS_IRQ, 9, 1'b1, "pllwake_dev"))
