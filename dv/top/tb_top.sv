@@ -1144,6 +1144,9 @@ module tb_top;
   `include "tests_dvfs.svh"
   `include "tests_flush.svh"
   `include "tests_grant.svh"
+`ifndef GLS
+  `include "tests_retdec.svh"
+`endif
   `include "tests_random.svh"
   `include "tests_pllwake.svh"
   `include "tests_evtarg.svh"
@@ -1157,7 +1160,6 @@ module tb_top;
   `include "tests_soak.svh"
   `include "tests_sensorloss.svh"
   `include "tests_flusherr.svh"
-  `include "tests_retdec.svh"
 `endif
 
   // ===========================================================================
@@ -1283,6 +1285,10 @@ module tb_top;
   `PNC_TEST("ret_disabled_same", t_ret_disabled_same())
   `PNC_TEST("ret_enable_mid", t_ret_enable_mid())
   `PNC_TEST("lat_decision_ret", t_lat_decision_ret())
+  `PNC_TEST("rand_ret", t_random_ret(seed))
+  `PNC_TEST("rand_ret1", t_random_ret(501))
+  `PNC_TEST("rand_ret2", t_random_ret(502))
+  `PNC_TEST("rand_ret3", t_random_ret(503))
 `endif
   `PNC_TEST("pllwake_fabric", t_pllwake(PW_FABRIC, 0, WS_DEV, DOM_NPU - DEV_BASE, 1'b0, "pllwake_fabric"))
   `PNC_TEST("pllwake_dev", t_pllwake(WS_DEV, 0, WS_IRQ, 9, 1'b1, "pllwake_dev"))

@@ -1731,3 +1731,328 @@ task automatic t_random_pred(input int seed_n);
   check(dec_moved > 0, $sformatf("%s: some decision reads a chooser off its reset value", what));
   check(dec_dem > 0, $sformatf("%s: some decision reads a storm demotion", what));
 endtask
+
+`ifndef GLS
+// =============================================================================
+// Test: rand_retN, retention enabled
+// =============================================================================
+// The rounds of rand_sN with R enabled for cores and L2s, random default
+// depths, promotion constants and disable bits, and random model delays.
+// Clusters run modes 0 to 3 and the reserved codes, whose waits are those
+// of release 1.0 and whose depth is the default depth of the kind, so that
+// every wait and depth at the pins has a model outcome. The harness
+// checkers and the sequence monitor run as in rand_sN. The decision check
+// of rand_sN is replaced by the one below, which also covers the R path:
+// from the clock stop of each entry to its first retention request, save
+// (core) or flush (L2), the wait must be one of the model's waits (an L2
+// may wait longer on the R path, for its cores to commit) and the path must
+// be the model's depth. A core's depth can be raised to OFF by its L2, so a
+// core seen OFF where the model says R passes when its L2 entered after it
+// with a decision that allows OFF, and then its wait may be cut. A
+// promotion (a power-up from RET followed by a save or flush before the
+// domain runs) of an L2 must start after the model's promotion wait, one
+// tick either way; a core's no earlier, unless its L2's clock ran again in
+// between. RET_COUNT of every context must match the entries and
+// promotions seen at the pins.
+localparam int RR_N = 64;
+
+int          rr_ctrl_cyc [RR_N];
+logic [31:0] rr_ctrl_val [RR_N];
+logic [31:0] rr_promo_val[RR_N];
+int          rr_n;
+int          rr_checked;
+int          rr_r_path;
+int          rr_off_path;
+int          rr_promos_checked;
+logic        rr_on;
+int          rr_promo_pins [N_RET];
+int          rr_up_to_run  [N_RET];
+logic [N_RET-1:0] rr_up_open;
+int          rr_up_l2_gate [N_RET];
+
+// Retention writes seen at the APB pins, as the policy writes are kept
+always @(posedge clk_free) begin
+  if (!i_rst_n) begin
+    rr_n            = 1;
+    rr_ctrl_cyc[0]  = 0;
+    rr_ctrl_val[0]  = RET_CTRL_RESET;
+    rr_promo_val[0] = RET_PROMO_RESET;
+  end else if (i_psel && i_penable && o_pready && i_pwrite && !o_pslverr && i_pstrb == 4'hF &&
+               (int'(i_paddr) == R_RET_CTRL || int'(i_paddr) == R_RET_PROMO) && rr_n < RR_N) begin
+    rr_ctrl_cyc[rr_n]  = cyc + 1;
+    rr_ctrl_val[rr_n]  = (int'(i_paddr) == R_RET_CTRL) ? i_pwdata : rr_ctrl_val[rr_n-1];
+    rr_promo_val[rr_n] = (int'(i_paddr) == R_RET_PROMO) ? i_pwdata : rr_promo_val[rr_n-1];
+    rr_n++;
+  end
+end
+
+task automatic rr_span(input int c0, input int c1, output int i0, output int i1);
+  i0 = 0;
+  while (i0 + 1 < rr_n && rr_ctrl_cyc[i0+1] <= c0) i0++;
+  i1 = i0;
+  while (i1 + 1 < rr_n && rr_ctrl_cyc[i1+1] <= c1) i1++;
+endtask
+
+// Model outcomes of the entry of context x observed in cycle c_obs: the
+// allowed waits (aw_*), whether R and OFF may be the depth, and the
+// promotion waits of an R entry (lowest and highest)
+logic rr_may_r;
+logic rr_may_off;
+int   rr_pc_lo;
+int   rr_pc_hi;
+
+task automatic rr_outcomes(input int x, input int c_obs, output logic found);
+  int       n;
+  int       s;
+  int       e;
+  int       l;
+  int       m0;
+  int       m1;
+  int       f0;
+  int       f1;
+  int       r0;
+  int       r1;
+  int       kind;
+  int       mode;
+  ret_cfg_t cfg;
+  ret_dec_t r;
+  aw_inf     = 1'b0;
+  aw_n       = 0;
+  rr_may_r   = 1'b0;
+  rr_may_off = 1'b0;
+  rr_pc_lo   = 65536;
+  rr_pc_hi   = -1;
+  found      = 1'b0;
+  n          = pf_find(x, c_obs);
+  if (n < 0) return;
+  s = pf_slot(n);
+  e = pf_e[x][s];
+  l = pf_cluster(x);
+  kind = (x >= N_CORE) ? 1 : 0;
+  found = 1'b1;
+  dh_span(DH_MODE, e - 1, e + 3, m0, m1);
+  dh_span(DH_DELAY, e - 1, e + 3, f0, f1);
+  rr_span(e - 1, e + 3, r0, r1);
+  for (int im = m0; im <= m1; im++) begin
+    mode = int'((dh_val[DH_MODE][im] >> (4 * l)) & 32'h7);
+    for (int jf = f0; jf <= f1; jf++) begin
+      for (int ir = r0; ir <= r1; ir++) begin
+        cfg = mdl_ret_cfg(rr_ctrl_val[ir], rr_promo_val[ir]);
+        r = mdl_ret_decide(MODE_W'(mode), kind, cfg, mdl_ret_en(cfg, kind), '0, CASE_B, '0, '0,
+                           '0, '0, '0, dh_val[DH_DELAY][jf][15:0],
+                           dec_wait(mode_e'(mode), dh_val[DH_DELAY][jf][15:0], pf_dem[x][s],
+                                    1'b0, '0, '0, '0));
+        aw_add(int'(r.wait_ticks));
+        if (r.deep) rr_may_off = 1'b1;
+        else begin
+          rr_may_r = 1'b1;
+          if (int'(r.promo) < rr_pc_lo) rr_pc_lo = int'(r.promo);
+          if (int'(r.promo) > rr_pc_hi) rr_pc_hi = int'(r.promo);
+        end
+      end
+    end
+  end
+endtask
+
+function automatic int rr_aw_min();
+  int m;
+  m = 65536;
+  for (int i = 0; i < aw_n; i++) if (aw_val[i] < m) m = aw_val[i];
+  return m;
+endfunction
+
+// Decision of domain d whose depth just showed at its pins: path 1 R, 0 OFF
+task automatic rr_depth_check(input int d, input int path);
+  int    c_obs;
+  int    w;
+  int    l2;
+  logic  found;
+  logic  ok;
+  logic  l2_may_off;
+  logic  raised;
+  string what;
+  c_obs = (d < N_CORE) ? qreq_before(d, rt_gate_cyc[d]) : rt_gate_cyc[d];
+  if (c_obs < 0) return;
+  w = ((path == 1) ? rt_rreq_tick[d] : rt_off_tick[d]) - rt_gate_tick[d];
+  what = $sformatf("dom %0d %s path (clock stopped in cycle %0d, %0d ticks before)", d,
+                   (path == 1) ? "R" : "OFF", rt_gate_cyc[d], w);
+  rr_outcomes(d, c_obs, found);
+  if (!found) begin
+    check(1'b0, $sformatf("%s: the model has no entry of the context before it", what));
+    return;
+  end
+  rr_checked++;
+  if (path == 1) rr_r_path++;
+  else rr_off_path++;
+
+  // Raise by the L2: its entry after the core's, with a decision allowing OFF
+  raised = 1'b0;
+  if (d < N_CORE && path == 0 && !rr_may_off) begin
+    l2 = DOM_L2_0 + d / CORES_PER_CLUSTER;
+    if (rt_gate_cyc[l2] > rt_gate_cyc[d]) begin
+      rr_outcomes(l2, rt_gate_cyc[l2], found);
+      raised = found && rr_may_off;
+      rr_outcomes(d, c_obs, found);
+    end
+  end
+  check((path == 1) ? rr_may_r : (rr_may_off || raised), $sformatf(
+        "%s: the model allows this depth (R %0d, OFF %0d, raised by the L2 %0d)", what, rr_may_r,
+        rr_may_off, raised));
+  if (d >= N_CORE && path == 1) ok = aw_n > 0 && w >= rr_aw_min() - 1;
+  else if (raised || (d < N_CORE && promoted_at(d, (path == 1) ? rt_rreq_cyc[d] : rt_off_cyc[d])))
+    ok = aw_inf || w <= aw_max() + 1;
+  else ok = aw_match(w);
+  check(ok, $sformatf("%s: waited %0d ticks, model allows%s", what, w, aw_text()));
+endtask
+
+// Pin events of the check, in the cycle after the monitor's update
+always @(posedge i_clk) begin
+  int n_rreq_q [N_RET];
+  int n_off_q  [N_RET];
+  int n_up_q   [N_RET];
+  int u;
+  int l2;
+  logic found;
+  #3;
+  if (rr_on) begin
+    for (int d = 0; d < N_RET; d++) begin
+      // Power-up from RET: a promotion if a save or flush follows first
+      if (rt_up_n[d] != n_up_q[d]) begin
+        rr_up_open[d]    = 1'b1;
+        rr_up_l2_gate[d] = (d < N_CORE) ? rt_gate_cyc[DOM_L2_0+d/CORES_PER_CLUSTER] : 0;
+      end
+      if (rr_up_open[d] && dom_running(d)) begin
+        rr_up_open[d] = 1'b0;
+        rr_up_to_run[d]++;
+      end
+      if (rt_off_n[d] != n_off_q[d] && rr_up_open[d]) begin
+        rr_up_open[d] = 1'b0;
+        rr_promo_pins[d]++;
+        rr_promos_checked++;
+        u = rt_up_tick[d] - rt_ret_tick[d];
+        rr_outcomes(d, (d < N_CORE) ? qreq_before(d, rt_gate_cyc[d]) : rt_gate_cyc[d], found);
+        if (found && rr_may_r) begin
+          if (d >= N_CORE)
+            check(u >= rr_pc_lo - 1 && u <= rr_pc_hi + 1, $sformatf(
+                  "dom %0d promoted after %0d ticks in RET, model promotion wait %0d to %0d", d, u,
+                  rr_pc_lo, rr_pc_hi));
+          else begin
+            l2 = DOM_L2_0 + d / CORES_PER_CLUSTER;
+            check(u >= rr_pc_lo - 1 || rt_gate_cyc[l2] > rt_ret_cyc[d] ||
+                  rt_up_cyc[l2] > rt_ret_cyc[d], $sformatf(
+                  "core %0d promoted after %0d ticks in RET, model promotion wait %0d to %0d, its L2 running throughout",
+                  d, u, rr_pc_lo, rr_pc_hi));
+          end
+        end
+      end else if (rt_rreq_n[d] != n_rreq_q[d]) begin
+        rr_depth_check(d, 1);
+      end else if (rt_off_n[d] != n_off_q[d] && rt_off_cyc[d] > rt_gate_cyc[d] &&
+                   !(rt_ret_cyc[d] > rt_gate_cyc[d])) begin
+        rr_depth_check(d, 0);
+      end
+      n_rreq_q[d] = rt_rreq_n[d];
+      n_off_q[d]  = rt_off_n[d];
+      n_up_q[d]   = rt_up_n[d];
+    end
+  end else begin
+    for (int d = 0; d < N_RET; d++) begin
+      n_rreq_q[d] = rt_rreq_n[d];
+      n_off_q[d]  = rt_off_n[d];
+      n_up_q[d]   = rt_up_n[d];
+    end
+  end
+end
+
+initial begin
+  rr_on = 1'b0;
+  rr_up_open = '0;
+end
+
+// Policy of rand_retN: modes 0 to 3 and the reserved codes, and the
+// retention fields, written at a quiet slot
+task automatic rr_policy();
+  logic [31:0] data;
+  logic [31:0] ctrl;
+  int          mode;
+  data = '0;
+  for (int k = 0; k < N_CLUSTER; k++) begin
+    mode = rnd(6);
+    data[4*k+:MODE_W] = MODE_W'((mode < 4) ? mode : mode + 2);
+  end
+  ctrl = '0;
+  ctrl[0]     = (rnd(5) != 0);
+  ctrl[1]     = (rnd(5) != 0);
+  ctrl[4]     = (rnd(3) == 0);
+  ctrl[5]     = (rnd(3) == 0);
+  ctrl[11:8]  = 4'(rnd(16));
+  ctrl[15:12] = 4'(rnd(16));
+  ctrl[16]    = (rnd(4) == 0);
+  ctrl[17]    = (rnd(4) == 0);
+  pf_fw_slot();
+  reg_wr(R_POLICY_DELAY, {16'(2 + rnd(8)), 16'(2 + rnd(8))});
+  pf_fw_slot();
+  reg_wr(R_POLICY_CTRL, {8'h0, 8'(rnd(48)), 8'(rnd(48)), 2'b0, 2'(rnd(4)), 2'b0, 2'(rnd(4))});
+  reg_wr(R_RET_PROMO, {16'(8 + rnd(40)), 16'(4 + rnd(30))});
+  reg_wr(R_RET_CTRL, ctrl);
+  reg_wr(R_POLICY_MODE, data);
+endtask
+
+task automatic t_random_ret(input int seed_n);
+  string what;
+  int    rounds;
+  int    act;
+  int    e;
+  int    p;
+  what = $sformatf("rand_ret seed %0d", seed_n);
+  void'($urandom(seed_n));
+  bfm_seed = 32'(seed_n);
+`ifdef VERILATOR
+  rounds = 60;
+`else
+  rounds = 10;
+`endif
+  if ($value$plusargs("ROUNDS=%d", rounds)) note($sformatf("%s: %0d rounds", what, rounds));
+  rand_start(what, 1'b0);
+  dec_chk_en = 1'b0;
+  rr_policy();
+  rr_checked        = 0;
+  rr_r_path         = 0;
+  rr_off_path       = 0;
+  rr_promos_checked = 0;
+  for (int d = 0; d < N_RET; d++) begin
+    rr_promo_pins[d] = 0;
+    rr_up_to_run[d]  = 0;
+    rt_ret_n[d]      = 0;
+  end
+  rr_up_open = '0;
+  rr_on      = 1'b1;
+
+  for (int round = 0; round < rounds; round++) begin
+    act = rnd(12);
+    // Policy rounds keep to the modes of this test
+    if (act == 10) begin
+      rr_policy();
+      if (rnd(2) == 0) rand_storm();
+    end else begin
+      rand_action(act, what, round);
+    end
+    wait_drain(rnd(600));
+    for (int c = 0; c < N_CORE; c++) if (i_core_irq[c] && core_executing[c]) i_core_irq[c] = 1'b0;
+    seq_log_drain();
+  end
+
+  rand_finish(what);
+  rr_on = 1'b0;
+  note($sformatf("%s: %0d depths checked against the model, %0d R and %0d OFF, %0d promotions",
+                 what, rr_checked, rr_r_path, rr_off_path, rr_promos_checked));
+  check(rr_r_path > 0, $sformatf("%s: some entry takes the R path", what));
+  for (int d = 0; d < N_RET; d++) begin
+    rt_count(d, e, p);
+    check_eq($sformatf("%s: RET_COUNT.ENTRIES of dom %0d counts the R entries at the pins", what,
+                       d), 16'(rt_ret_n[d]), 16'(e));
+    check(p >= rr_promo_pins[d] && p <= rr_promo_pins[d] + rr_up_to_run[d], $sformatf(
+          "%s: RET_COUNT.PROMOTIONS of dom %0d is %0d, pins show %0d promotions and %0d power-ups from RET ending in RUN",
+          what, d, p, rr_promo_pins[d], rr_up_to_run[d]));
+  end
+endtask
+`endif
