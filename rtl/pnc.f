@@ -13,10 +13,14 @@ rtl/pnc_regs_cfg.sv
 rtl/pnc_regs.sv
 rtl/pnc_idle_mon.sv
 rtl/pnc_pattern_table.sv
+rtl/pnc_predict_depth.sv
 rtl/pnc_predict.sv
 rtl/pnc_datapath.sv
 rtl/pnc_breakeven.sv
 rtl/pnc_flush_if.sv
+rtl/pnc_seq_timer.sv
+rtl/pnc_seq_event.sv
+rtl/pnc_seq_ret.sv
 rtl/pnc_domain_seq.sv
 rtl/pnc_rush_arb.sv
 rtl/pnc_dep.sv

@@ -131,6 +131,15 @@ module pnc_top
   logic       [      CTX_W-1:0]              be_res_ctx;
   logic       [      DUR_W-1:0]              be_res_tbe;
   logic       [      DUR_W-1:0]              be_res_fallback;
+  logic                                      be_req_ret;
+  logic       [      DUR_W-1:0]              be_res_tx;
+  logic       [      DUR_W-1:0]              be_res_tbe_ret;
+  logic       [      DUR_W-1:0]              be_core_tx;
+  // The sequencers do not take the retention depth yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                      dec_deep;
+  logic       [      DUR_W-1:0]              dec_promo;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                      dec_valid;
   logic       [      CTX_W-1:0]              dec_ctx;
   logic       [      DUR_W-1:0]              dec_wait;
@@ -181,6 +190,16 @@ module pnc_top
   // Only the core sequencers drive a quiesce request
   // verilator lint_off UNUSEDSIGNAL
   logic       [      N_DOM-1:0]              dom_quiesce_req;
+  // verilator lint_on UNUSEDSIGNAL
+  // Retention status of the tree, not yet taken by the sequencers
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [      N_DOM-1:0]              dep_ret_ok;
+  logic       [      N_DOM-1:0]              dep_depth_off;
+  logic       [     N_CORE-1:0]              dep_promote_deep;
+  logic       [      N_DOM-1:0]              dep_promote_now;
+  logic       [      N_DOM-1:0]              dep_parent_run;
+  logic       [      N_DOM-1:0]              dep_child_ret_fail;
+  logic       [      N_DOM-1:0]              dep_child_ret_busy;
   // verilator lint_on UNUSEDSIGNAL
 
   // Event log sources: one per domain, the package and the limits
@@ -366,37 +385,48 @@ module pnc_top
   );
 
   pnc_predict u_predict (
-      .i_clk           (i_clk),
-      .i_rst_n         (rst_n),
-      .i_mode          (cfg.mode),
-      .i_conf_thresh   (cfg.conf_thresh),
-      .i_fixed_delay   (cfg.fixed_delay),
-      .i_bin_edge      (cfg.bin_edge),
-      .i_timer_deadline(cfg.timer_deadline),
-      .i_timer_arm     (cfg.timer_arm),
-      .i_now           (now),
-      .i_ctx_idle      (ctx_idle),
-      .i_ctx_tag       (ctx_tag),
-      .i_evt_valid     (ievt_valid),
-      .i_evt_ctx       (ievt_ctx),
-      .i_evt_entry     (ievt_entry),
-      .i_evt_tag       (ievt_tag),
-      .i_evt_dur       (ievt_dur),
-      .i_evt_bin       (ievt_bin),
-      .i_evt_hist      (ievt_hist),
-      .i_evt_ma        (ievt_ma),
-      .i_evt_ma_valid  (ievt_ma_valid),
-      .i_evt_demoted   (ievt_demoted),
-      .o_be_req        (be_req),
-      .o_be_ctx        (be_req_ctx),
-      .i_be_valid      (be_res_valid),
-      .i_be_ctx        (be_res_ctx),
-      .i_be_tbe        (be_res_tbe),
-      .i_be_fallback   (be_res_fallback),
-      .o_dec_valid     (dec_valid),
-      .o_dec_ctx       (dec_ctx),
-      .o_dec_wait      (dec_wait),
-      .o_init_done     (predict_init_done)
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_mode           (cfg.mode),
+      .i_conf_thresh    (cfg.conf_thresh),
+      .i_fixed_delay    (cfg.fixed_delay),
+      .i_bin_edge       (cfg.bin_edge),
+      .i_ret_en         ('0),
+      .i_ret_deep       ('1),
+      .i_ret_promo_shift('0),
+      .i_ret_promo_dis  ('0),
+      .i_ret_promo      ('0),
+      .i_timer_deadline (cfg.timer_deadline),
+      .i_timer_arm      (cfg.timer_arm),
+      .i_now            (now),
+      .i_ctx_idle       (ctx_idle),
+      .i_ctx_tag        (ctx_tag),
+      .i_evt_valid      (ievt_valid),
+      .i_evt_ctx        (ievt_ctx),
+      .i_evt_entry      (ievt_entry),
+      .i_evt_tag        (ievt_tag),
+      .i_evt_dur        (ievt_dur),
+      .i_evt_bin        (ievt_bin),
+      .i_evt_hist       (ievt_hist),
+      .i_evt_ma         (ievt_ma),
+      .i_evt_ma_valid   (ievt_ma_valid),
+      .i_evt_demoted    (ievt_demoted),
+      .o_be_req         (be_req),
+      .o_be_ctx         (be_req_ctx),
+      .o_be_ret         (be_req_ret),
+      .i_be_valid       (be_res_valid),
+      .i_be_ctx         (be_res_ctx),
+      .i_be_tbe         (be_res_tbe),
+      .i_be_fallback    (be_res_fallback),
+      .i_be_tx          (be_res_tx),
+      .i_be_tbe_ret     (be_res_tbe_ret),
+      .i_core_tx        (be_core_tx),
+      .o_dec_valid      (dec_valid),
+      .o_dec_ctx        (dec_ctx),
+      .o_dec_wait       (dec_wait),
+      .o_dec_deep       (dec_deep),
+      .o_dec_promo      (dec_promo),
+      .o_init_done      (predict_init_done)
   );
 
   pnc_breakeven u_breakeven (
@@ -409,10 +439,14 @@ module pnc_top
       .i_l2_dirty       (l2_dirty),
       .i_req            (be_req),
       .i_req_ctx        (be_req_ctx),
+      .i_req_ret        (be_req_ret),
       .o_res_valid      (be_res_valid),
       .o_res_ctx        (be_res_ctx),
       .o_res_tbe        (be_res_tbe),
       .o_res_fallback   (be_res_fallback),
+      .o_res_tx         (be_res_tx),
+      .o_res_tbe_ret    (be_res_tbe_ret),
+      .o_core_tx        (be_core_tx),
       .i_dp_req         (dp_req),
       .i_dp_op          (dp_op),
       .o_dp_gnt         (dp_gnt),
@@ -456,6 +490,22 @@ module pnc_top
     // Only an L2 sequencer starts a flush
     // verilator lint_off UNUSEDSIGNAL
     logic             flush_go_d;
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Retention status, not yet wired to the other units
+    // verilator lint_off UNUSEDSIGNAL
+    logic             ret_req;
+    logic             ret_down;
+    logic             ret_held;
+    logic             ret_busy;
+    logic             ret_committed;
+    logic             ret_fail;
+    logic             ret_deep_hold;
+    logic             ret_flush_hold;
+    logic             ret_run;
+    logic             ret_lost;
+    logic             ret_entry;
+    logic             ret_promo_start;
     // verilator lint_on UNUSEDSIGNAL
 
     logic             promote;
@@ -505,9 +555,13 @@ module pnc_top
         .i_to_restore    (cfg.to_restore),
         .i_to_switch     (cfg.to_switch),
         .i_to_ready      (cfg.to_ready),
+        .i_to_retain     (cfg.to_retain),
+        .i_to_rrestore   (cfg.to_rrestore),
         .i_uncore_delay  (cfg.uncore_delay),
         .i_dec_valid     (dec_hit),
         .i_dec_wait      (dec_wait),
+        .i_dec_deep      (1'b1),
+        .i_dec_promo     (WAIT_INF),
         .i_promote       (promote),
         .i_wake          (dom_wake[d]),
         .i_entry_ok      (dom_entry_ok[d]),
@@ -518,11 +572,19 @@ module pnc_top
         .o_seg_req       (dom_seg_req[d]),
         .i_seg_grant     (dom_seg_grant[d]),
         .i_ready         (dom_ready[d]),
+        .i_ret_ok        (1'b0),
+        .i_depth_off     (1'b0),
+        .i_promote_deep  (1'b0),
+        .i_promote_now   (1'b0),
+        .i_parent_run    (1'b0),
+        .i_child_ret_fail(1'b0),
+        .i_child_ret_busy(1'b0),
         .i_idle          (idle),
         .i_quiesce_ack   (quiesce_ack),
         .i_save_ack      (dom_save_ack_s[d]),
         .i_restore_ack   (dom_restore_ack_s[d]),
         .i_seg_ack       (dom_seg_ack_s[d]),
+        .i_ret_ack       (1'b0),
         .o_flush_go      (flush_go_d),
         .i_flush_busy    (flush_busy_d),
         .i_flush_done    (flush_done_d),
@@ -533,6 +595,7 @@ module pnc_top
         .o_save_req      (o_dom_save_req[d]),
         .o_restore_req   (o_dom_restore_req[d]),
         .o_seg_en        (seg_en),
+        .o_ret_req       (ret_req),
         .o_clk_en_nxt    (dom_clk_en_nxt[d]),
         .o_rst_n_nxt     (dom_rst_n_nxt[d]),
         .o_state         (dom_state[d]),
@@ -543,6 +606,17 @@ module pnc_top
         .o_awake         (dom_awake[d]),
         .o_faulted       (dom_faulted[d]),
         .o_promote       (dom_promote[d]),
+        .o_down          (ret_down),
+        .o_ret           (ret_held),
+        .o_ret_busy      (ret_busy),
+        .o_committed     (ret_committed),
+        .o_ret_fail      (ret_fail),
+        .o_deep_hold     (ret_deep_hold),
+        .o_flush_hold    (ret_flush_hold),
+        .o_run           (ret_run),
+        .o_lost          (ret_lost),
+        .o_ret_entry     (ret_entry),
+        .o_promo_start   (ret_promo_start),
         .o_evt_valid     (evt_valid[d]),
         .o_evt_code      (evt_code[d]),
         .i_evt_ack       (evt_ack[d])
@@ -581,6 +655,16 @@ module pnc_top
       .i_iso           (o_dom_iso),
       .i_awake         (dom_awake),
       .i_promote       (dom_promote),
+      .i_down          (dom_off),
+      .i_ret           ('0),
+      .i_ret_busy      ('0),
+      .i_committed     ('0),
+      .i_ret_fail      ('0),
+      .i_deep          ('0),
+      .i_deep_hold     ('0),
+      .i_flush_hold    ('0),
+      .i_run           ('0),
+      .i_lost          ('0),
       .i_seg_req       (dom_seg_req),
       .i_seg_en        (o_dom_seg_en),
       .i_seg_ack       (dom_seg_ack_s),
@@ -591,7 +675,14 @@ module pnc_top
       .o_parent_clk    (dom_parent_clk),
       .o_parent_iso_off(dom_parent_iso_off),
       .o_core_promote  (core_promote),
-      .o_seg_grant     (dom_seg_grant)
+      .o_seg_grant     (dom_seg_grant),
+      .o_ret_ok        (dep_ret_ok),
+      .o_depth_off     (dep_depth_off),
+      .o_promote_deep  (dep_promote_deep),
+      .o_promote_now   (dep_promote_now),
+      .o_parent_run    (dep_parent_run),
+      .o_child_ret_fail(dep_child_ret_fail),
+      .o_child_ret_busy(dep_child_ret_busy)
   );
 
   // ===========================================================================
@@ -613,6 +704,9 @@ module pnc_top
       .i_dom_state     (dom_state),
       .i_ceiling       (ceiling),
       .i_pkg_sleep     (pkg_dvfs_sleep),
+      .i_dom_down      (dom_off),
+      .i_dom_ret       ('0),
+      .i_ret_vid       ('0),
       .o_rail_vid      (o_rail_vid),
       .o_rail_req      (o_rail_req),
       .i_rail_ack      (rail_ack_s),
