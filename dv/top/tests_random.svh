@@ -2014,6 +2014,11 @@ task automatic t_random_ret(input int seed_n);
   if ($value$plusargs("ROUNDS=%d", rounds)) note($sformatf("%s: %0d rounds", what, rounds));
   rand_start(what, 1'b0);
   dec_chk_en = 1'b0;
+  // Retention handshake delays at the top of their range, drawn below it
+  for (int d = 0; d < N_RET; d++) begin
+    dom_ret_delay[d]     = 16'd12;
+    dom_ret_rel_delay[d] = 16'd12;
+  end
   rr_policy();
   rr_checked        = 0;
   rr_r_path         = 0;

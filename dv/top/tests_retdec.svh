@@ -13,10 +13,6 @@ localparam int R_RET_X = 12'h30C;
 localparam int R_RET_PROMO = 12'h310;
 localparam int R_RET_COUNT = 12'h340;
 
-// The retention request is read at the port of pnc_top, so the checks do not
-// depend on how the bench names its copy of the pin
-`define RT_RET_REQ u_harness.u_dut.o_dom_ret_req
-
 // =============================================================================
 // Pin monitor
 // =============================================================================
@@ -84,7 +80,7 @@ always @(posedge i_clk) begin
   logic seg_dark;
   #1;
   for (int d = 0; d < N_RET; d++) begin
-    rreq     = (`RT_RET_REQ[d] === 1'b1);
+    rreq     = (o_dom_ret_req[d] === 1'b1);
     seg_dark = ((o_dom_seg_en[d] | i_dom_seg_ack[d]) & seg_mask(d)) == '0;
     if (rt_clk_q[d] && !o_dom_clk_en[d]) begin
       rt_gate_cyc[d]  = cyc;
@@ -968,6 +964,21 @@ int rs_wait [2][RS_N];
 int rs_steps[2][RS_N];
 int rs_sig  [2][RS_N];
 
+// Whether the order steps recorded for domain d are those of scenario scen
+function automatic logic rs_fits(input int d, input int scen);
+  int n;
+  int ne;
+  n  = 0;
+  ne = exp_count(dom_kind(d), scen, 0, 1'b0);
+  for (int i = 0; i < rec_n[d]; i++) begin
+    if (is_order_step(rec_step[d][i])) begin
+      if (n >= ne || rec_step[d][i] != exp_step(dom_kind(d), scen, 0, 1'b0, n)) return 1'b0;
+      n++;
+    end
+  end
+  return n == ne;
+endfunction
+
 task automatic rs_pass(input int pass, input be_coef_t c0, input be_coef_t c1);
   int               d;
   logic [N_CORE-1:0] m;
@@ -1004,7 +1015,9 @@ task automatic rs_pass(input int pass, input be_coef_t c0, input be_coef_t c1);
     for (int i = 0; i < rec_n[d]; i++) if (is_order_step(rec_step[d][i])) sig = sig * 31 + rec_step[d][i];
     rs_sig[pass][ev]   = sig;
     rs_steps[pass][ev] = rec_n[d];
-    compare_steps(d, 0, dom_kind(d), SC_ENTRY, 0, 1'b1, what);
+    // An L2 whose cores are still switching off parks in its isolation step
+    check(rs_fits(d, SC_ENTRY) || (d >= N_CORE && rs_fits(d, SC_PARK_ENTRY)), $sformatf(
+          "%s: dom %0d step order matches an entry of the sequence model", what, d));
     rt_wake(m, what);
   end
 endtask
@@ -1031,7 +1044,14 @@ task automatic t_ret_disabled_same();
   reg_expect(R_RET_CTRL, RET_CTRL_RESET, "RET_CTRL reset value");
   rs_pass(0, c0, c1);
 
-  // Every retention field off its reset value, both enables 0
+  // A control reset empties the rings and tables, so the second pass starts
+  // from the predictor state of the first. Every retention field is then
+  // written off its reset value, both enables 0.
+  ctl_reset(4);
+  wait_boot("ret_disabled_same pass 1");
+  cluster_up(1, "ret_disabled_same pass 1");
+  reg_wr(R_POLICY_CTRL, {8'h0, RT_FACTOR, RT_FACTOR, 8'h20});
+  reg_wr(R_POLICY_DELAY, {16'h0080, RT_FIXED});
   c = rt_cfg_of(1'b0, 1'b0, 1'b0, 1'b0);
   c.promo_shift[0] = 4'd5;
   c.promo_shift[1] = 4'd7;
