@@ -308,6 +308,9 @@ endtask
 int          rt_mid_addr;
 logic [31:0] rt_mid_data;
 
+// Wait seen by the last observed event, in ticks
+int          rt_last_wait;
+
 initial rt_mid_addr = -1;
 
 // One idle event of domain d (a core, or an L2 whose four cores idle with
@@ -367,6 +370,7 @@ task automatic rt_observe(input int d, input logic [N_CORE-1:0] mask, input ret_
              exp.deep, (path == 0));
     w = (path == 1) ? rt_rreq_tick[d] - rt_gate_tick[d] : rt_off_tick[d] - rt_gate_tick[d];
     measure($sformatf("%s_wait_ticks", what), w);
+    rt_last_wait = w;
     // An L2 may wait past its decision until its cores are committed
     if (d >= N_CORE && path == 1) check(w >= int'(exp.wait_ticks) - 1, $sformatf(
           "%s: L2 %0d waits at least the model wait of %0d ticks before its retain step (seen %0d)",
@@ -1010,7 +1014,7 @@ task automatic rs_pass(input int pass, input be_coef_t c0, input be_coef_t c1);
              exp.wait_ticks);
     check_eq($sformatf("%s: model with R disabled gives depth OFF", what), 1, exp.deep);
     rt_observe(d, m, exp, 2, 1'b0, 1'b0, what);
-    rs_wait[pass][ev] = rt_off_tick[d] - rt_gate_tick[d];
+    rs_wait[pass][ev] = rt_last_wait;
     sig = 0;
     for (int i = 0; i < rec_n[d]; i++) if (is_order_step(rec_step[d][i])) sig = sig * 31 + rec_step[d][i];
     rs_sig[pass][ev]   = sig;
