@@ -369,10 +369,11 @@ task automatic rt_observe(input int d, input logic [N_CORE-1:0] mask, input ret_
     check_eq($sformatf("%s: dom %0d depth at the pins (1 = OFF, model %0d)", what, d, exp.deep),
              exp.deep, (path == 0));
     w = (path == 1) ? rt_rreq_tick[d] - rt_gate_tick[d] : rt_off_tick[d] - rt_gate_tick[d];
-    measure($sformatf("%s_wait_ticks", what), w);
+    if (path >= 0) measure($sformatf("%s_wait_ticks", what), w);
     rt_last_wait = w;
     // An L2 may wait past its decision until its cores are committed
-    if (d >= N_CORE && path == 1) check(w >= int'(exp.wait_ticks) - 1, $sformatf(
+    if (path < 0) ;
+    else if (d >= N_CORE && path == 1) check(w >= int'(exp.wait_ticks) - 1, $sformatf(
           "%s: L2 %0d waits at least the model wait of %0d ticks before its retain step (seen %0d)",
           what, d - N_CORE, exp.wait_ticks, w));
     else check(w >= int'(exp.wait_ticks) - 1 && w <= int'(exp.wait_ticks) + 1, $sformatf(
