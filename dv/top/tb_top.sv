@@ -1198,6 +1198,9 @@ module tb_top;
   `include "tests_dvfs.svh"
   `include "tests_flush.svh"
   `include "tests_grant.svh"
+`ifndef GLS
+  `include "tests_retdec.svh"
+`endif
   `include "tests_random.svh"
   `include "tests_pllwake.svh"
   `include "tests_evtarg.svh"
@@ -1359,6 +1362,16 @@ module tb_top;
   `PNC_TEST("ret_dr14_l2", t_ret_dr14(2))
   `PNC_TEST("ret_rrestore_stuck", t_ret_rrestore_stuck())
   `PNC_TEST("ret_lat_exit", t_ret_lat_exit())
+  `PNC_TEST("ret_dec_modes", t_ret_dec_modes())
+  `PNC_TEST("ret_tx_sweep", t_ret_tx_sweep())
+  `PNC_TEST("ret_fallback", t_ret_fallback())
+  `PNC_TEST("ret_disabled_same", t_ret_disabled_same())
+  `PNC_TEST("ret_enable_mid", t_ret_enable_mid())
+  `PNC_TEST("lat_decision_ret", t_lat_decision_ret())
+  `PNC_TEST("rand_ret", t_random_ret(seed))
+  `PNC_TEST("rand_ret1", t_random_ret(501))
+  `PNC_TEST("rand_ret2", t_random_ret(502))
+  `PNC_TEST("rand_ret3", t_random_ret(503))
 `endif
   `PNC_TEST("pllwake_fabric", t_pllwake(PW_FABRIC, 0, WS_DEV, DOM_NPU - DEV_BASE, 1'b0, "pllwake_fabric"))
   `PNC_TEST("pllwake_dev", t_pllwake(WS_DEV, 0, WS_IRQ, 9, 1'b1, "pllwake_dev"))
