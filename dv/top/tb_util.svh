@@ -61,6 +61,12 @@ localparam int R_THERM_STATUS = 12'h730;
 localparam int R_CUR_WEIGHT = 12'h740;
 localparam int R_CUR_HYST = 12'h74C;
 localparam int R_LEAK = 12'hC00;
+localparam int R_TIMEOUT4 = 12'h1D8;
+localparam int R_RET_CTRL = 12'h300;
+localparam int R_RET_TBE = 12'h304;
+localparam int R_RET_TX = 12'h308;
+localparam int R_RET_X = 12'h30C;
+localparam int R_RET_PROMO = 12'h310;
 
 // =============================================================================
 // Checks and reports

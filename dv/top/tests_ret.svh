@@ -5,12 +5,6 @@
 // =============================================================================
 // Registers and pin views
 // =============================================================================
-localparam int R_TIMEOUT4 = 12'h1D8;
-localparam int R_RET_CTRL = 12'h300;
-localparam int R_RET_TBE = 12'h304;
-localparam int R_RET_TX = 12'h308;
-localparam int R_RET_X = 12'h30C;
-localparam int R_RET_PROMO = 12'h310;
 localparam int R_RET_VID0 = 12'h314;
 localparam int R_RET_VID1 = 12'h318;
 localparam int R_RET_COUNT0 = 12'h340;

@@ -5,12 +5,6 @@
 // =============================================================================
 // Registers and pins
 // =============================================================================
-localparam int R_TIMEOUT4 = 12'h1D8;
-localparam int R_RET_CTRL = 12'h300;
-localparam int R_RET_TBE = 12'h304;
-localparam int R_RET_TX = 12'h308;
-localparam int R_RET_X = 12'h30C;
-localparam int R_RET_PROMO = 12'h310;
 localparam int R_RET_COUNT = 12'h340;
 
 // =============================================================================
