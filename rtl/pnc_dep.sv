@@ -272,11 +272,11 @@ module pnc_dep
     always_comb begin
       children_dark = 1'b1;
       for (int c = 0; c < N_DOM; c++) begin
-        if (CHILDREN[c] && (!((c < N_CORE) ? i_down[c] : i_off[c]) || (i_seg_ack[c] & N_SEG'((1 << dom_segs(
-                c
-            )) - 1)) != '0)) begin
-          children_dark = 1'b0;
-        end
+        logic             child_down;
+        logic [N_SEG-1:0] child_acks;
+        child_down = (c < N_CORE) ? i_down[c] : i_off[c];
+        child_acks = i_seg_ack[c] & N_SEG'((1 << dom_segs(c)) - 1);
+        if (CHILDREN[c] && (!child_down || child_acks != '0)) children_dark = 1'b0;
       end
     end
 
