@@ -12,6 +12,12 @@ package pnc_qual_energy_pkg;
   localparam int CLASS_CORE = 0;
   localparam int CLASS_L2 = 1;
 
+  typedef enum logic [1:0] {
+    DEPTH_CG,
+    DEPTH_RET,
+    DEPTH_OFF
+  } depth_e;
+
   localparam int CORE_P_RUN = 1024;
   localparam int CORE_P_CG = 288;
   localparam int CORE_P_OFF = 32;
@@ -22,6 +28,15 @@ package pnc_qual_energy_pkg;
   localparam int L2_P_OFF = 32;
   localparam int L2_E_FIXED = 32768;
   localparam int L2_E_LINE = 2;
+
+  // Retention: power while retained, entry-and-exit energy, restore ticks
+  localparam int CORE_P_RET = 96;
+  localparam int CORE_E_RET = 384;
+  localparam int CORE_T_RR = 2;
+
+  localparam int L2_P_RET = 128;
+  localparam int L2_E_RET = 1920;
+  localparam int L2_T_RR = 4;
 
   // Flush rate and time base at nominal clock rates
   localparam int FLUSH_CYC_PER_LINE = 4;
@@ -56,6 +71,19 @@ package pnc_qual_energy_pkg;
     return coef;
   endfunction
 
+  // Retention coefficients, floored from model_tbe_ret and model_tx
+  localparam logic [DUR_W-1:0] PROG_TBE_RET_CORE = DUR_W'(
+      CORE_E_RET / (CORE_P_CG - CORE_P_RET) + CORE_T_RR);
+  localparam logic [DUR_W-1:0] PROG_TBE_RET_L2 = DUR_W'(L2_E_RET / (L2_P_CG - L2_P_RET) + L2_T_RR);
+  localparam logic [DUR_W-1:0] PROG_TX_CORE = DUR_W'(
+      (CORE_E_FIXED - CORE_E_RET - CORE_T_RR * (CORE_P_CG - CORE_P_RET)) / (CORE_P_RET - CORE_P_OFF));
+  localparam logic [DUR_W-1:0] PROG_X_FIXED = DUR_W'(
+      (L2_E_FIXED - L2_E_RET - L2_T_RR * (L2_P_CG - L2_P_RET)) / (L2_P_RET - L2_P_OFF));
+  localparam longint X_LINE_NUM = 65536 * (
+      longint'(L2_E_LINE * CLK_PER_TICK) + longint'((L2_P_RUN - L2_P_OFF) * FLUSH_CYC_PER_LINE));
+  localparam logic [DUR_W-1:0] PROG_X_LINE = DUR_W'(
+      X_LINE_NUM / longint'(CLK_PER_TICK * (L2_P_RET - L2_P_OFF)));
+
   // ===========================================================================
   // Class parameters
   // ===========================================================================
@@ -77,6 +105,23 @@ package pnc_qual_energy_pkg;
 
   function automatic real e_line(input int cls);
     return (cls == CLASS_CORE) ? 0.0 : real'(L2_E_LINE);
+  endfunction
+
+  function automatic real p_ret(input int cls);
+    return (cls == CLASS_CORE) ? real'(CORE_P_RET) : real'(L2_P_RET);
+  endfunction
+
+  function automatic real e_ret(input int cls);
+    return (cls == CLASS_CORE) ? real'(CORE_E_RET) : real'(L2_E_RET);
+  endfunction
+
+  function automatic real t_rr(input int cls);
+    return (cls == CLASS_CORE) ? real'(CORE_T_RR) : real'(L2_T_RR);
+  endfunction
+
+  // Charge of one retention restore over retention power
+  function automatic real restore_ret(input int cls);
+    return (p_cg(cls) - p_ret(cls)) * t_rr(cls);
   endfunction
 
   function automatic real flush_ticks(input int dirty);
@@ -109,12 +154,41 @@ package pnc_qual_energy_pkg;
     ) * (dur - flush);
   endfunction
 
+  // Retention at once: entry-and-exit energy, retained for the event, and
+  // the restore at clock-gated power in place of retention power
+  function automatic real cost_ret(input int cls, input real dur);
+    return e_ret(cls) + restore_ret(cls) + p_ret(cls) * dur;
+  endfunction
+
   function automatic logic oracle_gates(input int cls, input real dur, input int dirty);
     return cost_pg(cls, dur, dirty) < cost_cg(cls, dur);
   endfunction
 
   function automatic real cost_oracle(input int cls, input real dur, input int dirty);
     return oracle_gates(cls, dur, dirty) ? cost_pg(cls, dur, dirty) : cost_cg(cls, dur);
+  endfunction
+
+  // Cheapest single depth of an event when retention is allowed
+  function automatic depth_e oracle_depth(input int cls, input real dur, input int dirty);
+    depth_e best;
+    real    cost;
+    best = DEPTH_CG;
+    cost = cost_cg(cls, dur);
+    if (cost_ret(cls, dur) < cost) begin
+      best = DEPTH_RET;
+      cost = cost_ret(cls, dur);
+    end
+    if (cost_pg(cls, dur, dirty) < cost) best = DEPTH_OFF;
+    return best;
+  endfunction
+
+  function automatic real cost_depth(input int cls, input real dur, input int dirty,
+                                     input depth_e depth);
+    case (depth)
+      DEPTH_RET: return cost_ret(cls, dur);
+      DEPTH_OFF: return cost_pg(cls, dur, dirty);
+      default:   return cost_cg(cls, dur);
+    endcase
   endfunction
 
   // Duration at which both choices cost the same
@@ -130,6 +204,32 @@ package pnc_qual_energy_pkg;
     ) - p_off(
         cls
     )) * flush) / (p_cg(
+        cls
+    ) - p_off(
+        cls
+    ));
+  endfunction
+
+  // Duration at which retention starts to beat clock gating
+  function automatic real model_tbe_ret(input int cls);
+    return (e_ret(cls) + restore_ret(cls)) / (p_cg(cls) - p_ret(cls));
+  endfunction
+
+  // Duration at which OFF starts to beat retention. The clock-on excess of
+  // the flush is part of OFF's overhead energy, and the flush time is
+  // weighted against clock-gated power as in the retention Decision formula.
+  function automatic real model_tx(input int cls, input int dirty);
+    real e_off;
+    real t_off;
+    e_off = e_fixed(cls) + real'(dirty) * e_line(cls) + (p_run(cls) - p_cg(cls)) * flush_ticks(
+        dirty
+    );
+    t_off = real'(PROG_T_RESTORE) + flush_ticks(dirty);
+    return (e_off - e_ret(cls) + t_off * (p_cg(cls) - p_off(cls)) - t_rr(cls) * (p_cg(
+        cls
+    ) - p_ret(
+        cls
+    ))) / (p_ret(
         cls
     ) - p_off(
         cls
@@ -155,6 +255,11 @@ package pnc_qual_energy_pkg;
     return sat16(energy_term + flush_term + longint'(coef.t_restore));
   endfunction
 
+  function automatic longint unsigned block_tx(input logic [DUR_W-1:0] x_fixed,
+                                               input logic [DUR_W-1:0] x_line, input int dirty);
+    return sat16(((longint'(dirty) * longint'(x_line)) >> 16) + longint'(x_fixed));
+  endfunction
+
   function automatic longint unsigned block_fallback(input longint unsigned tbe, input int factor);
     if (factor == 0) return 65535;
     return sat16((tbe * longint'(factor)) >> 4);
@@ -164,12 +269,23 @@ package pnc_qual_energy_pkg;
   // Accounting of a run
   // ===========================================================================
   // Cycle counts per state of one domain, converted with the run's cycles
-  // per tick, plus the overhead of every switch-off and flushed line.
+  // per tick, plus the overhead of every switch-off and flushed line. The
+  // retained residency and R switch-offs are added only when present, so
+  // that a run without retention sums exactly the terms of release 1.0.
   function automatic real cost_run(input int cls, input longint cyc_run, input longint cyc_cg,
                                    input longint cyc_off, input real clk_per_tick,
-                                   input longint n_off, input longint n_lines);
-    return (real'(cyc_run) * p_run(cls) + real'(cyc_cg) * p_cg(cls) + real'(cyc_off) * p_off(cls)) /
+                                   input longint n_off, input longint n_lines,
+                                   input longint cyc_ret, input longint n_ret);
+    real cost;
+    cost = (real'(cyc_run) * p_run(cls) + real'(cyc_cg) * p_cg(cls) + real'(cyc_off) * p_off(cls)) /
         clk_per_tick + real'(n_off) * e_fixed(cls) + real'(n_lines) * e_line(cls);
+    if (cyc_ret != 0 || n_ret != 0)
+      cost += real'(cyc_ret) * p_ret(cls) / clk_per_tick + real'(n_ret) * (e_ret(
+          cls
+      ) + restore_ret(
+          cls
+      ));
+    return cost;
   endfunction
 
 endpackage

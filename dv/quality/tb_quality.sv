@@ -13,6 +13,7 @@ module tb_quality;
   // +CLK_PER_TICK=n control cycles per tick (480 at nominal rates)
   // +FALLBACK=n +FALLBACK_L2=n core and L2 fallback factors of the table
   // mode, Q4.4 in decimal (16 = 1.0)
+  // +RET=1 enables retention for cores and L2s with the settings below
   // +EVENT_LOG=1 prints one line per idle event
   localparam int CLK_HALF = 1042;
   localparam int TRACE_START = 1000;
@@ -26,6 +27,15 @@ module tb_quality;
   localparam int MA_LEN = 0;
   localparam int FIXED_DELAY = CORE_E_FIXED / (CORE_P_CG - CORE_P_OFF);
   localparam int UNCORE_DELAY = 16'h0080;
+
+  // Retention settings: the fixed delay is the core's R break-even, the
+  // fallback wait before R is T_be_ret, the default depth is R, and an R
+  // promotes after T_x (a clean L2's for the constant PC)
+  localparam int FIXED_DELAY_RET = int'(PROG_TBE_RET_CORE);
+  localparam int FALLBACK_RET_Q44 = 'h10;
+  localparam int PROMO_SHIFT = 0;
+  localparam int PROMO_CORE = int'(PROG_TX_CORE);
+  localparam int PROMO_L2 = int'(PROG_X_FIXED);
   localparam int BIN_EDGE[7] = '{20, 40, 128, 256, 512, 1024, 2048};
 
   // Register offsets
@@ -45,6 +55,12 @@ module tb_quality;
   localparam int R_BE_COMMIT = 12'h160;
   localparam int R_DOM_ON = 12'h180;
   localparam int R_DOM_OFF = 12'h184;
+  localparam int R_RET_CTRL = 12'h300;
+  localparam int R_RET_TBE = 12'h304;
+  localparam int R_RET_TX = 12'h308;
+  localparam int R_RET_X = 12'h30C;
+  localparam int R_RET_PROMO = 12'h310;
+  localparam int R_RET_COUNT = 12'h340;
 
   string trace_path;
   string family;
@@ -56,6 +72,9 @@ module tb_quality;
   int    mode_code;
   int    fallback;
   int    fallback_l2;
+  int    ret_on;
+  int    fixed_delay;
+  string run_name;
 
   initial begin
     if (!$value$plusargs("TRACE=%s", trace_path)) trace_path = "dv/tests/cases/trace_bimodal.txt";
@@ -63,8 +82,13 @@ module tb_quality;
     if (!$value$plusargs("MODE=%s", mode_name)) mode_name = "table";
     if (!$value$plusargs("CUT=%d", cut_ticks)) cut_ticks = 0;
     if (!$value$plusargs("CLK_PER_TICK=%d", clk_per_tick_arg)) clk_per_tick_arg = CLK_PER_TICK;
-    if (!$value$plusargs("FALLBACK=%d", fallback)) fallback = FALLBACK_Q44;
-    if (!$value$plusargs("FALLBACK_L2=%d", fallback_l2)) fallback_l2 = FALLBACK_L2_Q44;
+    if (!$value$plusargs("RET=%d", ret_on)) ret_on = 0;
+    if (!$value$plusargs("FALLBACK=%d", fallback))
+      fallback = (ret_on != 0) ? FALLBACK_RET_Q44 : FALLBACK_Q44;
+    if (!$value$plusargs("FALLBACK_L2=%d", fallback_l2))
+      fallback_l2 = (ret_on != 0) ? FALLBACK_RET_Q44 : FALLBACK_L2_Q44;
+    fixed_delay = (ret_on != 0) ? FIXED_DELAY_RET : FIXED_DELAY;
+    run_name    = (ret_on != 0) ? "quality_ret" : "quality";
 
     // The reference period is one unit off a multiple of the control
     // period, so the clocks stay asynchronous and drift in phase.
@@ -123,6 +147,8 @@ module tb_quality;
   logic [     N_DOM-1:0]              i_dom_restore_ack;
   logic [     N_DOM-1:0][  N_SEG-1:0] o_dom_seg_en;
   logic [     N_DOM-1:0][  N_SEG-1:0] i_dom_seg_ack;
+  logic [     N_RET-1:0]              o_dom_ret_req;
+  logic [     N_RET-1:0]              i_dom_ret_ack;
   logic [    N_RAIL-1:0][  VID_W-1:0] o_rail_vid;
   logic [    N_RAIL-1:0]              o_rail_req;
   logic [    N_RAIL-1:0]              i_rail_ack;
@@ -363,10 +389,12 @@ module tb_quality;
   logic                                   acct_en;
   logic [N_CORE+N_CLUSTER-1:0][N_SEG-1:0] meter_seg_en;
   logic [N_CORE+N_CLUSTER-1:0]            meter_clk_en;
+  logic [N_CORE+N_CLUSTER-1:0]            meter_ret_req;
   logic [N_CORE+N_CLUSTER-1:0]            meter_lines;
 
-  assign meter_seg_en = o_dom_seg_en[N_CORE+N_CLUSTER-1:0];
-  assign meter_clk_en = o_dom_clk_en[N_CORE+N_CLUSTER-1:0];
+  assign meter_seg_en  = o_dom_seg_en[N_CORE+N_CLUSTER-1:0];
+  assign meter_clk_en  = o_dom_clk_en[N_CORE+N_CLUSTER-1:0];
+  assign meter_ret_req = o_dom_ret_req;
   assign meter_lines  = {l2_line_flushed, {N_CORE{1'b0}}};
 
   pnc_qual_meter u_meter (
@@ -374,6 +402,7 @@ module tb_quality;
       .i_en          (acct_en),
       .i_seg_en      (meter_seg_en),
       .i_clk_en      (meter_clk_en),
+      .i_ret_req     (meter_ret_req),
       .i_line_flushed(meter_lines)
   );
 
@@ -404,15 +433,20 @@ module tb_quality;
   // ===========================================================================
   // For every core and cluster idle event the pins give the clock stop, the
   // end of the pre-flush wait (save request of a core, flush request of an
-  // L2) and the switch-off. Each wait that ends inside the window must be one
-  // the mode allows, which is the fixed delay, or in table mode 0 or the fixed
-  // delay. A core's wait may also be cut
-  // when its L2 stops its clock with a wait of 0 (cluster promotion).
+  // L2, or the retention request) and the switch-off. Each wait that ends
+  // inside the window must be one the mode allows, which is the fixed delay,
+  // or in table mode 0 or the fixed delay. A core's wait may also be cut
+  // when its L2 stops its clock with a wait of 0 (cluster promotion). With
+  // retention an L2 may end its wait late, within a few cycles of the last
+  // switch-off of a core of its cluster, because it starts its retain step
+  // only once every core is committed and its flush only once no core is
+  // busy with retention.
   // +EVENT_LOG prints one line per event, with times in cycles from its
   // start (-1 for none).
   localparam int N_OBS = N_CORE + N_CLUSTER;
   localparam int WAIT_SLACK = 16;
   localparam int PROMOTE_SLACK = 16;
+  localparam int L2_RET_SLACK = 32;
 
   logic [    N_OBS-1:0] obs_idle;
   logic [    N_OBS-1:0] obs_idle_q;
@@ -424,6 +458,8 @@ module tb_quality;
   int                   obs_dirty_min[    N_OBS];
   int                   obs_dirty_max[    N_OBS];
   int                   l2_clk_stop  [N_CLUSTER];
+  int                   l2_core_off  [N_CLUSTER];
+  logic [   N_CORE-1:0] core_pwr_q;
   logic [N_CLUSTER-1:0] l2_clk_q;
   int                   event_log;
   int                   n_waits;
@@ -454,12 +490,15 @@ module tb_quality;
     k    = (d < N_CORE) ? d / CORES_PER_CLUSTER : d - N_CORE;
     seen = obs_end_at[d] - obs_cg_at[d];
     if (mode_code == int'(MODE_FIXED)) begin
-      ok = wait_near(seen, longint'(FIXED_DELAY));
+      ok = wait_near(seen, longint'(fixed_delay));
     end else begin
-      ok   = wait_near(seen, 0) || wait_near(seen, longint'(FIXED_DELAY));
+      ok   = wait_near(seen, 0) || wait_near(seen, longint'(fixed_delay));
     end
     if (!ok && d < N_CORE && l2_clk_stop[k] >= obs_start[d] + obs_cg_at[d]
         && obs_start[d] + obs_end_at[d] - l2_clk_stop[k] <= PROMOTE_SLACK)
+      ok = 1'b1;
+    if (!ok && ret_on != 0 && d >= N_CORE && l2_core_off[k] >= obs_start[d] + obs_cg_at[d]
+        && obs_start[d] + obs_end_at[d] - l2_core_off[k] <= L2_RET_SLACK)
       ok = 1'b1;
     n_waits++;
     if (!ok) begin
@@ -476,9 +515,9 @@ module tb_quality;
             real'(seen) / clk_per_tick,
             mode_name,
             (mode_code == int'(MODE_FIXED)) ? $sformatf(
-                "%0d", FIXED_DELAY
+                "%0d", fixed_delay
             ) : $sformatf(
-                "0 or %0d", FIXED_DELAY
+                "0 or %0d", fixed_delay
             )
         );
     end
@@ -492,9 +531,14 @@ module tb_quality;
       if (l2_clk_q[k] && !o_dom_clk_en[DOM_L2_0+k]) l2_clk_stop[k] = cyc;
       l2_clk_q[k] = o_dom_clk_en[DOM_L2_0+k];
     end
+    for (int c = 0; c < N_CORE; c++) begin
+      powered = (o_dom_seg_en[c] & N_SEG'((1 << dom_segs(c)) - 1)) != '0;
+      if (core_pwr_q[c] && !powered) l2_core_off[c/CORES_PER_CLUSTER] = cyc;
+      core_pwr_q[c] = powered;
+    end
     for (int d = 0; d < N_OBS; d++) begin
       powered  = (o_dom_seg_en[d] & N_SEG'((1 << dom_segs(d)) - 1)) != '0;
-      wait_end = (d < N_CORE) ? o_dom_save_req[d] : o_l2_flush_req[d-N_CORE];
+      wait_end = ((d < N_CORE) ? o_dom_save_req[d] : o_l2_flush_req[d-N_CORE]) || o_dom_ret_req[d];
       dirty    = (d < N_CORE) ? 0 : int'(l2_dirty[d-N_CORE]);
       if (obs_idle[d] && !obs_idle_q[d]) begin
         obs_start[d]     = cyc;
@@ -655,6 +699,8 @@ module tb_quality;
   real busy_l2;
   int oracle_core_pg;
   int oracle_l2_pg;
+  int oracle_core_ret;
+  int oracle_l2_ret;
 
   task automatic plan_window();
     int idle_of[N_CORE];
@@ -722,6 +768,8 @@ module tb_quality;
     pgonly_l2        = 0.0;
     oracle_core_pg   = 0;
     oracle_l2_pg     = 0;
+    oracle_core_ret  = 0;
+    oracle_l2_ret    = 0;
     n_core_events    = 0;
     n_cluster_events = 0;
 
@@ -764,25 +812,40 @@ module tb_quality;
                           inout int cl_idle[N_CLUSTER], input int cl_start[N_CLUSTER],
                           input int cl_dirty[N_CLUSTER], inout real idle_core[N_CORE],
                           inout real idle_l2[N_CLUSTER]);
-    real dur;
-    int  k;
+    real    dur;
+    int     k;
+    depth_e depth;
     k   = c / CORES_PER_CLUSTER;
     dur = real'(t - start_of[c]);
     idle_core[c] += dur;
     core_events[c]++;
     n_core_events++;
-    oracle_core += cost_oracle(CLASS_CORE, dur, 0);
+    if (ret_on != 0) begin
+      depth = oracle_depth(CLASS_CORE, dur, 0);
+      oracle_core += cost_depth(CLASS_CORE, dur, 0, depth);
+      if (depth == DEPTH_OFF) oracle_core_pg++;
+      if (depth == DEPTH_RET) oracle_core_ret++;
+    end else begin
+      oracle_core += cost_oracle(CLASS_CORE, dur, 0);
+      if (oracle_gates(CLASS_CORE, dur, 0)) oracle_core_pg++;
+    end
     cgonly_core += cost_cg(CLASS_CORE, dur);
     pgonly_core += cost_pg(CLASS_CORE, dur, 0);
-    if (oracle_gates(CLASS_CORE, dur, 0)) oracle_core_pg++;
     if (cl_idle[k] == CORES_PER_CLUSTER) begin
       dur = real'(t - cl_start[k]);
       idle_l2[k] += dur;
       n_cluster_events++;
-      oracle_l2 += cost_oracle(CLASS_L2, dur, cl_dirty[k]);
+      if (ret_on != 0) begin
+        depth = oracle_depth(CLASS_L2, dur, cl_dirty[k]);
+        oracle_l2 += cost_depth(CLASS_L2, dur, cl_dirty[k], depth);
+        if (depth == DEPTH_OFF) oracle_l2_pg++;
+        if (depth == DEPTH_RET) oracle_l2_ret++;
+      end else begin
+        oracle_l2 += cost_oracle(CLASS_L2, dur, cl_dirty[k]);
+        if (oracle_gates(CLASS_L2, dur, cl_dirty[k])) oracle_l2_pg++;
+      end
       cgonly_l2 += cost_cg(CLASS_L2, dur);
       pgonly_l2 += cost_pg(CLASS_L2, dur, cl_dirty[k]);
-      if (oracle_gates(CLASS_L2, dur, cl_dirty[k])) oracle_l2_pg++;
     end
     cl_idle[k]--;
   endtask
@@ -823,6 +886,7 @@ module tb_quality;
     end
     check(ok, "L2 break-even of the block is the model's, floored, for dirty counts 0 to 65535");
     check(FIXED_DELAY == int'(block_tbe(core_coef, 0)), "fixed delay is the core break-even");
+    if (ret_on != 0) check_ret_coefficients();
 
     // Default L2 factor: largest one whose clean-L2 wait is within the core's
     core_wait    = block_fallback(block_tbe(core_coef, 0), FALLBACK_Q44);
@@ -836,6 +900,60 @@ module tb_quality;
           core_wait
           ));
   endtask
+
+  // The retention words must give the model's break-even times, and the
+  // model's T_be_ret and T_x must be the crossings of its own event costs.
+  // The order of the thresholds makes the oracle meet the tree rule: a
+  // cluster event lies inside an event of each of its cores, and a core is
+  // never shallower than its L2 at any duration.
+  task automatic check_ret_coefficients();
+    logic   ok;
+    real    model;
+    real    tbe_ret;
+    longint block;
+    for (int cls = CLASS_CORE; cls <= CLASS_L2; cls++) begin
+      tbe_ret = model_tbe_ret(cls);
+      block   = (cls == CLASS_CORE) ? longint'(PROG_TBE_RET_CORE) : longint'(PROG_TBE_RET_L2);
+      check(real'(block) == tbe_ret, $sformatf(
+            "T_be_ret of kind %0d: programmed %0d, model %0.3f", cls, block, tbe_ret));
+      check(cost_ret(cls, tbe_ret) > cost_cg(cls, tbe_ret) - 0.001
+              && cost_ret(cls, tbe_ret) < cost_cg(cls, tbe_ret) + 0.001, $sformatf(
+            "R and clock gating cost the same at T_be_ret of kind %0d", cls));
+      check(block_fallback(block, fallback_q44(cls)) == longint'(block), $sformatf(
+            "fallback wait before R of kind %0d is T_be_ret", cls));
+    end
+    check(real'(PROG_TX_CORE) == model_tx(CLASS_CORE, 0), $sformatf(
+          "core T_x: programmed %0d, model %0.3f", PROG_TX_CORE, model_tx(CLASS_CORE, 0)));
+    ok = 1'b1;
+    for (int d = 0; d < 65536; d += 257) begin
+      model = model_tx(CLASS_L2, d);
+      block = longint'(block_tx(PROG_X_FIXED, PROG_X_LINE, d));
+      if (real'(block) > model + 0.001 || real'(block) < model - 3.0) ok = 1'b0;
+      if (cost_pg(CLASS_L2, model, d) < cost_ret(CLASS_L2, model) - 0.01
+          || cost_pg(CLASS_L2, model, d) > cost_ret(CLASS_L2, model) + 0.01)
+        ok = 1'b0;
+      if (model < model_tbe(CLASS_L2, d) || model < model_tx(CLASS_CORE, 0)) ok = 1'b0;
+      if (!ok) begin
+        $display("L2 T_x at %0d dirty lines: block %0d, model %0.3f", d, block, model);
+        break;
+      end
+    end
+    check(ok, "L2 T_x of the block is the model's, floored, and OFF and R cost the same there");
+    check(cost_pg(CLASS_CORE, model_tx(CLASS_CORE, 0), 0) > cost_ret(
+          CLASS_CORE, model_tx(CLASS_CORE, 0)) - 0.001 && cost_pg(
+          CLASS_CORE, model_tx(CLASS_CORE, 0), 0) < cost_ret(
+          CLASS_CORE, model_tx(CLASS_CORE, 0)) + 0.001,
+          "OFF and R of a core cost the same at its T_x");
+    check(model_tbe_ret(CLASS_CORE) <= model_tbe_ret(CLASS_L2)
+            && model_tbe_ret(CLASS_CORE) < model_tx(CLASS_CORE, 0)
+            && model_tbe(CLASS_CORE, 0) < model_tx(CLASS_CORE, 0),
+          "core thresholds lie below the L2's, in the order T_be_ret, T_be, T_x");
+    check(FIXED_DELAY_RET == int'(PROG_TBE_RET_CORE), "fixed delay with R is the core T_be_ret");
+  endtask
+
+  function automatic int fallback_q44(input int cls);
+    return (cls == CLASS_CORE) ? fallback : fallback_l2;
+  endfunction
 
   // ===========================================================================
   // Boot and configuration
@@ -852,6 +970,8 @@ module tb_quality;
     obs_end_q   = '0;
     l2_clk_q    = '0;
     for (int k = 0; k < N_CLUSTER; k++) l2_clk_stop[k] = -1;
+    for (int k = 0; k < N_CLUSTER; k++) l2_core_off[k] = -1;
+    core_pwr_q = '0;
     l2_target = '0;
     for (int c = 0; c < N_CORE; c++) begin
       exit_seq[c]    = 0;
@@ -903,7 +1023,7 @@ module tb_quality;
     reg_wr(R_POLICY_MODE, data);
     reg_wr(R_POLICY_CTRL, {
            8'h0, 8'(fallback_l2), 8'(fallback), 2'b00, 2'(CONF_THRESH), 2'b00, 2'(MA_LEN)});
-    reg_wr(R_POLICY_DELAY, {16'(UNCORE_DELAY), 16'(FIXED_DELAY)});
+    reg_wr(R_POLICY_DELAY, {16'(UNCORE_DELAY), 16'(fixed_delay)});
     for (int e = 0; e < 7; e += 2) begin
       data = {(e + 1 < 7) ? 16'(BIN_EDGE[e+1]) : 16'h0, 16'(BIN_EDGE[e])};
       reg_wr(R_BIN_EDGE01 + 2 * e, data);
@@ -917,6 +1037,11 @@ module tb_quality;
       reg_wr(R_BE_FLUSH + 16 * s, {8'h0, coef.c_line, coef.k_tick});
       reg_wr(R_BE_RESTORE + 16 * s, {16'h0, coef.t_restore});
     end
+    if (ret_on != 0) begin
+      reg_wr(R_RET_TBE, {PROG_TBE_RET_L2, PROG_TBE_RET_CORE});
+      reg_wr(R_RET_TX, {16'h0, PROG_TX_CORE});
+      reg_wr(R_RET_X, {PROG_X_LINE, PROG_X_FIXED});
+    end
     reg_wr(R_BE_COMMIT, 32'h1);
     n = 0;
     do begin
@@ -924,6 +1049,15 @@ module tb_quality;
       n++;
     end while (data[0] && n < 100);
     check(!data[0], "BE_COMMIT clears after the commit");
+
+    // Retention for both kinds, default depth R
+    if (ret_on != 0) begin
+      reg_wr(R_RET_PROMO, {16'(PROMO_L2), 16'(PROMO_CORE)});
+      reg_wr(R_RET_CTRL, {14'h0, 2'b00, 4'(PROMO_SHIFT), 4'(PROMO_SHIFT), 2'b00, 2'b00, 2'b00,
+                          2'b11});
+      reg_rd(R_RET_CTRL, data);
+      check(data[17:0] == 18'h00003, $sformatf("RET_CTRL reads back 0x%05h", data[17:0]));
+    end
 
     // Every core and L2 powered, then released; LLC, fabric and I/O held on
     measured = '0;
@@ -1018,6 +1152,10 @@ module tb_quality;
   longint run_core_off;
   longint run_l2_off;
   longint run_lines;
+  longint run_core_ret;
+  longint run_l2_ret;
+  int     blk_ret_entries;
+  int     blk_promotions;
 
   task automatic account();
     longint window_cyc;
@@ -1027,10 +1165,14 @@ module tb_quality;
     run_core_off = 0;
     run_l2_off   = 0;
     run_lines    = 0;
-    window_cyc   = u_meter.cyc_run[0] + u_meter.cyc_cg[0] + u_meter.cyc_off[0];
+    run_core_ret = 0;
+    run_l2_ret   = 0;
+    window_cyc   = u_meter.cyc_run[0] + u_meter.cyc_cg[0] + u_meter.cyc_off[0] + u_meter.cyc_ret[0];
     ok           = 1'b1;
     for (int d = 0; d < N_CORE + N_CLUSTER; d++) begin
-      if (u_meter.cyc_run[d] + u_meter.cyc_cg[d] + u_meter.cyc_off[d] != window_cyc) ok = 1'b0;
+      if (u_meter.cyc_run[d] + u_meter.cyc_cg[d] + u_meter.cyc_off[d] + u_meter.cyc_ret[d]
+          != window_cyc)
+        ok = 1'b0;
       if (d < N_CORE) begin
         run_core += cost_run(
             CLASS_CORE,
@@ -1039,9 +1181,12 @@ module tb_quality;
             u_meter.cyc_off[d],
             clk_per_tick,
             u_meter.n_off[d],
-            u_meter.n_lines[d]
+            u_meter.n_lines[d],
+            u_meter.cyc_ret[d],
+            u_meter.n_ret[d]
         );
         run_core_off += u_meter.n_off[d];
+        run_core_ret += u_meter.n_ret[d];
       end else begin
         run_l2 += cost_run(
             CLASS_L2,
@@ -1050,9 +1195,12 @@ module tb_quality;
             u_meter.cyc_off[d],
             clk_per_tick,
             u_meter.n_off[d],
-            u_meter.n_lines[d]
+            u_meter.n_lines[d],
+            u_meter.cyc_ret[d],
+            u_meter.n_ret[d]
         );
         run_l2_off += u_meter.n_off[d];
+        run_l2_ret += u_meter.n_ret[d];
         run_lines += u_meter.n_lines[d];
       end
     end
@@ -1062,6 +1210,25 @@ module tb_quality;
           && real'(window_cyc) < clk_per_tick * real'(win_end - TRACE_START) + 2.0,
         $sformatf("metered window of %0d cycles spans %0d ticks", window_cyc, win_end - TRACE_START
         ));
+  endtask
+
+  // The block counts R entries and promotions since reset, and no domain
+  // idles before the window, so its entries must match the meter's R
+  // switch-offs (16-bit counters, far from wrapping in a prefix run).
+  task automatic read_ret_counts();
+    logic [31:0] data;
+    blk_ret_entries = 0;
+    blk_promotions  = 0;
+    for (int x = 0; x < N_RET; x++) begin
+      reg_rd(R_RET_COUNT + 4 * x, data);
+      blk_ret_entries += int'(data[15:0]);
+      blk_promotions += int'(data[31:16]);
+    end
+    check(longint'(blk_ret_entries) == run_core_ret + run_l2_ret, $sformatf(
+          "R entries counted by the block (%0d) equal the R switch-offs metered (%0d)",
+          blk_ret_entries,
+          run_core_ret + run_l2_ret
+          ));
   endtask
 
   // Totals are busy energy plus idle energy. The idle figures (total less
@@ -1085,6 +1252,13 @@ module tb_quality;
           family, mode_name, run_core, run_l2, run - busy, run_core_off, run_l2_off, run_lines);
       $display("NOTE quality %s %s: %0d regulator moves and %0d PLL relocks in the window", family,
                mode_name, sum_moves() - rail_moves_start, sum_relocks() - pll_relocks_start);
+      if (ret_on != 0) begin
+        $display(
+            "NOTE quality %s %s: %0d core and %0d L2 R entries metered, %0d R entries and %0d promotions counted by the block",
+            family, mode_name, run_core_ret, run_l2_ret, blk_ret_entries, blk_promotions);
+        $display("NOTE quality %s oracle: %0d core and %0d L2 events in R", family,
+                 oracle_core_ret, oracle_l2_ret);
+      end
       $display(
           "NOTE quality %s oracle: cores %0.0f, L2 %0.0f, idle %0.0f, %0d core and %0d L2 events gated",
           family, busy_core + oracle_core, busy_l2 + oracle_l2, oracle - busy, oracle_core_pg,
@@ -1093,12 +1267,13 @@ module tb_quality;
           "NOTE quality %s bounds: clock gating only %0.0f (idle %0.0f), gating at once %0.0f (idle %0.0f)",
           family, busy + cgonly_core + cgonly_l2, cgonly_core + cgonly_l2,
           busy + pgonly_core + pgonly_l2, pgonly_core + pgonly_l2);
-      $display("MEASURE quality %s %s %0.0f", family, mode_name, run);
-      $display("MEASURE quality %s oracle %0.0f", family, oracle);
-      $display("MEASURE quality_idle %s %s %0.0f", family, mode_name, run - busy);
-      $display("MEASURE quality_idle %s oracle %0.0f", family, oracle - busy);
+      $display("MEASURE %s %s %s %0.0f", run_name, family, mode_name, run);
+      $display("MEASURE %s %s oracle %0.0f", run_name, family, oracle);
+      $display("MEASURE %s_idle %s %s %0.0f", run_name, family, mode_name, run - busy);
+      $display("MEASURE %s_idle %s oracle %0.0f", run_name, family, oracle - busy);
     end
-    $display("RESULT quality_%s_%s: %0d passed, %0d failed", family, mode_name, n_pass, n_fail);
+    $display("RESULT %s_%s_%s: %0d passed, %0d failed", run_name, family, mode_name, n_pass,
+             n_fail);
     $finish;
   endtask
 
@@ -1167,6 +1342,7 @@ module tb_quality;
           n_wait_bad
           ));
     account();
+    if (ret_on != 0) read_ret_counts();
     report_and_finish(1'b1);
   end
 
