@@ -4,12 +4,13 @@
 # =============================================================================
 # usage: run_quality.sh BUILD_DIR [CLK_PER_TICK [PREFIX]]
 # Builds tb_quality once in Verilator, replays every trace family in table
-# and fixed-delay mode in parallel, prints the MEASURE lines and a summary
-# table. Fails when a run cannot build, run or report; a missed target is
-# printed in the table and does not fail the run. The defaults are 120
-# control cycles per tick and a 40,000-tick prefix; a prefix of 0 replays
-# the whole trace. QUAL_FAMILIES and QUAL_MODES (space-separated lists) run
-# only those families and modes, and QUAL_JOBS caps the parallel runs.
+# and fixed-delay mode in parallel, with retention disabled and enabled,
+# prints the MEASURE lines and a summary table per setting. Fails when a run
+# cannot build, run or report; a missed target is printed in the table and
+# does not fail the run. The defaults are 120 control cycles per tick and a
+# 40,000-tick prefix; a prefix of 0 replays the whole trace. QUAL_FAMILIES,
+# QUAL_MODES and QUAL_RET (0 disabled, 1 enabled; space-separated lists)
+# run only those, and QUAL_JOBS caps the parallel runs.
 set -u
 out=${1:-build/qual}
 clk_per_tick=${2:-120}
@@ -17,6 +18,7 @@ prefix=${3:-40000}
 cases=dv/tests/cases
 families=${QUAL_FAMILIES:-"bimodal bursty uniform timer"}
 modes=${QUAL_MODES:-"table fixed"}
+rets=${QUAL_RET:-"0 1"}
 
 # Prefix of each trace in ticks, 0 for the whole trace
 declare -A cut=([bimodal]=$prefix [bursty]=$prefix [uniform]=$prefix [timer]=$prefix)
@@ -26,9 +28,11 @@ SIM_BUILD_ONLY=1 scripts/sim.sh verilator dv/quality/files.f tb_quality "$out" |
 
 list="$out/runs.txt"
 : >"$list"
-for f in $families; do
-  for m in $modes; do
-    echo "$f $m ${cut[$f]}" >>"$list"
+for r in $rets; do
+  for f in $families; do
+    for m in $modes; do
+      echo "$f $m ${cut[$f]} $r" >>"$list"
+    done
   done
 done
 
@@ -37,34 +41,44 @@ done
 sim_script=$(cat scripts/sim.sh)
 export sim_script
 
+# Runs with retention log to FAMILY-MODE-ret.log
+log_name() {
+  if [ "$3" = 1 ]; then echo "$1-$2-ret.log"; else echo "$1-$2.log"; fi
+}
+export -f log_name
+
 run_one() {
-  family=$1 mode=$2 prefix=$3 out=$4 cases=$5 clk=$6
-  SIM_REUSE=1 SIM_LOG="$family-$mode.log" bash -c "$sim_script" scripts/sim.sh verilator \
-    dv/quality/files.f tb_quality "$out" +TRACE="$cases/trace_$family.txt" \
-    +FAMILY="$family" +MODE="$mode" +CUT="$prefix" +CLK_PER_TICK="$clk"
+  family=$1 mode=$2 prefix=$3 ret=$4 out=$5 cases=$6 clk=$7
+  SIM_REUSE=1 SIM_LOG="$(log_name "$family" "$mode" "$ret")" bash -c "$sim_script" scripts/sim.sh \
+    verilator dv/quality/files.f tb_quality "$out" +TRACE="$cases/trace_$family.txt" \
+    +FAMILY="$family" +MODE="$mode" +CUT="$prefix" +CLK_PER_TICK="$clk" +RET="$ret"
 }
 export -f run_one
 
 rc=0
-xargs -P "${QUAL_JOBS:-$(nproc)}" -L 1 bash -c 'run_one "$0" "$1" "$2" '"$out $cases $clk_per_tick" <"$list" \
-  >"$out/status.txt" 2>&1 || rc=1
+xargs -P "${QUAL_JOBS:-$(nproc)}" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" '"$out $cases $clk_per_tick" \
+  <"$list" >"$out/status.txt" 2>&1 || rc=1
 cat "$out/status.txt"
 
-# MEASURE lines of every run, then the table
-for f in $families; do
-  for m in $modes; do
-    log="$out/$f-$m.log"
-    grep -E '^(NOTE|MEASURE) ' "$log" 2>/dev/null || { echo "no log for $f $m"; rc=1; }
+# MEASURE lines of every run, then one table per setting
+for r in $rets; do
+  for f in $families; do
+    for m in $modes; do
+      log="$out/$(log_name "$f" "$m" "$r")"
+      grep -E '^(NOTE|MEASURE) ' "$log" 2>/dev/null || { echo "no log for $f $m ret $r"; rc=1; }
+    done
   done
 done > "$out/measures.txt"
 cat "$out/measures.txt"
 
-awk -v families="$families" '
-  $1 == "MEASURE" && $2 == "quality" { energy[$3, $4] = $5 }
-  $1 == "MEASURE" && $2 == "quality_idle" { idle[$3, $4] = $5 }
+for r in $rets; do
+  if [ "$r" = 1 ]; then name=quality_ret; title="retention enabled"; else name=quality; title="retention disabled"; fi
+  awk -v families="$families" -v name="$name" -v title="$title" '
+  $1 == "MEASURE" && $2 == name { energy[$3, $4] = $5 }
+  $1 == "MEASURE" && $2 == name "_idle" { idle[$3, $4] = $5 }
   END {
     n = split(families, fam, " ")
-    printf "\nDecision quality, energy in eu (target: within 10%% of the oracle, no worse than fixed delay)\n"
+    printf "\nDecision quality, %s, energy in eu (target: within 10%% of the oracle, no worse than fixed delay)\n", title
     printf "%-8s %14s %14s %14s %8s %8s %-8s %-8s\n", "family", "table", "fixed", "oracle",
            "table/or", "fixed/or", "10%", "vs fixed"
     bad = 0
@@ -90,5 +104,6 @@ awk -v families="$families" '
     }
     exit bad
   }' "$out/measures.txt" || rc=1
+done
 
 exit $rc
