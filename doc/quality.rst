@@ -9,7 +9,10 @@ Decision quality is measured by replaying generated idle traces into
 seen at the block's domain outputs, against an energy model. The same model
 gives an oracle that knows every idle duration in advance. The target is an
 energy within 10% of the oracle's on each of the four trace families, and no
-more than fixed-delay mode on any family.
+more than fixed-delay mode on any family. Both targets apply with
+retention (R) disabled, where the figures of release 1.0 must repeat, and
+with R enabled for the cores and the L2s, where the oracle chooses among
+clock gating, R and OFF.
 
 Energy model
 ============
@@ -17,19 +20,26 @@ Energy model
 Power states
 ------------
 
-Each core and each cluster L2 is in one of three states in every control
-cycle, decided from its outputs at the pins. A domain is off when every used
-switch segment enable (``o_dom_seg_en``) is low. Otherwise it runs when its
-clock enable (``o_dom_clk_en``) is high and is clock gated when it is low.
-Energy is counted in energy units (eu) and time in ticks of 1 us, so power
-is in eu per tick. The powers of each state are given below.
+Each core and each cluster L2 is in one of four states in every control
+cycle, decided from its outputs at the pins. A domain is unpowered when
+every used switch segment enable (``o_dom_seg_en``) is low. It is then
+retained while its retention request (``o_dom_ret_req``) is high and off
+otherwise. A powered domain runs when its clock enable (``o_dom_clk_en``) is
+high and is clock gated when it is low. Energy is counted in energy units
+(eu) and time in ticks of 1 us, so power is in eu per tick. The powers of
+each state are given below.
 
-============  ============  ============  ============
-Domain        Running       Clock gated   Off
-============  ============  ============  ============
-Core          1024          288           32
-Cluster L2    648           288           32
-============  ============  ============  ============
+============  ============  ============  ============  ============
+Domain        Running       Clock gated   Retained      Off
+============  ============  ============  ============  ============
+Core          1024          288           96            32
+Cluster L2    648           288           128           32
+============  ============  ============  ============  ============
+
+The retained power lies between the off and clock-gated powers. It is a
+larger share of an L2's clock-gated power than of a core's, because the L2
+keeps its arrays, dirty lines included, in the retention mode of its SRAMs,
+while a core keeps only its retention flops.
 
 Overheads
 ---------
@@ -53,6 +63,25 @@ Flush rate    120 lines/tick  L2 flush, clock on
 The restore runs after the wake, when the domain would be clocked in any
 case, so it adds no energy of its own beyond its share of ``E_fixed``.
 
+Each R entry costs the entry-and-exit energy ``E_ret`` for the capture and
+restore of the retained state and the switch charge. The retention restore
+takes ``T_rr`` ticks in which the domain draws clock-gated power instead of
+retained power, which adds ``(P_cg - P_ret) x T_rr`` to every R entry. The
+block starts its exit only at the wake, so the meter cannot see this time
+at the pins and adds the charge per R switch-off. An R that is promoted to
+OFF has run its retention restore in the promotion's power-up, and it pays
+both its own R charges and the overhead of the OFF entry that follows. The
+values are listed below.
+
+============  ==============  ===================================
+Quantity      Value           Applies to
+============  ==============  ===================================
+E_ret         384 eu          every R switch-off of a core
+T_rr          2 ticks         every R switch-off of a core
+E_ret         1920 eu         every R switch-off of an L2
+T_rr          4 ticks         every R switch-off of an L2
+============  ==============  ===================================
+
 Idle event cost
 ---------------
 
@@ -64,6 +93,7 @@ Choice                 Energy of the event
 =====================  ============================================================
 Clock gating only      ``P_cg x T``
 Gating at once         ``E_fixed + d x E_line + P_run x t_f + P_off x (T - t_f)``
+R at once              ``E_ret + (P_cg - P_ret) x T_rr + P_ret x T``
 =====================  ============================================================
 
 Here ``t_f = d / 120`` is the flush time in ticks. An event shorter than its
@@ -76,17 +106,35 @@ which is 20 ticks for a core and ``128 + 0.027865 x d`` ticks for an L2
 (about 685 ticks at 20,000 dirty lines). The model follows the C6 overhead
 terms of the CPU/CPU-GPU idle-behavior and power-gating study, section III.
 
+R and clock gating cost the same at
+
+``T_be_ret = E_ret / (P_cg - P_ret) + T_rr``,
+
+which is 4 ticks for a core and 16 ticks for an L2. OFF and R cost the same
+at ``T_x``, which section Retention coefficients derives. It is 68 ticks for
+a core and ``314.67 + 0.074306 x d`` ticks for an L2 (about 1801 ticks at
+20,000 dirty lines). For every dirty count the thresholds of a kind lie in
+the order ``T_be_ret < T_be < T_x``, so the cheapest choice is clock gating
+below ``T_be_ret``, R up to ``T_x`` and OFF beyond it.
+
 Oracle
 ------
 
 The oracle takes the core idle events from the trace, and the cluster idle
 events as the spans in which all four cores of a cluster are idle, with
-``d`` the trace's dirty count at the start of the span. For each event it
-picks the cheaper of the two choices above. Outside its idle events a domain
-runs. The oracle treats the contexts independently. Because a core's
-break-even (20 ticks) is below that of a clean L2 (128 ticks), every cluster
-event that the oracle gates lies inside core events that it also gates, so
-the tree rule that an L2 switches off only after its cores is met.
+``d`` the trace's dirty count at the start of the span. With R disabled it
+picks for each event the cheaper of clock gating and gating at once. With R
+enabled it picks the cheapest of clock gating, R at once and gating at once,
+and never promotes, because it knows the duration and a single depth is
+then always cheapest. Outside its idle events a domain runs. The oracle
+treats the contexts independently. Because a core's break-even (20 ticks)
+is below that of a clean L2 (128 ticks), every cluster event that the oracle
+gates lies inside core events that it also gates, so the tree rule that an
+L2 switches off only after its cores is met. With R enabled the same holds
+for both depths: a core's ``T_be_ret`` (4 ticks) is below an L2's (16 ticks)
+and a core's ``T_x`` (68 ticks) is below every L2's, so an L2 that the
+oracle retains has every core retained or off, and an L2 that it switches
+off has every core off.
 
 Accounting of a run
 -------------------
@@ -96,12 +144,18 @@ measurement window, the state read at the pins, and counts the switch-offs
 (the edge at which the last segment enable falls) and the lines the L2 model
 flushes. The energy of a run is the sum over the 20 domains of
 
-``(n_run x P_run + n_cg x P_cg + n_off x P_off) / C + n_sw x E_fixed + n_line x E_line``,
+``(n_run x P_run + n_cg x P_cg + n_off x P_off + n_ret x P_ret) / C + n_sw x E_fixed + n_line x E_line + n_rsw x (E_ret + (P_cg - P_ret) x T_rr)``,
 
-where ``n_run``, ``n_cg`` and ``n_off`` are cycle counts and ``C`` is the
-run's control cycles per tick. Decision latency, handshakes and aborted
-entries are therefore charged as they happen, whereas the oracle gates at the
-first idle tick with no latency.
+where ``n_run``, ``n_cg``, ``n_off`` and ``n_ret`` are cycle counts and
+``C`` is the run's control cycles per tick. A switch-off with the retention
+request high counts in ``n_rsw`` and every other one in ``n_sw``. A
+promotion is therefore charged as the block runs it: the R switch-off, the
+retained residency, the power-up and the flush or save with the clock as
+the pins show it, and then the OFF switch-off with its overhead and flushed
+lines. Decision latency, handshakes and aborted entries are charged as they
+happen, whereas the oracle gates at the first idle tick with no latency.
+The retention terms are added only when they are not zero, so that a run
+with R disabled sums exactly the terms of release 1.0.
 
 Break-even coefficients
 -----------------------
@@ -129,6 +183,64 @@ evaluated bit for bit on these words, lies between the model's ``T_be`` and
 two ticks below it (the block floors its three terms separately) for every
 dirty count from 0 to 65535 in steps of 257, and that the core break-even is
 exactly 20 ticks.
+
+Retention coefficients
+----------------------
+
+With R enabled the block also reads ``T_be_ret`` per kind, a core's
+``T_x`` and an L2's ``X_FIXED`` and ``X_LINE``. They follow from the energy
+model by the formula of the Decision section of the retention
+specification,
+
+``T_x(d) = (E_off(d) - E_ret + T_off(d) x (P_cg - P_off) - T_rr x (P_cg - P_ret)) / (P_ret - P_off)``.
+
+OFF's overhead energy ``E_off(d) = E_fixed + 5 x d`` holds the clock-on
+excess of the flush, as ``E_LINE`` does, and OFF's flush and restore time
+``T_off(d) = d / 120`` has no restore term because ``T_RESTORE`` is 0. The
+time terms carry the weights (P_cg - P_off) / (P_ret - P_off), 4 for a core
+and 8/3 for an L2, and (P_cg - P_ret) / (P_ret - P_off), 3 for a core and
+5/3 for an L2. The formula is exactly the duration at which the cost of
+gating at once equals that of R at once in section Idle event cost. For a
+core, with ``d`` = 0,
+
+``T_x = (5120 - 384 - 2 x 192) / 64 = 68`` ticks.
+
+For an L2 the value at ``d`` = 0 and the slope are
+
+``X_FIXED = (32768 - 1920 - 4 x 160) / 96 = 314.67`` ticks and
+
+``X_LINE = (5 + 256 / 120) / 96 = 0.0743056`` ticks per line,
+
+which is 4869.69 in Q0.16. Both are floored, so the block's ``T_x`` is never
+above the model's and is at most 2.36 ticks below it. ``T_be_ret`` is
+``384 / 192 + 2 = 4`` ticks for a core and ``1920 / 160 + 4 = 16`` ticks for
+an L2, exactly. The promotion wait uses the same crossing: a domain
+retained for ``T_x`` ticks has spent the energy that OFF would have saved
+against R, so the promotion shift is 0, ``PW = T_x``, and the promotion
+constants of the modes without break-even are the core's ``T_x`` and a
+clean L2's ``X_FIXED``. The fallback wait before R is ``T_be_ret`` itself,
+with a fallback factor of 1.0 for both kinds. The values are given in the
+table below.
+
+==============  ==========  ==========  ===========================================
+Field           Core        L2          Derivation
+==============  ==========  ==========  ===========================================
+RET_TBE         0x0004      0x0010      ``T_be_ret``
+RET_TX.CORE     0x0044      -           ``T_x`` of a core, 68 ticks
+RET_X.X_FIXED   -           0x013A      ``T_x`` of a clean L2, 314 ticks
+RET_X.X_LINE    -           0x1305      ``T_x`` slope, 4869 in Q0.16
+PROMO_SHIFT     0           0           ``PW = T_x``
+RET_PROMO       0x0044      0x013A      ``T_x`` of a core and of a clean L2
+Fallback        0x10        0x10        fallback wait before R is ``T_be_ret``
+==============  ==========  ==========  ===========================================
+
+The testbench checks before each run with R enabled that the programmed
+``T_be_ret`` equals the model's and that R and clock gating cost the same
+there, that the core's ``T_x`` equals the model's, and that for every dirty
+count from 0 to 65535 in steps of 257 the block's ``T_x`` lies between the
+model's and three ticks below it, that gating at once and R at once cost the
+same at the model's ``T_x``, and that it lies above ``T_be`` and above the
+core's ``T_x``.
 
 Replay harness
 ==============
@@ -234,6 +346,32 @@ BIN_EDGE           20, 40, 128, 256, 512, 1024,    same
                    2048
 BE coefficients    see Break-even coefficients     same
 =================  ==============================  ==============================
+
+With R enabled, the registers below change, in both modes, and the rest
+keep the values above. The fixed delay becomes the core's ``T_be_ret``, by
+the rule that set it to the core break-even with R disabled, because the
+depth that follows the wait is then R. The default depth is read by the
+fixed-delay mode only, and the table mode takes its depths and waits from
+the cases of the retention specification's Decision section.
+
+=================  ==============================  ==============================
+Register           Table mode                      Fixed-delay mode
+=================  ==============================  ==============================
+RET_CTRL           EN_CORE and EN_L2 set,          same
+                   DEPTH_CORE and DEPTH_L2 0 (R),
+                   promotion shifts 0, promotion
+                   enabled
+POLICY_CTRL        core factor 0x10, L2 factor     same
+                   0x10, threshold 2, N = 8
+POLICY_DELAY       fixed delay 4 ticks             fixed delay 4 ticks (the core
+                                                   ``T_be_ret``)
+RET_TBE, RET_TX,   see Retention coefficients      same
+RET_X, RET_PROMO
+=================  ==============================  ==============================
+
+``TIMEOUT4``, ``RET_VID0``, ``RET_VID1`` and ``RET_LEAK`` keep their reset
+values. The retention VID equals the boot VID of every rail, so R does not
+move the regulators.
 
 Results
 =======
@@ -403,6 +541,10 @@ Each run fails if any of these checks fails:
   (section Break-even coefficients), the fixed delay equals the core
   break-even, and the L2 fallback factor follows its rule (section Policy
   settings);
+* with R enabled, the retention coefficients meet their checks (section
+  Retention coefficients), the fixed delay equals the core's ``T_be_ret``,
+  RET_CTRL reads back as written, and the R entries counted by the block in
+  RET_COUNT equal the R switch-offs of the meter;
 * the boot domains run, NOW matches the testbench's tick count, the
   coefficient commit completes and every core and L2 powers up;
 * every APB transfer completes without PSLVERR;
@@ -415,7 +557,11 @@ Each run fails if any of these checks fails:
   the clock stop to the save request of a core or the flush request of an
   L2, is one the mode allows: the fixed delay, or in table mode 0 or the
   fixed delay (from 1 tick below to 16 cycles above), or, for a core, a
-  wait cut within 16 cycles of its L2 stopping its clock;
+  wait cut within 16 cycles of its L2 stopping its clock, or, for an L2 with
+  R enabled, a wait that ends within 32 cycles of the last switch-off of a
+  core of its cluster, because an L2 starts its retain step only once every
+  core is committed and its flush only once no core is busy with R (the end
+  of a wait with R is the rise of the retention request);
 * the run finishes within its window plus 2000 ticks.
 
 The design's own concurrent assertions are enabled after power-on.
@@ -424,23 +570,26 @@ Running
 =======
 
 ``make quality`` builds ``tb_quality`` once in Verilator into ``build/qual``,
-runs the eight replays in parallel at 120 cycles per tick on the
-40,000-tick prefixes, prints every ``MEASURE quality <family>
-<mode> <energy>`` line (with ``oracle`` as the mode for the oracle) and the
-tables above, and fails if a run cannot build, run or report, or if any of
-its checks fails. A missed target is printed as MISSED and does not fail the
+runs the eight replays with R disabled and the eight with R enabled at 120
+cycles per tick on the 40,000-tick prefixes, prints every ``MEASURE quality
+<family> <mode> <energy>`` line, ``MEASURE quality_ret`` for R enabled
+(with ``oracle`` as the mode for the oracle), and one table for each
+setting, and fails if a run cannot build, run or report, or if any of its
+checks fails. A missed target is printed as MISSED and does not fail the
 target. The whole target took between 3.5 and 7.5 minutes on an 8-core
 build machine shared with other jobs. The same script takes the control
 cycles per tick and the prefix as optional arguments, so
 ``dv/quality/run_quality.sh build/qual-nominal 480 0`` replays the whole
-traces at the nominal 480 cycles per tick. ``QUAL_FAMILIES`` and
-``QUAL_MODES`` limit the families and modes, and ``QUAL_JOBS`` the number of
-runs in parallel (every processor by default). The summary table needs both
+traces at the nominal 480 cycles per tick. ``QUAL_FAMILIES``,
+``QUAL_MODES`` and ``QUAL_RET`` (0 for R disabled, 1 for R enabled, both by
+default) limit the families, modes and settings, and ``QUAL_JOBS`` the
+number of runs in parallel (every processor by default). The summary table needs both
 modes of a family and reports it as not measured otherwise.
 
 A single run is started with the plusargs ``+TRACE``, ``+FAMILY``, ``+MODE``
 (table or fixed), ``+CUT`` (prefix in ticks, 0 for the whole trace),
-``+CLK_PER_TICK``, ``+FALLBACK`` and ``+FALLBACK_L2`` (the core and L2
+``+CLK_PER_TICK``, ``+RET`` (1 enables R with the settings of section
+Policy settings), ``+FALLBACK`` and ``+FALLBACK_L2`` (the core and L2
 factors, Q4.4 in decimal, read by the moving-average mode only), and
 ``+EVENT_LOG=1``
 prints the clock stop, wait end and switch-off of every idle event. The
