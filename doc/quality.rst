@@ -275,7 +275,8 @@ count: up only while a core of the cluster executes, down whenever the L2
 runs. A flush lowers the count at the model's flush rate and raises done when
 the count is zero, or at once on an abort. An unpowered L2 holds no lines, so
 after a switch-off the count starts again from zero and climbs back toward
-the trace's count while the cores write. The lines actually flushed in a run
+the trace's count while the cores write. An L2 in R keeps its count, because
+its arrays hold their lines while its retention request is high. The lines actually flushed in a run
 were 0.85 to 1.03 times the trace's counts at the starts of the gated events
 in a sample of bimodal and uniform runs. The oracle uses the trace's counts.
 

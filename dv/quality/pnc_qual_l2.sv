@@ -13,6 +13,7 @@ module pnc_qual_l2
     input logic i_rst_n,
     input logic i_iso,
     input logic i_pwr_good,
+    input logic i_retained,
 
     // L2 port group
     output logic [DIRTY_W-1:0] o_dirty_gray,
@@ -36,7 +37,9 @@ module pnc_qual_l2
   // ===========================================================================
   // The count steps by one per cycle toward the trace's count: up only while
   // a core of the cluster runs and writes, down (write-back) whenever the L2
-  // runs. A flush lowers it i_flush_num lines per i_flush_den cycles.
+  // runs. A flush lowers it i_flush_num lines per i_flush_den cycles. The
+  // lines are lost without power, except while the retention request holds
+  // the arrays in retention.
   logic               running;
   logic               flushing;
   logic               fstep;
@@ -57,7 +60,7 @@ module pnc_qual_l2
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_cold_rst_n || !i_pwr_good) begin
+    if (!i_cold_rst_n || (!i_pwr_good && !i_retained)) begin
       count_r      <= '0;
       o_dirty_gray <= '0;
       acc_r        <= 0;

@@ -145,10 +145,10 @@ module tb_quality;
   logic [     N_DOM-1:0]              i_dom_save_ack;
   logic [     N_DOM-1:0]              o_dom_restore_req;
   logic [     N_DOM-1:0]              i_dom_restore_ack;
+  logic [ N_RET-1:0]              o_dom_ret_req;
+  logic [ N_RET-1:0]              i_dom_ret_ack;
   logic [     N_DOM-1:0][  N_SEG-1:0] o_dom_seg_en;
   logic [     N_DOM-1:0][  N_SEG-1:0] i_dom_seg_ack;
-  logic [     N_RET-1:0]              o_dom_ret_req;
-  logic [     N_RET-1:0]              i_dom_ret_ack;
   logic [    N_RAIL-1:0][  VID_W-1:0] o_rail_vid;
   logic [    N_RAIL-1:0]              o_rail_req;
   logic [    N_RAIL-1:0]              i_rail_ack;
@@ -189,6 +189,13 @@ module tb_quality;
   logic [      15:0]              dom_release_delay     [ N_DOM];
   logic [ N_DOM-1:0]              dom_save_stuck;
   logic [ N_DOM-1:0]              dom_restore_stuck;
+  logic [      15:0]              dom_ret_delay         [ N_DOM];
+  logic [      15:0]              dom_ret_rel_delay     [ N_DOM];
+  logic [ N_DOM-1:0]              dom_ret_stuck_low;
+  logic [ N_DOM-1:0]              dom_ret_stuck_high;
+  logic [      15:0]              dom_ret_drop_after    [ N_DOM];
+  logic [ N_DOM-1:0]              dom_ret_drop;
+  logic [ N_DOM-1:0]              dom_ret_take_late;
   logic [ VID_W-1:0]              rail_boot_vid         [N_RAIL];
   logic [      15:0]              rail_slew             [N_RAIL];
   logic [      15:0]              rail_settle           [N_RAIL];
@@ -212,6 +219,13 @@ module tb_quality;
   logic [ N_DOM-1:0][       15:0] dom_err_exposed;
   logic [ N_DOM-1:0][       15:0] dom_saves;
   logic [ N_DOM-1:0][       15:0] dom_restores;
+  logic [ N_DOM-1:0]              dom_ret_held;
+  logic [ N_DOM-1:0][       15:0] dom_ret_captures;
+  logic [ N_DOM-1:0][       15:0] dom_ret_puts;
+  logic [ N_DOM-1:0][       15:0] dom_ret_drops;
+  logic [ N_DOM-1:0][       15:0] dom_err_ret_order;
+  logic [ N_DOM-1:0][       15:0] dom_err_token;
+  logic [ N_DOM-1:0][       15:0] dom_token_checks;
   logic [N_RAIL-1:0][  VID_W-1:0] rail_vout;
   logic [N_RAIL-1:0][       15:0] rail_moves;
   logic [ N_PLL-1:0][ FREQ_W-1:0] pll_freq_out;
@@ -246,9 +260,16 @@ module tb_quality;
       dom_save_delay[d]    = 16'd5;
       dom_restore_delay[d] = 16'd5;
       dom_release_delay[d] = 16'd1;
+      dom_ret_delay[d]      = 16'd3;
+      dom_ret_rel_delay[d]  = 16'd3;
+      dom_ret_drop_after[d] = 16'd0;
     end
-    dom_save_stuck    = '0;
-    dom_restore_stuck = '0;
+    dom_save_stuck     = '0;
+    dom_restore_stuck  = '0;
+    dom_ret_stuck_low  = '0;
+    dom_ret_stuck_high = '0;
+    dom_ret_drop       = '0;
+    dom_ret_take_late  = '0;
     for (int r = 0; r < N_RAIL; r++) begin
       rail_boot_vid[r] = 8'h30;
       rail_slew[r]     = 16'd2;
@@ -319,6 +340,7 @@ module tb_quality;
         .i_rst_n       (o_dom_rst_n[DOM_L2_0+k]),
         .i_iso         (o_dom_iso[DOM_L2_0+k]),
         .i_pwr_good    (dom_pg[DOM_L2_0+k]),
+        .i_retained    (o_dom_ret_req[DOM_L2_0+k]),
         .o_dirty_gray  (i_l2_dirty_gray[k]),
         .i_flush_req   (o_l2_flush_req[k]),
         .i_flush_abort (o_l2_flush_abort[k]),
