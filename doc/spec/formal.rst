@@ -135,32 +135,54 @@ abstract one that follows only the power rules of the sequencer chapter:
   switched off or faults with any set of its acknowledges stuck high, which
   can then only fall;
 - a faulted domain restarts its exit on a wake while its parent has power
-  good.
+  good;
+- a core or an L2 with isolation raised may instead retain, an L2 only while
+  ``o_ret_ok`` is high, and a retained domain restarts its exit on a wake
+  while its parent has power good;
+- a core or an L2 that is retained, in RET or in its exit before power good,
+  may lose its state. Its acknowledges can then only fall, it takes no wake,
+  and a retry takes it to OFF once they are all low.
 
 Power good is high while the domain is running or isolating, ``i_off`` is
-high when the domain is off or faulted, and every wake source and sequencer
-status that the rules above do not drive is free. The properties are given in
-the table below.
+high when the domain is off, faulted or lost, ``i_down`` also in RET,
+``i_committed`` equals ``i_down``, and ``i_ret`` is high from RET until the
+exit reaches power good. Every wake source and sequencer status that the
+rules above do not drive is free. The harness does not let a domain lose its
+state while it has power good, as it can in X_CLK and X_RRESTORE. The
+properties are given in the table below.
 
 ================= ===============================================================
 Property          Statement
 ================= ===============================================================
-p_parent_powered  A domain that is powered, that is not off or with a used
+p_parent_powered  A domain that is powered, that is not down or with a used
                   acknowledge high, has a parent with power good
+p_core_parent_up  A core with a segment on or switching on has an L2 with power
+                  good that is neither down nor lost
+p_l2_iso_down     An L2 that is isolated or powered down has all four cores
+                  down
+p_no_iso_over_ret The LLC and the fabric are isolated or powered down only
+                  while no L2 is retained
+p_core_lost_wake  A lost core, and a core of a lost L2, have no wake
+p_l2_lost_wake    A lost L2 has no wake
 p_wake_tree       ``o_wake`` of a domain is the OR of the own wakes of the domain
                   and all its descendants, so a wake reaches every ancestor in
                   the same cycle
-p_iso_ok          ``o_iso_ok`` is high exactly when every child is off with all
-                  its used acknowledges low
+p_iso_ok          ``o_iso_ok`` is high exactly when every child is dark: a core
+                  down, any other child off, with all its used acknowledges low
 p_entry_ok        ``o_entry_ok`` of an L2 is high exactly when its four cores are
                   gated, and of every other domain it equals ``o_iso_ok``
 p_parent_status   ``o_parent_pg``, ``o_parent_clk`` and ``o_parent_iso_off``
                   follow the parent, and are 1 for the fabric
 p_promote         ``o_core_promote`` of a core follows the promotion of its L2
+p_ret_status      The retention outputs follow the table of section Retention
+                  status of the domain tree chapter
 ================= ===============================================================
 
 The own wake of each domain is computed in the harness from the table of
-section Wake propagation, and the descendants from ``dom_parent()``.
+section Wake propagation, with the lost wakes dropped, and the descendants
+from ``dom_parent()``. p_ret_status stands for p_ret_ok, p_child_ret_fail,
+p_child_ret_busy, p_parent_run, p_root_run, p_depth_off, p_promote_now,
+p_promote_deep and p_depth_off_zero in the harness.
 
 Rush-current arbiter
 --------------------
@@ -221,11 +243,12 @@ Shared datapath
 ---------------
 
 The harness instantiates ``pnc_breakeven`` with its datapath at full size:
-20 contexts and two clients. Requests, contexts, client requests and
-operations, commits, coefficients and dirty counts are free. The harness
-observes the datapath issue and result ports and keeps the pending and in-flight bits of
-section Scheduling of the break-even chapter. A chain starts when a core
-context issues its pass T or a cluster context its pass F. The properties are
+20 contexts and two clients. Requests, their R enables, contexts, client
+requests and operations, commits, coefficients and dirty counts are free.
+The harness observes the datapath issue and result ports and keeps the
+pending and in-flight bits and the R enables of section Scheduling of the
+break-even chapter. A chain starts when a core context issues its pass T, or
+a cluster context its pass TX, or its pass F without R. The properties are
 given in the table below. Result values are not part of the proof, because
 the multiplier is too large for the solvers. The concurrent assertion
 ``a_result`` checks them against the definition in simulation.
@@ -244,9 +267,11 @@ p_client_result   A client's result strobe is high exactly five cycles after its
                   grant, so every grant returns one result, to that client, in
                   grant order
 p_chain_next      A pass result of a chain that is not finished issues the next
-                  pass of the same chain in the same cycle
+                  pass of the same chain, with the same R enable, in the same
+                  cycle
 p_start_eligible  A chain starts only for a context that is pending and not in
                   flight
+p_start_ret       A chain starts with the R enable kept for its context
 p_start_commit    No chain starts while a commit is waiting
 p_start_taken     When no chain goes on, no commit is waiting and a context is
                   eligible, a chain starts
@@ -254,16 +279,27 @@ p_cluster_first   A core chain does not start while a cluster context is eligibl
 p_gnt_priority    A client is granted only when no chain goes on, no chain starts
                   and no context is eligible without a waiting commit
 p_res_in_flight   A break-even result is for a context in flight
-p_chain_time      A core chain delivers its result 10 cycles and a cluster chain
-                  25 cycles after its start, and in no other cycle
+p_chain_time      A core chain delivers its result 10 cycles, a cluster chain
+                  25 cycles and a cluster chain with R 30 cycles after its
+                  start, and in no other cycle
 p_chain_bound     No chain stays in flight longer than that
+p_tx_operands     A pass TX takes the live dirty count of its start cycle,
+                  ``x_line``, shift 16 and ``x_fixed`` of the active L2 set
+p_dirty_sample    The passes E, and F after TX, take the dirty count sampled
+                  at the start of their chain
+p_fb_ret          A pass FB with R takes ``t_be_ret`` of its kind
+p_res_tx          A cluster result carries the saturated TX result of its own
+                  chain with R, and 65535 without R
 ================= ===============================================================
 
 The induction uses lemmas over the unit's own pending and in-flight
 registers and its pipeline stages: both bit vectors equal the reference, each
 valid pipeline stage that holds a chain pass belongs to a context in flight
 with a pass of its kind, no context has two passes in the pipeline, and a
-chain in flight holds the pipeline stage and pass given by its age.
+chain in flight holds the pipeline stage, pass and R enable given by its age.
+Two more lemmas keep a cluster chain's dirty sample in its register until
+its pass E issues and its T_x from its TX result on. The extended proof
+passed by k-induction at depth 6 in 43 s on the loaded machine.
 
 Thermal ceilings
 ----------------
@@ -271,16 +307,19 @@ Thermal ceilings
 The harness instantiates ``pnc_cap_therm`` at its full size with every input
 free, the rail temperatures, the valid and lost bits, the thresholds, the
 interval and FAILSAFE included. It keeps a reference of section Thermal
-limits of the capping chapter: the interval counter, the sticky trip and one
-ceiling P-state per rail, stepped by the five rules in their order. The
+limits of the capping chapter: the interval counter, the sticky trip, one
+ceiling P-state per rail stepped by the five rules in their order, and for
+each rail its lost bit of the last cycle and the ceiling of the first cycle
+of its loss. The
 properties are given in the table below and hold in every cycle out of reset.
 
 ================= ===============================================================
 Property          Statement
 ================= ===============================================================
 p_pstate          Every rail's ceiling P-state equals the reference, so a lost
-                  rail is at FAILSAFE from the next cycle unless a trip holds it
-                  at 0, and it steps on from there once it is no longer lost
+                  rail is at the lower of FAILSAFE and the ceiling it held when
+                  it became lost from the next cycle unless a trip holds it at
+                  0, and it steps on from there once it is no longer lost
 p_trip            The trip flop equals the reference sticky trip
 p_limit_cause     A THERM_LIMIT cause is raised exactly when rule 3 or 4 changes
                   some rail
@@ -375,9 +414,25 @@ pnc_dep           a_own_wake         An own wake raises the domain's wake
 pnc_dep           a_wake_parent      A wake raises the parent's wake
 pnc_dep           a_parent_status    Parent status follows the parent
 pnc_dep           a_iso_ok_dark      Isolation is allowed only with every child
-                                     off and its acknowledges low
-pnc_cap_therm     a_failsafe         A lost rail without a trip is at FAILSAFE
-                                     in the next cycle
+                                     dark
+pnc_dep           a_core_parent_up   No core segment on under an L2 that is not
+                                     at power good, is down or is lost
+pnc_dep           a_l2_iso_down      An L2's isolation rises only with its four
+                                     cores down
+pnc_dep           a_llc_iso_ret      The LLC's isolation rises only with no L2
+                                     retained
+pnc_dep           a_fabric_iso_ret   The fabric's isolation rises only with no
+                                     L2 retained
+pnc_dep           a_core_lost_wake   No wake to a lost core or a core of a lost
+                                     L2
+pnc_dep           a_l2_lost_wake     No wake to a lost L2
+pnc_cap_therm     a_failsafe         A lost rail without a trip is at the
+                                     lower of FAILSAFE and its held P-state in
+                                     the next cycle
+pnc_cap_therm     a_held             The held P-state equals the ceiling after
+                                     a cycle in which the rail is not lost
+pnc_cap_therm     a_held_stable      The held P-state is stable while the rail
+                                     is lost
 pnc_cap_therm     a_step_size        A rail that is not lost moves by at most
                                      one P-state per cycle
 ================= ================== ==========================================
