@@ -49,6 +49,10 @@ module pnc_top
     output logic [N_DOM-1:0][N_SEG-1:0] o_dom_seg_en,
     input  logic [N_DOM-1:0][N_SEG-1:0] i_dom_seg_ack,
 
+    // Retention handshake of the cores and L2s
+    output logic [N_RET-1:0] o_dom_ret_req,
+    input  logic [N_RET-1:0] i_dom_ret_ack,
+
     // Voltage regulators
     output logic [N_RAIL-1:0][VID_W-1:0] o_rail_vid,
     output logic [N_RAIL-1:0]            o_rail_req,
@@ -105,6 +109,7 @@ module pnc_top
   logic       [      N_DOM-1:0]              dom_save_ack_s;
   logic       [      N_DOM-1:0]              dom_restore_ack_s;
   logic       [      N_DOM-1:0][  N_SEG-1:0] dom_seg_ack_s;
+  logic       [      N_RET-1:0]              dom_ret_ack_s;
   logic       [     N_RAIL-1:0]              rail_ack_s;
   logic       [      N_PLL-1:0]              pll_lock_s;
   logic       [      N_DEV-1:0]              dev_wake_s;
@@ -135,14 +140,11 @@ module pnc_top
   logic       [      DUR_W-1:0]              be_res_tx;
   logic       [      DUR_W-1:0]              be_res_tbe_ret;
   logic       [      DUR_W-1:0]              be_core_tx;
-  // The sequencers do not take the retention depth yet
-  // verilator lint_off UNUSEDSIGNAL
-  logic                                      dec_deep;
-  logic       [      DUR_W-1:0]              dec_promo;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                      dec_valid;
   logic       [      CTX_W-1:0]              dec_ctx;
   logic       [      DUR_W-1:0]              dec_wait;
+  logic                                      dec_deep;
+  logic       [      DUR_W-1:0]              dec_promo;
 
   // Shared datapath clients
   logic       [N_DP_CLIENT-1:0]              dp_req;
@@ -187,12 +189,20 @@ module pnc_top
   logic       [      N_DOM-1:0]              dom_clk_en_nxt;
   logic       [      N_DOM-1:0]              dom_rst_n_nxt;
   seq_state_e [      N_DOM-1:0]              dom_state;
-  // Only the core sequencers drive a quiesce request
-  // verilator lint_off UNUSEDSIGNAL
-  logic       [      N_DOM-1:0]              dom_quiesce_req;
-  // verilator lint_on UNUSEDSIGNAL
-  // Retention status of the tree, not yet taken by the sequencers
-  // verilator lint_off UNUSEDSIGNAL
+
+  // Retention status of the sequencers and retention rules of the tree
+  logic       [      N_DOM-1:0]              dom_down;
+  logic       [      N_DOM-1:0]              dom_ret;
+  logic       [      N_DOM-1:0]              dom_ret_busy;
+  logic       [      N_DOM-1:0]              dom_committed;
+  logic       [      N_DOM-1:0]              dom_ret_fail;
+  logic       [      N_DOM-1:0]              dom_deep;
+  logic       [      N_DOM-1:0]              dom_deep_hold;
+  logic       [      N_DOM-1:0]              dom_flush_hold;
+  logic       [      N_DOM-1:0]              dom_run;
+  logic       [      N_DOM-1:0]              dom_lost;
+  logic       [      N_RET-1:0]              ret_entry;
+  logic       [      N_RET-1:0]              promo_start;
   logic       [      N_DOM-1:0]              dep_ret_ok;
   logic       [      N_DOM-1:0]              dep_depth_off;
   logic       [     N_CORE-1:0]              dep_promote_deep;
@@ -200,6 +210,9 @@ module pnc_top
   logic       [      N_DOM-1:0]              dep_parent_run;
   logic       [      N_DOM-1:0]              dep_child_ret_fail;
   logic       [      N_DOM-1:0]              dep_child_ret_busy;
+  // Only the core sequencers drive a quiesce request
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [      N_DOM-1:0]              dom_quiesce_req;
   // verilator lint_on UNUSEDSIGNAL
 
   // Event log sources: one per domain, the package and the limits
@@ -279,6 +292,7 @@ module pnc_top
       .i_l2_flush_done     (i_l2_flush_done),
       .i_dom_save_ack      (i_dom_save_ack),
       .i_dom_restore_ack   (i_dom_restore_ack),
+      .i_dom_ret_ack       (i_dom_ret_ack),
       .i_dom_seg_ack       (i_dom_seg_ack),
       .i_rail_ack          (i_rail_ack),
       .i_pll_lock          (i_pll_lock),
@@ -291,6 +305,7 @@ module pnc_top
       .o_l2_flush_done_s   (l2_flush_done_s),
       .o_dom_save_ack_s    (dom_save_ack_s),
       .o_dom_restore_ack_s (dom_restore_ack_s),
+      .o_dom_ret_ack_s     (dom_ret_ack_s),
       .o_dom_seg_ack_s     (dom_seg_ack_s),
       .o_rail_ack_s        (rail_ack_s),
       .o_pll_lock_s        (pll_lock_s),
@@ -349,7 +364,9 @@ module pnc_top
       .i_evt_arg     (evt_arg),
       .o_evt_ack     (evt_ack),
       .i_irq_set     (irq_set),
-      .o_irq         (o_irq)
+      .o_irq         (o_irq),
+      .i_ret_entry   (ret_entry),
+      .i_promo_start (promo_start)
   );
 
   // ===========================================================================
@@ -391,11 +408,11 @@ module pnc_top
       .i_conf_thresh    (cfg.conf_thresh),
       .i_fixed_delay    (cfg.fixed_delay),
       .i_bin_edge       (cfg.bin_edge),
-      .i_ret_en         ('0),
-      .i_ret_deep       ('1),
-      .i_ret_promo_shift('0),
-      .i_ret_promo_dis  ('0),
-      .i_ret_promo      ('0),
+      .i_ret_en         (cfg.ret_en),
+      .i_ret_deep       (cfg.ret_deep),
+      .i_ret_promo_shift(cfg.ret_promo_shift),
+      .i_ret_promo_dis  (cfg.ret_promo_dis),
+      .i_ret_promo      (cfg.ret_promo),
       .i_timer_deadline (cfg.timer_deadline),
       .i_timer_arm      (cfg.timer_arm),
       .i_now            (now),
@@ -492,21 +509,14 @@ module pnc_top
     logic             flush_go_d;
     // verilator lint_on UNUSEDSIGNAL
 
-    // Retention status, not yet wired to the other units
+    // Only the core and L2 sequencers retain
     // verilator lint_off UNUSEDSIGNAL
     logic             ret_req;
-    logic             ret_down;
-    logic             ret_held;
-    logic             ret_busy;
-    logic             ret_committed;
-    logic             ret_fail;
-    logic             ret_deep_hold;
-    logic             ret_flush_hold;
-    logic             ret_run;
-    logic             ret_lost;
-    logic             ret_entry;
-    logic             ret_promo_start;
+    logic             ret_entry_d;
+    logic             promo_start_d;
     // verilator lint_on UNUSEDSIGNAL
+    logic             ret_ack;
+    logic             promote_deep;
 
     logic             promote;
     logic             idle;
@@ -520,13 +530,24 @@ module pnc_top
 
     // Core-only and L2-only inputs
     if (d < N_CORE) begin : g_core_in
-      assign promote     = core_promote[d];
-      assign idle        = core_idle_s[d];
-      assign quiesce_ack = core_quiesce_ack_s[d];
+      assign promote      = core_promote[d];
+      assign promote_deep = dep_promote_deep[d];
+      assign idle         = core_idle_s[d];
+      assign quiesce_ack  = core_quiesce_ack_s[d];
     end else begin : g_other_in
-      assign promote     = 1'b0;
-      assign idle        = 1'b1;
-      assign quiesce_ack = 1'b0;
+      assign promote      = 1'b0;
+      assign promote_deep = 1'b0;
+      assign idle         = 1'b1;
+      assign quiesce_ack  = 1'b0;
+    end
+
+    if (d < N_RET) begin : g_ret
+      assign ret_ack          = dom_ret_ack_s[d];
+      assign o_dom_ret_req[d] = ret_req;
+      assign ret_entry[d]     = ret_entry_d;
+      assign promo_start[d]   = promo_start_d;
+    end else begin : g_no_ret
+      assign ret_ack = 1'b0;
     end
 
     if (IS_L2) begin : g_l2_in
@@ -560,8 +581,8 @@ module pnc_top
         .i_uncore_delay  (cfg.uncore_delay),
         .i_dec_valid     (dec_hit),
         .i_dec_wait      (dec_wait),
-        .i_dec_deep      (1'b1),
-        .i_dec_promo     (WAIT_INF),
+        .i_dec_deep      (dec_deep),
+        .i_dec_promo     (dec_promo),
         .i_promote       (promote),
         .i_wake          (dom_wake[d]),
         .i_entry_ok      (dom_entry_ok[d]),
@@ -572,19 +593,19 @@ module pnc_top
         .o_seg_req       (dom_seg_req[d]),
         .i_seg_grant     (dom_seg_grant[d]),
         .i_ready         (dom_ready[d]),
-        .i_ret_ok        (1'b0),
-        .i_depth_off     (1'b0),
-        .i_promote_deep  (1'b0),
-        .i_promote_now   (1'b0),
-        .i_parent_run    (1'b0),
-        .i_child_ret_fail(1'b0),
-        .i_child_ret_busy(1'b0),
+        .i_ret_ok        (dep_ret_ok[d]),
+        .i_depth_off     (dep_depth_off[d]),
+        .i_promote_deep  (promote_deep),
+        .i_promote_now   (dep_promote_now[d]),
+        .i_parent_run    (dep_parent_run[d]),
+        .i_child_ret_fail(dep_child_ret_fail[d]),
+        .i_child_ret_busy(dep_child_ret_busy[d]),
         .i_idle          (idle),
         .i_quiesce_ack   (quiesce_ack),
         .i_save_ack      (dom_save_ack_s[d]),
         .i_restore_ack   (dom_restore_ack_s[d]),
         .i_seg_ack       (dom_seg_ack_s[d]),
-        .i_ret_ack       (1'b0),
+        .i_ret_ack       (ret_ack),
         .o_flush_go      (flush_go_d),
         .i_flush_busy    (flush_busy_d),
         .i_flush_done    (flush_done_d),
@@ -606,17 +627,18 @@ module pnc_top
         .o_awake         (dom_awake[d]),
         .o_faulted       (dom_faulted[d]),
         .o_promote       (dom_promote[d]),
-        .o_down          (ret_down),
-        .o_ret           (ret_held),
-        .o_ret_busy      (ret_busy),
-        .o_committed     (ret_committed),
-        .o_ret_fail      (ret_fail),
-        .o_deep_hold     (ret_deep_hold),
-        .o_flush_hold    (ret_flush_hold),
-        .o_run           (ret_run),
-        .o_lost          (ret_lost),
-        .o_ret_entry     (ret_entry),
-        .o_promo_start   (ret_promo_start),
+        .o_down          (dom_down[d]),
+        .o_ret           (dom_ret[d]),
+        .o_ret_busy      (dom_ret_busy[d]),
+        .o_committed     (dom_committed[d]),
+        .o_ret_fail      (dom_ret_fail[d]),
+        .o_deep          (dom_deep[d]),
+        .o_deep_hold     (dom_deep_hold[d]),
+        .o_flush_hold    (dom_flush_hold[d]),
+        .o_run           (dom_run[d]),
+        .o_lost          (dom_lost[d]),
+        .o_ret_entry     (ret_entry_d),
+        .o_promo_start   (promo_start_d),
         .o_evt_valid     (evt_valid[d]),
         .o_evt_code      (evt_code[d]),
         .i_evt_ack       (evt_ack[d])
@@ -655,16 +677,16 @@ module pnc_top
       .i_iso           (o_dom_iso),
       .i_awake         (dom_awake),
       .i_promote       (dom_promote),
-      .i_down          (dom_off),
-      .i_ret           ('0),
-      .i_ret_busy      ('0),
-      .i_committed     ('0),
-      .i_ret_fail      ('0),
-      .i_deep          ('0),
-      .i_deep_hold     ('0),
-      .i_flush_hold    ('0),
-      .i_run           ('0),
-      .i_lost          ('0),
+      .i_down          (dom_down),
+      .i_ret           (dom_ret),
+      .i_ret_busy      (dom_ret_busy),
+      .i_committed     (dom_committed),
+      .i_ret_fail      (dom_ret_fail),
+      .i_deep          (dom_deep),
+      .i_deep_hold     (dom_deep_hold),
+      .i_flush_hold    (dom_flush_hold),
+      .i_run           (dom_run),
+      .i_lost          (dom_lost),
       .i_seg_req       (dom_seg_req),
       .i_seg_en        (o_dom_seg_en),
       .i_seg_ack       (dom_seg_ack_s),
@@ -704,9 +726,9 @@ module pnc_top
       .i_dom_state     (dom_state),
       .i_ceiling       (ceiling),
       .i_pkg_sleep     (pkg_dvfs_sleep),
-      .i_dom_down      (dom_off),
-      .i_dom_ret       ('0),
-      .i_ret_vid       ('0),
+      .i_dom_down      (dom_down),
+      .i_dom_ret       (dom_ret),
+      .i_ret_vid       (cfg.ret_vid),
       .o_rail_vid      (o_rail_vid),
       .o_rail_req      (o_rail_req),
       .i_rail_ack      (rail_ack_s),
@@ -771,6 +793,9 @@ module pnc_top
       .i_rail_vid         (rail_vid_now),
       .i_rail_temp        (rail_temp),
       .i_rail_temp_valid  (rail_temp_valid),
+      .i_dom_ret          (dom_ret),
+      .i_dom_down         (dom_down),
+      .i_ret_leak         (cfg.ret_leak),
       .o_leak_rd_en       (leak_rd_en),
       .o_leak_rd_addr     (leak_rd_addr),
       .i_leak_rd_data     (leak_rd_data),
