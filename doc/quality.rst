@@ -437,6 +437,53 @@ uniform   131.05 / 131.49 / 130.35    71.11 / 71.14 / 68.35
 timer     189.80 / 192.41 / 189.60    74.14 / 79.03 / 71.44
 ========  ==========================  ==========================
 
+Retention disabled on the tree with retention
+---------------------------------------------
+
+A replay of the eight prefixes with ``make quality`` on the release 1.0
+RTL, before the retention changes of the testbench, repeated the totals of
+the table above to the unit. The replay with ``QUAL_RET=0`` on the tree
+with the retention RTL and the present testbench was started but had not
+finished, so the repetition with the retention RTL in place is not shown.
+
+Retention enabled
+-----------------
+
+The figures below were obtained with ``QUAL_RET=1 make quality`` (which
+runs ``dv/quality/run_quality.sh build/qual`` with R enabled) on the
+40,000-tick prefixes at 120 cycles per tick, with the retention settings
+of section Policy settings. Energies are in eu, and the ratios are to the
+three-way oracle. Only the bimodal family had finished. Both runs passed
+every check, and the R entries of the block's counters equalled the R
+switch-offs of the meter.
+
+========  ===========  ===========  ===========  =======  =======  ===========  ===========
+Family    Table        Fixed delay  Oracle       Table    Fixed    Within 10%   Table not
+                                                 ratio    ratio                 above fixed
+========  ===========  ===========  ===========  =======  =======  ===========  ===========
+bimodal   174,511,654  175,671,815  168,102,961  1.0381   1.0450   met          met
+bursty    not run      not run      not run
+uniform   not run      not run      not run
+timer     not run      not run      not run
+========  ===========  ===========  ===========  =======  =======  ===========  ===========
+
+The oracle with R is 2.28 % below the oracle without it on the bimodal
+prefix, but table mode with R spends 43,836 eu (0.03 %) more than table
+mode without it. Its cores spend 0.55 million eu more and its L2s 0.51
+million eu less. The table-mode run entered R 390 times (212 core and 178
+L2 entries) and promoted 148 of them, against 160 core and 127 L2 events
+that the oracle retains. A core event that the predictor does not see as
+long waits the fixed delay, enters R and is promoted after ``T_x``, which
+costs more than release 1.0's fixed delay followed by OFF. A core whose
+promotion wait ends while its L2 is in R stays retained at 96 eu per tick,
+instead of 32 when off, until its L2 promotes or a wake comes. Neither
+effect has been measured apart.
+
+The whole traces with R enabled were not replayed. They need the eight runs
+of ``QUAL_RET=1 dv/quality/run_quality.sh build/qual-nominal 480 0``, each
+of 38 to 144 million control cycles, about two hours of processor time for
+the longest and of the order of ten processor hours for all eight.
+
 Whole traces at the nominal rate
 --------------------------------
 
