@@ -453,16 +453,16 @@ The figures below were obtained with ``QUAL_RET=1 make quality`` (which
 runs ``dv/quality/run_quality.sh build/qual`` with R enabled) on the
 40,000-tick prefixes at 120 cycles per tick, with the retention settings
 of section Policy settings. Energies are in eu, and the ratios are to the
-three-way oracle. Only the bimodal family had finished. Both runs passed
-every check, and the R entries of the block's counters equalled the R
-switch-offs of the meter.
+three-way oracle. Only the bimodal and bursty families had finished. Every
+run passed its checks, and the R entries of the block's counters equalled
+the R switch-offs of the meter.
 
 ========  ===========  ===========  ===========  =======  =======  ===========  ===========
 Family    Table        Fixed delay  Oracle       Table    Fixed    Within 10%   Table not
                                                  ratio    ratio                 above fixed
 ========  ===========  ===========  ===========  =======  =======  ===========  ===========
 bimodal   174,511,654  175,671,815  168,102,961  1.0381   1.0450   met          met
-bursty    not run      not run      not run
+bursty    150,779,793  150,779,793  148,217,777  1.0173   1.0173   met          met
 uniform   not run      not run      not run
 timer     not run      not run      not run
 ========  ===========  ===========  ===========  =======  =======  ===========  ===========
@@ -478,6 +478,15 @@ costs more than release 1.0's fixed delay followed by OFF. A core whose
 promotion wait ends while its L2 is in R stays retained at 96 eu per tick,
 instead of 32 when off, until its L2 promotes or a wake comes. Neither
 effect has been measured apart.
+
+On the bursty prefix the two modes match to the unit, as with R disabled,
+and both spend 1,409,357 eu (0.94 %) more than with R disabled, while the
+oracle is 0.44 % lower. The runs made 986 core R entries (the oracle
+retains 938 core events) and 60 promotions. With the fixed delay at the
+core's ``T_be_ret`` of 4 ticks, the storm idles of a few ticks that waited
+20 ticks in clock gating with R disabled now enter R and pay ``E_ret`` and
+the restore charge. A fixed delay of 20 ticks with R enabled was not
+measured.
 
 The whole traces with R enabled were not replayed. They need the eight runs
 of ``QUAL_RET=1 dv/quality/run_quality.sh build/qual-nominal 480 0``, each
