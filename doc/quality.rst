@@ -482,11 +482,12 @@ effect has been measured apart.
 On the bursty prefix the two modes match to the unit, as with R disabled,
 and both spend 1,409,357 eu (0.94 %) more than with R disabled, while the
 oracle is 0.44 % lower. The runs made 986 core R entries (the oracle
-retains 938 core events) and 60 promotions. With the fixed delay at the
-core's ``T_be_ret`` of 4 ticks, the storm idles of a few ticks that waited
-20 ticks in clock gating with R disabled now enter R and pay ``E_ret`` and
-the restore charge. A fixed delay of 20 ticks with R enabled was not
-measured.
+retains 938 core events) and 60 promotions. The increase has not been
+traced. With the fixed delay at the core's ``T_be_ret`` of 4 ticks, storm
+idles of 4 to 8 ticks, which stayed clock gated with R disabled, now enter
+R at a loss, and each long event that the predictor misses pays an R entry
+and a promotion after ``T_x`` where release 1.0 switched it off after 20
+ticks. A fixed delay of 20 ticks with R enabled was not measured.
 
 The whole traces with R enabled were not replayed. They need the eight runs
 of ``QUAL_RET=1 dv/quality/run_quality.sh build/qual-nominal 480 0``, each
