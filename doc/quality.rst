@@ -634,7 +634,7 @@ cycles per tick on the 40,000-tick prefixes, prints every ``MEASURE quality
 (with ``oracle`` as the mode for the oracle), and one table for each
 setting, and fails if a run cannot build, run or report, or if any of its
 checks fails. A missed target is printed as MISSED and does not fail the
-target. The whole target took between 3.5 and 7.5 minutes on an 8-core
+target. The eight runs with R disabled took between 3.5 and 7.5 minutes on an 8-core
 build machine shared with other jobs. The same script takes the control
 cycles per tick and the prefix as optional arguments, so
 ``dv/quality/run_quality.sh build/qual-nominal 480 0`` replays the whole
