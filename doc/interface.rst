@@ -261,6 +261,49 @@ control reset, clock enable, isolation and domain reset take their reset values
 at once and the segment enables fall two cycles later, so isolation is applied
 before any switch opens.
 
+Retention
+---------
+
+The 16 cores and four L2s (domains 0 to 19) have a retention handshake for
+partial-state retention (R). The LLC, fabric and device domains have none.
+
+================  =====  ===  =====  =====  ===================================
+Port              Width  Dir  Clock  Reset  Description
+================  =====  ===  =====  =====  ===================================
+o_dom_ret_req     20     out  i_clk  0      Capture the retained state of domain d
+i_dom_ret_ack     20     in   async  -      Retained state of domain d is held
+================  =====  ===  =====  =====  ===================================
+
+The handshake is four-phase. A rising request asks the domain to capture the
+state it keeps in R (the retention flops of a core, the retention mode of an
+L2's arrays), and the domain raises the acknowledge once that state is held.
+A falling request asks the domain to put the state back, and the domain drops
+the acknowledge once it has. The request rises only while it is low and the
+synchronized acknowledge is low. From the rise of the acknowledge until the
+request falls, the acknowledge must stay high and the domain must keep its
+retained state through the switch-off and through its domain reset. An
+acknowledge that falls in that time is taken as lost retention. The retention
+handshake is separate from the save and restore handshake, which R does not
+use.
+
+The pins follow this order:
+
+* Entry: the clock enable falls before the request rises and stays low until
+  the exit. Isolation rises after the acknowledge is seen high, the domain
+  reset asserts after isolation, and the segments open after the reset.
+* Exit: the segments close and power good is reached, the clock enable rises
+  with the domain reset still asserted, and the request falls. The domain puts
+  its state back with its clock running and its reset asserted, then drops the
+  acknowledge. The domain reset is released only after the acknowledge is seen
+  low, and isolation falls at least one cycle after the reset is released.
+
+A request can be withdrawn before its acknowledge rises when a wake aborts the
+entry. A domain that saw the request high at the clock edge at which it fell
+may still raise the acknowledge, and it then drops it as at the end of a
+restore. The PMU runs the domain clock again only after the synchronized
+acknowledge has read low in three consecutive cycles, so such a late
+acknowledge is never taken for a later request.
+
 Voltage rails
 -------------
 
@@ -452,8 +495,8 @@ Offset  Register      Field        Bits   Access  Reset       Description
 0x000   ID            BLOCK        31:16  RO      0x504E      Block identifier
 \                     MAJOR        15:8   RO      0x01        Major version
 \                     MINOR        7:0    RO      0x00        Minor version
-0x004   IRQ_STATUS    STATUS       9:0    W1C     0x000       Pending interrupts, see below
-0x008   IRQ_ENABLE    ENABLE       9:0    RW      0x000       Interrupt enables
+0x004   IRQ_STATUS    STATUS       10:0   W1C     0x000       Pending interrupts, see below
+0x008   IRQ_ENABLE    ENABLE       10:0   RW      0x000       Interrupt enables
 0x010   LOG_DATA      VALID        31     RP      0           1 = an entry was returned
 \                     ARG          30:28  RP      0           Rail or PLL named by the event
 \                     CODE         27:23  RP      0           Event code
@@ -472,7 +515,7 @@ Bit  Name       Set when
 ===  =========  ===============================================================
 0    LOG        An event is written into an empty log
 1    LOG_OVF    An event is dropped because the log is full
-2    TIMEOUT    An event with a timeout code (4 to 11) or FLUSH_ERR is logged or dropped
+2    TIMEOUT    An event with a timeout code (4 to 11, 22 or 23) or FLUSH_ERR is logged or dropped
 3    TRIP       The critical thermal trip is reached
 4    AON_RST    The control domain sees an always-on reset alone
 5    HOT        A rail temperature crosses the hot threshold
@@ -480,6 +523,7 @@ Bit  Name       Set when
 7    PKG_SLEEP  The package enters package sleep (seen after the wake)
 8    CAP_SAT    The power cap reaches its lowest ceiling with power above the limit
 9    STALE      A thermal sensor becomes stale, or a SENSOR_LOST event is logged or dropped
+10   UNCORR     A RET_LOST event is logged or dropped
 ===  =========  ===============================================================
 
 The event log holds 32 entries. Each domain, the package sequence and the
@@ -512,6 +556,9 @@ Code  Name          Event
 19    PKG_REFUSED   Package sleep abandoned before the clock stopped
 20    FLUSH_ERR     Flush done was already high when the flush request rose
 21    SENSOR_LOST   A rail has no usable sensor and took its fail-safe ceiling, ARG = rail
+22    TO_RETAIN     Retention acknowledge timeout at entry
+23    TO_RRESTORE   Retention restore acknowledge timeout
+24    RET_LOST      Retention acknowledge fell while the retained state was held
 ====  ============  ========================================================================
 
 Time base and wake timers
@@ -631,6 +678,8 @@ Offset  Register       Field         Bits   Access  Reset         Description
 \                      UNCORE        23:16  RW      0x08          Segment cost of an uncore domain
 \                      L2            15:8   RW      0x08          Segment cost of an L2 domain
 \                      CORE          7:0    RW      0x04          Segment cost of a core domain
+0x1D8   TIMEOUT4       RRESTORE      31:16  RW      0x0100        Retention restore acknowledge timeout
+\                      RETAIN        15:0   RW      0x0100        Retention acknowledge timeout
 0x1E0   PKG_CTRL       EN            0      RW      0             Permit package sleep
 0x1E4   PKG_STATUS     ENTRIES       31:16  RO      0             Package sleep entries, wraps
 \                      STATE         3:0    RO      0             Package sequence state
@@ -676,7 +725,58 @@ Value  State        Step
 17     A_UNWIND     Entry aborted, unwinding
 18     FAULT        Timed out at or after the commit point, counts as off
 19     X_HOLD       Exit step timed out, held until retried
+20     N_RETAIN     Entry: retention request and acknowledge
+21     RET          In retention, segments off
+22     X_RRESTORE   Exit: retention restore, reset held
+23     R_FAULT      Retention acknowledge missing at entry
+24     R_LOST       Retained state lost
 =====  ===========  ======================================================
+
+Retention
+---------
+
+These registers enable and tune retention (R) per kind, core or L2, and count
+R entries and promotions per context. R is disabled at reset, and with both
+enables 0 no domain leaves the states of release 1.0. The coefficient fields
+of RET_TBE, RET_TX and RET_X are shadow fields of the break-even sets, core
+set 0 and L2 set 1, and take effect through BE_COMMIT together with the other
+coefficients. Their use, and that of the other fields, is given in the
+partial-state retention chapter of the functional specification.
+
+===========  ============  ==============  =====  ======  ======  ================================================
+Offset       Register      Field           Bits   Access  Reset   Description
+===========  ============  ==============  =====  ======  ======  ================================================
+0x300        RET_CTRL      PROMO_DIS_L2    17     RW      0       No promotion of an L2 in R
+\                          PROMO_DIS_CORE  16     RW      0       No promotion of a core in R
+\                          PROMO_SHIFT_L2  15:12  RW      0x2     Promotion wait of an L2 is T_x shifted left by this
+\                          PROMO_SHIFT_CR  11:8   RW      0x2     Promotion wait of a core is T_x shifted left by this
+\                          DEPTH_L2        5      RW      1       Default depth of an L2, 1 = OFF, 0 = R
+\                          DEPTH_CORE      4      RW      1       Default depth of a core, 1 = OFF, 0 = R
+\                          EN_L2           1      RW      0       R enabled for the L2s
+\                          EN_CORE         0      RW      0       R enabled for the cores
+0x304        RET_TBE       L2              31:16  RW      0x0010  Break-even time of R against clock gating, L2, ticks
+\                          CORE            15:0   RW      0x0004  Break-even time of R against clock gating, core, ticks
+0x308        RET_TX        CORE            15:0   RW      0x0040  Break-even time of OFF against R, core, ticks
+0x30C        RET_X         X_LINE          31:16  RW      0x0100  Slope of the L2's OFF against R time, Q0.16 ticks per line
+\                          X_FIXED         15:0   RW      0x0100  OFF against R time of a clean L2, ticks
+0x310        RET_PROMO     L2              31:16  RW      0x0400  Promotion constant of an L2, ticks
+\                          CORE            15:0   RW      0x0200  Promotion constant of a core, ticks
+0x314        RET_VID0      RAIL3..RAIL0    31:0   RW      0x30    Retention VID of rail r in the byte at bit 8r
+0x318        RET_VID1      RAIL5..RAIL4    15:0   RW      0x30    Retention VID of rail r in the byte at bit 8(r - 4)
+0x31C        RET_LEAK      L2              31:16  RW      0x0000  Retention leakage of an L2, leakage table units
+\                          CORE            15:0   RW      0x0000  Retention leakage of a core, leakage table units
+0x340 + 4x   RET_COUNT[x]  PROMOTIONS      31:16  RO      0       Promotions of context x, x = 0 to 19, wraps
+\                          ENTRIES         15:0   RO      0       R entries of context x, wraps
+===========  ============  ==============  =====  ======  ======  ================================================
+
+Each byte of RET_VID0 and RET_VID1 resets to 0x30, so RET_VID0 reads
+0x30303030 and RET_VID1 0x00003030 after reset. RET_LEAK replaces the leakage
+table entry of a core or L2 for every tick in which it is retained. Context x
+is core x for x = 0 to 15 and the L2 of cluster x - 16 for x = 16 to 19.
+ENTRIES counts each arrival of the domain in RET and PROMOTIONS each start of
+a promotion from RET to OFF, one count per cycle of the sequencer's pulse,
+from 0 after the control reset. Offsets 0x320 to 0x33C and 0x390 to 0x3FC are
+unmapped.
 
 L2 status
 ---------

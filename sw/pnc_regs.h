@@ -21,6 +21,7 @@
 #define PNC_N_PLL                     7u
 #define PNC_N_PSTATE                  8u
 #define PNC_N_SENSOR                  16u
+#define PNC_N_RET                     20u  /* domains 0..19 have retention */
 
 #define PNC_DOM_CORE(i)               (i)
 #define PNC_DOM_L2(c)                 (16u + (c))
@@ -64,7 +65,8 @@
 #define PNC_IRQ_PKG_SLEEP             (1u << 7)
 #define PNC_IRQ_CAP_SAT               (1u << 8)
 #define PNC_IRQ_STALE                 (1u << 9)
-#define PNC_IRQ_ALL                   0x3FFu
+#define PNC_IRQ_UNCORR                (1u << 10)
+#define PNC_IRQ_ALL                   0x7FFu
 
 #define PNC_LOG_DATA                  0x010u  /* RO, a read removes the entry, one wait state */
 #define PNC_LOG_DATA_VALID_SHIFT      31
@@ -111,6 +113,9 @@
 #define PNC_EVT_PKG_REFUSED           19u
 #define PNC_EVT_FLUSH_ERR             20u
 #define PNC_EVT_SENSOR_LOST           21u  /* ARG = rail */
+#define PNC_EVT_TO_RETAIN             22u
+#define PNC_EVT_TO_RRESTORE           23u
+#define PNC_EVT_RET_LOST              24u
 
 /* =============================================================================
  * Time base and wake timers
@@ -223,6 +228,11 @@
 #define PNC_SEQ_A_UNWIND              17u
 #define PNC_SEQ_FAULT                 18u
 #define PNC_SEQ_X_HOLD                19u
+#define PNC_SEQ_N_RETAIN              20u
+#define PNC_SEQ_RET                   21u
+#define PNC_SEQ_X_RRESTORE            22u
+#define PNC_SEQ_R_FAULT               23u
+#define PNC_SEQ_R_LOST                24u
 
 /* Timeouts in units of 16 control cycles, 0 disables */
 #define PNC_TIMEOUT0                  0x1C0u  /* FLUSH 31:16, QUIESCE 15:0 */
@@ -233,6 +243,8 @@
 #define PNC_TIMEOUT2_RESET            0x10000100u
 #define PNC_TIMEOUT3                  0x1CCu  /* PLL 31:16, RAIL 15:0 */
 #define PNC_TIMEOUT3_RESET            0x08001000u
+#define PNC_TIMEOUT4                  0x1D8u  /* RRESTORE 31:16, RETAIN 15:0 */
+#define PNC_TIMEOUT4_RESET            0x01000100u
 #define PNC_TIMEOUT_HI_SHIFT          16
 #define PNC_TIMEOUT_LO_SHIFT          0
 #define PNC_TIMEOUT_MASK              0xFFFFu
@@ -260,6 +272,51 @@
  */
 #define PNC_L2_DIRTY(c)               (0x200u + 4u * (c))  /* RO */
 #define PNC_L2_DIRTY_MASK             0x1FFFFu
+
+/* =============================================================================
+ * Retention, kind 0 core, 1 L2
+ * =============================================================================
+ */
+#define PNC_RET_CTRL                  0x300u
+#define PNC_RET_CTRL_RESET            0x00002230u
+#define PNC_RET_CTRL_PROMO_DIS(k)     (1u << (16 + (k)))
+#define PNC_RET_CTRL_PROMO_SHIFT_SHIFT(k) (8 + 4 * (k))
+#define PNC_RET_CTRL_PROMO_SHIFT_MASK 0xFu
+#define PNC_RET_CTRL_DEPTH(k)         (1u << (4 + (k)))  /* 1 = OFF, 0 = R */
+#define PNC_RET_CTRL_EN(k)            (1u << (k))
+
+/* Shadow fields of the break-even sets, applied by BE_COMMIT */
+#define PNC_RET_TBE                   0x304u
+#define PNC_RET_TBE_RESET             0x00100004u
+#define PNC_RET_TBE_SHIFT(k)          (16 * (k))
+#define PNC_RET_TBE_MASK              0xFFFFu
+#define PNC_RET_TX                    0x308u
+#define PNC_RET_TX_RESET              0x00000040u
+#define PNC_RET_TX_CORE_SHIFT         0
+#define PNC_RET_TX_CORE_MASK          0xFFFFu
+#define PNC_RET_X                     0x30Cu
+#define PNC_RET_X_RESET               0x01000100u
+#define PNC_RET_X_X_LINE_SHIFT        16  /* Q0.16 ticks per dirty line */
+#define PNC_RET_X_X_LINE_MASK         0xFFFFu
+#define PNC_RET_X_X_FIXED_SHIFT       0
+#define PNC_RET_X_X_FIXED_MASK        0xFFFFu
+
+#define PNC_RET_PROMO                 0x310u
+#define PNC_RET_PROMO_RESET           0x04000200u
+#define PNC_RET_PROMO_SHIFT(k)        (16 * (k))
+#define PNC_RET_PROMO_MASK            0xFFFFu
+#define PNC_RET_VID(r)                (0x314u + 4u * ((r) / 4u))  /* byte at PNC_RAIL_SHIFT(r) */
+#define PNC_RET_VID0_RESET            0x30303030u
+#define PNC_RET_VID1_RESET            0x00003030u
+#define PNC_RET_LEAK                  0x31Cu
+#define PNC_RET_LEAK_SHIFT(k)         (16 * (k))
+#define PNC_RET_LEAK_MASK             0xFFFFu
+
+#define PNC_RET_COUNT(x)              (0x340u + 4u * (x))  /* RO, x = 0..19 */
+#define PNC_RET_COUNT_PROMOTIONS_SHIFT 16
+#define PNC_RET_COUNT_PROMOTIONS_MASK 0xFFFFu
+#define PNC_RET_COUNT_ENTRIES_SHIFT   0
+#define PNC_RET_COUNT_ENTRIES_MASK    0xFFFFu
 
 /* =============================================================================
  * Voltage and frequency scaling

@@ -13,7 +13,8 @@ the unit is split into the modules below.
 Module              Contents
 =================== ==========================================================
 ``pnc_regs``        Request register, acceptance, APB response, leakage table
-                    RAM, PKG_ENERGY_HI snapshot, PKG_STATUS.ENTRIES, interrupts
+                    RAM, PKG_ENERGY_HI snapshot, PKG_STATUS.ENTRIES, RET_COUNT
+                    counters, interrupts
 ``pnc_regs_rd``     Read decode of every register and status word
 ``pnc_regs_cfg``    Configuration registers, their reset values, writes and
                     hardware updates
@@ -45,8 +46,10 @@ i_evt_valid     in    29               Source s holds an event
 i_evt_code      in    29 x 5           Event code of source s
 i_evt_arg       in    29 x 3           Event argument (rail or PLL) of source s
 o_evt_ack       out   29               Event of source s taken, one-cycle pulse
-i_irq_set       in    10               Sets IRQ_STATUS bit n in every cycle it is high
+i_irq_set       in    11               Sets IRQ_STATUS bit n in every cycle it is high
 o_irq           out   1                Interrupt to the management core
+i_ret_entry     in    20               Context x reached RET, one-cycle pulse
+i_promo_start   in    20               Context x started a promotion, one-cycle pulse
 =============== ===== ================ ================================================
 
 Event sources 0 to 26 are the domain sequencers. Source 27 is the package
@@ -193,12 +196,13 @@ takes an event:
 * IRQ_LOG when the event is stored in an empty log (COUNT = 0 at the start of
   the cycle, or a clear in the same cycle);
 * IRQ_LOG_OVF when the event is dropped;
-* IRQ_TIMEOUT when the event code is 4 to 11 (a timeout) or 20 (FLUSH_ERR),
-  stored or dropped;
-* IRQ_STALE when the event code is 21 (SENSOR_LOST), stored or dropped.
+* IRQ_TIMEOUT when the event code is 4 to 11, 22 or 23 (a timeout) or 20
+  (FLUSH_ERR), stored or dropped;
+* IRQ_STALE when the event code is 21 (SENSOR_LOST), stored or dropped;
+* IRQ_UNCORR when the event code is 24 (RET_LOST), stored or dropped.
 
-IRQ_STALE is also set through ``i_irq_set``, and the other six bits are set
-only through it.
+IRQ_STALE and IRQ_UNCORR are also set through ``i_irq_set``, and the other
+six bits are set only through it. ``pnc_top`` drives ``i_irq_set[10]`` low.
 
 Firmware that clears IRQ_LOG first and then reads LOG_DATA until VALID is 0
 sees every event, because an event taken after the last read finds the log
@@ -247,6 +251,10 @@ PKG_ENERGY_HI         Returns the snapshot register, 0 after reset until the
 PKG_STATUS.ENTRIES    16-bit counter, incremented at the end of each cycle in
                       which ``i_irq_set[7]`` (PKG_SLEEP) is high after a cycle
                       in which it was low, wraps, reset to 0
+RET_COUNT[x].ENTRIES  16-bit counter, incremented at the end of each cycle in
+                      which ``i_ret_entry[x]`` is high, wraps, reset to 0
+RET_COUNT[x].         16-bit counter, incremented at the end of each cycle in
+PROMOTIONS            which ``i_promo_start[x]`` is high, wraps, reset to 0
 EST_CTRL.CLEAR        A write with bit 8 set gives ``o_cfg.energy_clear`` high
                       in cycle t + 1 only
 ENERGY_SEL            A write with PSTRB[0] set loads DOM and gives
@@ -254,7 +262,21 @@ ENERGY_SEL            A write with PSTRB[0] set loads DOM and gives
                       is ``i_sts.energy_snap_valid`` and ignores writes
 ===================== ========================================================
 
-A failed read of PKG_ENERGY_LO (PSLVERR) loads no snapshot.
+A failed read of PKG_ENERGY_LO (PSLVERR) loads no snapshot. A RET_COUNT
+read returns the count before any pulse of its accept cycle. The 40
+counters are plain incrementers on flops, one per field, because pulses of
+several contexts can come in one cycle.
+
+Retention coefficients
+----------------------
+
+RET_TBE, RET_TX and RET_X hold no flops of their own. Their fields are the
+``t_be_ret``, ``x_fixed`` and ``x_line`` fields of the break-even shadow
+sets in ``o_cfg.be_shadow``: RET_TBE.CORE and RET_TX.CORE in set 0, RET_TBE.L2
+and RET_X in set 1. The ``x_line`` field of set 0 is 0 after reset and no
+write changes it. A write of the break-even words at 0x140 to 0x15C leaves
+these fields alone, and a write of the retention words leaves the other
+fields alone. BE_COMMIT copies them to the active sets with the rest.
 
 Leakage table RAM
 -----------------

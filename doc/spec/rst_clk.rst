@@ -280,6 +280,7 @@ i_l2_dirty_gray        4 x 17        0       Count of zero
 i_l2_flush_done        4             0       No acknowledge
 i_dom_save_ack         27            0       No acknowledge
 i_dom_restore_ack      27            0       No acknowledge
+i_dom_ret_ack          20            0       No retention acknowledge
 i_dom_seg_ack          27 x 4        0       Segment off
 i_rail_ack             6             0       No acknowledge
 i_pll_lock             7             0       Not locked

@@ -339,7 +339,7 @@ task automatic apb_check_rw();
   logic  [31:0] rst [13];
   string        name[13];
   addr[0] = R_IRQ_ENABLE;
-  mask[0] = 32'h0000_03FF;
+  mask[0] = 32'h0000_07FF;
   rst[0]  = 32'h0;
   name[0] = "IRQ_ENABLE";
   addr[1] = R_TIMER_DL + 4 * 3;
@@ -430,7 +430,7 @@ task automatic apb_check_errors();
   unmapped[4]  = 12'h120;
   unmapped[5]  = 12'h164;
   unmapped[6]  = 12'h190;
-  unmapped[7]  = 12'h1D8;
+  unmapped[7]  = 12'h1DC;
   unmapped[8]  = 12'h210;
   unmapped[9]  = 12'h5E0;
   unmapped[10] = 12'h5FC;
@@ -472,6 +472,82 @@ task automatic apb_check_errors();
 endtask
 
 // =============================================================================
+// Retention registers
+// =============================================================================
+// Reset values, read and write masks, the read-only counters and the
+// unmapped offsets around the group, typed from the register map. With
+// retention disabled no context enters R, so every counter reads 0.
+task automatic apb_check_ret_regs();
+  int           addr[9];
+  logic  [31:0] mask[9];
+  logic  [31:0] rst [9];
+  string        name[9];
+  int           holes[5];
+  addr[0] = 12'h1D8;
+  mask[0] = 32'hFFFF_FFFF;
+  rst[0]  = 32'h0100_0100;
+  name[0] = "TIMEOUT4";
+  addr[1] = 12'h300;
+  mask[1] = 32'h0003_FF33;
+  rst[1]  = 32'h0000_2230;
+  name[1] = "RET_CTRL";
+  addr[2] = 12'h304;
+  mask[2] = 32'hFFFF_FFFF;
+  rst[2]  = 32'h0010_0004;
+  name[2] = "RET_TBE";
+  addr[3] = 12'h308;
+  mask[3] = 32'h0000_FFFF;
+  rst[3]  = 32'h0000_0040;
+  name[3] = "RET_TX";
+  addr[4] = 12'h30C;
+  mask[4] = 32'hFFFF_FFFF;
+  rst[4]  = 32'h0100_0100;
+  name[4] = "RET_X";
+  addr[5] = 12'h310;
+  mask[5] = 32'hFFFF_FFFF;
+  rst[5]  = 32'h0400_0200;
+  name[5] = "RET_PROMO";
+  addr[6] = 12'h314;
+  mask[6] = 32'hFFFF_FFFF;
+  rst[6]  = 32'h3030_3030;
+  name[6] = "RET_VID0";
+  addr[7] = 12'h318;
+  mask[7] = 32'h0000_FFFF;
+  rst[7]  = 32'h0000_3030;
+  name[7] = "RET_VID1";
+  addr[8] = 12'h31C;
+  mask[8] = 32'hFFFF_FFFF;
+  rst[8]  = 32'h0000_0000;
+  name[8] = "RET_LEAK";
+  for (int i = 0; i < 9; i++) reg_expect(addr[i], rst[i], $sformatf("%s reset value", name[i]));
+  for (int x = 0; x < N_RET; x++) begin
+    reg_expect(12'h340 + 4 * x, 32'h0, $sformatf("RET_COUNT[%0d] with retention disabled", x));
+  end
+  for (int i = 0; i < 9; i++) apb_rw_pattern(addr[i], mask[i], rst[i], name[i]);
+  for (int i = 0; i < 9; i++) reg_expect(addr[i], rst[i], $sformatf("%s restored", name[i]));
+
+  apb_expect_error(1'b1, 12'h340, 32'hFFFF_FFFF, "write to RO RET_COUNT[0]");
+  apb_expect_error(1'b1, 12'h38C, 32'hFFFF_FFFF, "write to RO RET_COUNT[19]");
+  reg_expect(12'h340, 32'h0, "RET_COUNT[0] unchanged by a failed write");
+  reg_expect(12'h38C, 32'h0, "RET_COUNT[19] unchanged by a failed write");
+
+  holes[0] = 12'h2FC;
+  holes[1] = 12'h320;
+  holes[2] = 12'h33C;
+  holes[3] = 12'h390;
+  holes[4] = 12'h3FC;
+  for (int i = 0; i < 5; i++) begin
+    apb_expect_error(1'b0, holes[i], 32'h0, "unmapped read near the retention registers");
+    apb_expect_error(1'b1, holes[i], 32'hFFFF_FFFF, "unmapped write near the retention registers");
+  end
+
+  // IRQ_STATUS bit 10 (UNCORR) is W1C and stays clear with retention off
+  reg_expect(R_IRQ_STATUS, 32'h0, "IRQ_STATUS clear before the UNCORR write");
+  reg_wr(R_IRQ_STATUS, 32'h400);
+  reg_expect(R_IRQ_STATUS, 32'h0, "IRQ_STATUS.UNCORR not set by a write of 1");
+endtask
+
+// =============================================================================
 // W1S, W1C and W1P registers
 // =============================================================================
 task automatic apb_check_w1();
@@ -504,7 +580,7 @@ task automatic apb_check_w1();
   // DOM_ON (W1S) powers the NPU up, its RUNNING event sets IRQ_STATUS.LOG,
   // IRQ_STATUS is W1C and DOM_OFF (W1C) releases the NPU again.
   reg_wr(R_LOG_CTRL, 32'h1);
-  reg_wr(R_IRQ_STATUS, 32'h3FF);
+  reg_wr(R_IRQ_STATUS, 32'h7FF);
   reg_expect(R_IRQ_STATUS, 32'h0, "IRQ_STATUS clear before the NPU power-up");
   reg_wr(R_IRQ_ENABLE, 32'h1);
   reg_wr(R_DOM_ON, 32'h1 << DOM_NPU);
@@ -529,7 +605,7 @@ task automatic apb_check_w1();
   wait_cycles(20);
   reg_wr(R_IRQ_ENABLE, 32'h0);
   reg_wr(R_LOG_CTRL, 32'h1);
-  reg_wr(R_IRQ_STATUS, 32'h3FF);
+  reg_wr(R_IRQ_STATUS, 32'h7FF);
 endtask
 
 // =============================================================================
@@ -647,6 +723,7 @@ task automatic t_apb_regs();
   apb_check_strobes();
   apb_check_errors();
   apb_check_w1();
+  apb_check_ret_regs();
   apb_check_back_to_back();
   apb_write_during_init();
   wait_boot("boot after the second control reset");
