@@ -1047,7 +1047,8 @@ module tb_power_est #(
     be_load = 0;
     other_client = 0;
     window_log2 = 4'd0;
-    tick_period = 150;
+    // At 480 cycles per tick every window holds exactly its 16 ticks
+    tick_period = 480;
     ret_leak[0] = 16'h0123;
     ret_leak[1] = 16'hF00D;
     for (int d = 0; d < N_DOM; d++) dom_state[d] = (d < N_RET) ? SEQ_RET : SEQ_OFF;
