@@ -9,11 +9,14 @@ frequency scaling. It runs on a 480 MHz control clock, with a small
 always-on part on the 24 MHz reference clock for the microsecond time base
 and the package wake.
 
-This is release 1.0. Firmware reads the release from the ID register at
-offset 0x000, which holds 0x504E0100 (block 0x504E, major 1, minor 0). The
-figures below were measured on this tree, apart from the earlier runs that
-the known issues name, and the known issues are the complete list of what
-it leaves open.
+This tree is release 1.0 with partial-state retention added and not yet
+released. Firmware reads the release from the ID register at offset 0x000,
+which holds 0x504E0100 (block 0x504E, major 1, minor 0). Retention is
+disabled at reset (RET_CTRL.EN_CORE and EN_L2 are 0), and with it disabled
+the block behaves as release 1.0. The measured results below were taken on
+the release 1.0 tree unless a row says otherwise, and they were not all
+repeated on this tree. The known issues are the complete list of what this
+tree leaves open.
 
 ## Block diagram
 
@@ -86,6 +89,14 @@ it leaves open.
   a firmware fail-safe ceiling for a rail that has no usable sensor.
 - A per-cluster current throttle on an 8-cycle sliding sum that asserts
   within 11 cycles.
+- Partial-state retention (R) for the cores and cluster L2s, present and
+  disabled at reset, not yet released: a retention handshake per domain,
+  R entry, exit and abort orders, the depth of every idle event chosen from
+  three break-even times (the L2's `T_x` in one more datapath pass),
+  promotion of a long R to OFF with the cluster sequence, the retention
+  faults (missing, stuck and lost acknowledges), the retention VID per
+  rail, retention leakage in the estimate, and R entry and promotion
+  counters. The specification is its chapter in `doc/spec/retention.rst`.
 - APB4 register file with the full register map, an event log of 32 entries
   whose timeout and thermal events name their rail or PLL, and a level
   interrupt. The register header is `sw/pnc_regs.h`.
@@ -182,10 +193,51 @@ elapsed time at one model delay less the time at twice that delay. Every
 figure of `make test` above comes from the CI run of the final tree, and
 `cap_step` was run in Verilator on the same build.
 
-The suite has 17 unit testbenches, run in both simulators, and 114 top-level tests. The 112 of `dv/top/tests.list` run in both simulators, in `make test` (236 runs) or in `make long`, and `cap_step` and `cap_relock_traffic` run in both simulators in `make long`. `make mutants` runs the 65 one-line faults of `dv/mutants/table.tsv`.
+The suite has 17 unit testbenches, run in both simulators, and 151 top-level
+tests: the 149 of `dv/top/tests.list`, 37 of them for retention, and
+`cap_step` and `cap_relock_traffic` in `make long`. Tests marked for one
+simulator in `dv/top/tests.list` run in the other in `make long`.
+`make mutants` runs the 65 one-line faults of `dv/mutants/table.tsv`.
 
 ## Known issues
 
+- Retention is present, disabled at reset and not released. With it
+  enabled, these top-level tests fail and are listed in
+  `dv/known_failures.txt` with their cases: `ret_core_abort` and
+  `ret_l2_abort` (after an abort in the retain step the sequencer raises
+  isolation in X_RRESTORE, where the retention chapter keeps it as it is;
+  for an L2 still waiting in N_ISO for a core to switch off this isolates
+  the L2 with that core powered), `ret_dec_modes` (table case E of a core
+  reaches RET instead of an infinite clock-gated wait), `rand_ret1` (cores
+  promoted at once where the model waits), `rand_ret2`, `rand_ret3`,
+  `ret_promo_wake` and `ret_enable_mid` (not traced to the design or the
+  models). The other 29 retention tests pass in both simulators where they
+  run in both.
+- The 35 cover points of retention are listed as known misses, because no
+  coverage run was made on this tree. No `make coverage`, `make synth`,
+  `make pnr`, whole-block placement, `make gls` or `.ci/run` was run on this
+  tree, so the area, layout, gate-level, coverage and CI time figures above
+  are from the release 1.0 tree.
+- The decision-quality runs with retention enabled exist only for two
+  families of `make quality` (table mode over the three-way oracle 1.0381
+  on bimodal and 1.0173 on bursty, table no worse than fixed delay on
+  both). With retention enabled, table mode spends 0.03 % more than with it
+  disabled on bimodal and 0.94 % more on bursty, not yet traced. Uniform,
+  timer and the whole traces were not run with retention, and the
+  R-disabled repeat of the release 1.0 totals was run only on the release
+  1.0 RTL.
+- An L2 whose retained state is lost while it has power good (in its exit,
+  or after the acknowledge in N_RETAIN, N_ISO or N_RST) goes to R_LOST and
+  drops its switches without waiting for its cores, which may be switching
+  on or still switching off. No test covers it.
+- Cores under an L2 in R wait for the L2's promotion wait before they reach
+  OFF. The proof of the L2 sequencer is a bounded search of depth 60 since
+  retention was added (the core sequencer's proof is unbounded).
+- The Verilator build of the top-level bench peaks at 11.3 GB of memory
+  (measured with `/usr/bin/time -v`), and several builds on a shared
+  machine run out of memory.
+- The LLC and fabric still wait in N_ISO for their children with their
+  clock running.
 - No port presets NOW, so `pkg_timer_wrap`, `pkg_sleep_short_idle` and
   `pkg_sleep_wrap_idle` reach a chosen time through a testbench force on the
   always-on Gray count, with the one-step assertions of the time base off
@@ -242,8 +294,6 @@ The suite has 17 unit testbenches, run in both simulators, and 114 top-level tes
   A controller that drops ready later than 8 reference edges after the
   request rises again is outside the interface, and such a handoff can read
   as refused.
-- The LLC and fabric still wait in N_ISO for their children with the clock
-  running, as before. Only the L2 stops its clock there.
 - The LLC clock keeps following the requested word of a cluster whose PLL
   has timed out, which costs power only.
 - The five units whose RTL did not change with the code-review fixes keep
