@@ -40,7 +40,7 @@ dep                 ``pnc_dep``        27 domains                  Unbounded, ab
 rush_arb_wait       ``pnc_rush_arb``   27 domains                  Unbounded, k-induction depth 1
 rush_arb_budget     ``pnc_rush_arb``   2 domains, 2 kinds          Unbounded, k-induction depth 4
 datapath            ``pnc_breakeven``  20 contexts, 2 clients      Unbounded, k-induction depth 6
-domain_seq_l2       ``pnc_domain_seq`` Cluster 0 L2, 4 segments    Unbounded, abc pdr
+domain_seq_l2       ``pnc_domain_seq`` Cluster 0 L2, 4 segments    Bounded, abc bmc3 depth 60
 domain_seq_core     ``pnc_domain_seq`` Core 0, 2 segments          Unbounded, abc pdr
 dvfs_rail_soc       ``pnc_dvfs_rail``  2 PLLs and the I/O domain   Unbounded, k-induction depth 6
 dvfs_rail_cluster   ``pnc_dvfs_rail``  1 PLL                       Unbounded, k-induction depth 6

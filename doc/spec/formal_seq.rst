@@ -6,7 +6,8 @@ the cluster 0 L2 (``DOM`` = 16, four segments, a boot domain) and once for
 core 0 (``DOM`` = 0, two segments, a boot domain). The harness
 ``pnc_formal_domain_seq`` connects the kind-dependent inputs as ``pnc_top``
 does (promotion, WFI and quiesce acknowledge for cores only, the dirty count
-for L2s only), derives the switch reset from the control reset with the two
+for L2s only, the retention tree inputs of each kind as in the sequencer
+chapter, and the other kind's ones at 0), derives the switch reset from the control reset with the two
 cycles of lag of ``pnc_rst_clk``, and leaves every other input free in every
 cycle. Resets may arrive at any time after the first three cycles, which are
 held in reset because the switch enables need them after power-up.
@@ -23,43 +24,71 @@ ports. A save counts when ``o_save_req`` and ``i_save_ack`` are high together
 in N_SAVE, a clean flush when ``o_flush_go``, ``i_flush_done`` and a zero
 dirty count are high together in N_FLUSH, and both records clear in RUN. A
 restore counts when ``o_restore_req`` and ``i_restore_ack`` are high together
-in X_RESTORE, and that record clears in X_RST. The properties are given in
-the table below. Each is checked in every cycle after the first three.
+in X_RESTORE, and that record clears in X_RST. A retention restore counts
+when X_RRESTORE sees the request and the acknowledge low, and that record
+clears in X_RST, RUN and OFF. The harness also keeps the acknowledge as held
+from the first cycle it is high with the request high until the request
+falls, and takes a held acknowledge that reads low as a lost state. A lost
+state discards the record of a save, because the retry of R_LOST clears
+saved. The retention acknowledge is free in every cycle. The properties are
+given in the table below. Each is checked in every cycle after the first
+three.
 
 =============== ==================================================================
 Property        Statement
 =============== ==================================================================
 Switch-off      A segment enable falls only at the edge that ends the commit cycle
-                (N_RST without a wake), with isolation high in the commit cycle
-                and the cycle before it, a save in the current entry and, for an
-                L2, a clean flush in the current entry and a zero dirty count in
-                the commit cycle. The other cases are an X_SEG timeout, which
-                drops only enables whose acknowledge is low, and a control reset,
-                with isolation high for the two cycles before.
+                (N_RST without a wake or a lost state), with isolation high in
+                the commit cycle and the cycle before it, and either a save in
+                the current entry and, for an L2, a clean flush in the current
+                entry and a zero dirty count in the commit cycle, or the
+                retention request and acknowledge high and ret set in the
+                commit cycle. The other cases are an X_SEG timeout, which drops
+                only enables whose acknowledge is low, R_LOST with isolation
+                high, and a control reset, with isolation high for the two
+                cycles before.
 Commit          The commit edge leads to N_SWOFF with every enable low. N_SWOFF
-                is entered only from N_RST and left only to OFF, FAULT or X_SEG,
-                to OFF or X_SEG only with every used acknowledge low.
-Commit wake     A wake in the commit cycle leads to X_RST.
+                is entered only from N_RST and left only to OFF, FAULT, X_SEG,
+                RET or R_LOST, to OFF, X_SEG or RET only with every used
+                acknowledge low. RET is entered only from N_SWOFF with ret set
+                and left only to X_SEG or R_LOST, so nothing aborts after the
+                commit point.
+Commit wake     A wake in the commit cycle leads to X_RST, or to X_RRESTORE
+                when ret is set.
 Wake kept       A wake seen in N_SWOFF or FAULT is never dropped. OFF is never
                 entered with such a wake pending, and FAULT with a pending wake
                 leads to X_SEG.
 Isolation       Isolation is high whenever a used segment is not both enabled
                 and acknowledged, and in N_RST, N_SWOFF, OFF, FAULT, X_SEG,
-                X_CLK, X_RST, X_RESTORE and X_HOLD.
+                X_CLK, X_RST, X_RESTORE, X_HOLD, RET and R_LOST. It is high in
+                every cycle after an X_RRESTORE cycle while the state remains
+                X_RRESTORE or leaves it, so it holds through the retention
+                restore, and the restore is asked only while isolated.
 Release         Isolation falls only from X_RESTORE or X_ISO with every segment
                 on, the parent's isolation released, the clock on and the domain
-                reset released, and with a restore in this exit when any save
-                has completed since the control reset, or from N_ISO on an abort
-                by a wake.
+                reset released, ret low, and with a restore or a retention
+                restore in this exit when any save has completed since the
+                control reset, or from N_ISO on an abort by a wake without ret.
+Clock           The clock at the pin is off in N_RETAIN, RET, R_FAULT and
+                R_LOST, and differs from the clock column only while an L2
+                parks in N_ISO or in N_ISO and N_RST with ret set, where it is
+                off.
 =============== ==================================================================
 
-Both proofs (``domain_seq_l2`` and ``domain_seq_core``) are unbounded, by
-``abc pdr``. Each took under 30 seconds on a loaded machine. The same rules
-are checked in simulation by the concurrent assertions ``a_commit_ready``,
-``a_commit_off``, ``a_commit_abort``, ``a_no_abort_after_commit``,
-``a_swoff_ends_unpowered``, ``a_swoff_wake_kept``, ``a_off_without_wake``
-and ``a_iso_release`` at the end of ``pnc_domain_seq``, beside the
-assertions listed in its chapter.
+The core proof (``domain_seq_core``) is unbounded, by ``abc pdr``, and took
+7 s of processor time on a loaded machine. The L2 proof (``domain_seq_l2``)
+is bounded, a search of depth 60 from reset by ``abc bmc3``, which took about
+60 s. Depth 60 covers the boot exit, an R entry with its timeouts at one unit
+(16 cycles), and an R exit, promotion or lost state after it. With the
+retention logic added, ``abc pdr`` did not finish the L2 proof within 25
+minutes, also with every decision held at depth OFF, where the proof of the
+sequencer without retention took 7 s. The same rules are checked in
+simulation by the concurrent assertions ``a_commit_ready``, ``a_commit_off``,
+``a_commit_abort``, ``a_no_abort_after_commit``, ``a_swoff_ends_unpowered``,
+``a_swoff_wake_kept``, ``a_off_without_wake``, ``a_iso_release``,
+``a_seg_fall``, ``a_iso_rrestore``, ``a_rst_release`` and
+``a_ret_clock_off`` at the end of ``pnc_domain_seq``, beside the assertions
+listed in its chapter.
 
 Rail engine proofs
 ------------------

@@ -1,8 +1,9 @@
 [options]
-mode prove
+mode bmc
+depth 60
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -G DOM=16 --top pnc_formal_domain_seq pnc_pkg.sv pnc_seq_timer.sv pnc_seq_event.sv pnc_seq_ret.sv pnc_domain_seq.sv formal_domain_seq.sv
