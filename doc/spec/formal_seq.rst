@@ -77,8 +77,9 @@ Clock           The clock at the pin is off in N_RETAIN, RET, R_FAULT and
 
 The core proof (``domain_seq_core``) is unbounded, by ``abc pdr``, and took
 7 s of processor time on a loaded machine. The L2 proof (``domain_seq_l2``)
-is bounded, a search of depth 60 from reset by ``abc bmc3``, which took about
-60 s. Depth 60 covers the boot exit, an R entry with its timeouts at one unit
+is bounded, a search of depth 60 from reset by ``abc bmc3``. It took about
+60 s in one run and 756 s of wall time in another, at a load average above
+20. Depth 60 covers the boot exit, an R entry with its timeouts at one unit
 (16 cycles), and an R exit, promotion or lost state after it. With the
 retention logic added, ``abc pdr`` did not finish the L2 proof within 25
 minutes, also with every decision held at depth OFF, where the proof of the
