@@ -167,7 +167,9 @@ idle. The quiesce handshake is four-phase: the request rises, the core drains
 its outstanding traffic and raises the acknowledge, the request falls and the
 acknowledge falls. A new request is raised only after the acknowledge has been
 seen low. A core domain that is off is held quiesced, so the request is high
-in reset and is released as the last step of the exit sequence.
+in reset and is released as the last step of the exit sequence. Once its
+domain is powered and out of reset, the core may acknowledge the held request
+or keep the acknowledge low.
 
 The request is withdrawn, falling before its acknowledge, when a wake aborts
 the entry or the quiesce times out. A core that took the request at the clock
@@ -223,6 +225,8 @@ the PMU has seen done before it raises the abort, the flush ends normally and
 the abort stays low, even when a wake has ended the domain's entry. The
 request then falls with done high as after a completed flush, and the domain
 returns to running with its lines written back.
+After a flush timeout the L2's clock is stopped with the request and abort
+still high. The L2 may raise done then or once its clock runs again.
 
 Done must be low when a flush is due to start. A done that is already high,
 or rises, in the cycle in which the PMU would raise the request is a

@@ -77,7 +77,7 @@ The estimation unit has the following ports. All are synchronous to
    * - ``i_rail_vid``
      - in
      - 6 x 8
-     - Current VID of each rail
+     - Settled VID of each rail (RAIL_VID)
    * - ``i_rail_temp``, ``i_rail_temp_valid``
      - in
      - 6 x 10, 6

@@ -179,10 +179,10 @@ the Verilator runs of the named tests.
 | RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.8 % of 1,624 lines and 878 branches (99.4 / 97.9 % from the top-level tests alone), over the 128 Verilator runs of `make test` | `make coverage` |
 | Test plan cover points hit by the top-level tests | every point hit or listed | 96 of 96 hit, none listed | `make coverage` |
 | CI, all six targets on a clean clone with an empty home folder, on the shared 8-core machine while a whole-block placement and other simulations ran beside it | 30 minutes on 8 cores, well inside 120 on 2 | 39.0 minutes, 9,722 CPU seconds, every target passed; on two cores (`taskset -c 0,1`) 48.2 minutes for an earlier tree of 194 test runs, not repeated on this tree of 236 | `.ci/run` |
-| Formal proofs | every proof passes | 15 of 15 proofs passed, all unbounded, in 141 s of wall time on a loaded machine (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
+| Formal proofs | every proof passes | 15 of 15 proofs passed, 14 unbounded and the L2 sequencer proof bounded at depth 60, in 141 s of wall time on a loaded machine (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Mutants: one-line faults of `dv/mutants/table.tsv` killed by their test or proved equivalent | every row, at most two waived | 65 of 65: 56 killed, 8 proved equivalent by eqy and M04 by a SymbiYosys miter (eqy cannot prove it), none waived | `make mutants` |
-| Capping step: windows until package power stays within 3 % of the limit, four steps | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
-| Capping step: overshoot, four steps / from the reset limit | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
+| Capping step: windows until package power stays within 3 % of the limit, four steps, with KP 1.0 and KI 8.0 (CAP_PI), BAND 0xFF and MIN_STEP 8 (CAP_STEP), chosen for the testbench's plant. Firmware sets these for its own plant. | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
+| Capping step: overshoot, four steps / from the reset limit, with KP 1.0 and KI 8.0 (CAP_PI), BAND 0xFF and MIN_STEP 8 (CAP_STEP), chosen for the testbench's plant. Firmware sets these for its own plant. | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
 | Package exit overhead beyond model delays, per wake source: interrupt / device / external / timer / APB / control reset | none | 39 / 32 / 39 / 48 / 12 / 53 cycles | `make test` (`pkg_wake_*`) |
 | The same in Icarus, with each PLL enabled only while a domain on it is not off, against the design before that change in the same simulator | none | 39 / 32 / 39 / 48 / 13 / 53 cycles, and 39 / 32 / 39 / 48 / 13 / 53 cycles before the change | `scripts/sim.sh icarus dv/top/files.f tb_top build/i +TEST=pkg_wake_irq` and the other `pkg_wake_*` tests |
