@@ -299,6 +299,7 @@ module pnc_dvfs
 
     logic [N_RAIL_PLL-1:0][FREQ_W-1:0] word;
     logic [N_RAIL_PLL-1:0][ VID_W-1:0] need;
+    logic [N_RAIL_PLL-1:0][ VID_W-1:0] freq_need;
     logic [N_RAIL_PLL-1:0]             on;
     logic [N_RAIL_PLL-1:0]             live_on;
     logic [N_RAIL_PLL-1:0][FREQ_W-1:0] freq;
@@ -313,6 +314,7 @@ module pnc_dvfs
       localparam int P = rail_pll(r, i);
       assign word[i]         = word2_r[P];
       assign need[i]         = need2_r[P];
+      assign freq_need[i]    = need_of(i_pstate[P], freq[i]);
       assign on[i]           = on2_r[P];
       assign live_on[i]      = pll_on[P];
       assign lock[i]         = i_pll_lock[P];
@@ -333,6 +335,7 @@ module pnc_dvfs
         .i_target      (target3_r[r]),
         .i_word        (word),
         .i_need        (need),
+        .i_freq_need   (freq_need),
         .i_on          (on),
         .i_live_on     (live_on),
         .i_io_on       (HAS_IO && io_on),
@@ -567,6 +570,19 @@ module pnc_dvfs
         pll_on[p], 3
     ))
     else $error("PLL %0d enabled with every domain off", p);
+  end
+
+  // A ready PLL had its running word's need on the rail, in the table of
+  // the cycle before, whenever that table had held for a cycle
+  for (genvar p = 0; p < N_PLL; p++) begin : g_sva_ready
+    a_ready_need :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || sva_age_r != 2'd3)
+      pll_ready_r[p] && $past(
+        sva_same[p]
+    ) |-> $past(
+        rail_vid_safe[pll_rail(p)] >= need_of(i_pstate[p], o_pll_freq[p])
+    ))
+    else $error("PLL %0d ready below the need of its running word", p);
   end
 
   a_sleep_ready_dark :

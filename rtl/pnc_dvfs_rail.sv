@@ -15,6 +15,7 @@ module pnc_dvfs_rail
     input logic [     VID_W-1:0]             i_target,
     input logic [N_RAIL_PLL-1:0][FREQ_W-1:0] i_word,
     input logic [N_RAIL_PLL-1:0][ VID_W-1:0] i_need,
+    input logic [N_RAIL_PLL-1:0][ VID_W-1:0] i_freq_need,
     input logic [N_RAIL_PLL-1:0]             i_on,
     input logic [N_RAIL_PLL-1:0]             i_live_on,
     input logic                              i_io_on,
@@ -268,9 +269,8 @@ module pnc_dvfs_rail
               need_nxt[pick] = (i_need[pick] > need_r[pick]) ? i_need[pick] : need_r[pick];
               state_nxt      = E_PLL_ACK;
             end else begin
-              en_nxt[pick]   = 1'b1;
-              need_nxt[pick] = i_need[pick];
-              state_nxt      = E_EN_LOCK;
+              en_nxt[pick] = 1'b1;
+              state_nxt    = E_EN_LOCK;
             end
           end
         end
@@ -339,11 +339,17 @@ module pnc_dvfs_rail
       end
     endcase
 
-    // A PLL at rest on its word records that word's need, which also carries
-    // table changes to the recorded need.
+    // A PLL at rest or being enabled takes the need of the word it runs at,
+    // whatever its target word, so a table write made while it waits for an
+    // update is seen at once. During an update or after a lost one the need
+    // only rises, because the PLL may still be at its old word.
     for (int i = 0; i < N_RAIL_PLL; i++) begin
-      if (i_run && en_nxt[i] && !upd_nxt[i] && !lost_nxt[i] && (freq_r[i] == i_word[i])) begin
-        need_nxt[i] = i_need[i];
+      if (i_run && en_nxt[i]) begin
+        if (!en_r[i] || (!upd_nxt[i] && !lost_nxt[i])) begin
+          need_nxt[i] = i_freq_need[i];
+        end else if (i_freq_need[i] > need_nxt[i]) begin
+          need_nxt[i] = i_freq_need[i];
+        end
       end
     end
   end

@@ -236,7 +236,7 @@ en          1       PLL enable (``o_pll_en``)
 upd         1       PLL update request (``o_pll_update``)
 lost        1       The last update timed out, so the PLL word is unknown
 freq        12      PLL word (``o_pll_freq``)
-need        8       Recorded need of the PLL's word
+need        8       Recorded need of the PLL
 =========== ======= ====================================================
 
 The safe VID of a rail is the smaller of vid and req_vid while the engine is
@@ -248,10 +248,15 @@ Two rules apply in every cycle, independently of the step.
 
 - A disabled PLL's freq follows its word, so the word has been stable for at
   least one cycle when the enable rises.
-- From the fourth cycle after reset, a PLL that after this cycle's step is
-  enabled, not updating and not lost, and whose freq equals its word, records
-  the word's need. A completed update therefore records the new word's need at
-  once, and a table write reaches the recorded need two cycles later.
+- From the fourth cycle after reset, every PLL that is enabled after this
+  cycle's step records a need from the need of its freq, looked up in the
+  table of this cycle. A PLL that is being enabled in this cycle, or that is
+  neither updating nor lost after the step, takes that need as its recorded
+  need, whatever its word. A PLL that is updating or lost after the step
+  keeps the larger of its recorded need and that need, because it may still
+  run at its old word. A completed update therefore records the new word's
+  need at once, and a table write reaches the recorded need in the next
+  cycle.
 
 Steps
 ~~~~~
@@ -287,7 +292,8 @@ A rail request goes to RAIL_REL without raising req when the acknowledge is
 high. Otherwise it raises req with req_vid = target and goes to RAIL_REQ. A
 PLL step on an enabled PLL raises upd with freq = word and need = the larger
 of the recorded need and the word's need, and goes to PLL_ACK. On a disabled
-PLL it raises en with need = the word's need and goes to EN_LOCK.
+PLL it raises en and goes to EN_LOCK, and the need of its freq is recorded
+by the rule above.
 
 The remaining steps are given in the table below, in which lock is the lock
 of PLL current.
@@ -399,7 +405,7 @@ cycles, for as long as it wants to move the rail. While the rail is to be
 raised, no PLL of the rail moves, and while it is to be lowered, the PLL
 steps still run. A PLL whose update timed out is not ready and is lost. It is
 updated again to its word as soon as its lock is high, and its recorded need
-stays at the larger of the old and new needs until an update completes. A
+does not fall until an update completes. A
 PLL whose enable timed out stays enabled and becomes ready when it locks.
 Domains that wait for a broken rail or PLL time out in their own X_CLK step
 (TO_READY).
@@ -409,7 +415,12 @@ Readiness
 
 The readiness of a PLL is registered every cycle. A PLL is ready when it is
 enabled, locked, not updating and not lost, its rail has known set, and the
-rail's safe VID is at or above the PLL's recorded need. The readiness of the
+rail's safe VID is at or above the PLL's recorded need. A PLL that is ready
+is at rest, so its recorded need is the need of the word it runs at, in the
+table of the cycle before, and not the need of the word it is to move to. A
+PLL left at a word whose need a table write has raised is therefore not
+ready until the rail supports that need or the PLL has moved to its new
+word, whichever the engine reaches first. The readiness of the
 I/O domain is registered as known set for SOC and the safe VID of SOC at or
 above ``i_io_vid``. ``o_dom_ready[d]`` is the readiness of the domain's PLL,
 or of the I/O domain, and is seen one cycle after the engine state it was
@@ -434,7 +445,10 @@ of its rail is at or above the recorded need of the PLL, at or above the need
 (from the table of the cycle) of the word the PLL ran at before its current
 update, and during an update at or above the need of the new word. For a
 clocked I/O domain, the safe VID of SOC is at or above ``i_io_vid``. This
-holds as long as firmware follows the rule in the section on firmware.
+holds as long as firmware follows the rule in the section on firmware. The
+invariant rests on readiness, because a domain is clocked only after it was
+ready, and readiness compares the safe VID with the need of the running word,
+one cycle behind the table, and never with a need kept from an older table.
 
 DVFS and the sequencers cannot deadlock. Every engine step waits only on a
 regulator or a PLL, and its timeout ends it when that fails. The sequencers
@@ -539,11 +553,12 @@ the word maps to, or lowering the word of an earlier entry so that a later
 entry with a higher VID becomes the first that qualifies), or raising IO_VID
 while the I/O domain is clocked, leaves the domain below its new need until
 the engine has raised the rail. That takes the pipeline and one regulator
-handshake. Because readiness reads the recorded need, the same holds for a
-domain that becomes ready within three cycles of the write. Firmware makes
-such a write only while the domains of the PLL are off and not being woken,
-or first moves the PLL to another entry. In a table whose VIDs increase with
-the entry number, lowering a VID or raising a word never raises a need.
+handshake. Because readiness lags the recorded need by a cycle, the same
+holds for a domain that becomes ready in the cycle after the write. Firmware
+makes such a write only while the domains of the PLL are off and not being
+woken, or first moves the PLL to another entry. In a table whose VIDs
+increase with the entry number, lowering a VID or raising a word never raises
+a need.
 
 Neighbour requirements
 ----------------------
@@ -613,7 +628,10 @@ are disabled while ``i_rst_n`` is low and in the first cycle after it.
   below vid, and enabled only when it is needed. The rail is lowered only
   when down_safe holds and no update is in progress, and no rail request
   overlaps a PLL update.
-- The rail invariant holds for every domain.
+- The rail invariant holds for every domain. A PLL that is ready had its
+  rail's safe VID of the cycle before at or above the need of its freq in
+  the table of that cycle, whenever that table had not changed in the cycle
+  before it.
 - Stage 2 finds a qualifying entry for the word of every PLL when the table
   of that PLL has not changed in the two cycles before.
 - A pending event is held unchanged until it is taken.

@@ -130,6 +130,8 @@ Rail invariant   For every clocked domain whose PLL is enabled, the rail voltage
                  and the safe VID are at or above the clocked need of the PLL,
                  and the safe VID is at or above its recorded need. A clocked
                  I/O domain has the voltage and the safe VID at or above IO_VID.
+Recorded need    An enabled PLL that is neither updating nor lost has a recorded
+                 need equal to the need of the word it runs at.
 Voltage first    A PLL is enabled or updated only to a word whose need is at or
                  below the settled VID of the cycle before.
 Frequency first  A request that lowers the rail leaves every enabled PLL that had

@@ -135,6 +135,8 @@ module pnc_formal_dvfs_rail
   logic [           2:0]             valid_r;
   logic [N_RAIL_PLL-1:0][FREQ_W-1:0] word1_r;
   logic [N_RAIL_PLL-1:0]             pll_en;
+  logic [N_RAIL_PLL-1:0][FREQ_W-1:0] pll_freq;
+  logic [N_RAIL_PLL-1:0][ VID_W-1:0] freq_need;
   logic [     VID_W-1:0]             target;
   logic                              any_on;
 
@@ -190,10 +192,13 @@ module pnc_formal_dvfs_rail
   // ===========================================================================
   // Unit
   // ===========================================================================
+  for (genvar p = 0; p < N_RAIL_PLL; p++) begin : g_freq_need
+    assign freq_need[p] = need_of(table_c[p], pll_freq[p]);
+  end
+
   logic [     VID_W-1:0]             rail_vid;
   logic                              rail_req;
   logic                              ack_r;
-  logic [N_RAIL_PLL-1:0][FREQ_W-1:0] pll_freq;
   logic [N_RAIL_PLL-1:0]             pll_update;
   logic [N_RAIL_PLL-1:0]             lock_r;
   logic                              known;
@@ -214,6 +219,7 @@ module pnc_formal_dvfs_rail
       .i_target    (target3_r),
       .i_word      (word2_r),
       .i_need      (need2_r),
+      .i_freq_need (freq_need),
       .i_on        (on2_r),
       .i_live_on   (pll_on),
       .i_io_on     (io_on),
@@ -392,6 +398,11 @@ module pnc_formal_dvfs_rail
           assert (need_of(table_c[p], pll_freq[p]) <= vid_r1);
         end
 
+        // Recorded need of a PLL at rest is the need of the word it runs at
+        if (pll_en[p] && !pll_update[p] && !u_rail.lost_r[p]) begin
+          assert (need_rec[p] == need_of(table_c[p], pll_freq[p]));
+        end
+
         // Needed only: a PLL is enabled only when a domain on it was not off
         // in the pipeline's view
         if (pll_en[p] && !en_r1[p]) assert (on2_r1[p]);
@@ -455,9 +466,7 @@ module pnc_formal_dvfs_rail
         if (ready_r[p] && u_rail.state_r == 3'd1 && req_r1 && pll_en[p]) begin
           assert (rail_vid >= need_rec[p]);
         end
-        if (pll_en[p] && !pll_update[p] && !u_rail.lost_r[p]) begin
-          assert (need_rec[p] >= need_of(table_c[p], pll_freq[p]));
-        end
+
       end
       if (HAS_IO && io_r == D_WAIT && !io_fresh_r && io_ready_r) assert (vid_safe >= io_vid_c);
 

@@ -823,9 +823,8 @@ module tb_dvfs;
                 n_need[p] = (m_need2[p] > m_need[p]) ? m_need2[p] : m_need[p];
                 n_st[r]   = M_PLL_ACK;
               end else begin
-                n_en[p]   = 1'b1;
-                n_need[p] = m_need2[p];
-                n_st[r]   = M_EN_LOCK;
+                n_en[p] = 1'b1;
+                n_st[r] = M_EN_LOCK;
               end
             end
           end
@@ -886,10 +885,15 @@ module tb_dvfs;
       endcase
     end
 
-    // Recorded need of a PLL at rest on its word
+    // Recorded need: the need of the PLL's freq in this cycle's table, taken
+    // as it is at an enable and at rest, and only as a raise during an update
+    // or once lost
     for (int p = 0; p < N_PLL; p++) begin
-      if (run && n_en[p] && !n_upd[p] && !n_lost[p] && m_freq[p] == m_word2[p]) begin
-        n_need[p] = m_need2[p];
+      if (run && n_en[p]) begin
+        int fneed;
+        fneed = tb_need(p, m_freq[p]);
+        if (!m_en[p] || (!n_upd[p] && !n_lost[p])) n_need[p] = fneed;
+        else if (fneed > n_need[p]) n_need[p] = fneed;
       end
     end
 
@@ -2064,6 +2068,7 @@ module tb_dvfs;
   task automatic random_traffic(input int cycles, input int rate);
     int n_reset;
     int n_sleep;
+    int n_word;
     $display("test random traffic %0d cycles", cycles);
     ack_auto   = 1'b1;
     fault_on   = 1'b1;
@@ -2071,6 +2076,7 @@ module tb_dvfs;
     holds      = 0;
     n_reset    = 0;
     n_sleep    = 0;
+    n_word     = 0;
     for (int p = 0; p < N_PLL; p++) wake_block[p] = 0;
     for (int i = 0; i < cycles; i++) begin
       @(posedge clk);
@@ -2141,6 +2147,29 @@ module tb_dvfs;
         end
       end
 
+      // Words rewritten while the PLL's domains are off, which can leave an
+      // idle PLL at a word whose need has risen
+      if (chance(rate / 2)) begin
+        int   p;
+        int   e;
+        int   lo;
+        int   hi;
+        logic all_off;
+        p = range(0, N_PLL - 1);
+        e = range(0, N_PSTATE - 1);
+        all_off = 1'b1;
+        for (int d = 0; d < N_DOM; d++) begin
+          if (pll_of(d) == p && (!st_off(dstate[d]) || want[d])) all_off = 1'b0;
+        end
+        lo = (e == 0) ? 'h020 : tbl_freq[p][e-1];
+        hi = (e == N_PSTATE - 1) ? 'h800 : tbl_freq[p][e+1];
+        if (all_off && hi - lo >= 2) begin
+          tbl_freq[p][e] = range(lo + 1, hi - 1);
+          wake_block[p]  = 8;
+          n_word++;
+        end
+      end
+
       // Model speeds
       if (chance(rate / 8)) begin
         int r;
@@ -2179,7 +2208,9 @@ module tb_dvfs;
     end
     $display("random traffic: %0d resets, %0d package sleeps, %0d held exits", n_reset, n_sleep,
              holds);
+    $display("random traffic: %0d word writes with the PLL's domains off", n_word);
     check("random traffic: no exit held for readiness", 0, holds);
+    check_true("random traffic: table words written", n_word > 0);
 
     // Every domain still reaches running afterwards
     want = '1;
@@ -2325,6 +2356,96 @@ module tb_dvfs;
     check("cluster 1 released: rail 1 at its floor", 'h30, int'(rail_vid_now[1]));
   endtask
 
+  // P-state table of PLL 1 rewritten while cluster 1 is off and PLL 1 idles
+  // at the old entry 0 word, then core 4 and L2 1 woken. The running word
+  // needs more in the new table than the target word, so the PLL must move
+  // to the target word before its domains are ready. Readiness is checked
+  // against the highest word the PLL model can be giving.
+  task automatic reset_table(input int p);
+    for (int e = 0; e < N_PSTATE; e++) begin
+      tbl_freq[p][e] = 'h080 * (e + 1);
+      tbl_vid[p][e]  = 'h30 + 8 * e;
+    end
+  endtask
+
+  task automatic test_table_write_wake();
+    logic [N_DOM-1:0] m1;
+    logic [N_DOM-1:0] core4_l2;
+    int               run_need;
+    int               target_need;
+    int               first_ready;
+    int               low_ready;
+    int               n;
+    $display("test table write, then wake");
+    m1       = cluster_mask(1);
+    core4_l2 = (27'(1) << 4) | (27'(1) << 17);
+
+    // Cluster 1 up once, then off with PLL 1 left enabled at entry 0
+    want = want & ~m1;
+    wait_off("table write setup", m1, 3000);
+    reset_table(1);
+    ceiling[1]    = '1;
+    idle_en[1]    = 1'b0;
+    pstate_req[1] = 3'd4;
+    want          = want | m1;
+    wait_running("table write cluster 1", m1, 3000);
+    wait_quiet("table write cluster 1", 3000);
+    want = want & ~m1;
+    wait_off("table write cluster 1 off", m1, 3000);
+    pstate_req[1] = 3'd0;
+    wait_quiet("table write PLL 1 idle", 3000);
+    check("table write: PLL 1 enabled", 1, int'(pll_en[1]));
+    check("table write: PLL 1 at the old entry 0 word", 'h080, int'(pll_freq[1]));
+    check("table write: rail 1 at its floor", 'h30, int'(rail_vid_now[1]));
+
+    // New table, words and VIDs rising with the entry, written one entry at a
+    // time from entry 0 as register writes arrive
+    tbl_freq[1][0] = 'h040;
+    tbl_vid[1][0]  = 'h40;
+    for (int e = 1; e < N_PSTATE; e++) begin
+      step(4);
+      tbl_freq[1][e] = 'h100 + 'h20 * (e - 1);
+      tbl_vid[1][e]  = 'h60 + e;
+    end
+    step(50);
+    run_need    = tb_need(1, int'(pll_freq[1]));
+    target_need = tb_need(1, tbl_freq[1][0]);
+    check("table write: running word needs 0x61", 'h61, run_need);
+    check("table write: target word needs 0x40", 'h40, target_need);
+
+    // Wake, with readiness watched against the running word's need
+    clear_hist();
+    want        = want | core4_l2;
+    first_ready = -1;
+    low_ready   = 0;
+    n           = 0;
+    do begin
+      step(1);
+      n++;
+      if (dom_ready[4] || dom_ready[17]) begin
+        if (first_ready < 0) first_ready = cycle;
+        if (int'(rail_vid_now[1]) < tb_need(1, pl_fact[1]) || rg_vout[1] < tb_need(1, pl_fact[1]))
+          low_ready++;
+      end
+    end while (!(dstate[4] == SEQ_RUN && dstate[17] == SEQ_RUN) && n < 3000);
+    wait_quiet("table write wake", 3000);
+    check("table write: no readiness below the running word's need", 0, low_ready);
+    check("table write: one rail request", 1, rq_n[1]);
+    check("table write: rail raised to the target word's need", target_need, rq_vid[1][0]);
+    check("table write: one update", 1, up_n[1]);
+    check("table write: update to the target word", tbl_freq[1][0], up_word[1][0]);
+    check("table write: update after the rail", 1, int'(up_at[1][0] > ackh_at[1]));
+    check("table write: first readiness two cycles after the relock", lockh_at[1] + 2,
+          first_ready);
+    check("table write: rail at the target word's need", target_need, int'(rail_vid_now[1]));
+
+    // Reset table again, written with the cluster off
+    want = want & ~m1;
+    wait_off("table write restore", m1, 3000);
+    reset_table(1);
+    wait_quiet("table write restore", 3000);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -2371,6 +2492,7 @@ module tb_dvfs;
     test_ack_race();
     test_reset_mid();
     test_retention();
+    test_table_write_wake();
     // Icarus runs about a tenth of the random traffic to keep its run short
 `ifdef VERILATOR
     random_traffic(60000, 40);
