@@ -43,6 +43,7 @@ module pnc_dvfs
 
     // Readiness and status
     output logic [ N_DOM-1:0]             o_dom_ready,
+    output logic [ N_DOM-1:0]             o_dom_ret_vid_ok,
     output logic [ N_PLL-1:0]             o_pll_relock,
     output logic [N_RAIL-1:0][ VID_W-1:0] o_rail_vid_now,
     output logic [ N_PLL-1:0][FREQ_W-1:0] o_pll_freq_now,
@@ -111,6 +112,7 @@ module pnc_dvfs
   logic [ N_PLL-1:0] pll_idle;
   logic              io_on;
   logic [N_RAIL-1:0] rail_ret;
+  logic [ N_DOM-1:0] dom_retain;
 
   // Not down, and down or past the pre-flush wait
   always_comb begin
@@ -134,9 +136,16 @@ module pnc_dvfs
 
   assign io_on = dom_on[DOM_IO];
 
+  // Retaining from the start of the retain step until the restore completes
+  always_comb begin
+    for (int d = 0; d < N_DOM; d++) begin
+      dom_retain[d] = i_dom_ret[d] || (i_dom_state[d] == SEQ_N_RETAIN);
+    end
+  end
+
   for (genvar r = 0; r < N_RAIL; r++) begin : g_rail_dec
     localparam logic [N_DOM-1:0] DOMS = rail_doms(r);
-    assign rail_ret[r] = |(i_dom_ret & DOMS);
+    assign rail_ret[r] = |(dom_retain & DOMS);
   end
 
   // ===========================================================================
@@ -391,6 +400,27 @@ module pnc_dvfs
   end
 
   // ===========================================================================
+  // Retention VID reached
+  // ===========================================================================
+  // One flop per rail. Every domain takes its rail's bit, also the domains
+  // without retention, which never read it.
+  logic [N_RAIL-1:0] ret_vid_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_vid_ok_r <= '0;
+    end else begin
+      for (int r = 0; r < N_RAIL; r++) begin
+        ret_vid_ok_r[r] <= rail_known[r] && (rail_vid_safe[r] >= i_ret_vid[r]);
+      end
+    end
+  end
+
+  for (genvar d = 0; d < N_DOM; d++) begin : g_ret_vid_ok
+    assign o_dom_ret_vid_ok[d] = ret_vid_ok_r[dom_rail(d)];
+  end
+
+  // ===========================================================================
   // Package sleep reached
   // ===========================================================================
   // The sleep target must have been chosen a cycle before, so that every
@@ -583,6 +613,18 @@ module pnc_dvfs
         rail_vid_safe[pll_rail(p)] >= need_of(i_pstate[p], o_pll_freq[p])
     ))
     else $error("PLL %0d ready below the need of its running word", p);
+  end
+
+  // Three cycles after a domain starts to retain, its rail's target is at
+  // least RET_VID
+  for (genvar r = 0; r < N_RAIL; r++) begin : g_sva_ret
+    a_ret_target :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || sva_age_r != 2'd3) $past(
+        rail_ret[r], 3
+    ) |-> target3_r[r] >= $past(
+        i_ret_vid[r]
+    ))
+    else $error("rail %0d target below RET_VID while a domain retains", r);
   end
 
   a_sleep_ready_dark :

@@ -196,6 +196,10 @@ module pnc_top
   logic       [      N_DOM-1:0]              dom_ret_busy;
   logic       [      N_DOM-1:0]              dom_committed;
   logic       [      N_DOM-1:0]              dom_ret_fail;
+  // Waived while no sequencer input takes it
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [      N_DOM-1:0]              dom_ret_vid_ok;
+  // verilator lint_on UNUSEDSIGNAL
   logic       [      N_DOM-1:0]              dom_deep;
   logic       [      N_DOM-1:0]              dom_deep_hold;
   logic       [      N_DOM-1:0]              dom_flush_hold;
@@ -737,6 +741,7 @@ module pnc_top
       .o_pll_en        (o_pll_en),
       .i_pll_lock      (pll_lock_s),
       .o_dom_ready     (dom_ready),
+      .o_dom_ret_vid_ok(dom_ret_vid_ok),
       .o_pll_relock    (pll_relock),
       .o_rail_vid_now  (rail_vid_now),
       .o_pll_freq_now  (pll_freq_now),

@@ -67,6 +67,7 @@ o_pll_update       out   7                     Frequency update request
 o_pll_en           out   7                     PLL enable
 i_pll_lock         in    7                     PLL lock (synchronized)
 o_dom_ready        out   27                    Rail and PLL of the domain are ready
+o_dom_ret_vid_ok   out   27                    Rail of the domain is at or above its RET_VID
 o_pll_relock       out   7                     PLL update in progress
 o_rail_vid_now     out   6 x 8                 Settled VID of each rail (RAIL_VID)
 o_pll_freq_now     out   7 x 12                Word of each enabled PLL (PLL_FREQ)
@@ -78,8 +79,9 @@ i_evt_ack          in    1                     The log has taken the pending eve
 ================== ===== ===================== ==========================================
 
 ``o_rail_vid``, ``o_rail_req``, ``o_pll_freq``, ``o_pll_update``,
-``o_pll_en``, ``o_dom_ready``, ``o_pll_relock``, ``o_rail_vid_now``,
-``o_sleep_ready``, ``o_evt_valid``, ``o_evt_code`` and ``o_evt_arg`` come straight from flops, and
+``o_pll_en``, ``o_dom_ready``, ``o_dom_ret_vid_ok``, ``o_pll_relock``,
+``o_rail_vid_now``, ``o_sleep_ready``, ``o_evt_valid``, ``o_evt_code`` and
+``o_evt_arg`` come straight from flops, and
 ``o_pll_freq_now`` is the word gated by the enable. No output depends
 combinationally on an input.
 
@@ -119,9 +121,11 @@ entering domain (RUN, the ``N_`` steps and A_UNWIND) therefore both make their
 PLL needed. A domain in FAULT, RET or R_LOST does not. The I/O domain has no
 PLL and is never counted.
 
-A rail is retained in cycle t when any domain on it, as the rail table
-gives, has ``i_dom_ret`` high in t. With R disabled ``i_dom_down`` is high
-exactly in OFF and FAULT and ``i_dom_ret`` is 0, so every class, target and
+A rail is retaining in cycle t when any domain on it, as the rail table
+gives, is in N_RETAIN or has ``i_dom_ret`` high in t. A domain is therefore
+retaining from the first cycle of its retain step until its retention restore
+completes. With R disabled ``i_dom_down`` is high exactly in OFF and FAULT,
+no domain enters N_RETAIN and ``i_dom_ret`` is 0, so every class, target and
 cycle count is that of release 1.0.
 
 Selection pipeline
@@ -131,7 +135,7 @@ Stage 1: P-state vote and ceiling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 At the end of cycle t, stage 1 registers for each PLL p a word ``word1`` and
-its on bit, the not-down bit of the I/O domain and the retained bit of each
+its on bit, the not-down bit of the I/O domain and the retaining bit of each
 rail, all from the inputs of cycle t. The vote of p is ``i_idle_pstate[p]`` when ``i_idle_pstate_en[p]``
 is set and p votes idle, and ``i_pstate_req[p]`` otherwise. The vote word is
 the word of that entry of p's table. The requested word is the vote word,
@@ -159,7 +163,7 @@ Stage 2: VID need
 ~~~~~~~~~~~~~~~~~
 
 At the end of cycle t + 1, stage 2 copies ``word1``, the on bits and the
-retained bits and registers the need ``need2`` of each PLL from its table as read in that
+retaining bits and registers the need ``need2`` of each PLL from its table as read in that
 cycle. The need of a word w is the VID of the lowest-numbered entry whose
 word is at least w. When no entry qualifies, the need is the VID of entry 7.
 A ``word1`` is at most the word of the voted entry, and for the uncore while
@@ -187,26 +191,28 @@ that applies.
    ``i_rail_floor[r]``.
 
 The retention rule is then applied above the rule that was taken. When the
-stage-2 retained bit of rail r is set and ``i_ret_vid[r]`` is above that
+stage-2 retaining bit of rail r is set and ``i_ret_vid[r]`` is above that
 target, the target is ``i_ret_vid[r]``. ``i_ret_vid`` is read in the stage-3
-cycle, like the floor and sleep VIDs. A domain that is retained in cycle t
+cycle, like the floor and sleep VIDs. A domain that is retaining in cycle t
 therefore holds the stage-3 target of its rail at RET_VID or above from the
 end of cycle t + 2, and its engine sees it from cycle t + 3. A raise to
 RET_VID from an idle engine has ``o_rail_req`` high in t + 4. The rail is
-released with the same latency after the last retained domain of the rail
-drops ``i_dom_ret``.
+released with the same latency after the last domain of the rail stops
+retaining.
 
-A domain is retained from the cycle in which its retention acknowledge is
-seen until its retention restore completes, which covers every cycle in which
-it is down in R, so the rail never falls below RET_VID while a retained state
-is held. A retained domain is not off for ``pnc_pkg_seq``, which therefore
-never requests package sleep with one. The rule still holds while the
-request is high, so rule 1 never takes such a rail below RET_VID.
+The target is raised from the start of the retain step, before the retention
+acknowledge can rise, and stays raised through every cycle in which the
+domain is down in R. A sequencer commits an R entry only once
+``o_dom_ret_vid_ok`` is high (section Retention VID reached), so a retained
+state is never held with the switches off on a rail below RET_VID. A
+retained domain is not off for ``pnc_pkg_seq``, which therefore never
+requests package sleep with one. The rule still holds while the request is
+high, so rule 1 never takes such a rail below RET_VID.
 
 The engines start in the fourth cycle after reset (cycle 3 when the first
 cycle with ``i_rst_n`` high is cycle 0), once every stage holds data computed
 after reset. An engine reads the stage-3 target and the stage-2 word and need
-of its PLLs, so in cycle u it sees the domain states, down bits and retained
+of its PLLs, so in cycle u it sees the domain states, down bits and retaining
 bits of cycle u - 3 through the target and those of cycle u - 2 through the
 words and needs.
 
@@ -437,6 +443,26 @@ Readiness one cycle late is safe, because every engine step keeps the rail
 at or above the recorded need of every enabled PLL that is on, and a domain
 in X_SEG or X_CLK is on.
 
+Retention VID reached
+---------------------
+
+``o_dom_ret_vid_ok`` is registered once per rail and fanned out to the
+domains of the rail. Bit d is high in cycle u when, in cycle u - 1, the rail
+of domain d had known set and its safe VID at or above ``i_ret_vid`` of
+that rail. Every domain takes the bit of its rail, also a domain without
+retention, which never enters R and whose sequencer does not use it. The
+bit falls in the cycle after a write raises RET_VID above the safe VID, and
+in the cycle after a request below RET_VID rises. Its rise after a raise is
+given in section Latency.
+
+A domain may rely on the bit from the fourth cycle of its retain step. When
+the domain enters N_RETAIN in cycle t, its engine sees the raised target from
+t + 3, so every rail request decided from then on is at or above RET_VID. A
+lowering decided earlier is in RAIL_REQ by t + 3 and holds the bit low from
+t + 4. A bit that is high in t + 4 or later therefore means that the rail is
+at or above RET_VID and stays there for as long as the domain is retaining,
+unless RET_VID is raised.
+
 Rail invariant
 --------------
 
@@ -558,7 +584,10 @@ holds for a domain that becomes ready in the cycle after the write. Firmware
 makes such a write only while the domains of the PLL are off and not being
 woken, or first moves the PLL to another entry. In a table whose VIDs
 increase with the entry number, lowering a VID or raising a word never raises
-a need.
+a need. Likewise, a write that raises RET_VID while a domain on the rail is
+retaining leaves the retained state below the new value until the engine has
+raised the rail, so firmware raises RET_VID only while no domain on the rail
+is retaining.
 
 Neighbour requirements
 ----------------------
@@ -582,8 +611,8 @@ Latency
 The counts in the table below assume a change of the inputs in cycle t and
 an idle engine. For the enable of a PLL that is not yet needed, t is the
 first cycle in which one of its domains has ``i_dom_down`` low. For a raise
-to RET_VID, t is the first cycle in which a domain on the rail has
-``i_dom_ret`` high. A count after a handshake is given from the cycle in which the DUT
+to RET_VID, t is the first cycle in which a domain on the rail is
+retaining. A count after a handshake is given from the cycle in which the DUT
 first sees the acknowledge or lock change.
 
 ============================================ =========================================
@@ -598,6 +627,8 @@ PLL step after a raise                       two cycles after the acknowledge is
                                              first seen low (RAIL_REL, IDLE)
 Readiness after a raise, no PLL step         ``o_dom_ready`` two cycles after the
                                              acknowledge is first seen high
+RET_VID reached after a raise                ``o_dom_ret_vid_ok`` two cycles after
+                                             the acknowledge is first seen high
 Readiness after an enable                    ``o_dom_ready`` one cycle after the lock
                                              is first seen high (EN_LOCK)
 Readiness after an update                    ``o_dom_ready`` two cycles after the
@@ -632,6 +663,8 @@ are disabled while ``i_rst_n`` is low and in the first cycle after it.
   rail's safe VID of the cycle before at or above the need of its freq in
   the table of that cycle, whenever that table had not changed in the cycle
   before it.
+- Three cycles after a rail is retaining, its stage-3 target is at or above
+  its RET_VID.
 - Stage 2 finds a qualifying entry for the word of every PLL when the table
   of that PLL has not changed in the two cycles before.
 - A pending event is held unchanged until it is taken.

@@ -444,11 +444,16 @@ the issue order of release 1.0 is kept.
 Voltage, frequency and estimation
 ---------------------------------
 
-Retention needs a minimum voltage. While any domain on a rail is retained,
-the rail's target VID is at least its RET_VID. A domain that is down counts
-as off for its PLL's need, for the PLL enable and for the idle P-state vote.
-The rail floor and sleep VIDs are applied as in release 1.0, and the
-retention VID is applied above them.
+Retention needs a minimum voltage. From the first cycle of a domain's retain
+step (N_RETAIN) until its retention restore completes, the target VID of its
+rail is at least the rail's RET_VID. ``pnc_dvfs`` reports for each domain,
+on ``o_dom_ret_vid_ok``, whether the safe VID of its rail is at or above
+RET_VID, and an R entry commits only once that bit is high. The retained
+state is therefore never held with the switches off on a rail below RET_VID.
+The chapter on voltage and frequency scaling gives the cycle timing of both
+rules. A domain that is down counts as off for its PLL's need, for the PLL
+enable and for the idle P-state vote. The rail floor and sleep VIDs are
+applied as in release 1.0, and the retention VID is applied above them.
 
 The power estimate adds, for each domain in RET, the retention leakage of its
 kind (RET_LEAK) in place of its leakage table entry, so capping sees it.

@@ -122,6 +122,12 @@ module tb_dvfs;
         s == SEQ_N_ISO || s == SEQ_N_RST || s == SEQ_N_SWOFF;
   endfunction
 
+  // From the commit cycle of an R entry until power good of its exit
+  function automatic logic st_ret_dark(input logic [4:0] s);
+    return s == SEQ_N_RST || s == SEQ_N_SWOFF || s == SEQ_RET || s == SEQ_X_SEG ||
+        s == SEQ_X_CLK || s == SEQ_X_HOLD;
+  endfunction
+
   function automatic logic st_clocked(input logic [4:0] s);
     return !(st_down(s) || s == SEQ_X_SEG || s == SEQ_X_CLK || s == SEQ_X_HOLD);
   endfunction
@@ -146,6 +152,8 @@ module tb_dvfs;
   logic                                   pkg_sleep;
   logic    [     N_DOM-1:0]               ddown;
   logic    [     N_DOM-1:0]               dret;
+  logic    [     N_DOM-1:0]               ret_held;
+  logic    [     N_DOM-1:0]               dret_in;
   logic    [    N_RAIL-1:0][   VID_W-1:0] ret_vid;
   logic    [    N_RAIL-1:0][   VID_W-1:0] rail_vid;
   logic    [    N_RAIL-1:0]               rail_req;
@@ -155,6 +163,7 @@ module tb_dvfs;
   logic    [     N_PLL-1:0]               pll_en;
   logic    [     N_PLL-1:0]               pll_lock_s;
   logic    [     N_DOM-1:0]               dom_ready;
+  logic    [     N_DOM-1:0]               ret_vid_ok;
   logic    [     N_PLL-1:0]               pll_relock;
   logic    [    N_RAIL-1:0][   VID_W-1:0] rail_vid_now;
   logic    [     N_PLL-1:0][  FREQ_W-1:0] pll_freq_now;
@@ -180,7 +189,7 @@ module tb_dvfs;
       .i_ceiling       (ceiling),
       .i_pkg_sleep     (pkg_sleep),
       .i_dom_down      (ddown),
-      .i_dom_ret       (dret),
+      .i_dom_ret       (dret_in),
       .i_ret_vid       (ret_vid),
       .o_rail_vid      (rail_vid),
       .o_rail_req      (rail_req),
@@ -190,6 +199,7 @@ module tb_dvfs;
       .o_pll_en        (pll_en),
       .i_pll_lock      (pll_lock_s),
       .o_dom_ready     (dom_ready),
+      .o_dom_ret_vid_ok(ret_vid_ok),
       .o_pll_relock    (pll_relock),
       .o_rail_vid_now  (rail_vid_now),
       .o_pll_freq_now  (pll_freq_now),
@@ -199,9 +209,11 @@ module tb_dvfs;
       .i_evt_ack       (evt_ack)
   );
 
-  // The sequencer's down status is a decode of its state
+  // The sequencer's down status is a decode of its state, and a domain is
+  // retained when a test says so or the driver holds its retained state
   always @* begin
     for (int d = 0; d < N_DOM; d++) ddown[d] = st_down(dstate[d]);
+    dret_in = dret | ret_held;
   end
 
   // The table is kept as integers and packed for the DUT
@@ -432,6 +444,8 @@ module tb_dvfs;
   int               hold_limit;
   int               holds;
   logic             fault_on;
+  logic             ret_path_on;
+  int               ret_entries;
 
   function automatic logic [4:0] entry_first(input int d);
     if (d < 16) return SEQ_N_QUIESCE;
@@ -442,9 +456,12 @@ module tb_dvfs;
   always @(posedge clk) begin
     for (int d = 0; d < N_DOM; d++) begin
       logic [4:0] s;
+      logic       h;
       s = dstate[d];
+      h = ret_held[d];
       if (!rst_n) begin
         s = SEQ_OFF;
+        h = 1'b0;
       end else if (manual[d]) begin
         s = dman[d];
       end else begin
@@ -465,7 +482,7 @@ module tb_dvfs;
           SEQ_X_CLK: begin
             clk_wait[d] = clk_wait[d] + 1;
             if (dom_ready[d]) begin
-              s = SEQ_X_RST;
+              s = h ? SEQ_X_RRESTORE : SEQ_X_RST;
             end else if (clk_wait[d] > hold_limit) begin
               s        = SEQ_X_HOLD;
               dwell[d] = 30;
@@ -479,6 +496,12 @@ module tb_dvfs;
             end
           end
           SEQ_X_RST:     s = SEQ_X_RESTORE;
+          SEQ_X_RRESTORE: begin
+            if (chance(300)) begin
+              h = 1'b0;
+              s = SEQ_X_ISO;
+            end
+          end
           SEQ_X_RESTORE: s = SEQ_X_ISO;
           SEQ_X_ISO:     s = (d < 16) ? SEQ_X_QUIESCE : SEQ_RUN;
           SEQ_X_QUIESCE: s = SEQ_RUN;
@@ -499,9 +522,21 @@ module tb_dvfs;
           SEQ_N_WAIT: begin
             if (want[d]) begin
               s = SEQ_A_UNWIND;
+            end else if (dwell[d] == 0 && d < 20 && ret_path_on && chance(400)) begin
+              s           = SEQ_N_RETAIN;
+              dwell[d]    = range(4, 12);
+              ret_entries = ret_entries + 1;
             end else if (dwell[d] == 0) begin
               s        = (d >= 16 && d < 20) ? SEQ_N_FLUSH : SEQ_N_SAVE;
               dwell[d] = range(1, 40);
+            end
+          end
+          SEQ_N_RETAIN: begin
+            if (want[d]) begin
+              s = SEQ_A_UNWIND;
+            end else if (dwell[d] == 0) begin
+              h = 1'b1;
+              s = SEQ_N_ISO;
             end
           end
           SEQ_N_FLUSH, SEQ_N_SAVE: begin
@@ -512,23 +547,40 @@ module tb_dvfs;
               dwell[d] = range(1, 20);
             end
           end
-          SEQ_N_ISO:     s = want[d] ? SEQ_A_UNWIND : SEQ_N_RST;
+          // An R entry commits only once its rail is at RET_VID
+          SEQ_N_ISO: begin
+            if (want[d]) s = h ? SEQ_X_RRESTORE : SEQ_A_UNWIND;
+            else if (!h || ret_vid_ok[d]) s = SEQ_N_RST;
+          end
           SEQ_N_RST: begin
             if (want[d]) begin
-              s = SEQ_X_RST;
+              s = h ? SEQ_X_RRESTORE : SEQ_X_RST;
             end else begin
               s        = SEQ_N_SWOFF;
               dwell[d] = range(1, 8);
             end
           end
           SEQ_N_SWOFF: begin
-            if (dwell[d] == 0) s = (fault_on && chance(100)) ? SEQ_FAULT : SEQ_OFF;
+            if (dwell[d] == 0 && h) s = SEQ_RET;
+            else if (dwell[d] == 0) s = (fault_on && chance(100)) ? SEQ_FAULT : SEQ_OFF;
+          end
+          // An idle domain in RET drops to OFF now and then, so that
+          // package sleep can still be reached
+          SEQ_RET: begin
+            if (want[d]) begin
+              s        = SEQ_X_SEG;
+              dwell[d] = range(2, 6);
+            end else if (!ret_path_on || chance(20)) begin
+              h = 1'b0;
+              s = SEQ_OFF;
+            end
           end
           SEQ_A_UNWIND:  s = SEQ_RUN;
           default:       s = SEQ_OFF;
         endcase
       end
-      dstate[d] <= s;
+      dstate[d]   <= s;
+      ret_held[d] <= h;
     end
   end
 
@@ -576,6 +628,7 @@ module tb_dvfs;
   int   m_freq        [ N_PLL];
   int   m_need        [ N_PLL];
   logic m_ready       [ N_PLL];
+  logic m_ret_ok      [N_RAIL];
   logic m_io_ready;
   logic m_sleep_d;
   logic m_sleep_ready;
@@ -629,6 +682,7 @@ module tb_dvfs;
       m_known[r] = 1'b0;
       m_cur[r]   = 0;
       m_turn[r]  = 0;
+      m_ret_ok[r] = 1'b0;
     end
     m_io_ready  = 1'b0;
     m_evt_valid = 1'b0;
@@ -658,6 +712,7 @@ module tb_dvfs;
   int   n_freq  [ N_PLL];
   int   n_need  [ N_PLL];
   logic n_ready [ N_PLL];
+  logic n_ret_ok[N_RAIL];
   logic on_now  [ N_PLL];
   logic idle_now[ N_PLL];
   logic ret_now [N_RAIL];
@@ -680,7 +735,7 @@ module tb_dvfs;
         if (!st_down(dstate[d])) on_now[pll_of(d)] = 1'b1;
         if (!st_past(dstate[d])) idle_now[pll_of(d)] = 1'b0;
       end
-      if (dret[d]) ret_now[rail_of(d)] = 1'b1;
+      if (dret_in[d] || dstate[d] == SEQ_N_RETAIN) ret_now[rail_of(d)] = 1'b1;
     end
     io_now = !st_down(dstate[TB_IO]);
 
@@ -735,6 +790,9 @@ module tb_dvfs;
       r = rail_of_pll(p);
       n_ready[p] = m_en[p] && pll_lock_s[p] && !m_upd[p] && !m_lost[p] && m_known[r] &&
           (safe_vid(r) >= m_need[p]);
+    end
+    for (int r = 0; r < N_RAIL; r++) begin
+      n_ret_ok[r] = m_known[r] && (safe_vid(r) >= int'(ret_vid[r]));
     end
 
     // Engines
@@ -932,6 +990,7 @@ module tb_dvfs;
       m_cur[r]   = n_cur[r];
       m_turn[r]  = n_turn[r];
       m_tgt[r]   = n_tgt[r];
+      m_ret_ok[r] = n_ret_ok[r];
       m_ret2[r]  = m_ret1[r];
       m_ret1[r]  = ret_now[r];
     end
@@ -979,6 +1038,7 @@ module tb_dvfs;
   localparam int K_EVT_VALID = 9;
   localparam int K_EVT_CODE = 10;
   localparam int K_SLEEP_READY = 11;
+  localparam int K_RET_VID_OK = 12;
 
   function automatic string kind_name(input int kind);
     case (kind)
@@ -993,6 +1053,7 @@ module tb_dvfs;
       K_READY:     return "o_dom_ready";
       K_EVT_VALID: return "o_evt_valid";
       K_EVT_CODE:  return "o_evt_code";
+      K_RET_VID_OK: return "o_dom_ret_vid_ok";
       default:     return "o_sleep_ready";
     endcase
   endfunction
@@ -1017,6 +1078,7 @@ module tb_dvfs;
   logic [ N_PLL-1:0]             x_pll_en;
   logic [ N_PLL-1:0][FREQ_W-1:0] x_freq_now;
   logic [ N_DOM-1:0]             x_ready;
+  logic [ N_DOM-1:0]             x_ret_ok;
   int                            pll_need_act[N_PLL];
 
   always @(negedge clk) begin
@@ -1055,6 +1117,11 @@ module tb_dvfs;
       if (x_ready != dom_ready) begin
         for (int d = 0; d < N_DOM; d++) cmp(K_READY, d, int'(x_ready[d]), int'(dom_ready[d]));
       end
+      for (int d = 0; d < N_DOM; d++) x_ret_ok[d] = m_ret_ok[rail_of(d)];
+      if (x_ret_ok != ret_vid_ok) begin
+        for (int d = 0; d < N_DOM; d++)
+          cmp(K_RET_VID_OK, d, int'(x_ret_ok[d]), int'(ret_vid_ok[d]));
+      end
       cmp(K_EVT_VALID, 0, int'(m_evt_valid), int'(evt_valid));
       if (m_evt_valid) cmp(K_EVT_CODE, 0, m_evt_code, int'(evt_code));
       cmp(K_SLEEP_READY, 0, int'(m_sleep_ready), int'(sleep_ready));
@@ -1089,6 +1156,22 @@ module tb_dvfs;
                       need
                       ));
           end
+        end
+      end
+
+      // Retained state on the driver's R path with the switches off, against
+      // the regulator voltage
+      for (int d = 0; d < N_DOM; d++) begin
+        if (ret_held[d] && st_ret_dark(dstate[d])
+            && int'(rg_vout[rail_of(d)]) < int'(ret_vid[rail_of(d)])) begin
+          inv_fail = inv_fail + 1;
+          note_fail($sformatf(
+                    "retention invariant: domain %0d state %0d rail at 0x%0h below RET_VID 0x%0h",
+                    d,
+                    dstate[d],
+                    rg_vout[rail_of(d)],
+                    ret_vid[rail_of(d)]
+                    ));
         end
       end
     end
@@ -2070,13 +2153,15 @@ module tb_dvfs;
     int n_sleep;
     int n_word;
     $display("test random traffic %0d cycles", cycles);
-    ack_auto   = 1'b1;
-    fault_on   = 1'b1;
-    hold_limit = 3000;
+    ack_auto    = 1'b1;
+    fault_on    = 1'b1;
+    ret_path_on = 1'b1;
+    hold_limit  = 3000;
     holds      = 0;
-    n_reset    = 0;
-    n_sleep    = 0;
-    n_word     = 0;
+    n_reset     = 0;
+    n_sleep     = 0;
+    n_word      = 0;
+    ret_entries = 0;
     for (int p = 0; p < N_PLL; p++) wake_block[p] = 0;
     for (int i = 0; i < cycles; i++) begin
       @(posedge clk);
@@ -2114,6 +2199,20 @@ module tb_dvfs;
       if (chance(rate / 16)) llc_follow = !llc_follow;
       if (chance(rate / 16)) floor_vid[range(0, N_RAIL-1)] = VID_W'(range(8'h24, 8'h40));
       if (chance(rate / 16)) sleep_vid[range(0, N_RAIL-1)] = VID_W'(range(8'h18, 8'h30));
+
+      // RET_VID: lowered at any time, raised only while no domain of the rail
+      // retains
+      if (chance(rate / 16)) begin
+        int   r;
+        logic busy;
+        r    = range(0, N_RAIL - 1);
+        busy = 1'b0;
+        for (int d = 0; d < N_DOM; d++) begin
+          if (rail_of(d) == r && (dret_in[d] || dstate[d] == SEQ_N_RETAIN)) busy = 1'b1;
+        end
+        if (!busy) ret_vid[r] = VID_W'(range(8'h28, 8'h58));
+        else if (ret_vid[r] > 8'h28) ret_vid[r] = ret_vid[r] - 8'd1;
+      end
 
       // IO_VID: lowered at any time, raised only while the I/O domain is off
       if (chance(rate / 16)) begin
@@ -2208,8 +2307,10 @@ module tb_dvfs;
     end
     $display("random traffic: %0d resets, %0d package sleeps, %0d held exits", n_reset, n_sleep,
              holds);
-    $display("random traffic: %0d word writes with the PLL's domains off", n_word);
+    $display("random traffic: %0d R entries, %0d word writes with the PLL's domains off",
+             ret_entries, n_word);
     check("random traffic: no exit held for readiness", 0, holds);
+    check_true("random traffic: R entries made", ret_entries > 0);
     check_true("random traffic: table words written", n_word > 0);
 
     // Every domain still reaches running afterwards
@@ -2220,6 +2321,7 @@ module tb_dvfs;
     want = TB_BOOT;
     hold_limit = 4000;
     fault_on = 1'b0;
+    ret_path_on = 1'b0;
   endtask
 
   // Retention: a retained domain holds its rail at RET_VID or above, and a
@@ -2446,6 +2548,106 @@ module tb_dvfs;
     wait_quiet("table write restore", 3000);
   endtask
 
+  // A core of cluster 1 starts its retain step on a rail below RET_VID. The
+  // target is raised from the retain step on, and o_dom_ret_vid_ok rises two
+  // cycles after the regulator acknowledge, as readiness does.
+  task automatic test_retain_vid();
+    logic [N_DOM-1:0] run_set;
+    logic [N_DOM-1:0] core5;
+    int               t_retain;
+    int               first_ok;
+    int               fell_at;
+    int               rose_at;
+    int               high_low;
+    int               n;
+    $display("test retain step and RET_VID reached");
+    core5   = 27'(1) << 5;
+    run_set = (27'(1) << 4) | core5 | (27'(1) << 17);
+
+    // Cluster 1 at entry 0 on the reset table
+    pstate_req[1] = 3'd0;
+    want          = want | run_set;
+    wait_running("retain cluster 1", run_set, 3000);
+    wait_quiet("retain cluster 1", 3000);
+    check("retain: rail 1 at the need of entry 0", tb_need(1, tbl_freq[1][0]),
+          int'(rail_vid_now[1]));
+    ret_vid[1] = 8'h40;
+    step(2);
+    check("retain: bit low with the rail below RET_VID", 0, int'(ret_vid_ok[5]));
+    check("retain: bit of core 0 high with rail 0 above RET_VID", 1, int'(ret_vid_ok[0]));
+
+    // Retain step: request in t + 4, bit two cycles after the acknowledge
+    clear_hist();
+    set_retained(core5, SEQ_N_RETAIN, 1'b0);
+    t_retain = cycle + 1;
+    first_ok = -1;
+    high_low = 0;
+    n        = 0;
+    do begin
+      step(1);
+      n++;
+      if (ret_vid_ok[5] && first_ok < 0) first_ok = cycle;
+      if (ret_vid_ok[5] && rg_vout[1] < 'h40) high_low++;
+    end while (first_ok < 0 && n < 3000);
+    check("retain: rail request in t + 4", t_retain + 4, rq_at[1][0]);
+    check("retain: request at RET_VID", 'h40, rq_vid[1][0]);
+    check("retain: bit two cycles after the acknowledge", ackh_at[1] + 2, first_ok);
+    check("retain: bit never high below RET_VID", 0, high_low);
+
+    // Retained, then RET_VID raised: the bit falls in the next cycle
+    dman[5] = SEQ_N_ISO;
+    dret[5] = 1'b1;
+    step(2);
+    dman[5] = SEQ_RET;
+    wait_quiet("retained", 3000);
+    check("retained: rail 1 at RET_VID", 'h40, int'(rail_vid_now[1]));
+    check("retained: bit high", 1, int'(ret_vid_ok[5]));
+    ret_vid[1] = 8'h48;
+    step(1);
+    check("RET_VID raised: bit low in the next cycle", 0, int'(ret_vid_ok[5]));
+    wait_quiet("RET_VID raised", 3000);
+    check("RET_VID raised: rail 1 at the new RET_VID", 'h48, int'(rail_vid_now[1]));
+    check("RET_VID raised: bit high again", 1, int'(ret_vid_ok[5]));
+    release_manual(core5);
+    ret_vid[1] = 8'h30;
+    wait_quiet("retain released", 3000);
+    check("retain released: rail 1 back at the need", tb_need(1, tbl_freq[1][0]),
+          int'(rail_vid_now[1]));
+
+    // Retain step that starts as the rail is being lowered below RET_VID
+    pstate_req[1] = 3'd4;
+    wait_quiet("retain lowering setup", 3000);
+    ret_vid[1] = 8'h40;
+    step(4);
+    check("lowering: bit high with the rail above RET_VID", 1, int'(ret_vid_ok[5]));
+    clear_hist();
+    pstate_req[1] = 3'd0;
+    fell_at       = -1;
+    rose_at       = -1;
+    high_low      = 0;
+    n             = 0;
+    do begin
+      step(1);
+      n++;
+      if (rq_n[1] > 0 && !manual[5]) set_retained(core5, SEQ_N_RETAIN, 1'b0);
+      if (!ret_vid_ok[5] && fell_at < 0) fell_at = cycle;
+      if (ret_vid_ok[5] && fell_at >= 0 && rose_at < 0) rose_at = cycle;
+      if (ret_vid_ok[5] && rg_vout[1] < 'h40) high_low++;
+    end while (rose_at < 0 && n < 3000);
+    wait_quiet("lowering", 3000);
+    check("lowering: first request to the old target", tb_need(1, tbl_freq[1][0]), rq_vid[1][0]);
+    check("lowering: second request to RET_VID", 'h40, rq_vid[1][1]);
+    check("lowering: bit low the cycle after the lowering request", rq_at[1][0] + 1, fell_at);
+    check("lowering: bit two cycles after the second acknowledge", ackh_at[1] + 2, rose_at);
+    check("lowering: bit never high below RET_VID", 0, high_low);
+    release_manual(core5);
+    ret_vid[1]    = 8'h30;
+    pstate_req[1] = 3'd4;
+    want          = want & ~run_set;
+    wait_off("retain end", run_set, 3000);
+    wait_quiet("retain end", 3000);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -2461,6 +2663,8 @@ module tb_dvfs;
     ack_auto   = 1'b1;
     evt_ack    = 1'b0;
     fault_on   = 1'b0;
+    ret_path_on = 1'b0;
+    ret_entries = 0;
     hold_limit = 4000;
     holds      = 0;
     want       = '0;
@@ -2493,6 +2697,7 @@ module tb_dvfs;
     test_reset_mid();
     test_retention();
     test_table_write_wake();
+    test_retain_vid();
     // Icarus runs about a tenth of the random traffic to keep its run short
 `ifdef VERILATOR
     random_traffic(60000, 40);
