@@ -10,6 +10,7 @@ if {[info exists ::env(STA_STAGE)]} {
   set stage $::env(STA_STAGE)
 }
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] crossing.tcl]
 load_design $stage.odb $stage.sdc
 set_propagated_clock [all_clocks]
 if {$stage eq "6_final"} {
@@ -50,6 +51,7 @@ foreach corner $::env(CORNERS) {
   puts "hold tns    [format %.1f [sta::total_negative_slack -scene $corner -min]]"
   report_checks -scenes $corner -path_delay max -group_path_count 10 -format summary
   report_checks -scenes $corner -path_delay min -group_path_count 10 -format summary
+  pnc_report_crossings -scenes $corner
 }
 
 # -----------------------------------------------------------------------------

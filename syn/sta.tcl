@@ -16,3 +16,6 @@ report_checks -path_delay min -group_path_count 1
 report_worst_slack -max
 report_worst_slack -min
 report_tns
+
+source [file join [file dirname [info script]] crossing.tcl]
+pnc_report_crossings
