@@ -30,9 +30,45 @@ clk         i_clk         2083 ps     Control logic, 480 MHz
 ref_clk     i_ref_clk     41667 ps    Always-on time base and package sleep, 24 MHz
 ==========  ============  ==========  ==========================================
 
-The two clocks meet only through two-flop synchronizers and the Gray-coded
-time base, so they are declared asynchronous to each other. This is the only
-timing exception.
+The two clocks are asynchronous. Every path between them is timed against a
+data-path bound (``set_max_delay -ignore_clock_latency``) in place of a clock
+relationship, and hold is not checked between them (``set_false_path
+-hold``). These are the only timing exceptions. The bounds are given below.
+
+=============  ============================================  ========  ==============================================
+Crossing       Paths                                         Bound     Reason
+=============  ============================================  ========  ==============================================
+To reference   Package sleep request, restart acknowledge,   2083 ps   The wake sources and the cancel share one
+               control reset and the OR of the cancel and              synchronizer through an OR, which can glitch
+               the wake sources, into the synchronizers of             low for as long as the skew between two of its
+               ``pnc_aon``                                             inputs. The design absorbs that as one
+                                                                       reference cycle of delay at most
+Deadline       ``i_pkg_deadline`` and                        41667 ps  The deadline is launched with the request and
+               ``i_pkg_deadline_valid`` into the package               first read two reference edges after the
+               sleep state, clock request, acknowledge and             request synchronizer takes the request. The
+               slept flops, with no synchronizer                       bound keeps one reference period in hand
+To control     Gray time base, restart flag, package         1041 ps   After an always-on reset the restart flag
+               acknowledge and slept flag, and the control             must be taken no more than one control cycle
+               reset release, into their synchronizers                 after the first torn Gray bit. Half a control
+                                                                       period is left to clock skew
+=============  ============================================  ========  ==============================================
+
+The deadline bound takes precedence over the control-to-reference bound
+because it names its start points. In the whole block these are the flops
+that drive the ``pkg_deadline`` and ``pkg_deadline_valid`` nets of
+``pnc_top`` (``best_r`` and ``best_valid_r`` of ``pnc_pkg_seq``). In the
+``pnc_rst_clk`` run they are input ports, and the input delay counts against
+the bound. The SDC stops with an error unless it finds all 33.
+
+Hold is not checked between the clocks because their phase is unknown and
+every receiving flop takes an early arrival safely. A synchronizer stage does
+so by design, and a package sleep flop because the deadline is held from the
+request until the acknowledge. Note that a clock group or a setup false path
+between the clocks would override these bounds.
+
+``syn/crossing.tcl`` reports every endpoint between the clocks with its worst
+path, in the timing of ``make synth`` and of each routed corner. It counts
+the endpoints, those timed against a bound, and the worst slack.
 
 Port delays
 -----------
