@@ -45,6 +45,11 @@ module pnc_breakeven
   localparam int CLIENT_W = (N_DP_CLIENT > 1) ? $clog2(N_DP_CLIENT) : 1;
   localparam int PICK_W = 16;
 
+  // A client request held this many cycles without a grant goes ahead of new
+  // chains at the next slot that no chain pass takes
+  localparam int CLIENT_WAIT = 8;
+  localparam int WAIT_W = $clog2(CLIENT_WAIT + 1);
+
   // Chain passes in order; a core chain runs T and FB only, and a cluster
   // chain with retention starts with TX
   typedef enum logic [2:0] {
@@ -212,8 +217,10 @@ module pnc_breakeven
   logic                 start_core;
   logic [    N_CTX-1:0] start_vec;
 
+  logic                 client_urgent;
+
   assign eligible = pending_r & ~busy_r;
-  assign start_en = !chain_cont && !load_wait;
+  assign start_en = !chain_cont && !load_wait && !client_urgent;
 
   assign core_pick = CORE_W'(rr_pick(PICK_W'(eligible[N_CORE-1:0]), pick_t'(core_rr_r)));
   assign l2_pick = CLUSTER_W'(rr_pick(PICK_W'(eligible[N_CTX-1:N_CORE]), pick_t'(l2_rr_r)));
@@ -233,15 +240,26 @@ module pnc_breakeven
   // ===========================================================================
   // Client grant
   // ===========================================================================
-  logic [CLIENT_W-1:0] client_rr_r;
-  logic [CLIENT_W-1:0] client_pick;
-  logic                client_go;
-  logic [CLIENT_W-1:0] client_next;
+  logic [N_DP_CLIENT-1:0][WAIT_W-1:0] wait_r;
+  logic [N_DP_CLIENT-1:0]             urgent;
+  logic [N_DP_CLIENT-1:0]             client_pool;
+  logic [   CLIENT_W-1:0]             client_rr_r;
+  logic [   CLIENT_W-1:0]             client_pick;
+  logic                               client_go;
+  logic [   CLIENT_W-1:0]             client_next;
 
-  assign client_pick = CLIENT_W'(rr_pick(PICK_W'(i_dp_req), pick_t'(client_rr_r)));
-  assign client_go   = !chain_cont && !start_l2 && !start_core && (i_dp_req != '0);
+  always_comb begin
+    for (int k = 0; k < N_DP_CLIENT; k++) begin
+      urgent[k] = i_dp_req[k] && (wait_r[k] == WAIT_W'(CLIENT_WAIT));
+    end
+  end
 
-  assign client_next = (int'(client_pick) == N_DP_CLIENT - 1) ? '0 : client_pick + CLIENT_W'(1);
+  assign client_urgent = urgent != '0;
+  assign client_pool   = client_urgent ? urgent : i_dp_req;
+  assign client_pick   = CLIENT_W'(rr_pick(PICK_W'(client_pool), pick_t'(client_rr_r)));
+  assign client_go     = !chain_cont && !start_l2 && !start_core && (i_dp_req != '0);
+
+  assign client_next   = (int'(client_pick) == N_DP_CLIENT - 1) ? '0 : client_pick + CLIENT_W'(1);
 
   always_comb begin
     o_dp_gnt = '0;
@@ -409,6 +427,21 @@ module pnc_breakeven
     end
   end
 
+  // Wait of each client, cycles with its request held and not granted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else begin
+      for (int k = 0; k < N_DP_CLIENT; k++) begin
+        if (!i_dp_req[k] || o_dp_gnt[k]) begin
+          wait_r[k] <= '0;
+        end else if (wait_r[k] != WAIT_W'(CLIENT_WAIT)) begin
+          wait_r[k] <= wait_r[k] + WAIT_W'(1);
+        end
+      end
+    end
+  end
+
   // T_x of a retention chain, held until its result
   always_ff @(posedge i_clk) begin
     if (chain_cont && (dp_tag.step == STEP_TX)) begin
@@ -523,6 +556,28 @@ module pnc_breakeven
   a_client_res :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) results_one)
   else $error("two results in one cycle");
+
+  a_urgent_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !client_urgent || (start_vec == '0))
+  else $error("chain started while a client had waited %0d cycles", CLIENT_WAIT);
+
+  // Held requests are granted within the bound of the issue order
+  localparam int CLIENT_BOUND = CLIENT_WAIT + 14;
+
+  int held_q[N_DP_CLIENT];
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < N_DP_CLIENT; k++) begin
+      held_q[k] <= (!i_rst_n || !i_dp_req[k] || o_dp_gnt[k]) ? 0 : held_q[k] + 1;
+    end
+  end
+
+  for (genvar k = 0; k < N_DP_CLIENT; k++) begin : g_client_sva
+    a_client_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !i_dp_req[k] || o_dp_gnt[k] || (held_q[k] < CLIENT_BOUND))
+    else $error("client %0d not granted %0d cycles after its request", k, CLIENT_BOUND);
+  end
 
   a_res_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_ctx_ok)

@@ -4,8 +4,8 @@ Break-even and shared datapath (pnc_breakeven, pnc_datapath)
 Every multiply in the block runs through one pipelined fixed-point
 multiply-add, ``pnc_datapath``, which is placed inside ``pnc_breakeven``. The
 break-even unit uses it to turn each idle request from the predictor into a
-break-even time and a fallback wait, and lends every slot it does not need to
-the estimation and capping clients. One operation starts per cycle. A
+break-even time and a fallback wait, and shares the issue slots with the
+estimation and capping clients. One operation starts per cycle. A
 decision is a short chain of dependent operations, and the chains of different
 contexts are interleaved so that the multiplier issues every cycle while work
 is waiting.
@@ -371,15 +371,22 @@ priority.
 #. The next pass of a chain whose previous pass has its result in this cycle.
    At most one result leaves per cycle, so this never conflicts, and a chain
    never waits between passes.
+#. An operation of an urgent client. A client is urgent in a cycle when it
+   requests and its request was held without a grant in each of the 8
+   cycles before.
 #. The first pass of an eligible context, unless a commit is waiting
-   (section Coefficient commit). Cluster contexts are served ahead of core
-   contexts because their chains are longer, so that cores fill the gaps
-   between the passes of cluster chains. Within each group, contexts are
-   served round robin: the search starts at the context after the one that
-   last started in that group and wraps (cores 0-15, clusters 16-19). After
-   reset each search starts at the lowest context.
-#. An operation of a client that requests, round robin between the two
-   clients in the same way, starting with client 0 after reset.
+   (section Coefficient commit) or a client is urgent. Cluster contexts are
+   served ahead of core contexts because their chains are longer, so that
+   cores fill the gaps between the passes of cluster chains. Within each
+   group, contexts are served round robin: the search starts at the context
+   after the one that last started in that group and wraps (cores 0-15,
+   clusters 16-19). After reset each search starts at the lowest context.
+#. An operation of a client that requests.
+
+The clients are served round robin whenever one is granted, among the urgent
+clients in step 2 and among the requesting clients in step 4. The pointer
+is shared by both steps, moves to the client after the one granted and starts
+at client 0 after reset.
 
 A core chain that starts in cycle ``s`` issues ``FB`` in ``s + 5`` and
 delivers its result in cycle ``s + 10``, with or without R. A cluster chain
@@ -400,6 +407,21 @@ The dirty count ``d`` of a cluster chain is ``i_l2_dirty`` in its start cycle
 which is five cycles before the result. Coefficients are read from the
 active set, which cannot change while any chain is in flight.
 
+Client share
+~~~~~~~~~~~~
+
+A client request is granted at most 22 cycles after its first cycle, whatever
+the break-even load. The request becomes urgent in its ninth cycle, and from
+then on no chain starts. Each of the five slot positions of the pipeline
+holds at most one chain, and at most four of them hold a cluster chain,
+because there are four cluster contexts. The fifth position holds nothing or
+a core chain of two passes, so it is free at most 9 cycles after the first
+urgent cycle. When both clients are urgent, the one served second takes the
+slot that the first one's operation frees 5 cycles later. After a grant the
+next request of the same client becomes urgent 9 cycles later at the
+earliest, so each client takes at most one slot ahead of the chain starts in
+every 9 cycles.
+
 Latency under load
 ~~~~~~~~~~~~~~~~~~
 
@@ -410,8 +432,9 @@ For any order of the 20 requests, the last result must be delivered no later
 than 60 cycles after the cycle of the first request. The slot count sets a
 floor of 57 cycles, most orders take 58, and the slowest order known takes 59
 (contexts 7, 1, 13, 16, 10, 9, 12, 6, 14, 4, 11, 15, 3, 5, 18, 2, 19, 17, 8,
-0). A commit that arrives during a burst blocks starts for up to 26 cycles,
-and client operations are not granted while break-even work can issue.
+0). A commit that arrives during a burst blocks starts for up to 26 cycles.
+These figures hold with no client request held for 8 cycles during the
+burst.
 
 With R enabled for the L2s the 20 chains need 16 x 2 + 4 x 6 = 56 slots, and
 the last result is delivered exactly 63 cycles after the cycle of the first
@@ -421,8 +444,18 @@ requests in it, because chains of one kind are alike and the round robin only
 chooses among them. The unit testbench runs all 4,845 placements of the four
 with R for both kinds, and each one takes 63 cycles. Every seventh placement
 is also run without R and takes 58 or 59 cycles. R for the cores alone
-changes no issue cycle, because a core chain has two passes either way. A commit that arrives during a burst with R
-blocks starts for up to 31 cycles.
+changes no issue cycle, because a core chain has two passes either way. A
+commit that arrives during a burst with R blocks starts for up to 31 cycles.
+
+Clients that request in every cycle take their urgent slots from the burst,
+at most one per client in every 9 cycles. With the estimation client
+requesting, the last result must come no later than 68 cycles after the
+first request, and 76 cycles with both clients, or 71 and 79 cycles with R
+for the L2s, which allows 8 cycles per client over the figures above. The
+unit testbench runs 160 bursts of the 20 contexts, in random orders and in
+the slowest known order, with the clients requesting in every cycle from 0
+to 9 cycles before the first request. The slowest bursts took 62 and 71
+cycles without R and 70 and 76 cycles with R.
 
 Coefficient commit
 ------------------
@@ -456,16 +489,17 @@ Client ports
 
 A client holds ``i_dp_req`` high with a stable ``i_dp_op`` until it sees its
 ``o_dp_gnt`` bit. The grant is combinational in the cycle the operation is
-taken. A grant is given only in a cycle in which no break-even pass issues
-(issue order above). The result of an operation granted in cycle ``g`` is in
+taken. A grant is given only in a cycle in which no break-even pass issues,
+and within the bound of section Client share. The result of an operation granted in cycle ``g`` is in
 ``o_dp_res`` in cycle ``g + 5``, with the client's ``o_dp_res_valid`` bit high
 for that cycle only. Results return in grant order.
 
 Reset
 -----
 
-The control reset clears every pending and in-flight bit, empties the
-pipeline and returns the round-robin searches to their first entries. No
+The control reset clears every pending and in-flight bit and the wait of
+both clients, empties the pipeline and returns the round-robin searches to
+their first entries. No
 request or client operation is taken while reset is asserted, and operations
 in flight are discarded without results. A request in the first cycle after
 reset is accepted, and its chain starts in the second cycle with the sets

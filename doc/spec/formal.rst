@@ -273,11 +273,17 @@ p_start_eligible  A chain starts only for a context that is pending and not in
                   flight
 p_start_ret       A chain starts with the R enable kept for its context
 p_start_commit    No chain starts while a commit is waiting
-p_start_taken     When no chain goes on, no commit is waiting and a context is
-                  eligible, a chain starts
+p_start_taken     When no chain goes on, no commit is waiting, no client is
+                  urgent and a context is eligible, a chain starts
 p_cluster_first   A core chain does not start while a cluster context is eligible
 p_gnt_priority    A client is granted only when no chain goes on, no chain starts
-                  and no context is eligible without a waiting commit
+                  and no context is eligible, unless a commit is waiting or a
+                  client is urgent
+p_urgent_first    No chain starts while a client is urgent, which is when its
+                  request was held without a grant in each of the 8 cycles
+                  before
+p_urgent_gnt      While a client is urgent and no chain goes on, an urgent
+                  client is granted
 p_res_in_flight   A break-even result is for a context in flight
 p_chain_time      A core chain delivers its result 10 cycles, a cluster chain
                   25 cycles and a cluster chain with R 30 cycles after its
@@ -297,9 +303,16 @@ registers and its pipeline stages: both bit vectors equal the reference, each
 valid pipeline stage that holds a chain pass belongs to a context in flight
 with a pass of its kind, no context has two passes in the pipeline, and a
 chain in flight holds the pipeline stage, pass and R enable given by its age.
-Two more lemmas keep a cluster chain's dirty sample in its register until
-its pass E issues and its T_x from its TX result on. The extended proof
-passed by k-induction at depth 6 in 43 s on the loaded machine.
+The wait counter of each client equals the reference count of its held
+cycles, up to 8. Two more lemmas keep a cluster chain's dirty sample in its
+register until its pass E issues and its T_x from its TX result on.
+
+The grant bound of 22 cycles (break-even chapter, section Client share)
+follows from p_urgent_first, p_urgent_gnt and p_chain_time, but it is not a
+property of the proof. The assertion ``a_client_bound`` checks it in
+simulation. The proof with the client share passed by k-induction at depth 6
+in 642 s of wall time and 62 s of processor time, at a load average of about
+45.
 
 Thermal ceilings
 ----------------
@@ -400,6 +413,9 @@ pnc_regs_log      a_read_valid       A read of a non-empty log returns an entry
 pnc_regs_log      a_read_order       The entry returned is the oldest stored
 pnc_datapath      a_result           Result equals the saturated
                                      ``((a * b) >> shift) + c`` of its issue
+pnc_breakeven     a_urgent_first     No chain starts while a client is urgent
+pnc_breakeven     a_client_bound     A held client request is granted within
+                                     22 cycles
 pnc_rush_arb      a_inflight_sum     Charged cost equals the charged counts
                                      times the kind costs
 pnc_rush_arb      a_headroom         Headroom follows the budget

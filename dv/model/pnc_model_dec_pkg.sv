@@ -9,6 +9,7 @@ package pnc_model_dec_pkg;
   localparam int TABLE_DEPTH = 512;
   localparam int RING_MAX = 32;
   localparam int DP_LATENCY = 5;
+  localparam int CLIENT_WAIT = 8;
 
   // ===========================================================================
   // Break-even arithmetic
@@ -101,6 +102,7 @@ package pnc_model_dec_pkg;
   int bs_rr_core;
   int bs_rr_cluster;
   int bs_rr_client;
+  int bs_wait[N_DP_CLIENT];
   logic bs_committed;
   logic bs_first;
   int bs_commits;
@@ -143,6 +145,7 @@ package pnc_model_dec_pkg;
     bs_rr_core      = 0;
     bs_rr_cluster   = N_CORE;
     bs_rr_client    = 0;
+    for (int k = 0; k < N_DP_CLIENT; k++) bs_wait[k] = 0;
     bs_committed    = 1'b0;
     bs_first        = 1'b1;
     bs_commits      = 0;
@@ -208,6 +211,7 @@ package pnc_model_dec_pkg;
     logic                waiting;
     logic                load;
     logic                req_merges;
+    logic                urgent;
     dp_op_t              op;
 
     // Outputs from the registered state of this cycle
@@ -259,7 +263,10 @@ package pnc_model_dec_pkg;
       end
     end
     if (issue_kind == SLOT_CHAIN) issue_res = bs_next_pass(issue_ctx, issue_pass, done_res, factor);
-    if (issue_kind == SLOT_NONE && !waiting) begin
+    // A client that has waited CLIENT_WAIT cycles goes ahead of new chains
+    urgent = 1'b0;
+    for (int k = 0; k < N_DP_CLIENT; k++) if (dp_req[k] && bs_wait[k] >= CLIENT_WAIT) urgent = 1'b1;
+    if (issue_kind == SLOT_NONE && !waiting && !urgent) begin
       for (int i = 0; i < N_CLUSTER && issue_kind == SLOT_NONE; i++) begin
         int x;
         x = N_CORE + (bs_rr_cluster - N_CORE + i) % N_CLUSTER;
@@ -292,7 +299,7 @@ package pnc_model_dec_pkg;
       for (int i = 0; i < N_DP_CLIENT && issue_kind == SLOT_NONE; i++) begin
         int k;
         k = (bs_rr_client + i) % N_DP_CLIENT;
-        if (dp_req[k]) begin
+        if (dp_req[k] && (!urgent || bs_wait[k] >= CLIENT_WAIT)) begin
           issue_kind = SLOT_CLIENT;
           issue_ctx = k;
           op = (k == 0) ? dp_op0 : dp_op1;
@@ -308,6 +315,7 @@ package pnc_model_dec_pkg;
       bs_tbe[issue_ctx] = mdl_sat16(longint'(issue_res));
 
     // State updates at the end of the cycle
+    for (int k = 0; k < N_DP_CLIENT; k++) bs_wait[k] = (dp_req[k] && !bs_dp_gnt[k]) ? bs_wait[k] + 1 : 0;
     if (bs_res_valid) bs_inflight[bs_res_ctx] = 1'b0;
     if (req && !req_merges) bs_pending[req_ctx] = 1'b1;
     for (int i = DP_LATENCY - 1; i > 0; i--) begin

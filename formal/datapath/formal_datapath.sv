@@ -22,6 +22,7 @@ module pnc_formal_datapath
   localparam int CORE_CHAIN = 10;
   localparam int CLUSTER_CHAIN = 25;
   localparam int CLUSTER_RET_CHAIN = 30;
+  localparam int CLIENT_WAIT = 8;
 
   // Pass numbers of the issue tag, in the unit's order
   localparam logic [2:0] STEP_F = 3'd0;
@@ -122,6 +123,9 @@ module pnc_formal_datapath
   logic [LATENCY-1:0][      TAG_W-1:0] tag_hist_r;
   logic [LATENCY-1:0][N_DP_CLIENT-1:0] gnt_hist_r;
   logic [LATENCY-1:0]                  run_hist_r;
+  logic [N_DP_CLIENT-1:0][        3:0] held_r;
+  logic [N_DP_CLIENT-1:0]              urgent;
+  logic                                urgent_any;
 
   logic [  N_CTX-1:0]                  request;
   logic [  N_CTX-1:0]                  start;
@@ -152,6 +156,23 @@ module pnc_formal_datapath
   assign ret_load    = request & ~start;
   assign commit_wait = i_be_commit && !be_committed;
   assign run_long    = &run_hist_r;
+
+  // A client is urgent once its request was held without a grant in each of
+  // the CLIENT_WAIT cycles before
+  always_comb begin
+    for (int k = 0; k < N_DP_CLIENT; k++) begin
+      urgent[k] = i_dp_req[k] && held_r[k] == 4'(CLIENT_WAIT);
+    end
+  end
+
+  assign urgent_any = urgent != '0;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < N_DP_CLIENT; k++) begin
+      if (!i_rst_n || !i_dp_req[k] || dp_gnt[k]) held_r[k] <= '0;
+      else if (held_r[k] != 4'(CLIENT_WAIT)) held_r[k] <= held_r[k] + 4'd1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -231,10 +252,17 @@ module pnc_formal_datapath
       p_start_eligible : assert ((start & ~eligible) == '0);
       p_start_ret : assert (start == '0 || issue_ret == pending_ret_r[issue_id]);
       p_start_commit : assert (start == '0 || !commit_wait);
-      p_start_taken : assert (chain_next || commit_wait || eligible == '0 || start != '0);
+      p_start_taken :
+      assert (chain_next || commit_wait || urgent_any || eligible == '0 || start != '0);
       p_cluster_first : assert (eligible[N_CTX-1:N_CORE] == '0 || start[N_CORE-1:0] == '0);
       p_gnt_priority :
-      assert (dp_gnt == '0 || (!chain_next && start == '0 && (eligible == '0 || commit_wait)));
+      assert (dp_gnt == '0 || (!chain_next && start == '0
+                               && (eligible == '0 || commit_wait || urgent_any)));
+
+      // Client share: an urgent client stops the starts and takes the next
+      // slot that no chain pass takes
+      p_urgent_first : assert (!urgent_any || start == '0);
+      p_urgent_gnt : assert (!urgent_any || chain_next || (dp_gnt & urgent) != '0);
 
       // Chains: a result only for a chain in flight, at its chain length
       p_res_in_flight : assert (!res_valid || (res_ctx < CTX_W'(N_CTX) && busy_r[res_ctx]));
@@ -275,6 +303,7 @@ module pnc_formal_datapath
       l_pending : assert (u_be.pending_r == pending_r);
       l_pending_ret : assert (u_be.pending_ret_r == pending_ret_r);
       l_busy : assert (u_be.busy_r == busy_r);
+      l_wait : assert (u_be.wait_r == held_r);
       if (!run_long) l_stage_reset : assert (stage_valid == issue_hist_r);
     end
   end

@@ -20,6 +20,19 @@ module tb_breakeven;
   localparam int COMMIT_RET_BOUND = 31;
   localparam int BURST_RET_CYCLES = 63;
 
+  // Client share: a request held 8 cycles goes ahead of new chains, and waits
+  // then at most 9 cycles for a slot that no chain pass takes, plus 5 when the
+  // other client is served first
+  localparam int CLIENT_WAIT = 8;
+  localparam int CLIENT_BOUND = CLIENT_WAIT + 9 + 5;
+
+  // A client takes at most one slot from a burst in every CLIENT_WAIT + 1
+  // cycles, and the budget allows 8 cycles per client over the bursts alone
+  localparam int BURST_EST = BURST_BOUND + 8;
+  localparam int BURST_BOTH = BURST_BOUND + 16;
+  localparam int BURST_EST_R = BURST_RET_CYCLES + 8;
+  localparam int BURST_BOTH_R = BURST_RET_CYCLES + 16;
+
   // ===========================================================================
   // Clock, reset and device under test
   // ===========================================================================
@@ -106,8 +119,14 @@ module tb_breakeven;
   logic              gnt_seen              [N_DP_CLIENT];
   int                client_ops;
 
-  // Random client traffic
+  // Random client traffic, or requests in every cycle from the clients of
+  // clients_full
   logic              clients_on;
+  logic  [N_DP_CLIENT-1:0] clients_full;
+  int                client_held           [N_DP_CLIENT];
+  int                client_worst          [N_DP_CLIENT];
+  int                client_grants         [N_DP_CLIENT];
+  int                cov_client_urgent;
 
   // Coverage of the mirror
   int                cov_merge;
@@ -174,6 +193,7 @@ module tb_breakeven;
     end
     if (!rst_n) begin
       bs_reset();
+      for (int k = 0; k < N_DP_CLIENT; k++) client_held[k] = 0;
       if (mirror_on && (res_valid || dp_res_valid != '0 || committed))
         fail_check("output strobe during reset");
     end else begin
@@ -264,6 +284,10 @@ module tb_breakeven;
     for (int k = 0; k < N_DP_CLIENT; k++) begin
       gnt_seen[k] = dp_gnt[k];
       if (dp_gnt[k]) client_ops = client_ops + 1;
+      if (dp_gnt[k] && client_held[k] >= CLIENT_WAIT) cov_client_urgent = cov_client_urgent + 1;
+      if (dp_req[k] && client_held[k] > client_worst[k]) client_worst[k] = client_held[k];
+      if (dp_gnt[k]) client_grants[k] = client_grants[k] + 1;
+      client_held[k] = (dp_req[k] && !dp_gnt[k]) ? client_held[k] + 1 : 0;
     end
   endtask
 
@@ -277,7 +301,7 @@ module tb_breakeven;
     if (committed) commit = 1'b0;
     for (int k = 0; k < N_DP_CLIENT; k++) begin
       if (gnt_seen[k] || !dp_req[k]) begin
-        dp_req[k] = clients_on && (rand_below(3) != 0);
+        dp_req[k] = clients_full[k] || (clients_on && (rand_below(3) != 0));
         dp_op[k]  = random_op();
       end
     end
@@ -307,6 +331,10 @@ module tb_breakeven;
     commit_pulse_cycle = -1;
     last_res_cycle = -1;
     client_ops = 0;
+    for (int k = 0; k < N_DP_CLIENT; k++) begin
+      client_worst[k]  = 0;
+      client_grants[k] = 0;
+    end
   endtask
 
   task automatic do_reset();
@@ -1237,6 +1265,126 @@ module tb_breakeven;
   endtask
 
   // ===========================================================================
+  // Client share under break-even load
+  // ===========================================================================
+  // Every context is requested in turn, one request per cycle, which keeps
+  // the datapath full of chains, while the clients of mask request in every
+  // cycle. Each client must be granted within CLIENT_BOUND cycles and get at
+  // least one slot in every CLIENT_BOUND + 1 cycles, and the chains, of at
+  // most six passes, must go on delivering results.
+  task automatic storm(input string label, input int cycles, input logic ret,
+                       input logic [N_DP_CLIENT-1:0] mask);
+    int       x;
+    int       seen;
+    logic     ret_of [N_CTX];
+    be_coef_t core_set;
+    be_coef_t l2_set;
+    core_set = with_ret(mdl_example_core_set(), 16'd4, 16'd64, 16'd0);
+    l2_set   = with_ret(mdl_example_l2_set(), 16'd16, 16'd256, 16'd256);
+    commit_sets(core_set, l2_set);
+    for (int i = 0; i < N_CTX; i++) ret_of[i] = ret && (i >= N_CORE || rand_below(2) == 0);
+    clear_observations();
+    clients_full = mask;
+    x = rand_below(N_CTX);
+    for (int i = 0; i < cycles; i++) begin
+      x = (rand_below(8) == 0) ? rand_below(N_CTX) : (x + 1) % N_CTX;
+      request_ret(x, ret_of[x]);
+      seen = res_count;
+      tick();
+      if (res_count != seen && ret) begin
+        check_result(label, last_res_ctx, (last_res_ctx >= N_CORE) ? l2_set : core_set,
+                     mdl_ctx_dirty(last_res_ctx, dirty), ret_of[last_res_ctx]);
+      end
+    end
+    clients_full = '0;
+    for (int k = 0; k < N_DP_CLIENT; k++) begin
+      if (!mask[k]) continue;
+      check(client_worst[k] <= CLIENT_BOUND, $sformatf(
+            "%s: client %0d waited %0d cycles, bound %0d", label, k, client_worst[k], CLIENT_BOUND
+            ));
+      check(client_grants[k] >= cycles / (CLIENT_BOUND + 1), $sformatf(
+            "%s: client %0d granted %0d times in %0d cycles", label, k, client_grants[k], cycles));
+      $display("MEASURE breakeven storm %s: client %0d worst wait %0d cycles, %0d grants in %0d cycles",
+               label, k, client_worst[k], client_grants[k], cycles);
+    end
+    check(res_count > cycles / 8, $sformatf("%s: %0d break-even results in %0d cycles", label,
+                                            res_count, cycles));
+    ticks(200);
+  endtask
+
+  task automatic test_client_storm();
+    test_name = "client_storm";
+    dirty = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
+    ticks(100);
+    do_reset();
+    mirror_off = 1'b0;
+    storm("est alone", 3000, 1'b0, 2'b01);
+    storm("cap alone", 3000, 1'b0, 2'b10);
+    storm("both", 3000, 1'b0, 2'b11);
+    mirror_off = 1'b1;
+    storm("both, R", 4000, 1'b1, 2'b11);
+    storm("est alone, R", 3000, 1'b1, 2'b01);
+
+    // The mirror does not know R, so it takes up again after a reset
+    do_reset();
+    mirror_off = 1'b0;
+    commit_sets(mdl_example_core_set(), mdl_example_l2_set());
+  endtask
+
+  // The 20-context burst with clients requesting in every cycle from a
+  // varied cycle before the burst, so that their forced slots fall at every
+  // phase of it
+  task automatic test_burst_clients();
+    int worst[4];
+    int span;
+    test_name  = "burst_clients";
+    mirror_off = 1'b1;
+    burst_core_set = with_ret(mdl_example_core_set(), 16'd4, 16'd64, 16'd0);
+    burst_l2_set   = with_ret(mdl_example_l2_set(), 16'd16, 16'd256, 16'd256);
+    commit_sets(burst_core_set, burst_l2_set);
+    dirty = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
+    worst = '{0, 0, 0, 0};
+    for (int r = 0; r < 160; r++) begin
+      int lead;
+      int mode;
+      logic l2_ret;
+      mode = r % 4;
+      l2_ret = mode >= 2;
+      lead = rand_below(CLIENT_WAIT + 2);
+      for (int i = 0; i < N_CTX; i++) order[i] = i;
+      if (r % 8 >= 4) order = '{7, 1, 13, 16, 10, 9, 12, 6, 14, 4, 11, 15, 3, 5, 18, 2, 19, 17, 8, 0};
+      else begin
+        for (int i = N_CTX - 1; i > 0; i--) begin
+          int j;
+          int t;
+          j = rand_below(i + 1);
+          t = order[i];
+          order[i] = order[j];
+          order[j] = t;
+        end
+      end
+      clients_full = (mode % 2 == 0) ? 2'b01 : 2'b11;
+      ticks(lead);
+      burst_ret($sformatf("burst %0d with clients %b", r, clients_full), 1'b1, l2_ret, 95, 1'b1,
+                span);
+      clients_full = '0;
+      ticks(20);
+      if (span > worst[mode]) worst[mode] = span;
+    end
+    $display("MEASURE breakeven burst with the estimation client: last result at most %0d cycles without R, %0d with R",
+             worst[0], worst[2]);
+    $display("MEASURE breakeven burst with both clients: last result at most %0d cycles without R, %0d with R",
+             worst[1], worst[3]);
+    check(worst[0] <= BURST_EST && worst[2] <= BURST_EST_R, $sformatf(
+          "bursts with the estimation client: %0d and %0d cycles, bounds %0d and %0d", worst[0],
+          worst[2], BURST_EST, BURST_EST_R));
+    check(worst[1] <= BURST_BOTH && worst[3] <= BURST_BOTH_R, $sformatf(
+          "bursts with both clients: %0d and %0d cycles, bounds %0d and %0d", worst[1], worst[3],
+          BURST_BOTH, BURST_BOTH_R));
+    ticks(20);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -1266,6 +1414,9 @@ module tb_breakeven;
     cov_factor_zero = 0;
     cov_tbe_sat = 0;
     cov_fb_sat = 0;
+    cov_client_urgent = 0;
+    clients_full = '0;
+    for (int k = 0; k < N_DP_CLIENT; k++) client_held[k] = 0;
     clear_observations();
     $display("ASSUME in-flight bits clear after the result cycle: a context re-requested while in");
     $display("ASSUME flight, and a waiting commit, can start or load at the earliest in the cycle");
@@ -1288,6 +1439,8 @@ module tb_breakeven;
     test_ret_placements();
     test_ret_merge();
     test_ret_random(12, 800);
+    test_client_storm();
+    test_burst_clients();
 
     // The mirror takes up again after a reset
     mirror_off = 1'b0;
@@ -1302,6 +1455,9 @@ module tb_breakeven;
     $display("COVER client grants while chains in flight %0d, factor 0 results %0d",
              cov_client_under_load, cov_factor_zero);
     $display("COVER saturated T_be %0d, saturated fallback only %0d", cov_tbe_sat, cov_fb_sat);
+    $display("COVER client grants after a wait of %0d cycles or more %0d", CLIENT_WAIT,
+             cov_client_urgent);
+    check(cov_client_urgent > 0, "client grants after the share wait seen");
     $display("RESULT breakeven: %0d passed, %0d failed", n_pass, n_fail);
     $finish;
   end
