@@ -166,6 +166,8 @@ module pnc_est_count
   logic [ TICKS_W-1:0] tick_cnt_r;
   logic [WINDOW_W-1:0] k_cur_r;
   logic [WINDOW_W-1:0] k_close_r;
+  logic [WINDOW_W-1:0] k_pend_r;
+  logic [WINDOW_W-1:0] k_pend;
   logic [WINDOW_W-1:0] k_flip_r;
   logic                started_r;
   logic [WINDOW_W-1:0] k_in;
@@ -191,7 +193,6 @@ module pnc_est_count
     if (!i_rst_n) begin
       tick_cnt_r <= '0;
       k_cur_r    <= '0;
-      k_close_r  <= '0;
       started_r  <= 1'b0;
     end else begin
       started_r <= 1'b1;
@@ -200,7 +201,6 @@ module pnc_est_count
       end
       if (boundary) begin
         tick_cnt_r <= '0;
-        k_close_r  <= k_eff;
       end else if (i_tick) begin
         tick_cnt_r <= tick_cnt_r + TICKS_W'(1);
       end
@@ -209,7 +209,10 @@ module pnc_est_count
 
   // The next sweep is decided in the last cycle of the current one. A boundary
   // in that cycle still comes before the next sweep, so it closes at once.
+  // A boundary that finds one pending is merged into it, and the pending one
+  // keeps the code of its own window for the power.
   assign pend_now  = pend_r || boundary;
+  assign k_pend    = pend_r ? k_pend_r : k_eff;
   assign proc_free = !busy_r || i_proc_done;
   assign flip_go   = sweep_last && closing_r && proc_free;
 
@@ -221,8 +224,14 @@ module pnc_est_count
       pend_r    <= 1'b0;
       busy_r    <= 1'b0;
       flip_r    <= 1'b0;
+      k_close_r <= '0;
+      k_pend_r  <= '0;
       k_flip_r  <= '0;
     end else begin
+      if (!pend_r) begin
+        k_pend_r <= k_eff;
+      end
+
       flip_r <= flip_go;
       if (flip_go) begin
         busy_r <= 1'b1;
@@ -236,6 +245,7 @@ module pnc_est_count
           first_r   <= 1'b1;
           closing_r <= pend_now;
           pend_r    <= 1'b0;
+          k_close_r <= k_pend;
           k_flip_r  <= k_close_r;
         end else if (closing_r) begin
           first_r <= 1'b0;
@@ -244,6 +254,7 @@ module pnc_est_count
           first_r   <= 1'b0;
           closing_r <= pend_now;
           pend_r    <= 1'b0;
+          k_close_r <= k_pend;
         end
       end else if (boundary) begin
         pend_r <= 1'b1;
@@ -320,16 +331,14 @@ module pnc_est_count
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
 
-  function automatic logic [LTICK_W-1:0] sat_add_ticks(input logic [LTICK_W-1:0] base,
-                                                       input logic [SMALL_W-1:0] add);
-    logic [LTICK_W:0] sum;
-    sum = {1'b0, base} + (LTICK_W + 1)'(add);
-    return sum[LTICK_W] ? '1 : sum[LTICK_W-1:0];
-  endfunction
+  // The tick field is not saturated. Processing and so the flip deferral are
+  // bounded, which keeps a window at 4,204 ticks or fewer at any tick rate.
+  logic [LTICK_W:0] tick_sum;
 
   assign old_row = drain_first_r ? '0 : ram_rdata;
+  assign tick_sum = {1'b0, old_row[ROW_W-1-:LTICK_W]} + (LTICK_W + 1)'(drain_leak_r);
   assign new_row = {
-    sat_add_ticks(old_row[ROW_W-1-:LTICK_W], drain_leak_r),
+    tick_sum[LTICK_W-1:0],
     sat_add_count(old_row[COUNT_W+:COUNT_W], drain_hi_r),
     sat_add_count(old_row[0+:COUNT_W], drain_lo_r)
   };
@@ -369,6 +378,10 @@ module pnc_est_count
   a_write_even :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !wr_en_r || visit_cycle)
   else $error("drain write outside an even cycle");
+
+  a_tick_field :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !drain_v1_r || !tick_sum[LTICK_W])
+  else $error("tick field of a window count beyond 13 bits");
 
   a_flip_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flip_go |-> !busy_r || i_proc_done)

@@ -122,11 +122,11 @@ module pnc_est_energy
   // ===========================================================================
   // Row reads
   // ===========================================================================
-  // Each domain reads its second row (classes 2 and 3) first, so that the last
-  // operation of either row is granted in an odd cycle, when the next read
-  // can go out. The read goes out before that grant is known, which keeps the
-  // grant off the RAM and leakage read paths. A row that finds the last
-  // operation still waiting is dropped and read again at the next slot.
+  // Each domain reads its second row (classes 2 and 3) first, so that with
+  // free grants the last operation of either row is granted in an odd cycle,
+  // when the next read can go out. The read goes out before that grant is
+  // known, which keeps the grant off the RAM and leakage read paths. A row
+  // that returns while the operation still waits is parked until the grant.
   logic [ DOM_W-1:0] rd_dom_r;
   logic              rd_half_r;
   logic              reads_done_r;
@@ -142,22 +142,47 @@ module pnc_est_energy
   logic [RAIL_W-1:0] rd_rail;
   logic              rd_ret;
   logic [       1:0] extra_r;
+  logic              park_r;
+  logic [ ROW_W-1:0] park_row_r;
+  logic [LEAK_W-1:0] park_leak_r;
+  logic [ ROW_W-1:0] row_data;
+  logic [LEAK_W-1:0] row_leak;
 
-  assign rd_go = active_r && !reads_done_r && i_rd_slot && !cap_r && (ops_left_r <= OP_W'(1));
-  assign cap_take = cap_r && (ops_left_r == '0);
+  assign rd_go = active_r && !reads_done_r && i_rd_slot && !cap_r && !park_r &&
+      (ops_left_r <= OP_W'(1));
+  assign cap_take = (cap_r || park_r) && (ops_left_r == '0);
+  assign row_data = park_r ? park_row_r : i_rd_data;
+  assign row_leak = park_r ? park_leak_r : i_leak_rd_data;
   assign rd_rail = rail_of(rd_dom_r);
 
   // The second row of a core or L2 holds its retained ticks in the field
   // that holds the leaking ticks in the first row. A nonzero count adds a
   // third operation to the row, so with retention unused every domain keeps
   // its five operations and the release timing.
-  assign rd_ret = rd_half_r && (rd_dom_r < DOM_W'(N_RET)) && (i_rd_data[ROW_W-1-:LTICK_W] != '0);
+  assign rd_ret = rd_half_r && (rd_dom_r < DOM_W'(N_RET)) && (row_data[ROW_W-1-:LTICK_W] != '0);
 
   assign o_rd_en = rd_go;
   assign o_rd_bank = bank_r;
   assign o_rd_pair = PAIR_W'({rd_dom_r, rd_half_r});
   assign o_leak_rd_en = rd_go && !rd_half_r;
   assign o_leak_rd_addr = {kind_of(rd_dom_r), vid_bucket_r[rd_rail], temp_bucket_r[rd_rail]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_r <= 1'b0;
+    end else if (cap_r && !cap_take) begin
+      park_r <= 1'b1;
+    end else if (cap_take) begin
+      park_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cap_r && !cap_take) begin
+      park_row_r  <= i_rd_data;
+      park_leak_r <= i_leak_rd_data;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -204,13 +229,13 @@ module pnc_est_energy
       op_idx_r   <= '0;
       ops_left_r <= '0;
     end else if (cap_take) begin
-      buf_r      <= i_rd_data;
+      buf_r      <= row_data;
       buf_half_r <= rd_half_r;
       buf_dom_r  <= rd_dom_r;
       op_idx_r   <= '0;
       ops_left_r <= (rd_half_r && !rd_ret) ? OP_W'(2) : OP_W'(3);
       if (!rd_half_r) begin
-        leak_r <= i_leak_rd_data;
+        leak_r <= row_leak;
       end else if (rd_dom_r < DOM_W'(N_RET)) begin
         leak_r <= i_ret_leak[kind_of(rd_dom_r)==KIND_L2];
       end
@@ -427,7 +452,11 @@ module pnc_est_energy
         psum_r <= psum_r + P_W'(u1_energy_r);
       end
       if (power_done) begin
+        // Saturation needs over 150,000 control cycles per tick, and a deferred
+        // window stays below 2^29 at any tick rate, so coverage skips it
+        // verilator coverage_off
         power_r <= (power_shifted[P_W-1:POWER_W] != '0) ? '1 : power_shifted[POWER_W-1:0];
+        // verilator coverage_on
       end
     end
   end
@@ -545,6 +574,10 @@ module pnc_est_energy
   a_res_dom :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dp_res_valid |-> res_dom_r < DOM_W'(N_DOM))
   else $error("more results than domains in a window");
+
+  a_park_flip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip |-> !park_r && !cap_r)
+  else $error("window flip with a row read still open");
 
   a_read_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_take |-> !o_dp_req)

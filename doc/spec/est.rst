@@ -190,7 +190,7 @@ number, and every ``>>`` is a floor division by a power of two.
    * - Leaking ticks ``m[d]``
      - 13
      - integer
-     - Ticks in which domain d leaked, saturating at 2^13 - 1
+     - Ticks in which domain d leaked, at most 4,204
    * - Retention leakage ``R[k]``
      - 16
      - integer
@@ -198,7 +198,7 @@ number, and every ``>>`` is a floor division by a power of two.
    * - Retained ticks ``r[d]``
      - 13
      - integer
-     - Ticks in which core or L2 d was retained, saturating at 2^13 - 1
+     - Ticks in which core or L2 d was retained, at most 4,204
    * - Domain window energy ``E[d]``
      - 33
      - integer
@@ -400,17 +400,38 @@ Flip deferral
 
 The bank of window n + 1 still holds window n − 1 until that window has
 been processed. Processing of window n − 1 has finished once its
-``o_pkg_power_valid`` pulse has been given. If that pulse has not come in a
-cycle before ``S(j + 1)``, the flip waits: sweep j + 1 and as many further
-sweeps as needed also drain into the bank of window n, and the flip happens
-at the start of the first sweep that begins after the processing has
-finished. Window n then holds the events of the extra sweeps, so nothing is
-lost, and its power is still divided by its nominal N. With the datapath free
-of break-even work and retained ticks, processing takes at most 230 cycles
-(section Processing), so deferral cannot happen while ticks are at least 33
-cycles apart and break-even and retention operations together take fewer
-than 90 datapath slots during the processing. A boundary tick that comes while an earlier window is still closing
-makes the window after the flip a closing window at once.
+``o_pkg_power_valid`` pulse has been given. If that pulse has not come by the
+last cycle of the closing sweep, the flip waits. Sweep j + 1 and as many
+further sweeps as needed also drain into the bank of window n, and the flip
+happens at the start of the first sweep that begins after the processing has
+finished. Window n then holds the events of the extra sweeps, and its power
+is still divided by its nominal N. A boundary tick that comes while an
+earlier window is still closing makes the window after the flip a closing
+window at once.
+
+A boundary is pending from its cycle until its window starts closing, which
+is at the next sweep start, or at the flip for a boundary that came while an
+earlier window was closing. A boundary that comes while another one is
+pending is merged. It ends no window, its events stay in the pending
+window, the tick count restarts and the code of the next window is sampled
+as at any boundary. The pending window keeps the code of its own N for its
+power. Boundaries merge only while flips are deferred, or with fewer than 7
+cycles per tick.
+
+The deferral is bounded because processing is. Processing ends at most 3,681
+cycles after its flip under any break-even load (section Processing), so a
+deferred flip comes at most 3,789 cycles after the flip before it. No flip is
+deferred while ticks are at least 237 cycles apart, which includes the
+specification's 480 cycles per tick, whatever the break-even load. With the
+datapath free of break-even work and retained ticks, processing takes at most
+230 cycles, and no flip is deferred while ticks are at least 33 cycles apart.
+
+At any tick rate a window whose flip was not deferred therefore holds at most
+``N + 108`` ticks, and a deferred one at most 3,789, so no window holds more
+than 4,204. The leaking and retained tick fields of 13 bits hold this without
+saturation. A window holds
+at most ``N x C + 108`` cycles of events, with C the control cycles per tick,
+so the class counts saturate only above 1,023 cycles per tick.
 
 Processing
 ----------
@@ -420,11 +441,11 @@ domains are processed in order 0 to 26. Each domain takes two register file
 reads in odd cycles (row pair 2d + 1, then 2d, in the bank of window n), one
 read of the leakage table together with the second row read, and five
 datapath operations in the order below, or six for a core or L2 with
-``r[d]`` other than 0. A row is read in an odd cycle in
-which at most one operation of the row before it is still waiting. If that
-operation has not been granted by the end of the read cycle, the row is
-dropped and read again in the next odd cycle, together with its leakage
-entry.
+``r[d]`` other than 0. A row is read in the first odd cycle in which at most
+one operation of the row before it is still waiting. The row and its leakage
+entry are taken in the cycle after the read when that operation has been
+granted by then. Otherwise they are parked in a row buffer and taken in the
+cycle after its grant. Every row is read exactly once per window.
 
 .. list-table::
    :header-rows: 1
@@ -485,6 +506,14 @@ retained ticks takes exactly five datapath slots per domain, as in release
 taken by break-even or by operation R can delay it by up to two more cycles,
 so a window in which all 20 cores and L2s were retained ends at most 270
 cycles after the flip.
+
+Under break-even load every operation is granted at most 22 cycles after its
+request rises (break-even chapter, section Client share). The next operation
+of a row is requested in the cycle after a grant, and the first operation of
+a row at most 3 cycles after the last grant of the row before, or 3 cycles
+after the flip for the first row. The 54 rows and at most 155 operations
+therefore take at most ``155 x 23 + 54 x 2 = 3,673`` cycles to their last
+grant, and ``o_pkg_power_valid`` comes at most 3,681 cycles after the flip.
 
 Running energy
 --------------

@@ -263,6 +263,11 @@ module tb_power_est #(
   int est_grants;
   int proc_start;
   int proc_worst;
+  int flip_last;
+  int flip_gap_worst;
+  longint unsigned m_tick_worst;
+  int est_held;
+  int est_wait_worst;
 
   // Running energy
   longint unsigned m_dom_run[N_DOM];
@@ -272,6 +277,7 @@ module tb_power_est #(
   logic m_clear_exact;
   int m_windows_checked;
   int m_deferred;
+  int m_merged;
 
   // Snapshots under check
   int snap_req_cycle;
@@ -340,11 +346,32 @@ module tb_power_est #(
     end
   endtask
 
-  // Ticks and boundaries; the code of the next window is taken at the boundary
+  // A boundary is pending from its cycle until its window starts closing,
+  // which is at once for the window after a flip when the boundary came before
+  // the flip
+  function automatic logic boundary_pending();
+    int d;
+    int close;
+    d = m_drain_win;
+    if (m_tick_win >= d + 2) return 1'b1;
+    if (m_tick_win != d + 1) return 1'b0;
+    close = mdl_sweep_after(m_boundary[d%WIN_RING]);
+    if (close < m_start_sweep[d%WIN_RING]) close = m_start_sweep[d%WIN_RING];
+    return (mc / SWEEP_CYCLES) < close;
+  endfunction
+
+  // Ticks and boundaries; the code of the next window is taken at the
+  // boundary. A boundary that finds one pending is merged into that window,
+  // and the ticks restart for a window of the new code.
   task automatic model_ticks();
     if (!tick) return;
     m_tick_count = m_tick_count + 1;
-    if (m_tick_count == mdl_window_ticks(m_code[m_tick_win%WIN_RING])) begin
+    if (m_tick_count == mdl_window_ticks(m_code[m_tick_win%WIN_RING]) && boundary_pending()) begin
+      m_merged = m_merged + 1;
+      m_last_boundary = mc;
+      m_tick_count = 0;
+      m_code[m_tick_win%WIN_RING] = mdl_window_code(window_log2);
+    end else if (m_tick_count == mdl_window_ticks(m_code[m_tick_win%WIN_RING])) begin
       m_boundary[m_tick_win%WIN_RING] = mc;
       m_last_boundary = mc;
       m_tick_win = m_tick_win + 1;
@@ -425,6 +452,9 @@ module tb_power_est #(
       rail = dom_rail(d);
       for (int s = 0; s < N_SLOT; s++)
       count[s] = m_prefix[pidx(last, d, s)] - m_prefix[pidx(first, d, s)];
+      if (count[SLOT_LEAK] > m_tick_worst) m_tick_worst = count[SLOT_LEAK];
+      if (d < N_RET && m_ret_prefix[ridx(last, d)] - m_ret_prefix[ridx(first, d)] > m_tick_worst)
+        m_tick_worst = m_ret_prefix[ridx(last, d)] - m_ret_prefix[ridx(first, d)];
       addr = mdl_leak_addr(
           kind,
           m_sweep_vid[f*N_RAIL+rail],
@@ -676,6 +706,21 @@ module tb_power_est #(
       proc_start = mc;
     end else if (est_req && dp_gnt[DP_EST]) begin
       est_grants = est_grants + 1;
+    end
+  end
+
+  // Flip spacing and the wait of each estimation request for its grant
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flip_last = -1;
+      est_held  = 0;
+    end else begin
+      if (u_dut.flip) begin
+        if (flip_last >= 0 && mc - flip_last > flip_gap_worst) flip_gap_worst = mc - flip_last;
+        flip_last = mc;
+      end
+      if (est_req && est_held > est_wait_worst) est_wait_worst = est_held;
+      est_held = (est_req && !dp_gnt[DP_EST]) ? est_held + 1 : 0;
     end
   end
 
@@ -943,6 +988,114 @@ module tb_power_est #(
     check_eq("deferred flips seen", 1, m_deferred > 0);
   endtask
 
+  // Break-even requests in every cycle and the capping client requesting in
+  // every cycle. At 480 cycles per tick no flip is deferred and each window
+  // holds exactly its N ticks, so the package energy grows by 27 x 16 EU of
+  // leakage per window of code 0 with every leakage entry at 1 and no
+  // activity. At 48 and 24 cycles per tick and at one tick per cycle the
+  // flips are deferred, and at 24 boundaries merge, within the bounds of the
+  // flip deferral rule, and the model checks that every tick and event lands
+  // in exactly one window.
+  localparam int PROC_BOUND = 3681;
+  localparam int FLIP_GAP_BOUND = 3789;
+  localparam int TICK_BOUND = 4204;
+  localparam int EST_WAIT_BOUND = 22;
+
+  task automatic storm_bounds(input string label, input int deferred_before);
+    $display("MEASURE power_est storm %s: processing %0d cycles, flip gap %0d cycles, %0d ticks, grant wait %0d cycles, %0d deferred flips",
+             label, proc_worst, flip_gap_worst, m_tick_worst, est_wait_worst,
+             m_deferred - deferred_before);
+    check_eq($sformatf("%s: processing within %0d cycles", label, PROC_BOUND), 1,
+             proc_worst <= PROC_BOUND);
+    check_eq($sformatf("%s: estimation grant within %0d cycles", label, EST_WAIT_BOUND), 1,
+             est_wait_worst <= EST_WAIT_BOUND);
+    check_eq($sformatf("%s: window ticks at most %0d", label, TICK_BOUND), 1,
+             m_tick_worst <= TICK_BOUND);
+  endtask
+
+  task automatic storm_reset_measures();
+    proc_worst     = 0;
+    flip_gap_worst = 0;
+    m_tick_worst   = 0;
+    est_wait_worst = 0;
+  endtask
+
+  task automatic test_storm();
+    longint unsigned energy_before;
+    int deferred_before;
+    int merged_before;
+    int windows;
+    test_name = "storm";
+    $display("TEST %s from cycle %0d", test_name, cyc);
+    set_traffic(0, 0, 0, 0);
+    for (int d = 0; d < N_DOM; d++) dom_state[d] = SEQ_RUN;
+    ret_coin = '0;
+    set_ret_inputs();
+    for (int i = 0; i < LEAK_DEPTH; i++) leak_mem[i] = 16'd1;
+    window_log2 = 4'd0;
+    tick_period = 480;
+    be_load = 0;
+    other_client = 0;
+    run_windows(2, 0, 0);
+
+    // Nominal tick rate: no deferral, exact leakage per window
+    windows = SHORT ? 2 : 4;
+    be_load = 1000;
+    other_client = 1000;
+    storm_reset_measures();
+    deferred_before = m_deferred;
+    energy_before = pkg_energy;
+    run_windows(windows, 0, 0);
+    check_eq("storm at 480 cycles per tick: package energy", energy_before + longint'(
+             windows * N_DOM * mdl_window_ticks(0)), pkg_energy);
+    check_eq("storm at 480 cycles per tick: deferred flips", deferred_before, m_deferred);
+    storm_bounds("at 480 cycles per tick", deferred_before);
+
+    // Fast ticks: deferred flips with activity in every class
+    set_traffic(500, 1000, 0, 0);
+    random_weights();
+    random_leak();
+    tick_period = 48;
+    storm_reset_measures();
+    deferred_before = m_deferred;
+    for (int i = 0; i < (SHORT ? 3 : 10); i++) begin
+      window_log2 = 4'($urandom_range(2, 0));
+      run_windows(1, 0, 0);
+    end
+    check_eq("storm at 48 cycles per tick: deferred flips seen", 1, m_deferred > deferred_before);
+    check_eq($sformatf("storm at 48 cycles per tick: flip gap within %0d cycles", FLIP_GAP_BOUND),
+             1, flip_gap_worst <= FLIP_GAP_BOUND);
+    storm_bounds("at 48 cycles per tick", deferred_before);
+
+    // Windows far shorter than the processing: boundaries merge
+    merged_before = m_merged;
+    window_log2 = 4'd0;
+    tick_period = 24;
+    storm_reset_measures();
+    deferred_before = m_deferred;
+    run_windows(SHORT ? 3 : 6, 0, 0);
+    check_eq("storm at 24 cycles per tick: merged boundaries seen", 1, m_merged > merged_before);
+    check_eq($sformatf("storm at 24 cycles per tick: flip gap within %0d cycles", FLIP_GAP_BOUND),
+             1, flip_gap_worst <= FLIP_GAP_BOUND);
+    storm_bounds("at 24 cycles per tick", deferred_before);
+
+    // The longest window at one tick per cycle, where its ticks come closest
+    // to the 13-bit field
+    if (!SHORT) begin
+      window_log2 = 4'd8;
+      tick_period = 1;
+      run_windows(1, 0, 0);
+      storm_reset_measures();
+      deferred_before = m_deferred;
+      run_windows(3, 0, 0);
+      storm_bounds("of 4096-tick windows at one tick per cycle", deferred_before);
+    end
+    be_load = 0;
+    other_client = 0;
+    window_log2 = 4'd0;
+    tick_period = 40;
+  endtask
+
   task automatic wait_boundary();
     int seen;
     seen = m_tick_win;
@@ -1152,6 +1305,7 @@ module tb_power_est #(
     $display("TEST %s from cycle %0d", test_name, cyc);
     m_windows_checked = 0;
     m_deferred = 0;
+    m_merged = 0;
     snaps_checked = 0;
     live_pending = 1'b0;
     live_splits = 0;
@@ -1185,6 +1339,9 @@ module tb_power_est #(
     set_ret_inputs();
     m_ret_windows = 0;
     proc_worst = 0;
+    flip_gap_worst = 0;
+    m_tick_worst = 0;
+    est_wait_worst = 0;
     step(2);
     do_reset();
 
@@ -1199,10 +1356,11 @@ module tb_power_est #(
       test_reset();
       test_random(SHORT ? 2 : 30);
       test_retention();
+      test_storm();
     end
 
-    $display("COVER windows checked %0d, deferred flips %0d, snapshots checked %0d",
-             m_windows_checked, m_deferred, snaps_checked);
+    $display("COVER windows checked %0d, deferred flips %0d, merged boundaries %0d, snapshots checked %0d",
+             m_windows_checked, m_deferred, m_merged, snaps_checked);
     $display("COVER windows with settings written during processing %0d", live_splits);
     $display("COVER windows with retained ticks %0d, longest processing %0d cycles", m_ret_windows,
              proc_worst);
