@@ -252,9 +252,11 @@ the three first results return in cycles ``v + 6``, ``v + 12`` and
 ``v + 18``, ``delta`` is registered at the end of ``v + 19`` and frac' at the
 end of ``v + 20``. The SCALE result of the n-th capped PLL returns in cycle
 ``v + 20 + 6n``, so a step with all seven PLLs capped ends in cycle
-``v + 62`` and a step with four in ``v + 44``. A step lasts longer when
-break-even work holds off the grants. Windows are at least 16 us, so a step
-ends well before the next strobe.
+``v + 62`` and a step with four in ``v + 44``. Under break-even load every
+request is granted at most 22 cycles after it rises (break-even chapter,
+section Client share), so each of the ten operations can add at most 22
+cycles, and a step with all seven PLLs capped ends by ``v + 282``. Windows
+are at least 16 us, so a step ends well before the next strobe.
 
 Enable and disable
 ~~~~~~~~~~~~~~~~~~

@@ -463,8 +463,14 @@ module tb_cap #(
   endtask
 
   // Operations of a computed step started in this cycle
+  // Step length, from the strobe to the cycle of the last SCALE result
+  int m_step_cycle;
+  int m_step_worst;
+  int m_steps_timed;
+
   task automatic model_step_start();
     int n;
+    m_step_cycle = mc;
     m_pi = mdl_pi_step(
         longint'(pkg_power),
         int'(power_limit),
@@ -581,7 +587,12 @@ module tb_cap #(
           if (word != m_cap_word[p]) watch_new[p] = 1'b1;
           else cov_kept_word = cov_kept_word + 1;
           m_cap_word[p] = word;
-          if (k == m_n_ops - 1) model_step_end(sat_rise);
+          if (k == m_n_ops - 1) begin
+            model_step_end(sat_rise);
+            if (m_n_capped == N_PLL && mc - m_step_cycle > m_step_worst)
+              m_step_worst = mc - m_step_cycle;
+            if (m_n_capped == N_PLL) m_steps_timed = m_steps_timed + 1;
+          end
         end
       end
     end
@@ -792,6 +803,7 @@ module tb_cap #(
       1: return POWER_W'($urandom_range(l + l / 2 + 10, l + 1));
       2: return POWER_W'($urandom_range((l > 0) ? l - 1 : 0, 0));
       3: return (chance(500) != 0) ? '1 : POWER_W'($urandom_range(300000, 131000));
+      5: return POWER_W'(l / 2);
       default: return POWER_W'($urandom >> $urandom_range(31, 14));
     endcase
   endfunction
@@ -959,7 +971,9 @@ module tb_cap #(
     for (int p = 0; p < N_CLUSTER; p++)
       check_eq($sformatf("ceiling of capped PLL %0d at its lowest word", p), pstate[p][0].freq,
                ceiling[p]);
-    power_mode = 2;
+    // A steady power below the limit leaves only the integral term, so the
+    // fraction climbs in every step whatever the random stream
+    power_mode = 5;
     step(100 * 15);
     check_eq("sat after the overload ends", 0, cap_sat);
     check_eq("fraction back at the top", FRAC_MAX, cap_frac);
@@ -1454,6 +1468,40 @@ module tb_cap #(
     step(20);
   endtask
 
+  // Steps with every PLL capped, under break-even requests in every cycle and
+  // the estimation client requesting in every cycle. Every grant comes within
+  // 22 cycles of its request, so each of the ten operations adds at most 22
+  // cycles to the 62 of a free datapath.
+  localparam int STEP_FREE = 62;
+  localparam int STEP_BOUND = STEP_FREE + 10 * 22;
+
+  task automatic test_storm_steps();
+    test_name = "storm_steps";
+    quiet();
+    wait_idle_step();
+    cap_en = 1'b1;
+    random_loop_settings();
+    power_limit = 16'd2000;
+    cap_pll_mask = '1;
+    cap_min_step = '0;
+    power_mode = 0;
+    m_step_worst = 0;
+    m_steps_timed = 0;
+    be_load = 1000;
+    other_client = 1000;
+    strobe_period = 400;
+    step(400 * (SHORT ? 8 : 40));
+    wait_idle_step();
+    $display("MEASURE cap storm: %0d steps with seven PLLs, longest %0d cycles from the strobe",
+             m_steps_timed, m_step_worst);
+    check_eq("storm steps with seven PLLs taken", 1, m_steps_timed >= (SHORT ? 6 : 36));
+    check_eq($sformatf("storm step within %0d cycles", STEP_BOUND), 1, m_step_worst <= STEP_BOUND);
+    check_eq("storm steps longer than on a free datapath", 1, m_step_worst > STEP_FREE);
+    quiet();
+    cap_en = 1'b0;
+    step(20);
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = SEED_DEFAULT;
@@ -1475,6 +1523,8 @@ module tb_cap #(
     cov_evt = 0;
     cov_abort = 0;
     cov_lost = 0;
+    m_step_worst = 0;
+    m_steps_timed = 0;
     forced = 1'b0;
     trace_on = $test$plusargs("trace");
     strobe_req = 1'b0;
@@ -1530,6 +1580,7 @@ module tb_cap #(
     test_disable_sweep();
     test_therm_interval_zero();
     test_lost();
+    test_storm_steps();
 
     $display("COVER steps %0d, held %0d, in band %0d, floor stops %0d, clamps %0d", cov_steps,
              cov_held, cov_inband, cov_floor_stop, cov_clamp);
