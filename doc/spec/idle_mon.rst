@@ -68,6 +68,10 @@ The unit has the following ports. All are synchronous to ``i_clk``.
      - in
      - 16
      - Core domain awake (``o_awake`` of its sequencer)
+   * - ``i_core_down``
+     - in
+     - 16
+     - Core domain down (``o_down`` of its sequencer)
    * - ``o_ctx_idle``, ``o_ctx_tag``
      - out
      - 20, 20 x 2
@@ -124,11 +128,50 @@ such an event would end in the cycle it began.
 Cluster contexts
 ~~~~~~~~~~~~~~~~
 
-Context ``16 + k`` follows cluster ``k``. Its idle flag is the AND of the next
-values of the idle flags of cores ``4k`` to ``4k + 3``, registered in the same
-cycle as theirs. A cluster event therefore begins in the cycle in which the
-last of its four cores begins one and ends in the cycle in which the first of
-them ends.
+Context ``16 + k`` follows cluster ``k``, whose cores are ``4k`` to ``4k + 3``.
+A core counts as idle for its cluster while its own idle flag is set or while
+it is off. Core ``i`` is off in a cycle in which ``i_core_wake[i]`` is low and
+``i_core_down[i]`` is high in that cycle and in the cycle before. The idle
+flag of the cluster is registered in the same cycle as those of its cores. Its
+next value is 1 when, in the current cycle, each of the four cores either has
+a next idle flag of 1 or is off, and at least one of them has a next idle flag
+of 1.
+
+While no core of the cluster is off, this is the AND of the next values of the
+four core flags, as in release 1.0. A cluster event then begins in the cycle
+in which the last of its four cores begins one and ends in the cycle in which
+the first of them ends.
+
+With some cores off, a cluster event normally begins in the cycle in which the
+last core that is not off begins its own event. It can also begin when a core
+becomes off while the other three already count as idle and one of them has
+its own event. The event ends in the first cycle in which a core of the
+cluster neither keeps its idle flag nor is off. That is a wake of any of the
+four cores, including a core that is off and has no event of its own, or a
+core that leaves WFI while awake. The entry time, the exit time and the
+duration are taken as for any context (section Timestamps and durations).
+
+A woken core leaves its down state in the cycle after the wake, so it does not
+count as idle during its exit. It is down again only after an idle event of
+its own or when its retained state is lost. A core in R_LOST counts as off,
+because its wake is dropped and it is out of service.
+
+The off condition reads ``i_core_down`` (OFF, FAULT, RET and R_LOST) rather
+than ``i_core_awake``, because a core is not awake during its exit or an
+entry abort, and its wake can be a one-cycle pulse (a timer fire). Down must
+hold for two cycles because a core whose switch-off times out with a wake kept
+in wake_pend spends one cycle in FAULT, down with ``i_core_wake`` low, before
+its exit starts.
+
+A cluster needs one core with its own event so that a cluster whose cores have
+all been off since the control reset stays quiet. After boot the cores and the
+L2s of clusters 1 to 3 are off and have no event, so their contexts issue no
+entry, take no break-even pass and write nothing into their rings, and their
+L2s get no decision. Core 0 boots with its L2 and starts the first event of
+cluster 0 at its first WFI, with cores 1 to 3 off. A cluster whose cores all
+idled and powered off keeps its event, because their flags stay set until a
+wake. An L2 that firmware powers on alone while every core of its cluster
+stays off gets no cluster event.
 
 Flags and tags
 ~~~~~~~~~~~~~~
@@ -323,17 +366,21 @@ void event issues no event on the outputs: ``o_evt_valid`` stays low in its
 issue cycle. Its duration is not written into the ring, and the sum,
 pointer, history and full flag are left as they were, so the predictor's
 table is not trained either. The entry of a void event is issued normally,
-because a decision is still needed.
+because a decision is still needed. An always-on reset alone clears no idle
+flag, so a cluster event with off cores that spans it is void in the same
+way.
 
 Reset and initialisation
 ------------------------
 
 The control reset clears every idle flag, tag, pending bit, history, ring
-sum, pointer, full flag, storm count, demotion flag and the round-robin
-pointer, and discards the events in the pipeline. The register file keeps
-its contents, which are never read before they are rewritten (section Duration
-rings). ``o_init_done`` is low during reset and in the first cycle in which
-``i_rst_n`` is high, and high from the next cycle on.
+sum, pointer, full flag, storm count, demotion flag, the round-robin pointer
+and the registered down level of every core, and discards the events in the
+pipeline. A core is therefore not off in the first cycle after the reset. The
+register file keeps its contents, which are never read before they are
+rewritten (section Duration rings). ``o_init_done`` is low during reset and
+in the first cycle in which ``i_rst_n`` is high, and high from the next cycle
+on.
 
 Timing
 ------
