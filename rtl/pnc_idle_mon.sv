@@ -24,6 +24,7 @@ module pnc_idle_mon
     input logic [N_CORE-1:0] i_core_idle,
     input logic [N_CORE-1:0] i_core_wake,
     input logic [N_CORE-1:0] i_core_awake,
+    input logic [N_CORE-1:0] i_core_down,
 
     // Context levels
     output logic [N_CTX-1:0] o_ctx_idle,
@@ -104,6 +105,13 @@ module pnc_idle_mon
   evt_tag_t [N_CTX-1:0] tag_r;
   logic [N_CTX-1:0] entry_edge;
   logic [N_CTX-1:0] exit_edge;
+  logic [N_CORE-1:0] core_down_r;
+  logic [N_CORE-1:0] core_off;
+  logic [N_CORE-1:0] core_member;
+
+  // A core that times out in its switch-off with a wake kept spends one cycle
+  // in FAULT with no wake at the input, so down must hold for two cycles.
+  assign core_off = i_core_down & core_down_r & ~i_core_wake;
 
   always_comb begin
     for (int i = 0; i < N_CORE; i++) begin
@@ -113,8 +121,12 @@ module pnc_idle_mon
         idle_nxt[i] = i_core_idle[i] && i_core_awake[i] && !i_core_wake[i];
       end
     end
+    core_member = idle_nxt[N_CORE-1:0] | core_off;
+
+    // Clusters need one core with its own event
     for (int k = 0; k < N_CLUSTER; k++) begin
-      idle_nxt[N_CORE+k] = &idle_nxt[k*CORES_PER_CLUSTER+:CORES_PER_CLUSTER];
+      idle_nxt[N_CORE+k] = (&core_member[k*CORES_PER_CLUSTER+:CORES_PER_CLUSTER])
+                        && (|idle_nxt[k*CORES_PER_CLUSTER+:CORES_PER_CLUSTER]);
     end
   end
 
@@ -123,10 +135,12 @@ module pnc_idle_mon
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      idle_r <= '0;
-      tag_r  <= '0;
+      idle_r      <= '0;
+      tag_r       <= '0;
+      core_down_r <= '0;
     end else begin
-      idle_r <= idle_nxt;
+      idle_r      <= idle_nxt;
+      core_down_r <= i_core_down;
       for (int c = 0; c < N_CTX; c++) begin
         if (entry_edge[c]) begin
           tag_r[c] <= tag_r[c] + 1'b1;
@@ -510,12 +524,24 @@ module pnc_idle_mon
   // ===========================================================================
 `ifndef SYNTHESIS
 `ifdef VERILATOR
-  logic [N_CTX-1:0] cluster_cores_idle;
+  logic [N_CORE-1:0] core_off_r;
+  logic [ N_CTX-1:0] cluster_cores_idle;
+  logic [ N_CTX-1:0] cluster_core_event;
+
+  always_ff @(posedge i_clk) begin
+    core_off_r <= core_off;
+  end
 
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
-      cluster_cores_idle[c] = (c < N_CORE) ? 1'b1
-                            : &idle_r[(c-N_CORE)*CORES_PER_CLUSTER+:CORES_PER_CLUSTER];
+      if (c < N_CORE) begin
+        cluster_cores_idle[c] = 1'b1;
+        cluster_core_event[c] = 1'b1;
+      end else begin
+        cluster_cores_idle[c] = &(idle_r[(c-N_CORE)*CORES_PER_CLUSTER+:CORES_PER_CLUSTER]
+                                | core_off_r[(c-N_CORE)*CORES_PER_CLUSTER+:CORES_PER_CLUSTER]);
+        cluster_core_event[c] = |idle_r[(c-N_CORE)*CORES_PER_CLUSTER+:CORES_PER_CLUSTER];
+      end
     end
   end
 
@@ -528,8 +554,12 @@ module pnc_idle_mon
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (exit_edge & ~pend_entry_r & pend_exit_r) == '0);
 
+  // Every core of an idle cluster is idle or off, and one has its own event
   a_cluster_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (idle_r & ~cluster_cores_idle) == '0);
+
+  a_cluster_core_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (idle_r & ~cluster_core_event) == '0);
 
   // Tags step exactly when an event starts
   for (genvar c = 0; c < N_CTX; c++) begin : g_tag_step

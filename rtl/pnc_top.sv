@@ -386,6 +386,7 @@ module pnc_top
       .i_core_idle     (core_idle_s),
       .i_core_wake     (dom_wake[N_CORE-1:0]),
       .i_core_awake    (dom_awake[N_CORE-1:0]),
+      .i_core_down     (dom_down[N_CORE-1:0]),
       .o_ctx_idle      (ctx_idle),
       .o_ctx_tag       (ctx_tag),
       .o_evt_valid     (ievt_valid),

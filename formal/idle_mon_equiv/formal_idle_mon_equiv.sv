@@ -20,7 +20,8 @@ module pnc_formal_idle_mon_equiv
     input logic                         i_aon_reset,
     input logic [N_CORE-1:0]            i_core_idle,
     input logic [N_CORE-1:0]            i_core_wake,
-    input logic [N_CORE-1:0]            i_core_awake
+    input logic [N_CORE-1:0]            i_core_awake,
+    input logic [N_CORE-1:0]            i_core_down
 );
 
   // ===========================================================================
@@ -61,6 +62,7 @@ module pnc_formal_idle_mon_equiv
       .i_core_idle     (i_core_idle),
       .i_core_wake     (i_core_wake),
       .i_core_awake    (i_core_awake),
+      .i_core_down     (i_core_down),
       .o_ctx_idle      (design_out.ctx_idle),
       .o_ctx_tag       (design_out.ctx_tag),
       .o_evt_valid     (design_out.evt_valid),
@@ -90,6 +92,7 @@ module pnc_formal_idle_mon_equiv
       .i_core_idle     (i_core_idle),
       .i_core_wake     (i_core_wake),
       .i_core_awake    (i_core_awake),
+      .i_core_down     (i_core_down),
       .o_ctx_idle      (mutant_out.ctx_idle),
       .o_ctx_tag       (mutant_out.ctx_tag),
       .o_evt_valid     (mutant_out.evt_valid),
@@ -170,6 +173,7 @@ module pnc_formal_idle_mon_equiv
   always_comb begin
     same_state = u_design.idle_r == u_mutant.idle_r
               && u_design.tag_r == u_mutant.tag_r
+              && u_design.core_down_r == u_mutant.core_down_r
               && u_design.pend_entry_r == u_mutant.pend_entry_r
               && u_design.pend_exit_r == u_mutant.pend_exit_r
               && u_design.exit_tag_r == u_mutant.exit_tag_r

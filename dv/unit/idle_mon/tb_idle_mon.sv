@@ -31,6 +31,7 @@ module tb_idle_mon;
   logic     [N_CORE-1:0]            core_idle;
   logic     [N_CORE-1:0]            core_wake;
   logic     [N_CORE-1:0]            core_awake;
+  logic     [N_CORE-1:0]            core_down;
   logic     [ N_CTX-1:0]            ctx_idle;
   evt_tag_t [ N_CTX-1:0]            ctx_tag;
   logic                             evt_valid;
@@ -59,6 +60,7 @@ module tb_idle_mon;
       .i_core_idle     (core_idle),
       .i_core_wake     (core_wake),
       .i_core_awake    (core_awake),
+      .i_core_down     (core_down),
       .o_ctx_idle      (ctx_idle),
       .o_ctx_tag       (ctx_tag),
       .o_evt_valid     (evt_valid),
@@ -233,6 +235,11 @@ module tb_idle_mon;
     e_ma = 0;
   endtask
 
+  // Down level of each core in the cycle before
+  logic [N_CORE-1:0] m_down_prev;
+  int                n_off_entries;
+  int                n_off_random;
+
   task automatic model_reset();
     for (int c = 0; c < N_CTX; c++) begin
       m_idle[c] = 0;
@@ -249,6 +256,7 @@ module tb_idle_mon;
       m_storm[c] = 0;
       m_demoted[c] = 0;
     end
+    m_down_prev = '0;
     m_ptr = 0;
     m_len = 0;
     m_interval = 0;
@@ -368,9 +376,22 @@ module tb_idle_mon;
       if (m_idle[i]) nxt[i] = !(core_wake[i] || (!core_idle[i] && core_awake[i]));
       else nxt[i] = core_idle[i] && core_awake[i] && !core_wake[i];
     end
+    // A core is off when down in this cycle and the one before, and not woken
     for (int k = 0; k < N_CLUSTER; k++) begin
-      nxt[N_CORE+k] = nxt[4*k] && nxt[4*k+1] && nxt[4*k+2] && nxt[4*k+3];
+      bit all_in, any_event, any_off, off;
+      all_in = 1;
+      any_event = 0;
+      any_off = 0;
+      for (int j = 4 * k; j < 4 * k + 4; j++) begin
+        off = core_down[j] && m_down_prev[j] && !core_wake[j];
+        if (!nxt[j] && !off) all_in = 0;
+        if (nxt[j]) any_event = 1;
+        if (off && !nxt[j]) any_off = 1;
+      end
+      nxt[N_CORE+k] = all_in && any_event;
+      if (nxt[N_CORE+k] && !m_idle[N_CORE+k] && any_off) n_off_entries++;
     end
+    m_down_prev = core_down;
     for (int c = 0; c < N_CTX; c++) begin
       bit served_in;
       served_in = any && pick == c && !pick_exit;
@@ -441,6 +462,8 @@ module tb_idle_mon;
   int idle_prob;
   int wake_prob;
   int awake_drop;
+  int down_prob;
+  logic [N_CORE-1:0] wake_seen;
   int n_entries;
   int n_exits;
   int n_long;
@@ -448,6 +471,8 @@ module tb_idle_mon;
   int n_demoted;
   int n_decisions;
 
+  // A core that is not awake can be down. A down core leaves after a wake,
+  // or now and then without one, as at boot or after one cycle of FAULT.
   task automatic drive_cores();
     for (int i = 0; i < N_CORE; i++) begin
       core_wake[i] = ($urandom_range(999) < wake_prob);
@@ -455,10 +480,15 @@ module tb_idle_mon;
         if (!core_idle[i] && $urandom_range(999) < idle_prob) core_idle[i] = 1'b1;
         else if (core_idle[i] && $urandom_range(999) < wake_prob) core_idle[i] = 1'b0;
         if ($urandom_range(999) < awake_drop) core_awake[i] = 1'b0;
+      end else if (core_down[i]) begin
+        if (wake_seen[i] || $urandom_range(999) < 8) core_down[i] = 1'b0;
+      end else if ($urandom_range(999) < down_prob) begin
+        core_down[i] = 1'b1;
       end else if ($urandom_range(999) < 50) begin
         core_awake[i] = 1'b1;
       end
     end
+    wake_seen = core_wake;
   endtask
 
   task automatic drive_time();
@@ -471,7 +501,7 @@ module tb_idle_mon;
       now      = now + TICK_W'($urandom_range(step_max, 1));
     end
     // Time base jump on a clock restart after a package sleep
-    if ($urandom_range(3999) == 0) begin
+    if ($urandom_range(1999) == 0) begin
       now = now + TICK_W'($urandom_range(1 << 22, 1 << 12));
       n_jumps++;
     end
@@ -510,6 +540,7 @@ module tb_idle_mon;
         idle_prob  = 30;
         wake_prob  = 15;
         awake_drop = 2;
+        down_prob  = 40;
       end
       1: begin  // bursts of simultaneous changes
         tick_gap   = 2;
@@ -517,6 +548,7 @@ module tb_idle_mon;
         idle_prob  = 300;
         wake_prob  = 200;
         awake_drop = 0;
+        down_prob  = 0;
       end
       2: begin  // long events across bit-16 changes and the 32-bit wrap
         tick_gap   = 3;
@@ -524,6 +556,7 @@ module tb_idle_mon;
         idle_prob  = 20;
         wake_prob  = 8;
         awake_drop = 1;
+        down_prob  = 20;
       end
       default: begin
         tick_gap   = 1;
@@ -531,6 +564,7 @@ module tb_idle_mon;
         idle_prob  = 60;
         wake_prob  = 30;
         awake_drop = 5;
+        down_prob  = 100;
       end
     endcase
   endtask
@@ -548,6 +582,8 @@ module tb_idle_mon;
     core_idle      = '0;
     core_wake      = '0;
     core_awake     = '1;
+    core_down      = '0;
+    wake_seen      = '0;
     tick_cnt       = 0;
     mode           = {MODE_TABLE, MODE_MAVG, MODE_STORM, MODE_FIXED};
     conf_thresh    = 2'd1;
@@ -563,6 +599,7 @@ module tb_idle_mon;
     n_demoted      = 0;
     n_span_void    = 0;
     n_decisions    = 0;
+    n_off_entries  = 0;
     set_phase(0);
     model_reset();
 
@@ -597,9 +634,11 @@ module tb_idle_mon;
       end
     end
 
+    n_off_random = n_off_entries;
     directed();
     sleep_jumps();
     decision_path();
+    cluster_off();
 
     // Coverage of the random run: each must have happened
     check("entries seen", n_entries > 1000, 1);
@@ -610,8 +649,10 @@ module tb_idle_mon;
     check("exits voided by a reset inside the event", n_span_void > 5, 1);
     check("time base jumps", n_jumps > 5, 1);
     check("decisions during random traffic", n_decisions > 1000, 1);
+    check("cluster entries with a core off", n_off_random > 50, 1);
     $display("entries %0d exits %0d saturated %0d ma_valid %0d demoted %0d span_void %0d",
              n_entries, n_exits, n_long, n_ma_valid, n_demoted, n_span_void);
+    $display("cluster entries with a core off %0d, time base jumps %0d", n_off_random, n_jumps);
     $display("RESULT tb_idle_mon: %0d passed, %0d failed", passed, failed);
     $finish;
   end
@@ -624,6 +665,9 @@ module tb_idle_mon;
   int dec_count      [N_CTX];
   int dec_last       [N_CTX];
   int dec_step       [N_CTX];
+  int entry_count    [N_CTX];
+  int exit_count     [N_CTX];
+  int exit_dur       [N_CTX];
   int be_req_step;
   int be_res_step;
   int evt_step;
@@ -646,6 +690,11 @@ module tb_idle_mon;
     if (be_req) be_req_step = step_count;
     if (be_valid) be_res_step = step_count;
     if (evt_valid && evt_entry) evt_step = step_count;
+    if (evt_valid && evt_entry) entry_count[evt_ctx]++;
+    if (evt_valid && !evt_entry) begin
+      exit_count[evt_ctx]++;
+      exit_dur[evt_ctx] = evt_dur;
+    end
   endtask
 
   task automatic clear_log();
@@ -654,6 +703,11 @@ module tb_idle_mon;
       dec_last[c]  = -1;
       dec_step[c]  = -1;
     end
+    for (int c = 0; c < N_CTX; c++) begin
+      entry_count[c] = 0;
+      exit_count[c]  = 0;
+      exit_dur[c]    = -1;
+    end
     step_count = 0;
   endtask
 
@@ -661,6 +715,7 @@ module tb_idle_mon;
     core_idle  = '0;
     core_wake  = '0;
     core_awake = '1;
+    core_down  = '0;
     tick       = 1'b0;
     aon_reset  = 1'b0;
     now_valid  = 1'b1;
@@ -721,6 +776,7 @@ module tb_idle_mon;
     core_idle  = '0;
     core_wake  = '0;
     core_awake = '1;
+    core_down  = '0;
     tick       = 1'b0;
     aon_reset  = 1'b0;
     now_valid  = 1'b1;
@@ -1035,6 +1091,189 @@ module tb_idle_mon;
     step_cycle();
     core_wake = '0;
     repeat (10) step_cycle();
+  endtask
+
+  // ===========================================================================
+  // Directed cases: cluster contexts with cores that are off
+  // ===========================================================================
+  task automatic pulse_wake(input int core);
+    core_wake[core] = 1'b1;
+    core_idle[core] = 1'b0;
+    step_cycle();
+    core_wake[core] = 1'b0;
+  endtask
+
+  // The cluster flag must hold its value for the given number of cycles
+  task automatic hold_cluster(input int cluster, input bit level, input int cycles,
+                              input string what);
+    bit held;
+    held = 1;
+    for (int n = 0; n < cycles; n++) begin
+      step_cycle();
+      if (ctx_idle[N_CORE+cluster] !== level) held = 0;
+    end
+    check(what, held, 1);
+  endtask
+
+  task automatic cluster_off();
+    int quiet;
+
+    mode           = {MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS};
+    ma_len         = 2'd0;
+    storm_thresh   = 8'd255;
+    storm_interval = 16'd1000;
+    timer_arm      = '0;
+    tick           = 1'b0;
+    aon_reset      = 1'b0;
+    now_valid      = 1'b1;
+    now            = 32'd70000;
+
+    // Control reset with every core off, as at power-on
+    core_idle      = '0;
+    core_wake      = '0;
+    core_awake     = '0;
+    core_down      = '1;
+    rst_n          = 1'b0;
+    @(posedge clk);
+    model_reset();
+    @(posedge clk);
+    model_reset();
+    @(negedge clk);
+    rst_n = 1'b1;
+    clear_log();
+
+    // Core 0 boots without a wake at its input, the other cores stay off
+    step_cycle();
+    core_down[0] = 1'b0;
+    repeat (30) step_cycle();
+    core_awake[0] = 1'b1;
+    while (!pred_init_done) step_cycle();
+    repeat (20) step_cycle();
+    quiet = 1;
+    for (int c = 0; c < N_CTX; c++) begin
+      if (entry_count[c] != 0 || exit_count[c] != 0 || dec_count[c] != 0) quiet = 0;
+    end
+    check("boot, no event and no decision", quiet, 1);
+    check("boot, no context idle", ctx_idle, 0);
+
+    // Core 0 idles with cores 1 to 3 off: both flags rise in one cycle
+    clear_log();
+    core_idle[0] = 1'b1;
+    step_cycle();
+    check("core 0 idle, cores 1-3 off: core 0 flag", ctx_idle[0], 1);
+    check("core 0 idle, cores 1-3 off: cluster 0 flag", ctx_idle[N_CORE], 1);
+    repeat (40) step_cycle();
+    check("cluster 0 with off cores, entry", entry_count[N_CORE], 1);
+    check("cluster 0 with off cores, decision", dec_count[N_CORE], 1);
+    check("cluster 0 with off cores, wait", dec_last[N_CORE], 0);
+
+    // Its wake 250 ticks later ends both events with that duration
+    now = now + 32'd250;
+    pulse_wake(0);
+    check("core 0 woken, cluster 0 flag", ctx_idle[N_CORE], 0);
+    repeat (10) step_cycle();
+    check("cluster 0 exit", exit_count[N_CORE], 1);
+    check("cluster 0 duration", exit_dur[N_CORE], 250);
+    check("core 0 duration", exit_dur[0], 250);
+    quiet = 1;
+    for (int k = 1; k < N_CLUSTER; k++) begin
+      if (entry_count[N_CORE+k] != 0 || dec_count[N_CORE+k] != 0) quiet = 0;
+    end
+    check("clusters 1-3 all off, no event", quiet, 1);
+
+    // Core 2 is woken while off: its one-cycle wake ends the cluster event,
+    // and its exit, neither awake nor down, keeps the cluster busy
+    clear_log();
+    core_idle[0] = 1'b1;
+    repeat (40) step_cycle();
+    now = now + 32'd90;
+    core_wake[2] = 1'b1;
+    step_cycle();
+    core_wake[2] = 1'b0;
+    core_down[2] = 1'b0;
+    check("core 2 woken while off, cluster 0 flag", ctx_idle[N_CORE], 0);
+    check("core 2 woken while off, core 0 flag", ctx_idle[0], 1);
+    hold_cluster(0, 1'b0, 30, "core 2 in its exit, cluster 0 stays busy");
+    check("core 2 woken, cluster exit", exit_count[N_CORE], 1);
+    check("core 2 woken, cluster duration", exit_dur[N_CORE], 90);
+    check("core 2 woken, no core 2 event", entry_count[2] + exit_count[2], 0);
+    check("core 2 woken, no second cluster entry", entry_count[N_CORE], 1);
+
+    // Core 2 runs and idles: the cluster event starts again with it
+    core_awake[2] = 1'b1;
+    repeat (3) step_cycle();
+    check("core 2 running, cluster 0 flag", ctx_idle[N_CORE], 0);
+    core_idle[2] = 1'b1;
+    step_cycle();
+    check("core 2 idle, cluster 0 flag", ctx_idle[N_CORE], 1);
+    repeat (40) step_cycle();
+    check("core 2 idle, second cluster decision", dec_count[N_CORE], 2);
+
+    // Core 2 gates, is woken after its commit point and spends one cycle in
+    // FAULT before its exit: down for one cycle only starts nothing
+    core_awake[2] = 1'b0;
+    repeat (3) step_cycle();
+    pulse_wake(2);
+    check("wake kept in switch-off, cluster 0 flag", ctx_idle[N_CORE], 0);
+    repeat (2) step_cycle();
+    core_down[2] = 1'b1;
+    step_cycle();
+    check("FAULT cycle, cluster 0 flag", ctx_idle[N_CORE], 0);
+    core_down[2] = 1'b0;
+    hold_cluster(0, 1'b0, 10, "down for one cycle, cluster 0 stays busy");
+    check("down for one cycle, no cluster entry", entry_count[N_CORE], 2);
+
+    // Down for two cycles without a wake, as R_LOST: the flag rises after
+    // the second
+    core_down[2] = 1'b1;
+    step_cycle();
+    check("down for one cycle, cluster 0 flag", ctx_idle[N_CORE], 0);
+    step_cycle();
+    check("down for two cycles, cluster 0 flag", ctx_idle[N_CORE], 1);
+    repeat (40) step_cycle();
+    check("down for two cycles, third cluster decision", dec_count[N_CORE], 3);
+
+    // An always-on reset inside the event voids its exit
+    clear_log();
+    check("always-on reset, cluster 0 idle before", ctx_idle[N_CORE], 1);
+    aon_reset = 1'b1;
+    now_valid = 1'b0;
+    now = 32'd0;
+    step_cycle();
+    aon_reset = 1'b0;
+    repeat (3) step_cycle();
+    now_valid = 1'b1;
+    repeat (5) step_cycle();
+    now = now + 32'd40;
+    pulse_wake(0);
+    repeat (10) step_cycle();
+    check("always-on reset, core 0 exit void", exit_count[0], 0);
+    check("always-on reset, cluster 0 exit void", exit_count[N_CORE], 0);
+    check("always-on reset, cluster 0 flag", ctx_idle[N_CORE], 0);
+
+    // Cluster 2 mixes idle, off and running cores: the last running core
+    // starts the cluster event with its own
+    clear_log();
+    core_down[11:8]  = 4'b0110;
+    core_awake[11:8] = 4'b1001;
+    repeat (3) step_cycle();
+    core_idle[8] = 1'b1;
+    hold_cluster(2, 1'b0, 20, "core 11 running, cluster 2 stays busy");
+    core_idle[11] = 1'b1;
+    step_cycle();
+    check("core 11 idle, core 11 flag", ctx_idle[11], 1);
+    check("core 11 idle, cluster 2 flag", ctx_idle[N_CORE+2], 1);
+    repeat (40) step_cycle();
+    check("cluster 2 mixed, entry", entry_count[N_CORE+2], 1);
+    check("cluster 2 mixed, decision", dec_count[N_CORE+2], 1);
+
+    // Core 8 leaves WFI while awake: its own wake ends the cluster event
+    now = now + 32'd17;
+    core_idle[8] = 1'b0;
+    step_cycle();
+    check("core 8 leaves WFI, cluster 2 flag", ctx_idle[N_CORE+2], 0);
+    repeat (10) step_cycle();
+    check("cluster 2 mixed, duration", exit_dur[N_CORE+2], 17);
   endtask
 
   initial begin
