@@ -61,8 +61,11 @@ module pnc_cap_pi
   localparam logic [FREQ_W-1:0] NO_CEILING = '1;
 
   function automatic int pll_rail(input int p);
+    // An arm that returns never reads as hit in Verilator 5.052
+    // verilator coverage_off
     if (p < N_CLUSTER) return RAIL_CL0 + p;
     if (p == PLL_GPU) return RAIL_GFX;
+    // verilator coverage_on
     return RAIL_SOC;
   endfunction
 
@@ -414,7 +417,10 @@ module pnc_cap_pi
           end
         end
 
+        // The loop state uses 7 of its 8 codes, and no step enters the eighth
+        // verilator coverage_off
         default: state_r <= ST_IDLE;
+        // verilator coverage_on
       endcase
 
       // Disabled loop

@@ -71,12 +71,15 @@ module pnc_dep
   // ===========================================================================
   // Tree views of the domain table
   // ===========================================================================
+  // Called for localparams only, so it runs at elaboration
+  // verilator coverage_off
   function automatic logic [N_DOM-1:0] children_of(input int p);
     logic [N_DOM-1:0] mask;
     mask = '0;
     for (int d = 0; d < N_DOM; d++) mask[d] = dom_parent(d) == p;
     return mask;
   endfunction
+  // verilator coverage_on
 
   // ===========================================================================
   // Own wake

@@ -145,7 +145,10 @@ module pnc_pkg_seq
       PS_HANDOFF: if (i_wake_pulse) state_nxt = PS_RESUME;
       PS_RESUME: state_nxt = PS_RELEASE;
       PS_RELEASE: if (!i_handoff_ack) state_nxt = PS_RUN;
+      // The package state uses 8 of its 16 codes, and no step enters the others
+      // verilator coverage_off
       default: state_nxt = PS_RUN;
+      // verilator coverage_on
     endcase
     if (abort) begin
       state_nxt = PS_RUN;

@@ -25,6 +25,8 @@ module pnc_rush_arb
   localparam int KIND_IDX_W = $clog2(N_KIND);
   localparam int HEAD_W = COST_W + 1;
 
+  // Called for localparams only, so they run at elaboration
+  // verilator coverage_off
   function automatic logic [N_DOM-1:0] kind_domains(input int k);
     logic [N_DOM-1:0] mask;
     mask = '0;
@@ -38,6 +40,7 @@ module pnc_rush_arb
     for (int d = 0; d < N_DOM; d++) if (int'(dom_kind(d)) == k) total += dom_segs(d);
     return total;
   endfunction
+  // verilator coverage_on
 
   // Position of a domain's first segment among the segments of its kind
   function automatic int segment_offset(input int k, input int d);

@@ -8,17 +8,17 @@
 # TEST_DIR holds no finished suite with Verilator runs, newer than every
 # source file, the Verilator half of the suite is run there first. Every
 # passing Verilator run must have left its data, and a failing run that is
-# not in dv/known_failures.txt fails the target. The lines of
-# dv/coverage_exclude.txt are left out of the tables, each with its reason.
-# The target fails below COV_MIN percent of lines or branches, or when a
-# cover point of dv/top/pnc_cover.sv is not hit and not listed as
-# cover/LABEL in dv/known_failures.txt.
+# not in dv/known_failures.txt fails the target. Verilator leaves the code
+# between the coverage_off and coverage_on pragmas of the RTL out of the
+# data, and each such region is listed with its reason. The target fails
+# below COV_MIN percent of lines or branches, or when a cover point of
+# dv/top/pnc_cover.sv is not hit and not listed as cover/LABEL in
+# dv/known_failures.txt.
 set -u
 out=$1
 test=$2
 min=${COV_MIN:-90}
 known=dv/known_failures.txt
-exclude=dv/coverage_exclude.txt
 
 # Every entry of the known failures must be top/TEST, unit/UNIT or
 # cover/LABEL followed by its reason, or it could match nothing
@@ -27,6 +27,55 @@ bad_known=$(grep -vE '^\s*(#|$)' "$known" | grep -vE '^(top|unit|cover)/[A-Za-z0
 
 rm -rf "$out"
 mkdir -p "$out"
+
+# -----------------------------------------------------------------------------
+# Excluded regions
+# -----------------------------------------------------------------------------
+# Every coverage_off pragma needs its coverage_on further down the same file,
+# and a reason in the comment lines directly above it or after it on its own
+# line. Verilator reads a comment that begins with its name as a pragma, so a
+# misspelt one fails the build rather than passing silently.
+python3 - rtl/*.sv* >"$out/excluded.txt" <<'EOF' || exit 1
+import re, sys
+pragma = re.compile(r"(//|/\*)\s*verilator\s+(coverage_\w+)(.*)", re.I)
+comment = re.compile(r"\s*//(?!\s*[=-]{8})\s*(.*)")
+failed = 0
+for name in sys.argv[1:]:
+    lines = open(name).read().split("\n")
+    start = None
+    for number, text in enumerate(lines, 1):
+        m = pragma.search(text)
+        if not m:
+            continue
+        kind = m.group(2).lower()
+        if kind not in ("coverage_off", "coverage_on"):
+            print(f"{name}:{number}: {kind} is not listed, use coverage_off and coverage_on",
+                  file=sys.stderr)
+            failed = 1
+        elif kind == "coverage_off" and start is None:
+            reason = re.sub(r"^\s*\*/\s*(//)?\s*", "", m.group(3)).strip()
+            above = number - 1
+            while not reason and above >= 1 and comment.match(lines[above - 1]) \
+                    and not pragma.search(lines[above - 1]):
+                above -= 1
+            if not reason:
+                reason = " ".join(comment.match(line).group(1) for line in lines[above:number - 1])
+            start = (number, reason)
+        elif kind == "coverage_on" and start is not None:
+            if not start[1]:
+                print(f"{name}:{start[0]}: coverage_off without a reason", file=sys.stderr)
+                failed = 1
+            span = f"{start[0] + 1}" + (f"-{number - 1}" if number - 1 > start[0] + 1 else "")
+            print(f"{name}\t{span}\t{start[1]}")
+            start = None
+        else:
+            print(f"{name}:{number}: {kind} out of order", file=sys.stderr)
+            failed = 1
+    if start is not None:
+        print(f"{name}:{start[0]}: coverage_off without its coverage_on", file=sys.stderr)
+        failed = 1
+sys.exit(failed)
+EOF
 
 # -----------------------------------------------------------------------------
 # Test runs
@@ -78,16 +127,13 @@ verilator_coverage --annotate-min 1 --annotate "$out/annotated" "$out/merged.dat
 # is hit when any instance hit it. The second table takes the top-level runs
 # alone.
 per_file() {
-  python3 - "$1" rtl/pnc.f "$2" "$3" "$exclude" "$5" >"$4" <<'EOF'
+  python3 - "$1" rtl/pnc.f "$2" "$3" "$out/excluded.txt" "$5" >"$4" <<'EOF'
 import re, sys
 excluded = {}
 for row in open(sys.argv[5]):
-    if row.strip() and not row.startswith("#"):
-        name, lines, *reason = row.split()
-        if not reason:
-            sys.exit(f"exclusion without a reason: {row.strip()}")
-        first, _, last = lines.partition("-")
-        excluded.setdefault(name, set()).update(range(int(first), int(last or first) + 1))
+    name, lines, _ = row.split("\t", 2)
+    first, _, last = lines.partition("-")
+    excluded.setdefault(name, set()).update(range(int(first), int(last or first) + 1))
 hits = {}
 for row in open(sys.argv[1], encoding="latin-1"):
     m = re.match(r"C '(.*)' (\d+)$", row.strip())
@@ -104,8 +150,10 @@ for row in open(sys.argv[1], encoding="latin-1"):
     else:
         points = [(key["f"], "branch", int(key["l"]), key.get("n"), key.get("o"))]
     for point in points:
-        if point[2] not in excluded.get(point[0], ()):
-            hits[point] = hits.get(point, 0) + int(m.group(2))
+        # A point inside a region means that its pragma did not take
+        if point[2] in excluded.get(point[0], ()):
+            sys.exit(f"coverage point inside an excluded region: {point[0]}:{point[2]}")
+        hits[point] = hits.get(point, 0) + int(m.group(2))
 table = {}
 for (name, kind, *_), count in hits.items():
     row = table.setdefault(name, {"line": [0, 0], "branch": [0, 0]})
@@ -115,7 +163,8 @@ def cell(hit, total):
     pct = f"{100 * hit / total:.1f}" if total else "-"
     return f"{hit:6d}/{total:<6d} {pct:>6}"
 print(f"RTL line and branch coverage over {sys.argv[3]} passing Verilator runs{sys.argv[6]},")
-print(f"without the {sum(map(len, excluded.values()))} lines of {sys.argv[5]}\n")
+regions = sum(1 for _ in open(sys.argv[5]))
+print(f"without the {regions} regions between coverage pragmas listed below\n")
 print(f"{'File':<26} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6}")
 total = {"line": [0, 0], "branch": [0, 0]}
 for name in open(sys.argv[2]).read().split():
@@ -136,6 +185,9 @@ per_file "$out/merged_top.dat" ${#tops[@]} "$out/uncovered_top.txt" "$out/summar
 cat "$out/summary.txt"
 echo
 cat "$out/summary_top.txt"
+echo
+awk -F '\t' 'BEGIN { printf "%-24s %-9s %s\n", "Excluded region", "Lines", "Reason" }
+  { printf "%-24s %-9s %s\n", substr($1, 5), $2, $3 }' "$out/excluded.txt"
 echo
 
 # -----------------------------------------------------------------------------
