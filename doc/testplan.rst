@@ -140,13 +140,16 @@ They are listed in the table below.
 Coverage
 ========
 
-``make coverage`` fails below 90 % of the RTL lines or branches, counted
-without the lines of ``dv/coverage_exclude.txt``, each of which carries its
-reason there. It also fails when a cover point below is not hit and is not
-listed as ``cover/LABEL`` in ``dv/known_failures.txt``. The per-file tables
-are written to ``build/coverage/summary.txt`` (every run) and
-``build/coverage/summary_top.txt`` (top-level runs alone), and the cover
-points with their hit counts to ``build/coverage/cover_points.txt``.
+``make coverage`` fails below 90 % of the RTL lines or branches. Code
+between a ``coverage_off`` and a ``coverage_on`` pragma of the RTL is not
+counted, and every such region carries its reason in the comment above it,
+as described in the Coverage section of Panacade-PMU Verification. The
+target also fails when a cover point below is not hit and is not listed as
+``cover/LABEL`` in ``dv/known_failures.txt``. The per-file tables are
+written to ``build/coverage/summary.txt`` (every run) and
+``build/coverage/summary_top.txt`` (top-level runs alone), the excluded
+regions to ``build/coverage/excluded.txt``, and the cover points with their
+hit counts to ``build/coverage/cover_points.txt``.
 
 Cover points
 ============

@@ -620,11 +620,49 @@ blocks, so a continuous assignment has none. Branches are its ``if``,
 ``else``, ``case`` and ``?:`` arms. A line or branch counts once over every
 instance of its module. Only the RTL is instrumented.
 
-The lines of ``dv/coverage_exclude.txt`` are left out, each with its reason
-there. They are branches whose body is a function return, which Verilator
-5.052 never counts, functions that only set localparams, two unreachable
-default arms, and two saturations of the power estimate that cannot occur at
-the specification's clocks.
+Code that cannot be measured is left out by coverage pragmas in the RTL. A
+``// verilator coverage_off`` line is placed before the code and a
+``// verilator coverage_on`` line after it in the same file. The reason is
+written in the comment lines directly above the ``coverage_off`` line, or
+after the pragma on the same line when the pragma is a block comment.
+Verilator creates no point between the two, so a region moves with its
+code. An ``if`` statement
+inside a region is dropped whole, its fall-through arm included. Note that
+Verilator reads every comment whose first word is ``verilator`` as a pragma,
+so a reason must not begin with that word.
+
+``make coverage`` lists every region with its file, lines and reason in its
+summary and in ``build/coverage/excluded.txt``. It fails on a
+``coverage_off`` without its ``coverage_on`` in the same file, on one without
+a reason, on any other coverage pragma in the RTL, and on a data point that
+lies inside a region. The regions are of the three kinds given in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Kind
+     - Code
+     - Reason
+   * - Return arms
+     - ``pll_rail`` (``pnc_cap``, ``pnc_cap_pi``, ``pnc_dvfs``),
+       ``rail_pll`` (``pnc_dvfs``), ``clk_of``, ``rst_of``, ``gated_of``,
+       ``down_of``, ``faulted_of`` and ``legal_of`` (``pnc_domain_seq``),
+       ``rank_of`` (``pnc_seq_event``), ``remaining`` (``pnc_predict``)
+     - Verilator 5.052 counts no hit in a branch whose body is a function
+       return, so the arm reads 0 however often it runs
+   * - Elaboration only
+     - ``children_of`` (``pnc_dep``), ``pll_doms`` and ``rail_doms``
+       (``pnc_dvfs``), ``kind_domains`` and ``kind_segments``
+       (``pnc_rush_arb``)
+     - Only localparams call these functions, so they never run in
+       simulation
+   * - Unused state codes
+     - Default arms of the loop state (``pnc_cap_pi``) and the package
+       state (``pnc_pkg_seq``)
+     - The loop state uses 7 of its 8 codes and the package state 8 of its
+       16, and neither reset nor any step enters the others
 
 The top-level tests ``cap_step`` and ``cap_relock_traffic`` run in
 ``make long`` only, so they are left out, because each runs for over 8
