@@ -357,46 +357,73 @@ Results
 Cover point hits
 ----------------
 
-The hit counts below come from ``make coverage`` after ``make test`` on
-the final tree, over the 111 top-level tests of ``dv/top/tests.list`` that
-run in Verilator, all of which passed. Every one of the 96 points was hit,
-so ``dv/known_failures.txt`` lists no cover point. Over the same runs the RTL
-lines and branches of the top-level tests alone reach 99.4 % (1609 of 1618)
-and 97.9 % (856 of 874), and with the unit testbenches 99.9 % and 99.8 %.
+The hit counts below come from one ``make coverage`` run on this tree, over
+the 140 passing top-level tests of the 148 of ``dv/top/tests.list`` that run
+in Verilator. The other 8 are the known failures of
+``dv/known_failures.txt``, whose data are not merged. Of the 131 points, 118
+were hit. The 13 missed are retention points, each listed as
+``cover/LABEL`` in ``dv/known_failures.txt`` with its reason. Over the same
+runs the RTL lines and branches of the top-level tests alone reach 98.8 %
+(1821 of 1844) and 97.1 % (950 of 978), and with the unit testbenches
+99.7 % (1845 of 1850) and 98.9 % (971 of 982).
 
 ==================================  ========  ==============
 Cover point                             Hits  Status
 ==================================  ========  ==============
+``cp_cluster_seq_flush``                   0  known miss
+``cp_cluster_seq_off``                     0  known miss
+``cp_cluster_seq_stop``                    0  known miss
+``cp_cluster_seq_wake``                   27  hit
+``cp_core_promo_off``                     45  hit
+``cp_core_promo_start``                   46  hit
+``cp_core_promo_wake_off_part``            1  hit
+``cp_core_promo_wake_power_up``           86  hit
+``cp_core_ret_reached``                  178  hit
+``cp_core_ret_restore``                  131  hit
+``cp_core_ret_wake_commit``                0  known miss
+``cp_core_ret_wake_iso``                   0  known miss
+``cp_core_ret_wake_retain``                0  known miss
+``cp_core_ret_wake_retain_ack``            3  hit
+``cp_core_ret_wake_swoff``                 0  known miss
 ``cp_core_wake_clkgate``                  28  hit
 ``cp_core_wake_commit``                   13  hit
 ``cp_core_wake_iso``                      10  hit
 ``cp_core_wake_quiesce``                  38  hit
 ``cp_core_wake_save``                     60  hit
 ``cp_core_wake_swoff``                    45  hit
-``cp_core_wake_wait``                   1600  hit
+``cp_core_wake_wait``                   1604  hit
 ``cp_flush_err_done_held``                 7  hit
-``cp_l2_iso_wait_clock_off``           23327  hit
+``cp_l2_iso_wait_clock_off``           23331  hit
+``cp_l2_promo_off``                        0  known miss
+``cp_l2_ret_reached``                     56  hit
+``cp_l2_ret_restore``                     27  hit
+``cp_l2_ret_wake_commit``                  0  known miss
+``cp_l2_ret_wake_iso``                     0  known miss
+``cp_l2_ret_wake_retain``                  0  known miss
+``cp_l2_ret_wake_retain_ack``              1  hit
+``cp_l2_ret_wake_swoff``                   0  known miss
 ``cp_l2_wake_clkgate``                    12  hit
 ``cp_l2_wake_commit``                      4  hit
-``cp_l2_wake_flush``                     261  hit
+``cp_l2_wake_flush``                     266  hit
 ``cp_l2_wake_flush_late``                 16  hit
 ``cp_l2_wake_hold``                        1  hit
 ``cp_l2_wake_iso``                         4  hit
 ``cp_l2_wake_save``                       42  hit
 ``cp_l2_wake_swoff``                       4  hit
-``cp_l2_wake_wait``                      901  hit
+``cp_l2_wake_wait``                      902  hit
 ``cp_log_abort``                        8125  hit
 ``cp_log_aon_reset``                       3  hit
 ``cp_log_cap_sat``                         1  hit
 ``cp_log_flush_err``                       7  hit
-``cp_log_gated``                       11781  hit
+``cp_log_gated``                       11797  hit
 ``cp_log_pkg_refused``                   460  hit
 ``cp_log_pkg_sleep``                     164  hit
 ``cp_log_pkg_wake``                      164  hit
-``cp_log_running``                     12115  hit
-``cp_log_sensor_lost``                     6  hit
-``cp_log_sensor_stale``                    6  hit
-``cp_log_therm_limit``                   119  hit
+``cp_log_ret_lost``                        3  hit
+``cp_log_running``                     12116  hit
+``cp_log_sensor_lost``                     7  hit
+``cp_log_sensor_stale``                    8  hit
+``cp_log_therm_limit``                   126  hit
 ``cp_log_therm_trip``                      1  hit
 ``cp_log_to_flush``                        3  hit
 ``cp_log_to_flush_done_held``              2  hit
@@ -409,19 +436,21 @@ Cover point                             Hits  Status
 ``cp_log_to_rail_arg_nonzero``             6  hit
 ``cp_log_to_ready``                        2  hit
 ``cp_log_to_restore``                      1  hit
-``cp_log_to_save``                         1  hit
-``cp_log_to_switch``                       4  hit
+``cp_log_to_retain``                       3  hit
+``cp_log_to_rrestore``                     1  hit
+``cp_log_to_save``                         2  hit
+``cp_log_to_switch``                       5  hit
 ``cp_mode0_idle_end``                    550  hit
-``cp_mode1_core_gated``                 2139  hit
-``cp_mode1_idle_end``                   1719  hit
-``cp_mode2_core_gated``                   97  hit
-``cp_mode2_idle_end``                    155  hit
+``cp_mode1_core_gated``                 2276  hit
+``cp_mode1_idle_end``                   1823  hit
+``cp_mode2_core_gated``                  134  hit
+``cp_mode2_idle_end``                    178  hit
 ``cp_mode3_core_gated``                  675  hit
 ``cp_mode3_idle_end``                   1448  hit
-``cp_mode4_core_gated``                 2302  hit
-``cp_mode4_idle_end``                   2531  hit
-``cp_mode5_core_gated``                 3737  hit
-``cp_mode5_idle_end``                   4016  hit
+``cp_mode4_core_gated``                 2320  hit
+``cp_mode4_idle_end``                   2541  hit
+``cp_mode5_core_gated``                 3789  hit
+``cp_mode5_idle_end``                   4050  hit
 ``cp_pkg_entry_rails_only``                1  hit
 ``cp_pkg_refuse_aon_reset``                1  hit
 ``cp_pkg_refuse_apb``                     46  hit
@@ -433,36 +462,45 @@ Cover point                             Hits  Status
 ``cp_pkg_wake_deadline``                  10  hit
 ``cp_pkg_wake_dev``                      100  hit
 ``cp_pkg_wake_ext``                        6  hit
-``cp_pkg_wake_irq``                       66  hit
+``cp_pkg_wake_irq``                       67  hit
 ``cp_pkg_wake_npu_pll_off``               93  hit
 ``cp_pkg_wake_pll_late_en``              511  hit
 ``cp_pll_enable_timeout``                680  hit
 ``cp_pll_update_timeout``                 11  hit
 ``cp_policy_mode_idle``                   30  hit
 ``cp_policy_param_idle``                  84  hit
-``cp_pstate_own_cluster_flush``            4  hit
+``cp_pstate_own_cluster_flush``            5  hit
 ``cp_pstate_uncore_flush``                 4  hit
-``cp_rst_aon_alone``                       3  hit
+``cp_ret_late_ack``                        1  hit
+``cp_ret_lost_in_iso``                     1  hit
+``cp_ret_lost_in_ret``                     1  hit
+``cp_ret_lost_in_xseg``                    1  hit
+``cp_rst_aon_alone``                       5  hit
 ``cp_rst_aon_first_access``                4  hit
 ``cp_rst_aon_pkg_entry``                   1  hit
 ``cp_rst_aon_pkg_sleep``                   1  hit
-``cp_rst_aon_traffic``                     3  hit
+``cp_rst_aon_traffic``                     5  hit
 ``cp_rst_both``                            1  hit
-``cp_rst_ctl_alone``                      17  hit
+``cp_rst_ctl_alone``                      21  hit
 ``cp_rst_ctl_apb``                         1  hit
 ``cp_rst_ctl_dvfs_handshake``              1  hit
-``cp_rst_ctl_first_access``              242  hit
+``cp_rst_ctl_first_access``              308  hit
 ``cp_rst_ctl_pkg_sleep``                   7  hit
-``cp_rst_ctl_seq_handshake``              17  hit
+``cp_rst_ctl_seq_handshake``              21  hit
 ``cp_sensor_lost_cap_on``                  2  hit
-``cp_sensor_lost_stepped``                 2  hit
+``cp_sensor_lost_stepped``                 3  hit
 ``cp_sensor_lost_unmapped``                1  hit
-``cp_therm_failsafe_written``              5  hit
-``cp_therm_lost_cleared``                  5  hit
-``cp_therm_lost_read``                   186  hit
+``cp_state_n_retain``                      4  hit
+``cp_state_r_fault``                       3  hit
+``cp_state_r_lost``                        3  hit
+``cp_state_ret``                          51  hit
+``cp_state_x_rrestore``                    0  known miss
+``cp_therm_failsafe_written``              8  hit
+``cp_therm_lost_cleared``                  6  hit
+``cp_therm_lost_read``                   232  hit
 ``cp_trip_pkg_entry``                      1  hit
-``cp_wake16_staged_done``                 16  hit
-``cp_wake16_start``                       16  hit
+``cp_wake16_staged_done``                 17  hit
+``cp_wake16_start``                       17  hit
 ==================================  ========  ==============
 
 Run time

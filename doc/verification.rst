@@ -668,10 +668,11 @@ The top-level tests ``cap_step`` and ``cap_relock_traffic`` run in
 ``make long`` only, so they are left out, because each runs for over 8
 minutes without coverage and ``cap_step_reset_limit`` runs the same loop.
 
-The table below gives the result of ``make test`` and ``make coverage`` on
-the final tree, over the 128 passing Verilator runs of ``make test`` (17 unit
-testbenches and 111 top-level tests). The last two columns count the
-top-level tests alone.
+The table below gives the result of one ``make coverage`` run on this tree,
+over the 157 passing Verilator runs of the suite (17 unit testbenches and 140
+top-level tests). The 8 top-level tests of ``dv/known_failures.txt`` ran and
+failed as listed there, and their data are not merged. The last two columns
+count the top-level tests alone.
 
 ====================  =====================  ===================  ====================  ===================
 File                  Lines                  Branches             Lines, top level      Branches, top level
@@ -686,32 +687,43 @@ pnc_aon.sv            46 / 46 (100.0 %)      30 / 30 (100.0 %)    45 / 46 (97.8 
 pnc_timers.sv         4 / 4 (100.0 %)        8 / 8 (100.0 %)      4 / 4 (100.0 %)       8 / 8 (100.0 %)
 pnc_rst_clk.sv        15 / 15 (100.0 %)      12 / 12 (100.0 %)    15 / 15 (100.0 %)     12 / 12 (100.0 %)
 pnc_regs_log.sv       24 / 24 (100.0 %)      30 / 30 (100.0 %)    24 / 24 (100.0 %)     30 / 30 (100.0 %)
-pnc_regs_rd.sv        183 / 183 (100.0 %)    4 / 4 (100.0 %)      183 / 183 (100.0 %)   4 / 4 (100.0 %)
-pnc_regs_cfg.sv       187 / 187 (100.0 %)    8 / 8 (100.0 %)      186 / 187 (99.5 %)    8 / 8 (100.0 %)
-pnc_regs.sv           34 / 34 (100.0 %)      28 / 28 (100.0 %)    34 / 34 (100.0 %)     28 / 28 (100.0 %)
+pnc_regs_rd.sv        201 / 201 (100.0 %)    4 / 4 (100.0 %)      201 / 201 (100.0 %)   4 / 4 (100.0 %)
+pnc_regs_cfg.sv       235 / 235 (100.0 %)    8 / 8 (100.0 %)      234 / 235 (99.6 %)    8 / 8 (100.0 %)
+pnc_regs.sv           36 / 36 (100.0 %)      34 / 34 (100.0 %)    36 / 36 (100.0 %)     34 / 34 (100.0 %)
 pnc_idle_mon.sv       68 / 68 (100.0 %)      84 / 84 (100.0 %)    68 / 68 (100.0 %)     84 / 84 (100.0 %)
 pnc_pattern_table.sv  26 / 26 (100.0 %)      26 / 26 (100.0 %)    26 / 26 (100.0 %)     26 / 26 (100.0 %)
-pnc_predict.sv        110 / 112 (98.2 %)     66 / 66 (100.0 %)    110 / 112 (98.2 %)    66 / 66 (100.0 %)
+pnc_predict_depth.sv  30 / 30 (100.0 %)      20 / 20 (100.0 %)    28 / 30 (93.3 %)      20 / 20 (100.0 %)
+pnc_predict.sv        110 / 112 (98.2 %)     68 / 68 (100.0 %)    110 / 112 (98.2 %)    68 / 68 (100.0 %)
 pnc_datapath.sv       16 / 16 (100.0 %)      34 / 34 (100.0 %)    16 / 16 (100.0 %)     33 / 34 (97.1 %)
-pnc_breakeven.sv      88 / 88 (100.0 %)      36 / 36 (100.0 %)    88 / 88 (100.0 %)     36 / 36 (100.0 %)
+pnc_breakeven.sv      103 / 103 (100.0 %)    44 / 44 (100.0 %)    103 / 103 (100.0 %)   44 / 44 (100.0 %)
 pnc_flush_if.sv       28 / 28 (100.0 %)      20 / 20 (100.0 %)    28 / 28 (100.0 %)     20 / 20 (100.0 %)
-pnc_domain_seq.sv     176 / 176 (100.0 %)    67 / 68 (98.5 %)     176 / 176 (100.0 %)   67 / 68 (98.5 %)
+pnc_seq_timer.sv      19 / 19 (100.0 %)      2 / 2 (100.0 %)      19 / 19 (100.0 %)     2 / 2 (100.0 %)
+pnc_seq_event.sv      9 / 9 (100.0 %)        2 / 2 (100.0 %)      9 / 9 (100.0 %)       2 / 2 (100.0 %)
+pnc_seq_ret.sv        17 / 17 (100.0 %)      8 / 8 (100.0 %)      17 / 17 (100.0 %)     8 / 8 (100.0 %)
+pnc_domain_seq.sv     218 / 218 (100.0 %)    92 / 94 (97.9 %)     209 / 218 (95.9 %)    91 / 94 (96.8 %)
 pnc_rush_arb.sv       56 / 56 (100.0 %)      17 / 18 (94.4 %)     56 / 56 (100.0 %)     17 / 18 (94.4 %)
-pnc_dep.sv            9 / 9 (100.0 %)        4 / 4 (100.0 %)      9 / 9 (100.0 %)       4 / 4 (100.0 %)
+pnc_dep.sv            13 / 13 (100.0 %)      6 / 6 (100.0 %)      13 / 13 (100.0 %)     6 / 6 (100.0 %)
 pnc_dvfs_rail.sv      85 / 85 (100.0 %)      50 / 50 (100.0 %)    83 / 85 (97.6 %)      49 / 50 (98.0 %)
-pnc_dvfs.sv           79 / 79 (100.0 %)      58 / 58 (100.0 %)    79 / 79 (100.0 %)     57 / 58 (98.3 %)
+pnc_dvfs.sv           79 / 79 (100.0 %)      60 / 60 (100.0 %)    79 / 79 (100.0 %)     59 / 60 (98.3 %)
 pnc_sensor.sv         22 / 22 (100.0 %)      18 / 18 (100.0 %)    22 / 22 (100.0 %)     18 / 18 (100.0 %)
-pnc_est_count.sv      56 / 56 (100.0 %)      42 / 42 (100.0 %)    53 / 56 (94.6 %)      41 / 42 (97.6 %)
-pnc_est_energy.sv     76 / 76 (100.0 %)      62 / 62 (100.0 %)    76 / 76 (100.0 %)     61 / 62 (98.4 %)
+pnc_est_count.sv      66 / 69 (95.7 %)       47 / 48 (97.9 %)     63 / 69 (91.3 %)      46 / 48 (95.8 %)
+pnc_est_energy.sv     81 / 81 (100.0 %)      71 / 78 (91.0 %)     81 / 81 (100.0 %)     70 / 78 (89.7 %)
 pnc_power_est.sv      none                   none                 none                  none
 pnc_cap_pi.sv         64 / 64 (100.0 %)      80 / 80 (100.0 %)    64 / 64 (100.0 %)     71 / 80 (88.8 %)
-pnc_cap_therm.sv      28 / 28 (100.0 %)      12 / 12 (100.0 %)    28 / 28 (100.0 %)     11 / 12 (91.7 %)
+pnc_cap_therm.sv      32 / 32 (100.0 %)      16 / 16 (100.0 %)    32 / 32 (100.0 %)     15 / 16 (93.8 %)
 pnc_cap_throttle.sv   16 / 16 (100.0 %)      10 / 10 (100.0 %)    16 / 16 (100.0 %)     10 / 10 (100.0 %)
 pnc_cap.sv            36 / 36 (100.0 %)      16 / 16 (100.0 %)    36 / 36 (100.0 %)     15 / 16 (93.8 %)
 pnc_pkg_seq.sv        45 / 45 (100.0 %)      36 / 36 (100.0 %)    45 / 45 (100.0 %)     36 / 36 (100.0 %)
 pnc_top.sv            35 / 35 (100.0 %)      2 / 2 (100.0 %)      35 / 35 (100.0 %)     2 / 2 (100.0 %)
-total                 1622 / 1624 (99.9 %)   876 / 878 (99.8 %)   1609 / 1618 (99.4 %)  856 / 874 (97.9 %)
+total                 1845 / 1850 (99.7 %)   971 / 982 (98.9 %)   1821 / 1844 (98.8 %)  950 / 978 (97.1 %)
 ====================  =====================  ===================  ====================  ===================
+
+Of the 16 points missed over every run, 11 are in ``pnc_est_count`` and
+``pnc_est_energy``, which carry no coverage pragma. They are the return arms
+of ``leaking``, ``kind_of`` and ``rail_of`` and the saturations of the
+leaking-tick count and the window power. The other 5 are two sequencer
+branches, two predictor lines and one branch of the rush arbiter, which
+``build/coverage/uncovered.txt`` lists by line.
 
 The top-level tests of ``dv/top/tests_cov.svh`` were written for logic that
 only unit tests reached. They cover storm counter saturation, the status and
@@ -723,9 +735,9 @@ and a quiesce timeout in the unwind of a clock-gated core (TO_QUIESCE). What
 the top-level tests still leave to the unit tests is listed in
 ``build/coverage/uncovered_top.txt``.
 
-The Verilator build of ``tb_top`` with line and branch coverage took 11
-minutes on a lightly loaded machine in an earlier run. On the final tree it
-took 45 minutes with three C++ jobs on a machine shared with other builds,
-and its largest processes held 3.6 GB (Verilator) and 4.7 GB (one C++
-compile) resident, as read from ``ps``. ``SIM_BUILD_JOBS`` caps its C++ jobs
-on a machine short of memory.
+The Verilator build of ``tb_top`` with line and branch coverage took 26
+minutes (2,432 CPU seconds) with two C++ jobs on four cores of a machine
+shared with other builds. Its largest processes held 3.9 GB (Verilator) and
+8.2 GB and 7.3 GB (the two C++ compiles) resident, as read from ``ps``, so
+the build held about 19 GB with two jobs. ``SIM_BUILD_JOBS`` caps its C++
+jobs on a machine short of memory.

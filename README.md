@@ -176,8 +176,8 @@ the Verilator runs of the named tests.
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.33 / +2.0 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal) | `make quality` |
 | The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
-| RTL coverage without the lines of `dv/coverage_exclude.txt`: lines / branches | at least 90 % / 90 % | 99.9 / 99.8 % of 1,624 lines and 878 branches (99.4 / 97.9 % from the top-level tests alone), over the 128 Verilator runs of `make test` | `make coverage` |
-| Test plan cover points hit by the top-level tests | every point hit or listed | 96 of 96 hit, none listed | `make coverage` |
+| RTL coverage without the code between coverage pragmas: lines / branches | at least 90 % / 90 % | 99.7 / 98.9 % of 1,850 lines and 982 branches (98.8 / 97.1 % from the top-level tests alone), over the 157 passing Verilator runs of the suite | `make coverage` |
+| Test plan cover points hit by the top-level tests | every point hit or listed | 118 of 131 hit, the other 13 (retention) listed | `make coverage` |
 | CI, all six targets on a clean clone with an empty home folder, on the shared 8-core machine while a whole-block placement and other simulations ran beside it | 30 minutes on 8 cores, well inside 120 on 2 | 39.0 minutes, 9,722 CPU seconds, every target passed; on two cores (`taskset -c 0,1`) 48.2 minutes for an earlier tree of 194 test runs, not repeated on this tree of 236 | `.ci/run` |
 | Formal proofs | every proof passes | 15 of 15 proofs passed, all unbounded, in 141 s of wall time on a loaded machine (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Mutants: one-line faults of `dv/mutants/table.tsv` killed by their test or proved equivalent | every row, at most two waived | 65 of 65: 56 killed, 8 proved equivalent by eqy and M04 by a SymbiYosys miter (eqy cannot prove it), none waived | `make mutants` |
@@ -213,11 +213,11 @@ simulator in `dv/top/tests.list` run in the other in `make long`.
   `ret_promo_wake` and `ret_enable_mid` (not traced to the design or the
   models). The other 29 retention tests pass in both simulators where they
   run in both.
-- The 35 cover points of retention are listed as known misses, because no
-  coverage run was made on this tree. No `make coverage`, `make synth`,
-  `make pnr`, whole-block placement, `make gls` or `.ci/run` was run on this
-  tree, so the area, layout, gate-level, coverage and CI time figures above
-  are from the release 1.0 tree.
+- 13 of the 35 retention cover points are not hit and are listed in
+  `dv/known_failures.txt` with their reasons. No `make synth`, `make pnr`,
+  whole-block placement, `make gls` or `.ci/run` was run on this tree, so
+  the area, layout, gate-level and CI time figures above are from the
+  release 1.0 tree.
 - The decision-quality runs with retention enabled exist only for two
   families of `make quality` (table mode over the three-way oracle 1.0381
   on bimodal and 1.0173 on bursty, table no worse than fixed delay on
