@@ -64,6 +64,7 @@ module pnc_dep
     output logic [N_CORE-1:0] o_promote_deep,
     output logic [ N_DOM-1:0] o_promote_now,
     output logic [ N_DOM-1:0] o_parent_run,
+    output logic [ N_DOM-1:0] o_parent_lost,
     output logic [ N_DOM-1:0] o_child_ret_fail,
     output logic [ N_DOM-1:0] o_child_ret_busy
 );
@@ -131,18 +132,20 @@ module pnc_dep
   // ===========================================================================
   // Entry and isolation permission
   // ===========================================================================
-  // A faulted child counts as off but may still hold a switch on, so a parent
-  // also waits for every used acknowledge of its children to read low. A
-  // retained core is dark for its L2, while an L2 is dark for the LLC only
-  // once it has given up its state.
+  // A faulted or lost child counts as off but may still hold a switch on, so
+  // a parent also waits for every used enable and acknowledge of its
+  // children to read low. A retained core is dark for its L2, while an L2 is
+  // dark for the LLC only once it has given up its state.
   logic [N_DOM-1:0] dark;
 
   for (genvar d = 0; d < N_DOM; d++) begin : g_dark
     localparam logic [N_SEG-1:0] USED = N_SEG'((1 << dom_segs(d)) - 1);
+    logic switch_off;
+    assign switch_off = ((i_seg_ack[d] | i_seg_en[d]) & USED) == '0;
     if (d < N_CORE) begin : g_core
-      assign dark[d] = i_down[d] && ((i_seg_ack[d] & USED) == '0);
+      assign dark[d] = i_down[d] && switch_off;
     end else begin : g_other
-      assign dark[d] = i_off[d] && ((i_seg_ack[d] & USED) == '0);
+      assign dark[d] = i_off[d] && switch_off;
     end
   end
 
@@ -207,9 +210,11 @@ module pnc_dep
       assign o_depth_off[d]    = i_deep_hold[PARENT];
       assign o_promote_now[d]  = i_flush_hold[PARENT];
       assign o_promote_deep[d] = i_deep[PARENT];
+      assign o_parent_lost[d]  = i_lost[PARENT];
     end else begin : g_other
       assign o_depth_off[d]   = 1'b0;
       assign o_promote_now[d] = 1'b0;
+      assign o_parent_lost[d] = 1'b0;
     end
   end
 
@@ -238,7 +243,7 @@ module pnc_dep
     if (PARENT != DOM_NONE) begin : g_child
       a_parent_powered :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (i_seg_en[d] != '0) |-> !i_off[PARENT])
+        (i_seg_en[d] != '0) |-> !i_off[PARENT] || i_pwr_good[PARENT])
       else $error("dep: domain %0d has a segment on while parent %0d is off", d, PARENT);
     end
   end
@@ -275,7 +280,7 @@ module pnc_dep
         logic             child_down;
         logic [N_SEG-1:0] child_acks;
         child_down = (c < N_CORE) ? i_down[c] : i_off[c];
-        child_acks = i_seg_ack[c] & N_SEG'((1 << dom_segs(c)) - 1);
+        child_acks = (i_seg_ack[c] | i_seg_en[c]) & N_SEG'((1 << dom_segs(c)) - 1);
         if (CHILDREN[c] && (!child_down || child_acks != '0)) children_dark = 1'b0;
       end
     end
@@ -301,14 +306,24 @@ module pnc_dep
     end
   end
 
-  // Retention: a core is powered only under an L2 that is up and not down
+  // Retention: a core switches on only under an L2 that is up, and is
+  // powered only while its L2 is. A lost L2 stays powered until its cores
+  // have switched off.
   for (genvar d = 0; d < N_CORE; d++) begin : g_assert_core_ret
     localparam int PARENT = dom_parent(d);
 
     a_core_parent_up :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_seg_en[d] != '0) |-> i_pwr_good[PARENT] && !i_down[PARENT] && !i_lost[PARENT])
+      (i_seg_en[d] != '0) |-> i_pwr_good[PARENT])
     else $error("dep: core %0d has a segment on while L2 %0d is not up", d, PARENT);
+
+    a_core_rise_up :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_seg_en[d] & ~$past(
+        i_seg_en[d]
+    )) != '0 |-> $past(
+        i_pwr_good[PARENT] && !i_down[PARENT] && !i_lost[PARENT]
+    ))
+    else $error("dep: core %0d switched on while L2 %0d was not up", d, PARENT);
 
     a_core_lost_wake :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

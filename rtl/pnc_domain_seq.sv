@@ -48,8 +48,10 @@ module pnc_domain_seq
     input logic i_promote_deep,
     input logic i_promote_now,
     input logic i_parent_run,
+    input logic i_parent_lost,
     input logic i_child_ret_fail,
     input logic i_child_ret_busy,
+    input logic i_ret_vid_ok,
 
     // Synchronized domain inputs
     input logic             i_idle,
@@ -137,7 +139,7 @@ module pnc_domain_seq
   function automatic logic rst_of(input seq_state_e s);
     case (s)
       SEQ_N_RST, SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_X_CLK, SEQ_X_RST, SEQ_X_HOLD,
-      SEQ_RET, SEQ_X_RRESTORE, SEQ_R_LOST:
+      SEQ_RET, SEQ_X_RRESTORE:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -169,6 +171,19 @@ module pnc_domain_seq
   // The R path keeps the clock off in isolation and in the commit cycle
   function automatic logic clock_of(input seq_state_e s, input logic park, input logic ret);
     return clk_of(s) && !park && !(ret && (s == SEQ_N_ISO || s == SEQ_N_RST));
+  endfunction
+
+  // A lost domain asserts its reset only once it is isolated
+  function automatic logic reset_of(input seq_state_e s, input logic iso);
+    return (s == SEQ_R_LOST) ? iso : rst_of(s);
+  endfunction
+
+  // Exit steps before the clock has run with the reset released
+  function automatic logic early_exit_of(input seq_state_e s);
+    case (s)
+      SEQ_X_SEG, SEQ_X_CLK, SEQ_X_HOLD, SEQ_X_RST, SEQ_X_RRESTORE: return 1'b1;
+      default: return 1'b0;
+    endcase
   endfunction
 
   // ===========================================================================
@@ -217,20 +232,23 @@ module pnc_domain_seq
   logic                        seg_all_off;
   logic                        seg_waiting;
   logic                        seg_take;
+  logic                        seg_parent_ok;
 
   // Lowest used segment whose enable is low, one-hot
-  assign seg_free     = ~seg_en_r & SEG_USED;
-  assign seg_next     = seg_free & (~seg_free + N_SEG'(1));
-  assign seg_has_next = |seg_free;
-  assign seg_next_ack = |(seg_next & i_seg_ack);
-  assign seg_all_on   = (seg_en_r & i_seg_ack & SEG_USED) == SEG_USED;
-  assign seg_all_off  = (i_seg_ack & SEG_USED) == '0;
+  assign seg_free      = ~seg_en_r & SEG_USED;
+  assign seg_next      = seg_free & (~seg_free + N_SEG'(1));
+  assign seg_has_next  = |seg_free;
+  assign seg_next_ack  = |(seg_next & i_seg_ack);
+  assign seg_all_on    = (seg_en_r & i_seg_ack & SEG_USED) == SEG_USED;
+  assign seg_all_off   = (i_seg_ack & SEG_USED) == '0;
 
   // Awaiting an acknowledge to rise, or a stale one to fall
-  assign seg_waiting  = (|(seg_en_r & ~i_seg_ack & SEG_USED)) || (seg_has_next && seg_next_ack);
+  assign seg_waiting   = (|(seg_en_r & ~i_seg_ack & SEG_USED)) || (seg_has_next && seg_next_ack);
 
-  assign o_seg_req    = (state_r == SEQ_X_SEG) && i_parent_pg && seg_has_next && !seg_next_ack;
-  assign seg_take     = o_seg_req && i_seg_grant;
+  // No switch closes under a lost parent
+  assign seg_parent_ok = i_parent_pg && !i_parent_lost;
+  assign o_seg_req     = (state_r == SEQ_X_SEG) && seg_parent_ok && seg_has_next && !seg_next_ack;
+  assign seg_take      = o_seg_req && i_seg_grant;
 
   // ===========================================================================
   // Timeout
@@ -238,9 +256,13 @@ module pnc_domain_seq
   logic to_expired;
   logic to_restart;
 
-  // X_SEG measures from the last grant or the last cycle it awaited nothing
+  // X_SEG measures from the last grant or the last cycle it awaited nothing.
+  // The retain timeout stands still while the acknowledge is held and the
+  // step waits for the rail, so that a slow regulator never reads as a
+  // missing acknowledge.
   assign to_restart = (state_nxt != state_r)
-                    || ((state_r == SEQ_X_SEG) && (seg_take || !seg_waiting));
+                    || ((state_r == SEQ_X_SEG) && (seg_take || !seg_waiting))
+                    || ((state_r == SEQ_N_RETAIN) && ret_r);
 
   pnc_seq_timer u_timer (
       .i_clk        (i_clk),
@@ -304,6 +326,18 @@ module pnc_domain_seq
       .o_entry      (ret_entry),
       .o_promo_start(promo_start)
   );
+
+  // ===========================================================================
+  // Lost parent
+  // ===========================================================================
+  logic take_down;
+  logic lose;
+
+  // A core whose L2 lost its retained state switches itself off again before
+  // its clock runs with the reset released. A retained state whose put-back
+  // was already asked for does not survive that, and is lost with it.
+  assign take_down = IS_CORE && i_parent_lost && early_exit_of(state_r);
+  assign lose      = ret_lost || (take_down && ret_r && !ret_req_r);
 
   // ===========================================================================
   // Step rules
@@ -475,9 +509,10 @@ module pnc_domain_seq
         end
       end
 
-      // Retain. A wake before the acknowledge withdraws the request, and the
-      // withdrawal (wake_pend set) ends only once the acknowledge has stayed
-      // low, because the domain may still take a request seen as it fell.
+      // Retain. A wake withdraws the request, and the withdrawal (wake_pend
+      // set) ends only once the acknowledge has stayed low, because the domain
+      // may still take a request seen as it fell. The step completes only on
+      // a rail at or above its retention VID.
       SEQ_N_RETAIN: begin
         if (wake_pend_r) begin
           if (ret_quiet) begin
@@ -487,17 +522,16 @@ module pnc_domain_seq
             state_nxt = SEQ_R_FAULT;
             evt_new   = EVT_TO_RETAIN;
           end
-        end else if (i_wake && ret_req_r && i_ret_ack) begin
-          ret_nxt   = 1'b1;
-          state_nxt = SEQ_X_RRESTORE;
-          evt_new   = EVT_ABORT;
         end else if (i_wake) begin
           ret_req_nxt   = 1'b0;
+          ret_nxt       = 1'b0;
           wake_pend_nxt = 1'b1;
           evt_new       = EVT_ABORT;
-        end else if (ret_req_r && i_ret_ack) begin
+        end else if (ret_req_r && i_ret_ack && i_ret_vid_ok) begin
           ret_nxt   = 1'b1;
           state_nxt = SEQ_N_ISO;
+        end else if (ret_req_r && i_ret_ack) begin
+          ret_nxt = 1'b1;
         end else if (to_expired) begin
           state_nxt = SEQ_R_FAULT;
           evt_new   = EVT_TO_RETAIN;
@@ -526,11 +560,18 @@ module pnc_domain_seq
       // Isolation, held one full cycle before the domain reset. An L2 whose
       // cores are not yet off parks with its clock stopped, and raises
       // isolation before the clock runs again so that its save stays valid.
-      // The R path has its clock off already and never parks.
+      // The R path has its clock off already and never parks, and a wake
+      // there before isolation withdraws the request as in N_RETAIN.
       SEQ_N_ISO: begin
-        if (i_wake && ret_r) begin
+        if (i_wake && ret_r && iso_r) begin
           state_nxt = SEQ_X_RRESTORE;
           evt_new   = EVT_ABORT;
+        end else if (i_wake && ret_r) begin
+          ret_req_nxt   = 1'b0;
+          ret_nxt       = 1'b0;
+          wake_pend_nxt = 1'b1;
+          state_nxt     = SEQ_N_RETAIN;
+          evt_new       = EVT_ABORT;
         end else if (i_wake) begin
           park_nxt  = 1'b0;
           state_nxt = SEQ_A_UNWIND;
@@ -560,7 +601,7 @@ module pnc_domain_seq
       // Switch-off, a wake is kept until power-down ends
       SEQ_N_SWOFF: begin
         if (seg_all_off) begin
-          if (i_wake || wake_pend_r) begin
+          if ((i_wake || wake_pend_r) && !i_parent_lost) begin
             state_nxt = SEQ_X_SEG;
           end else begin
             state_nxt = off_step;
@@ -578,7 +619,7 @@ module pnc_domain_seq
 
       // Unpowered
       SEQ_OFF, SEQ_FAULT: begin
-        if (i_wake || wake_pend_r) begin
+        if ((i_wake || wake_pend_r) && !i_parent_lost) begin
           state_nxt     = SEQ_X_SEG;
           wake_pend_nxt = 1'b0;
         end
@@ -595,10 +636,16 @@ module pnc_domain_seq
         end
       end
 
-      // State lost: isolated, then switched off, out of service until a retry
+      // State lost: isolated and then switched off once every child is dark,
+      // out of service until a retry
       SEQ_R_LOST: begin
-        seg_en_nxt = '0;
-        if (i_retry) begin
+        if (!iso_r) begin
+          iso_nxt = i_iso_ok;
+        end else if (seg_en_r != '0) begin
+          if (i_iso_ok) begin
+            seg_en_nxt = '0;
+          end
+        end else if (i_retry && seg_all_off) begin
           saved_nxt = 1'b0;
           state_nxt = SEQ_OFF;
         end
@@ -630,12 +677,10 @@ module pnc_domain_seq
         end
       end
 
-      // Retention restore with the clock on and the reset held. An abort from
-      // N_ISO may arrive unisolated, so isolation is raised before the restore.
+      // Retention restore with the clock on and the reset held, always entered
+      // isolated
       SEQ_X_RRESTORE: begin
-        if (!iso_r) begin
-          iso_nxt = 1'b1;
-        end else if (ret_req_r) begin
+        if (ret_req_r) begin
           ret_req_nxt = 1'b0;
         end else if (!i_ret_ack) begin
           ret_nxt   = 1'b0;
@@ -731,10 +776,23 @@ module pnc_domain_seq
       promo_nxt = 1'b0;
     end
 
+    // Under a lost L2 no wake is kept, and a core that is switching on is
+    // switched off before it runs
+    if (i_parent_lost) begin
+      wake_pend_nxt = 1'b0;
+    end
+    if (take_down && !lose) begin
+      seg_en_nxt  = '0;
+      ret_req_nxt = ret_req_r;
+      promo_nxt   = 1'b0;
+      state_nxt   = SEQ_N_SWOFF;
+      evt_new     = EVT_NONE;
+    end
+
     // Retained state lost, in whatever state it happens
-    if (ret_lost) begin
+    if (lose) begin
       state_nxt     = SEQ_R_LOST;
-      iso_nxt       = 1'b1;
+      iso_nxt       = iso_r;
       seg_en_nxt    = seg_en_r;
       park_nxt      = 1'b0;
       wake_pend_nxt = 1'b0;
@@ -821,7 +879,7 @@ module pnc_domain_seq
   assign o_flush_go    = go_r;
 
   assign o_clk_en_nxt  = clock_of(state_nxt, IS_L2 && park_nxt, ret_nxt);
-  assign o_rst_n_nxt   = !rst_of(state_nxt);
+  assign o_rst_n_nxt   = !reset_of(state_nxt, iso_r);
 
   assign o_state       = state_r;
   assign o_off         = down_of(state_r) && (state_r != SEQ_RET) && !ret_r;
@@ -894,7 +952,10 @@ module pnc_domain_seq
     end
   end
 
-  assign sva_rst_now = rst_of(state_r);
+  // Domain reset at the pin, as the flop of pnc_rst_clk holds it
+  always_ff @(posedge i_clk) begin
+    sva_rst_now <= !i_rst_n || !o_rst_n_nxt;
+  end
 
   function automatic logic legal_of(input seq_state_e s);
     case (s)
@@ -918,19 +979,22 @@ module pnc_domain_seq
   a_iso_exit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r inside {SEQ_N_RST, SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_X_CLK,
-                     SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_HOLD, SEQ_RET, SEQ_R_LOST}) |-> iso_r);
+                     SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_HOLD, SEQ_RET, SEQ_X_RRESTORE}) |-> iso_r);
 
   // Switch-off only at the commit edge with a save or a retention
-  // acknowledge held, at an exit timeout, or once the retained state is lost
+  // acknowledge held, at an exit timeout, under a lost parent, or once the
+  // retained state is lost with every child dark
   a_seg_fall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|($past(
       seg_en_r
   ) & ~seg_en_r)) |-> ($past(
       state_r
-  ) == SEQ_X_SEG) || ($past(
+  ) == SEQ_X_SEG) || $past(
+      take_down
+  ) || ($past(
       state_r
   ) == SEQ_R_LOST && $past(
-      iso_r
+      iso_r && i_iso_ok
   )) || ($past(
       state_r
   ) == SEQ_N_RST && $past(
@@ -1001,13 +1065,12 @@ module pnc_domain_seq
   a_clock_for_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (save_r || restore_r || go_r) |-> o_clk_on);
 
-  // A lost retention may meet a restore running unisolated after an abort
   a_clock_iso_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !($changed(
       iso_r
   ) && $changed(
       o_clk_on
-  )) || state_r == SEQ_R_LOST);
+  )));
 
   // Park only in N_ISO of an L2, entered from a cycle whose children were not all off
   a_park_state :
@@ -1024,16 +1087,16 @@ module pnc_domain_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     park_r |-> !o_clk_on && (o_clk_en_nxt == (state_nxt != SEQ_N_ISO)));
 
-  // Isolation rises only with every child off or on a lost retention, and
-  // the clock runs in the reset cycle of an OFF entry
+  // Isolation rises only with every child dark, and the clock runs in the
+  // reset cycle of an OFF entry
   a_iso_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       iso_r
   ) |-> $past(
       state_r == SEQ_N_ISO && i_iso_ok && !i_wake
   ) || $past(
-      state_r == SEQ_X_RRESTORE
-  ) || state_r == SEQ_R_LOST);
+      state_r == SEQ_R_LOST && i_iso_ok
+  ));
 
   a_clock_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1068,12 +1131,18 @@ module pnc_domain_seq
 
   a_swoff_wake_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r inside {SEQ_N_SWOFF, SEQ_FAULT} && i_wake |-> wake_pend_nxt || state_nxt == SEQ_X_SEG
-      || state_nxt == SEQ_R_LOST);
+    state_r inside {SEQ_N_SWOFF, SEQ_FAULT} && i_wake && !i_parent_lost |-> wake_pend_nxt
+      || state_nxt == SEQ_X_SEG || state_nxt == SEQ_R_LOST);
 
   a_off_without_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == SEQ_N_SWOFF && state_nxt inside {SEQ_OFF, SEQ_RET} |-> !i_wake && !wake_pend_r);
+    state_r == SEQ_N_SWOFF && state_nxt inside {SEQ_OFF, SEQ_RET} |-> (!i_wake && !wake_pend_r)
+      || i_parent_lost);
+
+  // A core under a lost L2 never reaches a step that runs it
+  a_take_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_down |=> (state_r == SEQ_N_SWOFF && seg_en_r == '0) || state_r == SEQ_R_LOST);
 
   a_iso_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
@@ -1119,16 +1188,16 @@ module pnc_domain_seq
       ret_req_r
   ) |-> $past(
       state_r
-  ) inside {SEQ_N_RETAIN, SEQ_R_FAULT} || state_r == SEQ_R_LOST || ($past(
+  ) inside {SEQ_N_RETAIN, SEQ_N_ISO, SEQ_R_FAULT} || state_r == SEQ_R_LOST || ($past(
       state_r
   ) == SEQ_X_RRESTORE && $past(
       seg_all_on
   )));
 
-  // Isolation held through the retention restore, and the reset released
+  // Isolated in every cycle of the retention restore, and the reset released
   // only after it completed
   a_iso_rrestore :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == SEQ_X_RRESTORE |=> iso_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == SEQ_X_RRESTORE |-> iso_r);
 
   a_rst_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
@@ -1138,6 +1207,11 @@ module pnc_domain_seq
   ) || $past(
       state_r == SEQ_X_RRESTORE && !ret_req_r && !i_ret_ack
   ));
+
+  // The retain step completes only on a rail at its retention VID
+  a_ret_vid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == SEQ_N_RETAIN && state_nxt == SEQ_N_ISO |-> i_ret_vid_ok);
 
   // Clock off through the R path
   a_ret_clock_off :

@@ -201,6 +201,7 @@ module pnc_top
   logic       [      N_DOM-1:0]              dom_flush_hold;
   logic       [      N_DOM-1:0]              dom_run;
   logic       [      N_DOM-1:0]              dom_lost;
+  logic       [      N_DOM-1:0]              dom_ret_vid_ok;
   logic       [      N_RET-1:0]              ret_entry;
   logic       [      N_RET-1:0]              promo_start;
   logic       [      N_DOM-1:0]              dep_ret_ok;
@@ -208,6 +209,7 @@ module pnc_top
   logic       [     N_CORE-1:0]              dep_promote_deep;
   logic       [      N_DOM-1:0]              dep_promote_now;
   logic       [      N_DOM-1:0]              dep_parent_run;
+  logic       [      N_DOM-1:0]              dep_parent_lost;
   logic       [      N_DOM-1:0]              dep_child_ret_fail;
   logic       [      N_DOM-1:0]              dep_child_ret_busy;
   // Only the core sequencers drive a quiesce request
@@ -598,8 +600,10 @@ module pnc_top
         .i_promote_deep  (promote_deep),
         .i_promote_now   (dep_promote_now[d]),
         .i_parent_run    (dep_parent_run[d]),
+        .i_parent_lost   (dep_parent_lost[d]),
         .i_child_ret_fail(dep_child_ret_fail[d]),
         .i_child_ret_busy(dep_child_ret_busy[d]),
+        .i_ret_vid_ok    (dom_ret_vid_ok[d]),
         .i_idle          (idle),
         .i_quiesce_ack   (quiesce_ack),
         .i_save_ack      (dom_save_ack_s[d]),
@@ -703,6 +707,7 @@ module pnc_top
       .o_promote_deep  (dep_promote_deep),
       .o_promote_now   (dep_promote_now),
       .o_parent_run    (dep_parent_run),
+      .o_parent_lost   (dep_parent_lost),
       .o_child_ret_fail(dep_child_ret_fail),
       .o_child_ret_busy(dep_child_ret_busy)
   );

@@ -85,6 +85,7 @@ module pnc_formal_dep
   logic       [N_CORE-1:0]            promote_deep;
   logic       [ N_DOM-1:0]            promote_now;
   logic       [ N_DOM-1:0]            parent_run;
+  logic       [ N_DOM-1:0]            parent_lost;
   logic       [ N_DOM-1:0]            child_ret_fail;
   logic       [ N_DOM-1:0]            child_ret_busy;
 
@@ -108,7 +109,7 @@ module pnc_formal_dep
         default:   seg_ack[d] = '1;
       endcase
       powered[d] = !(down[d] && (seg_ack[d] & USED) == '0);
-      dark[d]    = ((d < N_CORE) ? down[d] : off[d]) && (seg_ack[d] & USED) == '0;
+      dark[d]    = ((d < N_CORE) ? down[d] : off[d]) && ((seg_ack[d] | i_seg_en[d]) & USED) == '0;
     end
 
     always_ff @(posedge i_clk) begin
@@ -213,6 +214,7 @@ module pnc_formal_dep
       .o_promote_deep  (promote_deep),
       .o_promote_now   (promote_now),
       .o_parent_run    (parent_run),
+      .o_parent_lost   (parent_lost),
       .o_child_ret_fail(child_ret_fail),
       .o_child_ret_busy(child_ret_busy)
   );
@@ -318,8 +320,9 @@ module pnc_formal_dep
           p_core_parent_up :
           assert (!switch_on[d] || (pwr_good[PARENT] && !down[PARENT] && !lost[PARENT]));
           p_core_lost_wake : assert (!(lost[d] || lost[PARENT]) || !wake[d]);
+          p_parent_lost : assert (parent_lost[d] == lost[PARENT]);
         end else begin
-          p_depth_off_zero : assert (!depth_off[d] && !promote_now[d]);
+          p_depth_off_zero : assert (!depth_off[d] && !promote_now[d] && !parent_lost[d]);
         end
         if (d >= DOM_L2_0 && d < DOM_LLC) begin
           p_l2_iso_down : assert (state_r[d] == ABS_ON || &(down | ~CORES));

@@ -45,8 +45,10 @@ module pnc_formal_domain_seq
     input logic i_promote_deep,
     input logic i_promote_now,
     input logic i_parent_run,
+    input logic i_parent_lost,
     input logic i_child_ret_fail,
     input logic i_child_ret_busy,
+    input logic i_ret_vid_ok,
 
     // Domain and L2
     input logic             i_idle,
@@ -82,17 +84,18 @@ module pnc_formal_domain_seq
   logic       promote_now;
   logic       child_ret_fail;
   logic       child_ret_busy;
+  logic       parent_lost;
 
   // Switch reset lags the control reset by two edges, as in pnc_rst_clk
   always_ff @(posedge i_clk) begin
     sw_delay_r <= {sw_delay_r[0], i_rst_n};
   end
 
-  assign rst_sw_n    = i_rst_n | sw_delay_r[1];
-  assign promote     = IS_CORE ? i_promote : 1'b0;
-  assign idle        = IS_CORE ? i_idle : 1'b1;
-  assign quiesce_ack = IS_CORE ? i_quiesce_ack : 1'b0;
-  assign dirty_zero  = IS_L2 ? i_dirty_zero : 1'b1;
+  assign rst_sw_n       = i_rst_n | sw_delay_r[1];
+  assign promote        = IS_CORE ? i_promote : 1'b0;
+  assign idle           = IS_CORE ? i_idle : 1'b1;
+  assign quiesce_ack    = IS_CORE ? i_quiesce_ack : 1'b0;
+  assign dirty_zero     = IS_L2 ? i_dirty_zero : 1'b1;
 
   // Retention tree inputs of a core come from its L2, those of an L2 from
   // its cores
@@ -102,6 +105,7 @@ module pnc_formal_domain_seq
   assign promote_now    = IS_CORE && i_promote_now;
   assign child_ret_fail = IS_L2 && i_child_ret_fail;
   assign child_ret_busy = IS_L2 && i_child_ret_busy;
+  assign parent_lost    = IS_CORE && i_parent_lost;
 
   // ===========================================================================
   // Unit
@@ -176,8 +180,10 @@ module pnc_formal_domain_seq
       .i_promote_deep  (promote_deep),
       .i_promote_now   (promote_now),
       .i_parent_run    (i_parent_run),
+      .i_parent_lost   (parent_lost),
       .i_child_ret_fail(child_ret_fail),
       .i_child_ret_busy(child_ret_busy),
+      .i_ret_vid_ok    (i_ret_vid_ok),
       .i_idle          (idle),
       .i_quiesce_ack   (quiesce_ack),
       .i_save_ack      (i_save_ack),
@@ -231,9 +237,15 @@ module pnc_formal_domain_seq
                      SEQ_X_RRESTORE};
   endfunction
 
-  function automatic logic reset_col(input seq_state_e s);
+  // R_LOST asserts the reset once it is isolated
+  function automatic logic reset_col(input seq_state_e s, input logic iso);
     return s inside {SEQ_N_RST, SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_X_CLK, SEQ_X_RST,
-                     SEQ_X_HOLD, SEQ_RET, SEQ_X_RRESTORE, SEQ_R_LOST};
+                     SEQ_X_HOLD, SEQ_RET, SEQ_X_RRESTORE} || (s == SEQ_R_LOST && iso);
+  endfunction
+
+  // Exit steps before the clock has run with the reset released
+  function automatic logic early_exit(input seq_state_e s);
+    return s inside {SEQ_X_SEG, SEQ_X_CLK, SEQ_X_HOLD, SEQ_X_RST, SEQ_X_RRESTORE};
   endfunction
 
   logic seg_all_on;
@@ -280,6 +292,10 @@ module pnc_formal_domain_seq
   logic                   lost_r;
   logic                   lost_kept_r;
   logic                   ack_held_r;
+  logic                   parent_lost_r;
+  logic                   vid_ok_r;
+  logic                   rst_pin;
+  logic                   rst_pin_r;
 
   // Entry and exit history
   logic                   entry_saved_r;
@@ -319,6 +335,9 @@ module pnc_formal_domain_seq
     ret_held_r       <= ret_held;
     lost_r           <= lost_now;
     lost_kept_r      <= evt_valid && (evt_code == EVT_RET_LOST) && !i_evt_ack;
+    parent_lost_r    <= parent_lost;
+    vid_ok_r         <= i_ret_vid_ok;
+    rst_pin_r        <= rst_pin;
 
     // The acknowledge has been high since the request rose
     if (!i_rst_n) begin
@@ -336,24 +355,25 @@ module pnc_formal_domain_seq
     end
 
     if (!i_rst_n) begin
-      ever_saved_r    <= 1'b0;
-      exit_restored_r <= 1'b0;
+      ever_saved_r     <= 1'b0;
+      exit_restored_r  <= 1'b0;
       exit_rrestored_r <= 1'b0;
-      wake_kept_r     <= 1'b0;
+      wake_kept_r      <= 1'b0;
     end else begin
       // A lost retention discards the save area with its retry
       ever_saved_r <= (state != SEQ_R_LOST) && (ever_saved_r || save_done);
       exit_restored_r <= (state != SEQ_X_RST) && (exit_restored_r || restore_done);
       exit_rrestored_r <= !(state inside {SEQ_X_RST, SEQ_RUN, SEQ_OFF})
                         && (exit_rrestored_r || rrestore_done);
-      wake_kept_r     <= (state != SEQ_X_SEG) && (state != SEQ_R_LOST) && (wake_kept_r
+      wake_kept_r     <= !parent_lost && (state != SEQ_X_SEG) && (state != SEQ_R_LOST) && (wake_kept_r
                        || (i_wake && (state == SEQ_N_SWOFF || state == SEQ_FAULT)));
     end
   end
 
-  // Domain clock enable flop of pnc_rst_clk, cleared by the control reset
+  // Domain clock enable and reset flops of pnc_rst_clk
   always_ff @(posedge i_clk) begin
     clk_pin <= i_rst_n && clk_en_nxt;
+    rst_pin <= !i_rst_n || !rst_n_nxt;
   end
 
   // ===========================================================================
@@ -388,15 +408,27 @@ module pnc_formal_domain_seq
       // Switch-off only at the commit edge, with isolation held two cycles
       // and either the state saved (and an L2 flushed clean) or the
       // retention request and acknowledge held in the commit cycle; or for
-      // segments never acknowledged at an exit timeout; or once the
-      // retained state is lost, with isolation high
+      // segments never acknowledged at an exit timeout; or, isolated, for a
+      // core whose L2 is lost, or once the retained state is lost with every
+      // child dark
       if (seg_fell) begin
         assert ((commit_edge && iso_r && iso_rr
                  && ((entry_saved_r && (!IS_L2 || (entry_flushed_r && dirty_zero_r)))
                      || (ret_req_r && ret_ack_r && ret_held_r)))
                 || ((state_r == SEQ_X_SEG) && ((seg_en_r & ~seg_en & ack_r) == '0) && iso_r)
-                || (state_r == SEQ_R_LOST && iso_r));
+                || (IS_CORE && parent_lost_r && early_exit(state_r) && iso_r) ||
+            (state_r == SEQ_R_LOST && iso_r && iso_ok_r));
       end
+
+      // A core under a lost L2 is switched off before its clock runs with
+      // the reset released, keeping a request it still holds
+      if (IS_CORE && parent_lost_r && early_exit(state_r)) begin
+        assert ((state == SEQ_N_SWOFF && seg_en == '0 && ret_req == ret_req_r)
+                || state == SEQ_R_LOST);
+      end
+
+      // The retain step completes only on a rail at its retention VID
+      if (state_r == SEQ_N_RETAIN && state == SEQ_N_ISO) assert (vid_ok_r && ret_held);
 
       // The commit edge switches every segment off, and nothing aborts after
       // it: from N_SWOFF and RET only power-down, the exit or a lost state
@@ -406,7 +438,10 @@ module pnc_formal_domain_seq
         if (state inside {SEQ_OFF, SEQ_X_SEG, SEQ_RET}) assert ((ack_r & SEG_USED) == '0);
       end
       if (state_r == SEQ_RET) assert (state inside {SEQ_RET, SEQ_X_SEG, SEQ_R_LOST});
-      if (state == SEQ_N_SWOFF) assert (state_r inside {SEQ_N_RST, SEQ_N_SWOFF} && seg_en == '0);
+      if (state == SEQ_N_SWOFF) begin
+        assert ((state_r inside {SEQ_N_RST, SEQ_N_SWOFF} ||
+                 (IS_CORE && parent_lost_r && early_exit(state_r))) && seg_en == '0);
+      end
       if (state == SEQ_RET) assert (state_r inside {SEQ_N_SWOFF, SEQ_RET} && ret_held);
 
       // A flush error ends the flush step unless a wake, a done or a go
@@ -424,8 +459,12 @@ module pnc_formal_domain_seq
       end
 
       // A wake after the commit cycle is kept and served
-      if (state_r == SEQ_N_SWOFF && state inside {SEQ_OFF, SEQ_RET}) assert (!wake_kept_r && !wake_r);
-      if (state_r == SEQ_FAULT && (wake_kept_r || wake_r) && !lost_r) assert (state == SEQ_X_SEG);
+      if (state_r == SEQ_N_SWOFF && state inside {SEQ_OFF, SEQ_RET} && !parent_lost_r) begin
+        assert (!wake_kept_r && !wake_r);
+      end
+      if (state_r == SEQ_FAULT && (wake_kept_r || wake_r) && !lost_r && !parent_lost_r) begin
+        assert (state == SEQ_X_SEG);
+      end
       if (state == SEQ_OFF) assert (!wake_kept_r);
 
       // Isolation released only once powered, clocked, out of reset and
@@ -433,23 +472,23 @@ module pnc_formal_domain_seq
       // abort before the commit cycle
       if (iso_r && !iso) begin
         assert (((state_r inside {SEQ_X_RESTORE, SEQ_X_ISO}) && seg_all_on_r && parent_iso_off_r
-                 && clock_col(state_r) && !reset_col(state_r) && !ret_held_r
-                 && (!ever_saved_r || exit_restored_r || restore_done_r || exit_rrestored_r))
-                || (state_r == SEQ_N_ISO && wake_r && !ret_held_r)
-                || (IS_L2 && state_r == SEQ_A_UNWIND));
+                 && clock_col(state_r) && !rst_pin_r && !ret_held_r &&
+            (!ever_saved_r || exit_restored_r || restore_done_r || exit_rrestored_r)) ||
+            (state_r == SEQ_N_ISO && wake_r && !ret_held_r) || (IS_L2 && state_r == SEQ_A_UNWIND));
       end
 
-      // Isolation held through the retention restore, and the restore asked
-      // only while isolated
-      if (state_r == SEQ_X_RRESTORE) assert (iso);
-      if (state_r == SEQ_X_RRESTORE && ret_req_r && !ret_req && state != SEQ_R_LOST) assert (iso_r);
+      // Isolated in every cycle of the retention restore, so an abort into it
+      // keeps isolation as it was
+      if (state == SEQ_X_RRESTORE) assert (iso);
+      if (state == SEQ_X_RRESTORE && state_r != SEQ_X_RRESTORE) assert (iso_r);
 
-      // Isolation rises only in N_ISO with every child off, or once the
-      // retained state is lost
+      // Isolation rises only with the clock stopped and every child dark, in
+      // N_ISO or in R_LOST, and a lost domain asserts its reset only once
+      // isolated
       if (!iso_r && iso) begin
-        assert ((state_r == SEQ_N_ISO && iso_ok_r && !wake_r) || state_r == SEQ_X_RRESTORE
-                || state == SEQ_R_LOST);
+        assert (((state_r == SEQ_N_ISO && !wake_r) || state_r == SEQ_R_LOST) && iso_ok_r);
       end
+      if (state_r == SEQ_R_LOST && !rst_pin_r && rst_pin) assert (iso_r);
 
       // The pin clock leaves its state column only while an L2 parks in
       // N_ISO and in the R path's N_ISO and N_RST, where it is stopped. It
@@ -457,12 +496,13 @@ module pnc_formal_domain_seq
       // with isolation except on a lost state, and restarts after a save
       // only while isolated or on an abort.
       assert (clk_on == clk_pin);
+      assert (rst_pin == reset_col(state, iso_r));
       if (clk_pin != clock_col(state)) begin
         assert (!clk_pin && ((IS_L2 && state == SEQ_N_ISO)
                              || (ret_held && state inside {SEQ_N_ISO, SEQ_N_RST})));
       end
       if (state == SEQ_A_UNWIND || (state == SEQ_N_RST && !ret_held)) assert (clk_pin);
-      if (state != SEQ_R_LOST) assert (!((iso != iso_r) && (clk_pin != clk_pin_r)));
+      assert (!((iso != iso_r) && (clk_pin != clk_pin_r)));
       if (clk_pin && !clk_pin_r && entry_saved_r && state != SEQ_A_UNWIND) assert (iso);
 
       // Clock off through the R path
@@ -474,7 +514,7 @@ module pnc_formal_domain_seq
     if (live_r && i_rst_n) begin
       if (!seg_all_on) assert (iso);
       if (state inside {SEQ_N_RST, SEQ_N_SWOFF, SEQ_OFF, SEQ_FAULT, SEQ_X_SEG, SEQ_X_CLK,
-                        SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_HOLD, SEQ_RET, SEQ_R_LOST}) begin
+                        SEQ_X_RST, SEQ_X_RESTORE, SEQ_X_HOLD, SEQ_RET, SEQ_X_RRESTORE}) begin
         assert (iso);
       end
     end

@@ -127,6 +127,7 @@ module tb_dep;
   logic [N_CORE-1:0] promote_deep;
   logic [ N_DOM-1:0] promote_now;
   logic [ N_DOM-1:0] parent_run;
+  logic [ N_DOM-1:0] parent_lost;
   logic [ N_DOM-1:0] child_ret_fail;
   logic [ N_DOM-1:0] child_ret_busy;
 
@@ -174,6 +175,7 @@ module tb_dep;
       .o_promote_deep  (promote_deep),
       .o_promote_now   (promote_now),
       .o_parent_run    (parent_run),
+      .o_parent_lost   (parent_lost),
       .o_child_ret_fail(child_ret_fail),
       .o_child_ret_busy(child_ret_busy)
   );
@@ -253,19 +255,20 @@ module tb_dep;
   logic [N_CORE-1:0] exp_promote_deep;
   logic [ N_DOM-1:0] exp_promote_now;
   logic [ N_DOM-1:0] exp_parent_run;
+  logic [ N_DOM-1:0] exp_parent_lost;
   logic [ N_DOM-1:0] exp_child_ret_fail;
   logic [ N_DOM-1:0] exp_child_ret_busy;
 
   // Coverage of each expected bit at 0 and at 1
-  localparam int N_TREE_OUT = 12 * N_DOM + 2 * N_CORE;
+  localparam int N_TREE_OUT = 12 * N_DOM + 3 * N_CORE;
   logic [N_TREE_OUT-1:0] seen_zero;
   logic [N_TREE_OUT-1:0] seen_one;
 
-  // Off, or for a core down, with no used switch acknowledge high
+  // Off, or for a core down, with no used switch enable or acknowledge high
   function automatic logic tb_dark(input int e);
     logic acks;
     acks = 1'b0;
-    for (int s = 0; s < tb_segs(e); s++) acks = acks | ack_bits[e*N_SEG+s];
+    for (int s = 0; s < tb_segs(e); s++) acks = acks | ack_bits[e*N_SEG+s] | en_bits[e*N_SEG+s];
     return ((e < 16) ? st_down[e] : st_off[e]) && !acks;
   endfunction
 
@@ -293,6 +296,7 @@ module tb_dep;
       exp_depth_off[d]   = (d < 16) ? st_deep_hold[tb_parent(d)] : 1'b0;
       exp_promote_now[d] = (d < 16) ? st_flush_hold[tb_parent(d)] : 1'b0;
       exp_parent_run[d]  = (tb_parent(d) == NONE) ? 1'b1 : st_run[tb_parent(d)];
+      exp_parent_lost[d] = (d < 16) ? st_lost[tb_parent(d)] : 1'b0;
 
       all_gated = 1'b1;
       all_off   = 1'b1;
@@ -329,6 +333,7 @@ module tb_dep;
     logic [N_TREE_OUT-1:0] seen_all;
     tree_model();
     expect_all = {
+      exp_parent_lost[N_CORE-1:0],
       exp_child_ret_busy,
       exp_child_ret_fail,
       exp_parent_run,
@@ -345,6 +350,7 @@ module tb_dep;
       exp_wake
     };
     seen_all = {
+      parent_lost[N_CORE-1:0],
       child_ret_busy,
       child_ret_fail,
       parent_run,
@@ -360,6 +366,9 @@ module tb_dep;
       entry_ok,
       wake
     };
+    // Only a core has a parent that can be lost
+    if (parent_lost[N_DOM-1:N_CORE] !== '0)
+      note_fail($sformatf("tree %s: parent_lost %h", tag, parent_lost));
     seen_zero = seen_zero | ~expect_all;
     seen_one = seen_one | expect_all;
     if (seen_all === expect_all) begin
@@ -643,6 +652,11 @@ module tb_dep;
           "L2 2 with cores committed, core 10 switch on: ret_ok high and iso_ok low expected");
     tree_compare("retained core switch on");
     ack_bits = '0;
+    en_bits[9*N_SEG] = 1'b1;
+    #1;
+    check(!iso_ok[18], "L2 2 with core 9 down, its enable high and acknowledge low: iso_ok low");
+    tree_compare("down core enable on");
+    en_bits = '0;
     #1;
     check(iso_ok[18] && ret_ok[18] && ret_ok[17] == 1'b0,
           "L2 2 with cores retained and dark: iso_ok and ret_ok high, L2 1 ret_ok low");
@@ -724,6 +738,8 @@ module tb_dep;
     sw_on[17]    = 1'b1;
     #1;
     check(wake === '0, $sformatf("wakes under lost L2 1: expected none seen %h", wake));
+    check(parent_lost === N_DOM'(16'h00F0),
+          $sformatf("cores 4 to 7 see lost L2 1: parent_lost expected 00f0 seen %h", parent_lost));
     tree_compare("lost L2");
     core_irq[0] = 1'b1;
     #1;

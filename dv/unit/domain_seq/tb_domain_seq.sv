@@ -83,6 +83,7 @@ module tb_domain_seq;
   int ret_mode[NI];
   int ret_delay[NI];
   logic [NI-1:0] ret_lose;
+  logic [NI-1:0] ret_vid_ok;
 
   // Domain model faults: 0 answers, 1 never raises, 2 stuck high
   int save_mode[NI];
@@ -150,7 +151,8 @@ module tb_domain_seq;
   logic [NI-1:0] parent_clk;
   logic [NI-1:0] parent_iso_off;
   logic [NI-1:0] parent_run;
-  logic core_acks_low;
+  logic core_switch_off;
+  logic l2_switch_off;
 
   // A core whose L2 lost its retained state gets no wake
   always @* begin
@@ -162,11 +164,11 @@ module tb_domain_seq;
 
     entry_ok      = '1;
     entry_ok[L2]  = gated[CORE];
-    entry_ok[LLC] = off[L2];
+    entry_ok[LLC] = off[L2] & l2_switch_off;
     entry_ok[FAB] = off[LLC] & off[NPU];
     iso_ok        = '1;
-    iso_ok[L2]    = off[CORE] | (down[CORE] & core_acks_low);
-    iso_ok[LLC]   = off[L2];
+    iso_ok[L2]    = down[CORE] & core_switch_off;
+    iso_ok[LLC]   = off[L2] & l2_switch_off;
     iso_ok[FAB]   = off[LLC] & off[NPU];
 
     for (int i = 0; i < NI; i++) begin
@@ -217,7 +219,9 @@ module tb_domain_seq;
   logic [NI-1:0] ret_ack_s;
   logic [NI-1:0] ret_ack_pin;
 
-  assign core_acks_low = (seg_ack_s[CORE] & 4'b0011) == '0;
+  // A child is dark once its used enables and acknowledges all read low
+  assign core_switch_off = ((seg_ack_s[CORE] | seg_en[CORE]) & 4'b0011) == '0;
+  assign l2_switch_off   = (seg_ack_s[L2] | seg_en[L2]) == '0;
   logic core_quiesce_ack_s;
   logic [NI-1:0] save_ack_pin;
   logic [NI-1:0] restore_ack_pin;
@@ -261,6 +265,7 @@ module tb_domain_seq;
     wire promote_now_in = (D == DOM_CORE0) ? flush_hold[L2] : 1'b0;
     wire child_fail_in = (D == DOM_L2_0) ? ret_fail[CORE] : 1'b0;
     wire child_busy_in = (D == DOM_L2_0) ? ret_busy[CORE] : 1'b0;
+    wire parent_lost_in = (D == DOM_CORE0) ? lost[L2] : 1'b0;
     wire promote_in = (D == DOM_CORE0) ? promote[L2] : 1'b0;
     wire idle_in = (D == DOM_CORE0) ? core_idle : 1'b1;
     wire quiesce_ack_in = (D == DOM_CORE0) ? core_quiesce_ack_s : 1'b0;
@@ -336,8 +341,10 @@ module tb_domain_seq;
         .i_promote_deep  (depth_off_in),
         .i_promote_now   (promote_now_in),
         .i_parent_run    (parent_run[g]),
+        .i_parent_lost   (parent_lost_in),
         .i_child_ret_fail(child_fail_in),
         .i_child_ret_busy(child_busy_in),
+        .i_ret_vid_ok    (ret_vid_ok[g]),
         .i_idle          (idle_in),
         .i_quiesce_ack   (quiesce_ack_in),
         .i_save_ack      (save_ack_s[g]),
@@ -596,8 +603,9 @@ module tb_domain_seq;
             inv_error("segment off with unsaved state", i);
           if (i == L2 && dirty != '0 && !ret_held(i) && !ret_lose[i])
             inv_error("segment off with dirty lines", i);
+          // A forced loss discards the state, which then needs no restore
           if (state_live[i] && ret_held(i)) need_rrest[i] = 1'b1;
-          else if (state_live[i]) need_rest[i] = 1'b1;
+          else if (state_live[i] && !ret_lose[i]) need_rest[i] = 1'b1;
           state_live[i] = 1'b0;
         end
 
@@ -606,7 +614,7 @@ module tb_domain_seq;
           if (!saved_ok[i] && !ret_held(i) && !ret_lose[i])
             inv_error("domain reset with unsaved state", i);
           if (ret_held(i)) need_rrest[i] = 1'b1;
-          else need_rest[i] = 1'b1;
+          else if (!ret_lose[i]) need_rest[i] = 1'b1;
           state_live[i] = 1'b0;
         end
 
@@ -2051,7 +2059,8 @@ module tb_domain_seq;
   // A wake in each step of the R path. Step st is found at a negedge, with
   // iso_phase asking for isolation high and ack_phase for the acknowledge
   // seen high (N_RETAIN). The expected path is the abort table of the
-  // retention chapter.
+  // retention chapter. A withdrawal logs ABORT only, and never isolates or
+  // resets the domain.
   task automatic ret_wake_in_step(input string name, input logic [4:0] st, input logic iso_phase,
                                   input logic ack_phase, input logic [4:0] next_exp,
                                   input logic expect_gated, input int run_exp);
@@ -2062,8 +2071,12 @@ module tb_domain_seq;
     int restores;
     int first;
     int iso_fell_early;
+    int iso_rose;
+    int resets;
+    logic withdraw;
     logic [N_SEG-1:0] en_prev;
     logic req_prev;
+    logic iso_prev;
     first = evt_count[CORE];
     ret_decide(CORE, '0, WAIT_INF, at);
     n = 0;
@@ -2072,36 +2085,45 @@ module tb_domain_seq;
       @(negedge clk);
       n++;
     end
+    withdraw = next_exp == SEQ_N_RETAIN;
     wake_pulse(CORE, SEQ_RUN, w);
     @(negedge clk);
     check({name, " next state"}, next_exp, state[CORE]);
     falls          = 0;
     restores       = 0;
     iso_fell_early = 0;
+    iso_rose       = 0;
+    resets         = 0;
     req_prev       = ret_req[CORE];
+    iso_prev       = iso[CORE];
     en_prev        = seg_en[CORE];
     if (en_prev[1:0] != 2'b11) falls++;
+    if (!rst_n_pin[CORE]) resets++;
     n = 0;
     while (state[CORE] != SEQ_RUN && n < 400) begin
-      if (state[CORE] == SEQ_X_RRESTORE && req_prev && !ret_req[CORE] && !iso[CORE])
-        iso_fell_early++;
+      if (state[CORE] == SEQ_X_RRESTORE && !iso[CORE]) iso_fell_early++;
       req_prev = ret_req[CORE];
       if (restore_req[CORE]) restores++;
       @(negedge clk);
       if ((en_prev & ~seg_en[CORE]) != '0) falls++;
+      if (iso[CORE] && !iso_prev) iso_rose++;
+      if (!rst_n_pin[CORE]) resets++;
       en_prev = seg_en[CORE];
+      iso_prev = iso[CORE];
       n++;
     end
     check({name, " reaches RUN"}, SEQ_RUN, state[CORE]);
     if (run_exp > 0) check({name, " RUN cycle"}, run_exp, cyc - w);
     check({name, " switched off"}, expect_gated, falls > 0);
     check({name, " isolation through the restore"}, 0, iso_fell_early);
+    check({name, " isolation kept"}, 0, iso_rose);
     check({name, " no full restore"}, 0, restores);
     check({name, " request low"}, 0, ret_req[CORE]);
+    if (withdraw) check({name, " never reset"}, 0, resets);
     cycles(6);
-    check({name, " events"}, 2, evt_count[CORE] - first);
+    check({name, " events"}, withdraw ? 1 : 2, evt_count[CORE] - first);
     check({name, " first event"}, expect_gated ? EVT_GATED : EVT_ABORT, evt_log[CORE][first]);
-    check({name, " last event"}, EVT_RUNNING, log_last(CORE));
+    check({name, " last event"}, withdraw ? EVT_ABORT : EVT_RUNNING, log_last(CORE));
   endtask
 
   // Withdrawal: a wake before the acknowledge drops the request, and the
@@ -2156,11 +2178,12 @@ module tb_domain_seq;
 
   task automatic test_ret_aborts();
     sw_on[L2] = 1'b1;
-    // RUN of a core from the abort table of the chapter: a restore that
-    // first raises isolation, or one that starts isolated
-    ret_wake_in_step("R abort N_RETAIN acknowledged", SEQ_N_RETAIN, 1'b0, 1'b1, SEQ_X_RRESTORE,
-                     1'b0, 9 + SYNC);
-    ret_wake_in_step("R abort N_ISO", SEQ_N_ISO, 1'b0, 1'b0, SEQ_X_RRESTORE, 1'b0, 9 + SYNC);
+    // RUN of a core from the abort table of the chapter: a withdrawal before
+    // isolation, with the acknowledge last seen high two cycles after the
+    // wake, or a restore that starts isolated
+    ret_wake_in_step("R abort N_RETAIN acknowledged", SEQ_N_RETAIN, 1'b0, 1'b1, SEQ_N_RETAIN, 1'b0,
+                     8 + SYNC);
+    ret_wake_in_step("R abort N_ISO", SEQ_N_ISO, 1'b0, 1'b0, SEQ_N_RETAIN, 1'b0, 8 + SYNC);
     ret_wake_in_step("R abort N_ISO isolated", SEQ_N_ISO, 1'b1, 1'b0, SEQ_X_RRESTORE, 1'b0,
                      8 + SYNC);
     ret_wake_in_step("R abort commit cycle", SEQ_N_RST, 1'b0, 1'b0, SEQ_X_RRESTORE, 1'b0, 8 + SYNC);
@@ -2650,12 +2673,469 @@ module tb_domain_seq;
     evt_auto_ack[CORE]   = 1'b1;
     seg_stuck_high[CORE] = '0;
     ret_lose[CORE]       = 1'b0;
+    // A retry counts once the stuck acknowledge has been seen low
+    cycles(SYNC + 1);
     pulse_retry(CORE);
     expect_state("R fault lost retry", CORE, SEQ_OFF, 10, at);
     to_switch = '0;
     wake_pulse(CORE, SEQ_RUN, at);
     expect_state("R fault lost wakes", CORE, SEQ_RUN, 200, at);
     sw_on[L2] = 1'b0;
+    cycles(4);
+  endtask
+
+  // Retain step on a rail below its retention VID: the acknowledge is held
+  // with the clock off and nothing isolated, the retain timeout stands
+  // still, and the commit follows the rail. A wake in the hold withdraws
+  // the request, and a loss in it isolates before the reset.
+  task automatic test_ret_vid_hold();
+    int at;
+    int v;
+    int w;
+    int t;
+    int n;
+    int bad;
+    int first;
+    int last_high;
+    int t_iso;
+    int t_rst;
+    int t_seg;
+    int t_ret;
+    int t_unwind;
+    int isos;
+    int resets;
+    int clock_on;
+    sw_on[L2]        = 1'b1;
+    to_retain        = 16'd1;
+    ret_vid_ok[CORE] = 1'b0;
+    first            = evt_count[CORE];
+    ret_decide(CORE, '0, WAIT_INF, at);
+    n = 0;
+    while (!(state[CORE] == SEQ_N_RETAIN && retained[CORE]) && n < 400) begin
+      @(negedge clk);
+      n++;
+    end
+    check("vid hold retained in N_RETAIN", 1, retained[CORE]);
+    // Well past the 16-cycle retain timeout
+    bad = 0;
+    repeat (100) begin
+      @(negedge clk);
+      if (state[CORE] != SEQ_N_RETAIN || iso[CORE] || clk_pin[CORE] || !rst_n_pin[CORE]
+          || seg_en[CORE][1:0] != 2'b11 || !ret_req[CORE] || !retained[CORE])
+        bad++;
+    end
+    check("vid hold held clock off, unisolated and powered", 0, bad);
+    check("vid hold no timeout event", 0, evt_count[CORE] - first);
+
+    // Rail ready in cycle v: N_ISO in v + 1, then the entry table
+    ret_vid_ok[CORE] = 1'b1;
+    v                = cyc;
+    t_iso            = -1;
+    t_rst            = -1;
+    t_seg            = -1;
+    t_ret            = -1;
+    n                = 0;
+    @(negedge clk);
+    check("vid hold N_ISO the cycle after the rail", SEQ_N_ISO, state[CORE]);
+    while (t_ret < 0 && n < 100) begin
+      @(negedge clk);
+      if (t_iso < 0 && iso[CORE]) t_iso = cyc - v;
+      if (t_rst < 0 && !rst_n_pin[CORE]) t_rst = cyc - v;
+      if (t_seg < 0 && seg_en[CORE][1:0] == 2'b00) t_seg = cyc - v;
+      if (t_ret < 0 && state[CORE] == SEQ_RET) t_ret = cyc - v;
+      n++;
+    end
+    check("vid hold isolation v+2", 2, t_iso);
+    check("vid hold reset v+3", 3, t_rst);
+    check("vid hold switch-off v+4", 4, t_seg);
+    check("vid hold RET v+7", 5 + SYNC, t_ret);
+    cycles(3);
+    check("vid hold GATED only", 1, evt_count[CORE] - first);
+    check("vid hold GATED", EVT_GATED, log_last(CORE));
+    measure_rexit("vid hold R exit", 2, 1'b1);
+    cycles(4);
+
+    // A wake in the hold withdraws: no isolation, no reset, no timeout
+    ret_vid_ok[CORE] = 1'b0;
+    first            = evt_count[CORE];
+    ret_decide(CORE, '0, WAIT_INF, at);
+    n = 0;
+    while (!(state[CORE] == SEQ_N_RETAIN && retained[CORE]) && n < 400) begin
+      @(negedge clk);
+      n++;
+    end
+    cycles(60);
+    wake_pulse(CORE, SEQ_RUN, w);
+    last_high = w;
+    t_unwind  = -1;
+    isos      = 0;
+    resets    = 0;
+    clock_on  = 0;
+    n         = 0;
+    while (state[CORE] != SEQ_RUN && n < 200) begin
+      if (ret_ack_s[CORE]) last_high = cyc;
+      if (t_unwind < 0 && state[CORE] == SEQ_A_UNWIND) t_unwind = cyc;
+      if (t_unwind < 0 && clk_pin[CORE]) clock_on++;
+      if (iso[CORE]) isos++;
+      if (!rst_n_pin[CORE]) resets++;
+      @(negedge clk);
+      n++;
+    end
+    check("vid hold wake unwinds after three low cycles", last_high + 4, t_unwind);
+    check("vid hold wake RUN four cycles later", t_unwind + 4, cyc);
+    check("vid hold wake clock off until the unwind", 0, clock_on);
+    check("vid hold wake never isolated", 0, isos);
+    check("vid hold wake never reset", 0, resets);
+    check("vid hold wake not retained", 0, retained[CORE]);
+    cycles(4);
+    check("vid hold wake ABORT only", 1, evt_count[CORE] - first);
+    check("vid hold wake ABORT", EVT_ABORT, log_last(CORE));
+
+    // A loss in the hold: R_LOST three cycles after the pin, isolation one
+    // cycle later, then the reset and the switch-off together
+    ret_decide(CORE, '0, WAIT_INF, at);
+    n = 0;
+    while (!(state[CORE] == SEQ_N_RETAIN && retained[CORE]) && n < 400) begin
+      @(negedge clk);
+      n++;
+    end
+    cycles(5);
+    ret_lose[CORE] = 1'b1;
+    t              = cyc;
+    t_iso          = -1;
+    t_rst          = -1;
+    t_seg          = -1;
+    clock_on       = 0;
+    expect_state("vid hold loss R_LOST", CORE, SEQ_R_LOST, 20, at);
+    check("vid hold loss three cycles after the pin", 3, at - t);
+    check("vid hold loss unisolated on entry", 0, iso[CORE]);
+    check("vid hold loss reset not yet asserted", 1, rst_n_pin[CORE]);
+    repeat (6) begin
+      @(negedge clk);
+      if (t_iso < 0 && iso[CORE]) t_iso = cyc - t;
+      if (t_rst < 0 && !rst_n_pin[CORE]) t_rst = cyc - t;
+      if (t_seg < 0 && seg_en[CORE][1:0] == 2'b00) t_seg = cyc - t;
+      if (clk_pin[CORE]) clock_on++;
+    end
+    check("vid hold loss isolation t+4", 4, t_iso);
+    check("vid hold loss reset t+5", 5, t_rst);
+    check("vid hold loss switch-off t+5", 5, t_seg);
+    check("vid hold loss clock off", 0, clock_on);
+    check("vid hold loss RET_LOST", EVT_RET_LOST, log_last(CORE));
+    ret_lose[CORE]   = 1'b0;
+    ret_vid_ok[CORE] = 1'b1;
+    to_retain        = '0;
+    pulse_retry(CORE);
+    expect_state("vid hold loss retry OFF", CORE, SEQ_OFF, 10, at);
+    go_home();
+    sw_on[L2] = 1'b0;
+    cycles(4);
+  endtask
+
+  // The L2 in the R path of its entry waits unisolated in N_ISO while the
+  // core's switch still reads on. A wake there withdraws without
+  // isolation; a loss there waits for the core to be dark before it
+  // isolates, resets and switches off, and drops a wake the core kept.
+  task automatic l2_wait_in_iso();
+    int at;
+    to_switch            = '0;
+    seg_stuck_high[CORE] = 4'b0010;
+    decide(CORE, '0, at);
+    expect_state("L2 iso wait core switching off", CORE, SEQ_N_SWOFF, 400, at);
+    ret_decide(L2, '0, WAIT_INF, at);
+    expect_state("L2 iso wait L2 in N_ISO", L2, SEQ_N_ISO, 400, at);
+    cycles(10);
+    check("L2 iso wait still in N_ISO", SEQ_N_ISO, state[L2]);
+    check("L2 iso wait unisolated", 0, iso[L2]);
+    check("L2 iso wait clock off", 0, clk_pin[L2]);
+    check("L2 iso wait retained", 1, retained[L2]);
+  endtask
+
+  task automatic test_ret_l2_iso_wait();
+    int at;
+    int w;
+    int t;
+    int r;
+    int n;
+    int first;
+    int isos;
+    int resets;
+    int early;
+    int t_iso;
+    int t_rst;
+    int t_seg;
+    int t_core_off;
+    sw_on[LLC] = 1'b1;
+
+    // Wake: withdrawal through N_RETAIN, isolation never raised
+    l2_wait_in_iso();
+    first = evt_count[L2];
+    wake_pulse(L2, SEQ_RUN, w);
+    @(negedge clk);
+    check("L2 iso wake withdraws", SEQ_N_RETAIN, state[L2]);
+    isos   = 0;
+    resets = 0;
+    n      = 0;
+    while (state[L2] != SEQ_RUN && n < 200) begin
+      if (iso[L2]) isos++;
+      if (!rst_n_pin[L2]) resets++;
+      @(negedge clk);
+      n++;
+    end
+    check("L2 iso wake runs", SEQ_RUN, state[L2]);
+    check("L2 iso wake never isolated", 0, isos);
+    check("L2 iso wake never reset", 0, resets);
+    cycles(4);
+    check("L2 iso wake ABORT only", 1, evt_count[L2] - first);
+    check("L2 iso wake ABORT", EVT_ABORT, log_last(L2));
+    seg_stuck_high[CORE] = '0;
+    expect_state("L2 iso wake core off", CORE, SEQ_OFF, 50, at);
+    go_home();
+
+    // Loss: R_LOST waits unisolated and powered until the core is dark
+    l2_wait_in_iso();
+    first        = evt_count[L2];
+    ret_lose[L2] = 1'b1;
+    t            = cyc;
+    expect_state("L2 iso loss R_LOST", L2, SEQ_R_LOST, 20, at);
+    check("L2 iso loss three cycles after the pin", 3, at - t);
+    cycles(20);
+    check("L2 iso loss waits unisolated", 0, iso[L2]);
+    check("L2 iso loss stays powered", 4'hF, seg_en[L2]);
+    check("L2 iso loss clock off", 0, clk_pin[L2]);
+    check("L2 iso loss reset not asserted unisolated", 1, rst_n_pin[L2]);
+    pulse_retry(L2);
+    cycles(2);
+    check("L2 iso loss retry ignored before the switch-off", SEQ_R_LOST, state[L2]);
+
+    // Core dark in r + 3: isolation in r + 4, reset and switch-off in r + 5
+    seg_stuck_high[CORE] = '0;
+    r                    = cyc;
+    t_iso                = -1;
+    t_rst                = -1;
+    t_seg                = -1;
+    t_core_off           = -1;
+    early                = 0;
+    n                    = 0;
+    while (t_seg < 0 && n < 50) begin
+      @(negedge clk);
+      if (t_core_off < 0 && state[CORE] == SEQ_OFF) t_core_off = cyc - r;
+      if (t_iso < 0 && iso[L2]) t_iso = cyc - r;
+      if (t_rst < 0 && !rst_n_pin[L2]) t_rst = cyc - r;
+      if (t_seg < 0 && seg_en[L2] == '0) t_seg = cyc - r;
+      if (iso[L2] && !iso_q[L2] && !(down[CORE] && core_switch_off)) early++;
+      n++;
+    end
+    check("L2 iso loss core OFF r+3", 1 + SYNC, t_core_off);
+    check("L2 iso loss isolation r+4", 2 + SYNC, t_iso);
+    check("L2 iso loss reset r+5", 3 + SYNC, t_rst);
+    check("L2 iso loss switch-off r+5", 3 + SYNC, t_seg);
+    check("L2 iso loss isolated only over a dark core", 0, early);
+    check("L2 iso loss clock stays off", 0, clk_pin[L2]);
+    check("L2 iso loss RET_LOST", EVT_RET_LOST, log_last(L2));
+    check("L2 iso loss one event", 1, evt_count[L2] - first);
+    @(negedge clk);
+    ret_lose[L2] = 1'b0;
+    cycles(SYNC + 2);
+    pulse_retry(L2);
+    expect_state("L2 iso loss retry OFF", L2, SEQ_OFF, 10, at);
+    go_home();
+
+    // A wake kept by the core in the cycle its L2 sees the loss is dropped
+    l2_wait_in_iso();
+    ret_lose[L2] = 1'b1;
+    cycles(2);
+    own_wake[CORE]  = 1'b1;
+    wake_from[CORE] = cyc + 1000000;
+    @(negedge clk);
+    check("L2 iso kept wake L2 lost", SEQ_R_LOST, state[L2]);
+    cycles(3);
+    seg_stuck_high[CORE] = '0;
+    expect_state("L2 iso kept wake core off", CORE, SEQ_OFF, 20, at);
+    cycles(20);
+    check("L2 iso kept wake core stays off", SEQ_OFF, state[CORE]);
+    check("L2 iso kept wake L2 switched off", 4'h0, seg_en[L2]);
+    own_wake[CORE] = 1'b0;
+    ret_lose[L2]   = 1'b0;
+    cycles(SYNC + 2);
+    pulse_retry(L2);
+    expect_state("L2 iso kept wake retry OFF", L2, SEQ_OFF, 10, at);
+    go_home();
+    sw_on[LLC] = 1'b0;
+    cycles(4);
+  endtask
+
+  // The L2 loses its retained state in its R exit with the core switching
+  // on beneath it. The core is switched off again, to OFF or back to RET
+  // with its request held, and the L2 drops its switches only once the
+  // core is dark.
+  task automatic test_ret_l2_lost_exit(input logic core_in_r);
+    int at;
+    int t;
+    int n;
+    int early;
+    int up_unpowered;
+    int core_clock;
+    int core_run;
+    int req_falls;
+    int t_swoff;
+    int t_l2_off;
+    int t_core_down;
+    string name;
+    name       = core_in_r ? "L2 lost exit, core in R" : "L2 lost exit, core off";
+    sw_on[LLC] = 1'b1;
+    if (core_in_r) core_ret(WAIT_INF);
+    else core_off();
+    ret_decide(L2, '0, WAIT_INF, at);
+    expect_state({name, " L2 in RET"}, L2, SEQ_RET, 400, at);
+    cycles(5);
+    ready[L2] = 1'b0;
+    wake_pulse(CORE, WAKE_ONE_CYCLE, at);
+    n = 0;
+    while (seg_en[CORE][1:0] == 2'b00 && n < 200) begin
+      @(negedge clk);
+      n++;
+    end
+    check({name, " core switching on"}, 1, seg_en[CORE][1:0] != 2'b00);
+    check({name, " L2 waits in X_CLK"}, SEQ_X_CLK, state[L2]);
+    ret_lose[L2] = 1'b1;
+    t            = cyc;
+    t_swoff      = -1;
+    t_l2_off     = -1;
+    t_core_down  = -1;
+    early        = 0;
+    up_unpowered = 0;
+    core_clock   = 0;
+    core_run     = 0;
+    req_falls    = 0;
+    n            = 0;
+    while (t_l2_off < 0 && n < 100) begin
+      @(negedge clk);
+      if (t_swoff < 0 && state[CORE] == SEQ_N_SWOFF) t_swoff = cyc - t;
+      if (t_core_down < 0 && down[CORE] && core_switch_off) t_core_down = cyc;
+      if (t_l2_off < 0 && seg_en[L2] == '0) t_l2_off = cyc;
+      if ((seg_en_q[L2] & ~seg_en[L2]) != '0 && t_core_down < 0) early++;
+      if (seg_en[CORE] != '0 && !pwr_good[L2]) up_unpowered++;
+      if (clk_pin[CORE]) core_clock++;
+      if (rst_n_pin[CORE]) core_run++;
+      if (ret_req_q[CORE] && !ret_req[CORE]) req_falls++;
+      n++;
+    end
+    check({name, " L2 lost"}, SEQ_R_LOST, state[L2]);
+    check({name, " core switched off the cycle after the L2 is lost"}, 4, t_swoff);
+    check({name, " L2 switches off the cycle after the core is dark"}, t_core_down + 1, t_l2_off);
+    check({name, " L2 switched off only after the core"}, 0, early);
+    check({name, " core powered only under a powered L2"}, 0, up_unpowered);
+    check({name, " core never clocked"}, 0, core_clock);
+    check({name, " core never out of reset"}, 0, core_run);
+    check({name, " L2 isolated throughout"}, 1, iso[L2]);
+    check({name, " L2 RET_LOST"}, EVT_RET_LOST, log_last(L2));
+    cycles(2);
+    check({name, " core GATED"}, EVT_GATED, log_last(CORE));
+    if (core_in_r) begin
+      check({name, " core back in RET"}, SEQ_RET, state[CORE]);
+      check({name, " core request held"}, 1, ret_req[CORE]);
+      check({name, " core still retained"}, 1, retained[CORE]);
+      check({name, " core request never fell"}, 0, req_falls);
+    end else begin
+      check({name, " core back in OFF"}, SEQ_OFF, state[CORE]);
+    end
+    own_wake[CORE]  = 1'b1;
+    wake_from[CORE] = cyc + 1000000;
+    cycles(20);
+    check({name, " core wake ignored"}, core_in_r ? SEQ_RET : SEQ_OFF, state[CORE]);
+    own_wake[CORE] = 1'b0;
+    ready[L2]      = 1'b1;
+    ret_lose[L2]   = 1'b0;
+    cycles(SYNC + 2);
+    pulse_retry(L2);
+    expect_state({name, " L2 retry OFF"}, L2, SEQ_OFF, 10, at);
+    go_home();
+    sw_on[LLC] = 1'b0;
+    cycles(4);
+  endtask
+
+  // The L2 loses its state in its first X_RRESTORE cycle, in which the
+  // core leaves X_CLK for X_RST. The core is switched off from X_RST with
+  // its reset held and nothing restored, and the clocks stop at once.
+  task automatic test_ret_l2_lost_restore();
+    int at;
+    int c;
+    int n;
+    int restores;
+    int core_run;
+    int l2_iso_low;
+    int l2_rst_low;
+    int core_clock;
+    int l2_clock;
+    logic [4:0] l2_at2;
+    logic [4:0] l2_at3;
+    logic [4:0] core_at3;
+    logic [4:0] core_at4;
+    sw_on[LLC] = 1'b1;
+    core_off();
+    ret_decide(L2, '0, WAIT_INF, at);
+    expect_state("L2 lost restore L2 in RET", L2, SEQ_RET, 400, at);
+    cycles(5);
+    ready[L2] = 1'b0;
+    wake_pulse(CORE, WAKE_ONE_CYCLE, at);
+    expect_state("L2 lost restore core in X_CLK", CORE, SEQ_X_CLK, 200, at);
+    check("L2 lost restore L2 in X_CLK", SEQ_X_CLK, state[L2]);
+    ret_lose[L2] = 1'b1;
+    c            = cyc;
+    @(negedge clk);
+    ready[L2]  = 1'b1;
+    restores   = 0;
+    core_run   = 0;
+    l2_iso_low = 0;
+    l2_rst_low = 0;
+    core_clock = 0;
+    l2_clock   = 0;
+    n          = 0;
+    while (state[CORE] != SEQ_OFF && n < 100) begin
+      @(negedge clk);
+      if (cyc == c + 2) l2_at2 = state[L2];
+      if (cyc == c + 3) begin
+        l2_at3   = state[L2];
+        core_at3 = state[CORE];
+      end
+      if (cyc == c + 4) core_at4 = state[CORE];
+      if (restore_req[CORE]) restores++;
+      if (rst_n_pin[CORE]) core_run++;
+      if (!iso[L2]) l2_iso_low++;
+      if (rst_n_pin[L2]) l2_rst_low++;
+      if (clk_pin[CORE]) core_clock += (cyc == c + 3) ? 1 : 100;
+      if (clk_pin[L2]) l2_clock += (cyc == c + 2) ? 1 : 100;
+      n++;
+    end
+    check("L2 lost restore L2 X_RRESTORE c+2", SEQ_X_RRESTORE, l2_at2);
+    check("L2 lost restore L2 R_LOST c+3", SEQ_R_LOST, l2_at3);
+    check("L2 lost restore core X_RST c+3", SEQ_X_RST, core_at3);
+    check("L2 lost restore core N_SWOFF c+4", SEQ_N_SWOFF, core_at4);
+    check("L2 lost restore core clock only in c+3", 1, core_clock);
+    check("L2 lost restore L2 clock only in c+2", 1, l2_clock);
+    check("L2 lost restore core reset held", 0, core_run);
+    check("L2 lost restore core not restored", 0, restores);
+    check("L2 lost restore L2 isolated", 0, l2_iso_low);
+    check("L2 lost restore L2 reset held", 0, l2_rst_low);
+    check("L2 lost restore core off", SEQ_OFF, state[CORE]);
+    cycles(4);
+    check("L2 lost restore L2 switched off", 4'h0, seg_en[L2]);
+    ret_lose[L2] = 1'b0;
+    cycles(SYNC + 2);
+    pulse_retry(L2);
+    expect_state("L2 lost restore retry OFF", L2, SEQ_OFF, 10, at);
+
+    // The next wake restores the core's save under a cold L2
+    restores = 0;
+    wake_pulse(CORE, SEQ_RUN, at);
+    while (state[CORE] != SEQ_RUN) begin
+      @(negedge clk);
+      if (restore_req[L2]) restores += 100;
+      if (restore_req[CORE]) restores = (restores >= 100) ? restores : 1;
+    end
+    check("L2 lost restore L2 cold, core restored", 1, restores);
+    sw_on[LLC] = 1'b0;
     cycles(4);
   endtask
 
@@ -2685,6 +3165,7 @@ module tb_domain_seq;
     to_rrestore    = '0;
     dec_deep       = '1;
     ret_lose       = '0;
+    ret_vid_ok     = '1;
     uncore_delay   = 16'd1;
     quiesce_mode   = 0;
     evt_auto_ack   = '1;
@@ -2749,6 +3230,11 @@ module tb_domain_seq;
     test_ret_restore_timeout();
     test_ret_lost();
     test_ret_fault();
+    test_ret_vid_hold();
+    test_ret_l2_iso_wait();
+    test_ret_l2_lost_exit(1'b0);
+    test_ret_l2_lost_exit(1'b1);
+    test_ret_l2_lost_restore();
 
     $display("RESULT tb_domain_seq: %0d passed, %0d failed", passed, failed);
     $finish;
