@@ -61,7 +61,7 @@ i_seg_en           in    N_DOM x N_SEG     Segment enable outputs
 i_seg_ack          in    N_DOM x N_SEG     Segment acknowledges (synchronized)
 o_wake             out   N_DOM             Wake of the domain or a descendant
 o_entry_ok         out   N_DOM             Children allow entry
-o_iso_ok           out   N_DOM             Every child is off
+o_iso_ok           out   N_DOM             Every child is dark
 o_parent_pg        out   N_DOM             Parent has power good
 o_parent_clk       out   N_DOM             Parent clock is enabled
 o_parent_iso_off   out   N_DOM             Parent isolation is released
@@ -72,6 +72,7 @@ o_depth_off        out   N_DOM             Depth of the core raised to OFF
 o_promote_deep     out   N_CORE            Depth of a cluster promotion
 o_promote_now      out   N_DOM             Promotion of the core by its holding L2
 o_parent_run       out   N_DOM             Parent is in RUN
+o_parent_lost      out   N_DOM             Parent is in R_LOST (cores)
 o_child_ret_fail   out   N_DOM             A child has an R failure
 o_child_ret_busy   out   N_DOM             A child is busy with R
 ================== ===== ================= ==========================================
@@ -137,8 +138,9 @@ Entry and isolation permission
 lets it assert isolation.
 
 A core is dark when ``i_down`` is high and every one of its used segment
-acknowledges ``i_seg_ack`` is low. Any other child is dark when ``i_off`` is
-high and every one of its used acknowledges is low. A retained core therefore
+enables ``i_seg_en`` and acknowledges ``i_seg_ack`` is low. Any other child is
+dark when ``i_off`` is high and every one of its used enables and
+acknowledges is low. A retained core therefore
 counts as powered down for its L2, while a retained L2 is not off and keeps
 the LLC, and through it the fabric, on. The values are given in the table
 below. A domain without children gets 1 on both.
@@ -162,9 +164,10 @@ Faulted children
 
 A switch-off that times out leaves the child in FAULT with its switch
 acknowledges possibly still high. FAULT counts as off for ``i_off``, so the
-acknowledges are checked as well. A parent never asserts isolation, and so
-never starts its switch-off, while a child has a used segment acknowledge
-high. An L2 in that case completes its flush and save and waits in N_ISO with
+acknowledges are checked as well. A lost child (R_LOST) also counts as off
+while it may still hold its switches closed, which the enables show. A
+parent never asserts isolation, and so never starts its switch-off, while a
+child has a used segment enable or acknowledge high. An L2 in that case completes its flush and save and waits in N_ISO with
 its clock running, and an LLC, fabric or GPU common does not start its entry.
 The parent therefore stays powered until the child's switch reports off or
 firmware recovers the child. The fault itself is logged by the child's
@@ -210,6 +213,8 @@ o_depth_off        every other                        0
 o_promote_now      every other                        0
 o_parent_run       every domain but the fabric        ``i_run[p]``
 o_parent_run       fabric                             1
+o_parent_lost      core                               ``i_lost[p]``
+o_parent_lost      every other                        0
 ================== ================================== ==============================
 
 An L2's ``o_ret_ok`` is thus high when all four of its cores are past their
@@ -218,8 +223,11 @@ gives a core the depth of its L2 together with ``o_core_promote``: an L2 in the
 R path of its entry gives 0, one in the OFF path 1. ``o_promote_now`` is the
 promotion of every core of an L2 that holds at the start of its flush, and
 ``o_depth_off`` raises the depth of every core of an L2 that has left its wait
-with depth OFF. No retention output is a wake, and no wake depends on a
-retention input other than ``i_lost``, so a promotion never raises a wake.
+with depth OFF. ``o_parent_lost`` tells each core of a lost L2 to take
+itself down. The L2 keeps its switches closed until all four cores are dark
+(chapter Partial-state retention, section Faults). No retention output is a
+wake, and no wake depends on a retention input other than ``i_lost``, so a
+promotion never raises a wake.
 
 Every retention output is combinational and follows its inputs in the same
 cycle. Because the sequencers drive the retention status from their flops,
@@ -231,7 +239,7 @@ With R disabled ``i_down`` equals ``i_off`` and the other retention inputs are
 0. Every output of release 1.0 then has its release 1.0 value, and the
 retention outputs are constant: ``o_ret_ok`` is 1 for the domains without
 children and 0 elsewhere, ``o_parent_run`` is 1 for the fabric, and the
-others are 0.
+others, ``o_parent_lost`` included, are 0.
 
 Rush-current arbiter
 --------------------
@@ -421,8 +429,8 @@ Output                Depends on
 ===================== ==================================================
 o_wake                i_sw_on, i_core_irq, i_timer_fire, i_dev_wake,
                       i_ext_wake, i_core_idle, i_awake, i_lost
-o_entry_ok            i_gated, i_off, i_down, i_seg_ack
-o_iso_ok              i_off, i_down, i_seg_ack
+o_entry_ok            i_gated, i_off, i_down, i_seg_en, i_seg_ack
+o_iso_ok              i_off, i_down, i_seg_en, i_seg_ack
 o_parent_pg           i_pwr_good
 o_parent_clk          i_clk_on
 o_parent_iso_off      i_iso
@@ -435,6 +443,7 @@ o_depth_off           i_deep_hold
 o_promote_now         i_flush_hold
 o_promote_deep        i_deep
 o_parent_run          i_run
+o_parent_lost         i_lost
 ===================== ==================================================
 
 To avoid a combinational loop through ``pnc_domain_seq``, the sequencer must
@@ -468,11 +477,13 @@ are disabled while ``i_rst_n`` is low.
   only one segment is in flight.
 - No release exceeds the charged cost, and the charged cost never passes 255.
 - No charged count exceeds the number of used segments of its kind.
-- No domain has a segment enabled while its parent is off.
+- No domain has a segment enabled while its parent is off without power
+  good.
 - A parent's isolation rises only when every child was dark in the cycle
   before.
-- No core has a segment enabled while its L2 is not at power good, or is
-  down (RET, OFF, FAULT) or lost (R_LOST).
+- No core has a segment enabled while its L2 is not at power good, and no
+  core raises a segment enable unless its L2 was at power good and neither
+  down (RET, OFF, FAULT) nor lost (R_LOST) in the cycle before.
 - An L2's isolation rises only when all four of its cores were down in the
   cycle before.
 - The isolation of the LLC or the fabric rises only when no L2 was retained

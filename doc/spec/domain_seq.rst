@@ -76,7 +76,7 @@ i_dec_promo        in    16     Promotion wait of the decision, ticks
 i_promote          in    1      Cluster promotion (cores only)
 i_wake             in    1      Wake of the domain or a descendant
 i_entry_ok         in    1      Children allow entry
-i_iso_ok           in    1      Every child is off
+i_iso_ok           in    1      Every child is dark
 i_parent_pg        in    1      Parent has power good
 i_parent_clk       in    1      Parent clock is enabled
 i_parent_iso_off   in    1      Parent isolation is released
@@ -89,10 +89,12 @@ i_promote_deep     in    1      Depth of the cluster promotion (cores)
 i_promote_now      in    1      The L2 holds at the start of its flush
                                 (cores)
 i_parent_run       in    1      Parent in RUN
+i_parent_lost      in    1      Parent in R_LOST (cores)
 i_child_ret_fail   in    1      A core of the cluster has ``o_ret_fail``
                                 (L2)
 i_child_ret_busy   in    1      A core of the cluster has ``o_ret_busy``
                                 (L2)
+i_ret_vid_ok       in    1      Rail settled at or above its RET_VID
 i_idle             in    1      Core in WFI (1 for other kinds)
 i_quiesce_ack      in    1      Quiesce acknowledge (0 for other kinds)
 i_save_ack         in    1      Retention save acknowledge
@@ -146,8 +148,9 @@ i_evt_ack          in    1      The log has taken the pending event
 retention output is constant 0, except ``o_down``, which equals ``o_off``
 there.
 ``o_pwr_good`` is a function of the segment enable flops and the synchronized
-acknowledges. ``o_seg_req`` depends on flops, the synchronized acknowledges
-and ``i_parent_pg``. None of these depends on ``i_wake`` or ``i_seg_grant``.
+acknowledges. ``o_seg_req`` depends on flops, the synchronized acknowledges,
+``i_parent_pg`` and ``i_parent_lost``. None of these depends on ``i_wake``
+or ``i_seg_grant``.
 ``o_clk_en_nxt`` and ``o_rst_n_nxt`` depend combinationally on every input
 that can change the state, ``i_wake`` included.
 
@@ -340,7 +343,7 @@ X_RRESTORE 22    1     1     0     0     0       Retention restore, reset
                                                  held
 R_FAULT    23    0     0     0     1     0       Retention acknowledge
                                                  missing at entry
-R_LOST     24    0     1     1     0     0       Retained state lost
+R_LOST     24    0     1 (d) 1     0     0       Retained state lost
 ========== ===== ===== ===== ===== ===== ======= ==========================
 
 (a) The clock of N_ISO is 0 while park is set, which only an L2 does, and
@@ -350,9 +353,13 @@ while ret is set.
 
 (c) ``o_off`` is 0 in FAULT while ret is set.
 
+(d) The reset of R_LOST is asserted only while isolation is high, so it
+follows the isolation rise by one cycle.
+
 ``o_clk_on`` is the clock of the current state, park and ret, and
 ``o_clk_en_nxt`` is the clock of the next state, next park and next ret.
-``o_rst_n_nxt`` is the inverse of the reset column of the next state.
+``o_rst_n_nxt`` is the inverse of the reset column of the next state, taken
+with the current isolation for R_LOST.
 ``o_faulted`` is high in FAULT, X_HOLD, R_FAULT and R_LOST. The other outputs
 follow their registers.
 
@@ -446,20 +453,24 @@ N_SAVE      1. ``i_wake``                             drop save, A_UNWIND,
                                                       N_WAIT, log TO_SAVE
             4. save low, ``i_save_ack`` low,          raise save
                ``i_dirty_zero``
-N_ISO       1. ``i_wake``, ret high                   X_RRESTORE, log ABORT
-            2. ``i_wake``, park and iso high          clear park, A_UNWIND,
+N_ISO       1. ``i_wake``, ret and iso high           X_RRESTORE, log ABORT
+            2. ``i_wake``, ret high                   drop the request, clear
+                                                      ret, set wake_pend,
+                                                      N_RETAIN, log ABORT
+            3. ``i_wake``, park and iso high          clear park, A_UNWIND,
                                                       log ABORT
-            3. ``i_wake``                             drop iso, clear park,
+            4. ``i_wake``                             drop iso, clear park,
                                                       A_UNWIND, log ABORT
-            4. iso high                               clear park, N_RST
-            5. ``i_iso_ok``                           raise iso
-            6. L2, ret low                            set park
+            5. iso high                               clear park, N_RST
+            6. ``i_iso_ok``                           raise iso
+            7. L2, ret low                            set park
 N_RST       1. ``i_wake``                             X_RST (ret low) or
                                                       X_RRESTORE (ret high),
                                                       log ABORT
             2. otherwise                              drop every seg_en, N_SWOFF
 N_SWOFF     1. every used ``i_seg_ack`` low,          clear wake_pend, X_SEG,
-               ``i_wake`` or wake_pend                log GATED
+               ``i_wake`` or wake_pend,               log GATED
+               ``i_parent_lost`` low
             2. every used ``i_seg_ack`` low           OFF (ret low) or RET (ret
                                                       high), log GATED
             3. timeout                                FAULT, log TO_SWITCH, set
@@ -493,7 +504,7 @@ clock enable reads low at the pin from f + 3. The flush request never rises
 at the L2 pins. A wake in f, f + 1 or f + 2 aborts the entry by rule 1
 instead, and nothing is logged for the error.
 
-Isolation is raised in N_ISO once every child is off. N_ISO lasts at least
+Isolation is raised in N_ISO once every child is dark. N_ISO lasts at least
 two cycles, so isolation reads high at the pins for one full cycle before the
 domain reset is asserted, and for two before the segments switch off. The
 clock runs in N_RST, so the domain sees one clock edge with its reset
@@ -662,7 +673,8 @@ clears wake_pend. Its steps are given in the table below.
 =========== ========================================= ==========================
 State       Condition                                 Action and next state
 =========== ========================================= ==========================
-OFF, FAULT  1. ``i_wake`` or wake_pend                clear wake_pend, X_SEG
+OFF, FAULT  1. ``i_wake`` or wake_pend,               clear wake_pend, X_SEG
+               ``i_parent_lost`` low
 X_SEG       1. all on, ``i_ready``, ``i_parent_clk``  X_RST (ret low) or
                                                       X_RRESTORE (ret high)
             2. all on                                 X_CLK
@@ -730,13 +742,15 @@ X_RRESTORE                     ``i_to_rrestore``
 The counter restarts at the edge at which the state changes. In X_SEG it also
 restarts after every cycle with a grant and after every cycle in which X_SEG
 waits on no acknowledge (no enabled segment unacknowledged, and ``next``
-absent or its acknowledge low). Let k be the number of cycles since the last
+absent or its acknowledge low). In N_RETAIN it also restarts after every cycle
+with ret set, so the retain timeout stands still while the acknowledge is held
+and the step waits for the rail. Let k be the number of cycles since the last
 restart, with k = 0 in the first cycle. A timeout with a limit L other than 0
-expires in every cycle with k at least 16 x L. The count saturates at
-0xFFFF units, and the limit is read live, so a change applies at once. When a
-step's completion condition holds in the cycle of the expiry, the completion
-wins, and in X_SEG a grant also wins. The flush has no timeout of its own in
-the sequencer. Its watchdog is in ``pnc_flush_if`` and arrives as
+expires in every cycle with k at least 16 x L. The count saturates at 0xFFFF
+units, and the limit is read live, so a change applies at once. When a step's
+completion condition holds in the cycle of the expiry, the completion wins,
+and in X_SEG a grant also wins. The flush has no timeout of its own in the
+sequencer. Its watchdog is in ``pnc_flush_if`` and arrives as
 ``i_flush_error``.
 
 The outcome of each timeout, and of the flush protocol error, is given in
@@ -869,11 +883,13 @@ State       Condition                                 Action and next state
 N_RETAIN    1. wake_pend, quiet                       clear wake_pend, A_UNWIND
             2. wake_pend, timeout                     R_FAULT, log TO_RETAIN
             3. wake_pend                              hold (withdrawal)
-            4. ``i_wake``, request high,              set ret, X_RRESTORE,
-               ``i_ret_ack``                          log ABORT
-            5. ``i_wake``                             drop the request, set
-                                                      wake_pend, log ABORT
-            6. request high, ``i_ret_ack``            set ret, N_ISO
+            4. ``i_wake``                             drop the request, clear
+                                                      ret, set wake_pend, log
+                                                      ABORT
+            5. request high, ``i_ret_ack``,           set ret, N_ISO
+               ``i_ret_vid_ok``
+            6. request high, ``i_ret_ack``            set ret (hold for the
+                                                      rail)
             7. timeout                                R_FAULT, log TO_RETAIN
             8. request low, ``i_ret_ack`` low         raise the request
 R_FAULT     (every cycle) ``i_wake``                  set wake_pend
@@ -885,12 +901,15 @@ RET         1. ``i_wake``                             X_SEG
             2. promotion start (below)                set promo, set deep, X_SEG
             (every cycle) ``i_tick``, promotion       promotion wait - 1
             wait neither 0 nor WAIT_INF
-X_RRESTORE  1. iso low                                raise iso
-            2. request high                           drop the request
-            3. ``i_ret_ack`` low                      clear ret, X_ISO
-            4. timeout                                X_HOLD, log TO_RRESTORE
-R_LOST      (every cycle)                             drop every seg_en
-            1. ``i_retry``                            clear saved, OFF
+X_RRESTORE  1. request high                           drop the request
+            2. ``i_ret_ack`` low                      clear ret, X_ISO
+            3. timeout                                X_HOLD, log TO_RRESTORE
+R_LOST      1. iso low                                raise iso if
+                                                      ``i_iso_ok``
+            2. a seg_en high                          drop every seg_en if
+                                                      ``i_iso_ok``
+            3. ``i_retry``, every used                clear saved, OFF
+               ``i_seg_ack`` low
 =========== ========================================= =============================
 
 "Quiet" is ``o_quiet`` of ``pnc_seq_ret``: the request and the acknowledge
@@ -907,25 +926,25 @@ the count covers the late acknowledge of such a domain, as for a withdrawal.
 A wake in R_FAULT is kept until the count has run, so the domain reaches
 running only after a full rise and fall of its acknowledge or a retry.
 
-X_RRESTORE raises isolation in its first cycle when it was entered
-unisolated, which only an abort from N_RETAIN or from the first cycle of
-N_ISO does, and drops the request only once isolation is high. The domain
-reset is therefore asserted without isolation for one cycle in those two
-aborts only, while the clock runs and the outputs of the domain still hold
-their values from before the retain step. A request that is already low,
-after a restore timeout and a retry, is not raised again: the step waits for
-the acknowledge to fall.
+X_RRESTORE is entered only isolated, from X_SEG, X_CLK, N_ISO with iso
+high and N_RST. A request that is already low, after a restore timeout and a
+retry, is not raised again: the step waits for the acknowledge to fall.
 
-Two rules apply in every state, after the rules of the state.
+The rules below apply in every state, after the rules of the state, and the
+later ones take precedence.
 
-* Lost retention. In a cycle in which the request and ``held`` are high and
-  ``i_ret_ack`` is low, the next state is R_LOST whatever rule the state
-  applied. Isolation is raised, the segment enables keep their values, park,
-  wake_pend, promo, the request and ret are cleared, and RET_LOST is logged.
-  The enables fall at the end of the first cycle of R_LOST, with isolation
-  already high. R_LOST ignores ``i_wake``.
 * A cycle with ``i_wake`` high clears promo, and so does every transition to
   RUN or OFF.
+* Lost parent (cores). A cycle with ``i_parent_lost`` high clears wake_pend.
+  In X_SEG, X_CLK, X_HOLD, X_RST and X_RRESTORE it also takes the core down:
+  the next state is N_SWOFF, every seg_en is dropped, the request keeps its
+  value, promo is cleared, and nothing is logged in that cycle. With ret set
+  and the request low the core goes to R_LOST as below instead.
+* Lost retention. In a cycle in which the request and ``held`` are high and
+  ``i_ret_ack`` is low, the next state is R_LOST whatever rule the state
+  applied. Isolation and the segment enables keep their values, park,
+  wake_pend, promo, the request and ret are cleared, and RET_LOST is logged.
+  R_LOST ignores ``i_wake``.
 
 The entry to A_UNWIND from N_RETAIN or R_FAULT undoes the outputs as any
 abort does. Isolation, save and go are already low there, so A_UNWIND only
@@ -980,6 +999,13 @@ runs X_RRESTORE, and never X_RESTORE, whether saved is set or not. A lost
 retention in FAULT goes to R_LOST. The retry of R_LOST clears saved, so the
 next exit from OFF skips every restore and releases isolation from X_ISO.
 
+A lost domain waits in R_LOST, powered where it was powered, until
+``i_iso_ok`` lets it isolate and switch off. For an L2, ``i_iso_ok`` is high
+once every core is dark, and each core under it reaches that state by its
+own switch-off or by being taken down (rule Lost parent above). The
+retention chapter, section Faults, gives the states in which each case can
+arise.
+
 ``o_ret_fail`` is set by every timeout, FLUSH_ERR or RET_LOST logged while
 ``o_ret_busy`` is high. This covers the retain timeout, a lost retention, a
 timeout of a promotion before or after its commit point, and a switch-off
@@ -993,9 +1019,10 @@ The retention outputs are decodes of registers as follows.
 
 * ``o_down`` is high in OFF, FAULT, RET and R_LOST.
 * ``o_ret`` is ret. It rises in the cycle after the acknowledge is first
-  seen high in N_RETAIN, which is the first cycle of N_ISO or of X_RRESTORE,
-  and falls in the first cycle of X_ISO after the restore, or of R_LOST. It is
-  high in FAULT and X_HOLD while the state is still retained.
+  seen high in N_RETAIN, which is the first cycle of N_ISO when the rail is
+  ready, and falls in the first cycle of X_ISO after the restore, of a
+  withdrawal, or of R_LOST. It is high in FAULT and X_HOLD while the state is
+  still retained.
 * ``o_off`` is high in OFF, FAULT and R_LOST while ret is low.
 * ``o_committed`` is high in N_SWOFF, OFF, FAULT, RET and R_LOST.
 * ``o_ret_busy`` is high from the first cycle of N_RETAIN until the first
@@ -1073,11 +1100,8 @@ when there is none.
 =================== ============================ ========= ==================
 Abort in            Path                         Clock on  RUN (core)
 =================== ============================ ========= ==================
-N_RETAIN, request   X_RRESTORE, X_ISO,           a + 1     a + 11
-and ack high        X_QUIESCE, RUN
-N_RETAIN, ack low   withdrawal, A_UNWIND, RUN    L + 4     L + 8
-N_ISO, iso low      X_RRESTORE, X_ISO,           a + 1     a + 11
-                    X_QUIESCE, RUN
+N_RETAIN            withdrawal, A_UNWIND, RUN    L + 4     L + 8
+N_ISO, iso low      withdrawal, A_UNWIND, RUN    L + 4     L + 8
 N_ISO, iso high     X_RRESTORE, X_ISO,           a + 1     a + 10
                     X_QUIESCE, RUN
 N_RST               X_RRESTORE, X_ISO,           a + 1     a + 10
@@ -1085,8 +1109,10 @@ N_RST               X_RRESTORE, X_ISO,           a + 1     a + 10
 N_SWOFF             switch-off, X_SEG, R exit    R exit    R exit
 =================== ============================ ========= ==================
 
-An abort never releases isolation before the restore has completed, and
-never releases the reset before the acknowledge has read low.
+With the acknowledge held at the wake and every model prompt, L is a + 2, so
+a withdrawal reads RUN in a + 10. An abort never changes isolation before
+the restore has completed, never releases the reset before the acknowledge
+has read low, and never asserts the reset before isolation.
 
 Status outputs
 --------------
@@ -1304,8 +1330,12 @@ The sequencer relies on the following behaviour of the units around it.
   ``i_promote_now`` from its L2's ``o_flush_hold`` and its ``i_parent_run``
   from its L2's ``o_run``, and an L2's ``i_ret_ok``, ``i_child_ret_fail``
   and ``i_child_ret_busy`` from its cores' ``o_committed``, ``o_ret_fail``
-  and ``o_ret_busy``. With R disabled every one of them is 0 except
+  and ``o_ret_busy``, and a core's ``i_parent_lost`` from its L2's
+  ``o_lost``. With R disabled every one of them is 0 except
   ``i_parent_run``, and ``i_dec_deep`` is 1.
+- ``pnc_dvfs`` drives ``i_ret_vid_ok`` high while the settled VID of the
+  domain's rail is at or above its RET_VID, and raises the rail target to
+  RET_VID from N_RETAIN on. The input is read only in N_RETAIN.
 - ``pnc_regs`` presents DOM_RETRY as a one-cycle pulse and resets DOM_ON with
   the I/O bit set.
 - ``pnc_rst_clk`` resets the domain clock enable flop to 0 and the domain
@@ -1320,11 +1350,12 @@ are disabled while ``i_rst_n`` is low.
 
 - Isolation is high whenever a used segment is not both enabled and
   acknowledged, and in N_RST, N_SWOFF, OFF, FAULT, X_SEG, X_CLK, X_RST,
-  X_RESTORE, X_HOLD, RET and R_LOST.
+  X_RESTORE, X_HOLD, RET and X_RRESTORE.
 - No segment enable falls except at the commit edge, at a segment-on
-  timeout or in R_LOST. At the commit edge isolation is high, and either the
-  dirty count is zero and a save has completed in the current entry, or ret,
-  the retention request and its acknowledge are high.
+  timeout, when a core is taken down under a lost L2, or in R_LOST with
+  isolation and ``i_iso_ok`` high. At the commit edge isolation is high, and
+  either the dirty count is zero and a save has completed in the current
+  entry, or ret, the retention request and its acknowledge are high.
 - Each of the quiesce, save, restore, flush and segment requests rises only
   while its acknowledge (for the flush, ``i_flush_busy``) is low.
 - A segment enable rises only after a grant in X_SEG, and at most one per
@@ -1333,13 +1364,12 @@ are disabled while ``i_rst_n`` is low.
 - A flush error in N_FLUSH that no earlier rule takes leads to N_WAIT with
   go low, an infinite wait and FLUSH_ERR pending when go was high and
   ``i_flush_busy`` low, and TO_FLUSH pending otherwise.
-- Isolation and the domain clock never change at the same edge, except at
-  the entry to R_LOST.
+- Isolation and the domain clock never change at the same edge.
 - Park is high only in N_ISO of an L2, and only after a cycle of N_ISO with
   ``i_iso_ok`` low and ret low. While it is high the clock at the pin is low.
-- Isolation rises only in N_ISO, in a cycle with ``i_iso_ok`` high, in
-  X_RRESTORE or at the entry to R_LOST, and the domain clock is on in every
-  cycle of A_UNWIND and of N_RST with ret low.
+- Isolation rises only in a cycle with ``i_iso_ok`` high, in N_ISO without
+  a wake or in R_LOST, and the domain clock is on in every cycle of A_UNWIND
+  and of N_RST with ret low.
 - The commit cycle leads to N_SWOFF, or on a wake to X_RST or X_RRESTORE by
   ret, unless the retained state is lost in it. After the commit point
   nothing aborts: N_SWOFF and RET lead only to N_SWOFF, OFF, FAULT, X_SEG,
@@ -1347,11 +1377,15 @@ are disabled while ``i_rst_n`` is low.
 - The retention request is high whenever ret is high and the domain is not
   fully powered, and isolation rises with ret set only while the request is
   high, so the request stays high from before isolation until after power
-  good. The request falls only in N_RETAIN, R_FAULT or X_RRESTORE with every
-  segment on, or at the entry to R_LOST.
-- Isolation stays high from the first X_RRESTORE cycle through the restore,
-  and the domain reset is released with ret set only at the end of
-  X_RRESTORE, with the request and the acknowledge low.
+  good. The request falls only in N_RETAIN, N_ISO, R_FAULT or X_RRESTORE with
+  every segment on, or at the entry to R_LOST.
+- Isolation is high in every cycle of X_RRESTORE, and the domain reset is
+  released with ret set only at the end of X_RRESTORE, with the request and
+  the acknowledge low.
+- N_RETAIN leads to N_ISO only with ``i_ret_vid_ok`` high.
+- A core taken down under a lost L2 is in N_SWOFF with every enable low, or
+  in R_LOST, in the next cycle. A wake kept in N_SWOFF or FAULT is served
+  unless ``i_parent_lost`` is high.
 - The clock is off in N_RETAIN, RET, R_FAULT and R_LOST, and in N_ISO, N_RST
   and N_SWOFF while ret is set.
 - A withdrawal or R_FAULT reaches A_UNWIND only with the quiet count run and

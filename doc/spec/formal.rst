@@ -146,10 +146,12 @@ abstract one that follows only the power rules of the sequencer chapter:
 Power good is high while the domain is running or isolating, ``i_off`` is
 high when the domain is off, faulted or lost, ``i_down`` also in RET,
 ``i_committed`` equals ``i_down``, and ``i_ret`` is high from RET until the
-exit reaches power good. Every wake source and sequencer status that the
-rules above do not drive is free. The harness does not let a domain lose its
-state while it has power good, as it can in X_CLK and X_RRESTORE. The
-properties are given in the table below.
+exit reaches power good. The segment enables are free, as every sequencer
+status that the rules above do not drive, and every wake source. The harness
+does not let a domain lose its state while it has power good, as it can in
+X_CLK and X_RRESTORE, so the wait of a lost L2 for its cores is checked by the
+sequencer proofs and the unit testbench instead. The properties are given in
+the table below.
 
 ================= ===============================================================
 Property          Statement
@@ -168,21 +170,23 @@ p_wake_tree       ``o_wake`` of a domain is the OR of the own wakes of the domai
                   and all its descendants, so a wake reaches every ancestor in
                   the same cycle
 p_iso_ok          ``o_iso_ok`` is high exactly when every child is dark: a core
-                  down, any other child off, with all its used acknowledges low
+                  down, any other child off, with all its used enables and
+                  acknowledges low
 p_entry_ok        ``o_entry_ok`` of an L2 is high exactly when its four cores are
                   gated, and of every other domain it equals ``o_iso_ok``
 p_parent_status   ``o_parent_pg``, ``o_parent_clk`` and ``o_parent_iso_off``
                   follow the parent, and are 1 for the fabric
 p_promote         ``o_core_promote`` of a core follows the promotion of its L2
 p_ret_status      The retention outputs follow the table of section Retention
-                  status of the domain tree chapter
+                  status of the domain tree chapter, ``o_parent_lost``
+                  included
 ================= ===============================================================
 
 The own wake of each domain is computed in the harness from the table of
 section Wake propagation, with the lost wakes dropped, and the descendants
 from ``dom_parent()``. p_ret_status stands for p_ret_ok, p_child_ret_fail,
 p_child_ret_busy, p_parent_run, p_root_run, p_depth_off, p_promote_now,
-p_promote_deep and p_depth_off_zero in the harness.
+p_promote_deep, p_parent_lost and p_depth_off_zero in the harness.
 
 Rush-current arbiter
 --------------------
@@ -416,7 +420,10 @@ pnc_dep           a_parent_status    Parent status follows the parent
 pnc_dep           a_iso_ok_dark      Isolation is allowed only with every child
                                      dark
 pnc_dep           a_core_parent_up   No core segment on under an L2 that is not
-                                     at power good, is down or is lost
+                                     at power good
+pnc_dep           a_core_rise_up     No core segment switched on under an L2
+                                     that is not at power good, is down or is
+                                     lost
 pnc_dep           a_l2_iso_down      An L2's isolation rises only with its four
                                      cores down
 pnc_dep           a_llc_iso_ret      The LLC's isolation rises only with no L2

@@ -30,7 +30,9 @@ clears in X_RST, RUN and OFF. The harness also keeps the acknowledge as held
 from the first cycle it is high with the request high until the request
 falls, and takes a held acknowledge that reads low as a lost state. A lost
 state discards the record of a save, because the retry of R_LOST clears
-saved. The retention acknowledge is free in every cycle. The properties are
+saved. The retention acknowledge, the rail status ``i_ret_vid_ok`` and, for
+a core, ``i_parent_lost`` are free in every cycle. The harness also keeps the
+clock enable and domain reset flops of ``pnc_rst_clk``. The properties are
 given in the table below. Each is checked in every cycle after the first
 three.
 
@@ -44,29 +46,41 @@ Switch-off      A segment enable falls only at the edge that ends the commit cyc
                 entry and a zero dirty count in the commit cycle, or the
                 retention request and acknowledge high and ret set in the
                 commit cycle. The other cases are an X_SEG timeout, which drops
-                only enables whose acknowledge is low, R_LOST with isolation
-                high, and a control reset, with isolation high for the two
-                cycles before.
+                only enables whose acknowledge is low, a core taken down under
+                a lost L2 with isolation high, R_LOST with isolation and
+                ``i_iso_ok`` high, and a control reset, with isolation high for
+                the two cycles before.
 Commit          The commit edge leads to N_SWOFF with every enable low. N_SWOFF
-                is entered only from N_RST and left only to OFF, FAULT, X_SEG,
+                is entered only from N_RST, or from X_SEG, X_CLK, X_HOLD, X_RST
+                or X_RRESTORE of a core under a lost L2, and left only to OFF,
+                FAULT, X_SEG,
                 RET or R_LOST, to OFF, X_SEG or RET only with every used
                 acknowledge low. RET is entered only from N_SWOFF with ret set
                 and left only to X_SEG or R_LOST, so nothing aborts after the
                 commit point.
 Commit wake     A wake in the commit cycle leads to X_RST, or to X_RRESTORE
                 when ret is set.
-Wake kept       A wake seen in N_SWOFF or FAULT is never dropped. OFF is never
-                entered with such a wake pending, and FAULT with a pending wake
-                leads to X_SEG.
+Wake kept       A wake seen in N_SWOFF or FAULT is dropped only under a lost
+                L2. OFF is otherwise never entered with such a wake pending,
+                and FAULT with a pending wake leads to X_SEG.
+Lost parent     A core under a lost L2 in X_SEG, X_CLK, X_HOLD, X_RST or
+                X_RRESTORE goes to N_SWOFF with every enable low and its
+                request unchanged, or to R_LOST.
+Rail            N_RETAIN leads to N_ISO only with ``i_ret_vid_ok`` high and ret
+                set.
 Isolation       Isolation is high whenever a used segment is not both enabled
                 and acknowledged, and in N_RST, N_SWOFF, OFF, FAULT, X_SEG,
-                X_CLK, X_RST, X_RESTORE, X_HOLD, RET and R_LOST. It is high in
-                every cycle after an X_RRESTORE cycle while the state remains
-                X_RRESTORE or leaves it, so it holds through the retention
-                restore, and the restore is asked only while isolated.
+                X_CLK, X_RST, X_RESTORE, X_HOLD, RET and X_RRESTORE, in whose
+                first cycle it was already high, so every abort into the
+                retention restore keeps isolation as it was.
+Isolation rise  Isolation rises only after a cycle with ``i_iso_ok`` high, in
+                N_ISO without a wake or in R_LOST. It never changes at the
+                edge at which the clock changes. The domain reset at the pin
+                follows the reset column of the state, which in R_LOST is the
+                isolation of the cycle before.
 Release         Isolation falls only from X_RESTORE or X_ISO with every segment
                 on, the parent's isolation released, the clock on and the domain
-                reset released, ret low, and with a restore or a retention
+                reset released at the pin, ret low, and with a restore or a retention
                 restore in this exit when any save has completed since the
                 control reset, or from N_ISO on an abort by a wake without ret.
 Clock           The clock at the pin is off in N_RETAIN, RET, R_FAULT and
@@ -76,10 +90,10 @@ Clock           The clock at the pin is off in N_RETAIN, RET, R_FAULT and
 =============== ==================================================================
 
 The core proof (``domain_seq_core``) is unbounded, by ``abc pdr``, and took
-7 s of processor time on a loaded machine. The L2 proof (``domain_seq_l2``)
-is bounded, a search of depth 60 from reset by ``abc bmc3``. It took about
-60 s in one run and 756 s of wall time in another, at a load average above
-20. Depth 60 covers the boot exit, an R entry with its timeouts at one unit
+6 s of processor time (54 s of wall time on a loaded machine) in its last
+run. The L2 proof (``domain_seq_l2``) is bounded, a search of depth 60 from
+reset by ``abc bmc3``. It took 62 s of processor time and 375 s of wall time
+in its last run. Depth 60 covers the boot exit, an R entry with its timeouts at one unit
 (16 cycles), and an R exit, promotion or lost state after it. With the
 retention logic added, ``abc pdr`` did not finish the L2 proof within 25
 minutes, also with every decision held at depth OFF, where the proof of the
@@ -87,9 +101,9 @@ sequencer without retention took 7 s. The same rules are checked in
 simulation by the concurrent assertions ``a_commit_ready``, ``a_commit_off``,
 ``a_commit_abort``, ``a_no_abort_after_commit``, ``a_swoff_ends_unpowered``,
 ``a_swoff_wake_kept``, ``a_off_without_wake``, ``a_iso_release``,
-``a_seg_fall``, ``a_iso_rrestore``, ``a_rst_release`` and
-``a_ret_clock_off`` at the end of ``pnc_domain_seq``, beside the assertions
-listed in its chapter.
+``a_seg_fall``, ``a_iso_rise``, ``a_clock_iso_apart``, ``a_iso_rrestore``,
+``a_rst_release``, ``a_take_down``, ``a_ret_vid`` and ``a_ret_clock_off`` at
+the end of ``pnc_domain_seq``, beside the assertions listed in its chapter.
 
 Rail engine proofs
 ------------------
@@ -332,6 +346,10 @@ domain_seq_l2      N_SAVE accepts an acknowledge without its request            
 domain_seq_core    X_RESTORE accepts an acknowledge without its request             failed
 domain_seq_core    X_ISO releases isolation before the parent's                     failed
 domain_seq_core    A wake in N_SWOFF goes to X_RST                                  failed
+domain_seq_core    R_LOST drops the enables without ``i_iso_ok``                    failed
+domain_seq_core    N_RETAIN completes without ``i_ret_vid_ok``                      failed
+domain_seq_core    A core under a lost L2 is not taken down from X_RST              failed
+domain_seq_core    A wake in N_ISO with isolation low goes to X_RRESTORE            failed
 dvfs_rail_cluster  An update is eligible above the settled VID                      not proved
 dvfs_rail_cluster  down_safe ignores the recorded needs                             not proved
 dvfs_rail_cluster  The safe VID is the settled VID also while lowering              not proved

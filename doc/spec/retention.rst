@@ -24,12 +24,15 @@ Terms
 The depth of an idle event is the power state that its entry ends in, R or
 OFF. It is held as one bit, ``deep``, which is 1 for OFF. A domain is
 retained from the cycle in which its retention acknowledge is first seen high
-in an entry until the cycle in which its retention restore completes, and
-``o_ret`` of its sequencer is high for exactly that time. A domain is down
-when its switch segments are off or being switched off with its logic state
-given up or retained, that is in the states OFF, FAULT, RET and R_LOST. A
-domain is committed when it is past its commit point: in N_SWOFF,
-OFF, FAULT, RET or R_LOST.
+in an entry until the cycle in which its retention restore completes or a
+withdrawal drops its request, and ``o_ret`` of its sequencer is high for
+exactly that time. A domain is down when its logic state is given up or
+retained behind open or opening switches, that is in the states OFF, FAULT,
+RET and R_LOST. A domain in R_LOST may still be powered while it waits for
+its children (section Faults). A domain is committed when it is past its
+commit point: in N_SWOFF, OFF, FAULT, RET or R_LOST. A child is dark when it
+is down (an L2, LLC or device child: off) and every used segment enable and
+acknowledge of it reads low.
 
 Ports
 -----
@@ -60,9 +63,9 @@ and through an assertion of its domain reset. The order at the pins is as
 follows.
 
 * Entry: the clock enable is low before the request rises, and stays low
-  until the exit. Isolation rises after the acknowledge is seen high, the
-  domain reset is asserted after isolation, and the segments open after the
-  reset.
+  until the exit. Isolation rises after the acknowledge is seen high with the
+  rail at its retention VID, the domain reset is asserted after isolation,
+  and the segments open after the reset.
 * Exit: the segments close and power good is reached, then the clock enable
   rises with the domain reset held, then the request falls. The domain puts
   its state back with its clock running and its reset asserted, and drops the
@@ -70,12 +73,14 @@ follows.
   seen low, and isolation falls only after the reset is released, at least
   one cycle later.
 
-A request withdrawn before its acknowledge rises (an abort of the retain step)
-may still be taken by a domain that saw it high at the edge at which it fell.
-Such a domain raises the acknowledge late and then drops it as at the end of
-a restore. The sequencer waits until the synchronized acknowledge has read low
-in three consecutive cycles before it runs the clock again, which covers this
-case.
+A request may also fall before isolation, with the clock off and the domain
+reset released, when an abort withdraws it (section Abort). The domain has
+lost nothing then and only drops its acknowledge. A request withdrawn before
+its acknowledge rises may still be taken by a domain that saw it high at the
+edge at which it fell. Such a domain raises the acknowledge late and then
+drops it as at the end of a restore. The sequencer waits until the
+synchronized acknowledge has read low in three consecutive cycles before it
+runs the clock again, which covers this case.
 
 The existing save and restore handshake is the full save to memory of OFF,
 and R does not use it.
@@ -90,12 +95,16 @@ state table of the sequencer chapter.
 ==========  =====  =====  =====  =====  ==========================================
 State       Value  Clock  Reset  Iso    Step
 ==========  =====  =====  =====  =====  ==========================================
-N_RETAIN    20     0      0      held   Entry: retention request and acknowledge
+N_RETAIN    20     0      0      0      Entry: retention request, acknowledge
+                                        and rail
 RET         21     0      1      1      In retention, segments off
-X_RRESTORE  22     1      1      held   Exit: retention restore, reset held
-R_FAULT     23     0      0      held   Retention acknowledge missing at entry
-R_LOST      24     0      1      1      Retained state lost
+X_RRESTORE  22     1      1      1      Exit: retention restore, reset held
+R_FAULT     23     0      0      0      Retention acknowledge missing at entry
+R_LOST      24     0      (a)    (a)    Retained state lost
 ==========  =====  =====  =====  =====  ==========================================
+
+(a) R_LOST keeps isolation as it found it and raises it once every child is
+dark. The domain reset is asserted from the cycle after isolation is high.
 
 In the R path of an entry (from N_RETAIN until RET) the clock stays off in
 N_ISO and N_RST as well, so the N_ISO and N_RST rows of the state table apply
@@ -107,8 +116,8 @@ The status decodes are these:
   retained. It is low in RET, and low in FAULT while ``o_ret`` is high. An
   off domain has given up its state, and the package and the LLC and fabric
   wait for off.
-* ``o_down`` is high in OFF, FAULT, RET and R_LOST. A core that is down
-  counts as powered down for its L2's isolation rule.
+* ``o_down`` is high in OFF, FAULT, RET and R_LOST. A core that is down is
+  dark for its L2 once its enables and acknowledges read low.
 * ``o_committed`` is high in N_SWOFF, OFF, FAULT, RET and R_LOST.
 * ``o_gated`` is high in N_RETAIN, RET and R_FAULT as well.
 * ``o_faulted`` is high in R_FAULT and R_LOST as well.
@@ -137,10 +146,16 @@ of the pre-flush wait are those of release 1.0. When the wait ends with
    its L2 in the retain step or past it, so its wake from clock gate keeps the
    release 1.0 latency.
 #. N_RETAIN raises the retention request, when low, and waits for the
-   acknowledge. The acknowledge seen high completes the step, and the
-   sequencer goes to N_ISO. There is no flush and no save.
-#. N_ISO raises isolation when every child is down (an L2 waits, parked, for
-   cores that are still switching off), holds it one cycle, and goes to N_RST.
+   acknowledge and for ``i_ret_vid_ok``, which ``pnc_dvfs`` holds high while
+   the settled VID of the domain's rail is at or above its RET_VID. ret is
+   set when the acknowledge is first seen high. The step completes in the
+   first cycle with both, and the sequencer goes to N_ISO. Until the rail is
+   ready the domain holds its state in retention powered, clock gated,
+   unisolated and out of reset, and the retain timeout stands still, because
+   the rail has its own timeout in DVFS. There is no flush and no save.
+#. N_ISO raises isolation when every child is dark (an L2 waits, with its
+   clock off, for cores that are still switching off), holds it one cycle,
+   and goes to N_RST.
 #. N_RST asserts the domain reset. It is the commit cycle: the segment
    enables are registered low in it unless a wake is seen, exactly as in an
    OFF entry.
@@ -190,24 +205,30 @@ a later step of the R path aborts as follows, and logs ABORT.
 =========  ========================================  ============================
 State      Condition                                 Abort
 =========  ========================================  ============================
-N_RETAIN   acknowledge high                          X_RRESTORE
-N_RETAIN   acknowledge low                           withdraw (below)
-N_ISO      any                                       X_RRESTORE, isolation kept
-                                                     as it is
+N_RETAIN   any                                       withdraw (below)
+N_ISO      isolation low                             withdraw
+N_ISO      isolation high                            X_RRESTORE
 N_RST      any                                       X_RRESTORE
 N_SWOFF    any                                       kept, R exit after RET
 =========  ========================================  ============================
 
-A withdrawal drops the request and stays in N_RETAIN with the clock off until
-the acknowledge has read low in three consecutive cycles, and then goes to
-A_UNWIND, which ends in RUN as any unwind does. An acknowledge that rises
-during the withdrawal restarts the count. The retain timeout keeps running.
+A withdrawal drops the request, clears ret and stays in N_RETAIN with the
+clock off, unisolated and out of reset, until the acknowledge has read low in
+three consecutive cycles. It then goes to A_UNWIND, which ends in RUN as any
+unwind does. An acknowledge that rises during the withdrawal restarts the
+count. The retain timeout keeps running through the withdrawal. Because it
+stands still while the acknowledge is held, a withdrawal after the
+acknowledge has the whole timeout.
 
-Once the retain step has completed, an abort therefore runs the R exit order:
-restore with the reset held (X_RRESTORE), then reset release and isolation
-release (X_ISO). No segment has been dropped before the commit cycle, so
-X_SEG is not needed. A wake after the commit cycle lets the switch-off
-complete and then runs the whole R exit.
+Before isolation the domain's logic has never been reset or unpowered, so the
+withdrawal only asks for the acknowledge to fall. Once isolation has risen,
+an abort runs the R exit order: restore with the reset held (X_RRESTORE),
+then reset release and isolation release (X_ISO). No segment has been
+dropped before the commit cycle, so X_SEG is not needed. X_RRESTORE is
+therefore always entered isolated, and every abort keeps isolation as it
+was. In the R path isolation never rises with the clock running, and an L2
+never raises it over a core that is not dark. A wake after the commit cycle lets the
+switch-off complete and then runs the whole R exit.
 
 Promotion
 ---------
@@ -280,8 +301,9 @@ Depth in the tree
 A domain in R counts as down for the rules about its children, and as on for
 the rules about its parent.
 
-* An L2's isolation waits for every core to be down with its segment
-  acknowledges low. Its retain step waits for every core to be committed.
+* An L2's isolation and, after a lost retention, its switch-off wait for
+  every core to be dark. Its retain step waits for every core to be
+  committed.
 * An L2 reaches OFF only when every core is OFF, which the flush hold and the
   depth raise above ensure.
 * The LLC and fabric wait for every L2 to be off, so an L2 in R (or faulted
@@ -302,7 +324,8 @@ TIMEOUT4.RETAIN in N_RETAIN, the request may already have changed the
 domain's mode, so the domain is not returned to service. The sequencer goes
 to R_FAULT and logs TO_RETAIN, which sets the TIMEOUT interrupt. In R_FAULT
 the clock stays off, a core's quiesce request stays high, and the request
-stays high. The rules of R_FAULT are tried in this order.
+stays high. The timeout does not count while the acknowledge is held and the
+step waits for the rail. The rules of R_FAULT are tried in this order.
 
 #. The request is high and the acknowledge reads high: the request falls.
 #. A retry pulse (DOM_RETRY): the request falls.
@@ -323,13 +346,39 @@ faulted, as every timed-out exit step is.
 and the acknowledge has been seen high since the request rose, an
 acknowledge that reads low means that the retained state is lost. The
 sequencer goes to R_LOST in the next cycle, whatever state it was in, and
-logs RET_LOST, which sets the UNCORR interrupt. In R_LOST the request is low,
-the clock is off, the reset is asserted and isolation is raised, and the
-segment enables fall in the cycle after isolation is high, without the rush
-budget. The domain counts as off and faulted. Wakes are ignored, and
-``pnc_dep`` passes no wake to a core whose L2 is in R_LOST, so a lost L2 and
-its cores stay out of service. A retry pulse moves the domain to OFF with
-its save flag cleared, so its next wake runs a cold exit with no restore.
+logs RET_LOST, which sets the UNCORR interrupt. The request and ret are
+cleared and the clock stops at that edge, while isolation and the segment
+enables keep their values. The rules of R_LOST are tried in this order.
+
+#. Isolation is low: it is raised in a cycle with ``i_iso_ok`` high.
+#. A segment enable is high: every enable is dropped in a cycle with
+   ``i_iso_ok`` high, without the rush budget.
+#. A retry pulse (DOM_RETRY) with every used acknowledge low: the save flag is
+   cleared and the domain goes to OFF, so its next wake runs a cold exit with
+   no restore. A retry before that is ignored.
+
+The domain reset is asserted from the cycle after isolation is high. A
+domain lost before its isolation rose (in N_RETAIN or N_ISO) therefore stays
+powered, clock gated and out of reset until it may isolate, and an L2 lost at
+any step keeps its switches closed until every core of its cluster is dark.
+The domain counts as off and faulted. Wakes are ignored, and ``pnc_dep``
+passes no wake to a core whose L2 is in R_LOST, so a lost L2 and its cores
+stay out of service.
+
+**Core under a lost L2.** An L2 can lose its state in its R entry while its
+cores are committed but still switching off, and in its R exit while a core
+switches on beneath it, up to the first cycle of the L2's X_RRESTORE. A core
+in its exit therefore sees its L2 in R_LOST (``i_parent_lost``) no later than
+X_SEG, X_CLK, X_HOLD, X_RST or X_RRESTORE, before its clock has run with the
+reset released. In those states it is taken down: every segment enable is dropped,
+the clock stops, isolation and the domain reset stay asserted, the request
+is kept, and the core goes to N_SWOFF. N_SWOFF ends in RET with ret set and
+in OFF otherwise, and logs GATED, so the core keeps its save or its retained
+state. A return to RET counts as an R entry. A core whose retention restore
+has already been asked for (ret set, request low) cannot keep that state,
+and goes to R_LOST instead. Under a lost L2 a core keeps no wake, requests no
+segment, and leaves N_SWOFF only to OFF or RET, so the L2's wait for dark
+cores always ends.
 
 A domain that faults after the commit point of an R entry (a switch-off
 timeout) goes to FAULT as in release 1.0 and keeps its depth: its request
@@ -526,6 +575,7 @@ seq_deep_hold          pnc_domain_seq    pnc_dep           27     L2 from its wa
 seq_flush_hold         pnc_domain_seq    pnc_dep           27     L2 holding at the start of its flush
 seq_run                pnc_domain_seq    pnc_dep           27     State is RUN
 seq_lost               pnc_domain_seq    pnc_dep           27     State is R_LOST
+dom_ret_vid_ok         pnc_dvfs          pnc_domain_seq    27     Rail settled at or above RET_VID
 seq_ret_entry          pnc_domain_seq    pnc_regs          20     Pulse: RET reached
 seq_promo_start        pnc_domain_seq    pnc_regs          20     Pulse: promotion started
 dep_ret_ok             pnc_dep           pnc_domain_seq    27     Every child committed (L2)
@@ -533,10 +583,12 @@ dep_depth_off          pnc_dep           pnc_domain_seq    27     Raise depth to
 dep_promote_deep       pnc_dep           pnc_domain_seq    16     Depth of the cluster promotion (cores)
 dep_promote_now        pnc_dep           pnc_domain_seq    27     The core's L2 holds at the start of its flush
 dep_parent_run         pnc_dep           pnc_domain_seq    27     Parent in RUN
+dep_parent_lost        pnc_dep           pnc_domain_seq    27     Parent in R_LOST (cores)
 dep_child_ret_fail     pnc_dep           pnc_domain_seq    27     A core of the cluster has o_ret_fail (L2)
 dep_child_ret_busy     pnc_dep           pnc_domain_seq    27     A core of the cluster has o_ret_busy (L2)
 =====================  ================  ================  =====  ==================================================
 
-An L2's ``i_iso_ok`` counts a core that is down with its acknowledges low as
-dark, and the LLC's and fabric's count only domains that are off. With R
-disabled ``o_down`` equals ``o_off`` and every added signal is inert.
+An L2's ``i_iso_ok`` counts a core that is down with its enables and
+acknowledges low as dark, and the LLC's and fabric's count only domains that
+are off. With R disabled ``o_down`` equals ``o_off`` and every added signal is
+inert.
