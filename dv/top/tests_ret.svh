@@ -198,7 +198,7 @@ function automatic string r_out_name(input int o);
     1:       return "N_CLKGATE";
     2:       return "N_WAIT";
     3:       return "N_RETAIN, acknowledge high";
-    4:       return "N_RETAIN, withdrawn";
+    4:       return "N_RETAIN or N_ISO before isolation, withdrawn";
     5:       return "N_ISO";
     6:       return "N_ISO, before isolation";
     7:       return "N_RST (commit cycle)";
@@ -208,8 +208,11 @@ function automatic string r_out_name(input int o);
 endfunction
 
 // Outcome of one aborted R entry of d: the first model scenario that its
-// steps match. A wake in N_CLKGATE and one in N_WAIT show the same steps,
-// so the clock gap tells them apart; a wake in N_SWOFF and one after RET
+// steps match. A wake in N_RETAIN, or in N_ISO before isolation, withdraws
+// the request whether or not the acknowledge was seen, so outcomes 3 and 6,
+// an abort through X_RRESTORE from those steps, must match no run. A wake
+// in N_CLKGATE and one in N_WAIT show the same steps, so the clock gap tells
+// them apart; a wake in N_SWOFF and one after RET
 // show the same steps too, so the wake pin time against the switch-off
 // tells those apart: the sequencer sees the acknowledges low two cycles
 // after the pins, and the wake three cycles after its pin. Returns -1 when
@@ -220,6 +223,7 @@ function automatic int r_classify(input int d, input int wake_at);
   kind_e k;
   k = dom_kind(d);
   for (int o = 0; o < 9; o++) begin
+    if (o == 3 || o == 6) continue;
     if (k != KIND_CORE && o == 0) begin
       if (steps_are(d, 0, SC_R_ABORT, SEQ_N_HOLD, 1'b0)) return 0;
       continue;
@@ -346,9 +350,8 @@ task automatic t_ret_core_abort();
   ret_abort_sweep(5, 5, 5, P_QREQ, 0, 9, hit, "core 5 early");
   ret_abort_sweep(5, 5, 5, P_RET, 0, 14, hit, "core 5 late");
   for (int o = 0; o < R_OUT_N; o++)
-  if (o != 6)
+  if (o != 3 && o != 6)
     check(hit[o], $sformatf("core 5: some wake offset lands in %s", r_out_name(o)));
-  if (!hit[6]) note("core 5: no wake offset lands in N_ISO before isolation, which a core leaves at once");
   check_eq("core 5 ran no full restore in any abort", 0, dom_restores[5]);
 endtask
 
@@ -360,7 +363,7 @@ task automatic t_ret_l2_abort();
   ret_abort_sweep(DOM_L2_0 + 1, 4, 4, P_CLK, 0, 6, hit, "L2 1 early");
   ret_abort_sweep(DOM_L2_0 + 1, 4, DOM_L2_0 + 1, P_RET, 0, 14, hit, "L2 1 late");
   for (int o = 1; o < R_OUT_N; o++)
-  if (o != 6)
+  if (o != 3 && o != 6)
     check(hit[o], $sformatf("L2 1: some wake offset lands in %s", r_out_name(o)));
   check_eq("L2 1 ran no full restore in any abort", 0, dom_restores[DOM_L2_0+1]);
 endtask
