@@ -378,7 +378,9 @@ state. A return to RET counts as an R entry. A core whose retention restore
 has already been asked for (ret set, request low) cannot keep that state,
 and goes to R_LOST instead. Under a lost L2 a core keeps no wake, requests no
 segment, and leaves N_SWOFF only to OFF or RET, so the L2's wait for dark
-cores always ends.
+cores ends. The exception is a core left in FAULT with a switch acknowledge
+high, which keeps a lost L2 powered in R_LOST until that acknowledge falls,
+as any faulted child keeps its parent powered.
 
 A domain that faults after the commit point of an R entry (a switch-off
 timeout) goes to FAULT as in release 1.0 and keeps its depth: its request

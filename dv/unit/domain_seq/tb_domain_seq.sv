@@ -3139,6 +3139,47 @@ module tb_domain_seq;
     cycles(4);
   endtask
 
+  // The L2 loses its state in the power-up of its promotion, with the core
+  // in RET beneath it: the core is dark, so the L2 switches off in the cycle
+  // after it enters R_LOST, and the core keeps its own retained state
+  task automatic test_ret_l2_lost_promo();
+    int at;
+    int t;
+    int t_off;
+    int n;
+    sw_on[LLC] = 1'b1;
+    core_ret(WAIT_INF);
+    ret_decide(L2, '0, 16'd2, at);
+    expect_state("L2 lost promo L2 in RET", L2, SEQ_RET, 400, at);
+    ready[L2] = 1'b0;
+    expect_state("L2 lost promo power-up", L2, SEQ_X_CLK, 400, at);
+    ret_lose[L2] = 1'b1;
+    t            = cyc;
+    expect_state("L2 lost promo R_LOST", L2, SEQ_R_LOST, 20, at);
+    check("L2 lost promo three cycles after the pin", 3, at - t);
+    t_off = -1;
+    n     = 0;
+    while (t_off < 0 && n < 20) begin
+      @(negedge clk);
+      if (seg_en[L2] == '0) t_off = cyc - at;
+      n++;
+    end
+    check("L2 lost promo switched off the cycle after R_LOST", 1, t_off);
+    check("L2 lost promo isolated", 1, iso[L2]);
+    check("L2 lost promo core stays in RET", SEQ_RET, state[CORE]);
+    check("L2 lost promo core request held", 1, ret_req[CORE]);
+    check("L2 lost promo RET_LOST", EVT_RET_LOST, log_last(L2));
+    ready[L2]    = 1'b1;
+    ret_lose[L2] = 1'b0;
+    cycles(SYNC + 2);
+    pulse_retry(L2);
+    expect_state("L2 lost promo retry OFF", L2, SEQ_OFF, 10, at);
+    go_home();
+    check("L2 lost promo core back", SEQ_RUN, state[CORE]);
+    sw_on[LLC] = 1'b0;
+    cycles(4);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -3235,6 +3276,7 @@ module tb_domain_seq;
     test_ret_l2_lost_exit(1'b0);
     test_ret_l2_lost_exit(1'b1);
     test_ret_l2_lost_restore();
+    test_ret_l2_lost_promo();
 
     $display("RESULT tb_domain_seq: %0d passed, %0d failed", passed, failed);
     $finish;
