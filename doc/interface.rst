@@ -289,20 +289,29 @@ use.
 The pins follow this order:
 
 * Entry: the clock enable falls before the request rises and stays low until
-  the exit. Isolation rises after the acknowledge is seen high, the domain
-  reset asserts after isolation, and the segments open after the reset.
+  the exit. Isolation rises after the acknowledge is seen high with the rail
+  at its retention VID, the domain reset asserts after isolation, and the
+  segments open after the reset.
 * Exit: the segments close and power good is reached, the clock enable rises
   with the domain reset still asserted, and the request falls. The domain puts
   its state back with its clock running and its reset asserted, then drops the
   acknowledge. The domain reset is released only after the acknowledge is seen
   low, and isolation falls at least one cycle after the reset is released.
 
-A request can be withdrawn before its acknowledge rises when a wake aborts the
-entry. A domain that saw the request high at the clock edge at which it fell
-may still raise the acknowledge, and it then drops it as at the end of a
-restore. The PMU runs the domain clock again only after the synchronized
-acknowledge has read low in three consecutive cycles, so such a late
-acknowledge is never taken for a later request.
+A wake that aborts the entry before isolation rises withdraws the request,
+with the clock enable low and the domain reset released, whether or not the
+acknowledge has risen. The domain then only drops its acknowledge. A domain
+that saw the request high at the clock edge at which it fell may still raise
+the acknowledge, and it then drops it as at the end of a restore. The PMU
+runs the domain clock again only after the synchronized acknowledge has read
+low in three consecutive cycles, so such a late acknowledge is never taken
+for a later request.
+
+After a lost retention the clock enable is low. Isolation rises, if it is
+not high already, once every child of the domain is dark, the domain reset
+asserts one cycle after isolation, and the segments open once isolation is
+high and every child is dark. An L2 therefore keeps its segments closed
+until the segments of all four of its cores are open.
 
 Voltage rails
 -------------
