@@ -90,9 +90,9 @@ Clock           The clock at the pin is off in N_RETAIN, RET, R_FAULT and
 =============== ==================================================================
 
 The core proof (``domain_seq_core``) is unbounded, by ``abc pdr``, and took
-6 s of processor time (54 s of wall time on a loaded machine) in its last
+6 s of processor time (27 s of wall time on a loaded machine) in its last
 run. The L2 proof (``domain_seq_l2``) is bounded, a search of depth 60 from
-reset by ``abc bmc3``. It took 62 s of processor time and 375 s of wall time
+reset by ``abc bmc3``. It took 46 s of processor time and 164 s of wall time
 in its last run. Depth 60 covers the boot exit, an R entry with its timeouts at one unit
 (16 cycles), and an R exit, promotion or lost state after it. With the
 retention logic added, ``abc pdr`` did not finish the L2 proof within 25
