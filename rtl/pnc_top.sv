@@ -196,10 +196,6 @@ module pnc_top
   logic       [      N_DOM-1:0]              dom_ret_busy;
   logic       [      N_DOM-1:0]              dom_committed;
   logic       [      N_DOM-1:0]              dom_ret_fail;
-  // Waived while no sequencer input takes it
-  // verilator lint_off UNUSEDSIGNAL
-  logic       [      N_DOM-1:0]              dom_ret_vid_ok;
-  // verilator lint_on UNUSEDSIGNAL
   logic       [      N_DOM-1:0]              dom_deep;
   logic       [      N_DOM-1:0]              dom_deep_hold;
   logic       [      N_DOM-1:0]              dom_flush_hold;
