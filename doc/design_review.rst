@@ -9,8 +9,8 @@ cases S1 to S5, a later review of the sequencing added L1, the capping step
 test added C1, a review of the predictor's table-mode choice added P1 to
 P6, the proof of the rail engine added F1, a review of the RTL added R1
 and R2, a cover of the rush arbiter's proof added R3, a review of the
-RTL before release added R4, and a code review of the release added R5 to
-R12. The plan of partial-state retention was reviewed in the same way
+RTL before release added R4, a code review of the release added R5 to
+R12, and a review of the design with retention added R13 to R19. The plan of partial-state retention was reviewed in the same way
 (DR12 to DR16), amended for two faults found while its RTL and models were
 built and reviewed again (DR17 to DR22). The plan was
 fixed as listed below, and the last column names the test or run that covers
@@ -441,6 +441,74 @@ fix and its covering test.
      - The output and its waiver are removed. The idle P-state vote still
        decodes the sequencer state.
      - ``make lint``
+   * - R13
+     - Boot with cores 1 to 3 never started, mode always, and core 0 idle.
+       The cluster context waited for four idle cores, so L2 0 got no
+       decision and stayed running, and the LLC, fabric and package never
+       entered.
+     - high
+     - A core counts as idle for its cluster while its own event lasts or
+       while it is off and not being woken, and a cluster event needs one
+       core with an event of its own.
+     - ``idle_mon``, top ``cluster_unstarted``, ``cluster_unstarted_pkg``,
+       ``cluster_half_started``
+   * - R14
+     - The P-state table of PLL 1 rewritten while cluster 1 was off, raising
+       the need of its running word to 0x61. A wake clocked L2 1 and core 4
+       with rail 1 at 0x40, because the recorded need came from the old
+       table.
+     - high
+     - A PLL at rest or being enabled records the need of the word it runs
+       at, from the table of the cycle, and during an update its need only
+       rises. Readiness, the rail floor and lowering read that need.
+     - ``dvfs``, top ``dvfs_table_wake`` and the rail checker of every test
+   * - R15
+     - RET_VID of rail 1 written to 0x40 with the rail at 0x30, then an R
+       entry of core 5. The core held its retained state with its segments
+       off while the rail was still rising.
+     - high
+     - The rail's target is at least RET_VID from the retain step on, and
+       the entry leaves N_RETAIN only once the rail's settled VID is at or
+       above RET_VID.
+     - ``dvfs``, ``domain_seq``, top ``ret_vid_commit`` and the retention
+       voltage checker of every test
+   * - R16
+     - A wake in the cycle in which the retention acknowledge rises. The
+       sequencer raised isolation in X_RRESTORE with the clock running, and
+       an L2 raised it over a core that was switching on.
+     - high
+     - A wake before isolation withdraws the retention request with the
+       clock off and isolation low, and X_RRESTORE is entered only with
+       isolation already high.
+     - ``domain_seq``, top ``ret_core_abort``, ``ret_l2_abort``,
+       ``ret_abort_iso_core``, ``ret_abort_iso_l2``
+   * - R17
+     - An L2 lost its retained state while powered, in its exit with core 7
+       switching on and in its entry with core 4's switches still closed.
+       It dropped its switches at once under a powered core.
+     - high
+     - A lost L2 holds its isolation and switches until every core of its
+       cluster is dark, and a core switching on under it is switched off
+       first.
+     - ``domain_seq``, ``dep``, top ``ret_lost_l2_exit``,
+       ``ret_lost_l2_entry``
+   * - R18
+     - A storm of core idle events with infinite fallback waits. The
+       datapath granted the estimate only in cycles free of break-even
+       work, so PKG_ENERGY stood still for 20 windows, the leaking-tick
+       count saturated and capping took no step.
+     - high
+     - A client that has waited 8 cycles goes ahead of new chains, so it is
+       granted within 22 cycles. A row waiting for its grant is kept, flip
+       deferral is bounded and the tick count cannot saturate.
+     - ``breakeven``, ``power_est``, ``cap``, top ``est_be_storm``
+   * - R19
+     - The asynchronous clock group left the deadline bus into the always-on
+       part and the Gray time base into its synchronizer untimed.
+     - medium
+     - Every crossing has its own maximum delay with clock latency left
+       out, and hold is not checked between the clocks.
+     - ``make synth`` and ``make pnr UNIT=pnc_rst_clk`` crossing reports
    * - DR12
      - Moving-average mode, the four cores of cluster 0 between ``T_be_ret``
        and ``T_x`` enter R and the L2 above ``T_x`` switches off. The cores'
