@@ -137,6 +137,50 @@ They are listed in the table below.
        of the X_SEG, X_HOLD and OFF steps, and a re-grant that takes over a
        charge waiting for release
 
+Unstarted cores, table writes and datapath load
+-----------------------------------------------
+
+Five top-level tests cover clusters with cores that have not run since the
+control reset, a P-state table write made while the domains of its PLL are
+off, and the estimate and capping loop under a break-even storm. None has a
+cover point of its own. They are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - ``cluster_unstarted``
+     - Boot, POLICY_MODE 0x1111, core 0 in WFI, cores 1 to 3 never started
+     - Core 0 and then L2 0 power off, with their steps and log against the
+       sequence model and the cluster flag against the decision model
+   * - ``cluster_unstarted_pkg``
+     - As ``cluster_unstarted`` with PKG_CTRL.EN set and the I/O domain
+       released, then an interrupt of core 0
+     - The LLC and the fabric follow L2 0, the control clock stops, and the
+       wake counts one package entry
+   * - ``cluster_half_started``
+     - Cores 4 and 5 started and 6 and 7 never, then WFI of 4, of 5, an
+       interrupt of 6 and its WFI
+     - L2 1 stays running while core 5 runs, powers off after it, comes up
+       before core 6, and powers off again after core 6
+   * - ``dvfs_table_wake``
+     - Cluster 1 off with PLL 1 at 0x080 and rail 1 at 0x30, then a table
+       whose entry e needs 0x60 + e (entry 0: word 0x040 at 0x40), then an
+       interrupt of core 4
+     - No clock of L2 1 or core 4 while rail 1 is below the need of the
+       running word in the written table, and PLL 1 and rail 1 settle at
+       0x040 and 0x40
+   * - ``est_be_storm``
+     - 480 cycles per tick, POLICY_MODE 0x4444 with fallback factor 0, every
+       core idling and waking without pause, weights 0, every leakage entry
+       1, window code 0, capping with no PLL capped
+     - Each window adds 23 x 16 EU to PKG_ENERGY and gives PKG_POWER 23 and
+       one capping step against the capping model (20 windows in
+       Verilator, 3 in Icarus)
+
 Coverage
 ========
 

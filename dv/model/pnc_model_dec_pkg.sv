@@ -429,6 +429,37 @@ package pnc_model_dec_pkg;
     end
   endfunction
 
+  // Next idle flag of a core context from the inputs of the cycle
+  function automatic logic im_core_flag(input logic flag, input logic idle, input logic awake,
+                                        input logic wake);
+    if (flag) return !(wake || (!idle && awake));
+    return idle && awake && !wake;
+  endfunction
+
+  // A core is off for its cluster when it is down in this cycle and the one
+  // before, with no wake
+  function automatic logic im_core_off(input logic wake, input logic down, input logic down_q);
+    return !wake && down && down_q;
+  endfunction
+
+  // Next cluster idle flags: each core has a next idle flag of 1 or is off,
+  // and at least one core has a next idle flag of 1
+  function automatic logic [N_CLUSTER-1:0] im_cluster_idle(input logic [N_CORE-1:0] flag,
+                                                           input logic [N_CORE-1:0] off);
+    logic [N_CLUSTER-1:0] idle;
+    logic                 any;
+    for (int k = 0; k < N_CLUSTER; k++) begin
+      idle[k] = 1'b1;
+      any     = 1'b0;
+      for (int c = CORES_PER_CLUSTER * k; c < CORES_PER_CLUSTER * (k + 1); c++) begin
+        if (!flag[c] && !off[c]) idle[k] = 1'b0;
+        if (flag[c]) any = 1'b1;
+      end
+      if (!any) idle[k] = 1'b0;
+    end
+    return idle;
+  endfunction
+
   // One tick of the storm interval counter; returns 1 when the interval ends
   function automatic logic im_tick(input logic [DUR_W-1:0] interval, input logic [7:0] thresh);
     im_interval_ticks = im_interval_ticks + 1;

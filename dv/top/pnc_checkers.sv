@@ -306,9 +306,13 @@ module pnc_checkers
   // Every rule below depends only on the inputs of this and the previous
   // cycle, so a cycle whose inputs equal the previous cycle's cannot break
   // one that held before; such cycles skip the rules to keep Icarus fast.
-  // The wake bound counts every cycle while a wake source is high.
+  // The wake bound counts every cycle while a wake source is high. The
+  // P-state table has a copy of its own, because it does not fit the
+  // snapshot, and a table write that raises the need of a clocked domain's
+  // word must be judged in its own cycle.
   logic [2047:0] snap;
   logic [2047:0] snap_q;
+  logic [N_PLL*N_PSTATE*(FREQ_W+VID_W)-1:0] tbl_q;
 
   always_comb begin
     snap = 2048'({
@@ -356,8 +360,9 @@ module pnc_checkers
     int   k;
     int   p;
     logic full;
-    full = (snap !== snap_q);
+    full = (snap !== snap_q) || ({i_tbl_word, i_tbl_vid} !== tbl_q);
     snap_q <= snap;
+    tbl_q  <= {i_tbl_word, i_tbl_vid};
     if (!i_por_n) begin
       primed <= 1'b0;
     end else if (!primed) begin

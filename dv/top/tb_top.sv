@@ -1215,6 +1215,7 @@ module tb_top;
   `include "tests_sensorloss.svh"
   `include "tests_flusherr.svh"
   `include "tests_ret.svh"
+  `include "tests_faults_dec.svh"
 `endif
 
   // ===========================================================================
@@ -1372,6 +1373,11 @@ module tb_top;
   `PNC_TEST("rand_ret1", t_random_ret(501))
   `PNC_TEST("rand_ret2", t_random_ret(502))
   `PNC_TEST("rand_ret3", t_random_ret(503))
+  `PNC_TEST("cluster_unstarted", t_cluster_unstarted())
+  `PNC_TEST("cluster_unstarted_pkg", t_cluster_unstarted_pkg())
+  `PNC_TEST("cluster_half_started", t_cluster_half_started())
+  `PNC_TEST("dvfs_table_wake", t_dvfs_table_wake())
+  `PNC_TEST("est_be_storm", t_est_be_storm())
 `endif
   `PNC_TEST("pllwake_fabric", t_pllwake(PW_FABRIC, 0, WS_DEV, DOM_NPU - DEV_BASE, 1'b0, "pllwake_fabric"))
   `PNC_TEST("pllwake_dev", t_pllwake(WS_DEV, 0, WS_IRQ, 9, 1'b1, "pllwake_dev"))
