@@ -61,11 +61,11 @@ stays in ``make test`` and runs the same loop from the reset limit.
 ``make soak`` runs more seeds of the general or the mixed random test, and
 ``make quality`` replays the idle traces.
 
-``make long`` also holds the Icarus runs of 21 top-level tests whose Verilator
+``make long`` also holds the Icarus runs of 22 top-level tests whose Verilator
 runs stay in ``make test``. They are the offset sweeps ``pkg_wake_race``,
 ``pkg_apb_stop`` and ``pkg_ccu_late_race``, the long estimation and capping
-runs ``est_energy``, ``cap_step_reset_limit``, ``lat_decision_est`` and
-``dvfs_interleave``, the random seeds ``rand_s1`` to ``rand_s4``,
+runs ``est_energy``, ``est_be_storm``, ``cap_step_reset_limit``,
+``lat_decision_est`` and ``dvfs_interleave``, the random seeds ``rand_s1`` to ``rand_s4``,
 ``rand_soak112``, ``rand_soak115``, ``rand_pred1``, ``rand_pred2`` and
 ``rand_mix1`` to ``rand_mix4``, the cover-point tests
 ``cov_pkg_refuse_timer`` and ``cov_cap_sat``. Each is marked ``verilator`` in ``dv/top/tests.list`` and ``icarus`` in

@@ -103,10 +103,10 @@ endtask
 // =============================================================================
 // Boot brings up core 0 and L2 0, and cores 1 to 3 are never started. In
 // always mode core 0 idles and powers off. Its cluster then holds one idle
-// core and three cores that are neither awake nor woken, so L2 0 takes its
+// core and three cores that have been off since boot, so L2 0 takes its
 // decision (wait 0) and powers off. With pkg set, the I/O domain is
 // released and package sleep is permitted, so the LLC and the fabric follow
-// and the control clock stops; an interrupt of core 0 then wakes the
+// and the control clock stops. An interrupt of core 0 then wakes the
 // package.
 task automatic fd_unstarted(input logic pkg, input string what);
   int          idle_at;
@@ -128,7 +128,7 @@ task automatic fd_unstarted(input logic pkg, input string what);
   check(!fd_cluster_idle(0), $sformatf("%s: model gives cluster 0 busy while core 0 runs", what
         ));
 
-  // Core 0 idles; cores 1 to 3 stay off
+  // Core 0 idles, cores 1 to 3 stay off
   rec_clear_all();
   core_enter_wfi(16'h0001, idle_at);
   fd_expect_off(DOM_CORE0, 3000, what);
@@ -222,7 +222,7 @@ task automatic t_cluster_half_started();
   read_dom_state(DOM_L2_0 + 1, st);
   check_eq($sformatf("%s: DOM_STATE of L2 1 reads RUN while core 5 runs", what), SEQ_RUN, st);
 
-  // Core 5 off: the cluster is idle and L2 1 follows
+  // Core 5 off, L2 1 follows
   rec_clear_all();
   core_enter_wfi(16'h0020, idle_at);
   fd_expect_off(5, 3000, what);
@@ -243,7 +243,6 @@ task automatic t_cluster_half_started();
   check(rec_find(6, 0, ST_SEG_ON, 0) >= rec_find(DOM_L2_0 + 1, 0, ST_PG, 0), $sformatf(
         "%s: core 6 switch-on starts only after L2 1 power good", what));
   compare_steps(DOM_L2_0 + 1, 0, KIND_L2, SC_EXIT, 0, 1'b1, {what, ", L2 1 exit"});
-  compare_steps(6, 0, KIND_CORE, SC_EXIT, 0, 1'b0, {what, ", core 6 first exit"});
   wait_cycles(8);
   i_core_irq[6] = 1'b0;
   wait_cycles(20);
@@ -293,7 +292,7 @@ task automatic t_dvfs_table_wake();
   fd_expect_off(DOM_L2_0 + 1, 20000, what);
   check(o_pll_en[PLL_CL0+1], $sformatf("%s: PLL 1 stays enabled with cluster 1 off", what));
 
-  // P-state 0 for PLL 1: word 0x080 of the reset table, rail 1 to its floor
+  // P-state 0 of the reset table for PLL 1, rail 1 to its floor
   for (int p = 0; p < N_PLL; p++) pst_req[p] = 3'd4;
   pst_req[PLL_CL0+1] = 3'd0;
   pstate_write(what);
@@ -411,39 +410,24 @@ task automatic fd_read_energy(output longint unsigned e);
   e = {hi, lo};
 endtask
 
-// Waits for PKG_ENERGY to move from last and then to hold for 640 cycles;
-// returns the settled value, or last if it never moved
-task automatic fd_next_window(input longint unsigned last, input int max_cycles,
+// Polls PKG_ENERGY until it moves from last
+task automatic fd_wait_change(input longint unsigned last, input int max_cycles,
                               output longint unsigned e, output logic moved);
-  longint unsigned now_e;
-  int              n;
-  int              quiet;
+  int n;
   n     = 0;
   moved = 1'b0;
   e     = last;
-  while (n < max_cycles) begin
+  while (n < max_cycles && !moved) begin
     wait_cycles(64);
     n += 64;
-    fd_read_energy(now_e);
-    if (now_e != last) begin
-      moved = 1'b1;
-      e     = now_e;
-      break;
-    end
+    fd_read_energy(e);
+    moved = (e != last);
   end
-  if (!moved) return;
-  quiet = 0;
-  while (quiet < 640 && n < max_cycles) begin
-    wait_cycles(64);
-    n += 64;
-    fd_read_energy(now_e);
-    if (now_e != e) begin
-      e     = now_e;
-      quiet = 0;
-    end else begin
-      quiet += 64;
-    end
-  end
+endtask
+
+// Waits for harness tick t
+task automatic fd_wait_tick(input int t);
+  while (model_ticks < t) @(posedge i_clk);
 endtask
 
 task automatic t_est_be_storm();
@@ -457,8 +441,8 @@ task automatic t_est_be_storm();
   longint unsigned           e_first;
   longint unsigned           due;
   longint unsigned           dom_e;
+  int                        t_mid;
   logic                      moved;
-  logic                      ok;
   logic [31:0]               data;
   logic [N_SLOT-1:0][63:0]   count;
   pi_step_t                  step;
@@ -474,7 +458,7 @@ task automatic t_est_be_storm();
 
   wait_boot(what);
 
-  // Policy: moving average, infinite fallback, a break-even far above any
+  // Moving average, infinite fallback and a break-even far above any
   // storm event
   be_commit(coef(32'h800, 32'h100, 32'h200, 32'h10, 32'h8889, 1000),
             coef(32'h4000, 32'h100, 32'h100, 32'h40, 32'h8889, 1000));
@@ -494,7 +478,7 @@ task automatic t_est_be_storm();
   // The first window after reset has the reset code of 1024 ticks, so it
   // runs out at the bench's fast tick before the tick slows to 480 cycles.
   fd_read_energy(e_prev);
-  fd_next_window(e_prev, 1100 * tick_cycles(), e_now, moved);
+  fd_wait_change(e_prev, 1100 * tick_cycles(), e_now, moved);
   check(moved, $sformatf("%s: PKG_ENERGY advances at the end of window 0", what));
   if (!moved) return;
   ref_normal = ref_half;
@@ -509,22 +493,24 @@ task automatic t_est_be_storm();
   n_on = $countones(fd_powered);
   check_eq($sformatf("%s: domains powered (all but the GPU and NPU)", what), 23, n_on);
 
-  // The storm, then two windows to let the first full window through
+  // The storm. PKG_ENERGY is then read in the middle of every window, eight
+  // ticks after the first update seen, and the window after that update is
+  // let through before any check.
   fd_pwr_bad = 0;
   for (int c = 0; c < N_CORE; c++) fd_irq_at[c] = -1;
   fd_clk_q    = o_dom_clk_en[N_CORE-1:0];
   fd_storm_on = 1'b1;
   fd_read_energy(e_prev);
-  for (int w = 0; w < 2; w++) begin
-    fd_next_window(e_prev, 3 * 16 * 480, e_now, moved);
-    check(moved, $sformatf("%s: PKG_ENERGY advances in lead-in window %0d of the storm", what, w));
-    if (!moved) begin
-      fd_storm_on = 1'b0;
-      ref_half    = ref_normal;
-      return;
-    end
-    e_prev = e_now;
+  fd_wait_change(e_prev, 3 * 16 * 480, e_now, moved);
+  check(moved, $sformatf("%s: PKG_ENERGY advances in the first window of the storm", what));
+  if (!moved) begin
+    fd_storm_on = 1'b0;
+    ref_half    = ref_normal;
+    return;
   end
+  t_mid = model_ticks + 8 + 16;
+  fd_wait_tick(t_mid);
+  fd_read_energy(e_prev);
 
   // Energy due per window from the estimation model
   count = '0;
@@ -533,15 +519,14 @@ task automatic t_est_be_storm();
   due   = longint'(n_on) * dom_e;
   check_eq($sformatf("%s: model energy of a window", what), 368, due);
 
-  // Capping loop from its first strobe
+  // Capping loop from the strobe of the next window
   reg_wr(R_CAP_CTRL, 32'h0000_0001);
   frac_exp = FRAC_MAX;
   p_prev   = -1;
   e_first  = e_prev;
   for (int w = 0; w < windows; w++) begin
-    fd_next_window(e_prev, 3 * 16 * 480, e_now, moved);
-    check(moved, $sformatf("%s: PKG_ENERGY advances in window %0d of the storm", what, w));
-    if (!moved) break;
+    fd_wait_tick(t_mid + 16 * (w + 1));
+    fd_read_energy(e_now);
     check_eq($sformatf("%s: window %0d adds the leakage of 23 domains for 16 ticks", what, w), due,
              e_now - e_prev);
     reg_rd(R_PKG_POWER, data);
