@@ -86,15 +86,16 @@ package pnc_model_est_pkg;
   // Retention term of a core or L2 from its raw retained ticks of one window
   function automatic longint unsigned mdl_ret_energy(input longint unsigned ticks,
                                                      input logic [LEAK_W-1:0] ret_leak);
-    return mdl_sat_count(ticks, LEAK_COUNT_W) * longint'(ret_leak);
+    return ticks * longint'(ret_leak);
   endfunction
 
-  // E[d] from the raw drained totals of one window
+  // E[d] from the raw drained totals of one window. A window holds at most
+  // 4,204 leaking or retained ticks, which their 13-bit fields keep whole.
   function automatic longint unsigned mdl_dom_energy(input logic [N_SLOT-1:0][63:0] count,
                                                      input logic [N_CLASS-1:0][WEIGHT_W-1:0] weight,
                                                      input logic [LEAK_W-1:0] leak);
     longint unsigned sum;
-    sum = mdl_sat_count(count[SLOT_LEAK], LEAK_COUNT_W) * longint'(leak);
+    sum = count[SLOT_LEAK] * longint'(leak);
     for (int c = 0; c < N_CLASS; c++)
     sum = sum + ((mdl_sat_count(count[c], CLASS_COUNT_W) * longint'(weight[c])) >> 4);
     return sum;
