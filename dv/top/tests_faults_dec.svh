@@ -382,8 +382,9 @@ initial begin
   fd_storm_wakes = 0;
 end
 
-// Storm driver: WFI as soon as a core executes, its interrupt 2 to 4 cycles
-// after its clock stops, dropped once it runs with WFI left
+// Storm driver. A core enters WFI as soon as it executes, its interrupt
+// rises 2 to 4 cycles after its clock stops and falls once it runs out of
+// WFI.
 always @(posedge i_clk) begin
   #1;
   if (fd_storm_on) begin
