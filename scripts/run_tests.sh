@@ -10,8 +10,9 @@
 # fail the suite, and a listed test that passes is reported too. Verilator
 # builds carry coverage unless SIM_COVERAGE=0, so make coverage can merge
 # the data of this run. Each job's wall and CPU seconds go to
-# BUILD_DIR/times.txt. SIM_BUILD_JOBS caps the C++ jobs of the top-level
-# builds (default one per core), for a machine short of memory.
+# BUILD_DIR/times.txt. SIM_BUILD_JOBS sets the C++ jobs of the top-level
+# builds (default one per core, at most four, since a compile job of tb_top
+# can take 4 GB).
 set -u
 out=$1
 list=${2:-dv/top/tests.list}
@@ -86,7 +87,7 @@ fi
 # for its C++ compile, and the other jobs run beside it at a lower priority.
 build_top() {
   local sim=$1
-  SIM_BUILD_ONLY=1 SIM_JOBS=${SIM_BUILD_JOBS:-$slots} scripts/sim.sh "$sim" dv/top/files.f tb_top "$out/top-$sim" \
+  SIM_BUILD_ONLY=1 SIM_JOBS=${SIM_BUILD_JOBS:-$((slots < 4 ? slots : 4))} scripts/sim.sh "$sim" dv/top/files.f tb_top "$out/top-$sim" \
     >"$out/top-$sim.build" 2>&1
   if grep -q "^BUILT " "$out/top-$sim.build"; then
     touch "$out/top-$sim/.built"

@@ -71,11 +71,14 @@ case "$sim" in
         'coverage_on -file "dv/top/pnc_cover.sv"' >"$build/coverage.vlt"
       cov=(--coverage-line --coverage-user "$build/coverage.vlt")
     fi
+    # The C++ is compiled after Verilator has exited, because the front end
+    # of tb_top stays resident at about 11 GB while its own build runs.
     if [ "${SIM_REUSE:-0}" != 1 ] || [ ! -x "$build/obj/V$top" ]; then
-      verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        -O2 --x-assign unique --x-initial unique -j "${SIM_JOBS:-4}" "${cov[@]}" \
-        --output-split 10000 -MAKEFLAGS "$make_flags" \
-        -Irtl --top-module "$top" -Mdir "$build/obj" "${fargs[@]}" \
+      { verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+          -O2 --x-assign unique --x-initial unique "${cov[@]}" \
+          --output-split 10000 \
+          -Irtl --top-module "$top" -Mdir "$build/obj" "${fargs[@]}" \
+          && make -C "$build/obj" -f "V$top.mk" -j "${SIM_JOBS:-4}" $make_flags "V$top"; } \
         >"$build/build.log" 2>&1 \
         || { tail -50 "$build/build.log"; echo "BUILD FAILED $top ($sim)"; exit 1; }
     fi
