@@ -66,6 +66,12 @@ export CORE_UTILIZATION    = 45
 ifeq ($(UNIT),pnc_regs)
 export CORE_UTILIZATION    = 32
 endif
+
+# The domain tree's 1,235 boundary pins need a perimeter of about 119 um,
+# which a die at 45 % does not have.
+ifeq ($(UNIT),pnc_dep)
+export CORE_UTILIZATION    = 30
+endif
 export PLACE_DENSITY       = 0.55
 export PDN_TCL             = $(SYN_ROOT)/pdn.tcl
 
