@@ -506,11 +506,12 @@ module pnc_dvfs
   // ===========================================================================
 `ifndef SYNTHESIS
 `ifdef VERILATOR
-  // Domains whose clock can run: every state but OFF, FAULT, RET, R_LOST and
-  // the exit steps that still wait for readiness
+  // Domains whose clock can run: every state but OFF, FAULT, RET, R_LOST,
+  // N_SWOFF and the exit steps that still wait for readiness. A core under a
+  // lost L2 reaches N_SWOFF straight from those exit steps.
   function automatic logic clocked_of(input seq_state_e s);
     return !(s == SEQ_OFF || s == SEQ_FAULT || s == SEQ_RET || s == SEQ_R_LOST
-             || s == SEQ_X_SEG || s == SEQ_X_CLK || s == SEQ_X_HOLD);
+             || s == SEQ_N_SWOFF || s == SEQ_X_SEG || s == SEQ_X_CLK || s == SEQ_X_HOLD);
   endfunction
 
   // Word each enabled PLL ran at before its current update

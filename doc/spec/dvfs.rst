@@ -103,7 +103,8 @@ Domain                           Not down Past the  Clocked
 Down (OFF, FAULT, RET, R_LOST)   0        1         0
 X_SEG, X_CLK, X_HOLD             1        0         0
 N_FLUSH, N_SAVE, N_RETAIN,       1        1         1
-N_ISO, N_RST, N_SWOFF
+N_ISO, N_RST
+N_SWOFF                          1        1         0
 Every other state                1        0         1
 ================================ ======== ========= =======
 
@@ -111,8 +112,9 @@ A PLL is on when any of its domains is not down, and votes idle when each of
 its domains is past the wait. A retained domain is therefore off for its PLL,
 and a cluster whose domains are all retained, or retained and past their
 waits, votes idle. Clocked marks the states in which the domain's clock can
-run without a further readiness check. It is used only by the rail
-invariant.
+run without a further readiness check. N_SWOFF is not clocked, because the
+clock is off there and a core under a lost L2 reaches it from X_SEG, X_CLK or
+X_HOLD without readiness. Clocked is used only by the rail invariant.
 
 A PLL is needed in cycle t when its stage-2 on bit is set in t, that is when
 at least one of its domains had ``i_dom_down`` low in cycle t - 2. A waking
