@@ -126,7 +126,10 @@ module pnc_checkers
   localparam int C_RET_VID = 27;
   localparam int C_PROMO_PARENT = 28;
   localparam int C_CLK_CAUSE = 29;
-  localparam int N_CHECK = 30;
+  localparam int C_RET_VID_HELD = 30;
+  localparam int C_RET_ISO_CLK = 31;
+  localparam int C_ISO_CHILD = 32;
+  localparam int N_CHECK = 33;
 
   int n_err;
   int n_kind    [N_CHECK];
@@ -166,6 +169,9 @@ module pnc_checkers
       C_RET_VID:      return "rail_at_or_above_retention_vid";
       C_PROMO_PARENT: return "core_power_up_after_l2_clock";
       C_CLK_CAUSE:    return "clock_enable_rises_for_a_cause";
+      C_RET_VID_HELD: return "retained_state_off_at_or_above_retention_vid";
+      C_RET_ISO_CLK:  return "retention_iso_rises_with_clock_off";
+      C_ISO_CHILD:    return "parent_iso_rises_over_dark_children";
       default:        return "unknown";
     endcase
   endfunction
@@ -938,6 +944,113 @@ module pnc_checkers
     r_order_q <= i_err_ret_order;
     r_token_q <= i_err_token;
     for (int d = 0; d < N_RET; d++) r_core_on_q[d] <= (i_dom_seg_en[d] & used_mask(d)) != '0;
+  end
+
+  // ===========================================================================
+  // Retention order
+  // ===========================================================================
+  // A retained state (model acknowledge high) with any used segment enable
+  // low must sit on a rail whose settled VID is at or above RET_VID. The
+  // settled VID is the lower of the VID last acknowledged and the regulator
+  // output, because the design only learns of a new level from the
+  // acknowledge. A RET_VID write while a domain is retained cannot take
+  // effect at once, so the rail is excused until a regulator request of
+  // that rail has been acknowledged, or for RET_VID_LAG cycles with none in
+  // flight.
+  //
+  // From a retention request until the reset is released with the request,
+  // acknowledge and isolation low, isolation rises only with the clock off.
+  // A parent raises isolation only when every child had no used segment
+  // enable or acknowledge high in that cycle and the one before.
+  logic [N_RAIL-1:0][VID_W-1:0] ro_settled;
+  logic [N_RAIL-1:0][VID_W-1:0] ro_ret_vid_q;
+  logic [N_RAIL-1:0]            ro_excused;
+  int                           ro_quiet       [N_RAIL];
+  logic [N_RAIL-1:0]            ro_rack_q;
+  logic [N_RAIL-1:0]            ro_vid_flagged;
+  logic [ N_RET-1:0]            ro_path;
+  logic [ N_RET-1:0]            ro_req_q;
+  logic [ N_DOM-1:0]            ro_iso_q;
+  logic [ N_DOM-1:0]            ro_lit_q;
+
+  function automatic logic ro_lit(input int d);
+    return ((i_dom_seg_en[d] | i_dom_seg_ack[d]) & used_mask(d)) != '0;
+  endfunction
+
+  always @(posedge i_clk) begin
+    logic [N_RAIL-1:0]            held_off;
+    logic [N_RAIL-1:0][DOM_W-1:0] held_dom;
+    logic [ VID_W-1:0]            level;
+    int                           p;
+    if (i_por_n !== 1'b1) begin
+      for (int r = 0; r < N_RAIL; r++) begin
+        ro_settled[r] = i_rail_vout[r];
+        ro_quiet[r]   = 0;
+      end
+      ro_excused     = '0;
+      ro_vid_flagged = '0;
+      ro_path        = '0;
+    end else begin
+
+      // Retained and switched off, per rail
+      held_off = '0;
+      held_dom = '0;
+      for (int d = 0; d < N_RET; d++) begin
+        if (i_ret_held[d] && (i_dom_seg_en[d] & used_mask(d)) != used_mask(d)) begin
+          held_off[dom_rail(d)] = 1'b1;
+          held_dom[dom_rail(d)] = DOM_W'(d);
+        end
+      end
+
+      // Settled level against RET_VID
+      for (int r = 0; r < N_RAIL; r++) begin
+        if (!ro_rack_q[r] && i_rail_ack[r]) ro_settled[r] = i_rail_vid[r];
+        if (i_ret_vid[r] != ro_ret_vid_q[r]) begin
+          ro_excused[r] = 1'b1;
+          ro_quiet[r]   = 0;
+        end else if (ro_excused[r]) begin
+          if (!i_rail_req[r]) ro_quiet[r]++;
+          if ((!ro_rack_q[r] && i_rail_ack[r]) || ro_quiet[r] > RET_VID_LAG) ro_excused[r] = 1'b0;
+        end
+        level = (i_rail_vout[r] < ro_settled[r]) ? i_rail_vout[r] : ro_settled[r];
+        if (i_chk_en && held_off[r] && !ro_excused[r] && level < i_ret_vid[r]) begin
+          if (!ro_vid_flagged[r])
+            fail(C_RET_VID_HELD, $sformatf(
+                 "dom %0d retained with its segments off on rail %0d at VID 0x%02h, RET_VID 0x%02h",
+                 held_dom[r], r, level, i_ret_vid[r]));
+          ro_vid_flagged[r] = 1'b1;
+        end else begin
+          ro_vid_flagged[r] = 1'b0;
+        end
+      end
+
+      // Isolation in the R path
+      for (int d = 0; d < N_RET; d++) begin
+        if (!i_chk_en) ro_path[d] = 1'b0;
+        else if (!ro_req_q[d] && i_dom_ret_req[d]) ro_path[d] = 1'b1;
+        if (i_chk_en && ro_path[d] && !ro_iso_q[d] && i_dom_iso[d] && i_dom_clk_en[d])
+          fail(C_RET_ISO_CLK, $sformatf(
+               "dom %0d isolation rose with its clock running (retention req %b ack %b)", d,
+               i_dom_ret_req[d], i_dom_ret_ack[d]));
+        if (!i_dom_ret_req[d] && !i_dom_ret_ack[d] && !i_dom_iso[d] && i_dom_rst_n[d])
+          ro_path[d] = 1'b0;
+      end
+
+      // Parent isolation over its children
+      for (int d = 0; d < N_DOM; d++) begin
+        p = dom_parent(d);
+        if (i_chk_en && p != DOM_NONE && !ro_iso_q[p] && i_dom_iso[p]
+            && (ro_lit_q[d] || ro_lit(d)))
+          fail(C_ISO_CHILD, $sformatf(
+               "dom %0d isolation rose while child %0d had a segment on (en %b ack %b)", p, d,
+               i_dom_seg_en[d] & used_mask(d), i_dom_seg_ack[d] & used_mask(d)));
+      end
+    end
+    ro_ret_vid_q <= i_ret_vid;
+    ro_rack_q    <= i_rail_ack;
+    ro_req_q     <= i_dom_ret_req;
+    ro_iso_q     <= i_dom_iso;
+    for (int d = 0; d < N_DOM; d++) ro_lit_q[d] <= ro_lit(d);
   end
 
 endmodule
