@@ -137,6 +137,52 @@ They are listed in the table below.
        of the X_SEG, X_HOLD and OFF steps, and a re-grant that takes over a
        charge waiting for release
 
+Retention order tests
+---------------------
+
+Five top-level tests check the rules of the retention chapter on the
+retention VID at the commit, on isolation in an abort after the retain step,
+and on an L2 that loses its retained state while powered. The checkers judge
+the same rules in every cycle of every top-level test, as follows.
+
+* A retained domain with a used segment enable low sits on a rail whose
+  settled VID is at or above its RET_VID. The settled VID is the lower of
+  the last acknowledged VID and the regulator output. After a RET_VID write
+  the rail is excused until its next acknowledge, or for 32 cycles with no
+  request in flight.
+* From a retention request until the domain reset is released with the
+  request, acknowledge and isolation low, isolation rises only with the clock
+  enable low.
+* A parent's isolation rises only when every child had its used segment
+  enables and acknowledges low in that cycle and in the one before.
+
+The tests are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Covers
+   * - ``ret_vid_commit``
+     - An R entry of core 5 with RET_VID 0x40 on rail 1 above the 0x30 of its
+       P-state, with a fast and a slow regulator, committing only over RET_VID
+   * - ``ret_abort_iso_core``
+     - A wake of core 5 in the cycle of its retention acknowledge rise and up
+       to 3 cycles later, restoring with isolation kept as it was
+   * - ``ret_abort_iso_l2``
+     - A core wake 0 to 11 cycles after the retention request of L2 1 over
+       its cores in OFF, with the L2's isolation kept and never raised over a
+       core that switches on
+   * - ``ret_lost_l2_exit``
+     - The retention acknowledge of L2 1 falling while core 7 switches on,
+       which is taken down before the L2 opens its switches, with UNCORR,
+       RET_LOST and both out of service until DOM_RETRY
+   * - ``ret_lost_l2_entry``
+     - The same loss with the cores of L2 1 committed and their acknowledges
+       still high, where the L2 isolates and opens its switches only once
+       every core is dark
+
 Coverage
 ========
 

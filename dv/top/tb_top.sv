@@ -1215,6 +1215,7 @@ module tb_top;
   `include "tests_sensorloss.svh"
   `include "tests_flusherr.svh"
   `include "tests_ret.svh"
+  `include "tests_ret_order.svh"
 `endif
 
   // ===========================================================================
@@ -1372,6 +1373,11 @@ module tb_top;
   `PNC_TEST("rand_ret1", t_random_ret(501))
   `PNC_TEST("rand_ret2", t_random_ret(502))
   `PNC_TEST("rand_ret3", t_random_ret(503))
+  `PNC_TEST("ret_vid_commit", t_ret_vid_commit())
+  `PNC_TEST("ret_abort_iso_core", t_ret_abort_iso_core())
+  `PNC_TEST("ret_abort_iso_l2", t_ret_abort_iso_l2())
+  `PNC_TEST("ret_lost_l2_exit", t_ret_lost_l2_exit())
+  `PNC_TEST("ret_lost_l2_entry", t_ret_lost_l2_entry())
 `endif
   `PNC_TEST("pllwake_fabric", t_pllwake(PW_FABRIC, 0, WS_DEV, DOM_NPU - DEV_BASE, 1'b0, "pllwake_fabric"))
   `PNC_TEST("pllwake_dev", t_pllwake(WS_DEV, 0, WS_IRQ, 9, 1'b1, "pllwake_dev"))
