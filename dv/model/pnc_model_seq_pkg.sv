@@ -127,8 +127,8 @@ package pnc_model_seq_pkg;
   localparam int SC_R_ENTRY = 16;  // RUN to RET
   localparam int SC_R_EXIT = 17;  // RET to RUN, also a wake in a promotion's power-up
   localparam int SC_R_ABORT = 18;  // RUN, R entry aborted in abort_at
-  localparam int SC_R_WITHDRAW = 19;  // RUN, wake in N_RETAIN before the acknowledge
-  localparam int SC_R_ABORT_ISO0 = 20;  // RUN, wake in N_ISO before isolation rose
+  localparam int SC_R_WITHDRAW = 19;  // RUN, wake in N_RETAIN, request withdrawn
+  localparam int SC_R_ABORT_ISO0 = 20;  // RUN, wake in N_ISO before isolation, withdrawn
   localparam int SC_R_PROMO = 21;  // RET to OFF by promotion
   localparam int SC_R_PROMO_ABORT = 22;  // RET, promoted, wake in the OFF part at abort_at
   localparam int SC_R_TO_RETAIN = 23;  // RUN, acknowledge missing, R_FAULT
@@ -137,7 +137,9 @@ package pnc_model_seq_pkg;
   localparam int SC_R_LOST = 26;  // RET, acknowledge fell unasked, R_LOST
   localparam int SC_R_TO_RRESTORE = 27;  // RET, wake, restore acknowledge stuck, X_HOLD
   localparam int SC_R_SWFAULT = 28;  // RUN, R entry, switch-off timeout, FAULT kept retained
-  localparam int SC_R_LAST = 28;
+  localparam int SC_R_LOST_ENTRY = 29;  // RUN, R entry, acknowledge lost in abort_at, R_LOST
+  localparam int SC_R_LOST_EXIT = 30;  // RET, wake, acknowledge lost in abort_at, R_LOST
+  localparam int SC_R_LAST = 30;
 
   localparam int MAX_STEPS = 40;
 
@@ -629,6 +631,7 @@ package pnc_model_seq_pkg;
     logic exit_tail;
     logic rst_tail;
     logic iso_tail;
+    int   sc;
     n         = 0;
     exit_tail = 1'b0;
     rst_tail  = 1'b0;
@@ -640,13 +643,18 @@ package pnc_model_seq_pkg;
                                || abort_at == SEQ_N_WAIT || abort_at == SEQ_N_HOLD))
       return exp_step(kind, SC_ABORT, abort_at, 1'b0, idx);
 
+    // A wake before isolation withdraws the request, acknowledged or not
+    sc = scen;
+    if ((scen == SC_R_ABORT && abort_at == SEQ_N_RETAIN) || scen == SC_R_ABORT_ISO0)
+      sc = SC_R_WITHDRAW;
+
     // Entry prefix
     upto = -1;
-    case (scen)
+    case (sc)
       SC_R_ENTRY, SC_R_SWFAULT: upto = SEQ_N_SWOFF;
       SC_R_ABORT:               upto = abort_at;
-      SC_R_WITHDRAW, SC_R_ABORT_ISO0, SC_R_TO_RETAIN, SC_R_FAULT_WAKE, SC_R_FAULT_GATE:
-      upto = SEQ_N_RETAIN;
+      SC_R_WITHDRAW, SC_R_TO_RETAIN, SC_R_FAULT_WAKE, SC_R_FAULT_GATE: upto = SEQ_N_RETAIN;
+      SC_R_LOST_ENTRY:          upto = (abort_at == SEQ_N_ISO) ? SEQ_N_ISO : SEQ_N_RETAIN;
       default: ;
     endcase
     if (upto >= 0) begin
@@ -660,10 +668,11 @@ package pnc_model_seq_pkg;
       end
     end
 
-    case (scen)
-      // Abort through X_RRESTORE: clock on with the reset asserted at one
-      // edge, then the restore, reset release and isolation release
-      SC_R_ABORT, SC_R_ABORT_ISO0: begin
+    case (sc)
+      // Abort through X_RRESTORE, entered isolated: clock on with the reset
+      // asserted at one edge, then the restore, reset release and isolation
+      // release
+      SC_R_ABORT: begin
         if (abort_at == SEQ_N_SWOFF) begin
           exit_tail = 1'b1;
         end else begin
@@ -677,10 +686,8 @@ package pnc_model_seq_pkg;
           n++;
           l[n] = ST_RST_1;
           n++;
-          if (scen == SC_R_ABORT && (abort_at == SEQ_N_ISO || abort_at == SEQ_N_RST)) begin
-            l[n] = ST_ISO_0;
-            n++;
-          end
+          l[n] = ST_ISO_0;
+          n++;
           rst_tail = 1'b1;
         end
       end
@@ -693,6 +700,38 @@ package pnc_model_seq_pkg;
       end
       SC_R_FAULT_GATE, SC_R_LOST: begin
         l[n] = ST_RET_0;
+        n++;
+      end
+      // Lost in the entry: the request falls, isolation rises once every
+      // child is dark unless it has risen already, the reset follows it, and
+      // the enables fall with isolation high
+      SC_R_LOST_ENTRY: begin
+        l[n] = ST_RET_0;
+        n++;
+        if (abort_at != SEQ_N_ISO) begin
+          l[n] = ST_ISO_1;
+          n++;
+        end
+        l[n] = ST_RST_0;
+        n++;
+        l[n] = ST_SEG_OFF;
+        n++;
+      end
+      // Lost in the power-up of an exit, before the clock ran (X_SEG, X_CLK)
+      // or in the first cycle of X_RRESTORE: the clock stops with the request
+      // falling, and the enables fall once every child is dark
+      SC_R_LOST_EXIT: begin
+        l[n] = ST_SEG_ON;
+        n++;
+        if (abort_at == SEQ_X_RRESTORE) begin
+          l[n] = ST_CLK_1;
+          n++;
+          l[n] = ST_CLK_0;
+          n++;
+        end
+        l[n] = ST_RET_0;
+        n++;
+        l[n] = ST_SEG_OFF;
         n++;
       end
       SC_R_EXIT: exit_tail = 1'b1;
@@ -815,13 +854,15 @@ package pnc_model_seq_pkg;
         n++;
       end
       SC_R_ABORT, SC_R_ABORT_ISO0: begin
-        if (abort_at == SEQ_N_SWOFF) begin
+        if (scen == SC_R_ABORT_ISO0 || abort_at == SEQ_N_RETAIN) begin
+          l[n] = EVT_ABORT;
+          n++;
+        end else if (abort_at == SEQ_N_SWOFF) begin
           l[n] = EVT_GATED;
           n++;
           l[n] = EVT_RUNNING;
           n++;
-        end else if (abort_at == SEQ_N_RETAIN || abort_at == SEQ_N_ISO
-                     || abort_at == SEQ_N_RST) begin
+        end else if (abort_at == SEQ_N_ISO || abort_at == SEQ_N_RST) begin
           l[n] = EVT_ABORT;
           n++;
           l[n] = EVT_RUNNING;
@@ -852,7 +893,7 @@ package pnc_model_seq_pkg;
         l[n] = EVT_TO_RETAIN;
         n++;
       end
-      SC_R_LOST: begin
+      SC_R_LOST, SC_R_LOST_ENTRY, SC_R_LOST_EXIT: begin
         l[n] = EVT_RET_LOST;
         n++;
       end
@@ -878,6 +919,8 @@ package pnc_model_seq_pkg;
       SC_R_TO_RETAIN:   return SEQ_R_FAULT;
       SC_R_FAULT_GATE:  return SEQ_N_WAIT;
       SC_R_LOST:        return SEQ_R_LOST;
+      SC_R_LOST_ENTRY:  return SEQ_R_LOST;
+      SC_R_LOST_EXIT:   return SEQ_R_LOST;
       SC_R_TO_RRESTORE: return SEQ_X_HOLD;
       SC_R_SWFAULT:     return SEQ_FAULT;
       default:          return SEQ_RUN;
