@@ -45,11 +45,32 @@ function automatic logic ro_lit(input int d);
   return ((o_dom_seg_en[d] | i_dom_seg_ack[d]) & seg_mask(d)) != '0;
 endfunction
 
+// Event log popped once for every source, then searched per domain
+int ro_log_src [64];
+int ro_log_code[64];
+int ro_log_n;
+
+task automatic ro_log_pop();
+  logic [31:0] data;
+  int          n;
+  ro_log_n = 0;
+  n        = 0;
+  do begin
+    reg_rd(R_LOG_DATA, data);
+    if (data[31] && ro_log_n < 64) begin
+      ro_log_src[ro_log_n]  = int'(data[22:18]);
+      ro_log_code[ro_log_n] = int'(data[27:23]);
+      ro_log_n++;
+    end
+    n++;
+  end while (data[31] && n < 40);
+endtask
+
 task automatic ro_logged(input int d, input int code, input string what);
   logic seen;
-  log_collect(d);
   seen = 1'b0;
-  for (int i = 0; i < log_n; i++) if (log_codes[i] == code) seen = 1'b1;
+  for (int i = 0; i < ro_log_n; i++)
+    if (ro_log_src[i] == d && ro_log_code[i] == code) seen = 1'b1;
   check(seen, $sformatf("%s: event code %0d logged for dom %0d", what, code, d));
 endtask
 
@@ -97,7 +118,8 @@ endtask
 // core 5 entering R from an always-mode decision. The first segment enable
 // may fall only once rail 1 has settled at or above RET_VID, first with a
 // regulator of 4 cycles plus one per VID step and then with one of 40 plus
-// 8 per step. The checkers judge every cycle of the retained state.
+// 8 per step, and last for L2 1 over its cores in OFF. The checkers judge
+// every cycle of the retained state.
 task automatic ro_vid_pass(input int slew, input int settle, input string what);
   int          idle_at;
   int          a;
@@ -131,6 +153,30 @@ task automatic ro_vid_pass(input int slew, input int settle, input string what);
   check_eq($sformatf("%s: core 5 state token intact", what), 0, dom_err_token[5]);
 endtask
 
+// The same for L2 1 entering R over its cores in OFF
+task automatic ro_vid_l2_pass(input string what);
+  int   idle_at;
+  int   a;
+  int   spent;
+  logic [7:0] vout;
+  reg_wr(R_RET_CTRL, r_ctrl_word(1'b0, 1'b1, 1'b1, 1'b0, 4'h2, 4'h2, 1'b1, 1'b1));
+  rec_clear_all();
+  core_enter_wfi(16'h00F0, idle_at);
+  wait_ret_probe(P_RET, RO_L2, 1'b1, 4000, a);
+  check(a > 0, $sformatf("%s: L2 1 raises its retention request", what));
+  wait_probe(P_SEG0, RO_L2, 1'b0, 2000, a);
+  vout = rail_vout[1];
+  check(a > 0, $sformatf("%s: L2 1 first segment enable falls", what));
+  check(vout >= 8'h40, $sformatf(
+        "%s: rail 1 at or above RET_VID 0x40 when L2 1 commits, seen 0x%02h", what, vout));
+  wait_in_ret(N_DOM'(1) << RO_L2, 2000, spent);
+  check(dom_in_ret(RO_L2), $sformatf("%s: L2 1 reaches R", what));
+  wait_cycles(200);
+  check(rail_vout[1] >= 8'h40, $sformatf("%s: rail 1 at 0x%02h stays at or above RET_VID", what,
+                                         rail_vout[1]));
+  ret_wake(16'h00F0, 6000, what);
+endtask
+
 task automatic t_ret_vid_commit();
   logic [31:0] pst;
   int          n;
@@ -152,6 +198,7 @@ task automatic t_ret_vid_commit();
 
   ro_vid_pass(1, 4, "fast regulator");
   ro_vid_pass(8, 40, "slow regulator");
+  ro_vid_l2_pass("L2 1, slow regulator");
 endtask
 
 // =============================================================================
@@ -160,8 +207,10 @@ endtask
 // Core 5 with RET_CTRL = 0x00012201 in always mode, every handshake at its
 // fastest and the retention acknowledge after 4 cycles. The interrupt rises
 // in the cycle in which the acknowledge rises, and then 1 to 3 cycles
-// later. The abort restores with isolation kept as it was, and isolation
-// never rises with the clock running.
+// later. A wake before isolation withdraws the request, a later one
+// restores through X_RRESTORE, and either keeps isolation as it was and
+// never raises it with the clock running. Only a restore after the domain
+// reset puts the retained state back.
 task automatic t_ret_abort_iso_core();
   int          idle_at;
   int          a;
@@ -169,6 +218,7 @@ task automatic t_ret_abort_iso_core();
   int          st;
   int          spent;
   int          wake_at;
+  int          iso_at;
   logic [15:0] puts;
   logic [15:0] restores;
   string       what;
@@ -192,17 +242,23 @@ task automatic t_ret_abort_iso_core();
     i_core_irq[5] = 1'b0;
     wait_cycles(20);
     o = r_classify(5, wake_at);
-    if (o < 0 || (k == 0 && o != 3)) show_steps(5, 0, what);
+    if (o < 3 || (k == 0 && o > 6)) show_steps(5, 0, what);
     if (k == 0)
-      check_eq($sformatf("%s: steps of an abort in N_RETAIN with the acknowledge high", what), 3,
-               o);
+      check(o >= 3 && o <= 6, $sformatf(
+            "%s: steps of a wake in N_RETAIN or N_ISO, outcome %0d", what, o));
     else check(o >= 3, $sformatf("%s: steps match one R abort outcome of the model", what));
     if (o >= 0) note($sformatf("%s: wake lands in %s", what, r_out_name(o)));
-    check(rec_find(5, 0, ST_ISO_1, 0) < 0 || rec_find(5, 0, ST_ISO_1, 0) < rec_find(5, 0, ST_CLK_1, 0),
+    iso_at = rec_find(5, 0, ST_ISO_1, 0);
+    check(iso_at < 0 || iso_at < rec_find(5, 0, ST_CLK_1, 0),
           $sformatf("%s: isolation does not rise after the clock restarts", what));
     read_dom_state(5, st);
     check_eq($sformatf("%s: DOM_STATE reads RUN", what), SEQ_RUN, st);
-    check_eq($sformatf("%s: core 5 put its retained state back", what), puts + 1, dom_ret_puts[5]);
+    if (o == 3 || o == 4 || o == 6)
+      check_eq($sformatf("%s: nothing to put back after a withdrawal", what), puts,
+               dom_ret_puts[5]);
+    else
+      check_eq($sformatf("%s: core 5 put its retained state back", what), puts + 1,
+               dom_ret_puts[5]);
   end
   check_eq("core 5 ran no full restore", restores, dom_restores[5]);
   check_eq("core 5 state token intact", 0, dom_err_token[5]);
@@ -268,9 +324,11 @@ endtask
 // =============================================================================
 // L2 1 in R over its cores in OFF. Core 7 wakes, and once its first segment
 // enable is high, with L2 1 powered and its retention request still high,
-// the L2's retention acknowledge falls unasked. Core 7 must be switched off
-// before L2 1 drops its own switches, UNCORR is raised, RET_LOST is logged,
-// and the L2 and its cores stay out of service until firmware retries.
+// the L2's retention acknowledge falls unasked. A PLL lock of 100 cycles
+// keeps L2 1 in X_CLK, so the loss lands before its clock runs. Core 7 must
+// be switched off before L2 1 drops its own switches, UNCORR is raised,
+// RET_LOST is logged, and the L2 and its cores stay out of service until
+// firmware retries.
 task automatic t_ret_lost_l2_exit();
   int          idle_at;
   int          a;
@@ -283,6 +341,7 @@ task automatic t_ret_lost_l2_exit();
   what = "ret_lost_l2_exit";
   ro_start(what);
   ro_fast_models(0);
+  pll_lock_cycles[PLL_CL0+1] = 16'd100;
   reg_wr(R_IRQ_ENABLE, 32'h1 << IRQ_UNCORR);
   reg_wr(R_RET_CTRL, r_ctrl_word(1'b0, 1'b1, 1'b1, 1'b0, 4'h2, 4'h2, 1'b0, 1'b1));
   cluster_up(1, what);
@@ -308,11 +367,17 @@ task automatic t_ret_lost_l2_exit();
   check(!o_dom_ret_req[RO_L2] && o_dom_iso[RO_L2] && !o_dom_rst_n[RO_L2] && !o_dom_clk_en[RO_L2],
         "L2 1 request low, isolated, in reset, clock off");
   check(dom_is_off(RO_L2), "L2 1 switched off");
-  check(dom_is_off(7) && o_dom_iso[7] && !o_dom_rst_n[7], "core 7 switched off, isolated, in reset");
+  check(dom_is_off(7) && o_dom_iso[7] && !o_dom_rst_n[7],
+        "core 7 switched off, isolated, in reset");
   core_off = rec_find(7, 0, ST_OFF, 0);
   l2_off   = rec_find(RO_L2, 0, ST_SEG_OFF, 0);
   check(core_off > 0 && l2_off > core_off, $sformatf(
         "L2 1 switches off (cycle %0d) only after core 7 is dark (cycle %0d)", l2_off, core_off));
+  compare_steps(RO_L2, 0, KIND_L2, SC_R_LOST_EXIT, SEQ_X_CLK, 1'b0, "L2 1 lost before its clock");
+  read_dom_state(7, st);
+  check_eq("DOM_STATE of core 7 reads OFF", SEQ_OFF, st);
+  ro_log_pop();
+  ro_logged(7, EVT_GATED, what);
   reg_rd(R_IRQ_STATUS, status);
   check(status[IRQ_UNCORR], "UNCORR interrupt status set");
   check(o_irq === 1'b1, "interrupt pin high");
@@ -391,9 +456,14 @@ task automatic t_ret_lost_l2_entry();
         "L2 1 isolation (cycle %0d) only after every core is dark (cycle %0d)", l2_iso, last_dark));
   check(l2_off > l2_iso, $sformatf("L2 1 switch-off (cycle %0d) after its isolation (cycle %0d)",
                                    l2_off, l2_iso));
+  compare_steps(RO_L2, 0, KIND_L2, SC_R_LOST_ENTRY, SEQ_N_RETAIN, 1'b0,
+                "L2 1 lost before its isolation");
+  for (int c = 4; c < 8; c++)
+    compare_steps(c, 0, KIND_CORE, SC_ENTRY, 0, 1'b0, $sformatf("core %0d OFF entry", c));
   reg_rd(R_IRQ_STATUS, status);
   check(status[IRQ_UNCORR], "UNCORR interrupt status set");
   check(o_irq === 1'b1, "interrupt pin high");
+  ro_log_pop();
   ro_logged(RO_L2, EVT_RET_LOST, what);
 
   // Out of service until the retry
