@@ -165,11 +165,12 @@ The tests are listed in the table below.
    * - Test
      - Covers
    * - ``ret_vid_commit``
-     - An R entry of core 5 with RET_VID 0x40 on rail 1 above the 0x30 of its
-       P-state, with a fast and a slow regulator, committing only over RET_VID
+     - R entries of core 5 and of L2 1 with RET_VID 0x40 on rail 1 above the
+       0x30 of its P-state, with a fast and a slow regulator, committing only
+       over RET_VID
    * - ``ret_abort_iso_core``
      - A wake of core 5 in the cycle of its retention acknowledge rise and up
-       to 3 cycles later, restoring with isolation kept as it was
+       to 3 cycles later, withdrawn or restored with isolation kept as it was
    * - ``ret_abort_iso_l2``
      - A core wake 0 to 11 cycles after the retention request of L2 1 over
        its cores in OFF, with the L2's isolation kept and never raised over a
