@@ -87,6 +87,17 @@ task automatic ro_wake_refused(input int c, input int n, input string what);
         "%s: no segment of core %0d switched on under the lost L2", what, c));
 endtask
 
+// DOM_ON of the lost L2 is ignored as a wake, and is released again
+task automatic ro_l2_on_refused(input string what);
+  int st;
+  reg_wr(R_DOM_ON, 32'h1 << RO_L2);
+  wait_cycles(100);
+  read_dom_state(RO_L2, st);
+  check_eq($sformatf("%s: L2 1 stays in R_LOST with its DOM_ON bit set", what), SEQ_R_LOST, st);
+  check(dom_is_off(RO_L2), $sformatf("%s: L2 1 stays switched off", what));
+  reg_wr(R_DOM_OFF, 32'h1 << RO_L2);
+endtask
+
 // DOM_RETRY of the lost L2, then the held interrupt of core c runs a cold
 // L2 exit with no restore
 task automatic ro_retry_l2(input int c, input string what);
@@ -387,6 +398,7 @@ task automatic t_ret_lost_l2_exit();
   check(!dom_running(7), "core 7 not running with its interrupt held");
   ro_wake_refused(4, 200, what);
   i_core_irq[4] = 1'b0;
+  ro_l2_on_refused(what);
   for (int c = 4; c < 7; c++) check(dom_is_off(c), $sformatf("core %0d stays off", c));
   ro_retry_l2(7, what);
 endtask
@@ -468,6 +480,7 @@ task automatic t_ret_lost_l2_entry();
 
   // Out of service until the retry
   ro_wake_refused(4, 300, what);
+  ro_l2_on_refused(what);
   for (int c = 5; c < 8; c++) check(dom_is_off(c), $sformatf("core %0d stays off", c));
   ro_retry_l2(4, what);
 endtask
