@@ -1216,6 +1216,7 @@ module tb_top;
   `include "tests_flusherr.svh"
   `include "tests_ret.svh"
   `include "tests_faults_dec.svh"
+  `include "tests_ret_order.svh"
 `endif
 
   // ===========================================================================
@@ -1378,6 +1379,11 @@ module tb_top;
   `PNC_TEST("cluster_half_started", t_cluster_half_started())
   `PNC_TEST("dvfs_table_wake", t_dvfs_table_wake())
   `PNC_TEST("est_be_storm", t_est_be_storm())
+  `PNC_TEST("ret_vid_commit", t_ret_vid_commit())
+  `PNC_TEST("ret_abort_iso_core", t_ret_abort_iso_core())
+  `PNC_TEST("ret_abort_iso_l2", t_ret_abort_iso_l2())
+  `PNC_TEST("ret_lost_l2_exit", t_ret_lost_l2_exit())
+  `PNC_TEST("ret_lost_l2_entry", t_ret_lost_l2_entry())
 `endif
   `PNC_TEST("pllwake_fabric", t_pllwake(PW_FABRIC, 0, WS_DEV, DOM_NPU - DEV_BASE, 1'b0, "pllwake_fabric"))
   `PNC_TEST("pllwake_dev", t_pllwake(WS_DEV, 0, WS_IRQ, 9, 1'b1, "pllwake_dev"))
