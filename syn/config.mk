@@ -67,10 +67,10 @@ ifeq ($(UNIT),pnc_regs)
 export CORE_UTILIZATION    = 32
 endif
 
-# The domain tree's 1,235 boundary pins need a perimeter of about 119 um,
-# which a die at 45 % does not have.
+# The domain tree's 1,235 boundary pins need a die perimeter of about
+# 125 um at the pin pitch of the flow, which a die above about 27 % lacks.
 ifeq ($(UNIT),pnc_dep)
-export CORE_UTILIZATION    = 30
+export CORE_UTILIZATION    = 25
 endif
 export PLACE_DENSITY       = 0.55
 export PDN_TCL             = $(SYN_ROOT)/pdn.tcl
