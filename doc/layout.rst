@@ -119,10 +119,13 @@ HOLD_SLACK_MARGIN      20 ps       Detailed routing moved the register-file data
                                    ``pnc_regs`` takes 40 ps, because its event-log
                                    register file ended 3.4 ps short at the fast
                                    corner after detailed routing with 20 ps
-CORE_UTILIZATION       32 %        ``pnc_regs`` only. Its 4,157 boundary pins, which
-                                   carry the whole configuration and every event
-                                   source, do not fit the perimeter of a die above
-                                   about 34 % at the flow's pin pitch
+CORE_UTILIZATION       32 %        ``pnc_regs`` only. Its boundary pins, which carry
+                                   the whole configuration and every event source,
+                                   do not fit the perimeter of a die above about
+                                   34 % at the flow's pin pitch
+CORE_UTILIZATION       25 %        ``pnc_dep`` only. Its 1,235 boundary pins need a
+                                   perimeter of about 125 um, which a die above
+                                   about 27 % does not have
 =====================  ==========  ==================================================
 
 Routed units
@@ -157,14 +160,14 @@ pnc_pkg_seq       3,318    0       334      758.0      68.7      1187.8     41.9
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 
 The table is printed by ``syn/pnr_table.py`` from the summaries that
-``make pnr`` writes. The eight units that changed with the code-review fixes
-(``pnc_rst_clk``, ``pnc_regs``, ``pnc_flush_if``, ``pnc_domain_seq``,
-``pnc_dvfs``, ``pnc_sensor``, ``pnc_cap`` and ``pnc_pkg_seq``) were routed
-again on this tree, and their rows come from those runs. The five units
-without a change (``pnc_idle_mon``, ``pnc_predict``, ``pnc_breakeven``,
-``pnc_dep`` and ``pnc_power_est``) keep their results from the tree before
-the fixes. Since those fixes ``pnc_regs`` has 4,157 boundary pins, so it is
-placed at 32 % utilization (above).
+``make pnr`` writes. Every unit was routed on the RTL of this tree. The runs
+of ``pnc_flush_if``, ``pnc_pkg_seq``, ``pnc_sensor`` and ``pnc_predict``
+were made before the clock crossings got their bounds, with the clock group
+in their place. Those units have no reference clock, so no line of the SDC
+that changed applies to them. The run of ``pnc_rst_clk`` was made before the
+last change to the SDC, which only alters how the deadline start points are
+found in the whole block, and the SDC that the flow writes for that unit is
+the same with both versions.
 
 Whole block
 ===========
@@ -177,37 +180,37 @@ Synthesis
 ==========================  ================================================
 Figure                      Value
 ==========================  ================================================
-Cells                       107,746, of which 13,332 flops and 12 RAM macros
-Area                        16,356 um^2, of which 4,860 um^2 in flops
+Cells                       129,377, of which 15,660 flops and 12 RAM macros
+Area                        19,033 um^2, of which 5,708 um^2 in flops
 ==========================  ================================================
 
 The synthesized netlist, timed before any repair with ideal clocks, shows a
-worst setup slack of -803.5 ps at the slow corner on an idle-monitor path (a
+worst setup slack of -687.2 ps at the slow corner on an idle-monitor path (a
 long fanout buffer chain) and a worst hold slack of -2.7 ps at the fast
-corner. Placement repairs such paths, and the placed figures below are the
+corner. Every clock crossing meets its bound at both corners. Placement repairs such paths, and the placed figures below are the
 ones that count. The cells of each unit, from ``make synth-hier`` on this
 tree, are given below. That run keeps every module boundary, which stops
 some optimization across them. The report prints areas above 1,000 um^2 to
-three digits, and the rows that sum several modules (``pnc_regs``,
-``pnc_domain_seq`` and ``pnc_power_est``) add those figures.
+three digits, and the rows that sum several modules (``pnc_domain_seq`` and
+``pnc_power_est``) add those figures.
 
 =====================  ========  ===========
 Unit                   Cells     Area (um^2)
 =====================  ========  ===========
-pnc_rst_clk            4,032     618
-pnc_regs               20,245    3,480
-pnc_idle_mon           11,459    2,040
-pnc_predict            12,743    2,210
-pnc_breakeven          6,360     853
-pnc_domain_seq (27)    20,101    2,487
-pnc_dep                1,772     204
-pnc_dvfs               10,159    1,210
-pnc_sensor             4,961     651
-pnc_power_est          10,664    1,972
-pnc_cap                11,919    1,520
-pnc_pkg_seq            2,465     270
-Top level              3,070     400
-Whole block            119,950   17,900
+pnc_rst_clk            4,053     631
+pnc_regs               26,522    4,310
+pnc_idle_mon           11,069    2,002
+pnc_predict            15,859    2,592
+pnc_breakeven          7,517     1,010
+pnc_domain_seq (27)    29,480    3,514
+pnc_dep                1,754     204
+pnc_dvfs               12,076    1,420
+pnc_sensor             4,854     640
+pnc_power_est          11,994    2,157
+pnc_cap                12,388    1,560
+pnc_pkg_seq            2,517     271
+Top level              2,437     316
+Whole block            142,520   20,600
 =====================  ========  ===========
 
 The flow dissolves the smallest module boundaries, so the four flush
@@ -222,7 +225,7 @@ Placement
 
 ``make place PLACE_STEP=cts`` places the whole block with the flow's repair
 steps and goes on to clock-tree synthesis, which fits easily in memory (the
-peak was 1.7 GB). Its figures on this tree are given below, with slacks in
+peak was 1.9 GB). Its figures on this tree are given below, with slacks in
 ps. The placed block is timed at the slow corner with ideal
 clocks and the clock tree at both corners with propagated clocks, both with
 parasitics estimated from placement.
@@ -230,18 +233,18 @@ parasitics estimated from placement.
 ===================  ===========================  ==========  ========
 Figure               Value                        Corner      Stage
 ===================  ===========================  ==========  ========
-Setup slack          +212.5                       WC          Placed
-Hold slack           +38.1                        WC          Placed
-Cells                108,205 and 12 macros        none        CTS
-Area                 16,883 um^2 (46 % of core)   none        CTS
-Hold buffers added   770                          none        CTS
-Setup slack          +195.3                       WC          CTS
-Hold slack           +24.1                        WC          CTS
-Setup slack          +971.3                       BC          CTS
-Hold slack           +18.3                        BC          CTS
+Setup slack          +162.7                       WC          Placed
+Hold slack           +45.6                        WC          Placed
+Cells                124,766 and 12 macros        none        CTS
+Area                 19,542 um^2 (46 % of core)   none        CTS
+Hold buffers added   277                          none        CTS
+Setup slack          +154.8                       WC          CTS
+Hold slack           +36.5                        WC          CTS
+Setup slack          +916.0                       BC          CTS
+Hold slack           +20.0                        BC          CTS
 ===================  ===========================  ==========  ========
 
-The cell count leaves out the 2,135 tap cells and 1,416 end caps, and the
+The cell count leaves out the 2,495 tap cells and 1,526 end caps, and the
 area includes them. No slack is negative, and no routed figure exists for
 the whole block. With
 the ports timed against an ideal clock instead of a reference flop, the same
@@ -273,8 +276,8 @@ request. APB read data is left out because it is only defined with
 ``o_pready`` on a read.
 
 Both tests pass on the netlist of this tree. ``tb_gls_reset`` makes 40,640
-output checks with no X or Z, and ``core_e2e`` passes its 81 checks. The two
-runs took 3.3 minutes of Icarus together.
+output checks with no X or Z, and ``core_e2e`` passes its 83 checks. The two
+runs took about 1.5 minutes of Icarus together.
 
 The top-level bench reads a few signals inside the design in some of its
 tests. The netlist build (``GLS`` defined) leaves those tests out, together
