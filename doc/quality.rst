@@ -382,7 +382,7 @@ prefixes at 120 cycles per tick, with the policy settings above, on the
 present predictor (cost-weighted chooser, short-event veto, immediate
 decisions). Every run passed its checks (section Checks). Energies are in
 eu, and the ratios are to the oracle. The totals below come from a run of
-all eight on the present tree. They are 0.003 to 0.032 % above those of the
+all eight with R disabled (``QUAL_RET=0 make quality``) on the present tree. They are 0.003 to 0.032 % above those of the
 release before the code-review fixes (table mode 174,411,494 / 149,365,333 /
 202,089,015 / 263,897,273 eu, fixed-delay mode 174,876,358 / 149,365,333 /
 202,576,291 / 271,384,545 eu), in both modes, and the bursty runs keep
