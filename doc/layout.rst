@@ -144,19 +144,19 @@ the detailed route step.
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 Unit              Cells    Macros  Area     Setup WC   Hold WC   Setup BC   Hold BC   DRC   Route MB   Result
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
-pnc_rst_clk       5,187    0       707      533.2      24.4      1261.7     28.1      0     2,713      pass
-pnc_regs          22,251   3       3731     346.6      60.2      899.0      30.1      0     9,555      pass
-pnc_idle_mon      11,118   2       2063     584.4      35.8      1222.3     14.4      0     4,591      pass
-pnc_predict       12,142   4       2204     312.7      61.8      993.4      19.0      0     4,740      pass
-pnc_breakeven     6,394    0       869      795.1      58.2      1053.4     41.2      0     3,172      pass
-pnc_flush_if      535      0       65       902.2      57.2      1200.5     42.7      0     1,365      pass
-pnc_domain_seq    891      0       105      501.0      61.9      906.5      44.8      0     1,544      pass
-pnc_dep           2,285    0       241      167.5      32.8      905.4      24.2      0     1,942      pass
-pnc_dvfs          10,436   0       1209     333.7      39.2      1062.9     32.6      0     5,557      pass
-pnc_sensor        5,154    0       673      875.3      81.5      1305.5     43.6      0     2,860      pass
-pnc_power_est     11,461   3       2106     798.1      65.1      1081.5     21.0      0     4,884      pass
-pnc_cap           11,709   0       1486     469.2      44.0      1036.5     34.5      0     4,277      pass
-pnc_pkg_seq       3,318    0       334      758.0      68.7      1187.8     41.9      0     2,113      pass
+pnc_rst_clk       5,364    0       734      524.4      23.9      935.2      25.8      0     2,524      pass
+pnc_regs          29,270   3       4637     241.9      52.4      895.8      25.5      0     11,833     pass
+pnc_idle_mon      11,170   2       2062     661.7      42.9      1247.6     8.2       0     4,583      pass
+pnc_predict       14,833   4       2593     284.9      65.1      1024.1     22.0      0     5,719      pass
+pnc_breakeven     7,657    0       1043     673.7      52.5      987.4      39.8      0     3,916      pass
+pnc_flush_if      535      0       65       902.2      57.2      1200.5     42.7      0     1,372      pass
+pnc_domain_seq    1,373    0       158      409.5      52.9      877.1      44.0      0     1,744      pass
+pnc_dep           2,630    0       266      77.6       32.7      905.4      24.2      0     2,119      pass
+pnc_dvfs          13,862   0       1574     396.6      38.0      1079.6     32.3      0     4,596      pass
+pnc_sensor        5,154    0       672      875.3      81.5      1305.5     43.6      0     2,816      pass
+pnc_power_est     12,549   3       2282     866.9      52.1      1073.5     13.1      0     5,026      pass
+pnc_cap           11,622   0       1486     445.2      50.5      1046.3     37.3      0     4,232      pass
+pnc_pkg_seq       3,318    0       334      758.0      68.7      1187.8     41.9      0     2,229      pass
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 
 The table is printed by ``syn/pnr_table.py`` from the summaries that
