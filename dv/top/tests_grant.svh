@@ -695,8 +695,7 @@ task automatic rush_power_down(input string what);
   logic all_off;
   reg_wr(R_DOM_OFF, 32'(RUSH_PART1 | RUSH_PART2));
 
-  // A cluster event needs all four cores idle after running, so cores 5 to
-  // 7 run once before the eight cores enter WFI
+  // Cores 5 to 7 run once before the eight cores enter WFI
   wake_cores(16'h00E0, what);
   core_enter_wfi(16'h00FF, idle_at);
   spent = 0;

@@ -279,9 +279,8 @@ task automatic pkg_all_off(input string what, output int off_at);
   logic [N_CORE-1:0] m;
   int                n;
   logic [N_CORE-1:0] up;
-  // An L2's idle event needs all four of its cores idle, and a core that has
-  // been off since boot does not report idle, so every core of a cluster
-  // whose L2 is on is brought up first and then put into WFI.
+  // Every core of a cluster whose L2 is on is brought up first and then
+  // put into WFI, so each such core goes through a gated entry of its own.
   m  = '0;
   up = '0;
   for (int c = 0; c < N_CORE; c++) begin
