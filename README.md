@@ -41,7 +41,8 @@ tree leaves open.
 - Idle monitor for 16 core and 4 cluster contexts: timestamps in 1 us
   ticks, eight duration bins with firmware edges, a three-bin history, duration
   rings of 8, 16 or 32 events with running sums, storm counters and event
-  tags that drop stale decisions.
+  tags that drop stale decisions. A core that is off counts as idle for its
+  cluster's event.
 - Predictor with six run-time modes per cluster (never, always, fixed delay,
   storm demotion, moving average, pattern table), a 512-entry pattern table
   per cluster with confidence counters, and the armed wake timer taken as the
@@ -49,8 +50,10 @@ tree leaves open.
 - Break-even per idle event in one pipelined fixed-point multiply-add
   datapath (two multiply stages, add, saturate), from the L2's live dirty
   count, with shadow coefficient sets and a commit that never splits a
-  decision. Estimation and capping are two further clients, granted only in
-  slots that break-even work leaves free.
+  decision. Estimation and capping are two further clients. They take the
+  slots that break-even work leaves free, and a client that has waited 8
+  cycles goes ahead of new break-even chains, so it is granted within 22
+  cycles.
 - Per-domain sequencer: quiesce, clock gate, pre-flush wait, flush, save,
   isolate, domain reset and switch-off, with a defined commit cycle, abort
   from every step, timeouts on every handshake and firmware retry.
@@ -203,16 +206,13 @@ simulator in `dv/top/tests.list` run in the other in `make long`.
 
 - Retention is present, disabled at reset and not released. With it
   enabled, these top-level tests fail and are listed in
-  `dv/known_failures.txt` with their cases: `ret_core_abort` and
-  `ret_l2_abort` (after an abort in the retain step the sequencer raises
-  isolation in X_RRESTORE, where the retention chapter keeps it as it is;
-  for an L2 still waiting in N_ISO for a core to switch off this isolates
-  the L2 with that core powered), `ret_dec_modes` (table case E of a core
-  reaches RET instead of an infinite clock-gated wait), `rand_ret1` (cores
-  promoted at once where the model waits), `rand_ret2`, `rand_ret3`,
-  `ret_promo_wake` and `ret_enable_mid` (not traced to the design or the
-  models). The other 29 retention tests pass in both simulators where they
-  run in both.
+  `dv/known_failures.txt` with their cases: `ret_dec_modes` (table case E
+  of a core reaches RET instead of an infinite clock-gated wait),
+  `rand_ret1` (cores promoted at once where the model waits), `rand_ret2`
+  and `rand_ret3` (the random sequence check offers no retention scenario,
+  a testbench gap), and `ret_promo_wake` and `ret_enable_mid` (not traced
+  to the design or the models). The other 36 retention tests pass in both
+  simulators where they run in both.
 - 13 of the 35 retention cover points are not hit and are listed in
   `dv/known_failures.txt` with their reasons. No `make synth`, `make pnr`,
   whole-block placement, `make gls` or `.ci/run` was run on this tree, so
@@ -226,16 +226,23 @@ simulator in `dv/top/tests.list` run in the other in `make long`.
   timer and the whole traces were not run with retention, and the
   R-disabled repeat of the release 1.0 totals was run only on the release
   1.0 RTL.
-- An L2 whose retained state is lost while it has power good (in its exit,
-  or after the acknowledge in N_RETAIN, N_ISO or N_RST) goes to R_LOST and
-  drops its switches without waiting for its cores, which may be switching
-  on or still switching off. No test covers it.
+- A core stuck in FAULT with a switch acknowledge still high keeps an L2
+  that has lost its retained state powered until that acknowledge falls,
+  and firmware cannot recover it with DOM_ON, because wakes under a lost L2
+  are masked. A core whose own retained state is lost counts as off for its
+  cluster's idle event, so its L2 gets a decision and then holds in N_HOLD
+  until firmware retries the core.
+- The replay of the random predictor tests in `dv/top/tests_random.svh`
+  still forms a cluster event from four idle cores only, and would
+  mispredict a cluster with a core that is off. No seed has failed on it.
 - Cores under an L2 in R wait for the L2's promotion wait before they reach
   OFF. The proof of the L2 sequencer is a bounded search of depth 60 since
   retention was added (the core sequencer's proof is unbounded).
-- The Verilator build of the top-level bench peaks at 11.3 GB of memory
-  (measured with `/usr/bin/time -v`), and several builds on a shared
-  machine run out of memory.
+- The Verilator front end of the top-level bench takes about 11.6 GB of
+  memory, and each of its C++ compile jobs up to 4 GB. `scripts/sim.sh`
+  therefore compiles the C++ only after the front end has exited, and
+  `make test` uses at most four compile jobs. Two such builds at once on
+  one machine run out of memory.
 - The LLC and fabric still wait in N_ISO for their children with their
   clock running.
 - No port presets NOW, so `pkg_timer_wrap`, `pkg_sleep_short_idle` and
@@ -274,10 +281,16 @@ simulator in `dv/top/tests.list` run in the other in `make long`.
   start from the same power-up state and that their cut register files
   return the same data.
 - A BE_COMMIT write during the burst of 16 simultaneous idle entries delays
-  the last break-even result by up to 23 cycles (82 instead of 59 in a unit
-  run of `pnc_breakeven`), which puts the last moving-average decision at
-  about 93 cycles, inside the 96-cycle target by 3. The specification leaves
-  commits out of the decision budget, and `lat_decision` does not write one.
+  the last break-even result. Before the datapath clients had their share
+  of slots this was up to 23 cycles (82 instead of 59 in a unit run of
+  `pnc_breakeven`). With the share and both clients requesting, the burst
+  alone ends at up to 71 cycles (76 with R) in that bench, so a commit in
+  such a burst can put the last decision past 96 cycles. That combination
+  was not measured. The specification leaves commits out of the decision
+  budget, and `lat_decision` does not write one.
+- The bound of 22 cycles on a datapath client's grant is checked by an
+  assertion in simulation. The datapath proof covers the rules it follows
+  from but not the bound itself.
 - After a flush timeout or a flush protocol error the L2 stays clock gated
   in N_WAIT, as specified for every TO_FLUSH, so the LLC, fabric and package
   entries wait for a wake, and each later entry of that L2 fails again while
@@ -296,8 +309,6 @@ simulator in `dv/top/tests.list` run in the other in `make long`.
   as refused.
 - The LLC clock keeps following the requested word of a cluster whose PLL
   has timed out, which costs power only.
-- The five units whose RTL did not change with the code-review fixes keep
-  their routed results from the tree before the fixes.
 - The package exit overhead with PLLs enabled only when needed equals the
   figures from before that change, because the measure cancels the PLL
   locks, which are model delays. Icarus gives 13 cycles for the APB wake
