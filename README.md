@@ -14,8 +14,8 @@ released. Firmware reads the release from the ID register at offset 0x000,
 which holds 0x504E0100 (block 0x504E, major 1, minor 0). Retention is
 disabled at reset (RET_CTRL.EN_CORE and EN_L2 are 0), and with it disabled
 the block behaves as release 1.0. The measured results below were taken on
-the release 1.0 tree unless a row says otherwise, and they were not all
-repeated on this tree. The known issues are the complete list of what this
+this tree, except in the rows that name an earlier design or say that they
+were not repeated. The known issues are the complete list of what this
 tree leaves open.
 
 ## Block diagram
@@ -163,26 +163,26 @@ the Verilator runs of the named tests.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 16,356 um^2, 107,746 cells | `make synth` |
-| Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 13 of 13 units pass: the 8 units that changed with the code-review fixes were routed again on this tree, and the 5 unchanged units keep their results from the tree before the fixes (see the layout results) | `make pnr UNIT=name` |
-| Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | +195.3 / +24.1 ps, +971.3 / +18.3 ps, 108,205 cells and 12 macros, 770 hold buffers | `make place PLACE_STEP=cts` |
-| Synthesized netlist from unknown flop and RAM state: control outputs known after reset, `core_e2e` | pass | 40,640 checks and 81 checks passed | `make gls` |
+| Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 19,033 um^2, 129,377 cells | `make synth` |
+| Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 13 of 13 units pass, every unit routed on the RTL of this tree (see the layout results) | `make pnr UNIT=name` |
+| Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | +154.8 / +36.5 ps, +916.0 / +20.0 ps, 124,766 cells and 12 macros, 277 hold buffers | `make place PLACE_STEP=cts` |
+| Synthesized netlist from unknown flop and RAM state: control outputs known after reset, `core_e2e` | pass | 40,640 checks and 83 checks passed | `make gls` |
 | Wake from clock gate to clock enable, L2 running and L2 clock gated | at most 6 cycles | 3 and 3 cycles | `make test` (`lat_clkgate`) |
 | Wake from clock gate to clock enable with the idle P-state enabled | at most 6 cycles | 3 cycles, no relock | `make test` (`dvfs_dr1`) |
 | Controller overhead of a power-gated core exit beyond model delays, L2 running / L2 off / L2 and LLC off / L2, LLC and fabric off, rails at the top VID | at most 40 cycles | 14 / 22 / 30 / 38 cycles | `make test` (`lat_exit`) |
 | Controller overhead of a power-gated core exit, rail at its floor and idle P-state active | at most 40 cycles | 16 cycles (39 elapsed, 23 in the models) | `make test` (`lat_exit_floor`) |
 | Controller cycles of the DVFS handshakes a power-gated exit waits on, pin to pin: regulator acknowledge rise to request fall and acknowledge fall to PLL step / lock rise to clock enable after an enable and after an update / acknowledge rise to clock enable without a PLL step | as specified: 3 and 4 / 4 and 5 / 5 cycles | 3 and 4 / 4 and 5 / 5 cycles, the core one cycle after its L2 | `make test` (`lat_dvfs_hs`) |
-| Last gating decision with all 16 cores idle in one cycle, core / L2 | at most 96 cycles | 71 / 61 cycles | `make test` (`lat_decision`) |
-| The same with the power estimate at its shortest window and every domain active | at most 96 cycles | 71 cycles | `make test` (`lat_decision_est`) |
+| Last gating decision with all 16 cores idle in one cycle, core / L2 | at most 96 cycles | 75 / 63 cycles | `make test` (`lat_decision`) |
+| The same with the power estimate at its shortest window and every domain active | at most 96 cycles | 75 cycles | `make test` (`lat_decision_est`) |
 | Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.4 / +0.33 / +1.7 / +1.1 % | `make quality` |
 | The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | within 10 % on every family | +1.14 / +0.15 / +1.44 / +0.99 % | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.33 / +2.0 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal) | `make quality` |
 | The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
-| RTL coverage without the code between coverage pragmas: lines / branches | at least 90 % / 90 % | 99.7 / 98.9 % of 1,850 lines and 982 branches (98.8 / 97.1 % from the top-level tests alone), over the 157 passing Verilator runs of the suite | `make coverage` |
-| Test plan cover points hit by the top-level tests | every point hit or listed | 118 of 131 hit, the other 13 (retention) listed | `make coverage` |
+| RTL coverage without the code between coverage pragmas: lines / branches | at least 90 % / 90 % | 99.8 / 99.8 % of 1,884 lines and 998 branches (99.3 / 98.2 % from the top-level tests alone), over the 169 passing Verilator runs of the suite | `make coverage` |
+| Test plan cover points hit by the top-level tests | every point hit or listed | 124 of 131 hit, the other 7 (retention) listed | `make coverage` |
 | CI, all six targets on a clean clone with an empty home folder, on the shared 8-core machine while a whole-block placement and other simulations ran beside it | 30 minutes on 8 cores, well inside 120 on 2 | 39.0 minutes, 9,722 CPU seconds, every target passed; on two cores (`taskset -c 0,1`) 48.2 minutes for an earlier tree of 194 test runs, not repeated on this tree of 236 | `.ci/run` |
-| Formal proofs | every proof passes | 15 of 15 proofs passed, 14 unbounded and the L2 sequencer proof bounded at depth 60, in 141 s of wall time on a loaded machine (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
+| Formal proofs | every proof passes | 15 of 15 proofs passed, 14 unbounded and the L2 sequencer proof bounded at depth 60, in 43 s of wall time (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Mutants: one-line faults of `dv/mutants/table.tsv` killed by their test or proved equivalent | every row, at most two waived | 65 of 65: 56 killed, 8 proved equivalent by eqy and M04 by a SymbiYosys miter (eqy cannot prove it), none waived | `make mutants` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps, with KP 1.0 and KI 8.0 (CAP_PI), BAND 0xFF and MIN_STEP 8 (CAP_STEP), chosen for the testbench's plant. Firmware sets these for its own plant. | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit, with KP 1.0 and KI 8.0 (CAP_PI), BAND 0xFF and MIN_STEP 8 (CAP_STEP), chosen for the testbench's plant. Firmware sets these for its own plant. | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
@@ -211,7 +211,7 @@ simulator in `dv/top/tests.list` run in the other in `make long`.
   `rand_ret1` (cores promoted at once where the model waits), `rand_ret2`
   and `rand_ret3` (the random sequence check offers no retention scenario,
   a testbench gap), and `ret_promo_wake` and `ret_enable_mid` (not traced
-  to the design or the models). The other 36 retention tests pass in both
+  to the design or the models). The other 35 retention tests pass in both
   simulators where they run in both.
 - 13 of the 35 retention cover points are not hit and are listed in
   `dv/known_failures.txt` with their reasons. No `make synth`, `make pnr`,
