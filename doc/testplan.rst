@@ -598,40 +598,40 @@ Run time
 ========
 
 One run of ``.ci/run`` on a clean clone of the final tree, with an empty
-home folder, passed every target in 39.0 minutes of wall time on the shared
-8-core machine, while a whole-block placement and Icarus runs took two to
-four cores beside it. This is over the 30 minutes aimed at, and no run was
-made on an idle machine. An earlier tree of 194 test runs took 27.5 minutes
-beside decision-quality runs. The targets, in the order in which the script
-runs them, are listed below with the wall time and the processor time (user
-and system, with every child).
+home folder, passed every target in 24.9 minutes of wall time on the 8-core
+machine, while two unit layout runs and Icarus unit testbenches ran beside
+it. The targets, in the order in which the script runs them, are listed
+below with the wall time and the processor time (user and system, with
+every child).
 
 =============  ==========  ==========
 Target         Wall s      CPU s
 =============  ==========  ==========
-``lint``              10          10
-``elab``               7           8
-``mutants``          148         749
-``formal``            72         171
-``test``           2,090       8,774
-``coverage``          11          11
-Total              2,338       9,723
+``lint``               6           6
+``elab``               5           6
+``mutants``          148         787
+``formal``            43         147
+``test``           1,280       9,258
+``coverage``          13          13
+Total              1,495      10,217
 =============  ==========  ==========
 
-``make test`` made 236 runs, all of which passed. Its longest job was the
-Verilator build of ``tb_top`` with coverage (1,225 s wall, 2,807 CPU
-seconds). The largest process of the whole run held 7.0 GB, as GNU time
-reports it. The longest runs after it were
-the Icarus unit testbench of ``pnc_dep`` (1,087 s wall, 146 CPU seconds,
-started beside the build at a lower priority), ``pkg_sleep_long_idle`` in
-Icarus and the Verilator unit testbench of ``pnc_idle_mon``.
+``make test`` made 323 runs. The 315 that are not listed in
+``dv/known_failures.txt`` passed, and the 8 listed ones failed as listed.
+Its longest job was the Verilator build of ``tb_top`` with coverage (679 s
+wall, 2,017 CPU seconds), whose front end holds about 11.6 GB and whose C++
+is compiled with four jobs once the front end has exited. The longest runs
+after it were ``rand_pred2``, ``rand_pred1`` and ``cap_step_reset_limit``
+in Verilator, about six minutes each.
 
 A mutant run stops at its first failing check, so a killed row costs 1 CPU
-second or less in most cases and 39 at most (M08, whose first failure comes
-late in ``unit/predict``). The 9 rows that survive run their whole test in
-Icarus. The 8 rows proved by eqy then run it in Verilator as well, because
+second or less in most cases and 70 at most (M42, which survives Icarus
+and is killed by ``unit/power_est`` in Verilator). The 8 rows that survive run their whole test in
+Icarus. The 7 rows proved by eqy then run it in Verilator as well, because
 each proof is older than the files it read, and M04 reruns its miter proof
-instead, which took 87 s in this run. The Verilator builds share
+instead, which took 29 s in this run. The eqy proofs of M33, M37, M38 and
+M40, whose files changed since they were recorded, were run again on the
+final tree with the commands their rows give, and each passed. The Verilator builds share
 one ccache in ``build/ccache``, which saves the runtime compile of every
 build after the first.
 
