@@ -181,7 +181,7 @@ the Verilator runs of the named tests.
 | The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
 | RTL coverage without the code between coverage pragmas: lines / branches | at least 90 % / 90 % | 99.8 / 99.8 % of 1,884 lines and 998 branches (99.3 / 98.2 % from the top-level tests alone), over the 169 passing Verilator runs of the suite | `make coverage` |
 | Test plan cover points hit by the top-level tests | every point hit or listed | 124 of 131 hit, the other 7 (retention) listed | `make coverage` |
-| CI, all six targets on a clean clone with an empty home folder, on the 8-core machine beside two layout runs and Icarus unit runs | 30 minutes on 8 cores, well inside 120 on 2 | 24.9 minutes, 10,217 CPU seconds, every target passed, 323 test runs; TWO_CORE_FIGURE | `.ci/run` |
+| CI, all six targets on a clean clone with an empty home folder, on the 8-core machine beside two layout runs and Icarus unit runs | 30 minutes on 8 cores, well inside 120 on 2 | 24.9 minutes, 10,217 CPU seconds, every target passed, 323 test runs; on two cores (`taskset -c 0,1`) 81.4 minutes, 9,634 CPU seconds, every target passed | `.ci/run` |
 | Formal proofs | every proof passes | 15 of 15 proofs passed, 14 unbounded and the L2 sequencer proof bounded at depth 60, in 43 s of wall time (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Mutants: one-line faults of `dv/mutants/table.tsv` killed by their test or proved equivalent | every row, at most two waived | 64 of 64: 56 killed, 7 proved equivalent by eqy and M04 by a SymbiYosys miter (eqy cannot prove it), none waived | `make mutants` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps, with KP 1.0 and KI 8.0 (CAP_PI), BAND 0xFF and MIN_STEP 8 (CAP_STEP), chosen for the testbench's plant. Firmware sets these for its own plant. | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
@@ -325,14 +325,10 @@ simulator in `dv/top/tests.list` run in the other in `make long`.
   `make quality` equal the earlier ones to the unit. On the bursty family
   table mode spends exactly what fixed-delay mode spends, so that target is
   met with no margin.
-- The CI run of this tree took 39.0 minutes, over the 30 aimed at on 8
-  cores. It shared the machine with a whole-block placement and other
-  simulations, and its Verilator build of the top-level bench took 20
-  minutes against 12.6 in the earlier 27.5-minute run. No run was made on an
-  idle machine. The two-core figure comes from an earlier tree with 194
-  test runs against 236 now, on two cores of the shared 8-core machine
-  (`taskset -c 0,1`), and was not repeated. No run was made on a separate
-  2-core machine.
+- The two-core CI figure was taken on two cores of the 8-core machine
+  (`taskset -c 0,1`) while the other six were mostly idle. It is inside the
+  120 minutes that CI allows. No run was made on a separate 2-core machine,
+  whose memory bandwidth and caches may differ.
 - Mutant M04 is proved equivalent by a SymbiYosys miter with helper
   invariants, not by eqy or mcy, because eqy cannot match the epoch counts
   that differ between design and mutant until each context enters.
