@@ -1908,6 +1908,15 @@ module tb_domain_seq;
   // crosses two synchronizer flops.
   localparam int SYNC = 2;
 
+  // Lost L2 released and retried back to OFF
+  task automatic l2_lost_retry(input string name);
+    int at;
+    ret_lose[L2] = 1'b0;
+    cycles(SYNC + 2);
+    pulse_retry(L2);
+    expect_state({name, " retry OFF"}, L2, SEQ_OFF, 10, at);
+  endtask
+
   task automatic ret_decide(input int i, input logic [DUR_W-1:0] w, input logic [DUR_W-1:0] promo,
                             output int at);
     dec_deep[i]  = 1'b0;
@@ -2935,10 +2944,7 @@ module tb_domain_seq;
     check("L2 iso loss RET_LOST", EVT_RET_LOST, log_last(L2));
     check("L2 iso loss one event", 1, evt_count[L2] - first);
     @(negedge clk);
-    ret_lose[L2] = 1'b0;
-    cycles(SYNC + 2);
-    pulse_retry(L2);
-    expect_state("L2 iso loss retry OFF", L2, SEQ_OFF, 10, at);
+    l2_lost_retry("L2 iso loss");
     go_home();
 
     // A wake kept by the core in the cycle its L2 sees the loss is dropped
@@ -2956,10 +2962,7 @@ module tb_domain_seq;
     check("L2 iso kept wake core stays off", SEQ_OFF, state[CORE]);
     check("L2 iso kept wake L2 switched off", 4'h0, seg_en[L2]);
     own_wake[CORE] = 1'b0;
-    ret_lose[L2]   = 1'b0;
-    cycles(SYNC + 2);
-    pulse_retry(L2);
-    expect_state("L2 iso kept wake retry OFF", L2, SEQ_OFF, 10, at);
+    l2_lost_retry("L2 iso kept wake");
     go_home();
     sw_on[LLC] = 1'b0;
     cycles(4);
@@ -3046,10 +3049,7 @@ module tb_domain_seq;
     check({name, " core wake ignored"}, core_in_r ? SEQ_RET : SEQ_OFF, state[CORE]);
     own_wake[CORE] = 1'b0;
     ready[L2]      = 1'b1;
-    ret_lose[L2]   = 1'b0;
-    cycles(SYNC + 2);
-    pulse_retry(L2);
-    expect_state({name, " L2 retry OFF"}, L2, SEQ_OFF, 10, at);
+    l2_lost_retry({name, " L2"});
     go_home();
     sw_on[LLC] = 1'b0;
     cycles(4);
@@ -3121,10 +3121,7 @@ module tb_domain_seq;
     check("L2 lost restore core off", SEQ_OFF, state[CORE]);
     cycles(4);
     check("L2 lost restore L2 switched off", 4'h0, seg_en[L2]);
-    ret_lose[L2] = 1'b0;
-    cycles(SYNC + 2);
-    pulse_retry(L2);
-    expect_state("L2 lost restore retry OFF", L2, SEQ_OFF, 10, at);
+    l2_lost_retry("L2 lost restore");
 
     // The next wake restores the core's save under a cold L2
     restores = 0;
@@ -3169,11 +3166,8 @@ module tb_domain_seq;
     check("L2 lost promo core stays in RET", SEQ_RET, state[CORE]);
     check("L2 lost promo core request held", 1, ret_req[CORE]);
     check("L2 lost promo RET_LOST", EVT_RET_LOST, log_last(L2));
-    ready[L2]    = 1'b1;
-    ret_lose[L2] = 1'b0;
-    cycles(SYNC + 2);
-    pulse_retry(L2);
-    expect_state("L2 lost promo retry OFF", L2, SEQ_OFF, 10, at);
+    ready[L2] = 1'b1;
+    l2_lost_retry("L2 lost promo");
     go_home();
     check("L2 lost promo core back", SEQ_RUN, state[CORE]);
     sw_on[LLC] = 1'b0;
