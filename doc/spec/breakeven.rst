@@ -86,11 +86,11 @@ The unit has the following ports. All are synchronous to ``i_clk``.
    * - ``o_res_tbe_ret``
      - out
      - 16
-     - ``t_be_ret`` of the active set of the result's kind
+     - ``t_be_ret`` of the result's kind, from the bank its chain ran on
    * - ``o_core_tx``
      - out
      - 16
-     - ``x_fixed`` of the active core set, the ``T_x`` of every core
+     - ``x_fixed`` of the current core set, the ``T_x`` of every core
    * - ``i_dp_req``, ``i_dp_op``
      - in
      - 2, 2 x ``dp_op_t``
@@ -176,8 +176,8 @@ Result definition
 
 For a request of context ``x``, let ``d`` be 0 when ``x`` is a core context and
 the dirty count ``i_l2_dirty[x - 16]`` when ``x`` is a cluster context, sampled
-as given in section Scheduling. Let every coefficient come from the active set
-of the context's kind, and let ``factor`` be the fallback factor of that kind.
+as given in section Scheduling. Let every coefficient come from the set of the
+context's kind in the bank that the chain runs on, and let ``factor`` be the fallback factor of that kind.
 Every ``>>`` below is a floor division of a non-negative integer by a power of
 two, every product and sum is exact, and ``sat16(v)`` is ``v`` when ``v`` is
 below 65536 and 65535 otherwise.
@@ -209,8 +209,8 @@ Requests). With R, the fallback is scaled from ``t_be_ret`` instead of
    T_x      = sat16( ((d * x_line) >> 16) + x_fixed )
 
 ``T_be`` is the same with and without R. The two retention outputs are
-defined as follows, with every field taken from the active set of the
-context's kind.
+defined as follows, with every field taken from the set of the context's kind
+in the bank that the chain ran on.
 
 ============================  ===================  ===================
 Result                        ``o_res_tx``         ``o_res_tbe_ret``
@@ -220,7 +220,8 @@ Cluster with R                ``T_x``              ``t_be_ret``
 Cluster without R             65535                ``t_be_ret``
 ============================  ===================  ===================
 
-``o_core_tx`` is ``x_fixed`` of the active core set in every cycle, so that
+``o_core_tx`` is ``x_fixed`` of the core set of the current bank in every
+cycle, so that
 the predictor can form the promotion wait of a core decided without a
 result.
 
@@ -374,8 +375,8 @@ priority.
 #. An operation of an urgent client. A client is urgent in a cycle when it
    requests and its request was held without a grant in each of the 8
    cycles before.
-#. The first pass of an eligible context, unless a commit is waiting
-   (section Coefficient commit) or a client is urgent. Cluster contexts are
+#. The first pass of an eligible context, unless a client is urgent.
+   Cluster contexts are
    served ahead of core contexts because their chains are longer, so that
    cores fill the gaps between the passes of cluster chains. Within each
    group, contexts are served round robin: the search starts at the context
@@ -404,8 +405,9 @@ Operand sampling
 The dirty count ``d`` of a cluster chain is ``i_l2_dirty`` in its start cycle
 ``s``, for every pass of the chain. The factor is the element of
 ``i_fallback_factor`` for the chain's kind in the issue cycle of ``FB``,
-which is five cycles before the result. Coefficients are read from the
-active set, which cannot change while any chain is in flight.
+which is five cycles before the result. Every pass reads its coefficients
+from the bank that the chain started on, which is not loaded while the chain
+is in flight (section Coefficient commit).
 
 Client share
 ~~~~~~~~~~~~
@@ -427,14 +429,14 @@ Latency under load
 
 The decision budget assumes a burst in which the 16 core contexts and the 4
 cluster contexts each request once, one request per cycle over 20 consecutive
-cycles, into an idle unit with no commit. The 20 chains need 52 issue slots.
+cycles, into an idle unit. The 20 chains need 52 issue slots.
 For any order of the 20 requests, the last result must be delivered no later
 than 60 cycles after the cycle of the first request. The slot count sets a
 floor of 57 cycles, most orders take 58, and the slowest order known takes 59
 (contexts 7, 1, 13, 16, 10, 9, 12, 6, 14, 4, 11, 15, 3, 5, 18, 2, 19, 17, 8,
-0). A commit that arrives during a burst blocks starts for up to 26 cycles.
-These figures hold with no client request held for 8 cycles during the
-burst.
+0). These figures hold with no client request held for 8 cycles during the
+burst. A commit never delays a start, so every figure of this section holds
+with any commit during the burst.
 
 With R enabled for the L2s the 20 chains need 16 x 2 + 4 x 6 = 56 slots, and
 the last result is delivered exactly 63 cycles after the cycle of the first
@@ -444,8 +446,7 @@ requests in it, because chains of one kind are alike and the round robin only
 chooses among them. The unit testbench runs all 4,845 placements of the four
 with R for both kinds, and each one takes 63 cycles. Every seventh placement
 is also run without R and takes 58 or 59 cycles. R for the cores alone
-changes no issue cycle, because a core chain has two passes either way. A
-commit that arrives during a burst with R blocks starts for up to 31 cycles.
+changes no issue cycle, because a core chain has two passes either way.
 
 Clients that request in every cycle take their urgent slots from the burst,
 at most one per client in every 9 cycles. With the estimation client
@@ -460,29 +461,33 @@ cycles without R and 70 and 76 cycles with R.
 Coefficient commit
 ------------------
 
+The active sets are held in two banks, each with a core set and a cluster set.
+New chains start on the current bank and keep their bank until their result,
+so a commit never waits for the pipeline to drain and never delays a start.
+
 Firmware writes both shadow sets and then sets ``i_be_commit``. While
 ``i_be_commit`` is high and ``o_be_committed`` is low, the commit is waiting.
-A waiting commit blocks every new chain from starting, whereas chains already
-in flight run to their results. In the first cycle in which a commit is
-waiting and no chain is in flight, both active sets are loaded from
-``i_be_shadow`` of that cycle, and ``o_be_committed`` is high in the next
-cycle for one cycle. Chains start again from that next cycle and use the new
-sets. The register file clears the commit bit on the pulse, so
-``i_be_commit`` must be low in the cycle after the pulse unless firmware set
-it again.
+In the first cycle in which a commit is waiting and no chain in flight runs on
+the other bank, that bank is loaded from ``i_be_shadow`` of that cycle and
+becomes the current bank in the next cycle, and ``o_be_committed`` is high in
+that next cycle for one cycle. A chain that starts in the load cycle runs on
+the bank that was current before it. Chains that start from the next cycle
+run on the new sets, while chains already in flight finish on the old ones.
+The register file clears the commit bit on the pulse, so ``i_be_commit`` must
+be low in the cycle after the pulse unless firmware set it again.
 
-Pending requests do not delay a commit. The active sets are loaded at most 25
-cycles after the commit is first seen, or 30 cycles while cluster chains with
-R run, because no chain is longer, so a commit cannot starve under steady
+A commit therefore loads in its first cycle unless it follows another commit
+closely. Only chains that started no later than the previous load run on the
+other bank, so a commit is loaded at most 26 cycles after the previous load,
+or 31 cycles while cluster chains with R run, and cannot starve under steady
 traffic. The retention fields ``t_be_ret``, ``x_fixed`` and ``x_line`` are
-loaded with the rest of each set. Every pass of every chain reads one coefficient set, and a
-result equals the definition above evaluated with either the sets before the
-commit or the sets after it, never a mix.
+loaded with the rest of each set. Every pass of every chain reads one bank,
+and a result equals the definition above evaluated with either the sets
+before the commit or the sets after it, never a mix.
 
-In the first cycle after reset, both active sets are loaded from
-``i_be_shadow`` as a commit would load them, but ``o_be_committed`` does not
-pulse. The reset values of the shadow registers are therefore in force until
-the first commit.
+In the first cycle after reset, the shadow sets are loaded as a commit would
+load them, but ``o_be_committed`` does not pulse. The reset values of the
+shadow registers are therefore in force until the first commit.
 
 Client ports
 ------------

@@ -72,6 +72,14 @@ The unit has the following ports. All are synchronous to ``i_clk``.
      - in
      - 16
      - Core domain down (``o_down`` of its sequencer)
+   * - ``i_l2_wake``
+     - in
+     - 4
+     - Wake of each L2 domain (``o_wake`` of ``pnc_dep``)
+   * - ``i_l2_awake``
+     - in
+     - 4
+     - L2 domain awake (``o_awake`` of its sequencer)
    * - ``o_ctx_idle``, ``o_ctx_tag``
      - out
      - 20, 20 x 2
@@ -128,33 +136,50 @@ such an event would end in the cycle it began.
 Cluster contexts
 ~~~~~~~~~~~~~~~~
 
-Context ``16 + k`` follows cluster ``k``, whose cores are ``4k`` to ``4k + 3``.
-A core counts as idle for its cluster while its own idle flag is set or while
-it is off. Core ``i`` is off in a cycle in which ``i_core_wake[i]`` is low and
-``i_core_down[i]`` is high in that cycle and in the cycle before. The idle
-flag of the cluster is registered in the same cycle as those of its cores. Its
-next value is 1 when, in the current cycle, each of the four cores either has
-a next idle flag of 1 or is off, and at least one of them has a next idle flag
-of 1.
+Context ``16 + k`` follows cluster ``k``, whose cores are ``4k`` to ``4k + 3``,
+and its L2, domain ``16 + k``. A core counts as idle for its cluster while its
+own idle flag is set or while it is off. Core ``i`` is off in a cycle in which
+``i_core_wake[i]`` is low and ``i_core_down[i]`` is high in that cycle and in
+the cycle before. The idle flag of the cluster is registered in the same cycle
+as those of its cores. Its next value is 1 when, in the current cycle, all
+three of the following hold.
 
-While no core of the cluster is off, this is the AND of the next values of the
-four core flags, as in release 1.0. A cluster event then begins in the cycle
-in which the last of its four cores begins one and ends in the cycle in which
-the first of them ends.
+* Each of the four cores either has a next idle flag of 1 or is off.
+* ``i_l2_wake[k]`` is low.
+* The cluster flag is already set, or one of the four cores is not off, or
+  ``i_l2_awake[k]`` is high.
 
-With some cores off, a cluster event normally begins in the cycle in which the
-last core that is not off begins its own event. It can also begin when a core
-becomes off while the other three already count as idle and one of them has
-its own event. The event ends in the first cycle in which a core of the
-cluster neither keeps its idle flag nor is off. That is a wake of any of the
-four cores, including a core that is off and has no event of its own, or a
-core that leaves WFI while awake. The entry time, the exit time and the
-duration are taken as for any context (section Timestamps and durations).
+While no core is off and the L2 has no wake, this is the AND of the next
+values of the four core flags. A cluster event then begins in the cycle in
+which the last of its four cores begins one. With some cores off, it begins in
+the cycle in which the last core that is not off begins its own event. It can
+also begin when a core becomes off while the other three already count as
+idle. The event ends in the first cycle in which a core neither keeps its idle
+flag nor is off, or in which the L2 has a wake. That is a wake of any of the
+four cores, including a core that is off and has no event of its own, a core
+that leaves WFI while awake, or a wake of the L2 itself (DOM_ON). The entry
+time, the exit time and the duration are taken as for any context (section
+Timestamps and durations).
+
+When all four cores are off, an event begins only while the L2 is awake (RUN)
+and has no wake. This is the case of an L2 that firmware powers on while its
+cores stay off. Its wake holds off the event, and the release (DOM_OFF) starts
+one in the same cycle when the L2 is in RUN, or in the first cycle of RUN when
+the release comes during its exit. Because the L2 is in RUN when the event
+begins, its decision finds it there. The event then lasts through the L2's
+power-down and ends at the next wake of a core or of the L2, so its duration
+runs from the release (or the first cycle of RUN) to that wake. A DOM_ON that
+wakes an L2 during an event of its cluster ends that event, and the release
+starts the next one by the same rule, so every release of an L2 over four
+cores that are off leads to a decision. An L2 whose wake is held by firmware
+has no event while it is held, whatever its cores do.
 
 A woken core leaves its down state in the cycle after the wake, so it does not
 count as idle during its exit. It is down again only after an idle event of
 its own or when its retained state is lost. A core in R_LOST counts as off,
-because its wake is dropped and it is out of service.
+because its wake is dropped and it is out of service. A core in FAULT counts
+as off in the same way, so an L2 in RUN above four cores that are off or in
+FAULT gets an event.
 
 The off condition reads ``i_core_down`` (OFF, FAULT, RET and R_LOST) rather
 than ``i_core_awake``, because a core is not awake during its exit or an
@@ -163,15 +188,13 @@ hold for two cycles because a core whose switch-off times out with a wake kept
 in wake_pend spends one cycle in FAULT, down with ``i_core_wake`` low, before
 its exit starts.
 
-A cluster needs one core with its own event so that a cluster whose cores have
-all been off since the control reset stays quiet. After boot the cores and the
-L2s of clusters 1 to 3 are off and have no event, so their contexts issue no
-entry, take no break-even pass and write nothing into their rings, and their
-L2s get no decision. Core 0 boots with its L2 and starts the first event of
-cluster 0 at its first WFI, with cores 1 to 3 off. A cluster whose cores all
-idled and powered off keeps its event, because their flags stay set until a
-wake. An L2 that firmware powers on alone while every core of its cluster
-stays off gets no cluster event.
+After boot the cores and the L2s of clusters 1 to 3 are off, so their
+contexts issue no entry, take no break-even pass and write nothing into their
+rings until one of their domains is woken. The boot domains leave OFF in the
+first cycle after reset, so core 0 is not off while L2 0 comes up. Core 0
+starts the first event of cluster 0 at its first WFI, with cores 1 to 3 off.
+A cluster whose cores all idled and powered off keeps its event, because their
+flags stay set until a wake.
 
 Flags and tags
 ~~~~~~~~~~~~~~

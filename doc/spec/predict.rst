@@ -748,9 +748,12 @@ an entry arrives and ``x`` the cycle in which its break-even result arrives.
 The decision target is 96 cycles from a change at the idle pins, for every
 context, when all 16 cores become idle in one cycle. The budget for the
 moving-average and table modes is given below, with ``t`` the cycle in which
-the synchronized idle inputs change. The break-even unit guarantees that the
-last result of such a burst of 20 requests, arriving one per cycle, is out no
-later than 60 cycles after the first request.
+the synchronized idle inputs change. It holds with both datapath clients
+requesting in every cycle and with any commit of the break-even coefficients.
+The break-even unit delivers the last result of such a burst of 20 requests,
+arriving one per cycle, no later than 76 cycles after the first request
+(section Latency under load of the break-even chapter), and a commit never
+delays it.
 
 .. list-table::
    :header-rows: 1
@@ -765,24 +768,28 @@ later than 60 cycles after the first request.
    * - Break-even requests, first and last
      - 9 and 28
    * - Last break-even result
-     - 69 at most
+     - 85 at most
    * - Last decision
-     - 71 at most
+     - 87 at most
 
 With R enabled for the L2s, the break-even unit delivers the last result of
-the burst 63 cycles after the first request, so the last result is at cycle
-72 and the last decision at cycle 74. The unit testbench measures 74 cycles
-with R enabled for both kinds and the break-even unit in the loop, against
-69 without R.
+the burst no later than 79 cycles after the first request, so the last result
+is at cycle 88 and the last decision at cycle 90. Without client requests the
+figures are 60 and 63 cycles, and the last decision comes at cycle 71, or 74
+with R.
 
 Modes 0 to 3 have their last decision at cycle 29. When the issue of ready
-registers meets a burst of results, a decision can wait one cycle for each
-ready register ahead of it. With all contexts in the moving-average mode at
-most one result arrives per cycle and no decision waits. In the table mode
-the registers of cases B, D and E become ready without a result and can delay
-the issue of those that receive one. Issue selects a context in every cycle
-in which one is eligible, and at most 20 registers are ready in the burst,
-so the last of them, ready no later than cycle 70, is selected no later than
-cycle 89 and its decision is out in cycle 90. With R enabled for the L2s the
-last register is ready no later than cycle 73 and its decision is out no
-later than cycle 93.
+registers meets a burst of results, a decision can wait for ready registers
+ahead of it, but the last decision is never more than two cycles after the
+last result. In the table mode the registers of cases B, D and E become ready
+without a result, no later than cycle 28. Take the last cycle ``f`` in which
+a context is selected, and the first cycle ``s`` of the run of cycles up to
+``f`` in each of which some register is eligible. One register is selected in
+every cycle of the run, and each became ready in the run, because none was
+eligible in cycle ``s - 1``. If ``s`` is at most 28, the run holds at most
+the 20 registers of the burst, so ``f`` is at most 47. Otherwise every
+register of the run became ready after a result, at most one per cycle, and
+the run ends no later than the last of them, so ``f`` is no later than the
+cycle after the last result. The decision is out in ``f + 1``, at cycle 87 at
+most, or 90 with R, within the target of 96.
+
