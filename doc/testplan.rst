@@ -249,7 +249,7 @@ The cover points are cover properties of ``dv/top/pnc_cover.sv``, which the
 top-level testbench instantiates in its Verilator build only. They observe the pins
 of ``pnc_top`` on the ungated control clock, so no point reads a signal
 inside the design. Register values that a point depends on (POLICY_MODE,
-PSTATE_REQ, TIMEOUT3) are copied from the APB writes at the pins, and event codes and
+PSTATE_REQ, TIMEOUT3, DOM_ON) are copied from the APB writes at the pins, and event codes and
 sequencer states from the APB reads of LOG_DATA and DOM_STATE4. Hits are
 counted over the top-level runs only.
 
@@ -287,6 +287,19 @@ N_HOLD                   A DOM_STATE4 read shows the L2 in N_HOLD, and one of
 A wake in the first cycle of a step that raises no pin in that cycle shows
 the trace of the step before it. A wake in the first cycle of N_SAVE of a
 core whose pre-flush wait is 0, for example, counts as N_CLKGATE.
+
+Cluster events
+--------------
+
+A cluster event is taken to run while the L2's DOM_ON bit, copied from the
+APB writes of DOM_ON and DOM_OFF, is clear, no interrupt line of the cluster
+is high (nor the external wake, for cluster 0), and each of its four cores
+is idle at its pin or has every segment off. It begins when these hold and
+one of the cores is idle with its segments on, or when the L2 runs at its
+pins over four cores whose segments are all off. It ends when one of the
+conditions fails or a DOM_ON write sets the L2's bit. This is the cluster
+rule of the idle monitor chapter (section Cluster contexts) as far as the
+pins show it, with the segments standing for the off level of a core.
 
 Points
 ------
@@ -424,6 +437,15 @@ the table below. The hit counts are those of one ``make coverage`` run
      - An L2 whose save has completed is seen with its clock enable low and
        its isolation low, so it waits in N_ISO with its clock stopped
      - ``l2wait_clock``
+   * - ``cp_cluster_l2_alone_start``
+     - An L2 whose DOM_ON bit is clear runs at its pins while every segment
+       of its four cores is off, outside a cluster event, so a cluster event
+       begins with all four cores off and the L2 awake
+     - None yet
+   * - ``cp_cluster_l2_on_end``
+     - A DOM_ON write sets the bit of an L2 during a cluster event, which
+       its own wake then ends
+     - None yet
    * - ``cp_rst_ctl_alone`` ``cp_rst_aon_alone`` ``cp_rst_both``
      - Each reset asserted alone, and both together
      - ``por_assert``, ``reset_*``
@@ -456,7 +478,9 @@ were hit. The 13 missed are retention points, each listed as
 ``cover/LABEL`` in ``dv/known_failures.txt`` with its reason. Over the same
 runs the RTL lines and branches of the top-level tests alone reach 98.8 %
 (1821 of 1844) and 97.1 % (950 of 978), and with the unit testbenches
-99.7 % (1845 of 1850) and 98.9 % (971 of 982).
+99.7 % (1845 of 1850) and 98.9 % (971 of 982). The points
+``cp_cluster_l2_alone_start`` and ``cp_cluster_l2_on_end`` were added after
+that run and have no count.
 
 ==================================  ========  ==============
 Cover point                             Hits  Status

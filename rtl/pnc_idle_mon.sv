@@ -26,6 +26,10 @@ module pnc_idle_mon
     input logic [N_CORE-1:0] i_core_awake,
     input logic [N_CORE-1:0] i_core_down,
 
+    // L2s
+    input logic [N_CLUSTER-1:0] i_l2_wake,
+    input logic [N_CLUSTER-1:0] i_l2_awake,
+
     // Context levels
     output logic [N_CTX-1:0] o_ctx_idle,
     output evt_tag_t [N_CTX-1:0] o_ctx_tag,
@@ -123,10 +127,12 @@ module pnc_idle_mon
     end
     core_member = idle_nxt[N_CORE-1:0] | core_off;
 
-    // Clusters need one core with its own event
+    // Cluster flags
     for (int k = 0; k < N_CLUSTER; k++) begin
       idle_nxt[N_CORE+k] = (&core_member[k*CORES_PER_CLUSTER+:CORES_PER_CLUSTER])
-                        && (|idle_nxt[k*CORES_PER_CLUSTER+:CORES_PER_CLUSTER]);
+                        && !i_l2_wake[k]
+                        && (idle_r[N_CORE+k] || !(&core_off[k*CORES_PER_CLUSTER+:CORES_PER_CLUSTER])
+                            || i_l2_awake[k]);
     end
   end
 
@@ -526,7 +532,6 @@ module pnc_idle_mon
 `ifdef VERILATOR
   logic [N_CORE-1:0] core_off_r;
   logic [ N_CTX-1:0] cluster_cores_idle;
-  logic [ N_CTX-1:0] cluster_core_event;
 
   always_ff @(posedge i_clk) begin
     core_off_r <= core_off;
@@ -536,11 +541,9 @@ module pnc_idle_mon
     for (int c = 0; c < N_CTX; c++) begin
       if (c < N_CORE) begin
         cluster_cores_idle[c] = 1'b1;
-        cluster_core_event[c] = 1'b1;
       end else begin
         cluster_cores_idle[c] = &(idle_r[(c-N_CORE)*CORES_PER_CLUSTER+:CORES_PER_CLUSTER]
                                 | core_off_r[(c-N_CORE)*CORES_PER_CLUSTER+:CORES_PER_CLUSTER]);
-        cluster_core_event[c] = |idle_r[(c-N_CORE)*CORES_PER_CLUSTER+:CORES_PER_CLUSTER];
       end
     end
   end
@@ -554,12 +557,31 @@ module pnc_idle_mon
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (exit_edge & ~pend_entry_r & pend_exit_r) == '0);
 
-  // Every core of an idle cluster is idle or off, and one has its own event
+  // Every core of an idle cluster is idle or off
   a_cluster_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (idle_r & ~cluster_cores_idle) == '0);
 
-  a_cluster_core_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (idle_r & ~cluster_core_event) == '0);
+  // L2 wake and four cores off
+  for (genvar k = 0; k < N_CLUSTER; k++) begin : g_cluster_l2
+    logic all_off;
+
+    assign all_off = &core_off[k*CORES_PER_CLUSTER+:CORES_PER_CLUSTER];
+
+    a_cluster_l2_wake :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_l2_wake[k] |=> !idle_r[N_CORE+k]);
+
+    a_cluster_off_no_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !idle_r[N_CORE+k] && all_off && !i_l2_awake[k] |=> !idle_r[N_CORE+k]);
+
+    a_cluster_off_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     all_off && i_l2_awake[k] && !i_l2_wake[k] |=> idle_r[N_CORE+k]);
+
+    a_cluster_off_keep :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     idle_r[N_CORE+k] && all_off && !i_l2_wake[k] |=> idle_r[N_CORE+k]);
+  end
 
   // Tags step exactly when an event starts
   for (genvar c = 0; c < N_CTX; c++) begin : g_tag_step

@@ -389,6 +389,8 @@ module pnc_top
       .i_core_wake     (dom_wake[N_CORE-1:0]),
       .i_core_awake    (dom_awake[N_CORE-1:0]),
       .i_core_down     (dom_down[N_CORE-1:0]),
+      .i_l2_wake       (dom_wake[DOM_L2_0+:N_CLUSTER]),
+      .i_l2_awake      (dom_awake[DOM_L2_0+:N_CLUSTER]),
       .o_ctx_idle      (ctx_idle),
       .o_ctx_tag       (ctx_tag),
       .o_evt_valid     (ievt_valid),

@@ -496,6 +496,50 @@ module pnc_cover
   end
 
   // ===========================================================================
+  // Cluster events over four cores that are off
+  // ===========================================================================
+  // A cluster event runs while the L2's DOM_ON bit is clear, no interrupt of
+  // the cluster is high and each core is idle at its pin or dark. It begins
+  // at a core idle and on, or at the L2 running over four dark cores.
+  localparam logic [APB_ADDR_W-1:0] A_DOM_ON = 12'h180;
+  localparam logic [APB_ADDR_W-1:0] A_DOM_OFF = 12'h184;
+
+  logic [N_CLUSTER-1:0] l2_on_r;
+  logic [N_CLUSTER-1:0] l2_on_write;
+  logic [N_CLUSTER-1:0] l2_off_write;
+  logic [N_CLUSTER-1:0] l2_alone;
+  logic [N_CLUSTER-1:0] l2_alone_q;
+  logic [N_CLUSTER-1:0] cluster_event;
+  logic [N_CLUSTER-1:0] cluster_event_r;
+
+  for (genvar c = 0; c < N_CLUSTER; c++) begin : g_l2_alone
+    localparam int D = DOM_L2_0 + c;
+    logic [CORES_PER_CLUSTER-1:0] dark;
+    logic [CORES_PER_CLUSTER-1:0] waiting;
+
+    assign dark = segs_off[CORES_PER_CLUSTER*c+:CORES_PER_CLUSTER];
+    assign waiting = i_core_idle[CORES_PER_CLUSTER*c+:CORES_PER_CLUSTER] & ~dark;
+    assign l2_on_write[c] = apb_wr && apb_addr == A_DOM_ON && apb_mask[D] && i_pwdata[D];
+    assign l2_off_write[c] = apb_wr && apb_addr == A_DOM_OFF && apb_mask[D] && i_pwdata[D];
+    assign l2_alone[c] = !l2_on_r[c] && run_pins[D] && &dark;
+    assign cluster_event[c] = !l2_on_r[c] && !wake_pin[D] && &(dark | waiting)
+        && (cluster_event_r[c] || |waiting || l2_alone[c]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        l2_on_r[c]         <= 1'b0;
+        l2_alone_q[c]      <= 1'b0;
+        cluster_event_r[c] <= 1'b0;
+      end else begin
+        if (l2_on_write[c]) l2_on_r[c] <= 1'b1;
+        else if (l2_off_write[c]) l2_on_r[c] <= 1'b0;
+        l2_alone_q[c]      <= l2_alone[c];
+        cluster_event_r[c] <= cluster_event[c] && !l2_on_write[c];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Resets
   // ===========================================================================
   logic ctl_rst_q;
@@ -988,6 +1032,13 @@ module pnc_cover
   // L2 waiting in N_ISO for its cores with its clock stopped
   cp_l2_iso_wait_clock_off :
   cover property (@(posedge i_clk) l2_parked);
+
+  // Cluster event of a released L2 over four cores that are off, and a
+  // cluster event ended by DOM_ON of its L2
+  cp_cluster_l2_alone_start :
+  cover property (@(posedge i_clk) |(l2_alone & ~l2_alone_q & ~cluster_event_r));
+  cp_cluster_l2_on_end :
+  cover property (@(posedge i_clk) |(l2_on_write & cluster_event_r));
 
   // Timeout events naming a rail or PLL other than 0, and the last of each
   cp_log_to_rail_arg_nonzero :

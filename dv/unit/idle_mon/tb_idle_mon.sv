@@ -45,6 +45,8 @@ module tb_idle_mon;
   logic                             evt_ma_valid;
   logic                             evt_demoted;
   logic                             init_done;
+  logic     [N_CLUSTER-1:0]         l2_wake;
+  logic     [N_CLUSTER-1:0]         l2_awake;
 
   pnc_idle_mon u_dut (
       .i_clk           (clk),
@@ -61,6 +63,8 @@ module tb_idle_mon;
       .i_core_wake     (core_wake),
       .i_core_awake    (core_awake),
       .i_core_down     (core_down),
+      .i_l2_wake       (l2_wake),
+      .i_l2_awake      (l2_awake),
       .o_ctx_idle      (ctx_idle),
       .o_ctx_tag       (ctx_tag),
       .o_evt_valid     (evt_valid),
@@ -239,6 +243,9 @@ module tb_idle_mon;
   logic [N_CORE-1:0] m_down_prev;
   int                n_off_entries;
   int                n_off_random;
+  int                n_alone_entries;
+  int                n_l2_wake_exits;
+  int                n_l2_wake_holds;
 
   task automatic model_reset();
     for (int c = 0; c < N_CTX; c++) begin
@@ -376,20 +383,25 @@ module tb_idle_mon;
       if (m_idle[i]) nxt[i] = !(core_wake[i] || (!core_idle[i] && core_awake[i]));
       else nxt[i] = core_idle[i] && core_awake[i] && !core_wake[i];
     end
-    // A core is off when down in this cycle and the one before, and not woken
+    // A core is off when down in this cycle and the one before, and not woken.
+    // Four cores off start a cluster event only under an awake L2, and the
+    // L2's own wake ends the event or holds it off.
     for (int k = 0; k < N_CLUSTER; k++) begin
-      bit all_in, any_event, any_off, off;
+      bit all_in, any_on, any_off, off;
       all_in = 1;
-      any_event = 0;
+      any_on = 0;
       any_off = 0;
       for (int j = 4 * k; j < 4 * k + 4; j++) begin
         off = core_down[j] && m_down_prev[j] && !core_wake[j];
         if (!nxt[j] && !off) all_in = 0;
-        if (nxt[j]) any_event = 1;
+        if (!off) any_on = 1;
         if (off && !nxt[j]) any_off = 1;
       end
-      nxt[N_CORE+k] = all_in && any_event;
+      nxt[N_CORE+k] = all_in && !l2_wake[k] && (m_idle[N_CORE+k] || any_on || l2_awake[k]);
       if (nxt[N_CORE+k] && !m_idle[N_CORE+k] && any_off) n_off_entries++;
+      if (nxt[N_CORE+k] && !m_idle[N_CORE+k] && !any_on) n_alone_entries++;
+      if (all_in && l2_wake[k] && m_idle[N_CORE+k]) n_l2_wake_exits++;
+      if (all_in && l2_wake[k] && !m_idle[N_CORE+k] && (any_on || l2_awake[k])) n_l2_wake_holds++;
     end
     m_down_prev = core_down;
     for (int c = 0; c < N_CTX; c++) begin
@@ -470,25 +482,51 @@ module tb_idle_mon;
   int n_ma_valid;
   int n_demoted;
   int n_decisions;
+  int n_alone_random;
+  int n_l2_wake_exits_random;
+  int n_l2_wake_holds_random;
 
   // A core that is not awake can be down. A down core leaves after a wake,
   // or now and then without one, as at boot or after one cycle of FAULT.
+  // Now and then a cluster goes dark: its cores stop and power off, and
+  // rarely wake, so that all four are off for a while.
+  logic [N_CLUSTER-1:0] dark;
+
   task automatic drive_cores();
+    for (int k = 0; k < N_CLUSTER; k++) begin
+      if (!dark[k] && $urandom_range(1999) == 0) dark[k] = 1'b1;
+      else if (dark[k] && $urandom_range(299) == 0) dark[k] = 1'b0;
+    end
     for (int i = 0; i < N_CORE; i++) begin
-      core_wake[i] = ($urandom_range(999) < wake_prob);
+      bit in_dark;
+      in_dark = dark[i/CORES_PER_CLUSTER];
+      core_wake[i] = ($urandom_range(999) < (in_dark ? wake_prob / 8 : wake_prob));
       if (core_awake[i]) begin
         if (!core_idle[i] && $urandom_range(999) < idle_prob) core_idle[i] = 1'b1;
         else if (core_idle[i] && $urandom_range(999) < wake_prob) core_idle[i] = 1'b0;
-        if ($urandom_range(999) < awake_drop) core_awake[i] = 1'b0;
+        if ($urandom_range(999) < (in_dark ? 100 : awake_drop)) core_awake[i] = 1'b0;
       end else if (core_down[i]) begin
-        if (wake_seen[i] || $urandom_range(999) < 8) core_down[i] = 1'b0;
-      end else if ($urandom_range(999) < down_prob) begin
+        if (wake_seen[i] || (!in_dark && $urandom_range(999) < 8)) core_down[i] = 1'b0;
+      end else if ($urandom_range(999) < (in_dark ? 300 : down_prob)) begin
         core_down[i] = 1'b1;
-      end else if ($urandom_range(999) < 50) begin
+      end else if (!in_dark && $urandom_range(999) < 50) begin
         core_awake[i] = 1'b1;
       end
     end
     wake_seen = core_wake;
+  endtask
+
+  // The L2 wake is a firmware level (DOM_ON) with short pulses on top, and
+  // the L2 comes and goes on its own
+  logic [N_CLUSTER-1:0] l2_on;
+
+  task automatic drive_l2();
+    for (int k = 0; k < N_CLUSTER; k++) begin
+      if (!l2_on[k] && $urandom_range(999) < 4) l2_on[k] = 1'b1;
+      else if (l2_on[k] && $urandom_range(999) < 40) l2_on[k] = 1'b0;
+      l2_wake[k] = l2_on[k] || ($urandom_range(999) < wake_prob / 4);
+      if ($urandom_range(999) < 6) l2_awake[k] = !l2_awake[k];
+    end
   endtask
 
   task automatic drive_time();
@@ -583,6 +621,10 @@ module tb_idle_mon;
     core_wake      = '0;
     core_awake     = '1;
     core_down      = '0;
+    l2_wake        = '0;
+    l2_awake       = '1;
+    l2_on          = '0;
+    dark           = '0;
     wake_seen      = '0;
     tick_cnt       = 0;
     mode           = {MODE_TABLE, MODE_MAVG, MODE_STORM, MODE_FIXED};
@@ -600,6 +642,9 @@ module tb_idle_mon;
     n_span_void    = 0;
     n_decisions    = 0;
     n_off_entries  = 0;
+    n_alone_entries = 0;
+    n_l2_wake_exits = 0;
+    n_l2_wake_holds = 0;
     set_phase(0);
     model_reset();
 
@@ -613,6 +658,7 @@ module tb_idle_mon;
       if (cycle == 24000) rst_n = 1'b0;
       if (cycle == 24003) rst_n = 1'b1;
       drive_cores();
+      drive_l2();
       drive_time();
       drive_policy();
       @(posedge clk);
@@ -635,10 +681,16 @@ module tb_idle_mon;
     end
 
     n_off_random = n_off_entries;
+    n_alone_random = n_alone_entries;
+    n_l2_wake_exits_random = n_l2_wake_exits;
+    n_l2_wake_holds_random = n_l2_wake_holds;
+    l2_wake  = '0;
+    l2_awake = '1;
     directed();
     sleep_jumps();
     decision_path();
     cluster_off();
+    cluster_l2();
 
     // Coverage of the random run: each must have happened
     check("entries seen", n_entries > 1000, 1);
@@ -650,9 +702,14 @@ module tb_idle_mon;
     check("time base jumps", n_jumps > 5, 1);
     check("decisions during random traffic", n_decisions > 1000, 1);
     check("cluster entries with a core off", n_off_random > 50, 1);
+    check("cluster entries with four cores off", n_alone_random > 20, 1);
+    check("cluster events ended by an L2 wake", n_l2_wake_exits_random > 20, 1);
+    check("cluster events held off by an L2 wake", n_l2_wake_holds_random > 20, 1);
     $display("entries %0d exits %0d saturated %0d ma_valid %0d demoted %0d span_void %0d",
              n_entries, n_exits, n_long, n_ma_valid, n_demoted, n_span_void);
     $display("cluster entries with a core off %0d, time base jumps %0d", n_off_random, n_jumps);
+    $display("cluster entries with four cores off %0d, ended by an L2 wake %0d, held off %0d",
+             n_alone_random, n_l2_wake_exits_random, n_l2_wake_holds_random);
     $display("RESULT tb_idle_mon: %0d passed, %0d failed", passed, failed);
     $finish;
   end
@@ -1115,9 +1172,8 @@ module tb_idle_mon;
     check(what, held, 1);
   endtask
 
-  task automatic cluster_off();
-    int quiet;
-
+  // Control reset with every core and L2 off, as at power-on
+  task automatic power_on_reset(input logic [TICK_W-1:0] start);
     mode           = {MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS};
     ma_len         = 2'd0;
     storm_thresh   = 8'd255;
@@ -1126,13 +1182,13 @@ module tb_idle_mon;
     tick           = 1'b0;
     aon_reset      = 1'b0;
     now_valid      = 1'b1;
-    now            = 32'd70000;
-
-    // Control reset with every core off, as at power-on
+    now            = start;
     core_idle      = '0;
     core_wake      = '0;
     core_awake     = '0;
     core_down      = '1;
+    l2_wake        = '0;
+    l2_awake       = '0;
     rst_n          = 1'b0;
     @(posedge clk);
     model_reset();
@@ -1141,11 +1197,20 @@ module tb_idle_mon;
     @(negedge clk);
     rst_n = 1'b1;
     clear_log();
+  endtask
 
-    // Core 0 boots without a wake at its input, the other cores stay off
+  task automatic cluster_off();
+    int quiet;
+
+    power_on_reset(32'd70000);
+
+    // Core 0 boots without a wake at its input under L2 0, the other cores
+    // and L2s stay off
     step_cycle();
     core_down[0] = 1'b0;
-    repeat (30) step_cycle();
+    repeat (20) step_cycle();
+    l2_awake[0] = 1'b1;
+    repeat (10) step_cycle();
     core_awake[0] = 1'b1;
     while (!pred_init_done) step_cycle();
     repeat (20) step_cycle();
@@ -1274,6 +1339,133 @@ module tb_idle_mon;
     check("core 8 leaves WFI, cluster 2 flag", ctx_idle[N_CORE+2], 0);
     repeat (10) step_cycle();
     check("cluster 2 mixed, duration", exit_dur[N_CORE+2], 17);
+  endtask
+
+  // ===========================================================================
+  // Directed cases: cluster contexts with an L2 up over four cores off
+  // ===========================================================================
+  task automatic cluster_l2();
+    bit quiet;
+
+    power_on_reset(32'd90000);
+    while (!pred_init_done) step_cycle();
+    repeat (20) step_cycle();
+    check("every core and L2 off, no context idle", ctx_idle, 0);
+
+    // L2 1 comes up under its own wake while cores 4 to 7 stay off
+    clear_log();
+    l2_wake[1] = 1'b1;
+    repeat (5) step_cycle();
+    l2_awake[1] = 1'b1;
+    hold_cluster(1, 1'b0, 20, "L2 1 up under its wake, cluster 1 stays busy");
+
+    // The release starts the event in the same cycle
+    l2_wake[1] = 1'b0;
+    step_cycle();
+    check("L2 1 released in RUN, cluster 1 flag", ctx_idle[N_CORE+1], 1);
+    repeat (40) step_cycle();
+    check("four cores off, L2 awake, entry", entry_count[N_CORE+1], 1);
+    check("four cores off, L2 awake, decision", dec_count[N_CORE+1], 1);
+    check("four cores off, L2 awake, wait", dec_last[N_CORE+1], 0);
+    quiet = 1;
+    for (int c = 4; c < 8; c++) if (entry_count[c] != 0 || ctx_idle[c]) quiet = 0;
+    check("four cores off, L2 awake, no core event", quiet, 1);
+
+    // The L2 powers down and the event goes on
+    l2_awake[1] = 1'b0;
+    hold_cluster(1, 1'b1, 30, "L2 1 powered down, cluster 1 event kept");
+    check("L2 1 powered down, no exit", exit_count[N_CORE+1], 0);
+    check("L2 1 powered down, no second decision", dec_count[N_CORE+1], 1);
+
+    // A wake of the L2 alone ends the event
+    now = now + 32'd321;
+    l2_wake[1] = 1'b1;
+    step_cycle();
+    check("L2 1 woken during the event, cluster 1 flag", ctx_idle[N_CORE+1], 0);
+    repeat (10) step_cycle();
+    check("L2 1 woken, cluster 1 exit", exit_count[N_CORE+1], 1);
+    check("L2 1 woken, cluster 1 duration", exit_dur[N_CORE+1], 321);
+
+    // Released during its exit: the event starts in the first cycle of RUN
+    repeat (5) step_cycle();
+    l2_wake[1] = 1'b0;
+    hold_cluster(1, 1'b0, 10, "L2 1 released before RUN, cluster 1 stays busy");
+    check("L2 1 released before RUN, no entry", entry_count[N_CORE+1], 1);
+    now = now + 32'd7;
+    l2_awake[1] = 1'b1;
+    step_cycle();
+    check("L2 1 reaches RUN after its release, cluster 1 flag", ctx_idle[N_CORE+1], 1);
+    repeat (40) step_cycle();
+    check("L2 1 reaches RUN after its release, entry", entry_count[N_CORE+1], 2);
+    check("L2 1 reaches RUN after its release, decision", dec_count[N_CORE+1], 2);
+
+    // A wake of an off core ends it
+    now = now + 32'd55;
+    pulse_wake(5);
+    core_down[5] = 1'b0;
+    check("core 5 woken while off, cluster 1 flag", ctx_idle[N_CORE+1], 0);
+    repeat (10) step_cycle();
+    check("core 5 woken, cluster 1 duration", exit_dur[N_CORE+1], 55);
+    hold_cluster(1, 1'b0, 10, "core 5 in its exit, cluster 1 stays busy");
+
+    // Cores 8 to 11 idle and power off under L2 2 with their own events
+    clear_log();
+    l2_awake[2] = 1'b1;
+    core_down[11:8] = 4'h0;
+    repeat (5) step_cycle();
+    core_awake[11:8] = 4'hF;
+    repeat (5) step_cycle();
+    core_idle[11:8] = 4'hF;
+    step_cycle();
+    check("cores 8 to 11 idle, cluster 2 flag", ctx_idle[N_CORE+2], 1);
+    repeat (40) step_cycle();
+    check("cores 8 to 11 idle, cluster 2 decision", dec_count[N_CORE+2], 1);
+    core_awake[11:8] = 4'h0;
+    repeat (3) step_cycle();
+    core_down[11:8] = 4'hF;
+    repeat (3) step_cycle();
+    l2_awake[2] = 1'b0;
+    hold_cluster(2, 1'b1, 20, "cores 8 to 11 and L2 2 off, cluster 2 event kept");
+    check("cores 8 to 11 off, core flags kept", ctx_idle[11:8], 4'hF);
+
+    // DOM_ON of L2 2 ends the event, and its core flags stay set
+    now = now + 32'd200;
+    l2_wake[2] = 1'b1;
+    step_cycle();
+    check("L2 2 woken, cluster 2 flag", ctx_idle[N_CORE+2], 0);
+    check("L2 2 woken, core flags kept", ctx_idle[11:8], 4'hF);
+    repeat (10) step_cycle();
+    check("L2 2 woken, cluster 2 duration", exit_dur[N_CORE+2], 200);
+    l2_awake[2] = 1'b1;
+    hold_cluster(2, 1'b0, 20, "L2 2 up under its wake, cluster 2 stays busy");
+
+    // Its release starts a new event over cores that are off with flags set
+    l2_wake[2] = 1'b0;
+    step_cycle();
+    check("L2 2 released over flagged cores, cluster 2 flag", ctx_idle[N_CORE+2], 1);
+    repeat (40) step_cycle();
+    check("L2 2 released over flagged cores, entry", entry_count[N_CORE+2], 2);
+    check("L2 2 released over flagged cores, decision", dec_count[N_CORE+2], 2);
+    check("L2 2 released over flagged cores, wait", dec_last[N_CORE+2], 0);
+
+    // A held L2 wake keeps cluster 3 busy while its cores idle
+    clear_log();
+    l2_wake[3] = 1'b1;
+    l2_awake[3] = 1'b1;
+    core_down[15:12] = 4'h0;
+    repeat (5) step_cycle();
+    core_awake[15:12] = 4'hF;
+    repeat (5) step_cycle();
+    core_idle[15:12] = 4'hF;
+    hold_cluster(3, 1'b0, 40, "L2 3 wake held, cores 12 to 15 idle, cluster 3 stays busy");
+    check("L2 3 wake held, core decisions",
+          dec_count[12] + dec_count[13] + dec_count[14] + dec_count[15], 4);
+    check("L2 3 wake held, no cluster decision", dec_count[N_CORE+3], 0);
+    l2_wake[3] = 1'b0;
+    step_cycle();
+    check("L2 3 released over idle cores, cluster 3 flag", ctx_idle[N_CORE+3], 1);
+    repeat (40) step_cycle();
+    check("L2 3 released over idle cores, decision", dec_count[N_CORE+3], 1);
   endtask
 
   initial begin
