@@ -44,6 +44,7 @@ module pnc_breakeven
   localparam int CORE_W = $clog2(N_CORE);
   localparam int CLIENT_W = (N_DP_CLIENT > 1) ? $clog2(N_DP_CLIENT) : 1;
   localparam int PICK_W = 16;
+  localparam int N_BANK = 2;
 
   // A client request held this many cycles without a grant goes ahead of new
   // chains at the next slot that no chain pass takes
@@ -66,8 +67,18 @@ module pnc_breakeven
     logic [CTX_W-1:0] id;
     step_e            step;
     logic             ret;
+    logic             bank;
     logic [DUR_W-1:0] tbe;
   } tag_t;
+
+  // Fields of the core set that a core chain reads
+  typedef struct packed {
+    logic [E_FIXED_W-1:0] e_fixed;
+    logic [RECIP_W-1:0]   recip;
+    logic [DUR_W-1:0]     t_restore;
+    logic [DUR_W-1:0]     t_be_ret;
+    logic [DUR_W-1:0]     x_fixed;
+  } core_coef_t;
 
   localparam logic [DP_SHIFT_W-1:0] SHIFT_F = DP_SHIFT_W'(0);
   localparam logic [DP_SHIFT_W-1:0] SHIFT_G = DP_SHIFT_W'(28);
@@ -98,45 +109,54 @@ module pnc_breakeven
   endfunction
 
   // ===========================================================================
-  // Active coefficient sets
+  // Coefficient banks
   // ===========================================================================
-  logic     [E_FIXED_W-1:0] core_e_fixed_r;
-  logic     [  RECIP_W-1:0] core_recip_r;
-  logic     [    DUR_W-1:0] core_t_restore_r;
-  logic     [    DUR_W-1:0] core_t_be_ret_r;
-  logic     [    DUR_W-1:0] core_x_fixed_r;
-  be_coef_t                 l2_coef_r;
-  logic                     boot_r;
-  logic                     committed_r;
-  logic                     commit_wait;
-  logic                     load_wait;
-  logic                     load;
-  logic     [    N_CTX-1:0] busy_r;
+  core_coef_t [N_BANK-1:0] core_bank_r;
+  be_coef_t   [N_BANK-1:0] l2_bank_r;
+  logic                    bank_r;
+  logic       [ N_CTX-1:0] ctx_bank_r;
+  logic       [ N_CTX-1:0] busy_r;
+  logic                    boot_r;
+  logic                    committed_r;
+  logic                    commit_wait;
+  logic                    load_wait;
+  logic                    other_busy;
+  logic                    load;
+  core_coef_t              core_shadow;
 
-  // The first cycle after reset loads the shadow sets like a commit, so the
-  // register file's reset values are in force without a firmware commit.
+  // A commit loads the other bank once no chain in flight runs on it, and
+  // that bank becomes current in the next cycle. The first cycle after reset
+  // loads like a commit, so the register file's reset values are in force
+  // without a firmware commit.
   assign commit_wait = i_be_commit && !committed_r;
   assign load_wait   = commit_wait || boot_r;
-  assign load        = load_wait && (busy_r == '0);
+  assign other_busy  = (busy_r & (bank_r ? ~ctx_bank_r : ctx_bank_r)) != '0;
+  assign load        = load_wait && !other_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       boot_r      <= 1'b1;
       committed_r <= 1'b0;
+      bank_r      <= 1'b0;
     end else begin
       boot_r      <= 1'b0;
       committed_r <= load && !boot_r;
+      bank_r      <= bank_r ^ load;
     end
   end
 
+  assign core_shadow.e_fixed   = i_be_shadow[BE_CORE].e_fixed;
+  assign core_shadow.recip     = i_be_shadow[BE_CORE].recip;
+  assign core_shadow.t_restore = i_be_shadow[BE_CORE].t_restore;
+  assign core_shadow.t_be_ret  = i_be_shadow[BE_CORE].t_be_ret;
+  assign core_shadow.x_fixed   = i_be_shadow[BE_CORE].x_fixed;
+
   always_ff @(posedge i_clk) begin
-    if (load) begin
-      core_e_fixed_r   <= i_be_shadow[BE_CORE].e_fixed;
-      core_recip_r     <= i_be_shadow[BE_CORE].recip;
-      core_t_restore_r <= i_be_shadow[BE_CORE].t_restore;
-      core_t_be_ret_r  <= i_be_shadow[BE_CORE].t_be_ret;
-      core_x_fixed_r   <= i_be_shadow[BE_CORE].x_fixed;
-      l2_coef_r        <= i_be_shadow[BE_L2];
+    for (int b = 0; b < N_BANK; b++) begin
+      if (load && (bank_r != 1'(b))) begin
+        core_bank_r[b] <= core_shadow;
+        l2_bank_r[b]   <= i_be_shadow[BE_L2];
+      end
     end
   end
 
@@ -157,6 +177,7 @@ module pnc_breakeven
   logic  [ FACTOR_W-1:0] res_factor;
   logic  [    DUR_W-1:0] res_tbe_ret;
   logic  [    DUR_W-1:0] tx_r        [N_CLUSTER];
+  logic                  res_bank;
 
   assign chain_res   = dp_valid && !dp_tag.client;
   assign chain_cont  = chain_res && (dp_tag.step != STEP_FB);
@@ -164,7 +185,8 @@ module pnc_breakeven
   assign res_sat     = (dp_res[DP_R_W-1:DUR_W] != '0) ? WAIT_INF : dp_res[DUR_W-1:0];
   assign res_kind    = (dp_tag.id >= CTX_W'(N_CORE));
   assign res_factor  = i_fallback_factor[res_kind];
-  assign res_tbe_ret = res_kind ? l2_coef_r.t_be_ret : core_t_be_ret_r;
+  assign res_bank    = dp_tag.bank;
+  assign res_tbe_ret = res_kind ? l2_bank_r[res_bank].t_be_ret : core_bank_r[res_bank].t_be_ret;
 
   always_comb begin
     unique case (dp_tag.step)
@@ -181,12 +203,12 @@ module pnc_breakeven
   assign o_res_tbe      = dp_tag.tbe;
   assign o_res_fallback = res_sat;
   assign o_res_tbe_ret  = res_tbe_ret;
-  assign o_core_tx      = core_x_fixed_r;
+  assign o_core_tx      = core_bank_r[bank_r].x_fixed;
 
   // A cluster chain without retention has no T_x
   always_comb begin
     if (!res_kind) begin
-      o_res_tx = core_x_fixed_r;
+      o_res_tx = core_bank_r[res_bank].x_fixed;
     end else if (dp_tag.ret) begin
       o_res_tx = tx_r[res_cluster];
     end else begin
@@ -220,7 +242,7 @@ module pnc_breakeven
   logic                 client_urgent;
 
   assign eligible = pending_r & ~busy_r;
-  assign start_en = !chain_cont && !load_wait && !client_urgent;
+  assign start_en = !chain_cont && !client_urgent;
 
   assign core_pick = CORE_W'(rr_pick(PICK_W'(eligible[N_CORE-1:0]), pick_t'(core_rr_r)));
   assign l2_pick = CLUSTER_W'(rr_pick(PICK_W'(eligible[N_CTX-1:N_CORE]), pick_t'(l2_rr_r)));
@@ -286,27 +308,28 @@ module pnc_breakeven
       iss_tag.id = dp_tag.id;
       iss_tag.step = next_step;
       iss_tag.ret = dp_tag.ret;
+      iss_tag.bank = dp_tag.bank;
       unique case (next_step)
         STEP_F: begin
           iss_op.a     = DP_A_W'(hold_r[res_cluster]);
-          iss_op.b     = DP_B_W'(l2_coef_r.c_line);
+          iss_op.b     = DP_B_W'(l2_bank_r[res_bank].c_line);
           iss_op.shift = SHIFT_F;
         end
         STEP_G: begin
           iss_op.a     = dp_res[DP_A_W-1:0];
-          iss_op.b     = l2_coef_r.k_tick;
+          iss_op.b     = l2_bank_r[res_bank].k_tick;
           iss_op.shift = SHIFT_G;
-          iss_op.c     = DP_C_W'(l2_coef_r.t_restore);
+          iss_op.c     = DP_C_W'(l2_bank_r[res_bank].t_restore);
         end
         STEP_E: begin
           iss_op.a     = DP_A_W'(hold_r[res_cluster]);
-          iss_op.b     = l2_coef_r.e_line;
+          iss_op.b     = l2_bank_r[res_bank].e_line;
           iss_op.shift = SHIFT_E;
-          iss_op.c     = DP_C_W'(l2_coef_r.e_fixed);
+          iss_op.c     = DP_C_W'(l2_bank_r[res_bank].e_fixed);
         end
         STEP_T: begin
           iss_op.a     = dp_res[DP_A_W-1:0];
-          iss_op.b     = l2_coef_r.recip;
+          iss_op.b     = l2_bank_r[res_bank].recip;
           iss_op.shift = SHIFT_T;
           iss_op.c     = DP_C_W'(hold_r[res_cluster]);
         end
@@ -322,15 +345,16 @@ module pnc_breakeven
       iss_valid   = 1'b1;
       iss_tag.id  = CTX_W'(N_CORE) + CTX_W'(l2_pick);
       iss_tag.ret = pending_ret_r[N_CORE+int'(l2_pick)];
+      iss_tag.bank = bank_r;
       iss_op.a    = DP_A_W'(i_l2_dirty[l2_pick]);
       if (iss_tag.ret) begin
         iss_tag.step = STEP_TX;
-        iss_op.b     = l2_coef_r.x_line;
+        iss_op.b     = l2_bank_r[bank_r].x_line;
         iss_op.shift = SHIFT_TX;
-        iss_op.c     = DP_C_W'(l2_coef_r.x_fixed);
+        iss_op.c     = DP_C_W'(l2_bank_r[bank_r].x_fixed);
       end else begin
         iss_tag.step = STEP_F;
-        iss_op.b     = DP_B_W'(l2_coef_r.c_line);
+        iss_op.b     = DP_B_W'(l2_bank_r[bank_r].c_line);
         iss_op.shift = SHIFT_F;
       end
     end else if (start_core) begin
@@ -338,10 +362,11 @@ module pnc_breakeven
       iss_tag.id   = CTX_W'(core_pick);
       iss_tag.ret  = pending_ret_r[CTX_W'(core_pick)];
       iss_tag.step = STEP_T;
-      iss_op.a     = DP_A_W'(core_e_fixed_r);
-      iss_op.b     = core_recip_r;
+      iss_tag.bank = bank_r;
+      iss_op.a     = DP_A_W'(core_bank_r[bank_r].e_fixed);
+      iss_op.b     = core_bank_r[bank_r].recip;
       iss_op.shift = SHIFT_T;
-      iss_op.c     = DP_C_W'(core_t_restore_r);
+      iss_op.c     = DP_C_W'(core_bank_r[bank_r].t_restore);
     end else if (client_go) begin
       iss_valid      = 1'b1;
       iss_tag.client = 1'b1;
@@ -398,6 +423,11 @@ module pnc_breakeven
       pending_ret_r <= (pending_ret_r & ~ret_load) | (ret_load & {N_CTX{i_req_ret}});
       busy_r        <= (busy_r | start_vec) & ~done_vec;
     end
+  end
+
+  // Bank of each chain, read only while the context is in flight
+  always_ff @(posedge i_clk) begin
+    ctx_bank_r <= (ctx_bank_r & ~start_vec) | (start_vec & {N_CTX{bank_r}});
   end
 
   // Cluster registers hold the sampled dirty count, then the flush-time term
@@ -462,38 +492,40 @@ module pnc_breakeven
 `ifndef SYNTHESIS
 `ifdef VERILATOR
   // Previous values for the next-cycle checks
-  logic                     run_q;
-  logic                     committed_q;
-  logic                     busy_any_q;
-  logic     [    N_CTX-1:0] done_q;
-  be_coef_t                 l2_coef_q;
-  logic     [E_FIXED_W-1:0] core_e_fixed_q;
-  logic     [  RECIP_W-1:0] core_recip_q;
-  logic     [    DUR_W-1:0] core_t_restore_q;
-  logic     [    DUR_W-1:0] core_t_be_ret_q;
-  logic     [    DUR_W-1:0] core_x_fixed_q;
-  logic                     coef_stable;
-  logic                     core_result;
-  logic                     be_issue;
-  logic                     results_one;
-  logic                     res_ctx_ok;
+  logic                    run_q;
+  logic                    committed_q;
+  logic       [ N_CTX-1:0] done_q;
+  logic       [N_BANK-1:0] bank_busy;
+  logic       [N_BANK-1:0] bank_busy_q;
+  core_coef_t [N_BANK-1:0] core_bank_q;
+  be_coef_t   [N_BANK-1:0] l2_bank_q;
+  logic       [N_BANK-1:0] bank_stable;
+  logic                    core_result;
+  logic                    be_issue;
+  logic                    results_one;
+  logic                    res_ctx_ok;
+  logic                    start_free;
 
   always_ff @(posedge i_clk) begin
-    run_q            <= i_rst_n;
-    committed_q      <= o_be_committed;
-    busy_any_q       <= busy_r != '0;
-    done_q           <= done_vec;
-    l2_coef_q        <= l2_coef_r;
-    core_e_fixed_q   <= core_e_fixed_r;
-    core_recip_q     <= core_recip_r;
-    core_t_restore_q <= core_t_restore_r;
-    core_t_be_ret_q  <= core_t_be_ret_r;
-    core_x_fixed_q   <= core_x_fixed_r;
+    run_q       <= i_rst_n;
+    committed_q <= o_be_committed;
+    done_q      <= done_vec;
+    bank_busy_q <= bank_busy;
+    core_bank_q <= core_bank_r;
+    l2_bank_q   <= l2_bank_r;
   end
 
-  assign coef_stable = (l2_coef_r == l2_coef_q) && (core_e_fixed_r == core_e_fixed_q)
-                    && (core_recip_r == core_recip_q) && (core_t_restore_r == core_t_restore_q)
-                    && (core_t_be_ret_r == core_t_be_ret_q) && (core_x_fixed_r == core_x_fixed_q);
+  for (genvar b = 0; b < N_BANK; b++) begin : g_bank_sva
+    assign bank_busy[b]   = (busy_r & ((b == 0) ? ~ctx_bank_r : ctx_bank_r)) != '0;
+    assign bank_stable[b] = (core_bank_r[b] == core_bank_q[b]) && (l2_bank_r[b] == l2_bank_q[b]);
+
+    a_bank_in_use :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !run_q || !bank_busy_q[b] || bank_stable[b])
+    else $error("bank %0d loaded while a chain in flight ran on it", b);
+  end
+
+  assign start_free = (eligible == '0) || chain_cont || client_urgent || (start_vec != '0);
   assign core_result = chain_res && (dp_tag.id < CTX_W'(N_CORE));
   assign be_issue = chain_cont || (start_vec != '0);
   assign results_one = $onehot0({o_dp_res_valid, o_res_valid});
@@ -529,13 +561,14 @@ module pnc_breakeven
                    !chain_res || (dp_tag.step != STEP_TX) || (dp_tag.ret && res_kind))
   else $error("TX pass of context %0d without retention", dp_tag.id);
 
-  a_commit_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !run_q || !busy_any_q || coef_stable)
-  else $error("active coefficients changed while a chain was in flight");
+  a_chain_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !chain_res || (dp_tag.bank == ctx_bank_r[dp_tag.id]))
+  else $error("pass of context %0d on a bank other than its chain's", dp_tag.id);
 
-  a_commit_blocks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !load_wait || (start_vec == '0))
-  else $error("chain started while a commit was waiting");
+  a_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_free)
+  else $error("eligible context not started in a free slot");
 
   a_committed_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_be_committed || !committed_q)

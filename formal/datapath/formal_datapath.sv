@@ -26,6 +26,7 @@ module pnc_formal_datapath
 
   // Pass numbers of the issue tag, in the unit's order
   localparam logic [2:0] STEP_F = 3'd0;
+  localparam logic [2:0] STEP_G = 3'd1;
   localparam logic [2:0] STEP_E = 3'd2;
   localparam logic [2:0] STEP_T = 3'd3;
   localparam logic [2:0] STEP_FB = 3'd4;
@@ -75,8 +76,11 @@ module pnc_formal_datapath
   // Datapath issue and result, seen at its ports
   // ===========================================================================
   // The tag is the unit's own: client flag, context or client, pass, the
-  // retention bit, and a time field that does not take part here.
-  localparam int TAG_W = 1 + CTX_W + 3 + 1 + DUR_W;
+  // retention bit, the coefficient bank, and a time field that does not
+  // take part here.
+  localparam int TAG_W = 1 + CTX_W + 3 + 1 + 1 + DUR_W;
+  localparam int TAG_RET = DUR_W + 1;
+  localparam int TAG_BANK = DUR_W;
 
   logic             issue;
   logic [TAG_W-1:0] issue_tag;
@@ -84,25 +88,29 @@ module pnc_formal_datapath
   logic [CTX_W-1:0] issue_id;
   logic [      2:0] issue_step;
   logic             issue_ret;
+  logic             issue_bank;
   logic             result;
   logic [TAG_W-1:0] result_tag;
   logic             result_client;
   logic [CTX_W-1:0] result_id;
   logic [      2:0] result_step;
   logic             result_ret;
+  logic             result_bank;
 
   assign issue         = u_be.u_datapath.i_valid;
   assign issue_tag     = u_be.u_datapath.i_tag;
   assign issue_client  = issue_tag[TAG_W-1];
   assign issue_id      = issue_tag[TAG_W-2-:CTX_W];
   assign issue_step    = issue_tag[TAG_W-2-CTX_W-:3];
-  assign issue_ret     = issue_tag[DUR_W];
+  assign issue_ret     = issue_tag[TAG_RET];
+  assign issue_bank    = issue_tag[TAG_BANK];
   assign result        = u_be.u_datapath.o_valid;
   assign result_tag    = u_be.u_datapath.o_tag;
   assign result_client = result_tag[TAG_W-1];
   assign result_id     = result_tag[TAG_W-2-:CTX_W];
   assign result_step   = result_tag[TAG_W-2-CTX_W-:3];
-  assign result_ret    = result_tag[DUR_W];
+  assign result_ret    = result_tag[TAG_RET];
+  assign result_bank   = result_tag[TAG_BANK];
 
   // ===========================================================================
   // Reference state
@@ -136,6 +144,15 @@ module pnc_formal_datapath
   logic                                commit_wait;
   logic                                run_long;
 
+  // Coefficient banks: the bank of each chain, the current bank, and the
+  // load of the other bank by the first cycle after reset or a commit
+  logic [  N_CTX-1:0]                  chain_bank_r;
+  logic                                bank_r;
+  logic                                boot_r;
+  logic                                committed_r;
+  logic                                other_busy;
+  logic                                load;
+
   always_comb begin
     request = '0;
     start   = '0;
@@ -156,6 +173,23 @@ module pnc_formal_datapath
   assign ret_load    = request & ~start;
   assign commit_wait = i_be_commit && !be_committed;
   assign run_long    = &run_hist_r;
+  assign other_busy  = (busy_r & (chain_bank_r ^ {N_CTX{bank_r}})) != '0;
+  assign load        = (commit_wait || boot_r) && !other_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_r      <= 1'b0;
+      boot_r      <= 1'b1;
+      committed_r <= 1'b0;
+    end else begin
+      bank_r      <= bank_r ^ load;
+      boot_r      <= 1'b0;
+      committed_r <= load && !boot_r;
+    end
+    for (int x = 0; x < N_CTX; x++) begin
+      if (start[x]) chain_bank_r[x] <= bank_r;
+    end
+  end
 
   // A client is urgent once its request was held without a grant in each of
   // the CLIENT_WAIT cycles before
@@ -248,16 +282,18 @@ module pnc_formal_datapath
       assert (!chain_next || (issue && !issue_client
                                               && issue_id == result_id
                                               && issue_step == next_step
-                                              && issue_ret == result_ret));
+                                              && issue_ret == result_ret
+                                              && issue_bank == result_bank));
       p_start_eligible : assert ((start & ~eligible) == '0);
       p_start_ret : assert (start == '0 || issue_ret == pending_ret_r[issue_id]);
-      p_start_commit : assert (start == '0 || !commit_wait);
-      p_start_taken :
-      assert (chain_next || commit_wait || urgent_any || eligible == '0 || start != '0);
+      p_start_bank : assert (start == '0 || issue_bank == bank_r);
+      p_start_taken : assert (chain_next || urgent_any || eligible == '0 || start != '0);
       p_cluster_first : assert (eligible[N_CTX-1:N_CORE] == '0 || start[N_CORE-1:0] == '0);
       p_gnt_priority :
-      assert (dp_gnt == '0 || (!chain_next && start == '0
-                               && (eligible == '0 || commit_wait || urgent_any)));
+      assert (dp_gnt == '0 || (!chain_next && start == '0 && (eligible == '0 || urgent_any)));
+
+      // Commit: the pulse follows each load but the one after reset
+      p_committed : assert (be_committed == committed_r);
 
       // Client share: an urgent client stops the starts and takes the next
       // slot that no chain pass takes
@@ -304,13 +340,24 @@ module pnc_formal_datapath
       l_pending_ret : assert (u_be.pending_ret_r == pending_ret_r);
       l_busy : assert (u_be.busy_r == busy_r);
       l_wait : assert (u_be.wait_r == held_r);
+      l_bank : assert (u_be.bank_r == bank_r && u_be.boot_r == boot_r);
+      l_chain_bank : assert (((u_be.ctx_bank_r ^ chain_bank_r) & busy_r) == '0);
       if (!run_long) l_stage_reset : assert (stage_valid == issue_hist_r);
     end
   end
 
+  logic [LATENCY-1:0] stage_bank;
+
+  for (genvar i = 0; i < LATENCY; i++) begin : g_stage_bank
+    assign stage_bank[i] = stage_tag[i][TAG_BANK];
+  end
+
+  // No chain in flight sees its bank loaded: the bank that the unit writes
+  // is never the bank of a chain pass in any pipeline stage
   for (genvar i = 0; i < LATENCY; i++) begin : g_check_stage
     always_comb begin
       if (check) begin
+        p_bank_in_use : assert (!u_be.load || !stage_chain[i] || stage_bank[i] == u_be.bank_r);
         l_stage_busy :
         assert (!stage_chain[i] || (stage_id[i] < CTX_W'(N_CTX) && busy_r[stage_id[i]]));
         l_stage_step :
@@ -357,7 +404,8 @@ module pnc_formal_datapath
         assert (!busy_r[x]
                                 || (stage_chain[stage_r[x]] && stage_id[stage_r[x]] == CTX_W'(x)
                                     && stage_step[stage_r[x]] == step_now
-                                    && stage_tag[stage_r[x]][DUR_W] == chain_ret_r[x]));
+                                    && stage_tag[stage_r[x]][TAG_RET] == chain_ret_r[x]
+                                    && stage_bank[stage_r[x]] == chain_bank_r[x]));
       end
     end
   end
@@ -396,18 +444,9 @@ module pnc_formal_datapath
 
   always_comb begin
     if (check) begin
-      p_tx_operands :
-      assert (!issue_cluster_chain || issue_step != STEP_TX
-              || (issue_op.a == DP_A_W'(i_l2_dirty[issue_cluster])
-                  && issue_op.b == u_be.l2_coef_r.x_line && issue_op.shift == 5'd16
-                  && issue_op.c == DP_C_W'(u_be.l2_coef_r.x_fixed)));
       p_dirty_sample :
       assert (!issue_cluster_chain || !((issue_step == STEP_F && issue_ret) || issue_step == STEP_E)
               || issue_op.a == DP_A_W'(dirty_ref_r[issue_cluster]));
-      p_fb_ret :
-      assert (!issue || issue_client || issue_step != STEP_FB || !issue_ret
-              || issue_op.a == DP_A_W'((issue_id < CTX_W'(N_CORE)) ? u_be.core_t_be_ret_r
-                                                                  : u_be.l2_coef_r.t_be_ret));
       p_res_tx :
       assert (!res_valid || res_ctx < CTX_W'(N_CORE) || res_ctx >= CTX_W'(N_CTX)
               || res_tx == (result_ret ? tx_ref_r[result_cluster] : WAIT_INF));
@@ -425,6 +464,107 @@ module pnc_formal_datapath
         l_hold_tx :
         assert (!busy_r[N_CORE+k] || !chain_ret_r[N_CORE+k] || pass_r[N_CORE+k] == '0
                 || u_be.tx_r[k] == tx_ref_r[k]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Coefficient banks: every pass reads the set of its chain's bank
+  // ===========================================================================
+  // Reference copy of each bank, valid once loaded after the last reset
+  be_coef_t [1:0] set_l2_r;
+  be_coef_t [1:0] set_core_r;
+  logic     [1:0] set_valid_r;
+  logic           issue_set;
+  be_coef_t       issue_l2;
+  be_coef_t       issue_core;
+  logic           res_set;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_valid_r <= '0;
+    end else if (load) begin
+      set_valid_r[!bank_r] <= 1'b1;
+    end
+    if (i_rst_n && load) begin
+      set_l2_r[!bank_r]   <= i_be_shadow[1];
+      set_core_r[!bank_r] <= i_be_shadow[0];
+    end
+  end
+
+  assign issue_set  = chain_next ? chain_bank_r[result_id] : bank_r;
+  assign issue_l2   = set_l2_r[issue_set];
+  assign issue_core = set_core_r[issue_set];
+  assign res_set    = chain_bank_r[res_ctx];
+
+  logic issue_core_start;
+
+  assign issue_core_start = issue && !issue_client && issue_id < CTX_W'(N_CORE)
+                         && issue_step == STEP_T;
+
+  always_comb begin
+    if (check) begin
+      p_set_loaded : assert (!issue || issue_client || set_valid_r[issue_set]);
+      p_tx_operands :
+      assert (!issue_cluster_chain || issue_step != STEP_TX
+              || (issue_op.a == DP_A_W'(i_l2_dirty[issue_cluster])
+                  && issue_op.b == issue_l2.x_line && issue_op.shift == 5'd16
+                  && issue_op.c == DP_C_W'(issue_l2.x_fixed)));
+      p_fb_ret :
+      assert (!issue || issue_client || issue_step != STEP_FB || !issue_ret
+              || issue_op.a == DP_A_W'((issue_id < CTX_W'(N_CORE)) ? issue_core.t_be_ret
+                                                                  : issue_l2.t_be_ret));
+      p_core_operands :
+      assert (!issue_core_start || (issue_op.a == DP_A_W'(issue_core.e_fixed)
+                                    && issue_op.b == issue_core.recip
+                                    && issue_op.c == DP_C_W'(issue_core.t_restore)));
+      p_cluster_operands :
+      assert (!issue_cluster_chain
+              || (issue_step == STEP_F && issue_op.b == DP_B_W'(issue_l2.c_line))
+              || (issue_step == STEP_G && issue_op.b == issue_l2.k_tick
+                  && issue_op.c == DP_C_W'(issue_l2.t_restore))
+              || (issue_step == STEP_E && issue_op.b == issue_l2.e_line
+                  && issue_op.c == DP_C_W'(issue_l2.e_fixed))
+              || (issue_step == STEP_T && issue_op.b == issue_l2.recip)
+              || issue_step == STEP_FB || issue_step == STEP_TX);
+      p_res_tbe_ret :
+      assert (!res_valid || res_ctx >= CTX_W'(N_CTX)
+              || res_tbe_ret == ((res_ctx < CTX_W'(N_CORE)) ? set_core_r[res_set].t_be_ret
+                                                            : set_l2_r[res_set].t_be_ret));
+      p_res_core_tx :
+      assert (!res_valid || res_ctx >= CTX_W'(N_CORE) || res_tx == set_core_r[res_set].x_fixed);
+      p_core_tx : assert (!set_valid_r[bank_r] || core_tx == set_core_r[bank_r].x_fixed);
+    end
+  end
+
+  // The current bank is loaded from the cycle after reset on, and so is the
+  // bank of every chain in flight
+  always_comb begin
+    if (check) begin
+      l_boot_idle : assert (!boot_r || (pending_r == '0 && busy_r == '0));
+      l_set_current : assert (boot_r || set_valid_r[bank_r]);
+    end
+  end
+
+  for (genvar x = 0; x < N_CTX; x++) begin : g_check_set
+    always_comb begin
+      if (check) begin
+        l_set_chain : assert (!busy_r[x] || set_valid_r[chain_bank_r[x]]);
+      end
+    end
+  end
+
+  // The unit's banks hold the reference sets, in the fields that it keeps
+  for (genvar b = 0; b < 2; b++) begin : g_check_bank
+    always_comb begin
+      if (check && set_valid_r[b]) begin
+        l_bank_l2 : assert (u_be.l2_bank_r[b] == set_l2_r[b]);
+        l_bank_core :
+        assert (u_be.core_bank_r[b].e_fixed == set_core_r[b].e_fixed
+                && u_be.core_bank_r[b].recip == set_core_r[b].recip
+                && u_be.core_bank_r[b].t_restore == set_core_r[b].t_restore
+                && u_be.core_bank_r[b].t_be_ret == set_core_r[b].t_be_ret
+                && u_be.core_bank_r[b].x_fixed == set_core_r[b].x_fixed);
       end
     end
   end

@@ -13,7 +13,12 @@ module tb_breakeven;
   localparam int BURST_BOUND = 60;
   localparam int CORE_LATENCY = 11;
   localparam int CLUSTER_LATENCY = 26;
+
+  // Cycles from the previous load to the latest load of a commit
   localparam int COMMIT_BOUND = 26;
+
+  // Coefficient sets that one test commits in turn
+  localparam int N_GEN = 3;
 
   // Retention figures of the specification
   localparam int CLUSTER_RET_LATENCY = 31;
@@ -114,6 +119,19 @@ module tb_breakeven;
   int                req_cycle             [      N_CTX];
   int                commit_first_cycle;
   int                commit_pulse_cycle;
+  int                load_q                [$];
+  int                commit_start_q        [$];
+  int                res_ctx_q             [$];
+  int                res_cycle_q           [$];
+  int                gnt_cycle_q           [$];
+  int                gnt_client_q          [$];
+  int                bank_old_late;
+  int                bank_start_in_load;
+  int                bank_on_set           [N_GEN];
+  logic [DUR_W-1:0]  core_tx_q;
+  logic [DUR_W-1:0]  core_tx_load_q        [$];
+  logic [DUR_W-1:0]  core_tx_pulse_q       [$];
+  logic              waiting_q;
   int                last_res_cycle;
   int                last_res_ctx;
   logic              gnt_seen              [N_DP_CLIENT];
@@ -131,11 +149,22 @@ module tb_breakeven;
   // Coverage of the mirror
   int                cov_merge;
   int                cov_rerequest;
-  int                cov_commit_blocked;
+  int                cov_commit_in_flight;
+  int                cov_commit_held;
+  int                cov_start_in_load;
   int                cov_client_under_load;
   int                cov_factor_zero;
   int                cov_tbe_sat;
   int                cov_fb_sat;
+
+  // Results checked as they arrive against the set of their bank: set n is
+  // the one in force after the n-th load of the test, and a chain runs on
+  // the set of the last load before its start cycle
+  logic              bank_check;
+  be_coef_t          gen_core              [N_GEN];
+  be_coef_t          gen_l2                [N_GEN];
+  int                gen_count;
+  logic              chain_ret             [      N_CTX];
 
   // Request order of a burst
   int                order                 [      N_CTX];
@@ -194,12 +223,14 @@ module tb_breakeven;
     if (!rst_n) begin
       bs_reset();
       for (int k = 0; k < N_DP_CLIENT; k++) client_held[k] = 0;
+      waiting_q = 1'b0;
       if (mirror_on && (res_valid || dp_res_valid != '0 || committed))
         fail_check("output strobe during reset");
     end else begin
       if (req && bs_pending[req_ctx]) cov_merge = cov_merge + 1;
       if (req && !bs_pending[req_ctx] && bs_inflight[req_ctx]) cov_rerequest = cov_rerequest + 1;
-      if (commit && !committed && bs_busy()) cov_commit_blocked = cov_commit_blocked + 1;
+      if (commit && !committed && bs_busy()) cov_commit_in_flight = cov_commit_in_flight + 1;
+      if (commit && !committed && waiting_q) cov_commit_held = cov_commit_held + 1;
       bs_step(req, int'(req_ctx), commit, shadow[0], shadow[1], dirty, factor, dp_req, dp_op[0],
               dp_op[1]);
       if (!mirror_off) mirror_compare();
@@ -221,7 +252,7 @@ module tb_breakeven;
                    {
                      "result: expected valid=%0b ctx=%0d tbe=%0d fallback=%0d, ",
                      "seen valid=%0b ctx=%0d tbe=%0d fallback=%0d (dirty sample %0d, ",
-                     "factor %0h, set %0d: %s)"
+                     "factor %0h, set %0d)"
                    },
                    bs_res_valid,
                    bs_res_ctx,
@@ -233,10 +264,7 @@ module tb_breakeven;
                    res_fallback,
                    bs_dirty[bs_res_ctx],
                    factor,
-                   bs_res_gen,
-                   coef_str(
-                       bs_active[mdl_ctx_kind(bs_res_ctx)]
-                   )
+                   bs_res_gen
                    ));
       else pass_check();
     end
@@ -281,7 +309,24 @@ module tb_breakeven;
     end
     if (commit && !committed && commit_first_cycle < 0) commit_first_cycle = cyc;
     if (committed && commit_pulse_cycle < 0) commit_pulse_cycle = cyc;
+    if (commit && !committed && !waiting_q) commit_start_q.push_back(cyc);
+    if (committed) begin
+      load_q.push_back(cyc - 1);
+      core_tx_load_q.push_back(core_tx_q);
+      core_tx_pulse_q.push_back(core_tx);
+    end
+    if (res_valid) begin
+      res_ctx_q.push_back(int'(res_ctx));
+      res_cycle_q.push_back(cyc);
+      if (bank_check) check_bank_result(int'(res_ctx));
+    end
+    waiting_q = commit && !committed;
+    core_tx_q = core_tx;
     for (int k = 0; k < N_DP_CLIENT; k++) begin
+      if (dp_gnt[k]) begin
+        gnt_cycle_q.push_back(cyc);
+        gnt_client_q.push_back(k);
+      end
       gnt_seen[k] = dp_gnt[k];
       if (dp_gnt[k]) client_ops = client_ops + 1;
       if (dp_gnt[k] && client_held[k] >= CLIENT_WAIT) cov_client_urgent = cov_client_urgent + 1;
@@ -329,6 +374,17 @@ module tb_breakeven;
     res_count = 0;
     commit_first_cycle = -1;
     commit_pulse_cycle = -1;
+    load_q.delete();
+    commit_start_q.delete();
+    res_ctx_q.delete();
+    res_cycle_q.delete();
+    core_tx_load_q.delete();
+    core_tx_pulse_q.delete();
+    gnt_cycle_q.delete();
+    gnt_client_q.delete();
+    bank_old_late = 0;
+    bank_start_in_load = 0;
+    bank_on_set = '{0, 0, 0};
     last_res_cycle = -1;
     client_ops = 0;
     for (int k = 0; k < N_DP_CLIENT; k++) begin
@@ -628,7 +684,7 @@ module tb_breakeven;
     check_eq($sformatf("%s: results", label), N_CTX, res_count);
     for (int x = 0; x < N_CTX; x++) begin
       be_coef_t coef;
-      coef = bs_active[mdl_ctx_kind(x)];
+      coef = (x >= N_CORE) ? mdl_example_l2_set() : mdl_example_core_set();
       check_eq($sformatf("%s ctx %0d: one result", label, x), 1, res_seen[x]);
       check_eq($sformatf("%s ctx %0d: T_be", label, x), mdl_be_tbe(coef, mdl_ctx_dirty(x, dirty)),
                res_tbe_of[x]);
@@ -669,7 +725,8 @@ module tb_breakeven;
     end
   endtask
 
-  // Commits that meet bursts: every result must match exactly one set
+  // Commits that meet bursts: every result from the set of its bank, and
+  // every commit loaded in its first cycle
   task automatic test_commit_burst();
     be_coef_t old_core;
     be_coef_t old_l2;
@@ -702,6 +759,9 @@ module tb_breakeven;
       b_l2   = (offset % 2 == 0) ? new_l2 : old_l2;
       commit_sets(a_core, a_l2);
       clear_observations();
+      bank_start(1'b0, 1'b0);
+      bank_add(a_core, a_l2);
+      bank_add(b_core, b_l2);
       shadow[0] = b_core;
       shadow[1] = b_l2;
       for (int i = 0; i < N_CTX + 14; i++) begin
@@ -712,6 +772,7 @@ module tb_breakeven;
         if (i == 0) first = cyc - 1;
       end
       ticks(80);
+      bank_check = 1'b0;
       for (int x = 0; x < N_CTX; x++) begin
         logic [DUR_W-1:0] tbe_a;
         logic [DUR_W-1:0] tbe_b;
@@ -719,23 +780,10 @@ module tb_breakeven;
         tbe_b = mdl_be_tbe(x >= N_CORE ? b_l2 : b_core, mdl_ctx_dirty(x, dirty));
         check(tbe_a != tbe_b, $sformatf("offset %0d ctx %0d: sets distinguishable", offset, x));
         check(res_seen[x] >= 1, $sformatf("offset %0d ctx %0d: result delivered", offset, x));
-        check((res_tbe_of[x] == tbe_a) != (res_tbe_of[x] == tbe_b), $sformatf(
-              "offset %0d ctx %0d: T_be %0d matches exactly one of %0d (before) and %0d (after)",
-              offset,
-              x,
-              res_tbe_of[x],
-              tbe_a,
-              tbe_b
-              ));
       end
-      check(commit_pulse_cycle >= 0, $sformatf("offset %0d: commit pulse seen", offset));
-      check(commit_pulse_cycle - commit_first_cycle <= COMMIT_BOUND, $sformatf(
-            "offset %0d: commit seen at %0d, pulse at %0d, bound %0d",
-            offset,
-            commit_first_cycle,
-            commit_pulse_cycle,
-            COMMIT_BOUND
-            ));
+      check_loads($sformatf("offset %0d", offset), 1, COMMIT_BOUND);
+      check_eq($sformatf("offset %0d: load in the first cycle of the commit", offset),
+               commit_first_cycle + 1, commit_pulse_cycle);
     end
   endtask
 
@@ -800,9 +848,17 @@ module tb_breakeven;
       commit = logic'(k);
       ticks(40);
       check_eq($sformatf("results after reset in traffic, commit %0d", k), 1, res_count);
+
+      // The chain starts in the load cycle of the commit, so it runs on the
+      // sets loaded at reset
       check_eq($sformatf("request in the first cycle after reset, commit in the second %0d: T_be", k
-               ), mdl_be_tbe((k == 1) ? mdl_example_core_set() : other, '0), res_tbe_of[4]);
+               ), mdl_be_tbe(other, '0), res_tbe_of[4]);
       check_eq($sformatf("commit pulse after reset, commit %0d", k), k, commit_pulse_cycle >= 0);
+      request(6);
+      tick();
+      ticks(CORE_LATENCY + 2);
+      check_eq($sformatf("request after the commit pulse, commit %0d: T_be", k), mdl_be_tbe(
+               (k == 1) ? mdl_example_core_set() : other, '0), res_tbe_of[6]);
     end
     commit_sets(mdl_example_core_set(), mdl_example_l2_set());
   endtask
@@ -874,6 +930,96 @@ module tb_breakeven;
     if (ctx < N_CORE) return CORE_LATENCY;
     return ret ? CLUSTER_RET_LATENCY : CLUSTER_LATENCY;
   endfunction
+
+  // ===========================================================================
+  // Coefficient banks
+  // ===========================================================================
+  // Cycles from a chain's start to its result. A chain never waits between
+  // passes, so its start cycle is its result cycle less this span.
+  function automatic int chain_span(input int ctx, input logic ret);
+    return chain_latency(ctx, ret) - 1;
+  endfunction
+
+  // Per-result set checks for the current test, with one R enable per kind
+  task automatic bank_start(input logic core_ret, input logic l2_ret);
+    gen_count = 0;
+    for (int x = 0; x < N_CTX; x++) chain_ret[x] = (x >= N_CORE) ? l2_ret : core_ret;
+    bank_check = 1'b1;
+  endtask
+
+  // Set in force after the next load of the test
+  task automatic bank_add(input be_coef_t core_set, input be_coef_t l2_set);
+    gen_core[gen_count] = core_set;
+    gen_l2[gen_count]   = l2_set;
+    gen_count           = gen_count + 1;
+  endtask
+
+  // Number of loads of the test before a cycle
+  function automatic int loads_before(input int cycle);
+    int n;
+    n = 0;
+    foreach (load_q[i]) if (load_q[i] < cycle) n = n + 1;
+    return n;
+  endfunction
+
+  // The result of ctx in this cycle against the set of the last load before
+  // its chain started
+  task automatic check_bank_result(input int ctx);
+    int start;
+    int set;
+    start = cyc - chain_span(ctx, chain_ret[ctx]);
+    set   = loads_before(start);
+    foreach (load_q[i]) if (load_q[i] == start) bank_start_in_load = bank_start_in_load + 1;
+    if (set < loads_before(cyc + 1)) bank_old_late = bank_old_late + 1;
+    if (set < N_GEN) bank_on_set[set] = bank_on_set[set] + 1;
+    if (set >= gen_count) begin
+      fail_check($sformatf("ctx %0d started in cycle %0d after %0d loads, only %0d sets", ctx, start,
+                           set, gen_count));
+      return;
+    end
+    check_result($sformatf("%s, chain started in cycle %0d on set %0d", test_name, start, set), ctx,
+                 (ctx >= N_CORE) ? gen_l2[set] : gen_core[set], mdl_ctx_dirty(ctx, dirty),
+                 chain_ret[ctx]);
+  endtask
+
+  // Every load of the test against the commit rule: commit n loads in its
+  // first waiting cycle, or in the cycle after the last result of the chains
+  // that started no later than load n - 1, whichever is later
+  task automatic check_loads(input string label, input int count, input int bound);
+    check_eq($sformatf("%s: loads", label), count, load_q.size());
+    check_eq($sformatf("%s: commits", label), count, commit_start_q.size());
+    for (int n = 0; n < load_q.size() && n < commit_start_q.size(); n++) begin
+      int expected;
+      expected = commit_start_q[n];
+      if (n > 0) begin
+        foreach (res_ctx_q[i]) begin
+          int start;
+          start = res_cycle_q[i] - chain_span(res_ctx_q[i], chain_ret[res_ctx_q[i]]);
+          if (start <= load_q[n-1] && res_cycle_q[i] + 1 > expected) expected = res_cycle_q[i] + 1;
+        end
+        check(load_q[n] - load_q[n-1] <= bound, $sformatf(
+              "%s: load %0d in cycle %0d, %0d cycles after the one before, bound %0d",
+              label,
+              n,
+              load_q[n],
+              load_q[n] - load_q[n-1],
+              bound
+              ));
+      end
+      check_eq($sformatf("%s: cycle of load %0d, commit from cycle %0d", label, n,
+                         commit_start_q[n]), expected, load_q[n]);
+      if (n + 1 < gen_count) begin
+        be_coef_t set_load;
+        be_coef_t set_pulse;
+        set_load = gen_core[n];
+        set_pulse = gen_core[n+1];
+        check_eq($sformatf("%s: core T_x in load cycle %0d", label, n), set_load.x_fixed,
+                 core_tx_load_q[n]);
+        check_eq($sformatf("%s: core T_x in the pulse cycle of load %0d", label, n),
+                 set_pulse.x_fixed, core_tx_pulse_q[n]);
+      end
+    end
+  endtask
 
   // One request into an idle unit: values and latency
   task automatic single_ret(input int ctx, input logic ret, input be_coef_t core_set,
@@ -996,7 +1142,8 @@ module tb_breakeven;
     single_ret(2, 1'b1, new_core, new_l2, "committed");
     single_ret(17, 1'b1, new_core, new_l2, "committed");
 
-    // Commits that meet bursts of retention requests: each result is from one set
+    // Commits that meet bursts of retention requests: each result from the
+    // set of its bank, and every commit loaded in its first cycle
     for (int offset = -2; offset < 40; offset += 3) begin
       be_coef_t a_core;
       be_coef_t a_l2;
@@ -1008,6 +1155,9 @@ module tb_breakeven;
       b_l2   = (offset % 2 == 0) ? new_l2 : old_l2;
       commit_sets(a_core, a_l2);
       clear_observations();
+      bank_start(1'b1, 1'b1);
+      bank_add(a_core, a_l2);
+      bank_add(b_core, b_l2);
       shadow[0] = b_core;
       shadow[1] = b_l2;
       for (int i = 0; i < N_CTX + 20; i++) begin
@@ -1017,40 +1167,13 @@ module tb_breakeven;
         tick();
       end
       ticks(90);
+      bank_check = 1'b0;
       for (int x = 0; x < N_CTX; x++) begin
-        logic     match_a;
-        logic     match_b;
-        be_coef_t ca;
-        be_coef_t cb;
-        logic [DIRTY_W-1:0] d;
-        ca = (x >= N_CORE) ? a_l2 : a_core;
-        cb = (x >= N_CORE) ? b_l2 : b_core;
-        d = mdl_ctx_dirty(x, dirty);
-        match_a = res_tbe_ret_of[x] == ca.t_be_ret && res_tx_of[x] == ret_tx(x, ca, d)
-            && res_fb_of[x] == ret_fallback(ca, factor[mdl_ctx_kind(x)])
-            && res_tbe_of[x] == mdl_be_tbe(ca, d);
-        match_b = res_tbe_ret_of[x] == cb.t_be_ret && res_tx_of[x] == ret_tx(x, cb, d)
-            && res_fb_of[x] == ret_fallback(cb, factor[mdl_ctx_kind(x)])
-            && res_tbe_of[x] == mdl_be_tbe(cb, d);
         check(res_seen[x] >= 1, $sformatf("offset %0d ctx %0d: result delivered", offset, x));
-        check(match_a != match_b, $sformatf(
-              "offset %0d ctx %0d: T_be %0d, fallback %0d, T_x %0d, T_be_ret %0d from one set",
-              offset,
-              x,
-              res_tbe_of[x],
-              res_fb_of[x],
-              res_tx_of[x],
-              res_tbe_ret_of[x]
-              ));
       end
-      check(commit_pulse_cycle >= 0, $sformatf("offset %0d: commit pulse seen", offset));
-      check(commit_pulse_cycle - commit_first_cycle <= COMMIT_RET_BOUND, $sformatf(
-            "offset %0d: commit seen at %0d, pulse at %0d, bound %0d",
-            offset,
-            commit_first_cycle,
-            commit_pulse_cycle,
-            COMMIT_RET_BOUND
-            ));
+      check_loads($sformatf("offset %0d", offset), 1, COMMIT_RET_BOUND);
+      check_eq($sformatf("offset %0d: load in the first cycle of the commit", offset),
+               commit_first_cycle + 1, commit_pulse_cycle);
     end
   endtask
 
@@ -1192,20 +1315,17 @@ module tb_breakeven;
       first_ret = logic'(k[0]);
       last_ret  = !first_ret;
 
-      // A waiting commit holds the context pending behind a core chain
+      // The context's own chain in flight holds its next request pending
       clear_observations();
-      request_ret(0, 1'b0);
+      request_ret((k < 2) ? 17 : 5, last_ret);
       tick();
       tick();
-      shadow[0] = core_set;
-      shadow[1] = l2_set;
-      commit = 1'b1;
       request_ret((k < 2) ? 17 : 5, first_ret);
       tick();
       request_ret((k < 2) ? 17 : 5, last_ret);
       tick();
-      ticks(45);
-      check_eq($sformatf("merge %0d: results of the held context", k), 1, res_seen[(k<2)?17:5]);
+      ticks(70);
+      check_eq($sformatf("merge %0d: results of the held context", k), 2, res_seen[(k<2)?17:5]);
       check_result($sformatf("merge %0d, latest R %0b", k, last_ret), (k < 2) ? 17 : 5,
                    (k < 2) ? l2_set : core_set, mdl_ctx_dirty((k < 2) ? 17 : 5, dirty), last_ret);
     end
@@ -1223,6 +1343,236 @@ module tb_breakeven;
       check_eq($sformatf("start merge %0d: latency", k), chain_latency(18, logic'(k)),
                res_cycle[18] - req_cycle[18] + 1);
     end
+  endtask
+
+  // ===========================================================================
+  // Commits with chains in flight
+  // ===========================================================================
+  // Sets that differ in every field that a result reads
+  function automatic be_coef_t commit_set(input int kind, input int n);
+    be_coef_t c;
+    c = (kind == 0) ? mdl_example_core_set() : mdl_example_l2_set();
+    c.e_fixed   = c.e_fixed + E_FIXED_W'(n * 24'h000731);
+    c.e_line    = c.e_line + E_LINE_W'(n * 16'h0053);
+    c.recip     = c.recip + RECIP_W'(n * 16'h0047);
+    c.c_line    = c.c_line + C_LINE_W'(n * 8'h07);
+    c.k_tick    = c.k_tick + K_TICK_W'(n * 16'h0391);
+    c.t_restore = c.t_restore + DUR_W'(n * 11);
+    return with_ret(c, DUR_W'(16 + 7 * n), DUR_W'(256 + 41 * n), DUR_W'(256 + 300 * n));
+  endfunction
+
+  // Chains that started before the load finish on the old sets and later
+  // chains use the new ones. The commit comes at several points of a
+  // stream of requests with R for the even cores and clusters 16 and 18.
+  task automatic test_commit_in_flight();
+    int order_of[N_CTX];
+    test_name  = "commit_in_flight";
+    mirror_off = 1'b1;
+    dirty      = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
+    factor     = {8'h18, 8'h28};
+    order_of   = '{16, 3, 17, 5, 19, 9, 18, 2, 0, 4, 6, 8, 10, 12, 14, 1, 7, 11, 13, 15};
+    for (int x = 0; x < N_CTX; x++) begin
+      check(mdl_be_tbe(commit_set(mdl_ctx_kind(x), 0), mdl_ctx_dirty(x, dirty))
+            != mdl_be_tbe(commit_set(mdl_ctx_kind(x), 1), mdl_ctx_dirty(x, dirty)), $sformatf(
+            "ctx %0d: T_be of the two sets distinguishable", x));
+    end
+    for (int at = 0; at < 24; at++) begin
+      string label;
+      label = $sformatf("commit with the request %0d", at);
+      commit_sets(commit_set(0, 0), commit_set(1, 0));
+      clear_observations();
+      bank_start(1'b0, 1'b0);
+      for (int x = 0; x < N_CTX; x++) chain_ret[x] = (x % 2 == 0);
+      bank_add(commit_set(0, 0), commit_set(1, 0));
+      bank_add(commit_set(0, 1), commit_set(1, 1));
+      for (int i = 0; i < N_CTX + 4; i++) begin
+        if (i == at) begin
+          shadow[0] = commit_set(0, 1);
+          shadow[1] = commit_set(1, 1);
+          commit    = 1'b1;
+        end
+        if (i < N_CTX) request_ret(order_of[i], chain_ret[order_of[i]]);
+        tick();
+      end
+      ticks(80);
+      bank_check = 1'b0;
+      for (int x = 0; x < N_CTX; x++) check_eq($sformatf("%s ctx %0d: results", label, x), 1,
+                                               res_seen[x]);
+      check_loads(label, 1, COMMIT_RET_BOUND);
+      check_eq($sformatf("%s: load in the first cycle of the commit", label),
+               commit_first_cycle + 1, commit_pulse_cycle);
+      if (at > 0 && at < N_CTX) begin
+        check(bank_old_late > 0, $sformatf("%s: results on the old sets after the load", label));
+        check(bank_on_set[1] > 0, $sformatf("%s: results on the new sets", label));
+      end
+      cov_start_in_load = cov_start_in_load + bank_start_in_load;
+    end
+    factor = {N_BE_KIND{8'h20}};
+  endtask
+
+  // A commit set again in the cycle after the pulse of the one before. The
+  // second loads once the chains of the old bank are done, at most
+  // COMMIT_BOUND cycles after the first load, or COMMIT_RET_BOUND with R
+  // cluster chains. A cluster chain that starts in the first load cycle
+  // makes that bound exact.
+  task automatic test_commit_back_to_back();
+    test_name  = "commit_back_to_back";
+    mirror_off = 1'b1;
+    dirty      = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
+    for (int r = 0; r < 4; r++) begin
+      logic  l2_ret;
+      int    bound;
+      int    x;
+      int    held;
+      logic  again;
+      string label;
+      l2_ret = logic'(r % 2);
+      bound  = l2_ret ? COMMIT_RET_BOUND : COMMIT_BOUND;
+      label  = $sformatf("round %0d, R %0b", r, l2_ret);
+      held   = N_CORE + r;
+      commit_sets(commit_set(0, 0), commit_set(1, 0));
+      clear_observations();
+      bank_start(logic'(r / 2), l2_ret);
+      bank_add(commit_set(0, 0), commit_set(1, 0));
+      bank_add(commit_set(0, 1), commit_set(1, 1));
+      bank_add(commit_set(0, 2), commit_set(1, 2));
+      request_ret(held, l2_ret);
+      tick();
+      shadow[0] = commit_set(0, 1);
+      shadow[1] = commit_set(1, 1);
+      commit    = 1'b1;
+      again     = 1'b0;
+      x         = 0;
+      for (int i = 0; i < 60; i++) begin
+        if (!again && commit_pulse_cycle >= 0) begin
+          shadow[0] = commit_set(0, 2);
+          shadow[1] = commit_set(1, 2);
+          commit    = 1'b1;
+          again     = 1'b1;
+        end
+        if (i % 2 == 0) begin
+          x = (x + 5) % N_CTX;
+          if (x == held) x = (x + 1) % N_CTX;
+          request_ret(x, chain_ret[x]);
+        end
+        tick();
+      end
+      ticks(80);
+      bank_check = 1'b0;
+      check_loads(label, 2, bound);
+      if (load_q.size() == 2) begin
+        check_eq($sformatf("%s: cluster %0d started in the first load cycle", label, held),
+                 load_q[0], res_cycle[held] - chain_span(held, l2_ret));
+        check_eq($sformatf("%s: second load after the first", label), bound, load_q[1] - load_q[0]);
+      end
+      for (int n = 0; n < 3; n++)
+        check(bank_on_set[n] > 0, $sformatf("%s: results on set %0d", label, n));
+      $display("MEASURE breakeven back-to-back commits %s: second load %0d cycles after the first",
+               label, (load_q.size() == 2) ? load_q[1] - load_q[0] : -1);
+    end
+  endtask
+
+  // The 20-context burst with both clients requesting in every cycle, run
+  // once without a commit and once with a commit at each cycle offset from
+  // the first request to the last result. Each run starts from reset, so
+  // runs differ only in the commit. A chain never waits between passes, so
+  // equal result cycles mean equal start cycles.
+  task automatic burst_commit_run(input logic l2_ret, input int lead, input int commit_at,
+                                  input int tail, output int first);
+    dp_req       = '0;
+    clients_full = '0;
+    commit       = 1'b0;
+    for (int k = 0; k < N_DP_CLIENT; k++) gnt_seen[k] = 1'b0;
+    shadow[0] = commit_set(0, 0);
+    shadow[1] = commit_set(1, 0);
+    do_reset();
+    bank_start(1'b1, l2_ret);
+    bank_add(commit_set(0, 0), commit_set(1, 0));
+    bank_add(commit_set(0, 1), commit_set(1, 1));
+    ticks(2);
+    clients_full = 2'b11;
+    ticks(lead);
+    first = -1;
+    for (int i = 0; i < N_CTX + tail; i++) begin
+      if (i == commit_at) begin
+        shadow[0] = commit_set(0, 1);
+        shadow[1] = commit_set(1, 1);
+        commit    = 1'b1;
+      end
+      if (i < N_CTX) request_ret(order[i], chain_ret[order[i]]);
+      tick();
+      if (i == 0) first = req_cycle[order[0]];
+    end
+    clients_full = '0;
+    bank_check   = 1'b0;
+    ticks(12);
+  endtask
+
+  // Client grants of the run without a commit
+  int gnt_ref[$];
+  int gnt_k_ref[$];
+
+  task automatic test_commit_burst_clients();
+    int worst[2];
+    test_name  = "commit_burst_clients";
+    mirror_off = 1'b1;
+    dirty      = {17'd131071, 17'd65536, 17'd30000, 17'd1000};
+    worst      = '{0, 0};
+    for (int r = 0; r < 8; r++) begin
+      logic l2_ret;
+      int   lead;
+      int   first;
+      int   span_ref;
+      int   bound;
+      int   res_ref   [N_CTX];
+      l2_ret = logic'(r % 2);
+      lead   = (r / 4 == 0) ? 1 : 6;
+      bound  = l2_ret ? BURST_BOTH_R : BURST_BOTH;
+      for (int i = 0; i < N_CTX; i++) order[i] = i;
+      if (r % 4 >= 2) order = '{7, 1, 13, 16, 10, 9, 12, 6, 14, 4, 11, 15, 3, 5, 18, 2, 19, 17, 8, 0};
+
+      // Reference run without a commit
+      burst_commit_run(l2_ret, lead, -1, 90, first);
+      span_ref = last_res_cycle - first;
+      check_eq($sformatf("round %0d without a commit: results", r), N_CTX, res_count);
+      check(span_ref <= bound, $sformatf("round %0d without a commit: last result after %0d cycles, bound %0d", r,
+                                         span_ref, bound));
+      for (int x = 0; x < N_CTX; x++) res_ref[x] = res_cycle[x] - first;
+      gnt_ref.delete();
+      gnt_k_ref.delete();
+      foreach (gnt_cycle_q[i]) begin
+        gnt_ref.push_back(gnt_cycle_q[i] - first);
+        gnt_k_ref.push_back(gnt_client_q[i]);
+      end
+
+      for (int at = 0; at <= span_ref + 1; at++) begin
+        string label;
+        int    span;
+        int    moved;
+        label = $sformatf("round %0d, R %0b, commit at offset %0d", r, l2_ret, at);
+        burst_commit_run(l2_ret, lead, at, 90, first);
+        span  = last_res_cycle - first;
+        moved = 0;
+        check_eq($sformatf("%s: results", label), N_CTX, res_count);
+        for (int x = 0; x < N_CTX; x++) if (res_cycle[x] - first != res_ref[x]) moved = moved + 1;
+        check_eq($sformatf("%s: chains whose result cycle moved", label), 0, moved);
+        check_eq($sformatf("%s: client grants", label), gnt_ref.size(), gnt_cycle_q.size());
+        moved = 0;
+        foreach (gnt_cycle_q[i]) begin
+          if (i >= gnt_ref.size()) break;
+          if (gnt_cycle_q[i] - first != gnt_ref[i] || gnt_client_q[i] != gnt_k_ref[i])
+            moved = moved + 1;
+        end
+        check_eq($sformatf("%s: client grants moved", label), 0, moved);
+        check(span <= bound, $sformatf("%s: last result after %0d cycles, bound %0d", label, span,
+                                       bound));
+        check_loads(label, 1, COMMIT_RET_BOUND);
+        check_eq($sformatf("%s: load cycle", label), first + at, commit_pulse_cycle - 1);
+        if (span > worst[l2_ret]) worst[l2_ret] = span;
+      end
+    end
+    $display({"MEASURE breakeven burst with both clients and a commit at every offset: ",
+              "last result at most %0d cycles without R, %0d with R"}, worst[0], worst[1]);
   endtask
 
   // Random requests with the R enable fixed per context in each phase
@@ -1409,7 +1759,12 @@ module tb_breakeven;
     for (int k = 0; k < N_DP_CLIENT; k++) gnt_seen[k] = 1'b0;
     cov_merge = 0;
     cov_rerequest = 0;
-    cov_commit_blocked = 0;
+    cov_commit_in_flight = 0;
+    cov_commit_held = 0;
+    cov_start_in_load = 0;
+    bank_check = 1'b0;
+    waiting_q = 1'b0;
+    core_tx_q = '0;
     cov_client_under_load = 0;
     cov_factor_zero = 0;
     cov_tbe_sat = 0;
@@ -1419,8 +1774,8 @@ module tb_breakeven;
     for (int k = 0; k < N_DP_CLIENT; k++) client_held[k] = 0;
     clear_observations();
     $display("ASSUME in-flight bits clear after the result cycle: a context re-requested while in");
-    $display("ASSUME flight, and a waiting commit, can start or load at the earliest in the cycle");
-    $display("ASSUME after the result cycle.");
+    $display("ASSUME flight can start, and a commit waiting for the bank of a chain can load, at");
+    $display("ASSUME the earliest in the cycle after that chain's result cycle.");
 
     test_reset_sets();
     test_corners();
@@ -1438,6 +1793,9 @@ module tb_breakeven;
     test_ret_burst();
     test_ret_placements();
     test_ret_merge();
+    test_commit_in_flight();
+    test_commit_back_to_back();
+    test_commit_burst_clients();
     test_ret_random(12, 800);
     test_client_storm();
     test_burst_clients();
@@ -1450,8 +1808,12 @@ module tb_breakeven;
     do_reset();
     test_random(2000);
 
-    $display("COVER merged requests %0d, requests while in flight %0d, commit cycles blocked %0d",
-             cov_merge, cov_rerequest, cov_commit_blocked);
+    $display("COVER merged requests %0d, requests while in flight %0d", cov_merge, cov_rerequest);
+    $display("COVER commit cycles with chains in flight %0d, held behind the other bank %0d",
+             cov_commit_in_flight, cov_commit_held);
+    $display("COVER chains started in a load cycle %0d", cov_start_in_load);
+    check(cov_commit_held > 0, "commits held behind the other bank seen");
+    check(cov_start_in_load > 0, "chains started in a load cycle seen");
     $display("COVER client grants while chains in flight %0d, factor 0 results %0d",
              cov_client_under_load, cov_factor_zero);
     $display("COVER saturated T_be %0d, saturated fallback only %0d", cov_tbe_sat, cov_fb_sat);
