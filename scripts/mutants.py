@@ -175,7 +175,8 @@ def draw(args):
         input="\n".join(candidates) + "\n", capture_output=True, text=True, check=True
     ).stdout.split("\n")
     per_kind = {"control": args.count // 2, "datapath": args.count - args.count // 2}
-    next_id = len(rows) + 1
+    # A dropped row leaves its id unused, so new ids follow the highest one
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for entry in shuffled:
         if not entry or per_kind.get(entry.split("\t")[3], 0) == 0:
             continue
