@@ -94,8 +94,8 @@ fix and its covering test.
    * - DR8
      - A coefficient write between two passes of one decision.
      - medium
-     - Shadow coefficient sets with a commit that applies only when no
-       break-even chain is in flight.
+     - Shadow coefficient sets, and a commit that loads a second bank of
+       active sets, while each chain keeps the bank it started on (R21).
      - ``breakeven`` (commits inside bursts), top ``commit_burst``
    * - DR9
      - A core whose L2 is off paid two full exits in series.

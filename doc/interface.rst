@@ -659,9 +659,10 @@ Offset       Register      Field      Bits   Access  Reset (k=0, k=1)   Descript
 0x160        BE_COMMIT     COMMIT     0      W1S     0                  Copy shadow sets to the active sets
 ===========  ============  =========  =====  ======  =================  ==========================================
 
-COMMIT stays 1 until the break-even unit has copied both shadow sets, which it
-does in a cycle with no break-even request in flight, and then clears. Firmware
-must not write the shadow sets while COMMIT reads 1.
+COMMIT stays 1 until the break-even unit has copied both shadow sets, and then
+clears. The copy goes into a second bank of active sets, so it never delays a
+decision. It takes place at once unless the previous commit was less than 31
+cycles earlier. Firmware must not write the shadow sets while COMMIT reads 1.
 
 Domains
 -------

@@ -257,50 +257,64 @@ given in the table below. Result values are not part of the proof, because
 the multiplier is too large for the solvers. The concurrent assertion
 ``a_result`` checks them against the definition in simulation.
 
-================= ===============================================================
-Property          Statement
-================= ===============================================================
-p_result_follows  Every issue gives exactly one datapath result five cycles later
-p_result_tag      A result carries the tag of its issue, so results leave in
-                  issue order
-p_no_early_result No result leaves within five cycles of reset
-p_gnt_one         At most one client grant per cycle
-p_gnt_requested   A grant goes only to a requesting client
-p_gnt_issue       A grant issues that client's operation in the same cycle
-p_client_result   A client's result strobe is high exactly five cycles after its
-                  grant, so every grant returns one result, to that client, in
-                  grant order
-p_chain_next      A pass result of a chain that is not finished issues the next
-                  pass of the same chain, with the same R enable, in the same
-                  cycle
-p_start_eligible  A chain starts only for a context that is pending and not in
-                  flight
-p_start_ret       A chain starts with the R enable kept for its context
-p_start_commit    No chain starts while a commit is waiting
-p_start_taken     When no chain goes on, no commit is waiting, no client is
-                  urgent and a context is eligible, a chain starts
-p_cluster_first   A core chain does not start while a cluster context is eligible
-p_gnt_priority    A client is granted only when no chain goes on, no chain starts
-                  and no context is eligible, unless a commit is waiting or a
-                  client is urgent
-p_urgent_first    No chain starts while a client is urgent, which is when its
-                  request was held without a grant in each of the 8 cycles
-                  before
-p_urgent_gnt      While a client is urgent and no chain goes on, an urgent
-                  client is granted
-p_res_in_flight   A break-even result is for a context in flight
-p_chain_time      A core chain delivers its result 10 cycles, a cluster chain
-                  25 cycles and a cluster chain with R 30 cycles after its
-                  start, and in no other cycle
-p_chain_bound     No chain stays in flight longer than that
-p_tx_operands     A pass TX takes the live dirty count of its start cycle,
-                  ``x_line``, shift 16 and ``x_fixed`` of the active L2 set
-p_dirty_sample    The passes E, and F after TX, take the dirty count sampled
-                  at the start of their chain
-p_fb_ret          A pass FB with R takes ``t_be_ret`` of its kind
-p_res_tx          A cluster result carries the saturated TX result of its own
-                  chain with R, and 65535 without R
-================= ===============================================================
+=================== ===============================================================
+Property            Statement
+=================== ===============================================================
+p_result_follows    Every issue gives exactly one datapath result five cycles later
+p_result_tag        A result carries the tag of its issue, so results leave in
+                    issue order
+p_no_early_result   No result leaves within five cycles of reset
+p_gnt_one           At most one client grant per cycle
+p_gnt_requested     A grant goes only to a requesting client
+p_gnt_issue         A grant issues that client's operation in the same cycle
+p_client_result     A client's result strobe is high exactly five cycles after its
+                    grant, so every grant returns one result, to that client, in
+                    grant order
+p_chain_next        A pass result of a chain that is not finished issues the next
+                    pass of the same chain, with the same R enable, in the same
+                    cycle
+p_start_eligible    A chain starts only for a context that is pending and not in
+                    flight
+p_start_ret         A chain starts with the R enable kept for its context
+p_start_bank        A chain starts on the current bank
+p_start_taken       When no chain goes on, no client is urgent and a context is
+                    eligible, a chain starts, whether or not a commit is waiting
+p_cluster_first     A core chain does not start while a cluster context is eligible
+p_gnt_priority      A client is granted only when no chain goes on, no chain starts
+                    and no context is eligible, unless a client is urgent
+p_committed         The commit pulse follows every load but the one after reset,
+                    and a load takes place in the first cycle in which a commit
+                    waits and no chain in flight runs on the other bank
+p_urgent_first      No chain starts while a client is urgent, which is when its
+                    request was held without a grant in each of the 8 cycles
+                    before
+p_urgent_gnt        While a client is urgent and no chain goes on, an urgent
+                    client is granted
+p_res_in_flight     A break-even result is for a context in flight
+p_bank_in_use       The bank being loaded is never the bank of a chain pass in
+                    any pipeline stage
+p_chain_time        A core chain delivers its result 10 cycles, a cluster chain
+                    25 cycles and a cluster chain with R 30 cycles after its
+                    start, and in no other cycle
+p_chain_bound       No chain stays in flight longer than that
+p_set_loaded        Every chain pass reads a bank that has been loaded
+p_tx_operands       A pass TX takes the live dirty count of its start cycle,
+                    ``x_line``, shift 16 and ``x_fixed`` of the L2 set of its
+                    chain's bank
+p_core_operands     A core pass T takes ``e_fixed``, ``recip`` and ``t_restore``
+                    of the core set of its chain's bank
+p_cluster_operands  The passes F, G, E and T of a cluster chain take their
+                    coefficients from the L2 set of the chain's bank
+p_dirty_sample      The passes E, and F after TX, take the dirty count sampled
+                    at the start of their chain
+p_fb_ret            A pass FB with R takes ``t_be_ret`` of its kind from its
+                    chain's bank
+p_res_tbe_ret       A result carries ``t_be_ret`` of its kind from its chain's bank
+p_res_core_tx       A core result carries ``x_fixed`` of its chain's bank
+p_core_tx           ``o_core_tx`` is ``x_fixed`` of the current core set
+p_res_tx            A cluster result carries the saturated TX result of its own
+                    chain with R, and 65535 without R
+=================== ===============================================================
 
 The induction uses lemmas over the unit's own pending and in-flight
 registers and its pipeline stages: both bit vectors equal the reference, each
@@ -308,15 +322,18 @@ valid pipeline stage that holds a chain pass belongs to a context in flight
 with a pass of its kind, no context has two passes in the pipeline, and a
 chain in flight holds the pipeline stage, pass and R enable given by its age.
 The wait counter of each client equals the reference count of its held
-cycles, up to 8. Two more lemmas keep a cluster chain's dirty sample in its
+cycles, up to 8. The harness keeps its own copy of both banks, loaded by the
+commit rule of the break-even chapter, and lemmas tie the unit's banks, its
+current bank and the bank of each chain in flight to that copy. Two more
+lemmas keep a cluster chain's dirty sample in its
 register until its pass E issues and its T_x from its TX result on.
 
 The grant bound of 22 cycles (break-even chapter, section Client share)
 follows from p_urgent_first, p_urgent_gnt and p_chain_time, but it is not a
 property of the proof. The assertion ``a_client_bound`` checks it in
-simulation. The proof with the client share passed by k-induction at depth 6
-in 642 s of wall time and 62 s of processor time, at a load average of about
-45.
+simulation. The proof with the two coefficient banks passed by k-induction
+at depth 6 in about 3.7 minutes of wall time, in one run of this proof alone
+on the shared 8-core machine.
 
 Thermal ceilings
 ----------------
