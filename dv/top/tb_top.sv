@@ -1205,6 +1205,7 @@ module tb_top;
   `include "tests_pllwake.svh"
   `include "tests_evtarg.svh"
   `include "tests_l2wait.svh"
+  `include "tests_l2hold.svh"
 `ifndef GLS
   `include "tests_cov.svh"
   `include "tests_cov2.svh"
@@ -1393,6 +1394,9 @@ module tb_top;
   `PNC_TEST("evt_arg_rail", t_evt_arg_rail())
   `PNC_TEST("evt_arg_pll", t_evt_arg_pll())
   `PNC_TEST("l2wait_clock", t_l2wait_clock())
+  `PNC_TEST("l2_hold_release", t_l2_hold_release())
+  `PNC_TEST("l2_unwind_reidle", t_l2_unwind_reidle())
+  `PNC_TEST("l2_core_fault", t_l2_core_fault())
   `PNC_TEST("rand", t_random(seed))
   `PNC_TEST("rand_s1", t_random(1))
   `PNC_TEST("rand_s2", t_random(2))
