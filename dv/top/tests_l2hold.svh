@@ -124,8 +124,10 @@ endtask
 // event, so the L2 stays in RUN. The release must start the event in the
 // cycle it takes effect, and the L2 must then power down. The same must hold
 // for a release that comes while the L2 is still in its exit from off, for
-// which the event starts in its first cycle of RUN. Finally a core wake
-// brings the L2 and the core back, and the core's WFI takes both down.
+// which the event starts in its first cycle of RUN. A core wake then brings
+// the L2 and the core back, and the core's WFI takes both down. Last, the
+// L2 is held over four cores that stay clock gated in mode 0, and its
+// release must lead to its own clock-gated wait.
 localparam int LH_HOLD_WINDOW = 2000;
 localparam int LH_EXIT_OFFSETS = 3;
 
@@ -145,6 +147,7 @@ task automatic t_l2_hold_release();
   int    spent;
   int    bad;
   int    gap;
+  int    at;
   string what;
   what = "l2_hold_release";
   wait_boot(what);
@@ -169,6 +172,10 @@ task automatic t_l2_hold_release();
   lh_release_check(rel_at, what);
   if (dom_is_off(LH_L2)) begin
     compare_steps(LH_L2, 0, KIND_L2, SC_ENTRY, 0, 1'b0, {what, ", L2 entry after the release"});
+
+    // GATED follows the off pins by the acknowledge synchronizers and the
+    // log's round robin over its sources
+    wait_cycles(LOG_ARB + 8);
     log_check(LH_L2, SC_ENTRY, 0, {what, ", L2 entry after the release"});
   end else begin
     lh_print_states(what);
@@ -215,6 +222,42 @@ task automatic t_l2_hold_release();
   check(rec_find(LH_L2, 0, ST_CLK_0, 0) > rec_find(LH_CORE0, 0, ST_CLK_0, 0), $sformatf(
         "%s: L2 %0d gates its clock only after core %0d (gap %0d)", what, LH_CLUSTER, LH_CORE0,
         gap));
+
+  // Hold over four cores that stay clock gated in mode 0, whose own events
+  // last. The release must start the cluster event, and the L2 must then
+  // clock gate with its infinite wait.
+  what = "l2_hold_release gated cores";
+  set_modes(MODE_ALWAYS, MODE_NEVER, MODE_ALWAYS, MODE_ALWAYS);
+  wake_cores(LH_CORES, what);
+  reg_wr(R_DOM_ON, 32'h1 << LH_L2);
+  wait_cycles(50);
+  core_enter_wfi(LH_CORES, idle_at);
+  for (int c = LH_CORE0; c < LH_CORE0 + 4; c++) begin
+    wait_core_gated(c, 2000, spent);
+    check(core_is_gated(c), $sformatf("%s: core %0d clock gated", what, c));
+  end
+  lh_l2_window(LH_HOLD_WINDOW, bad);
+  check_eq($sformatf("%s: cycles of the hold in which L2 %0d is not running", what, LH_CLUSTER), 0,
+           bad);
+  reg_wr(R_DOM_OFF, 32'h1 << LH_L2);
+  rel_at = cyc;
+  lh_wait_clk_stop(LH_L2, LH_CLK_STOP, at);
+  check(at >= 0, $sformatf("%s: L2 %0d stops its clock within %0d cycles of the release", what,
+                           LH_CLUSTER, LH_CLK_STOP));
+  if (at >= 0) measure("l2_hold_release_gated_release_to_clock_stop_cycles", at - rel_at);
+  wait_cycles(200);
+  lh_expect_state(LH_L2, SEQ_N_WAIT, what);
+  check(dom_pg[LH_L2] && !o_dom_clk_en[LH_L2], $sformatf(
+        "%s: L2 %0d powered with its clock stopped", what, LH_CLUSTER));
+
+  // Interrupts end the wait of every core and of the L2
+  for (int c = LH_CORE0; c < LH_CORE0 + 4; c++) i_core_irq[c] = 1'b1;
+  wait_running_mask(N_DOM'(LH_CORES) | (N_DOM'(1) << LH_L2), 2000, spent);
+  check(spent < 2000, $sformatf("%s: cores and L2 %0d run after their interrupts", what,
+                                LH_CLUSTER));
+  wait_cycles(8);
+  for (int c = LH_CORE0; c < LH_CORE0 + 4; c++) i_core_irq[c] = 1'b0;
+  wait_cycles(8);
 endtask
 
 // =============================================================================
