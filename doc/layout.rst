@@ -146,9 +146,9 @@ Unit              Cells    Macros  Area     Setup WC   Hold WC   Setup BC   Hold
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 pnc_rst_clk       5,364    0       734      524.4      23.9      935.2      25.8      0     2,524      pass
 pnc_regs          29,270   3       4637     241.9      52.4      895.8      25.5      0     11,833     pass
-pnc_idle_mon      11,170   2       2062     661.7      42.9      1247.6     8.2       0     4,583      pass
+pnc_idle_mon      11,442   2       2108     517.4      42.9      1176.6     16.7      0     4,768      pass
 pnc_predict       14,833   4       2593     284.9      65.1      1024.1     22.0      0     5,719      pass
-pnc_breakeven     7,657    0       1043     673.7      52.5      987.4      39.8      0     3,916      pass
+pnc_breakeven     9,006    0       1230     660.1      45.0      986.3      34.0      0     3,682      pass
 pnc_flush_if      535      0       65       902.2      57.2      1200.5     42.7      0     1,372      pass
 pnc_domain_seq    1,373    0       158      409.5      52.9      877.1      44.0      0     1,744      pass
 pnc_dep           2,630    0       266      77.6       32.7      905.4      24.2      0     2,119      pass
@@ -160,7 +160,9 @@ pnc_pkg_seq       3,318    0       334      758.0      68.7      1187.8     41.9
 ================  =======  ======  =======  =========  ========  =========  ========  ====  =========  ==========
 
 The table is printed by ``syn/pnr_table.py`` from the summaries that
-``make pnr`` writes. Every unit was routed on the RTL of this tree. The runs
+``make pnr`` writes. Every unit was routed on the RTL of this tree.
+``pnc_idle_mon`` and ``pnc_breakeven`` were routed again after their last
+change, and the RTL of the other units is the same as in their runs. The runs
 of ``pnc_flush_if``, ``pnc_pkg_seq``, ``pnc_sensor`` and ``pnc_predict``
 were made before the clock crossings got their bounds, with the clock group
 in their place. Those units have no reference clock, so no line of the SDC
@@ -180,14 +182,13 @@ Synthesis
 ==========================  ================================================
 Figure                      Value
 ==========================  ================================================
-Cells                       129,377, of which 15,660 flops and 12 RAM macros
-Area                        19,033 um^2, of which 5,708 um^2 in flops
+Cells                       129,783, of which 15,918 flops and 12 RAM macros
+Area                        19,158 um^2, of which 5,802 um^2 in flops
 ==========================  ================================================
 
 The synthesized netlist, timed before any repair with ideal clocks, shows a
-worst setup slack of -687.2 ps at the slow corner on an idle-monitor path (a
-long fanout buffer chain) and a worst hold slack of -2.7 ps at the fast
-corner. Every clock crossing meets its bound at both corners. Placement repairs such paths, and the placed figures below are the
+worst setup slack of -777.8 ps at the slow corner and a worst hold slack of
+-2.7 ps at the fast corner. Every clock crossing meets its bound at both corners. Placement repairs such paths, and the placed figures below are the
 ones that count. The cells of each unit, from ``make synth-hier`` on this
 tree, are given below. That run keeps every module boundary, which stops
 some optimization across them. The report prints areas above 1,000 um^2 to
@@ -198,19 +199,19 @@ three digits, and the rows that sum several modules (``pnc_domain_seq`` and
 Unit                   Cells     Area (um^2)
 =====================  ========  ===========
 pnc_rst_clk            4,053     631
-pnc_regs               26,522    4,310
-pnc_idle_mon           11,069    2,002
-pnc_predict            15,859    2,592
-pnc_breakeven          7,517     1,010
-pnc_domain_seq (27)    29,480    3,514
-pnc_dep                1,754     204
-pnc_dvfs               12,076    1,420
-pnc_sensor             4,854     640
-pnc_power_est          11,994    2,157
-pnc_cap                12,388    1,560
+pnc_regs               26,568    4,320
+pnc_idle_mon           11,185    2,010
+pnc_predict            15,734    2,620
+pnc_breakeven          9,020     1,210
+pnc_domain_seq (27)    30,500    3,625
+pnc_dep                1,836     211
+pnc_dvfs               12,307    1,435
+pnc_sensor             4,785     624
+pnc_power_est          11,980    2,161
+pnc_cap                12,519    1,570
 pnc_pkg_seq            2,517     271
-Top level              2,437     316
-Whole block            142,520   20,600
+Top level              2,356     305
+Whole block            145,360   21,000
 =====================  ========  ===========
 
 The flow dissolves the smallest module boundaries, so the four flush
@@ -233,18 +234,18 @@ parasitics estimated from placement.
 ===================  ===========================  ==========  ========
 Figure               Value                        Corner      Stage
 ===================  ===========================  ==========  ========
-Setup slack          +162.7                       WC          Placed
-Hold slack           +45.6                        WC          Placed
-Cells                124,766 and 12 macros        none        CTS
-Area                 19,542 um^2 (46 % of core)   none        CTS
-Hold buffers added   277                          none        CTS
-Setup slack          +154.8                       WC          CTS
-Hold slack           +36.5                        WC          CTS
-Setup slack          +916.0                       BC          CTS
+Setup slack          +149.5                       WC          Placed
+Hold slack           +39.3                        WC          Placed
+Cells                128,886 and 12 macros        none        CTS
+Area                 19,714 um^2 (46 % of core)   none        CTS
+Hold buffers added   648                          none        CTS
+Setup slack          +142.5                       WC          CTS
+Hold slack           +24.7                        WC          CTS
+Setup slack          +913.2                       BC          CTS
 Hold slack           +20.0                        BC          CTS
 ===================  ===========================  ==========  ========
 
-The cell count leaves out the 2,495 tap cells and 1,526 end caps, and the
+The cell count leaves out the 2,632 tap cells and 1,530 end caps, and the
 area includes them. No slack is negative, and no routed figure exists for
 the whole block. With
 the ports timed against an ideal clock instead of a reference flop, the same

@@ -42,15 +42,16 @@ tree leaves open.
   ticks, eight duration bins with firmware edges, a three-bin history, duration
   rings of 8, 16 or 32 events with running sums, storm counters and event
   tags that drop stale decisions. A core that is off counts as idle for its
-  cluster's event.
+  cluster's event, and an L2 that firmware releases while its four cores
+  are off gets an event of its own.
 - Predictor with six run-time modes per cluster (never, always, fixed delay,
   storm demotion, moving average, pattern table), a 512-entry pattern table
   per cluster with confidence counters, and the armed wake timer taken as the
   exact duration, with the cluster rule over its four cores.
 - Break-even per idle event in one pipelined fixed-point multiply-add
   datapath (two multiply stages, add, saturate), from the L2's live dirty
-  count, with shadow coefficient sets and a commit that never splits a
-  decision. Estimation and capping are two further clients. They take the
+  count, with shadow coefficient sets and a commit into a second bank of
+  active sets that never splits or delays a decision. Estimation and capping are two further clients. They take the
   slots that break-even work leaves free, and a client that has waited 8
   cycles goes ahead of new break-even chains, so it is granted within 22
   cycles.
@@ -163,9 +164,9 @@ the Verilator runs of the named tests.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 19,033 um^2, 129,377 cells | `make synth` |
+| Cell area, full configuration (RAMs as ASAP7 fakeram macros) | at most 40,000 um^2 | 19,158 um^2, 129,783 cells | `make synth` |
 | Routed units at 480 MHz and 24 MHz, every net routed, no router DRC violation, no negative slack at either corner | every unit | 13 of 13 units pass, every unit routed on the RTL of this tree (see the layout results) | `make pnr UNIT=name` |
-| Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | +154.8 / +36.5 ps, +916.0 / +20.0 ps, 124,766 cells and 12 macros, 277 hold buffers | `make place PLACE_STEP=cts` |
+| Whole block after clock-tree synthesis, propagated clocks, placement parasitics: slow corner setup / hold, fast corner setup / hold | not negative | +142.5 / +24.7 ps, +913.2 / +20.0 ps, 128,886 cells and 12 macros, 648 hold buffers | `make place PLACE_STEP=cts` |
 | Synthesized netlist from unknown flop and RAM state: control outputs known after reset, `core_e2e` | pass | 40,640 checks and 83 checks passed | `make gls` |
 | Wake from clock gate to clock enable, L2 running and L2 clock gated | at most 6 cycles | 3 and 3 cycles | `make test` (`lat_clkgate`) |
 | Wake from clock gate to clock enable with the idle P-state enabled | at most 6 cycles | 3 cycles, no relock | `make test` (`dvfs_dr1`) |
@@ -277,14 +278,6 @@ simulator in `dv/top/tests.list` run in the other in `make long`.
   prove. The equivalence proof of mutant M04 assumes that design and mutant
   start from the same power-up state and that their cut register files
   return the same data.
-- A BE_COMMIT write during the burst of 16 simultaneous idle entries delays
-  the last break-even result. Before the datapath clients had their share
-  of slots this was up to 23 cycles (82 instead of 59 in a unit run of
-  `pnc_breakeven`). With the share and both clients requesting, the burst
-  alone ends at up to 71 cycles (76 with R) in that bench, so a commit in
-  such a burst can put the last decision past 96 cycles. That combination
-  was not measured. The specification leaves commits out of the decision
-  budget, and `lat_decision` does not write one.
 - The bound of 22 cycles on a datapath client's grant is checked by an
   assertion in simulation. The datapath proof covers the rules it follows
   from but not the bound itself.
