@@ -10,7 +10,7 @@ test added C1, a review of the predictor's table-mode choice added P1 to
 P6, the proof of the rail engine added F1, a review of the RTL added R1
 and R2, a cover of the rush arbiter's proof added R3, a review of the
 RTL before release added R4, a code review of the release added R5 to
-R12, and a review of the design with retention added R13 to R19. The plan of partial-state retention was reviewed in the same way
+R12, and a review of the design with retention added R13 to R19, and a later review of the design added R20 and R21. The plan of partial-state retention was reviewed in the same way
 (DR12 to DR16), amended for two faults found while its RTL and models were
 built and reviewed again (DR17 to DR22). The plan was
 fixed as listed below, and the last column names the test or run that covers
@@ -509,6 +509,30 @@ fix and its covering test.
      - Every crossing has its own maximum delay with clock latency left
        out, and hold is not checked between the clocks.
      - ``make synth`` and ``make pnr UNIT=pnc_rst_clk`` crossing reports
+   * - R20
+     - Mode always, DOM_ON and then DOM_OFF of L2 1 with cores 4 to 7 never
+       started, and the same for L2 2 after its cores had idled and powered
+       off. The cluster context had no new event, so the L2 got no decision
+       and stayed in RUN, and the LLC, fabric and package never slept. An L2
+       held by DOM_ON while its cores idled stayed up after its release.
+     - high
+     - A wake of the L2 ends its cluster event and holds off the next one,
+       and with all four cores off an event begins while the L2 is in RUN
+       and lasts through its power-down.
+     - ``idle_mon``, top ``l2_alone_unstarted``, ``l2_alone_after_run``,
+       ``l2_alone_early_release``, ``l2_alone_core_wake``,
+       ``l2_hold_release``, ``l2_unwind_reidle``, ``l2_core_fault``
+   * - R21
+     - All 16 cores idle in one cycle with estimation and capping using the
+       datapath and a BE_COMMIT accepted 32 cycles after the idle pins. The
+       waiting commit blocked chain starts until the pipeline drained, and
+       the last core decision came 97 cycles after the pins.
+     - high
+     - The active sets are held in two banks. A commit loads the bank that
+       no chain in flight uses, and each chain keeps the bank it started on,
+       so a commit never delays a start.
+     - ``breakeven``, ``make formal`` (``datapath``), top
+       ``lat_decision_commit``
    * - DR12
      - Moving-average mode, the four cores of cluster 0 between ``T_be_ret``
        and ``T_x`` enter R and the L2 above ``T_x`` switches off. The cores'

@@ -10,6 +10,7 @@ package pnc_model_dec_pkg;
   localparam int RING_MAX = 32;
   localparam int DP_LATENCY = 5;
   localparam int CLIENT_WAIT = 8;
+  localparam int N_BE_BANK = 2;
 
   // ===========================================================================
   // Break-even arithmetic
@@ -98,6 +99,10 @@ package pnc_model_dec_pkg;
   logic [DP_R_W-1:0] bs_g[N_CTX];
   logic [DUR_W-1:0] bs_tbe[N_CTX];
   int bs_gen[N_CTX];
+  int bs_chain_bank[N_CTX];
+  be_coef_t bs_bank[N_BE_BANK][N_BE_KIND];
+  int bs_current;
+  // Sets of the current bank
   be_coef_t bs_active[N_BE_KIND];
   int bs_rr_core;
   int bs_rr_cluster;
@@ -121,6 +126,8 @@ package pnc_model_dec_pkg;
   logic [DUR_W-1:0] bs_res_tx;
   logic [DUR_W-1:0] bs_res_tbe_ret;
   int bs_res_gen;
+  int bs_res_bank;
+  logic [DUR_W-1:0] bs_core_tx;
   logic [N_DP_CLIENT-1:0] bs_dp_gnt;
   logic [N_DP_CLIENT-1:0] bs_dp_res_valid;
   logic [DP_R_W-1:0] bs_dp_res;
@@ -134,8 +141,11 @@ package pnc_model_dec_pkg;
       bs_g[x]        = '0;
       bs_tbe[x]      = '0;
       bs_gen[x]      = 0;
+      bs_chain_bank[x] = 0;
     end
+    for (int b = 0; b < N_BE_BANK; b++) for (int k = 0; k < N_BE_KIND; k++) bs_bank[b][k] = '0;
     for (int k = 0; k < N_BE_KIND; k++) bs_active[k] = '0;
+    bs_current      = 0;
     for (int i = 0; i < DP_LATENCY; i++) begin
       bs_slot_kind[i] = SLOT_NONE;
       bs_slot_ctx[i]  = 0;
@@ -159,6 +169,26 @@ package pnc_model_dec_pkg;
     return 1'b0;
   endfunction
 
+  // A chain counts as in flight up to and including its result cycle
+  function automatic logic bs_bank_busy(input int bank);
+    for (int x = 0; x < N_CTX; x++) if (bs_inflight[x] && bs_chain_bank[x] == bank) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Set of the kind of a context in the bank its chain runs on
+  function automatic be_coef_t bs_chain_set(input int ctx);
+    return bs_bank[bs_chain_bank[ctx]][mdl_ctx_kind(ctx)];
+  endfunction
+
+  function automatic void bs_load(input int bank, input be_coef_t shadow_core,
+                                  input be_coef_t shadow_l2);
+    bs_bank[bank][0] = shadow_core;
+    bs_bank[bank][1] = shadow_l2;
+    bs_current       = bank;
+    bs_active[0]     = shadow_core;
+    bs_active[1]     = shadow_l2;
+  endfunction
+
   function automatic logic [DP_R_W-1:0] core_restore(input be_coef_t coef);
     return DP_R_W'(coef.t_restore);
   endfunction
@@ -166,7 +196,7 @@ package pnc_model_dec_pkg;
   // Operands of the first pass of a chain: F for a cluster, T for a core
   function automatic logic [DP_R_W-1:0] bs_first_pass(input int ctx);
     be_coef_t coef;
-    coef = bs_active[mdl_ctx_kind(ctx)];
+    coef = bs_chain_set(ctx);
     if (ctx >= N_CORE) return mdl_dp(DP_A_W'(bs_dirty[ctx]), DP_B_W'(coef.c_line), 5'd0, '0);
     return mdl_dp(DP_A_W'(coef.e_fixed), coef.recip, 5'd16, DP_C_W'(coef.t_restore));
   endfunction
@@ -176,7 +206,7 @@ package pnc_model_dec_pkg;
       input logic [N_BE_KIND-1:0][FACTOR_W-1:0] factor);
     be_coef_t coef;
     logic [FACTOR_W-1:0] kind_factor;
-    coef = bs_active[mdl_ctx_kind(ctx)];
+    coef = bs_chain_set(ctx);
     kind_factor = factor[mdl_ctx_kind(ctx)];
     case (pass)
       PASS_G: return mdl_dp(DP_A_W'(prev), coef.k_tick, 5'd28, DP_C_W'(coef.t_restore));
@@ -227,6 +257,9 @@ package pnc_model_dec_pkg;
     bs_res_tx        = '0;
     bs_res_tbe_ret   = '0;
     bs_res_gen       = 0;
+    bs_res_bank      = 0;
+    done_coef        = bs_bank[bs_current][0];
+    bs_core_tx       = done_coef.x_fixed;
     bs_dp_gnt        = '0;
     bs_dp_res_valid  = '0;
     bs_dp_res        = '0;
@@ -235,8 +268,9 @@ package pnc_model_dec_pkg;
       bs_dp_res                 = done_res;
     end
 
+    // A waiting commit loads the other bank once no chain in flight runs on it
     waiting = commit && !bs_committed;
-    load = waiting && !bs_busy();
+    load = waiting && !bs_bank_busy(N_BE_BANK - 1 - bs_current);
     req_merges = req && bs_pending[req_ctx];
 
     // Issue, by priority
@@ -250,10 +284,11 @@ package pnc_model_dec_pkg;
         bs_res_ctx      = done_ctx;
         bs_res_tbe      = bs_tbe[done_ctx];
         bs_res_fallback = DUR_W'(done_res);
-        done_coef       = bs_active[mdl_ctx_kind(done_ctx)];
+        done_coef       = bs_chain_set(done_ctx);
         bs_res_tx       = mdl_tx(done_coef, mdl_ctx_kind(done_ctx), bs_dirty[done_ctx]);
         bs_res_tbe_ret  = done_coef.t_be_ret;
         bs_res_gen      = bs_gen[done_ctx];
+        bs_res_bank     = bs_chain_bank[done_ctx];
       end else begin
         issue_kind = SLOT_CHAIN;
         issue_ctx  = done_ctx;
@@ -266,7 +301,8 @@ package pnc_model_dec_pkg;
     // A client that has waited CLIENT_WAIT cycles goes ahead of new chains
     urgent = 1'b0;
     for (int k = 0; k < N_DP_CLIENT; k++) if (dp_req[k] && bs_wait[k] >= CLIENT_WAIT) urgent = 1'b1;
-    if (issue_kind == SLOT_NONE && !waiting && !urgent) begin
+    // A commit never holds off a start
+    if (issue_kind == SLOT_NONE && !urgent) begin
       for (int i = 0; i < N_CLUSTER && issue_kind == SLOT_NONE; i++) begin
         int x;
         x = N_CORE + (bs_rr_cluster - N_CORE + i) % N_CLUSTER;
@@ -290,9 +326,10 @@ package pnc_model_dec_pkg;
         bs_inflight[issue_ctx] = 1'b1;
         bs_dirty[issue_ctx]    = mdl_ctx_dirty(issue_ctx, dirty);
         bs_gen[issue_ctx]      = bs_commits;
+        bs_chain_bank[issue_ctx] = bs_current;
         issue_pass             = (issue_ctx >= N_CORE) ? PASS_F : PASS_T;
         issue_res              = bs_first_pass(issue_ctx);
-        if (issue_ctx < N_CORE) bs_g[issue_ctx] = core_restore(bs_active[0]);
+        if (issue_ctx < N_CORE) bs_g[issue_ctx] = core_restore(bs_chain_set(issue_ctx));
       end
     end
     if (issue_kind == SLOT_NONE) begin
@@ -328,18 +365,12 @@ package pnc_model_dec_pkg;
     bs_slot_ctx[0]  = issue_ctx;
     bs_slot_pass[0] = issue_pass;
     bs_slot_res[0]  = issue_res;
-    // The first cycle after reset loads the shadow sets without a pulse
+    // The loaded bank is current from the next cycle. The first cycle after
+    // reset loads the shadow sets without a pulse.
     bs_committed    = load;
-    if (bs_first && !load) begin
-      bs_active[0] = shadow_core;
-      bs_active[1] = shadow_l2;
-    end
+    if (load || bs_first) bs_load(N_BE_BANK - 1 - bs_current, shadow_core, shadow_l2);
+    if (load) bs_commits = bs_commits + 1;
     bs_first = 1'b0;
-    if (load) begin
-      bs_active[0] = shadow_core;
-      bs_active[1] = shadow_l2;
-      bs_commits   = bs_commits + 1;
-    end
   endfunction
 
   // ===========================================================================
