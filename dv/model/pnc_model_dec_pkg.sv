@@ -450,20 +450,23 @@ package pnc_model_dec_pkg;
     return !wake && down && down_q;
   endfunction
 
-  // Next cluster idle flags: each core has a next idle flag of 1 or is off,
-  // and at least one core has a next idle flag of 1
-  function automatic logic [N_CLUSTER-1:0] im_cluster_idle(input logic [N_CORE-1:0] flag,
-                                                           input logic [N_CORE-1:0] off);
+  // Next cluster idle flags from the next core flags, the off levels, the
+  // flags of this cycle and the wake and awake levels of each L2. With all
+  // four cores off, only an awake L2 starts an event.
+  function automatic logic [N_CLUSTER-1:0] im_cluster_idle(
+      input logic [N_CORE-1:0] flag, input logic [N_CORE-1:0] off,
+      input logic [N_CLUSTER-1:0] cluster_q, input logic [N_CLUSTER-1:0] l2_wake,
+      input logic [N_CLUSTER-1:0] l2_awake);
     logic [N_CLUSTER-1:0] idle;
-    logic                 any;
+    logic                 not_off;
     for (int k = 0; k < N_CLUSTER; k++) begin
-      idle[k] = 1'b1;
-      any     = 1'b0;
+      idle[k] = !l2_wake[k];
+      not_off = 1'b0;
       for (int c = CORES_PER_CLUSTER * k; c < CORES_PER_CLUSTER * (k + 1); c++) begin
         if (!flag[c] && !off[c]) idle[k] = 1'b0;
-        if (flag[c]) any = 1'b1;
+        if (!off[c]) not_off = 1'b1;
       end
-      if (!any) idle[k] = 1'b0;
+      if (!(cluster_q[k] || not_off || l2_awake[k])) idle[k] = 1'b0;
     end
     return idle;
   endfunction

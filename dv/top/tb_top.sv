@@ -1216,6 +1216,7 @@ module tb_top;
   `include "tests_flusherr.svh"
   `include "tests_ret.svh"
   `include "tests_faults_dec.svh"
+  `include "tests_l2alone.svh"
   `include "tests_ret_order.svh"
 `endif
 
@@ -1377,6 +1378,10 @@ module tb_top;
   `PNC_TEST("cluster_unstarted", t_cluster_unstarted())
   `PNC_TEST("cluster_unstarted_pkg", t_cluster_unstarted_pkg())
   `PNC_TEST("cluster_half_started", t_cluster_half_started())
+  `PNC_TEST("l2_alone_unstarted", t_l2_alone_unstarted())
+  `PNC_TEST("l2_alone_after_run", t_l2_alone_after_run())
+  `PNC_TEST("l2_alone_early_release", t_l2_alone_early_release())
+  `PNC_TEST("l2_alone_core_wake", t_l2_alone_core_wake())
   `PNC_TEST("dvfs_table_wake", t_dvfs_table_wake())
   `PNC_TEST("est_be_storm", t_est_be_storm())
   `PNC_TEST("ret_vid_commit", t_ret_vid_commit())

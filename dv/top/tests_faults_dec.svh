@@ -52,16 +52,27 @@ endtask
 // =============================================================================
 // The core flags and off levels of the decision model are followed from the
 // pins, with the domain pins standing for the sequencer's awake and down
-// levels, and the cluster rule of the model is applied to them.
-logic [N_CORE-1:0] fd_flag;
-logic [N_CORE-1:0] fd_down_q;
-logic [N_CORE-1:0] fd_off;
+// levels, and the cluster rule of the model is applied to them. The wake of
+// each L2 is its DOM_ON bit, followed at the APB pins, or the wake of one of
+// its cores. No pin tells an L2 in RUN from one in N_HOLD, so its RUN is read
+// from the sequencer state that DOM_STATE reports.
+logic [   N_CORE-1:0] fd_flag;
+logic [   N_CORE-1:0] fd_down_q;
+logic [   N_CORE-1:0] fd_off;
+logic [N_CLUSTER-1:0] fd_cluster;
+logic [N_CLUSTER-1:0] fd_l2_on;
+logic [N_CLUSTER-1:0] fd_l2_on_nxt;
+logic [N_CLUSTER-1:0] fd_l2_wake;
+logic [N_CLUSTER-1:0] fd_l2_run;
 
 always @(posedge i_clk) begin
   logic awake;
   logic down;
   logic woken;
+  logic accept;
   #1;
+  fd_l2_on   = fd_l2_on_nxt;
+  fd_l2_wake = fd_l2_on;
   for (int c = 0; c < N_CORE; c++) begin
     awake = o_dom_clk_en[c] && o_dom_rst_n[c] && !o_dom_iso[c] && dom_pg[c];
     down  = dom_is_off(c);
@@ -75,13 +86,24 @@ always @(posedge i_clk) begin
       fd_off[c]    = im_core_off(woken, down, fd_down_q[c]);
       fd_down_q[c] = down;
     end
+    if (woken || (awake && !i_core_idle[c])) fd_l2_wake[c/CORES_PER_CLUSTER] = 1'b1;
   end
+  for (int k = 0; k < N_CLUSTER; k++)
+    fd_l2_run[k] = (int'(u_harness.u_dut.dom_state[DOM_L2_0+k]) == SEQ_RUN);
+  if (i_rst_n !== 1'b1) fd_cluster = '0;
+  else fd_cluster = im_cluster_idle(fd_flag, fd_off, fd_cluster, fd_l2_wake, fd_l2_run);
+
+  // DOM_ON writes reach the register output in the next cycle
+  accept = i_psel && o_pready && i_pwrite && !o_pslverr;
+  if (i_rst_n !== 1'b1) fd_l2_on_nxt = '0;
+  if (accept && int'(i_paddr) == R_DOM_ON)
+    fd_l2_on_nxt = fd_l2_on_nxt | i_pwdata[DOM_L2_0+:N_CLUSTER];
+  if (accept && int'(i_paddr) == R_DOM_OFF)
+    fd_l2_on_nxt = fd_l2_on_nxt & ~i_pwdata[DOM_L2_0+:N_CLUSTER];
 end
 
 function automatic logic fd_cluster_idle(input int k);
-  logic [N_CLUSTER-1:0] idle;
-  idle = im_cluster_idle(fd_flag, fd_off);
-  return idle[k];
+  return fd_cluster[k];
 endfunction
 
 // Waits for domain d to reach off, failing with its DOM_STATE if it does not
