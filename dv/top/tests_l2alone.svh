@@ -9,8 +9,9 @@
 // monitor's output must equal the model's flag once the model has held its
 // value for LA_SETTLE cycles. The margin covers the synchronizers and the
 // register stage that the pin follower leaves out. Every decision of the
-// cluster context is kept with the L2 state of its cycle, and so is every
-// release of the L2 by DOM_OFF.
+// cluster context and every release of the L2 by DOM_OFF is kept with the
+// L2 state of its cycle. The cycles of the wake by DOM_ON and of X_RST are
+// kept as well.
 localparam int LA_SETTLE = 6;
 localparam int LA_DEC_N = 8;
 localparam int LA_OFF_MAX = 20000;
@@ -30,8 +31,13 @@ int                la_dec_cyc    [LA_DEC_N];
 int                la_on_cyc;
 int                la_off_cyc;
 int                la_off_state;
+int                la_xrst_cyc;
+logic [N_DOM-1:0][15:0] la_save_base;
 
-initial la_watch_on = 1'b0;
+initial begin
+  la_watch_on  = 1'b0;
+  la_save_base = '0;
+end
 
 always @(posedge i_clk) begin
   logic model;
@@ -69,6 +75,8 @@ always @(posedge i_clk) begin
       end
       la_dec_n++;
     end
+
+    if (int'(u_harness.u_dut.dom_state[d]) == SEQ_X_RST) la_xrst_cyc = cyc;
 
     // Wake and release of the L2
     accept = i_psel && o_pready && i_pwrite && !o_pslverr;
@@ -187,9 +195,12 @@ task automatic la_cycle(input int k, input int gap, input logic to_run, input st
   logic        saved;
   logic [15:0] wait_exp;
   d     = DOM_L2_0 + k;
-  saved = (dom_saves[d] != 0);
+  saved = (dom_saves[d] != la_save_base[d]);
   ok    = 1'b0;
   check(dom_is_off(d), $sformatf("%s: L2 %0d off before DOM_ON", what, k));
+
+  // The last power-down can still log its event
+  wait_cycles(LOG_ARB + 8);
   reg_wr(R_LOG_CTRL, 32'h1);
   rec_clear_all();
   dec_before = la_dec_n;
@@ -346,32 +357,47 @@ endtask
 // the DOM_ON write to the first cycle of RUN, first over cores never started
 // (cluster 1) and then over cores that ran before (cluster 2). Each release
 // must let the L2 reach RUN, take one decision there and power down. Inside
-// the long PLL wait of X_CLK the offset moves in steps of LA_CLK_STEP, and it
-// goes back to single steps once a release lands past X_CLK. Every exit
-// state must see a release.
+// the long wait of X_CLK the offset moves in steps of LA_CLK_STEP, and it
+// goes back to single steps once a release lands past X_CLK.
+//
+// Only the first exit after a control reset has no restore and passes
+// through X_ISO, for one cycle. Its tail is therefore swept with a control
+// reset before each release, around the X_RST offset of a first exit
+// measured after one more reset. Every exit state must see a release.
 localparam int LA_SWEEP_MAX = 400;
-localparam int LA_CLK_STEP = 4;
+localparam int LA_TAIL_N = 8;
+localparam int LA_CLK_STEP = 8;
 
-task automatic la_sweep(input int k, input string what);
-  logic        ok;
-  logic        fine;
-  int          o;
-  int          n;
-  int          step;
-  int          state_q;
-  logic [31:0] seen;
-  o       = 0;
+task automatic la_fresh(input int k, input string what);
+  ctl_reset(4);
+  for (int d = 0; d < N_DOM; d++) la_save_base[d] = dom_saves[d];
+  wait_boot(what);
+  set_modes(MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS);
+  la_watch_start(k);
+endtask
+
+task automatic la_sweep(input int k, input int o_first, input int o_last, input logic reset_each,
+                        input string what, inout logic [31:0] seen, output int lag);
+  logic ok;
+  logic fine;
+  int   o;
+  int   n;
+  int   step;
+  int   state_q;
+  o       = o_first;
   n       = 0;
   step    = 1;
-  fine    = 1'b0;
+  fine    = reset_each;
   state_q = -1;
-  seen    = '0;
   forever begin
+    if (reset_each) la_fresh(k, what);
     la_cycle(k, o, 1'b0, $sformatf("%s cluster %0d offset %0d", what, k, o), ok);
+    if (reset_each) la_watch_stop($sformatf("%s cluster %0d offset %0d", what, k, o));
     note($sformatf("%s: cluster %0d offset %0d, release %0d cycles after DOM_ON in state %0d",
                    what, k, o, la_off_cyc - la_on_cyc, la_off_state));
+    if (n == 0) lag = la_off_cyc - la_on_cyc - o;
     n++;
-    if (!ok || o >= LA_SWEEP_MAX) break;
+    if (!ok || o >= o_last) break;
 
     // A coarse step that left X_CLK is taken again in single steps
     if (step > 1 && la_off_state != SEQ_X_CLK) begin
@@ -387,26 +413,54 @@ task automatic la_sweep(input int k, input string what);
     o       = o + step;
   end
   check(ok && la_off_state == SEQ_RUN, $sformatf(
-        "%s: cluster %0d releases reach the first cycle of RUN within %0d offsets", what, k,
-        LA_SWEEP_MAX));
+        "%s: cluster %0d releases from offset %0d reach the first cycle of RUN by offset %0d",
+        what, k, o_first, o_last));
   note($sformatf("%s: cluster %0d, %0d releases, states at release 0x%08h", what, k, n, seen));
+endtask
+
+task automatic la_seen_check(input int k, input logic [31:0] seen, input logic first_exit,
+                             input string what);
   for (int s = SEQ_X_SEG; s <= SEQ_X_ISO; s++)
-    check(seen[s], $sformatf("%s: cluster %0d has a release in exit state %0d", what, k, s));
+    if (first_exit || s != SEQ_X_ISO)
+      check(seen[s], $sformatf("%s: cluster %0d has a release in exit state %0d", what, k, s));
 endtask
 
 task automatic t_l2_alone_early_release();
-  string what;
+  logic [31:0] seen;
+  logic        ok;
+  int          x_rst;
+  int          lag;
+  string       what;
   what = "l2_alone_early_release";
   if (!$test$plusargs("WATCHDOG=")) wd_limit = wd_limit + 80000;
   wait_boot(what);
   set_modes(MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS, MODE_ALWAYS);
+
+  // Cores never started
+  seen = '0;
   la_watch_start(1);
-  la_sweep(1, what);
+  la_sweep(1, 0, LA_SWEEP_MAX, 1'b0, what, seen, lag);
   la_watch_stop(what);
+
+  // Tail of a first exit, whose X_RST offset is measured first
+  la_fresh(1, what);
+  la_cycle(1, 0, 1'b1, {what, ", first exit measured"}, ok);
+  la_watch_stop({what, ", first exit measured"});
+  x_rst = la_xrst_cyc - la_on_cyc;
+  note($sformatf("%s: first exit in X_RST %0d cycles after DOM_ON, release %0d cycles after its write",
+                 what, x_rst, lag));
+  if (ok)
+    la_sweep(1, x_rst - lag - 1, x_rst - lag - 1 + LA_TAIL_N, 1'b1, {what, ", first exit"}, seen,
+             lag);
+  la_seen_check(1, seen, 1'b1, what);
+
+  // Cores that ran before
+  seen = '0;
   la_watch_start(2);
   la_cluster_down(2, what);
-  la_sweep(2, what);
+  la_sweep(2, 0, LA_SWEEP_MAX, 1'b0, what, seen, lag);
   la_watch_stop(what);
+  la_seen_check(2, seen, 1'b0, what);
 endtask
 
 // =============================================================================
@@ -426,18 +480,19 @@ task automatic la_core_wake(input int k, input int c, input string what);
   logic saved_l2;
   logic saved_core;
   d          = DOM_L2_0 + k;
-  saved_l2   = (dom_saves[d] != 0);
-  saved_core = (dom_saves[c] != 0);
+  saved_l2   = (dom_saves[d] != la_save_base[d]);
+  saved_core = (dom_saves[c] != la_save_base[c]);
   rec_clear_all();
   raise_irq(c, r0);
   wait_running_mask(N_DOM'(1) << c, 3000, spent);
   check(dom_running(c), $sformatf("%s: core %0d runs after its interrupt", what, c));
+  wait_cycles(8);
+  i_core_irq[c] = 1'b0;
+  wait_cycles(10);
   compare_steps(d, 0, KIND_L2, SC_EXIT, 0, saved_l2, $sformatf("%s, L2 %0d exit", what, k));
   compare_steps(c, 0, KIND_CORE, SC_EXIT, 0, saved_core, $sformatf("%s, core %0d exit", what, c));
   check(rec_find(c, 0, ST_SEG_ON, 0) >= rec_find(d, 0, ST_PG, 0), $sformatf(
         "%s: core %0d switch-on starts only after L2 %0d power good", what, c, k));
-  wait_cycles(8);
-  i_core_irq[c] = 1'b0;
 
   // Core runs
   dec_before = la_dec_n;
