@@ -16,22 +16,22 @@ localparam int LA_SETTLE = 6;
 localparam int LA_DEC_N = 8;
 localparam int LA_OFF_MAX = 20000;
 
-logic              la_watch_on;
-int                la_k;
-int                la_stable;
-logic              la_model_q;
-logic              la_monitor_q;
-int                la_flag_bad;
-int                la_model_rises;
-int                la_monitor_rises;
-int                la_dec_n;
-logic       [15:0] la_dec_wait   [LA_DEC_N];
-int                la_dec_state  [LA_DEC_N];
-int                la_dec_cyc    [LA_DEC_N];
-int                la_on_cyc;
-int                la_off_cyc;
-int                la_off_state;
-int                la_xrst_cyc;
+logic                   la_watch_on;
+int                     la_k;
+int                     la_stable;
+logic                   la_model_q;
+logic                   la_monitor_q;
+int                     la_flag_bad;
+int                     la_model_rises;
+int                     la_monitor_rises;
+int                     la_dec_n;
+logic            [15:0] la_dec_wait      [LA_DEC_N];
+int                     la_dec_state     [LA_DEC_N];
+int                     la_dec_cyc       [LA_DEC_N];
+int                     la_on_cyc;
+int                     la_off_cyc;
+int                     la_off_state;
+int                     la_xrst_cyc;
 logic [N_DOM-1:0][15:0] la_save_base;
 
 initial begin
@@ -47,9 +47,9 @@ always @(posedge i_clk) begin
   int   d;
   #2;
   if (la_watch_on) begin
-    ctx    = N_CORE + la_k;
-    d      = DOM_L2_0 + la_k;
-    model  = fd_cluster[la_k];
+    ctx     = N_CORE + la_k;
+    d       = DOM_L2_0 + la_k;
+    model   = fd_cluster[la_k];
     monitor = u_harness.u_dut.u_idle_mon.o_ctx_idle[ctx];
 
     // Settled model flag against the monitor
@@ -62,7 +62,7 @@ always @(posedge i_clk) begin
     end
     if (model === 1'b1 && la_model_q !== 1'b1) la_model_rises++;
     if (monitor === 1'b1 && la_monitor_q !== 1'b1) la_monitor_rises++;
-    la_model_q  = model;
+    la_model_q   = model;
     la_monitor_q = monitor;
 
     // Decisions of the context
@@ -91,18 +91,19 @@ end
 task automatic la_watch_start(input int k);
   @(posedge i_clk);
   #3;
-  la_k            = k;
-  la_stable       = 0;
-  la_model_q      = fd_cluster[k];
+  la_k             = k;
+  la_stable        = 0;
+  la_model_q       = fd_cluster[k];
   la_monitor_q     = u_harness.u_dut.u_idle_mon.o_ctx_idle[N_CORE+k];
-  la_flag_bad     = 0;
-  la_model_rises  = 0;
+  la_flag_bad      = 0;
+  la_model_rises   = 0;
   la_monitor_rises = 0;
-  la_dec_n        = 0;
-  la_on_cyc       = -1;
-  la_off_cyc      = -1;
-  la_off_state    = -1;
-  la_watch_on     = 1'b1;
+  la_dec_n         = 0;
+  la_on_cyc        = -1;
+  la_off_cyc       = -1;
+  la_off_state     = -1;
+  la_xrst_cyc      = -1;
+  la_watch_on      = 1'b1;
 endtask
 
 task automatic la_watch_stop(input string what);
@@ -179,6 +180,35 @@ task automatic la_log_exit_entry(input int d, input string what);
   check(ok, $sformatf("%s: dom %0d logs the model's exit then entry", what, d));
 endtask
 
+// Measure name from a check label, with every other character than a letter
+// or digit turned into an underscore
+function automatic string la_name(input string what);
+  string out;
+  string ch;
+  out = "";
+  for (int i = 0; i < what.len(); i++) begin
+    ch = what.substr(i, i);
+    if ((ch >= "a" && ch <= "z") || (ch >= "A" && ch <= "Z") || (ch >= "0" && ch <= "9"))
+      out = {out, ch};
+    else out = {out, "_"};
+  end
+  return out;
+endfunction
+
+task automatic la_expect_off(input int d, input int max_cycles, input logic keep,
+                             input string what);
+  int spent;
+  int st;
+  wait_off(d, max_cycles, spent);
+  check(dom_is_off(d), $sformatf("%s: dom %0d reaches off within %0d cycles", what, d, max_cycles));
+  if (!dom_is_off(d)) begin
+    read_dom_state(d, st);
+    $display("  dom %0d DOM_STATE %0d after %0d cycles", d, st, spent);
+  end else if (keep) begin
+    measure($sformatf("%s_dom%0d_off_cycles", la_name(what), d), spent);
+  end
+endtask
+
 // =============================================================================
 // One wake and release of an L2 alone
 // =============================================================================
@@ -210,7 +240,7 @@ task automatic la_cycle(input int k, input int gap, input logic to_run, input st
   if (to_run) begin
     wait_running_mask(N_DOM'(1) << d, LA_OFF_MAX, spent);
     check(dom_running(d), $sformatf("%s: L2 %0d runs after DOM_ON", what, k));
-    measure($sformatf("%s_l2_exit_cycles", what), cyc - la_on_cyc);
+    measure($sformatf("%s_l2_%0d_exit_cycles", la_name(what), k), cyc - la_on_cyc);
   end
   wait_cycles(gap);
   if (to_run) begin
@@ -233,7 +263,7 @@ task automatic la_cycle(input int k, input int gap, input logic to_run, input st
   end
   check(rec_find(d, 0, ST_ISO_0, 0) >= 0, $sformatf(
         "%s: L2 %0d releases its isolation after DOM_ON", what, k));
-  fd_expect_off(d, LA_OFF_MAX, what);
+  la_expect_off(d, LA_OFF_MAX, to_run, what);
   for (int c = CORES_PER_CLUSTER * k; c < CORES_PER_CLUSTER * (k + 1); c++) begin
     check(dom_is_off(c), $sformatf("%s: core %0d stays off", what, c));
     check(rec_find(c, 0, ST_SEG_ON, 0) < 0, $sformatf("%s: core %0d never switches on", what, c));
@@ -255,6 +285,9 @@ task automatic la_cycle(input int k, input int gap, input logic to_run, input st
     check(la_dec_cyc[dec_before] > la_off_cyc, $sformatf(
           "%s: the decision follows the release (cycles %0d and %0d)", what,
           la_dec_cyc[dec_before], la_off_cyc));
+    if (to_run)
+      measure($sformatf("%s_l2_%0d_release_to_decision_cycles", la_name(what), k),
+              la_dec_cyc[dec_before] - la_off_cyc);
   end
   la_compare_exit_entry(d, saved, what);
   check(rec_ticks_between(d, ST_CLK_0, 0, ST_CLK_1, 1) <= 1, $sformatf(
@@ -293,10 +326,10 @@ task automatic t_l2_alone_unstarted();
   pkg_setup();
   reg_wr(R_IRQ_STATUS, 32'h3FF);
   core_enter_wfi(16'h0001, idle_at);
-  fd_expect_off(DOM_CORE0, 3000, what);
-  fd_expect_off(DOM_L2_0, LA_OFF_MAX, what);
-  fd_expect_off(DOM_LLC, LA_OFF_MAX, what);
-  fd_expect_off(DOM_FABRIC, LA_OFF_MAX, what);
+  la_expect_off(DOM_CORE0, 3000, 1'b1, what);
+  la_expect_off(DOM_L2_0, LA_OFF_MAX, 1'b1, what);
+  la_expect_off(DOM_LLC, LA_OFF_MAX, 1'b1, what);
+  la_expect_off(DOM_FABRIC, LA_OFF_MAX, 1'b1, what);
   check(all_dom_off(), $sformatf("%s: every domain off", what));
   pkg_wait_stop(LA_OFF_MAX, stop_at);
   check(stop_at > 0, $sformatf("%s: the package sleeps and the control clock stops", what));
@@ -330,8 +363,8 @@ task automatic la_cluster_down(input int k, input string what);
   wake_cores(mask, what);
   core_enter_wfi(mask, idle_at);
   for (int c = CORES_PER_CLUSTER * k; c < CORES_PER_CLUSTER * (k + 1); c++)
-    fd_expect_off(c, 3000, what);
-  fd_expect_off(DOM_L2_0 + k, LA_OFF_MAX, what);
+    la_expect_off(c, 3000, 1'b1, what);
+  la_expect_off(DOM_L2_0 + k, LA_OFF_MAX, 1'b1, what);
   check(fd_cluster_idle(k), $sformatf(
         "%s: model keeps the cluster %0d event with its four cores off", what, k));
 endtask
@@ -508,8 +541,8 @@ task automatic la_core_wake(input int k, input int c, input string what);
   // Core idles, L2 follows
   rec_clear_all();
   core_enter_wfi(N_CORE'(1) << c, idle_at);
-  fd_expect_off(c, 3000, what);
-  fd_expect_off(d, LA_OFF_MAX, what);
+  la_expect_off(c, 3000, 1'b1, what);
+  la_expect_off(d, LA_OFF_MAX, 1'b1, what);
   check(fd_cluster_idle(k), $sformatf("%s: model gives cluster %0d an event with core %0d idle",
                                       what, k, c));
   check_eq($sformatf("%s: decisions of context %0d after core %0d idles", what, N_CORE + k, c), 1,
