@@ -61,14 +61,16 @@ stays in ``make test`` and runs the same loop from the reset limit.
 ``make soak`` runs more seeds of the general or the mixed random test, and
 ``make quality`` replays the idle traces.
 
-``make long`` also holds the Icarus runs of 22 top-level tests whose Verilator
+``make long`` also holds the Icarus runs of 29 top-level tests whose Verilator
 runs stay in ``make test``. They are the offset sweeps ``pkg_wake_race``,
-``pkg_apb_stop`` and ``pkg_ccu_late_race``, the long estimation and capping
-runs ``est_energy``, ``est_be_storm``, ``cap_step_reset_limit``,
-``lat_decision_est`` and ``dvfs_interleave``, the random seeds ``rand_s1`` to ``rand_s4``,
-``rand_soak112``, ``rand_soak115``, ``rand_pred1``, ``rand_pred2`` and
-``rand_mix1`` to ``rand_mix4``, the cover-point tests
-``cov_pkg_refuse_timer`` and ``cov_cap_sat``. Each is marked ``verilator`` in ``dv/top/tests.list`` and ``icarus`` in
+``pkg_apb_stop`` and ``pkg_ccu_late_race``, the long estimation, capping and
+latency runs ``est_energy``, ``est_be_storm``, ``cap_step_reset_limit``,
+``lat_decision_est``, ``lat_decision_ret``, ``lat_decision_commit`` and
+``dvfs_interleave``, the random seeds ``rand_s1`` to ``rand_s4``,
+``rand_soak112``, ``rand_soak115``, ``rand_pred1``, ``rand_pred2``,
+``rand_mix1`` to ``rand_mix4`` and ``rand_ret1`` to ``rand_ret3``, the
+retention sweeps ``ret_dec_modes`` and ``ret_tx_sweep``, and the cover-point
+tests ``cov_pkg_refuse_timer`` and ``cov_cap_sat``. Each is marked ``verilator`` in ``dv/top/tests.list`` and ``icarus`` in
 ``dv/top/tests_long.list``, and runs the same rounds in Icarus as it did in
 ``make test``. The 14 of them listed first took about 4,000 of the 5,500 CPU
 seconds estimated for the Icarus top-level tests, so ``make test`` keeps every test in
@@ -136,6 +138,60 @@ They are listed in the table below.
      - Every switch enable edge against a cycle model of the rush arbiter and
        of the X_SEG, X_HOLD and OFF steps, and a re-grant that takes over a
        charge waiting for release
+
+L2s over cores that are off, and commits in the burst
+-----------------------------------------------------
+
+Eight top-level tests cover an L2 that is up while its four cores are off or
+faulted, and a BE_COMMIT written during the burst of 16 simultaneous idle
+entries. The points ``cp_cluster_l2_alone_start`` and
+``cp_cluster_l2_on_end`` belong to the first seven. The tests are listed in
+the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - ``l2_alone_unstarted``
+     - Boot, POLICY_MODE 0x1111, DOM_ON of L2 1 with cores 4 to 7 never
+       started, DOM_OFF 50 cycles after it runs
+     - One decision in RUN, L2 1 powers off with its steps and log against
+       the sequence model, and the cluster flag follows the decision model
+   * - ``l2_alone_after_run``
+     - Cores 8 to 11 run, idle and power off with L2 2, then DOM_ON and
+       DOM_OFF of L2 2
+     - The L2 wake ends the cluster event, the release starts the next one,
+       and L2 2 powers off again
+   * - ``l2_alone_early_release``
+     - DOM_OFF in every state of the L2's exit, for cores never started and
+       for cores that ran before
+     - The event begins in the first cycle of RUN and the L2 powers off
+   * - ``l2_alone_core_wake``
+     - A core interrupt under an L2 released alone, then its WFI
+     - The cluster behaves as a normal cluster, L2 down after its cores
+   * - ``l2_hold_release``
+     - An L2 held by DOM_ON while its four cores idle and power off, or are
+       clock gated, released in RUN and during its exit
+     - No cluster event while held, and the L2 clock stops within 100
+       cycles of the release
+   * - ``l2_unwind_reidle``
+     - A core woken in each L2 entry state before the commit, back in WFI at
+       once or a few cycles later
+     - The L2 still powers off after its cores in every run
+   * - ``l2_core_fault``
+     - A core in FAULT under an L2 whose other cores are off, then a core
+       whose exit timed out (X_HOLD) and its retry
+     - The L2 powers down over the faulted core, stays up over X_HOLD, and
+       both come back after the retry
+   * - ``lat_decision_commit``
+     - All 16 idle pins at once with both datapath clients busy and a
+       BE_COMMIT at offsets across the burst, in the table, moving-average
+       and R modes
+     - Every decision within 96 cycles of the pins, and each on the
+       coefficient set in force before or after the commit
 
 Unstarted cores, table writes and datapath load
 -----------------------------------------------
@@ -441,11 +497,11 @@ the table below. The hit counts are those of one ``make coverage`` run
      - An L2 whose DOM_ON bit is clear runs at its pins while every segment
        of its four cores is off, outside a cluster event, so a cluster event
        begins with all four cores off and the L2 awake
-     - None yet
+     - ``l2_alone_*``, ``l2_hold_release``
    * - ``cp_cluster_l2_on_end``
      - A DOM_ON write sets the bit of an L2 during a cluster event, which
        its own wake then ends
-     - None yet
+     - ``l2_alone_after_run``, ``l2_alone_early_release``
    * - ``cp_rst_ctl_alone`` ``cp_rst_aon_alone`` ``cp_rst_both``
      - Each reset asserted alone, and both together
      - ``por_assert``, ``reset_*``

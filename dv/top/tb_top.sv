@@ -1219,6 +1219,7 @@ module tb_top;
   `include "tests_faults_dec.svh"
   `include "tests_l2alone.svh"
   `include "tests_ret_order.svh"
+  `include "tests_commit_lat.svh"
 `endif
 
   // ===========================================================================
@@ -1390,6 +1391,7 @@ module tb_top;
   `PNC_TEST("ret_abort_iso_l2", t_ret_abort_iso_l2())
   `PNC_TEST("ret_lost_l2_exit", t_ret_lost_l2_exit())
   `PNC_TEST("ret_lost_l2_entry", t_ret_lost_l2_entry())
+  `PNC_TEST("lat_decision_commit", t_lat_decision_commit())
 `endif
   `PNC_TEST("pllwake_fabric", t_pllwake(PW_FABRIC, 0, WS_DEV, DOM_NPU - DEV_BASE, 1'b0, "pllwake_fabric"))
   `PNC_TEST("pllwake_dev", t_pllwake(WS_DEV, 0, WS_IRQ, 9, 1'b1, "pllwake_dev"))

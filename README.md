@@ -143,7 +143,7 @@ The make targets are listed below.
 | `make coverage` | Merges the coverage of the last `make test`, fails below 90 % of lines or branches and on a cover point of the test plan that is neither hit nor listed in `dv/known_failures.txt` |
 | `make formal` | Every SymbiYosys proof under `formal/`, failing on any proof that does not pass |
 | `make mutants` | Each one-line fault of `dv/mutants/table.tsv` on a copy of `rtl/`, against its unit test |
-| `make long` | `cap_step` and `cap_relock_traffic` in both simulators, the Icarus runs of the 19 top-level tests that `make test` runs in Verilator only, and the Verilator run of `pkg_sleep_long_idle` (outside CI) |
+| `make long` | `cap_step` and `cap_relock_traffic` in both simulators, the Icarus runs of the 29 top-level tests that `make test` runs in Verilator only, and the Verilator run of `pkg_sleep_long_idle` (outside CI) |
 | `make soak` | More seeds of the random top-level test in Verilator (outside CI) |
 | `make quality` | Idle-trace replay through the whole block in Verilator, against the energy oracle (outside CI) |
 | `make synth` | Synthesis of the whole block on ASAP7 and timing of the netlist at both corners |
@@ -260,7 +260,7 @@ simulator in `dv/top/tests.list` run in the other in `make long`.
 - The general random seeds `rand_s1` to `rand_s4` reach little predictor
   state. The predictor-depth seeds `rand_pred1` and `rand_pred2` exist for
   that state, and their reach is given in the verification document.
-- The Icarus runs of 22 long top-level tests (the package race sweeps, the
+- The Icarus runs of 29 long top-level tests (the package race sweeps, the
   long estimation and capping tests and every random seed) and the
   Verilator run of `pkg_sleep_long_idle` are in `make long`, not in CI, and
   some top-level tests run fewer rounds in Icarus. Every reduction is stated
