@@ -340,8 +340,8 @@ every test in the table are in ``make long``, with the rounds given here.
      - 12 idle instants
      - 4 idle instants
    * - ``lat_decision_commit``
-     - 43 bursts over the idle instant, the commit offset and the mode
-     - 22 bursts
+     - 45 bursts over the idle instant, the commit offset and the mode
+     - 13 bursts
    * - ``cap_step``, ``cap_step_reset_limit``, ``cap_relock_traffic``
      - Every limit step, 24 windows of code 4 per step
      - The first limit step over 8 windows of code 1, with every loop step

@@ -29,7 +29,7 @@ bad_known=$(grep -vE '^\s*(#|$)' "$known" | grep -vE '^(top|unit|cover)/[A-Za-z0
 [ -z "$bad_known" ] || { echo "$known: not an entry of the form id reason: $bad_known"; exit 1; }
 
 # Top-level tests that run more rounds or offsets in Verilator, started first
-slow_first="rand_pred1 rand_pred2 rand_mix1 rand_mix2 rand_mix3 rand_s1 rand_s2 rand_s3 rand_s4
+slow_first="lat_decision_commit rand_pred1 rand_pred2 rand_mix1 rand_mix2 rand_mix3 rand_s1 rand_s2 rand_s3 rand_s4
 pkg_wake_race pkg_apb_stop cap_step cap_step_reset_limit cap_relock_traffic est_energy dvfs_interleave lat_decision_est"
 
 # -----------------------------------------------------------------------------

@@ -7,23 +7,23 @@
 // =============================================================================
 // All 16 idle pins rise together at 480 control cycles per tick, with the
 // estimation window at 16 ticks, the capping loop on all seven PLLs and every
-// activity class pulsing about one cycle in eight, so both datapath clients
-// meet the burst of 20 break-even chains. Every core's timer is armed 2000
-// ticks ahead, so every context takes table case A (or the timer prediction
-// in the moving-average mode) and requests break-even. A BE_COMMIT is written
-// at a chosen offset from the idle pins. The idle instant is placed at a
-// chosen cycle of the estimation window, whose boundary B is the cycle in
-// which NOW reaches 1024 + 16n.
+// activity class pulsing about one cycle in eight, so that the datapath
+// clients meet the burst of 20 break-even chains. Every core's timer is armed
+// 2000 ticks ahead, so every context takes table case A, or the timer
+// prediction in the moving-average mode, and requests break-even. BE_COMMIT
+// is written at a chosen offset from the idle pins. B is the cycle in which
+// NOW reaches a window boundary (1024 + 16n).
 //
-// A core's decision is taken from its quiesce request at the pin, two cycles
-// after the decision as in lat_decision, and an L2's from the first DOM_STATE4
-// read (accept cycle) that shows it out of RUN. The decision output of the
-// predictor is recorded as well and gives the exact cycle of every context.
+// A core's decision is taken as two cycles before the rise of its quiesce
+// request, as in lat_decision, and an L2's at the accept cycle of the first
+// DOM_STATE4 read that shows it out of RUN. The decision output of the
+// predictor is recorded too, for the exact cycle of every context.
 //
 // The two coefficient sets alternate from commit to commit. One puts T_be far
 // below the timer prediction and the other far above it, so every decision
-// shows which set its chain ran on, and it must be the set in force before
-// the commit or the one committed.
+// shows which set its chain ran on. It must be the set in force before the
+// commit or the committed one, and the committed one for a commit accepted
+// before the first request.
 localparam int CL_REF_HALF = 20840;
 localparam int CL_TICK = 480;
 localparam int CL_WINDOW = 16;
@@ -451,17 +451,20 @@ task automatic cl_burst(input int g, input logic [15:0] mode_word, input logic f
   // A core decided to gate at once powers off, the others stay clock gated
   for (int c = 0; c < N_CORE; c++) begin
     if (cl_dec[c] < 0) continue;
-    if (cl_wait[c] == '0) check(dom_is_off(c), $sformatf("%s: core %0d off after a wait of 0", label, c));
-    else check(core_is_gated(c), $sformatf("%s: core %0d clock gated after a wait of %0d", label, c,
+    if (cl_wait[c] == '0)
+      check(dom_is_off(c), $sformatf("%s: core %0d off after a wait of 0", label, c));
+    else
+      check(core_is_gated(c), $sformatf("%s: core %0d clock gated after a wait of %0d", label, c,
                                         cl_wait[c]));
   end
   commit_text = "none";
-  if (commit_off >= 0) commit_text = $sformatf("at P + %0d", commit_off);
+  if (commit_off >= 0)
+    commit_text = $sformatf(
+        "at P + %0d, waiting from P + %0d, pulse at P + %0d", commit_off, cl_seen - p, cl_pulse - p);
   $display(
-      "NOTE %s: B at NOW %0d, P = B + %0d = F + %0d (F the first estimation request), commit %s, waiting from P + %0d, pulse at P + %0d, last decision core %0d (quiesce %0d) L2 pin %0d predictor %0d, %0d old and %0d new, estimation requests in %0d and capping requests in %0d of the cycles P to P + 96, estimation from B + %0d to B + %0d, capping from B + %0d to B + %0d",
-      label, target, p - b, from_est, commit_text,
-      cl_seen - p, cl_pulse - p, last_core, last_core + 2, last_l2, last_dec, n_old, n_new,
-      cl_est_n, cl_cap_n, cl_est_lo, cl_est_hi, cl_cap_lo, cl_cap_hi);
+      "NOTE %s: B at NOW %0d, P = B + %0d = F + %0d (F the first estimation request), commit %s, last decision core %0d (quiesce %0d) L2 pin %0d predictor %0d, %0d old and %0d new, estimation requests in %0d and capping requests in %0d of the cycles P to P + 96, estimation from B + %0d to B + %0d, capping from B + %0d to B + %0d",
+      label, target, p - b, from_est, commit_text, last_core, last_core + 2, last_l2, last_dec,
+      n_old, n_new, cl_est_n, cl_cap_n, cl_est_lo, cl_est_hi, cl_cap_lo, cl_cap_hi);
 
   cl_on = 1'b0;
   if (commit_off >= 0) cur = next;
@@ -490,21 +493,20 @@ function automatic string cl_group_name(input int g);
   endcase
 endfunction
 
+// F - 40 puts the start of the estimation processing inside the burst, and
+// F + 200 its end and the capping step.
 task automatic cl_sweep_args();
   int one_group;
   int value;
   cl_commit_lo = 0;
   cl_commit_hi = 60;
+  cl_idle_lo     = '{-40, 200, 200};
+  cl_idle_hi     = '{200, 200, 200};
+  cl_idle_step   = '{240, 1, 1};
 `ifdef VERILATOR
-  cl_idle_lo     = '{-80, -80, -40};
-  cl_idle_hi     = '{240, 240, 200};
-  cl_idle_step   = '{80, 80, 80};
-  cl_commit_step = '{16, 32, 32};
+  cl_commit_step = '{4, 16, 16};
 `else
-  cl_idle_lo     = '{-40, -40, -40};
-  cl_idle_hi     = '{200, -40, -40};
-  cl_idle_step   = '{80, 80, 80};
-  cl_commit_step = '{30, 30, 60};
+  cl_commit_step = '{32, 32, 32};
 `endif
   for (int g = 0; g < CL_GROUPS; g++) cl_group_on[g] = 1'b1;
   if ($value$plusargs("CL_GROUP=%d", one_group)) begin

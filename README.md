@@ -183,8 +183,8 @@ the Verilator runs of the named tests.
 | RTL coverage without the code between coverage pragmas: lines / branches | at least 90 % / 90 % | 99.8 / 99.8 % of 1,884 lines and 998 branches (99.3 / 98.2 % from the top-level tests alone), over the 169 passing Verilator runs of the suite | `make coverage` |
 | Test plan cover points hit by the top-level tests | every point hit or listed | 124 of 131 hit, the other 7 (retention) listed | `make coverage` |
 | CI, all six targets on a clean clone with an empty home folder, on the 8-core machine beside two layout runs and Icarus unit runs | 30 minutes on 8 cores, well inside 120 on 2 | 24.9 minutes, 10,217 CPU seconds, every target passed, 323 test runs; on two cores (`taskset -c 0,1`) 81.4 minutes, 9,634 CPU seconds, every target passed | `.ci/run` |
-| Formal proofs | every proof passes | 15 of 15 proofs passed, 14 unbounded and the L2 sequencer proof bounded at depth 60, in 43 s of wall time (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
-| Mutants: one-line faults of `dv/mutants/table.tsv` killed by their test or proved equivalent | every row, at most two waived | 64 of 64: 56 killed, 7 proved equivalent by eqy and M04 by a SymbiYosys miter (eqy cannot prove it), none waived | `make mutants` |
+| Formal proofs | every proof passes | 15 of 15 proofs passed, 14 unbounded and the L2 sequencer proof bounded at depth 60, in 253 s of wall time, the time of the datapath proof with its two coefficient banks, which runs beside the others (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
+| Mutants: one-line faults of `dv/mutants/table.tsv` killed by their test or proved equivalent | every row, at most two waived | 68 of 68: 60 killed, 7 proved equivalent by eqy and M04 by a SymbiYosys miter (eqy cannot prove it), none waived | `make mutants` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps, with KP 1.0 and KI 8.0 (CAP_PI), BAND 0xFF and MIN_STEP 8 (CAP_STEP), chosen for the testbench's plant. Firmware sets these for its own plant. | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit, with KP 1.0 and KI 8.0 (CAP_PI), BAND 0xFF and MIN_STEP 8 (CAP_STEP), chosen for the testbench's plant. Firmware sets these for its own plant. | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
 | Current throttle from a sustained activity step at the pins | within 16 cycles | 11 cycles (release 11) | `make test` (`throttle_lat`) |
@@ -197,11 +197,11 @@ elapsed time at one model delay less the time at twice that delay. Every
 figure of `make test` above comes from the CI run of the final tree, and
 `cap_step` was run in Verilator on the same build.
 
-The suite has 17 unit testbenches, run in both simulators, and 161 top-level
-tests: the 159 of `dv/top/tests.list`, 41 of them for retention, and
+The suite has 17 unit testbenches, run in both simulators, and 169 top-level
+tests: the 167 of `dv/top/tests.list`, 41 of them for retention, and
 `cap_step` and `cap_relock_traffic` in `make long`. Tests marked for one
 simulator in `dv/top/tests.list` run in the other in `make long`.
-`make mutants` runs the 64 one-line faults of `dv/mutants/table.tsv`.
+`make mutants` runs the 68 one-line faults of `dv/mutants/table.tsv`.
 
 ## Known issues
 
