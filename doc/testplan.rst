@@ -61,7 +61,7 @@ stays in ``make test`` and runs the same loop from the reset limit.
 ``make soak`` runs more seeds of the general or the mixed random test, and
 ``make quality`` replays the idle traces.
 
-``make long`` also holds the Icarus runs of 29 top-level tests whose Verilator
+``make long`` also holds the Icarus runs of 37 top-level tests whose Verilator
 runs stay in ``make test``. They are the offset sweeps ``pkg_wake_race``,
 ``pkg_apb_stop`` and ``pkg_ccu_late_race``, the long estimation, capping and
 latency runs ``est_energy``, ``est_be_storm``, ``cap_step_reset_limit``,
@@ -69,8 +69,12 @@ latency runs ``est_energy``, ``est_be_storm``, ``cap_step_reset_limit``,
 ``dvfs_interleave``, the random seeds ``rand_s1`` to ``rand_s4``,
 ``rand_soak112``, ``rand_soak115``, ``rand_pred1``, ``rand_pred2``,
 ``rand_mix1`` to ``rand_mix4`` and ``rand_ret1`` to ``rand_ret3``, the
-retention sweeps ``ret_dec_modes`` and ``ret_tx_sweep``, and the cover-point
-tests ``cov_pkg_refuse_timer`` and ``cov_cap_sat``. Each is marked ``verilator`` in ``dv/top/tests.list`` and ``icarus`` in
+retention sweeps ``ret_dec_modes`` and ``ret_tx_sweep``, the cover-point
+tests ``cov_pkg_refuse_timer`` and ``cov_cap_sat``, and the eight longest
+Icarus runs of the rest, ``lat_decision``, ``pkg_ccu_late``,
+``l2_alone_early_release``, ``therm_hyst``, ``pkg_ccu_kept``,
+``cov_storm_saturate``, ``pkg_refuse`` and ``sensor_lost_hot``, which took
+about 1,340 CPU seconds of a CI run together. Each is marked ``verilator`` in ``dv/top/tests.list`` and ``icarus`` in
 ``dv/top/tests_long.list``, and runs the same rounds in Icarus as it did in
 ``make test``. The 14 of them listed first took about 4,000 of the 5,500 CPU
 seconds estimated for the Icarus top-level tests, so ``make test`` keeps every test in
@@ -495,9 +499,11 @@ the table below. The hit counts are those of one ``make coverage`` run
      - ``l2wait_clock``
    * - ``cp_cluster_l2_alone_start``
      - An L2 whose DOM_ON bit is clear runs at its pins while every segment
-       of its four cores is off, outside a cluster event, so a cluster event
-       begins with all four cores off and the L2 awake
-     - ``l2_alone_*``, ``l2_hold_release``
+       of its four cores is off, outside a cluster event. This is the start
+       of a cluster event with all four cores off and the L2 awake, but the
+       pins do not tell it from an L2 that runs before a core woken by a
+       timer has switched on, so random and exit tests hit it too
+     - ``l2_alone_*``, ``l2_hold_release``, ``l2_core_fault``
    * - ``cp_cluster_l2_on_end``
      - A DOM_ON write sets the bit of an L2 during a cluster event, which
        its own wake then ends
@@ -526,72 +532,71 @@ Results
 Cover point hits
 ----------------
 
-The hit counts below come from one ``make coverage`` run on this tree, over
-the 140 passing top-level tests of the 148 of ``dv/top/tests.list`` that run
-in Verilator. The other 8 are the known failures of
-``dv/known_failures.txt``, whose data are not merged. Of the 131 points, 118
-were hit. The 13 missed are retention points, each listed as
-``cover/LABEL`` in ``dv/known_failures.txt`` with its reason. Over the same
-runs the RTL lines and branches of the top-level tests alone reach 98.8 %
-(1821 of 1844) and 97.1 % (950 of 978), and with the unit testbenches
-99.7 % (1845 of 1850) and 98.9 % (971 of 982). The points
-``cp_cluster_l2_alone_start`` and ``cp_cluster_l2_on_end`` were added after
-that run and have no count.
+The hit counts below come from the ``make coverage`` run of a CI run of
+this tree, over the 160 passing Verilator runs of top-level tests. The 6
+known failures of ``dv/known_failures.txt`` that run in Verilator are not
+merged. Of the 133 points, 126 were hit. The 7 missed are retention points,
+each listed as ``cover/LABEL`` in ``dv/known_failures.txt`` with its reason.
+Over the same runs the RTL lines and branches of the top-level tests alone
+reach 99.3 % (1867 of 1880) and 98.2 % (976 of 994), and with the unit
+testbenches 99.8 % (1882 of 1886) and 99.8 % (996 of 998).
 
 ==================================  ========  ==============
 Cover point                             Hits  Status
 ==================================  ========  ==============
+``cp_cluster_l2_alone_start``            380  hit
+``cp_cluster_l2_on_end``                  93  hit
 ``cp_cluster_seq_flush``                   0  known miss
 ``cp_cluster_seq_off``                     0  known miss
 ``cp_cluster_seq_stop``                    0  known miss
-``cp_cluster_seq_wake``                   27  hit
+``cp_cluster_seq_wake``                   46  hit
 ``cp_core_promo_off``                     45  hit
 ``cp_core_promo_start``                   46  hit
 ``cp_core_promo_wake_off_part``            1  hit
-``cp_core_promo_wake_power_up``           86  hit
-``cp_core_ret_reached``                  178  hit
-``cp_core_ret_restore``                  131  hit
-``cp_core_ret_wake_commit``                0  known miss
+``cp_core_promo_wake_power_up``          173  hit
+``cp_core_ret_reached``                  240  hit
+``cp_core_ret_restore``                  218  hit
+``cp_core_ret_wake_commit``                4  hit
 ``cp_core_ret_wake_iso``                   0  known miss
-``cp_core_ret_wake_retain``                0  known miss
-``cp_core_ret_wake_retain_ack``            3  hit
-``cp_core_ret_wake_swoff``                 0  known miss
-``cp_core_wake_clkgate``                  28  hit
-``cp_core_wake_commit``                   13  hit
+``cp_core_ret_wake_retain``                1  hit
+``cp_core_ret_wake_retain_ack``           10  hit
+``cp_core_ret_wake_swoff``                10  hit
+``cp_core_wake_clkgate``                  29  hit
+``cp_core_wake_commit``                   18  hit
 ``cp_core_wake_iso``                      10  hit
-``cp_core_wake_quiesce``                  38  hit
-``cp_core_wake_save``                     60  hit
-``cp_core_wake_swoff``                    45  hit
-``cp_core_wake_wait``                   1604  hit
+``cp_core_wake_quiesce``                  47  hit
+``cp_core_wake_save``                     59  hit
+``cp_core_wake_swoff``                    50  hit
+``cp_core_wake_wait``                  45659  hit
 ``cp_flush_err_done_held``                 7  hit
-``cp_l2_iso_wait_clock_off``           23331  hit
+``cp_l2_iso_wait_clock_off``           24461  hit
 ``cp_l2_promo_off``                        0  known miss
-``cp_l2_ret_reached``                     56  hit
-``cp_l2_ret_restore``                     27  hit
-``cp_l2_ret_wake_commit``                  0  known miss
+``cp_l2_ret_reached``                    122  hit
+``cp_l2_ret_restore``                     46  hit
+``cp_l2_ret_wake_commit``                  4  hit
 ``cp_l2_ret_wake_iso``                     0  known miss
-``cp_l2_ret_wake_retain``                  0  known miss
-``cp_l2_ret_wake_retain_ack``              1  hit
-``cp_l2_ret_wake_swoff``                   0  known miss
-``cp_l2_wake_clkgate``                    12  hit
-``cp_l2_wake_commit``                      4  hit
+``cp_l2_ret_wake_retain``                  3  hit
+``cp_l2_ret_wake_retain_ack``              9  hit
+``cp_l2_ret_wake_swoff``                   7  hit
+``cp_l2_wake_clkgate``                    75  hit
+``cp_l2_wake_commit``                     11  hit
 ``cp_l2_wake_flush``                     266  hit
 ``cp_l2_wake_flush_late``                 16  hit
 ``cp_l2_wake_hold``                        1  hit
 ``cp_l2_wake_iso``                         4  hit
 ``cp_l2_wake_save``                       42  hit
-``cp_l2_wake_swoff``                       4  hit
-``cp_l2_wake_wait``                      902  hit
-``cp_log_abort``                        8125  hit
+``cp_l2_wake_swoff``                      31  hit
+``cp_l2_wake_wait``                      988  hit
+``cp_log_abort``                        8128  hit
 ``cp_log_aon_reset``                       3  hit
 ``cp_log_cap_sat``                         1  hit
 ``cp_log_flush_err``                       7  hit
-``cp_log_gated``                       11797  hit
+``cp_log_gated``                       11909  hit
 ``cp_log_pkg_refused``                   460  hit
 ``cp_log_pkg_sleep``                     164  hit
 ``cp_log_pkg_wake``                      164  hit
-``cp_log_ret_lost``                        3  hit
-``cp_log_running``                     12116  hit
+``cp_log_ret_lost``                        5  hit
+``cp_log_running``                     12226  hit
 ``cp_log_sensor_lost``                     7  hit
 ``cp_log_sensor_stale``                    8  hit
 ``cp_log_therm_limit``                   126  hit
@@ -610,18 +615,18 @@ Cover point                             Hits  Status
 ``cp_log_to_retain``                       3  hit
 ``cp_log_to_rrestore``                     1  hit
 ``cp_log_to_save``                         2  hit
-``cp_log_to_switch``                       5  hit
-``cp_mode0_idle_end``                    550  hit
-``cp_mode1_core_gated``                 2276  hit
-``cp_mode1_idle_end``                   1823  hit
-``cp_mode2_core_gated``                  134  hit
-``cp_mode2_idle_end``                    178  hit
+``cp_log_to_switch``                       6  hit
+``cp_mode0_idle_end``                    555  hit
+``cp_mode1_core_gated``                 2443  hit
+``cp_mode1_idle_end``                   1953  hit
+``cp_mode2_core_gated``                  182  hit
+``cp_mode2_idle_end``                    317  hit
 ``cp_mode3_core_gated``                  675  hit
 ``cp_mode3_idle_end``                   1448  hit
-``cp_mode4_core_gated``                 2320  hit
-``cp_mode4_idle_end``                   2541  hit
-``cp_mode5_core_gated``                 3789  hit
-``cp_mode5_idle_end``                   4050  hit
+``cp_mode4_core_gated``                 2372  hit
+``cp_mode4_idle_end``                  46591  hit
+``cp_mode5_core_gated``                 4034  hit
+``cp_mode5_idle_end``                   4386  hit
 ``cp_pkg_entry_rails_only``                1  hit
 ``cp_pkg_refuse_aon_reset``                1  hit
 ``cp_pkg_refuse_apb``                     46  hit
@@ -633,7 +638,7 @@ Cover point                             Hits  Status
 ``cp_pkg_wake_deadline``                  10  hit
 ``cp_pkg_wake_dev``                      100  hit
 ``cp_pkg_wake_ext``                        6  hit
-``cp_pkg_wake_irq``                       67  hit
+``cp_pkg_wake_irq``                       69  hit
 ``cp_pkg_wake_npu_pll_off``               93  hit
 ``cp_pkg_wake_pll_late_en``              511  hit
 ``cp_pll_enable_timeout``                680  hit
@@ -642,36 +647,36 @@ Cover point                             Hits  Status
 ``cp_policy_param_idle``                  84  hit
 ``cp_pstate_own_cluster_flush``            5  hit
 ``cp_pstate_uncore_flush``                 4  hit
-``cp_ret_late_ack``                        1  hit
+``cp_ret_late_ack``                        4  hit
 ``cp_ret_lost_in_iso``                     1  hit
 ``cp_ret_lost_in_ret``                     1  hit
-``cp_ret_lost_in_xseg``                    1  hit
+``cp_ret_lost_in_xseg``                    2  hit
 ``cp_rst_aon_alone``                       5  hit
 ``cp_rst_aon_first_access``                4  hit
 ``cp_rst_aon_pkg_entry``                   1  hit
 ``cp_rst_aon_pkg_sleep``                   1  hit
 ``cp_rst_aon_traffic``                     5  hit
 ``cp_rst_both``                            1  hit
-``cp_rst_ctl_alone``                      21  hit
+``cp_rst_ctl_alone``                      26  hit
 ``cp_rst_ctl_apb``                         1  hit
-``cp_rst_ctl_dvfs_handshake``              1  hit
-``cp_rst_ctl_first_access``              308  hit
+``cp_rst_ctl_dvfs_handshake``              6  hit
+``cp_rst_ctl_first_access``              358  hit
 ``cp_rst_ctl_pkg_sleep``                   7  hit
-``cp_rst_ctl_seq_handshake``              21  hit
+``cp_rst_ctl_seq_handshake``              26  hit
 ``cp_sensor_lost_cap_on``                  2  hit
 ``cp_sensor_lost_stepped``                 3  hit
 ``cp_sensor_lost_unmapped``                1  hit
-``cp_state_n_retain``                      4  hit
+``cp_state_n_retain``                     64  hit
 ``cp_state_r_fault``                       3  hit
-``cp_state_r_lost``                        3  hit
-``cp_state_ret``                          51  hit
+``cp_state_r_lost``                        9  hit
+``cp_state_ret``                         215  hit
 ``cp_state_x_rrestore``                    0  known miss
 ``cp_therm_failsafe_written``              8  hit
 ``cp_therm_lost_cleared``                  6  hit
 ``cp_therm_lost_read``                   232  hit
 ``cp_trip_pkg_entry``                      1  hit
-``cp_wake16_staged_done``                 17  hit
-``cp_wake16_start``                       17  hit
+``cp_wake16_staged_done``                 19  hit
+``cp_wake16_start``                       19  hit
 ==================================  ========  ==============
 
 Run time

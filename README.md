@@ -143,7 +143,7 @@ The make targets are listed below.
 | `make coverage` | Merges the coverage of the last `make test`, fails below 90 % of lines or branches and on a cover point of the test plan that is neither hit nor listed in `dv/known_failures.txt` |
 | `make formal` | Every SymbiYosys proof under `formal/`, failing on any proof that does not pass |
 | `make mutants` | Each one-line fault of `dv/mutants/table.tsv` on a copy of `rtl/`, against its unit test |
-| `make long` | `cap_step` and `cap_relock_traffic` in both simulators, the Icarus runs of the 29 top-level tests that `make test` runs in Verilator only, and the Verilator run of `pkg_sleep_long_idle` (outside CI) |
+| `make long` | `cap_step` and `cap_relock_traffic` in both simulators, the Icarus runs of the 37 top-level tests that `make test` runs in Verilator only, and the Verilator run of `pkg_sleep_long_idle` (outside CI) |
 | `make soak` | More seeds of the random top-level test in Verilator (outside CI) |
 | `make quality` | Idle-trace replay through the whole block in Verilator, against the energy oracle (outside CI) |
 | `make synth` | Synthesis of the whole block on ASAP7 and timing of the netlist at both corners |
@@ -175,13 +175,14 @@ the Verilator runs of the named tests.
 | Controller cycles of the DVFS handshakes a power-gated exit waits on, pin to pin: regulator acknowledge rise to request fall and acknowledge fall to PLL step / lock rise to clock enable after an enable and after an update / acknowledge rise to clock enable without a PLL step | as specified: 3 and 4 / 4 and 5 / 5 cycles | 3 and 4 / 4 and 5 / 5 cycles, the core one cycle after its L2 | `make test` (`lat_dvfs_hs`) |
 | Last gating decision with all 16 cores idle in one cycle, core / L2 | at most 96 cycles | 75 / 63 cycles | `make test` (`lat_decision`) |
 | The same with the power estimate at its shortest window and every domain active | at most 96 cycles | 75 cycles | `make test` (`lat_decision_est`) |
+| The same at 480 cycles per tick with both datapath clients requesting and a BE_COMMIT accepted at offsets across the burst, in the table and moving-average modes / with R for the L2s | at most 96 cycles | 72 / 77 cycles over 45 bursts, each decision on the coefficients before or after its commit | `make test` (`lat_decision_commit`) |
 | Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.4 / +0.33 / +1.7 / +1.1 % | `make quality` |
 | The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | within 10 % on every family | +1.14 / +0.15 / +1.44 / +0.99 % | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
 | Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.33 / +2.0 / +4.0 % | `make quality` |
 | Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal) | `make quality` |
 | The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
-| RTL coverage without the code between coverage pragmas: lines / branches | at least 90 % / 90 % | 99.8 / 99.8 % of 1,884 lines and 998 branches (99.3 / 98.2 % from the top-level tests alone), over the 169 passing Verilator runs of the suite | `make coverage` |
-| Test plan cover points hit by the top-level tests | every point hit or listed | 124 of 131 hit, the other 7 (retention) listed | `make coverage` |
+| RTL coverage without the code between coverage pragmas: lines / branches | at least 90 % / 90 % | 99.8 / 99.8 % of 1,886 lines and 998 branches (99.3 / 98.2 % from the top-level tests alone), over the 177 passing Verilator runs of the suite | `make coverage` |
+| Test plan cover points hit by the top-level tests | every point hit or listed | 126 of 133 hit, the other 7 (retention) listed | `make coverage` |
 | CI, all six targets on a clean clone with an empty home folder, on the 8-core machine beside two layout runs and Icarus unit runs | 30 minutes on 8 cores, well inside 120 on 2 | 24.9 minutes, 10,217 CPU seconds, every target passed, 323 test runs; on two cores (`taskset -c 0,1`) 81.4 minutes, 9,634 CPU seconds, every target passed | `.ci/run` |
 | Formal proofs | every proof passes | 15 of 15 proofs passed, 14 unbounded and the L2 sequencer proof bounded at depth 60, in 253 s of wall time, the time of the datapath proof with its two coefficient banks, which runs beside the others (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Mutants: one-line faults of `dv/mutants/table.tsv` killed by their test or proved equivalent | every row, at most two waived | 68 of 68: 60 killed, 7 proved equivalent by eqy and M04 by a SymbiYosys miter (eqy cannot prove it), none waived | `make mutants` |
@@ -260,8 +261,9 @@ simulator in `dv/top/tests.list` run in the other in `make long`.
 - The general random seeds `rand_s1` to `rand_s4` reach little predictor
   state. The predictor-depth seeds `rand_pred1` and `rand_pred2` exist for
   that state, and their reach is given in the verification document.
-- The Icarus runs of 29 long top-level tests (the package race sweeps, the
-  long estimation and capping tests and every random seed) and the
+- The Icarus runs of 37 long top-level tests (the package race sweeps, the
+  long estimation, capping and latency tests, every random seed and the
+  eight longest Icarus runs of the rest) and the
   Verilator run of `pkg_sleep_long_idle` are in `make long`, not in CI, and
   some top-level tests run fewer rounds in Icarus. Every reduction is stated
   in `dv/top/tests.list` and `dv/top/tests_long.list`.
