@@ -448,8 +448,8 @@ fix and its covering test.
        entered.
      - high
      - A core counts as idle for its cluster while its own event lasts or
-       while it is off and not being woken, and a cluster event needs one
-       core with an event of its own.
+       while it is off and not being woken, and a cluster event whose four
+       cores are all off needs its L2 in RUN (R20).
      - ``idle_mon``, top ``cluster_unstarted``, ``cluster_unstarted_pkg``,
        ``cluster_half_started``
    * - R14
