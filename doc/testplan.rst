@@ -683,63 +683,48 @@ Run time
 ========
 
 One run of ``.ci/run`` on a clean clone of the final tree, with an empty
-home folder, passed every target in 24.9 minutes of wall time on the 8-core
-machine, while two unit layout runs and Icarus unit testbenches ran beside
-it. The targets, in the order in which the script runs them, are listed
-below with the wall time and the processor time (user and system, with
-every child).
+home folder and nothing else running, passed every target in 40.4 minutes of
+wall time on the 8-core machine. The targets, in the order in which the
+script runs them, are listed below with the wall time and the processor time
+(user and system, with every child).
 
 =============  ==========  ==========
 Target         Wall s      CPU s
 =============  ==========  ==========
-``lint``               6           6
-``elab``               5           6
-``mutants``          148         787
-``formal``            43         147
-``test``           1,280       9,258
-``coverage``          13          13
-Total              1,495      10,217
+``lint``              11          11
+``elab``               9          11
+``mutants``          212       1,149
+``formal``           274         454
+``test``           1,908      13,016
+``coverage``          14          14
+Total              2,428      14,655
 =============  ==========  ==========
 
-``make test`` made 323 runs. The 315 that are not listed in
+``make test`` made 330 runs. The 322 that are not listed in
 ``dv/known_failures.txt`` passed, and the 8 listed ones failed as listed.
-Its longest job was the Verilator build of ``tb_top`` with coverage (679 s
-wall, 2,017 CPU seconds), whose front end holds about 11.6 GB and whose C++
+Its longest job was the Verilator build of ``tb_top`` with coverage (1,137 s
+wall, 3,214 CPU seconds), whose front end holds about 12.7 GB and whose C++
 is compiled with four jobs once the front end has exited. The longest runs
-after it were ``rand_pred2``, ``rand_pred1`` and ``cap_step_reset_limit``
-in Verilator, about six minutes each.
+after it were ``rand_pred2``, ``rand_pred1``, ``cap_step_reset_limit`` and
+``lat_decision_commit`` in Verilator, about seven to eight minutes each. The
+run misses the aim of 30 minutes on 8 cores. This machine is slower than the
+one of the earlier figure of 24.9 minutes, whose build of ``tb_top`` took
+2,017 CPU seconds.
 
 A mutant run stops at its first failing check, so a killed row costs 1 CPU
-second or less in most cases and 70 at most (M42, which survives Icarus
-and is killed by ``unit/power_est`` in Verilator). The 8 rows that survive run their whole test in
-Icarus. The 7 rows proved by eqy then run it in Verilator as well, because
-each proof is older than the files it read, and M04 reruns its miter proof
-instead, which took 29 s in this run. The eqy proofs of M33, M37, M38 and
-M40, whose files changed since they were recorded, were run again on the
-final tree with the commands their rows give, and each passed. The Verilator builds share
+second or less in most cases and 102 at most (M42, which survives Icarus
+and is killed by ``unit/power_est`` in Verilator). The 8 rows that survive
+run their whole test in Icarus. The 7 rows proved by eqy then run it in
+Verilator as well, because each proof is older than the files it read, and
+M04 reruns its miter proof instead, which took 38 s in this run. None of
+the files that the eqy proofs read changed with the cluster rule or the
+coefficient banks. The Verilator builds share
 one ccache in ``build/ccache``, which saves the runtime compile of every
 build after the first.
 
 Two cores
 ---------
 
-A run of ``.ci/run`` on a clean clone of the final tree, pinned to two cores
-with ``taskset -c 0,1`` while the other six cores were mostly idle, passed
-every target in 81.4 minutes. Its targets are listed below.
-
-=============  ==========  ==========
-Target         Wall s      CPU s
-=============  ==========  ==========
-``lint``               6           6
-``elab``               5           6
-``mutants``          424         769
-``formal``            78         146
-``test``           4,355       8,694
-``coverage``          13          13
-Total              4,881       9,634
-=============  ==========  ==========
-
-The Verilator build of ``tb_top`` took 1,216 s of it with two compile jobs.
-The run is inside the 120 minutes that CI allows. The two cores share
-memory bandwidth and caches with the other six, so a separate 2-core machine
-may differ, which was not measured.
+No run on two cores was completed on the final tree. Its 14,655 CPU
+seconds put such a run near the 120 minutes that CI allows. An earlier tree
+took 81.4 minutes on two cores of a faster machine (``taskset -c 0,1``).

@@ -59,7 +59,7 @@ Every harness starts in reset. Unless stated otherwise, every input is free
 in every cycle, and so is the reset after the first cycle.
 
 A run of ``make formal`` in the CI run of this tree, on the loaded 8-core
-machine, passed all 15 proofs (``cap_therm`` included) in 253 s of wall time,
+machine, passed all 15 proofs (``cap_therm`` included) in 274 s of wall time, about
 the time of ``datapath``, which ran beside the others.
 The per-proof results in the table below are from an earlier run of the 14
 proofs before the code-review fixes, with ``FORMAL_JOBS=4`` at a load average

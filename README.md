@@ -183,8 +183,8 @@ the Verilator runs of the named tests.
 | The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
 | RTL coverage without the code between coverage pragmas: lines / branches | at least 90 % / 90 % | 99.8 / 99.8 % of 1,886 lines and 998 branches (99.3 / 98.2 % from the top-level tests alone), over the 177 passing Verilator runs of the suite | `make coverage` |
 | Test plan cover points hit by the top-level tests | every point hit or listed | 126 of 133 hit, the other 7 (retention) listed | `make coverage` |
-| CI, all six targets on a clean clone with an empty home folder, on the 8-core machine beside two layout runs and Icarus unit runs | 30 minutes on 8 cores, well inside 120 on 2 | 24.9 minutes, 10,217 CPU seconds, every target passed, 323 test runs; on two cores (`taskset -c 0,1`) 81.4 minutes, 9,634 CPU seconds, every target passed | `.ci/run` |
-| Formal proofs | every proof passes | 15 of 15 proofs passed, 14 unbounded and the L2 sequencer proof bounded at depth 60, in 253 s of wall time, the time of the datapath proof with its two coefficient banks, which runs beside the others (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
+| CI, all six targets on a clean clone with an empty home folder, on the 8-core machine with nothing else running | 30 minutes on 8 cores, well inside 120 on 2 | 40.4 minutes, 14,655 CPU seconds, every target passed, 330 test runs; missed on 8 cores, and not run on two cores (see known issues) | `.ci/run` |
+| Formal proofs | every proof passes | 15 of 15 proofs passed, 14 unbounded and the L2 sequencer proof bounded at depth 60, in 274 s of wall time, about the time of the datapath proof with its two coefficient banks, which runs beside the others (properties, sizes and depths in the formal chapter of the specification) | `make formal` |
 | Mutants: one-line faults of `dv/mutants/table.tsv` killed by their test or proved equivalent | every row, at most two waived | 68 of 68: 60 killed, 7 proved equivalent by eqy and M04 by a SymbiYosys miter (eqy cannot prove it), none waived | `make mutants` |
 | Capping step: windows until package power stays within 3 % of the limit, four steps, with KP 1.0 and KI 8.0 (CAP_PI), BAND 0xFF and MIN_STEP 8 (CAP_STEP), chosen for the testbench's plant. Firmware sets these for its own plant. | within 20 windows | 8 / 8 / 8 / 8 windows | `make long` (`cap_step`) |
 | Capping step: overshoot, four steps / from the reset limit, with KP 1.0 and KI 8.0 (CAP_PI), BAND 0xFF and MIN_STEP 8 (CAP_STEP), chosen for the testbench's plant. Firmware sets these for its own plant. | at most 5 % | 0.26 / 0.68 / 0.33 / 0.00 % and 0.26 % | `make long` (`cap_step`), `make test` (`cap_step_reset_limit`) |
@@ -320,10 +320,15 @@ simulator in `dv/top/tests.list` run in the other in `make long`.
   `make quality` equal the earlier ones to the unit. On the bursty family
   table mode spends exactly what fixed-delay mode spends, so that target is
   met with no margin.
-- The two-core CI figure was taken on two cores of the 8-core machine
-  (`taskset -c 0,1`) while the other six were mostly idle. It is inside the
-  120 minutes that CI allows. No run was made on a separate 2-core machine,
-  whose memory bandwidth and caches may differ.
+- CI takes 40.4 minutes on this 8-core machine, over the 30 minutes it aims
+  at. The same work took 24.9 minutes and 10,217 CPU seconds on the 8-core
+  machine of an earlier run of the design before the two latest mends,
+  whose Verilator build of the top-level bench took 2,017 CPU seconds where
+  this machine takes 3,214, so this machine is slower. A run on two cores
+  of this machine was not completed. Its 14,655 CPU seconds put it near the
+  120 minutes that CI allows, so a two-core machine of this speed may not
+  finish CI in time. The eight longest Icarus duplicates of the top-level
+  tests were moved into `make long` to shorten it.
 - Mutant M04 is proved equivalent by a SymbiYosys miter with helper
   invariants, not by eqy or mcy, because eqy cannot match the epoch counts
   that differ between design and mutant until each context enters.
