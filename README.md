@@ -13,7 +13,8 @@ This tree is release 1.0 with partial-state retention added and not yet
 released. Firmware reads the release from the ID register at offset 0x000,
 which holds 0x504E0100 (block 0x504E, major 1, minor 0). Retention is
 disabled at reset (RET_CTRL.EN_CORE and EN_L2 are 0), and with it disabled
-the block behaves as release 1.0. The measured results below were taken on
+the block behaves as release 1.0, apart from the design faults mended since
+(the design review lists them from R13 on). The measured results below were taken on
 this tree, except in the rows that name an earlier design or say that they
 were not repeated. The known issues are the complete list of what this
 tree leaves open.
@@ -176,10 +177,10 @@ the Verilator runs of the named tests.
 | Last gating decision with all 16 cores idle in one cycle, core / L2 | at most 96 cycles | 75 / 63 cycles | `make test` (`lat_decision`) |
 | The same with the power estimate at its shortest window and every domain active | at most 96 cycles | 75 cycles | `make test` (`lat_decision_est`) |
 | The same at 480 cycles per tick with both datapath clients requesting and a BE_COMMIT accepted at offsets across the burst, in the table and moving-average modes / with R for the L2s | at most 96 cycles | 72 / 77 cycles over 45 bursts, each decision on the coefficients before or after its commit | `make test` (`lat_decision_commit`) |
-| Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.4 / +0.33 / +1.7 / +1.1 % | `make quality` |
+| Decision quality, table mode energy over the oracle's: bimodal / bursty / uniform / timer (40,000-tick prefixes, 120 cycles per tick) | within 10 % on every family | +1.4 / +0.33 / +1.7 / +1.1 %, on the design before the mends R20 and R21 (not repeated, see known issues) | `make quality` |
 | The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | within 10 % on every family | +1.14 / +0.15 / +1.44 / +0.99 % | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
-| Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.33 / +2.0 / +4.0 % | `make quality` |
-| Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal) | `make quality` |
+| Decision quality, fixed-delay mode energy over the oracle's: bimodal / bursty / uniform / timer (same runs) | none | +1.7 / +0.33 / +2.0 / +4.0 %, on the design before R20 and R21 | `make quality` |
+| Decision quality, table mode energy over fixed-delay mode's: bimodal / bursty / uniform / timer (same runs) | no worse on any family | -0.27 / 0.00 / -0.24 / -2.76 %, met on every family (bursty equal), on the design before R20 and R21 | `make quality` |
 | The same on the whole traces at 480 cycles per tick, on the design before the code-review fixes (see known issues) | no worse on any family | -0.37 / 0.00 / -0.51 / -4.12 %, met on every family (bursty equal) | `dv/quality/run_quality.sh build/qual-nominal 480 0` |
 | RTL coverage without the code between coverage pragmas: lines / branches | at least 90 % / 90 % | 99.8 / 99.8 % of 1,886 lines and 998 branches (99.3 / 98.2 % from the top-level tests alone), over the 177 passing Verilator runs of the suite | `make coverage` |
 | Test plan cover points hit by the top-level tests | every point hit or listed | 126 of 133 hit, the other 7 (retention) listed | `make coverage` |
@@ -307,6 +308,10 @@ simulator in `dv/top/tests.list` run in the other in `make long`.
   where Verilator gives 12, and the cause of that cycle was not traced. In
   `pllwake_fabric` the fabric exit takes the same 126 cycles as before, and
   a later NPU wake now pays its own PLL lock (33 cycles instead of 16).
+- `make quality` was not run again after the mends R20 and R21. Neither
+  changes a decision of the quality traces, which release every core and
+  L2 together after their power-up and write BE_COMMIT only before the
+  trace, but that is reasoned, not measured.
 - The whole-trace quality runs at 480 cycles per tick were not repeated on
   this tree, because each takes up to two hours of processor time. Their
   figures come from the design before the code-review fixes, whose
