@@ -102,8 +102,6 @@ package pnc_model_dec_pkg;
   int bs_chain_bank[N_CTX];
   be_coef_t bs_bank[N_BE_BANK][N_BE_KIND];
   int bs_current;
-  // Sets of the current bank
-  be_coef_t bs_active[N_BE_KIND];
   int bs_rr_core;
   int bs_rr_cluster;
   int bs_rr_client;
@@ -126,8 +124,6 @@ package pnc_model_dec_pkg;
   logic [DUR_W-1:0] bs_res_tx;
   logic [DUR_W-1:0] bs_res_tbe_ret;
   int bs_res_gen;
-  int bs_res_bank;
-  logic [DUR_W-1:0] bs_core_tx;
   logic [N_DP_CLIENT-1:0] bs_dp_gnt;
   logic [N_DP_CLIENT-1:0] bs_dp_res_valid;
   logic [DP_R_W-1:0] bs_dp_res;
@@ -144,7 +140,6 @@ package pnc_model_dec_pkg;
       bs_chain_bank[x] = 0;
     end
     for (int b = 0; b < N_BE_BANK; b++) for (int k = 0; k < N_BE_KIND; k++) bs_bank[b][k] = '0;
-    for (int k = 0; k < N_BE_KIND; k++) bs_active[k] = '0;
     bs_current      = 0;
     for (int i = 0; i < DP_LATENCY; i++) begin
       bs_slot_kind[i] = SLOT_NONE;
@@ -185,8 +180,6 @@ package pnc_model_dec_pkg;
     bs_bank[bank][0] = shadow_core;
     bs_bank[bank][1] = shadow_l2;
     bs_current       = bank;
-    bs_active[0]     = shadow_core;
-    bs_active[1]     = shadow_l2;
   endfunction
 
   function automatic logic [DP_R_W-1:0] core_restore(input be_coef_t coef);
@@ -257,9 +250,6 @@ package pnc_model_dec_pkg;
     bs_res_tx        = '0;
     bs_res_tbe_ret   = '0;
     bs_res_gen       = 0;
-    bs_res_bank      = 0;
-    done_coef        = bs_bank[bs_current][0];
-    bs_core_tx       = done_coef.x_fixed;
     bs_dp_gnt        = '0;
     bs_dp_res_valid  = '0;
     bs_dp_res        = '0;
@@ -288,7 +278,6 @@ package pnc_model_dec_pkg;
         bs_res_tx       = mdl_tx(done_coef, mdl_ctx_kind(done_ctx), bs_dirty[done_ctx]);
         bs_res_tbe_ret  = done_coef.t_be_ret;
         bs_res_gen      = bs_gen[done_ctx];
-        bs_res_bank     = bs_chain_bank[done_ctx];
       end else begin
         issue_kind = SLOT_CHAIN;
         issue_ctx  = done_ctx;
